@@ -1,0 +1,454 @@
+// ============================================================================
+// hic_cfg.v : APB registers, error log and event counters
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_cfg #(
+    parameter integer FAR_EN     = 0,
+    parameter integer ERR_DROP_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 slave
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`HIC_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`HIC_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire                       s_apb_pready,
+    output wire [`HIC_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pslverr,
+
+    // configuration
+    output wire                   cfg_enable,
+    output wire [`HIC_PAGE_W-1:0] cfg_host_pages,
+    output wire [`HIC_PAGE_W-1:0] cfg_tt_base,
+    output wire [`HIC_PAGE_W-1:0] cfg_cbmp_base,
+    output wire [`HIC_PAGE_W-1:0] cfg_fbmp_base,
+    output wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
+    output wire [ `HIC_IDX_W-1:0] cfg_mgd_chunks,
+    output wire [ `HIC_IDX_W-1:0] cfg_pool_limit,
+    output wire [`HIC_PAGE_W-1:0] cfg_far_base,
+    output wire [ `HIC_IDX_W-1:0] cfg_far_frames,
+
+    // error lanes
+    input wire                  port_err_valid,
+    input wire [`HIC_ERR_W-1:0] port_err_rec,
+    input wire [ERR_DROP_W-1:0] port_err_drop,
+    input wire                  mc_err_valid,
+    input wire [`HIC_ERR_W-1:0] mc_err_rec,
+    input wire [ERR_DROP_W-1:0] mc_err_drop,
+    input wire                  lk_err_valid,
+    input wire [`HIC_ERR_W-1:0] lk_err_rec,
+    input wire [ERR_DROP_W-1:0] lk_err_drop,
+
+    // event increments
+    input wire [             1:0] ev_rd_lines,
+    input wire [             1:0] ev_wr_lines,
+    input wire [             1:0] ev_host_err,
+    input wire [`HIC_MC_BANK_W:0] ev_meta_hit,
+    input wire [`HIC_MC_BANK_W:0] ev_meta_miss,
+    input wire                    ev_meta_wb,
+    input wire                    ev_ecc_corr,
+    input wire                    ev_ecc_uncorr,
+    input wire [`HIC_MC_BANK_W:0] ev_zero_rd,
+    input wire [`HIC_MC_BANK_W:0] ev_err_page,
+
+    // idle
+    input wire port_idle,
+    input wire mc_idle
+);
+
+  localparam integer DataW = `HIC_APB_DATA_W;
+  localparam integer GeomW = `HIC_PAGE_W;
+  localparam integer Lanes = 3;
+  localparam integer ElogDepth = 16;
+  localparam integer CycleW = 32;
+  localparam integer RecordW = `HIC_ERR_W + CycleW;
+  localparam integer ElogCountW = $clog2(ElogDepth + 1);
+  localparam integer DroppedW = 16;
+  localparam integer DropSumW = 5;
+  localparam integer Counters = `HIC_CNTS;
+  localparam integer CounterW = 32;
+  localparam integer IncrementW = `HIC_MC_BANK_W + 1;
+  localparam integer CounterIndexW = $clog2(Counters);
+  localparam integer WordW = `HIC_APB_ADDR_W - 2;
+  localparam [`HIC_APB_ADDR_W-1:0] CounterBase = `HIC_REG_CNT_BASE;
+  localparam [WordW-1:0] CounterBaseWord = CounterBase[`HIC_APB_ADDR_W-1:2];
+  localparam [WordW-1:0] CounterCount = Counters[WordW-1:0];
+
+  // ----------------------------------------------------------------------------
+  // APB access phases
+  // ----------------------------------------------------------------------------
+  // Decode, read data and the error answer are registered in the setup phase
+  // and presented in the access phase, so PREADY never waits.
+  reg pready_reg;
+  reg [DataW-1:0] prdata_reg;
+  reg pslverr_reg;
+
+  wire setup = s_apb_psel && !pready_reg;
+  wire access = s_apb_psel && s_apb_penable && pready_reg;
+  wire write_commit = access && s_apb_pwrite && !pslverr_reg;
+
+  wire [`HIC_APB_ADDR_W-1:0] reg_addr = {s_apb_paddr[`HIC_APB_ADDR_W-1:2], 2'b00};
+
+  // register select
+  wire sel_ctrl = (reg_addr == `HIC_REG_CTRL);
+  wire sel_host_pages = (reg_addr == `HIC_REG_HOST_PAGES);
+  wire sel_tt_base = (reg_addr == `HIC_REG_TT_BASE);
+  wire sel_cbmp_base = (reg_addr == `HIC_REG_CBMP_BASE);
+  wire sel_fbmp_base = (reg_addr == `HIC_REG_FBMP_BASE);
+  wire sel_mgd_base = (reg_addr == `HIC_REG_MGD_BASE);
+  wire sel_mgd_chunks = (reg_addr == `HIC_REG_MGD_CHUNKS);
+  wire sel_pool_limit = (reg_addr == `HIC_REG_POOL_LIMIT);
+  wire sel_far_base = (reg_addr == `HIC_REG_FAR_BASE);
+  wire sel_far_frames = (reg_addr == `HIC_REG_FAR_FRAMES);
+  wire sel_elog_pop = (reg_addr == `HIC_REG_ELOG_POP);
+  wire sel_elog_status = (reg_addr == `HIC_REG_ELOG_STATUS);
+  wire sel_cnt_ctrl = (reg_addr == `HIC_REG_CNT_CTRL);
+
+  wire                       sel_geometry = sel_host_pages || sel_tt_base || sel_cbmp_base ||
+      sel_fbmp_base || sel_mgd_base || sel_mgd_chunks || sel_pool_limit || sel_far_base ||
+      sel_far_frames;
+
+  // ----------------------------------------------------------------------------
+  // Control and geometry registers
+  // ----------------------------------------------------------------------------
+  reg enable_reg;
+  reg geometry_lock_reg;
+  reg [GeomW-1:0] host_pages_reg;
+  reg [GeomW-1:0] tt_base_reg;
+  reg [GeomW-1:0] cbmp_base_reg;
+  reg [GeomW-1:0] fbmp_base_reg;
+  reg [GeomW-1:0] mgd_base_reg;
+  reg [GeomW-1:0] mgd_chunks_reg;
+  reg [GeomW-1:0] pool_limit_reg;
+  reg [GeomW-1:0] far_base_reg;
+  reg [GeomW-1:0] far_frames_reg;
+
+  wire [GeomW-1:0] geometry_mask = {
+    {(GeomW - 24) {s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  wire [GeomW-1:0] geometry_data = s_apb_pwdata[GeomW-1:0] & geometry_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg        <= 1'b0;
+      geometry_lock_reg <= 1'b0;
+    end else if (write_commit && sel_ctrl && s_apb_pstrb[0]) begin
+      enable_reg <= s_apb_pwdata[0];
+      if (s_apb_pwdata[0]) begin
+        geometry_lock_reg <= 1'b1;
+      end
+    end
+  end
+
+  // A geometry write after the lock never reaches here, because setup answers
+  // it with PSLVERR and write_commit stays low.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_pages_reg <= {GeomW{1'b0}};
+      tt_base_reg    <= {GeomW{1'b0}};
+      cbmp_base_reg  <= {GeomW{1'b0}};
+      fbmp_base_reg  <= {GeomW{1'b0}};
+      mgd_base_reg   <= {GeomW{1'b0}};
+      mgd_chunks_reg <= {GeomW{1'b0}};
+      pool_limit_reg <= {GeomW{1'b0}};
+      far_base_reg   <= {GeomW{1'b0}};
+      far_frames_reg <= {GeomW{1'b0}};
+    end else if (write_commit) begin
+      if (sel_host_pages) begin
+        host_pages_reg <= (host_pages_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_tt_base) begin
+        tt_base_reg <= (tt_base_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_cbmp_base) begin
+        cbmp_base_reg <= (cbmp_base_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_fbmp_base) begin
+        fbmp_base_reg <= (fbmp_base_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_mgd_base) begin
+        mgd_base_reg <= (mgd_base_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_mgd_chunks) begin
+        mgd_chunks_reg <= (mgd_chunks_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_pool_limit) begin
+        pool_limit_reg <= (pool_limit_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_far_base) begin
+        far_base_reg <= (far_base_reg & ~geometry_mask) | geometry_data;
+      end
+      if (sel_far_frames) begin
+        far_frames_reg <= (far_frames_reg & ~geometry_mask) | geometry_data;
+      end
+    end
+  end
+
+  assign cfg_enable     = enable_reg;
+  assign cfg_host_pages = host_pages_reg;
+  assign cfg_tt_base    = tt_base_reg;
+  assign cfg_cbmp_base  = cbmp_base_reg;
+  assign cfg_fbmp_base  = fbmp_base_reg;
+  assign cfg_mgd_base   = mgd_base_reg;
+  assign cfg_mgd_chunks = mgd_chunks_reg;
+  assign cfg_pool_limit = pool_limit_reg;
+  assign cfg_far_base   = far_base_reg;
+  assign cfg_far_frames = far_frames_reg;
+
+  // ----------------------------------------------------------------------------
+  // Error log capture
+  // ----------------------------------------------------------------------------
+  reg [CycleW-1:0] cycle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_reg <= {CycleW{1'b0}};
+    end else begin
+      cycle_reg <= cycle_reg + 1'b1;
+    end
+  end
+
+  wire [Lanes-1:0] lane_valid = {lk_err_valid, mc_err_valid, port_err_valid};
+  wire [Lanes*`HIC_ERR_W-1:0] lane_rec = {lk_err_rec, mc_err_rec, port_err_rec};
+
+  reg [Lanes-1:0] hold_valid_reg;
+  reg [RecordW-1:0] hold_rec_reg[0:Lanes-1];
+  wire [Lanes-1:0] grant;
+  wire [Lanes-1:0] arrival_drop;
+
+  wire elog_full;
+  wire elog_empty;
+  wire [ElogCountW-1:0] elog_count;
+  wire [RecordW-1:0] elog_head;
+  wire elog_push = (|hold_valid_reg) && !elog_full;
+  wire grant_drop = (|hold_valid_reg) && elog_full;
+  wire elog_pop = write_commit && sel_elog_pop && (|s_apb_pstrb) && !elog_empty;
+  reg [RecordW-1:0] elog_push_data;
+
+  hic_rr_arb #(
+      .N(Lanes)
+  ) u_elog_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (hold_valid_reg),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  // One record waits per lane. A record that arrives while its lane still
+  // waits, or that is granted while the log is full, is dropped.
+  genvar lane;
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_hold
+      wire room = !hold_valid_reg[lane] || grant[lane];
+
+      assign arrival_drop[lane] = lane_valid[lane] && !room;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_valid_reg[lane] <= 1'b0;
+          hold_rec_reg[lane]   <= {RecordW{1'b0}};
+        end else if (lane_valid[lane] && room) begin
+          hold_valid_reg[lane] <= 1'b1;
+          hold_rec_reg[lane]   <= {lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W], cycle_reg};
+        end else if (grant[lane]) begin
+          hold_valid_reg[lane] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  integer grant_index;
+  integer drop_index;
+
+  always @(*) begin
+    elog_push_data = {RecordW{1'b0}};
+    for (grant_index = 0; grant_index < Lanes; grant_index = grant_index + 1) begin
+      if (grant[grant_index]) begin
+        elog_push_data = hold_rec_reg[grant_index];
+      end
+    end
+  end
+
+  hic_fifo #(
+      .WIDTH(RecordW),
+      .DEPTH(ElogDepth)
+  ) u_elog_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (elog_push),
+      .push_data(elog_push_data),
+      .full     (elog_full),
+      .pop      (elog_pop),
+      .pop_data (elog_head),
+      .empty    (elog_empty),
+      .count    (elog_count)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Overflow and dropped count
+  // ----------------------------------------------------------------------------
+  reg [DropSumW-1:0] drop_sum;
+
+  always @(*) begin
+    drop_sum = {{(DropSumW - 1) {1'b0}}, grant_drop};
+    for (drop_index = 0; drop_index < Lanes; drop_index = drop_index + 1) begin
+      drop_sum = drop_sum + {{(DropSumW - 1) {1'b0}}, arrival_drop[drop_index]};
+    end
+    drop_sum = drop_sum + {{(DropSumW - ERR_DROP_W) {1'b0}}, port_err_drop} +
+        {{(DropSumW - ERR_DROP_W) {1'b0}}, mc_err_drop} +
+        {{(DropSumW - ERR_DROP_W) {1'b0}}, lk_err_drop};
+  end
+
+  reg overflow_reg;
+  reg [DroppedW-1:0] dropped_reg;
+
+  wire overflow_clear = write_commit && sel_elog_status && s_apb_pstrb[1] && s_apb_pwdata[8];
+  wire [DroppedW-1:0] dropped_base = overflow_clear ? {DroppedW{1'b0}} : dropped_reg;
+  wire [DroppedW:0] dropped_sum = {1'b0, dropped_base} +
+      {{(DroppedW + 1 - DropSumW) {1'b0}}, drop_sum};
+
+  // The dropped count saturates so that it never reads low after a burst.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_reg <= 1'b0;
+      dropped_reg  <= {DroppedW{1'b0}};
+    end else begin
+      overflow_reg <= (overflow_reg && !overflow_clear) || (drop_sum != {DropSumW{1'b0}});
+      dropped_reg  <= dropped_sum[DroppedW] ? {DroppedW{1'b1}} : dropped_sum[DroppedW-1:0];
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Event counters
+  // ----------------------------------------------------------------------------
+  reg [Counters*IncrementW-1:0] increment_reg;
+  reg [Counters*IncrementW-1:0] increment_next;
+  reg [CounterW-1:0] counter_reg[0:Counters-1];
+
+  wire counter_clear = write_commit && sel_cnt_ctrl && s_apb_pstrb[0] && s_apb_pwdata[0];
+
+  always @(*) begin
+    increment_next = {(Counters * IncrementW) {1'b0}};
+    increment_next[`HIC_CNT_RD_LINES*IncrementW+:IncrementW] = {1'b0, ev_rd_lines};
+    increment_next[`HIC_CNT_WR_LINES*IncrementW+:IncrementW] = {1'b0, ev_wr_lines};
+    increment_next[`HIC_CNT_HOST_ERR*IncrementW+:IncrementW] = {1'b0, ev_host_err};
+    increment_next[`HIC_CNT_META_HIT*IncrementW+:IncrementW] = ev_meta_hit;
+    increment_next[`HIC_CNT_META_MISS*IncrementW+:IncrementW] = ev_meta_miss;
+    increment_next[`HIC_CNT_META_WB*IncrementW+:IncrementW] = {2'b00, ev_meta_wb};
+    increment_next[`HIC_CNT_ECC_CORR*IncrementW+:IncrementW] = {2'b00, ev_ecc_corr};
+    increment_next[`HIC_CNT_ECC_UNCORR*IncrementW+:IncrementW] = {2'b00, ev_ecc_uncorr};
+    increment_next[`HIC_CNT_ZERO_RD*IncrementW+:IncrementW] = ev_zero_rd;
+    increment_next[`HIC_CNT_ERR_PAGE*IncrementW+:IncrementW] = ev_err_page;
+  end
+
+  // Increments are registered first to keep the 32-bit adders off the unit
+  // outputs. A clear drops the increment already registered.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      increment_reg <= {(Counters * IncrementW) {1'b0}};
+    end else begin
+      increment_reg <= increment_next;
+    end
+  end
+
+  genvar counter;
+  generate
+    for (counter = 0; counter < Counters; counter = counter + 1) begin : g_counter
+      always @(posedge clk) begin
+        if (!rst_n || counter_clear) begin
+          counter_reg[counter] <= {CounterW{1'b0}};
+        end else begin
+          counter_reg[counter] <= counter_reg[counter] +
+              {{(CounterW - IncrementW) {1'b0}}, increment_reg[counter*IncrementW+:IncrementW]};
+        end
+      end
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Read data and error answer
+  // ----------------------------------------------------------------------------
+  wire [        WordW-1:0] counter_word = reg_addr[`HIC_APB_ADDR_W-1:2] - CounterBaseWord;
+  wire                     sel_counter = (counter_word < CounterCount);
+  wire [CounterIndexW-1:0] counter_index = counter_word[CounterIndexW-1:0];
+  wire [   `HIC_ERR_W-1:0] head_rec = elog_head[RecordW-1:CycleW];
+  wire [       CycleW-1:0] head_cycle = elog_head[CycleW-1:0];
+  wire [  `HIC_ADDR_W-1:0] head_addr = head_rec[`HIC_ERR_ADDR];
+
+  reg  [        DataW-1:0] read_data;
+  reg                      mapped;
+
+  always @(*) begin
+    read_data = {DataW{1'b0}};
+    mapped    = 1'b1;
+    case (reg_addr)
+      `HIC_REG_ID: read_data = `HIC_ID_VALUE;
+      `HIC_REG_VERSION: read_data = {15'd0, (FAR_EN != 0), `HIC_VERSION_MAJOR, `HIC_VERSION_MINOR};
+      `HIC_REG_CTRL: read_data = {31'd0, enable_reg};
+      `HIC_REG_STATUS: read_data = {29'd0, port_idle && mc_idle, geometry_lock_reg, enable_reg};
+      `HIC_REG_HOST_PAGES: read_data = {4'd0, host_pages_reg};
+      `HIC_REG_TT_BASE: read_data = {4'd0, tt_base_reg};
+      `HIC_REG_CBMP_BASE: read_data = {4'd0, cbmp_base_reg};
+      `HIC_REG_FBMP_BASE: read_data = {4'd0, fbmp_base_reg};
+      `HIC_REG_MGD_BASE: read_data = {4'd0, mgd_base_reg};
+      `HIC_REG_MGD_CHUNKS: read_data = {4'd0, mgd_chunks_reg};
+      `HIC_REG_POOL_LIMIT: read_data = {4'd0, pool_limit_reg};
+      `HIC_REG_FAR_BASE: read_data = {4'd0, far_base_reg};
+      `HIC_REG_FAR_FRAMES: read_data = {4'd0, far_frames_reg};
+      `HIC_REG_ELOG_DATA0:
+      if (!elog_empty) begin
+        read_data = {
+          12'd0,
+          head_rec[`HIC_ERR_RESP],
+          head_rec[`HIC_ERR_WRITE],
+          head_rec[`HIC_ERR_PORT],
+          head_rec[`HIC_ERR_ID],
+          head_rec[`HIC_ERR_CODE]
+        };
+      end
+      `HIC_REG_ELOG_DATA1: if (!elog_empty) read_data = head_addr[DataW-1:0];
+      `HIC_REG_ELOG_DATA2:
+      if (!elog_empty) begin
+        read_data = {head_rec[`HIC_ERR_INFO], head_addr[`HIC_ADDR_W-1:DataW]};
+      end
+      `HIC_REG_ELOG_DATA3: if (!elog_empty) read_data = head_cycle;
+      `HIC_REG_ELOG_POP: read_data = {DataW{1'b0}};
+      `HIC_REG_ELOG_STATUS: read_data = {dropped_reg, 7'd0, overflow_reg, 3'd0, elog_count};
+      `HIC_REG_CNT_CTRL: read_data = {DataW{1'b0}};
+      default: begin
+        if (sel_counter) begin
+          read_data = counter_reg[counter_index];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  wire apb_error = !mapped || (s_apb_pwrite && sel_geometry && geometry_lock_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pready_reg  <= 1'b0;
+      prdata_reg  <= {DataW{1'b0}};
+      pslverr_reg <= 1'b0;
+    end else begin
+      pready_reg  <= setup;
+      prdata_reg  <= (setup && !s_apb_pwrite) ? read_data : {DataW{1'b0}};
+      pslverr_reg <= setup && apb_error;
+    end
+  end
+
+  assign s_apb_pready  = pready_reg && rst_n;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg;
+
+endmodule
