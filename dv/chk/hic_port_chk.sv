@@ -1,0 +1,633 @@
+// ============================================================================
+// hic_port_chk.sv : host handshakes, slots, burst order and hazards
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_port_chk #(
+    parameter integer ERR_DROP_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // host port 0
+    input wire [`HIC_ID_W-1:0] s0_awid,
+    input wire [`HIC_ADDR_W-1:0] s0_awaddr,
+    input wire [`HIC_LEN_W-1:0] s0_awlen,
+    input wire [2:0] s0_awsize,
+    input wire [1:0] s0_awburst,
+    input wire s0_awvalid,
+    input wire s0_awready,
+    input wire [`HIC_DATA_W-1:0] s0_wdata,
+    input wire [`HIC_STRB_W-1:0] s0_wstrb,
+    input wire s0_wlast,
+    input wire s0_wvalid,
+    input wire s0_wready,
+    input wire [`HIC_ID_W-1:0] s0_bid,
+    input wire [1:0] s0_bresp,
+    input wire s0_bvalid,
+    input wire s0_bready,
+    input wire [`HIC_ID_W-1:0] s0_arid,
+    input wire [`HIC_ADDR_W-1:0] s0_araddr,
+    input wire [`HIC_LEN_W-1:0] s0_arlen,
+    input wire [2:0] s0_arsize,
+    input wire [1:0] s0_arburst,
+    input wire s0_arvalid,
+    input wire s0_arready,
+    input wire [`HIC_ID_W-1:0] s0_rid,
+    input wire [`HIC_DATA_W-1:0] s0_rdata,
+    input wire [1:0] s0_rresp,
+    input wire s0_rlast,
+    input wire s0_rvalid,
+    input wire s0_rready,
+    // host port 1
+    input wire [`HIC_ID_W-1:0] s1_awid,
+    input wire [`HIC_ADDR_W-1:0] s1_awaddr,
+    input wire [`HIC_LEN_W-1:0] s1_awlen,
+    input wire [2:0] s1_awsize,
+    input wire [1:0] s1_awburst,
+    input wire s1_awvalid,
+    input wire s1_awready,
+    input wire [`HIC_DATA_W-1:0] s1_wdata,
+    input wire [`HIC_STRB_W-1:0] s1_wstrb,
+    input wire s1_wlast,
+    input wire s1_wvalid,
+    input wire s1_wready,
+    input wire [`HIC_ID_W-1:0] s1_bid,
+    input wire [1:0] s1_bresp,
+    input wire s1_bvalid,
+    input wire s1_bready,
+    input wire [`HIC_ID_W-1:0] s1_arid,
+    input wire [`HIC_ADDR_W-1:0] s1_araddr,
+    input wire [`HIC_LEN_W-1:0] s1_arlen,
+    input wire [2:0] s1_arsize,
+    input wire [1:0] s1_arburst,
+    input wire s1_arvalid,
+    input wire s1_arready,
+    input wire [`HIC_ID_W-1:0] s1_rid,
+    input wire [`HIC_DATA_W-1:0] s1_rdata,
+    input wire [1:0] s1_rresp,
+    input wire s1_rlast,
+    input wire s1_rvalid,
+    input wire s1_rready,
+
+    // unit lanes
+    input wire [             4-1:0] lq_valid,
+    input wire [             4-1:0] lq_ready,
+    input wire [ 4*`HIC_LINE_W-1:0] lq_line,
+    input wire [  4*`HIC_TAG_W-1:0] lq_tag,
+    input wire [             4-1:0] pc_valid,
+    input wire [  4*`HIC_TAG_W-1:0] pc_tag,
+    input wire [             2-1:0] rr_valid,
+    input wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
+    input wire [             2-1:0] br_valid,
+    input wire [2*`HIC_WSLOT_W-1:0] br_slot,
+    input wire [             2-1:0] wd_req,
+    input wire [2*`HIC_WSLOT_W-1:0] wd_slot,
+    input wire                      err_valid,
+    input wire [    `HIC_ERR_W-1:0] err_rec,
+    input wire [    ERR_DROP_W-1:0] err_drop,
+    input wire [               1:0] ev_rd_lines,
+    input wire [               1:0] ev_wr_lines,
+    input wire                      port_idle,
+
+    // internal state
+    input wire [  `HIC_RD_SLOTS-1:0] rd0_slot_free,
+    input wire [  `HIC_RD_SLOTS-1:0] rd1_slot_free,
+    input wire [  `HIC_WR_SLOTS-1:0] wr0_slot_free,
+    input wire [  `HIC_WR_SLOTS-1:0] wr1_slot_free,
+    input wire [  `HIC_RD_SLOTS-1:0] rd0_txn_valid,
+    input wire [  `HIC_RD_SLOTS-1:0] rd1_txn_valid,
+    input wire [  `HIC_RD_SLOTS-1:0] rd0_id_head,
+    input wire [  `HIC_RD_SLOTS-1:0] rd1_id_head,
+    input wire [  `HIC_WR_SLOTS-1:0] wr0_txn_valid,
+    input wire [  `HIC_WR_SLOTS-1:0] wr1_txn_valid,
+    input wire [  `HIC_WR_SLOTS-1:0] wr0_id_head,
+    input wire [  `HIC_WR_SLOTS-1:0] wr1_id_head,
+    input wire                       wr0_buffered,
+    input wire                       wr1_buffered,
+    input wire [2*`HIC_RD_SLOTS-1:0] haz_rd_valid,
+    input wire [2*`HIC_WR_SLOTS-1:0] haz_wr_valid,
+    input wire [2*`HIC_RD_SLOTS-1:0] release_rd,
+    input wire [2*`HIC_WR_SLOTS-1:0] release_wr,
+
+    // error queue
+    input wire [           8-1:0] err_lane_valid,
+    input wire [8*`HIC_ERR_W-1:0] err_lane_rec,
+    input wire [           8-1:0] err_push,
+    input wire [             3:0] err_push_count,
+    input wire [             3:0] err_drop_count,
+    input wire [             3:0] err_count,
+    input wire [             3:0] err_free,
+    input wire                    err_pop
+);
+
+  localparam integer Ids = 1 << `HIC_ID_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ----------------------------------------------------------------------------
+  // Host-side shadow state
+  // ----------------------------------------------------------------------------
+  wire [1:0] ar_fire = {s1_arvalid && s1_arready, s0_arvalid && s0_arready};
+  wire [1:0] aw_fire = {s1_awvalid && s1_awready, s0_awvalid && s0_awready};
+  wire [1:0] r_fire = {s1_rvalid && s1_rready, s0_rvalid && s0_rready};
+  wire [1:0] b_fire = {s1_bvalid && s1_bready, s0_bvalid && s0_bready};
+  wire [1:0] w_fire = {s1_wvalid && s1_wready, s0_wvalid && s0_wready};
+  wire [`HIC_ID_W-1:0] ar_id[2];
+  wire [`HIC_ID_W-1:0] aw_id[2];
+  wire [`HIC_ID_W-1:0] r_id[2];
+  wire [`HIC_ID_W-1:0] b_id[2];
+  wire [`HIC_LEN_W-1:0] ar_len[2];
+  wire [`HIC_LEN_W-1:0] aw_len[2];
+  wire r_last[2];
+
+  assign ar_id[0]  = s0_arid;
+  assign ar_id[1]  = s1_arid;
+  assign aw_id[0]  = s0_awid;
+  assign aw_id[1]  = s1_awid;
+  assign r_id[0]   = s0_rid;
+  assign r_id[1]   = s1_rid;
+  assign b_id[0]   = s0_bid;
+  assign b_id[1]   = s1_bid;
+  assign ar_len[0] = s0_arlen;
+  assign ar_len[1] = s1_arlen;
+  assign aw_len[0] = s0_awlen;
+  assign aw_len[1] = s1_awlen;
+  assign r_last[0] = s0_rlast;
+  assign r_last[1] = s1_rlast;
+
+  int unsigned ar_count[2][Ids];
+  int unsigned aw_count[2][Ids];
+  int unsigned ar_lengths[2][Ids][$];
+  int unsigned aw_lengths[2][$];
+  int unsigned r_beat[2];
+  int unsigned w_beat[2];
+  bit in_burst[2];
+  bit [`HIC_ID_W-1:0] burst_id[2];
+  bit r_last_due[2];
+  bit w_last_due[2];
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      r_last_due[p] = 1'b0;
+      if (ar_lengths[p][r_id[p]].size() != 0) begin
+        r_last_due[p] = (r_beat[p] == ar_lengths[p][r_id[p]][0]);
+      end
+      w_last_due[p] = (aw_lengths[p].size() != 0) && (w_beat[p] == aw_lengths[p][0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int id = 0; id < Ids; id++) begin
+          ar_count[p][id] = 0;
+          aw_count[p][id] = 0;
+          ar_lengths[p][id].delete();
+        end
+        aw_lengths[p].delete();
+        r_beat[p]   = 0;
+        w_beat[p]   = 0;
+        in_burst[p] = 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (r_fire[p] && ar_count[p][r_id[p]] != 0) begin
+          in_burst[p] = !r_last[p];
+          burst_id[p] = r_id[p];
+          r_beat[p]   = r_last[p] ? 0 : r_beat[p] + 1;
+          if (r_last[p]) begin
+            ar_count[p][r_id[p]]--;
+            void'(ar_lengths[p][r_id[p]].pop_front());
+          end
+        end
+        if (b_fire[p] && aw_count[p][b_id[p]] != 0) begin
+          aw_count[p][b_id[p]]--;
+        end
+        if (w_fire[p] && aw_lengths[p].size() != 0) begin
+          if (w_beat[p] == aw_lengths[p][0]) begin
+            w_beat[p] = 0;
+            void'(aw_lengths[p].pop_front());
+          end else begin
+            w_beat[p]++;
+          end
+        end
+        if (ar_fire[p]) begin
+          ar_count[p][ar_id[p]]++;
+          ar_lengths[p][ar_id[p]].push_back(ar_len[p]);
+        end
+        if (aw_fire[p]) begin
+          aw_count[p][aw_id[p]]++;
+          aw_lengths[p].push_back(aw_len[p]);
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Host channel handshakes
+  // ----------------------------------------------------------------------------
+  `define HIC_PORT_CHK_HOST(P)                                                    \
+  aw_hold_``P : assert property (s``P``_awvalid && !s``P``_awready |=>          \
+      s``P``_awvalid && $stable({s``P``_awid, s``P``_awaddr, s``P``_awlen,      \
+                                 s``P``_awsize, s``P``_awburst}));              \
+  w_hold_``P : assert property (s``P``_wvalid && !s``P``_wready |=>             \
+      s``P``_wvalid && $stable({s``P``_wdata, s``P``_wstrb, s``P``_wlast}));    \
+  ar_hold_``P : assert property (s``P``_arvalid && !s``P``_arready |=>          \
+      s``P``_arvalid && $stable({s``P``_arid, s``P``_araddr, s``P``_arlen,      \
+                                 s``P``_arsize, s``P``_arburst}));              \
+  r_hold_``P : assert property (s``P``_rvalid && !s``P``_rready |=>             \
+      s``P``_rvalid && $stable({s``P``_rid, s``P``_rdata, s``P``_rresp,         \
+                                s``P``_rlast}));                                \
+  b_hold_``P : assert property (s``P``_bvalid && !s``P``_bready |=>             \
+      s``P``_bvalid && $stable({s``P``_bid, s``P``_bresp}));                    \
+  r_outstanding_``P : assert property (s``P``_rvalid |->                        \
+      ar_count[P][s``P``_rid] != 0);                                            \
+  b_outstanding_``P : assert property (s``P``_bvalid |->                        \
+      aw_count[P][s``P``_bid] != 0);                                            \
+  r_back_to_back_``P : assert property (s``P``_rvalid && in_burst[P] |->        \
+      s``P``_rid == burst_id[P]);                                               \
+  r_last_``P : assert property (s``P``_rvalid |-> s``P``_rlast == r_last_due[P]);\
+  w_last_``P : assert property (s``P``_wvalid && s``P``_wready |-> s``P``_wlast == w_last_due[P]);\
+  okay_only_``P : assert property (s``P``_rvalid |-> s``P``_rresp != `HIC_RESP_EXOKAY);\
+  reset_quiet_``P : assert property (@(posedge clk) !rst_n |->                  \
+      !s``P``_awready && !s``P``_wready && !s``P``_arready && !s``P``_rvalid && \
+      !s``P``_bvalid)
+
+  `HIC_PORT_CHK_HOST(0);
+  `HIC_PORT_CHK_HOST(1);
+
+  // ----------------------------------------------------------------------------
+  // Slot shadow
+  // ----------------------------------------------------------------------------
+  // A slot is busy from its lookup handshake until its completion arrives.
+  bit [`HIC_RD_SLOTS-1:0] rd_busy[2];
+  bit [`HIC_WR_SLOTS-1:0] wr_busy[2];
+  bit [`HIC_LINE_W-1:0] tag_line[1 << `HIC_TAG_W];
+  int unsigned line_reads[bit [`HIC_LINE_W-1:0]];
+  int unsigned line_writes[bit [`HIC_LINE_W-1:0]];
+  bit [3:0] lq_fire;
+  bit [3:0] lq_fresh;
+  bit [3:0] lq_ordered;
+  bit [3:0] pc_known;
+  bit [1:0] rr_known;
+  bit [1:0] br_known;
+  bit [1:0] wd_known;
+  bit [1:0] wr_buffered_ok;
+  int unsigned wr_buffered[2];
+  int unsigned wr_presented[2];
+  wire [1:0] wr_buffer_push = {wr1_buffered, wr0_buffered};
+
+  function automatic bit [`HIC_TAG_W-1:0] lane_tag(input bit [4*`HIC_TAG_W-1:0] tags,
+                                                   input int lane);
+    return tags[lane*`HIC_TAG_W+:`HIC_TAG_W];
+  endfunction
+
+  function automatic bit tag_busy(input bit [`HIC_TAG_W-1:0] tag);
+    if (tag[`HIC_TAG_WRITE]) begin
+      return wr_busy[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]];
+    end
+    return rd_busy[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      bit [ `HIC_TAG_W-1:0] tag;
+      bit [`HIC_LINE_W-1:0] line;
+      tag = lane_tag(lq_tag, s);
+      line = lq_line[s*`HIC_LINE_W+:`HIC_LINE_W];
+      lq_fire[s] = lq_valid[s] && lq_ready[s];
+      lq_fresh[s] = !tag_busy(tag) && (tag[`HIC_TAG_PORT] == s[1]) &&
+          (tag[`HIC_TAG_WRITE] == s[0]) && (!tag[`HIC_TAG_WRITE] || !tag[`HIC_SLOT_W-1]);
+      lq_ordered[s] = !line_writes.exists(line) &&
+          (!tag[`HIC_TAG_WRITE] || !line_reads.exists(line));
+      pc_known[s] = tag_busy(lane_tag(pc_tag, s));
+    end
+    for (int p = 0; p < 2; p++) begin
+      rr_known[p] = rd_busy[p][rr_slot[p*`HIC_SLOT_W+:`HIC_SLOT_W]];
+      br_known[p] = wr_busy[p][br_slot[p*`HIC_WSLOT_W+:`HIC_WSLOT_W]];
+      wd_known[p] = wr_busy[p][wd_slot[p*`HIC_WSLOT_W+:`HIC_WSLOT_W]];
+      wr_buffered_ok[p] = wr_presented[p] < wr_buffered[p];
+    end
+  end
+
+  task automatic line_done(input bit [`HIC_TAG_W-1:0] tag);
+    bit [`HIC_LINE_W-1:0] line;
+    line = tag_line[tag];
+    if (tag[`HIC_TAG_WRITE]) begin
+      wr_busy[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]] = 1'b0;
+      if (line_writes.exists(line)) begin
+        line_writes[line] = line_writes[line] - 1;
+        if (line_writes[line] == 0) line_writes.delete(line);
+      end
+    end else begin
+      rd_busy[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]] = 1'b0;
+      if (line_reads.exists(line)) begin
+        line_reads[line] = line_reads[line] - 1;
+        if (line_reads[line] == 0) line_reads.delete(line);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy = '{default: '0};
+      wr_busy = '{default: '0};
+      line_reads.delete();
+      line_writes.delete();
+      wr_buffered  = '{default: 0};
+      wr_presented = '{default: 0};
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        if (pc_valid[k] && pc_known[k]) line_done(lane_tag(pc_tag, k));
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (rr_valid[p] && rr_known[p]) begin
+          line_done({p[0], 1'b0, rr_slot[p*`HIC_SLOT_W+:`HIC_SLOT_W]});
+        end
+        if (br_valid[p] && br_known[p]) begin
+          line_done({p[0], 2'b10, br_slot[p*`HIC_WSLOT_W+:`HIC_WSLOT_W]});
+        end
+        if (wr_buffer_push[p]) wr_buffered[p]++;
+        if (lq_fire[2*p+1]) wr_presented[p]++;
+      end
+      for (int s = 0; s < 4; s++) begin
+        if (lq_fire[s]) begin
+          bit [ `HIC_TAG_W-1:0] tag;
+          bit [`HIC_LINE_W-1:0] line;
+          tag = lane_tag(lq_tag, s);
+          line = lq_line[s*`HIC_LINE_W+:`HIC_LINE_W];
+          tag_line[tag] = line;
+          if (tag[`HIC_TAG_WRITE]) begin
+            wr_busy[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]] = 1'b1;
+            line_writes[line] = line_writes.exists(line) ? line_writes[line] + 1 : 1;
+          end else begin
+            rd_busy[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]] = 1'b1;
+            line_reads[line] = line_reads.exists(line) ? line_reads[line] + 1 : 1;
+          end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Lookup stream and completion lanes
+  // ----------------------------------------------------------------------------
+  for (genvar s = 0; s < 4; s++) begin : g_stream
+    lq_hold :
+    assert property (lq_valid[s] && !lq_ready[s] |=> lq_valid[s] && $stable(
+        {lq_line[s*`HIC_LINE_W+:`HIC_LINE_W], lq_tag[s*`HIC_TAG_W+:`HIC_TAG_W]}
+    ));
+    lq_slot_fresh :
+    assert property (lq_valid[s] |-> lq_fresh[s]);
+    lq_hazard_free :
+    assert property (lq_fire[s] |-> lq_ordered[s]);
+    pc_slot_busy :
+    assert property (pc_valid[s] |-> pc_known[s]);
+    lq_reset_quiet :
+    assert property (@(posedge clk) !rst_n |-> !lq_valid[s]);
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_lane
+    rr_slot_busy :
+    assert property (rr_valid[p] |-> rr_known[p]);
+    br_slot_busy :
+    assert property (br_valid[p] |-> br_known[p]);
+    wd_slot_busy :
+    assert property (wd_req[p] |-> wd_known[p]);
+    write_data_first :
+    assert property (lq_valid[2*p+1] |-> wr_buffered_ok[p]);
+  end
+
+  pc_lanes_distinct :
+  assert property (
+      !(pc_valid[0] && pc_valid[1] && pc_tag[7:0] == pc_tag[15:8]) &&
+      !(pc_valid[0] && pc_valid[2] && pc_tag[7:0] == pc_tag[23:16]) &&
+      !(pc_valid[0] && pc_valid[3] && pc_tag[7:0] == pc_tag[31:24]) &&
+      !(pc_valid[1] && pc_valid[2] && pc_tag[15:8] == pc_tag[23:16]) &&
+      !(pc_valid[1] && pc_valid[3] && pc_tag[15:8] == pc_tag[31:24]) &&
+      !(pc_valid[2] && pc_valid[3] && pc_tag[23:16] == pc_tag[31:24]));
+
+  // ----------------------------------------------------------------------------
+  // Line counters
+  // ----------------------------------------------------------------------------
+  // Write lines are owed from the B handshake until the counter lane reports
+  // them, and the debt is settled whenever the port reports idle.
+  int unsigned aw_lines[2][Ids][$];
+  longint wr_lines_owed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int id = 0; id < Ids; id++) aw_lines[p][id].delete();
+      end
+      wr_lines_owed = 0;
+    end else begin
+      wr_lines_owed -= ev_wr_lines;
+      for (int p = 0; p < 2; p++) begin
+        if (b_fire[p] && aw_lines[p][b_id[p]].size() != 0) begin
+          wr_lines_owed += aw_lines[p][b_id[p]].pop_front();
+        end
+        if (aw_fire[p]) aw_lines[p][aw_id[p]].push_back(int'(aw_len[p]) + 1);
+      end
+    end
+  end
+
+  rd_lines_counted :
+  assert property (ev_rd_lines == $past({1'b0, r_fire[0]} + {1'b0, r_fire[1]}));
+  wr_lines_not_early :
+  assert property (wr_lines_owed >= 0);
+  wr_lines_settled :
+  assert property (port_idle |-> wr_lines_owed == 0);
+
+  // ----------------------------------------------------------------------------
+  // Error queue
+  // ----------------------------------------------------------------------------
+  // Lanes 4 to 7 hold port-answered records, which wait in their channel
+  // instead of being dropped.
+  bit [`HIC_ERR_W-1:0] err_model[$];
+  bit [`HIC_ERR_W-1:0] err_expected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_model.delete();
+    end else begin
+      if (err_pop && err_model.size() != 0) err_expected = err_model.pop_front();
+      for (int lane = 0; lane < 8; lane++) begin
+        if (err_push[lane]) err_model.push_back(err_lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]);
+      end
+    end
+  end
+
+  err_queue_no_overflow :
+  assert property (err_push_count <= err_free);
+  err_queue_model_count :
+  assert property (err_model.size() == err_count);
+  err_line_kept_or_dropped :
+  assert property ($countones(err_lane_valid[3:0] & ~err_push[3:0]) == err_drop_count);
+  err_drop_fits :
+  assert property (err_drop_count < (1 << ERR_DROP_W));
+  err_drop_reported :
+  assert property (err_drop == $past(err_drop_count[ERR_DROP_W-1:0]));
+  err_pop_nonempty :
+  assert property (err_pop |-> err_count != 0);
+  err_order_kept :
+  assert property (err_valid |-> err_rec == err_expected);
+  // hic_cfg serves three lanes in round robin and holds one record per lane
+  err_lane_paced :
+  assert property (err_valid |=> !err_valid [* 2]);
+
+  for (genvar lane = 4; lane < 8; lane++) begin : g_err_answer
+    err_answer_held :
+    assert property (err_lane_valid[lane] && !err_push[lane] |=> err_lane_valid[lane] && $stable(
+        err_lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]
+    ));
+  end
+
+  err_answer_stall :
+  assert property (!(err_lane_valid[4] && s0_awready) && !(err_lane_valid[5] && s0_arready) &&
+                   !(err_lane_valid[6] && s1_awready) && !(err_lane_valid[7] && s1_arready));
+
+  // ----------------------------------------------------------------------------
+  // Internal invariants
+  // ----------------------------------------------------------------------------
+  rd0_busy_allocated :
+  assert property ((rd_busy[0] & rd0_slot_free) == '0);
+  rd1_busy_allocated :
+  assert property ((rd_busy[1] & rd1_slot_free) == '0);
+  wr0_busy_allocated :
+  assert property ((wr_busy[0] & wr0_slot_free) == '0);
+  wr1_busy_allocated :
+  assert property ((wr_busy[1] & wr1_slot_free) == '0);
+  rd0_head_valid :
+  assert property ((rd0_id_head & ~rd0_txn_valid) == '0);
+  rd1_head_valid :
+  assert property ((rd1_id_head & ~rd1_txn_valid) == '0);
+  wr0_head_valid :
+  assert property ((wr0_id_head & ~wr0_txn_valid) == '0);
+  wr1_head_valid :
+  assert property ((wr1_id_head & ~wr1_txn_valid) == '0);
+  rd_release_live :
+  assert property ((release_rd & ~haz_rd_valid) == '0);
+  wr_release_live :
+  assert property ((release_wr & ~haz_wr_valid) == '0);
+  // The release pulse is registered, so an entry may outlive its transaction
+  // by exactly the release cycle.
+  rd_entry_owned :
+  assert property ((haz_rd_valid & ~release_rd & ~{rd1_txn_valid, rd0_txn_valid}) == '0);
+  wr_entry_owned :
+  assert property ((haz_wr_valid & ~release_wr & ~{wr1_txn_valid, wr0_txn_valid}) == '0);
+
+endmodule
+
+bind hic_port hic_port_chk #(
+    .ERR_DROP_W(ERR_DROP_W)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s0_awid(s0_awid),
+    .s0_awaddr(s0_awaddr),
+    .s0_awlen(s0_awlen),
+    .s0_awsize(s0_awsize),
+    .s0_awburst(s0_awburst),
+    .s0_awvalid(s0_awvalid),
+    .s0_awready(s0_awready),
+    .s0_wdata(s0_wdata),
+    .s0_wstrb(s0_wstrb),
+    .s0_wlast(s0_wlast),
+    .s0_wvalid(s0_wvalid),
+    .s0_wready(s0_wready),
+    .s0_bid(s0_bid),
+    .s0_bresp(s0_bresp),
+    .s0_bvalid(s0_bvalid),
+    .s0_bready(s0_bready),
+    .s0_arid(s0_arid),
+    .s0_araddr(s0_araddr),
+    .s0_arlen(s0_arlen),
+    .s0_arsize(s0_arsize),
+    .s0_arburst(s0_arburst),
+    .s0_arvalid(s0_arvalid),
+    .s0_arready(s0_arready),
+    .s0_rid(s0_rid),
+    .s0_rdata(s0_rdata),
+    .s0_rresp(s0_rresp),
+    .s0_rlast(s0_rlast),
+    .s0_rvalid(s0_rvalid),
+    .s0_rready(s0_rready),
+    .s1_awid(s1_awid),
+    .s1_awaddr(s1_awaddr),
+    .s1_awlen(s1_awlen),
+    .s1_awsize(s1_awsize),
+    .s1_awburst(s1_awburst),
+    .s1_awvalid(s1_awvalid),
+    .s1_awready(s1_awready),
+    .s1_wdata(s1_wdata),
+    .s1_wstrb(s1_wstrb),
+    .s1_wlast(s1_wlast),
+    .s1_wvalid(s1_wvalid),
+    .s1_wready(s1_wready),
+    .s1_bid(s1_bid),
+    .s1_bresp(s1_bresp),
+    .s1_bvalid(s1_bvalid),
+    .s1_bready(s1_bready),
+    .s1_arid(s1_arid),
+    .s1_araddr(s1_araddr),
+    .s1_arlen(s1_arlen),
+    .s1_arsize(s1_arsize),
+    .s1_arburst(s1_arburst),
+    .s1_arvalid(s1_arvalid),
+    .s1_arready(s1_arready),
+    .s1_rid(s1_rid),
+    .s1_rdata(s1_rdata),
+    .s1_rresp(s1_rresp),
+    .s1_rlast(s1_rlast),
+    .s1_rvalid(s1_rvalid),
+    .s1_rready(s1_rready),
+    .lq_valid(lq_valid),
+    .lq_ready(lq_ready),
+    .lq_line(lq_line),
+    .lq_tag(lq_tag),
+    .pc_valid(pc_valid),
+    .pc_tag(pc_tag),
+    .rr_valid(rr_valid),
+    .rr_slot(rr_slot),
+    .br_valid(br_valid),
+    .br_slot(br_slot),
+    .wd_req(wd_req),
+    .wd_slot(wd_slot),
+    .err_valid(err_valid),
+    .err_rec(err_rec),
+    .err_drop(err_drop),
+    .ev_rd_lines(ev_rd_lines),
+    .ev_wr_lines(ev_wr_lines),
+    .port_idle(port_idle),
+    .rd0_slot_free(u_rd0.slot_free_reg),
+    .rd1_slot_free(u_rd1.slot_free_reg),
+    .wr0_slot_free(u_wr0.slot_free_reg),
+    .wr1_slot_free(u_wr1.slot_free_reg),
+    .rd0_txn_valid(u_rd0.txn_valid_reg),
+    .rd1_txn_valid(u_rd1.txn_valid_reg),
+    .rd0_id_head(u_rd0.head_of_id),
+    .rd1_id_head(u_rd1.head_of_id),
+    .wr0_txn_valid(u_wr0.txn_valid_reg),
+    .wr1_txn_valid(u_wr1.txn_valid_reg),
+    .wr0_id_head(u_wr0.head_of_id),
+    .wr1_id_head(u_wr1.head_of_id),
+    .wr0_buffered(u_wr0.w_real),
+    .wr1_buffered(u_wr1.w_real),
+    .haz_rd_valid(u_haz.rd_valid_reg),
+    .haz_wr_valid(u_haz.wr_valid_reg),
+    .release_rd(release_rd),
+    .release_wr(release_wr),
+    .err_lane_valid(err_lane_valid),
+    .err_lane_rec(err_lane_rec),
+    .err_push(err_push),
+    .err_push_count(err_push_count),
+    .err_drop_count(err_drop_count),
+    .err_count(err_count_reg),
+    .err_free(err_free),
+    .err_pop(err_pop)
+);

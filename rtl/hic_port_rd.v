@@ -1,0 +1,736 @@
+// ============================================================================
+// hic_port_rd.v : host read channel, line split and responses
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_port_rd #(
+    parameter integer PORT       = 0,
+    parameter integer KEY_W      = 12,
+    parameter integer PEND_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire                   cfg_enable,
+    input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
+
+    // host read address and data
+    input  wire [  `HIC_ID_W-1:0] s_arid,
+    input  wire [`HIC_ADDR_W-1:0] s_araddr,
+    input  wire [ `HIC_LEN_W-1:0] s_arlen,
+    input  wire [            2:0] s_arsize,
+    input  wire [            1:0] s_arburst,
+    input  wire                   s_arvalid,
+    output wire                   s_arready,
+    output wire [  `HIC_ID_W-1:0] s_rid,
+    output wire [`HIC_DATA_W-1:0] s_rdata,
+    output wire [            1:0] s_rresp,
+    output wire                   s_rlast,
+    output wire                   s_rvalid,
+    input  wire                   s_rready,
+
+    // hazard table
+    output wire                           haz_insert,
+    output wire [        `HIC_SLOT_W-1:0] haz_index,
+    output wire [              KEY_W-1:0] haz_key,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_low,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_high,
+    input  wire [    2*`HIC_WR_SLOTS-1:0] haz_wait_wr,
+    input  wire [    2*`HIC_WR_SLOTS-1:0] release_wr,
+    output wire [      `HIC_RD_SLOTS-1:0] haz_release,
+
+    // lookup stream
+    output wire                   lq_valid,
+    input  wire                   lq_ready,
+    output wire [`HIC_LINE_W-1:0] lq_line,
+    output wire [ `HIC_TAG_W-1:0] lq_tag,
+
+    // completions
+    input wire [           4-1:0] pc_valid,
+    input wire [4*`HIC_TAG_W-1:0] pc_tag,
+    input wire [         4*2-1:0] pc_resp,
+    input wire [           4-1:0] pc_zero,
+    input wire                    rr_valid,
+    input wire [ `HIC_SLOT_W-1:0] rr_slot,
+    input wire [ `HIC_DATA_W-1:0] rr_data,
+    input wire [             1:0] rr_resp,
+
+    // errors, events and status
+    output wire                  err_valid,
+    output wire [`HIC_ERR_W-1:0] err_rec,
+    input  wire                  err_taken,
+    output wire                  line_err_valid,
+    output wire [`HIC_ERR_W-1:0] line_err_rec,
+    output wire                  ev_line,
+    output wire                  ev_error,
+    output wire                  idle
+);
+
+  localparam integer Txns = `HIC_RD_SLOTS;
+  localparam integer Slots = `HIC_RD_SLOTS;
+  localparam integer SlotW = `HIC_SLOT_W;
+  localparam integer TxnW = `HIC_SLOT_W;
+  localparam integer LineW = `HIC_LINE_IN_PAGE_W;
+  localparam integer WaitW = 2 * `HIC_WR_SLOTS;
+  localparam integer PendW = $clog2(PEND_DEPTH);
+  localparam integer Lanes = 5;
+  localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
+  localparam [0:0] PortBit = PORT[0:0];
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  function automatic [SlotW-1:0] lowest_set;
+    input [Slots-1:0] bits;
+    integer index;
+    begin
+      lowest_set = {SlotW{1'b0}};
+      for (index = Slots - 1; index >= 0; index = index - 1) begin
+        if (bits[index]) begin
+          lowest_set = index[SlotW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SlotW-1:0] one_hot_index;
+    input [Slots-1:0] bits;
+    integer index;
+    begin
+      one_hot_index = {SlotW{1'b0}};
+      for (index = 0; index < Slots; index = index + 1) begin
+        if (bits[index]) begin
+          one_hot_index = one_hot_index | index[SlotW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // State
+  // ----------------------------------------------------------------------------
+  // transactions
+  reg  [       Txns-1:0] txn_valid_reg;
+  reg  [       Txns-1:0] txn_error_reg;
+  reg  [       Txns-1:0] txn_split_reg;
+  reg  [       Txns-1:0] txn_first_ready_reg;
+  reg  [  `HIC_ID_W-1:0] txn_id_reg          [      0:Txns-1];
+  reg  [ `HIC_LEN_W-1:0] txn_len_reg         [      0:Txns-1];
+  reg  [            1:0] txn_resp_reg        [      0:Txns-1];
+  reg  [      SlotW-1:0] txn_first_slot_reg  [      0:Txns-1];
+  reg  [        LineW:0] txn_left_reg        [      0:Txns-1];
+  reg  [       Txns-1:0] release_reg;
+
+  // line slots
+  reg  [      Slots-1:0] slot_free_reg;
+  reg  [      Slots-1:0] slot_ready_reg;
+  reg  [      Slots-1:0] slot_first_reg;
+  reg  [      Slots-1:0] slot_zero_reg;
+  reg  [            1:0] slot_resp_reg       [     0:Slots-1];
+  reg  [       TxnW-1:0] slot_txn_reg        [     0:Slots-1];
+  reg  [      SlotW-1:0] slot_next_reg       [     0:Slots-1];
+
+  // bursts waiting to present lines
+  reg  [       TxnW-1:0] pend_txn_reg        [0:PEND_DEPTH-1];
+  reg  [`HIC_LINE_W-1:0] pend_line_reg       [0:PEND_DEPTH-1];
+  reg  [      LineW-1:0] pend_mask_reg       [0:PEND_DEPTH-1];
+  reg  [      LineW-1:0] pend_len_reg        [0:PEND_DEPTH-1];
+  reg  [      WaitW-1:0] pend_wait_reg       [0:PEND_DEPTH-1];
+  reg  [      PendW-1:0] pend_head_reg;
+  reg  [      PendW-1:0] pend_tail_reg;
+  reg  [        PendW:0] pend_count_reg;
+  reg  [      LineW-1:0] split_beat_reg;
+  reg  [      SlotW-1:0] previous_slot_reg;
+
+  // lookup register
+  reg                    lq_valid_reg;
+  reg  [`HIC_LINE_W-1:0] lq_line_reg;
+  reg  [      SlotW-1:0] lq_slot_reg;
+
+  // response engine
+  reg                    cur_active_reg;
+  reg  [       TxnW-1:0] cur_txn_reg;
+  reg  [      SlotW-1:0] cur_slot_reg;
+  reg  [ `HIC_LEN_W-1:0] cur_left_reg;
+  reg                    cur_error_reg;
+  reg  [            1:0] cur_resp_reg;
+  reg  [  `HIC_ID_W-1:0] cur_id_reg;
+
+  // read buffer output, skid and R registers
+  reg                    mid_valid_reg;
+  reg  [  `HIC_ID_W-1:0] mid_id_reg;
+  reg  [            1:0] mid_resp_reg;
+  reg                    mid_last_reg;
+  reg                    mid_zero_reg;
+  reg                    skid_valid_reg;
+  reg  [  `HIC_ID_W-1:0] skid_id_reg;
+  reg  [`HIC_DATA_W-1:0] skid_data_reg;
+  reg  [            1:0] skid_resp_reg;
+  reg                    skid_last_reg;
+  reg                    out_valid_reg;
+  reg  [  `HIC_ID_W-1:0] out_id_reg;
+  reg  [`HIC_DATA_W-1:0] out_data_reg;
+  reg  [            1:0] out_resp_reg;
+  reg                    out_last_reg;
+
+  // error records
+  reg                    err_valid_reg;
+  reg  [ `HIC_ERR_W-1:0] err_rec_reg;
+  reg                    ev_error_reg;
+  reg                    line_err_valid_reg;
+  reg  [  `HIC_ID_W-1:0] line_err_id_reg;
+  reg  [            1:0] line_err_resp_reg;
+
+  // ----------------------------------------------------------------------------
+  // Address check
+  // ----------------------------------------------------------------------------
+  wire                   dec_error;
+  wire [            1:0] dec_resp;
+  wire [            7:0] dec_code;
+  wire [      LineW-1:0] dec_mask;
+  wire [      LineW-1:0] dec_low;
+  wire [      LineW-1:0] dec_high;
+
+  hic_port_dec u_dec (
+      .cfg_enable    (cfg_enable),
+      .cfg_host_pages(cfg_host_pages),
+      .line_address  (s_araddr[`HIC_ADDR_W-1:6]),
+      .len           (s_arlen),
+      .size          (s_arsize),
+      .burst         (s_arburst),
+      .error         (dec_error),
+      .error_resp    (dec_resp),
+      .error_code    (dec_code),
+      .wrap_mask     (dec_mask),
+      .range_low     (dec_low),
+      .range_high    (dec_high)
+  );
+
+  // ----------------------------------------------------------------------------
+  // AR acceptance
+  // ----------------------------------------------------------------------------
+  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
+  wire txn_available = |txn_allocatable;
+  wire [TxnW-1:0] new_txn = lowest_set(txn_allocatable);
+  wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
+
+  // A port-answered burst holds its record here until the error queue takes
+  // it, so AR stalls rather than lose a second record behind it.
+  assign s_arready = rst_n && txn_available && !pend_full && !err_valid_reg;
+
+  wire ar_accept = s_arvalid && s_arready;
+  wire ar_real = ar_accept && !dec_error;
+  wire ar_error = ar_accept && dec_error;
+
+  assign haz_insert = ar_real;
+  assign haz_index  = new_txn;
+  assign haz_key    = s_araddr[12+KEY_W-1:12];
+  assign haz_low    = dec_low;
+  assign haz_high   = dec_high;
+
+  // ----------------------------------------------------------------------------
+  // Line split
+  // ----------------------------------------------------------------------------
+  // An idle port takes a new burst straight from the AR channel, so its first
+  // line is in the lookup register at the end of the handshake cycle.
+  wire head_from_input = (pend_count_reg == {(PendW + 1) {1'b0}});
+  wire head_valid = head_from_input ? ar_real : 1'b1;
+  wire [TxnW-1:0] head_txn = head_from_input ? new_txn : pend_txn_reg[pend_head_reg];
+  wire [`HIC_LINE_W-1:0] head_line = head_from_input ? s_araddr[`HIC_ADDR_W-1:6] :
+      pend_line_reg[pend_head_reg];
+  wire [LineW-1:0] head_mask = head_from_input ? dec_mask : pend_mask_reg[pend_head_reg];
+  wire [LineW-1:0] head_len = head_from_input ? s_arlen[LineW-1:0] : pend_len_reg[pend_head_reg];
+  wire head_clear = head_from_input ? ~|haz_wait_wr : ~|pend_wait_reg[pend_head_reg];
+  wire [LineW-1:0] head_beat = head_from_input ? {LineW{1'b0}} : split_beat_reg;
+
+  wire slot_available = |slot_free_reg;
+  wire [SlotW-1:0] issue_slot = lowest_set(slot_free_reg);
+  wire lq_free = !lq_valid_reg || lq_ready;
+  wire issue = head_valid && head_clear && slot_available && lq_free;
+  wire issue_last = (head_beat == head_len);
+  wire [LineW-1:0] issue_sum = head_line[LineW-1:0] + head_beat;
+  wire [LineW-1:0] issue_offset = (issue_sum & head_mask) | (head_line[LineW-1:0] & ~head_mask);
+
+  wire pend_push = ar_real && !(head_from_input && issue && issue_last);
+  wire pend_pop = issue && issue_last && !head_from_input;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_head_reg  <= {PendW{1'b0}};
+      pend_tail_reg  <= {PendW{1'b0}};
+      pend_count_reg <= {(PendW + 1) {1'b0}};
+      split_beat_reg <= {LineW{1'b0}};
+    end else begin
+      if (pend_push) begin
+        pend_tail_reg <= pend_tail_reg + 1'b1;
+      end
+      if (pend_pop) begin
+        pend_head_reg <= pend_head_reg + 1'b1;
+      end
+      if (pend_push && !pend_pop) begin
+        pend_count_reg <= pend_count_reg + 1'b1;
+      end else if (pend_pop && !pend_push) begin
+        pend_count_reg <= pend_count_reg - 1'b1;
+      end
+      if (issue) begin
+        split_beat_reg <= issue_last ? {LineW{1'b0}} : head_beat + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : pend_wait_update
+    integer entry;
+    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
+      pend_wait_reg[entry] <= pend_wait_reg[entry] & ~release_wr;
+    end
+    if (pend_push) begin
+      pend_txn_reg[pend_tail_reg]  <= new_txn;
+      pend_line_reg[pend_tail_reg] <= s_araddr[`HIC_ADDR_W-1:6];
+      pend_mask_reg[pend_tail_reg] <= dec_mask;
+      pend_len_reg[pend_tail_reg]  <= s_arlen[LineW-1:0];
+      pend_wait_reg[pend_tail_reg] <= haz_wait_wr & ~release_wr;
+    end
+    if (issue) begin
+      previous_slot_reg <= issue_slot;
+    end
+  end
+
+  // lookup register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_valid_reg <= 1'b0;
+    end else if (lq_free) begin
+      lq_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      lq_line_reg <= {head_line[`HIC_LINE_W-1:LineW], issue_offset};
+      lq_slot_reg <= issue_slot;
+    end
+  end
+
+  assign lq_valid = lq_valid_reg && rst_n;
+  assign lq_line  = lq_line_reg;
+  assign lq_tag   = {PortBit, 1'b0, lq_slot_reg};
+
+  // ----------------------------------------------------------------------------
+  // Completions
+  // ----------------------------------------------------------------------------
+  // Any downstream error reaches the host as SLVERR and EXOKAY as OKAY.
+  wire             rr_failed = rr_resp[1];
+  wire [      1:0] rr_host_resp = rr_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+
+  reg  [Lanes-1:0] lane_hit;
+  reg  [SlotW-1:0] lane_slot                                                    [0:Lanes-1];
+  reg  [      1:0] lane_resp                                                    [0:Lanes-1];
+  reg  [Lanes-1:0] lane_zero;
+  reg  [ TxnW-1:0] lane_txn                                                     [0:Lanes-1];
+  reg  [Lanes-1:0] lane_first;
+  reg  [ Txns-1:0] txn_done_any;
+  reg  [  LineW:0] txn_done_count                                               [ 0:Txns-1];
+  reg  [ Txns-1:0] txn_first_done;
+  reg  [Slots-1:0] slot_done;
+  reg  [      1:0] slot_done_resp                                               [0:Slots-1];
+  reg  [Slots-1:0] slot_done_zero;
+
+  always @* begin : completion_decode
+    integer entry;
+    integer lane;
+    lane_hit[0]  = rr_valid;
+    lane_slot[0] = rr_slot;
+    lane_resp[0] = rr_host_resp;
+    lane_zero[0] = 1'b0;
+    for (lane = 1; lane < Lanes; lane = lane + 1) begin
+      lane_hit[lane] = pc_valid[lane-1] &&
+          (pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_PORT] == PortBit) &&
+          !pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_WRITE];
+      lane_slot[lane] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
+      lane_resp[lane] = pc_resp[(lane-1)*2+:2];
+      lane_zero[lane] = pc_zero[lane-1];
+    end
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      lane_txn[lane]   = slot_txn_reg[lane_slot[lane]];
+      lane_first[lane] = slot_first_reg[lane_slot[lane]];
+    end
+
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      txn_done_count[entry] = {(LineW + 1) {1'b0}};
+      txn_first_done[entry] = 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (lane_hit[lane] && (lane_txn[lane] == entry[TxnW-1:0])) begin
+          txn_done_count[entry] = txn_done_count[entry] + 1'b1;
+          txn_first_done[entry] = txn_first_done[entry] | lane_first[lane];
+        end
+      end
+      txn_done_any[entry] = (txn_done_count[entry] != {(LineW + 1) {1'b0}});
+    end
+
+    for (entry = 0; entry < Slots; entry = entry + 1) begin
+      slot_done[entry]      = 1'b0;
+      slot_done_resp[entry] = `HIC_RESP_OKAY;
+      slot_done_zero[entry] = 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (lane_hit[lane] && (lane_slot[lane] == entry[SlotW-1:0])) begin
+          slot_done[entry]      = 1'b1;
+          slot_done_resp[entry] = lane_resp[lane];
+          slot_done_zero[entry] = lane_zero[lane];
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Response engine
+  // ----------------------------------------------------------------------------
+  wire [Txns-1:0] head_of_id;
+  wire [Txns-1:0] eligible = txn_valid_reg & head_of_id &
+      (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
+  wire [Txns-1:0] pick_grant;
+  wire pick_any = |eligible;
+  wire [TxnW-1:0] pick_txn = one_hot_index(pick_grant);
+
+  // A line that returns while nothing is waiting starts its burst from the
+  // return lane, which saves the read buffer round trip on an idle port.
+  wire [TxnW-1:0] return_txn = slot_txn_reg[rr_slot];
+  wire return_start = rr_valid && slot_first_reg[rr_slot] && txn_valid_reg[return_txn] &&
+      head_of_id[return_txn] && txn_split_reg[return_txn] && !txn_error_reg[return_txn];
+
+  wire src_pick = !cur_active_reg && pick_any;
+  wire src_valid = cur_active_reg || pick_any || return_start;
+  wire [TxnW-1:0] src_txn = cur_active_reg ? cur_txn_reg : src_pick ? pick_txn : return_txn;
+  wire [SlotW-1:0] src_slot = cur_active_reg ? cur_slot_reg : src_pick ?
+      txn_first_slot_reg[pick_txn] : rr_slot;
+  wire src_error = cur_active_reg ? cur_error_reg : src_pick && txn_error_reg[pick_txn];
+  wire [1:0] src_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[src_txn];
+  wire [`HIC_ID_W-1:0] src_id = cur_active_reg ? cur_id_reg : txn_id_reg[src_txn];
+  wire [`HIC_LEN_W-1:0] src_left = cur_active_reg ? cur_left_reg : txn_len_reg[src_txn];
+  wire src_ready = slot_ready_reg[src_slot];
+  wire src_bypass = rr_valid && (rr_slot == src_slot) && !src_ready;
+  wire src_last = (src_left == {`HIC_LEN_W{1'b0}});
+
+  // output occupancy after this cycle's pop
+  wire out_pop = out_valid_reg && s_rready;
+  wire [1:0] held_next = {1'b0, out_valid_reg} + {1'b0, skid_valid_reg} +
+      {1'b0, mid_valid_reg} - {1'b0, out_pop};
+  wire room_buffer = (held_next <= 2'd1);
+  wire room_direct = (held_next == 2'd0);
+
+  wire fire_buffer = src_valid && !src_error && src_ready && room_buffer;
+  wire fire_direct = src_valid && (src_error || src_bypass) && room_direct;
+  wire fire = fire_buffer || fire_direct;
+  wire fire_slot = fire && !src_error;
+  wire [`HIC_DATA_W-1:0] direct_data = src_error ? {`HIC_DATA_W{1'b0}} : rr_data;
+  wire [1:0] direct_resp = src_error ? src_error_resp : rr_host_resp;
+
+  hic_rr_arb #(
+      .N(Txns)
+  ) u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (eligible),
+      .advance(fire && src_pick),
+      .grant  (pick_grant)
+  );
+
+  hic_port_idq #(
+      .ENTRIES(Txns),
+      .INDEX_W(TxnW)
+  ) u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(ar_accept),
+      .alloc_index(new_txn),
+      .alloc_id   (s_arid),
+      .free_valid (fire && src_last),
+      .free_index (src_txn),
+      .free_id    (src_id),
+      .head       (head_of_id)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_active_reg <= 1'b0;
+    end else if (fire) begin
+      cur_active_reg <= !src_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire) begin
+      cur_txn_reg   <= src_txn;
+      cur_slot_reg  <= slot_next_reg[src_slot];
+      cur_left_reg  <= src_left - 1'b1;
+      cur_error_reg <= src_error;
+      cur_resp_reg  <= src_error_resp;
+      cur_id_reg    <= src_id;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Transaction and slot tables
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin : table_control
+    integer entry;
+    if (!rst_n) begin
+      txn_valid_reg       <= {Txns{1'b0}};
+      txn_split_reg       <= {Txns{1'b0}};
+      txn_first_ready_reg <= {Txns{1'b0}};
+      release_reg         <= {Txns{1'b0}};
+      slot_free_reg       <= {Slots{1'b1}};
+      slot_ready_reg      <= {Slots{1'b0}};
+      slot_first_reg      <= {Slots{1'b0}};
+    end else begin
+      for (entry = 0; entry < Txns; entry = entry + 1) begin
+        release_reg[entry] <= txn_valid_reg[entry] && !txn_error_reg[entry] &&
+            txn_done_any[entry] && (txn_done_count[entry] == txn_left_reg[entry]);
+      end
+      txn_first_ready_reg <= txn_first_ready_reg | txn_first_done;
+      slot_ready_reg      <= slot_ready_reg | slot_done;
+
+      if (ar_accept) begin
+        txn_valid_reg[new_txn]       <= 1'b1;
+        txn_split_reg[new_txn]       <= dec_error;
+        txn_first_ready_reg[new_txn] <= 1'b0;
+      end
+
+      if (issue) begin
+        slot_free_reg[issue_slot]  <= 1'b0;
+        slot_ready_reg[issue_slot] <= 1'b0;
+        slot_first_reg[issue_slot] <= (head_beat == {LineW{1'b0}});
+        if (issue_last) begin
+          txn_split_reg[head_txn] <= 1'b1;
+        end
+      end
+
+      if (fire_slot) begin
+        slot_free_reg[src_slot]  <= 1'b1;
+        slot_ready_reg[src_slot] <= 1'b0;
+        slot_first_reg[src_slot] <= 1'b0;
+      end
+      if (fire && src_last) begin
+        txn_valid_reg[src_txn] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : table_data
+    integer entry;
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      txn_left_reg[entry] <= txn_left_reg[entry] - txn_done_count[entry];
+    end
+    for (entry = 0; entry < Slots; entry = entry + 1) begin
+      if (slot_done[entry]) begin
+        slot_resp_reg[entry] <= slot_done_resp[entry];
+        slot_zero_reg[entry] <= slot_done_zero[entry];
+      end
+    end
+    if (ar_accept) begin
+      txn_error_reg[new_txn] <= dec_error;
+      txn_id_reg[new_txn]    <= s_arid;
+      txn_len_reg[new_txn]   <= s_arlen;
+      txn_resp_reg[new_txn]  <= dec_resp;
+      txn_left_reg[new_txn]  <= {1'b0, s_arlen[LineW-1:0]} + 1'b1;
+    end
+    if (issue) begin
+      slot_txn_reg[issue_slot] <= head_txn;
+      if (head_beat == {LineW{1'b0}}) begin
+        txn_first_slot_reg[head_txn] <= issue_slot;
+      end else begin
+        slot_next_reg[previous_slot_reg] <= issue_slot;
+      end
+    end
+  end
+
+  assign haz_release = release_reg;
+
+  // ----------------------------------------------------------------------------
+  // Read buffer
+  // ----------------------------------------------------------------------------
+  wire [`HIC_DATA_W-1:0] buffer_data;
+
+  hic_ram_1r1w #(
+      .WIDTH(`HIC_DATA_W),
+      .DEPTH(Slots)
+  ) u_buffer (
+      .clk  (clk),
+      .wen  (rr_valid),
+      .waddr(rr_slot),
+      .wdata(rr_data),
+      .ren  (fire_buffer),
+      .raddr(src_slot),
+      .rdata(buffer_data)
+  );
+
+  wire [`HIC_DATA_W-1:0] mid_data = mid_zero_reg ? {`HIC_DATA_W{1'b0}} : buffer_data;
+
+  // ----------------------------------------------------------------------------
+  // R output
+  // ----------------------------------------------------------------------------
+  wire out_open = !out_valid_reg || out_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mid_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      out_valid_reg  <= 1'b0;
+    end else begin
+      mid_valid_reg <= fire_buffer;
+      if (out_open) begin
+        out_valid_reg  <= skid_valid_reg || mid_valid_reg || fire_direct;
+        skid_valid_reg <= skid_valid_reg && mid_valid_reg;
+      end else if (mid_valid_reg) begin
+        skid_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire_buffer) begin
+      mid_id_reg   <= src_id;
+      mid_resp_reg <= slot_resp_reg[src_slot];
+      mid_last_reg <= src_last;
+      mid_zero_reg <= slot_zero_reg[src_slot];
+    end
+    if (out_open) begin
+      if (skid_valid_reg) begin
+        out_id_reg   <= skid_id_reg;
+        out_data_reg <= skid_data_reg;
+        out_resp_reg <= skid_resp_reg;
+        out_last_reg <= skid_last_reg;
+      end else if (mid_valid_reg) begin
+        out_id_reg   <= mid_id_reg;
+        out_data_reg <= mid_data;
+        out_resp_reg <= mid_resp_reg;
+        out_last_reg <= mid_last_reg;
+      end else begin
+        out_id_reg   <= src_id;
+        out_data_reg <= direct_data;
+        out_resp_reg <= direct_resp;
+        out_last_reg <= src_last;
+      end
+    end
+    if (mid_valid_reg && (skid_valid_reg || !out_open)) begin
+      skid_id_reg   <= mid_id_reg;
+      skid_data_reg <= mid_data;
+      skid_resp_reg <= mid_resp_reg;
+      skid_last_reg <= mid_last_reg;
+    end
+  end
+
+  assign s_rvalid = out_valid_reg && rst_n;
+  assign s_rid    = out_id_reg;
+  assign s_rdata  = out_data_reg;
+  assign s_rresp  = out_resp_reg;
+  assign s_rlast  = out_last_reg;
+
+  // ----------------------------------------------------------------------------
+  // Port-answered record
+  // ----------------------------------------------------------------------------
+  reg [ `HIC_ERR_INFO] answer_info;
+  reg [`HIC_ERR_W-1:0] answer_rec;
+
+  always @* begin
+    answer_info                  = 0;
+    answer_info[AnswerInfoW-1:0] = {s_arburst, s_arsize, s_arlen};
+
+    answer_rec                   = {`HIC_ERR_W{1'b0}};
+    answer_rec[`HIC_ERR_CODE]    = dec_code;
+    answer_rec[`HIC_ERR_ID]      = s_arid;
+    answer_rec[`HIC_ERR_PORT]    = PortBit;
+    answer_rec[`HIC_ERR_WRITE]   = 1'b0;
+    answer_rec[`HIC_ERR_RESP]    = dec_resp;
+    answer_rec[`HIC_ERR_ADDR]    = s_araddr;
+    answer_rec[`HIC_ERR_INFO]    = answer_info;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      ev_error_reg  <= 1'b0;
+    end else begin
+      if (ar_error) begin
+        err_valid_reg <= 1'b1;
+      end else if (err_taken) begin
+        err_valid_reg <= 1'b0;
+      end
+      ev_error_reg <= ar_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_error) begin
+      err_rec_reg <= answer_rec;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_rec   = err_rec_reg;
+
+  // ----------------------------------------------------------------------------
+  // Demand line record
+  // ----------------------------------------------------------------------------
+  // The host line of every slot is kept for the record of a failed return.
+  wire [`HIC_LINE_W-1:0] failed_line;
+
+  hic_ram_1r1w #(
+      .WIDTH(`HIC_LINE_W),
+      .DEPTH(Slots)
+  ) u_line_table (
+      .clk  (clk),
+      .wen  (issue),
+      .waddr(issue_slot),
+      .wdata({head_line[`HIC_LINE_W-1:LineW], issue_offset}),
+      .ren  (rr_valid && rr_failed),
+      .raddr(rr_slot),
+      .rdata(failed_line)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_err_valid_reg <= 1'b0;
+    end else begin
+      line_err_valid_reg <= rr_valid && rr_failed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rr_valid && rr_failed) begin
+      line_err_id_reg   <= txn_id_reg[return_txn];
+      line_err_resp_reg <= rr_resp;
+    end
+  end
+
+  reg [ `HIC_ERR_INFO] line_info;
+  reg [`HIC_ERR_W-1:0] line_rec;
+
+  // info bit 2 marks the far port, which never returns on this lane
+  always @* begin
+    line_info                = 0;
+    line_info[1:0]           = line_err_resp_reg;
+
+    line_rec                 = {`HIC_ERR_W{1'b0}};
+    line_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_RD;
+    line_rec[`HIC_ERR_ID]    = line_err_id_reg;
+    line_rec[`HIC_ERR_PORT]  = PortBit;
+    line_rec[`HIC_ERR_WRITE] = 1'b0;
+    line_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;
+    line_rec[`HIC_ERR_ADDR]  = {failed_line, {(`HIC_ADDR_W - `HIC_LINE_W) {1'b0}}};
+    line_rec[`HIC_ERR_INFO]  = line_info;
+  end
+
+  assign line_err_valid = line_err_valid_reg;
+  assign line_err_rec = line_rec;
+
+  // ----------------------------------------------------------------------------
+  // Events and status
+  // ----------------------------------------------------------------------------
+  assign ev_line = out_pop;
+  assign ev_error = ev_error_reg;
+  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !mid_valid_reg && !skid_valid_reg &&
+      !out_valid_reg && !err_valid_reg && !line_err_valid_reg;
+
+endmodule

@@ -1,0 +1,661 @@
+// ============================================================================
+// hic_port_wr.v : host write channel, write buffer and responses
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_port_wr #(
+    parameter integer PORT       = 0,
+    parameter integer KEY_W      = 12,
+    parameter integer PEND_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration
+    input wire                   cfg_enable,
+    input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
+
+    // host write address, data and response
+    input  wire [  `HIC_ID_W-1:0] s_awid,
+    input  wire [`HIC_ADDR_W-1:0] s_awaddr,
+    input  wire [ `HIC_LEN_W-1:0] s_awlen,
+    input  wire [            2:0] s_awsize,
+    input  wire [            1:0] s_awburst,
+    input  wire                   s_awvalid,
+    output wire                   s_awready,
+    input  wire [`HIC_DATA_W-1:0] s_wdata,
+    input  wire [`HIC_STRB_W-1:0] s_wstrb,
+    input  wire                   s_wvalid,
+    output wire                   s_wready,
+    output wire [  `HIC_ID_W-1:0] s_bid,
+    output wire [            1:0] s_bresp,
+    output wire                   s_bvalid,
+    input  wire                   s_bready,
+
+    // hazard table
+    output wire                           haz_insert,
+    output wire [       `HIC_WSLOT_W-1:0] haz_index,
+    output wire [              KEY_W-1:0] haz_key,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_low,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_high,
+    input  wire [    2*`HIC_WR_SLOTS-1:0] haz_wait_wr,
+    input  wire [    2*`HIC_RD_SLOTS-1:0] haz_wait_rd,
+    input  wire [    2*`HIC_WR_SLOTS-1:0] release_wr,
+    input  wire [    2*`HIC_RD_SLOTS-1:0] release_rd,
+    output wire [      `HIC_WR_SLOTS-1:0] haz_release,
+
+    // lookup stream
+    output wire                   lq_valid,
+    input  wire                   lq_ready,
+    output wire [`HIC_LINE_W-1:0] lq_line,
+    output wire [ `HIC_TAG_W-1:0] lq_tag,
+
+    // completions
+    input wire [           4-1:0] pc_valid,
+    input wire [4*`HIC_TAG_W-1:0] pc_tag,
+    input wire [         4*2-1:0] pc_resp,
+    input wire                    br_valid,
+    input wire [`HIC_WSLOT_W-1:0] br_slot,
+    input wire [             1:0] br_resp,
+
+    // write data fetch
+    input  wire                    wd_req,
+    input  wire [`HIC_WSLOT_W-1:0] wd_slot,
+    output wire [ `HIC_DATA_W-1:0] wd_data,
+    output wire [ `HIC_STRB_W-1:0] wd_strb,
+
+    // errors, events and status
+    output wire                  err_valid,
+    output wire [`HIC_ERR_W-1:0] err_rec,
+    input  wire                  err_taken,
+    output wire                  line_err_valid,
+    output wire [`HIC_ERR_W-1:0] line_err_rec,
+    output wire [  `HIC_LEN_W:0] ev_lines,
+    output wire                  ev_error,
+    output wire                  idle
+);
+
+  localparam integer Txns = `HIC_WR_SLOTS;
+  localparam integer Slots = `HIC_WR_SLOTS;
+  localparam integer SlotW = `HIC_WSLOT_W;
+  localparam integer TxnW = `HIC_WSLOT_W;
+  localparam integer LineW = `HIC_LINE_IN_PAGE_W;
+  localparam integer WaitWrW = 2 * `HIC_WR_SLOTS;
+  localparam integer WaitRdW = 2 * `HIC_RD_SLOTS;
+  localparam integer PendW = $clog2(PEND_DEPTH);
+  localparam integer Lanes = 5;
+  localparam integer OrderW = TxnW + 1 + `HIC_LINE_W + LineW + `HIC_LEN_W;
+  localparam integer LineQueueW = SlotW + `HIC_LINE_W + 1;
+  localparam integer BufferW = `HIC_STRB_W + `HIC_DATA_W;
+  localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
+  localparam [0:0] PortBit = PORT[0:0];
+
+  // ----------------------------------------------------------------------------
+  // Helpers
+  // ----------------------------------------------------------------------------
+  function automatic [SlotW-1:0] lowest_set;
+    input [Slots-1:0] bits;
+    integer index;
+    begin
+      lowest_set = {SlotW{1'b0}};
+      for (index = Slots - 1; index >= 0; index = index - 1) begin
+        if (bits[index]) begin
+          lowest_set = index[SlotW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [SlotW-1:0] one_hot_index;
+    input [Slots-1:0] bits;
+    integer index;
+    begin
+      one_hot_index = {SlotW{1'b0}};
+      for (index = 0; index < Slots; index = index + 1) begin
+        if (bits[index]) begin
+          one_hot_index = one_hot_index | index[SlotW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // State
+  // ----------------------------------------------------------------------------
+  // transactions
+  reg  [       Txns-1:0] txn_valid_reg;
+  reg  [       Txns-1:0] txn_error_reg;
+  reg  [       Txns-1:0] txn_data_done_reg;
+  reg  [       Txns-1:0] txn_slverr_reg;
+  reg  [       Txns-1:0] txn_decerr_reg;
+  reg  [  `HIC_ID_W-1:0] txn_id_reg         [      0:Txns-1];
+  reg  [ `HIC_LEN_W-1:0] txn_len_reg        [      0:Txns-1];
+  reg  [            1:0] txn_resp_reg       [      0:Txns-1];
+  reg  [        LineW:0] txn_left_reg       [      0:Txns-1];
+  reg  [       Txns-1:0] release_reg;
+
+  // line slots
+  reg  [      Slots-1:0] slot_free_reg;
+  reg  [       TxnW-1:0] slot_txn_reg       [     0:Slots-1];
+
+  // hazard waits of bursts that have lines still to present
+  reg  [    WaitWrW-1:0] pend_wait_wr_reg   [0:PEND_DEPTH-1];
+  reg  [    WaitRdW-1:0] pend_wait_rd_reg   [0:PEND_DEPTH-1];
+  reg  [      PendW-1:0] pend_head_reg;
+  reg  [      PendW-1:0] pend_tail_reg;
+  reg  [        PendW:0] pend_count_reg;
+
+  // W beat position
+  reg  [ `HIC_LEN_W-1:0] beat_reg;
+
+  // lookup register
+  reg                    lq_valid_reg;
+  reg  [`HIC_LINE_W-1:0] lq_line_reg;
+  reg  [      SlotW-1:0] lq_slot_reg;
+
+  // B register
+  reg                    b_valid_reg;
+  reg  [  `HIC_ID_W-1:0] b_id_reg;
+  reg  [            1:0] b_resp_reg;
+  reg  [   `HIC_LEN_W:0] b_lines_reg;
+
+  // error records
+  reg                    err_valid_reg;
+  reg  [ `HIC_ERR_W-1:0] err_rec_reg;
+  reg                    ev_error_reg;
+  reg                    line_err_valid_reg;
+  reg  [  `HIC_ID_W-1:0] line_err_id_reg;
+  reg  [            1:0] line_err_resp_reg;
+
+  // ----------------------------------------------------------------------------
+  // Address check
+  // ----------------------------------------------------------------------------
+  wire                   dec_error;
+  wire [            1:0] dec_resp;
+  wire [            7:0] dec_code;
+  wire [      LineW-1:0] dec_mask;
+  wire [      LineW-1:0] dec_low;
+  wire [      LineW-1:0] dec_high;
+
+  hic_port_dec u_dec (
+      .cfg_enable    (cfg_enable),
+      .cfg_host_pages(cfg_host_pages),
+      .line_address  (s_awaddr[`HIC_ADDR_W-1:6]),
+      .len           (s_awlen),
+      .size          (s_awsize),
+      .burst         (s_awburst),
+      .error         (dec_error),
+      .error_resp    (dec_resp),
+      .error_code    (dec_code),
+      .wrap_mask     (dec_mask),
+      .range_low     (dec_low),
+      .range_high    (dec_high)
+  );
+
+  // ----------------------------------------------------------------------------
+  // AW acceptance
+  // ----------------------------------------------------------------------------
+  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
+  wire txn_available = |txn_allocatable;
+  wire [TxnW-1:0] new_txn = lowest_set(txn_allocatable);
+  wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
+  wire order_full;
+
+  // A port-answered burst holds its record here until the error queue takes
+  // it, so AW stalls rather than lose a second record behind it.
+  assign s_awready = rst_n && txn_available && !pend_full && !order_full && !err_valid_reg;
+
+  wire aw_accept = s_awvalid && s_awready;
+  wire aw_real = aw_accept && !dec_error;
+  wire aw_error = aw_accept && dec_error;
+
+  assign haz_insert = aw_real;
+  assign haz_index  = new_txn;
+  assign haz_key    = s_awaddr[12+KEY_W-1:12];
+  assign haz_low    = dec_low;
+  assign haz_high   = dec_high;
+
+  // ----------------------------------------------------------------------------
+  // W beats into the write buffer
+  // ----------------------------------------------------------------------------
+  wire order_empty;
+
+  // queue status for the bound checker
+  wire [$clog2(Txns+1)-1:0] order_count;
+  wire line_full;
+  wire [$clog2(Slots+1)-1:0] line_count;
+
+  wire [OrderW-1:0] order_head;
+  wire [TxnW-1:0] order_txn;
+  wire order_error;
+  wire [`HIC_LINE_W-1:0] order_line;
+  wire [LineW-1:0] order_mask;
+  wire [`HIC_LEN_W-1:0] order_len;
+
+  assign {order_txn, order_error, order_line, order_mask, order_len} = order_head;
+
+  wire slot_available = |slot_free_reg;
+  wire [SlotW-1:0] w_slot = lowest_set(slot_free_reg);
+  assign s_wready = rst_n && !order_empty && (order_error || slot_available);
+
+  wire w_accept = s_wvalid && s_wready;
+  wire w_last = (beat_reg == order_len);
+  wire w_real = w_accept && !order_error;
+  wire [LineW-1:0] w_sum = order_line[LineW-1:0] + beat_reg[LineW-1:0];
+  wire [LineW-1:0] w_offset = (w_sum & order_mask) | (order_line[LineW-1:0] & ~order_mask);
+
+  hic_fifo #(
+      .WIDTH(OrderW),
+      .DEPTH(Txns)
+  ) u_order_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_accept),
+      .push_data({new_txn, dec_error, s_awaddr[`HIC_ADDR_W-1:6], dec_mask, s_awlen}),
+      .full     (order_full),
+      .pop      (w_accept && w_last),
+      .pop_data (order_head),
+      .empty    (order_empty),
+      .count    (order_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= {`HIC_LEN_W{1'b0}};
+    end else if (w_accept) begin
+      beat_reg <= w_last ? {`HIC_LEN_W{1'b0}} : beat_reg + 1'b1;
+    end
+  end
+
+  wire [BufferW-1:0] buffer_rdata;
+
+  hic_ram_1r1w #(
+      .WIDTH(BufferW),
+      .DEPTH(Slots)
+  ) u_buffer (
+      .clk  (clk),
+      .wen  (w_real),
+      .waddr(w_slot),
+      .wdata({s_wstrb, s_wdata}),
+      .ren  (wd_req),
+      .raddr(wd_slot),
+      .rdata(buffer_rdata)
+  );
+
+  assign wd_strb = buffer_rdata[BufferW-1:`HIC_DATA_W];
+  assign wd_data = buffer_rdata[`HIC_DATA_W-1:0];
+
+  // ----------------------------------------------------------------------------
+  // Lines into the lookup stream
+  // ----------------------------------------------------------------------------
+  wire line_empty;
+  wire [LineQueueW-1:0] line_head;
+  wire [SlotW-1:0] line_slot;
+  wire [`HIC_LINE_W-1:0] line_address;
+  wire line_last;
+
+  assign {line_slot, line_address, line_last} = line_head;
+
+  wire lq_free = !lq_valid_reg || lq_ready;
+  wire head_clear = ~|pend_wait_wr_reg[pend_head_reg] && ~|pend_wait_rd_reg[pend_head_reg];
+  wire issue = !line_empty && head_clear && lq_free;
+  wire pend_push = aw_real;
+  wire pend_pop = issue && line_last;
+
+  hic_fifo #(
+      .WIDTH(LineQueueW),
+      .DEPTH(Slots)
+  ) u_line_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (w_real),
+      .push_data({w_slot, order_line[`HIC_LINE_W-1:LineW], w_offset, w_last}),
+      .full     (line_full),
+      .pop      (issue),
+      .pop_data (line_head),
+      .empty    (line_empty),
+      .count    (line_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_head_reg  <= {PendW{1'b0}};
+      pend_tail_reg  <= {PendW{1'b0}};
+      pend_count_reg <= {(PendW + 1) {1'b0}};
+    end else begin
+      if (pend_push) begin
+        pend_tail_reg <= pend_tail_reg + 1'b1;
+      end
+      if (pend_pop) begin
+        pend_head_reg <= pend_head_reg + 1'b1;
+      end
+      if (pend_push && !pend_pop) begin
+        pend_count_reg <= pend_count_reg + 1'b1;
+      end else if (pend_pop && !pend_push) begin
+        pend_count_reg <= pend_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : pend_wait_update
+    integer entry;
+    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
+      pend_wait_wr_reg[entry] <= pend_wait_wr_reg[entry] & ~release_wr;
+      pend_wait_rd_reg[entry] <= pend_wait_rd_reg[entry] & ~release_rd;
+    end
+    if (pend_push) begin
+      pend_wait_wr_reg[pend_tail_reg] <= haz_wait_wr & ~release_wr;
+      pend_wait_rd_reg[pend_tail_reg] <= haz_wait_rd & ~release_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_valid_reg <= 1'b0;
+    end else if (lq_free) begin
+      lq_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      lq_line_reg <= line_address;
+      lq_slot_reg <= line_slot;
+    end
+  end
+
+  assign lq_valid = lq_valid_reg && rst_n;
+  assign lq_line  = lq_line_reg;
+  assign lq_tag   = {PortBit, 1'b1, 1'b0, lq_slot_reg};
+
+  // ----------------------------------------------------------------------------
+  // Completions
+  // ----------------------------------------------------------------------------
+  // Any downstream error reaches the host as SLVERR and EXOKAY as OKAY.
+  wire             br_failed = br_resp[1];
+  wire [      1:0] br_host_resp = br_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+
+  reg  [Lanes-1:0] lane_hit;
+  reg  [SlotW-1:0] lane_slot                                                    [0:Lanes-1];
+  reg  [      1:0] lane_resp                                                    [0:Lanes-1];
+  reg  [ TxnW-1:0] lane_txn                                                     [0:Lanes-1];
+  reg  [ Txns-1:0] txn_done_any;
+  reg  [  LineW:0] txn_done_count                                               [ 0:Txns-1];
+  reg  [ Txns-1:0] txn_done_slverr;
+  reg  [ Txns-1:0] txn_done_decerr;
+  reg  [Slots-1:0] slot_done;
+
+  always @* begin : completion_decode
+    integer entry;
+    integer lane;
+    lane_hit[0]  = br_valid;
+    lane_slot[0] = br_slot;
+    lane_resp[0] = br_host_resp;
+    for (lane = 1; lane < Lanes; lane = lane + 1) begin
+      lane_hit[lane] = pc_valid[lane-1] &&
+          (pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_PORT] == PortBit) &&
+          pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_WRITE];
+      lane_slot[lane] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
+      lane_resp[lane] = pc_resp[(lane-1)*2+:2];
+    end
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      lane_txn[lane] = slot_txn_reg[lane_slot[lane]];
+    end
+
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      txn_done_count[entry]  = {(LineW + 1) {1'b0}};
+      txn_done_slverr[entry] = 1'b0;
+      txn_done_decerr[entry] = 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (lane_hit[lane] && (lane_txn[lane] == entry[TxnW-1:0])) begin
+          txn_done_count[entry]  = txn_done_count[entry] + 1'b1;
+          txn_done_slverr[entry] = txn_done_slverr[entry] | (lane_resp[lane] == `HIC_RESP_SLVERR);
+          txn_done_decerr[entry] = txn_done_decerr[entry] | (lane_resp[lane] == `HIC_RESP_DECERR);
+        end
+      end
+      txn_done_any[entry] = (txn_done_count[entry] != {(LineW + 1) {1'b0}});
+    end
+
+    for (entry = 0; entry < Slots; entry = entry + 1) begin
+      slot_done[entry] = 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (lane_hit[lane] && (lane_slot[lane] == entry[SlotW-1:0])) begin
+          slot_done[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // B channel
+  // ----------------------------------------------------------------------------
+  wire [Txns-1:0] head_of_id;
+  reg  [Txns-1:0] complete;
+  wire [Txns-1:0] pick_grant;
+
+  always @* begin : completion_state
+    integer entry;
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      complete[entry] = txn_error_reg[entry] ? txn_data_done_reg[entry] :
+          (txn_left_reg[entry] == {(LineW + 1) {1'b0}});
+    end
+  end
+
+  wire [Txns-1:0] eligible = txn_valid_reg & head_of_id & complete;
+  wire b_open = !b_valid_reg || s_bready;
+  wire b_load = b_open && (|eligible);
+  wire [TxnW-1:0] pick_txn = one_hot_index(pick_grant);
+  wire [1:0] pick_resp = txn_error_reg[pick_txn] ? txn_resp_reg[pick_txn] :
+      txn_slverr_reg[pick_txn] ? `HIC_RESP_SLVERR :
+      txn_decerr_reg[pick_txn] ? `HIC_RESP_DECERR : `HIC_RESP_OKAY;
+  wire b_pop = b_valid_reg && s_bready;
+
+  hic_rr_arb #(
+      .N(Txns)
+  ) u_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (eligible),
+      .advance(b_load),
+      .grant  (pick_grant)
+  );
+
+  hic_port_idq #(
+      .ENTRIES(Txns),
+      .INDEX_W(TxnW)
+  ) u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(aw_accept),
+      .alloc_index(new_txn),
+      .alloc_id   (s_awid),
+      .free_valid (b_load),
+      .free_index (pick_txn),
+      .free_id    (txn_id_reg[pick_txn]),
+      .head       (head_of_id)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else if (b_open) begin
+      b_valid_reg <= |eligible;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_load) begin
+      b_id_reg    <= txn_id_reg[pick_txn];
+      b_resp_reg  <= pick_resp;
+      b_lines_reg <= {1'b0, txn_len_reg[pick_txn]} + 1'b1;
+    end
+  end
+
+  assign s_bvalid = b_valid_reg && rst_n;
+  assign s_bid    = b_id_reg;
+  assign s_bresp  = b_resp_reg;
+
+  // ----------------------------------------------------------------------------
+  // Transaction and slot tables
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin : table_control
+    integer entry;
+    if (!rst_n) begin
+      txn_valid_reg     <= {Txns{1'b0}};
+      txn_data_done_reg <= {Txns{1'b0}};
+      release_reg       <= {Txns{1'b0}};
+      slot_free_reg     <= {Slots{1'b1}};
+    end else begin
+      for (entry = 0; entry < Txns; entry = entry + 1) begin
+        release_reg[entry] <= txn_valid_reg[entry] && !txn_error_reg[entry] &&
+            txn_done_any[entry] && (txn_done_count[entry] == txn_left_reg[entry]);
+      end
+      slot_free_reg <= slot_free_reg | slot_done;
+
+      if (aw_accept) begin
+        txn_valid_reg[new_txn]     <= 1'b1;
+        txn_data_done_reg[new_txn] <= 1'b0;
+      end
+      if (w_accept && w_last && order_error) begin
+        txn_data_done_reg[order_txn] <= 1'b1;
+      end
+      if (w_real) begin
+        slot_free_reg[w_slot] <= 1'b0;
+      end
+      if (b_load) begin
+        txn_valid_reg[pick_txn] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : table_data
+    integer entry;
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      txn_left_reg[entry]   <= txn_left_reg[entry] - txn_done_count[entry];
+      txn_slverr_reg[entry] <= txn_slverr_reg[entry] | txn_done_slverr[entry];
+      txn_decerr_reg[entry] <= txn_decerr_reg[entry] | txn_done_decerr[entry];
+    end
+    if (aw_accept) begin
+      txn_error_reg[new_txn]  <= dec_error;
+      txn_id_reg[new_txn]     <= s_awid;
+      txn_len_reg[new_txn]    <= s_awlen;
+      txn_resp_reg[new_txn]   <= dec_resp;
+      txn_left_reg[new_txn]   <= {1'b0, s_awlen[LineW-1:0]} + 1'b1;
+      txn_slverr_reg[new_txn] <= 1'b0;
+      txn_decerr_reg[new_txn] <= 1'b0;
+    end
+    if (w_real) begin
+      slot_txn_reg[w_slot] <= order_txn;
+    end
+  end
+
+  assign haz_release = release_reg;
+
+  // ----------------------------------------------------------------------------
+  // Port-answered record
+  // ----------------------------------------------------------------------------
+  reg [ `HIC_ERR_INFO] answer_info;
+  reg [`HIC_ERR_W-1:0] answer_rec;
+
+  always @* begin
+    answer_info                  = 0;
+    answer_info[AnswerInfoW-1:0] = {s_awburst, s_awsize, s_awlen};
+
+    answer_rec                   = {`HIC_ERR_W{1'b0}};
+    answer_rec[`HIC_ERR_CODE]    = dec_code;
+    answer_rec[`HIC_ERR_ID]      = s_awid;
+    answer_rec[`HIC_ERR_PORT]    = PortBit;
+    answer_rec[`HIC_ERR_WRITE]   = 1'b1;
+    answer_rec[`HIC_ERR_RESP]    = dec_resp;
+    answer_rec[`HIC_ERR_ADDR]    = s_awaddr;
+    answer_rec[`HIC_ERR_INFO]    = answer_info;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      ev_error_reg  <= 1'b0;
+    end else begin
+      if (aw_error) begin
+        err_valid_reg <= 1'b1;
+      end else if (err_taken) begin
+        err_valid_reg <= 1'b0;
+      end
+      ev_error_reg <= aw_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_error) begin
+      err_rec_reg <= answer_rec;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_rec   = err_rec_reg;
+
+  // ----------------------------------------------------------------------------
+  // Demand line record
+  // ----------------------------------------------------------------------------
+  // The host line of every slot is kept for the record of a failed write.
+  wire [`HIC_LINE_W-1:0] failed_line;
+
+  hic_ram_1r1w #(
+      .WIDTH(`HIC_LINE_W),
+      .DEPTH(Slots)
+  ) u_line_table (
+      .clk  (clk),
+      .wen  (w_real),
+      .waddr(w_slot),
+      .wdata({order_line[`HIC_LINE_W-1:LineW], w_offset}),
+      .ren  (br_valid && br_failed),
+      .raddr(br_slot),
+      .rdata(failed_line)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_err_valid_reg <= 1'b0;
+    end else begin
+      line_err_valid_reg <= br_valid && br_failed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (br_valid && br_failed) begin
+      line_err_id_reg   <= txn_id_reg[lane_txn[0]];
+      line_err_resp_reg <= br_resp;
+    end
+  end
+
+  reg [ `HIC_ERR_INFO] line_info;
+  reg [`HIC_ERR_W-1:0] line_rec;
+
+  // info bit 2 marks the far port, which never returns on this lane
+  always @* begin
+    line_info                = 0;
+    line_info[1:0]           = line_err_resp_reg;
+
+    line_rec                 = {`HIC_ERR_W{1'b0}};
+    line_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_WR;
+    line_rec[`HIC_ERR_ID]    = line_err_id_reg;
+    line_rec[`HIC_ERR_PORT]  = PortBit;
+    line_rec[`HIC_ERR_WRITE] = 1'b1;
+    line_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;
+    line_rec[`HIC_ERR_ADDR]  = {failed_line, {(`HIC_ADDR_W - `HIC_LINE_W) {1'b0}}};
+    line_rec[`HIC_ERR_INFO]  = line_info;
+  end
+
+  assign line_err_valid = line_err_valid_reg;
+  assign line_err_rec = line_rec;
+
+  // ----------------------------------------------------------------------------
+  // Events and status
+  // ----------------------------------------------------------------------------
+  assign ev_lines = b_pop ? b_lines_reg : {(`HIC_LEN_W + 1) {1'b0}};
+  assign ev_error = ev_error_reg;
+  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !b_valid_reg && order_empty &&
+      !err_valid_reg && !line_err_valid_reg;
+
+endmodule
