@@ -1,0 +1,289 @@
+// ============================================================================
+// hic_mcache_chk.sv : bound assertions for the metadata cache
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_mcache_chk #(
+    parameter integer PARK_DEPTH   = 32,
+    parameter integer PARK_MAX_AGE = 50000
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic [              3:0] lq_valid,
+    input logic [              3:0] lq_ready,
+    input logic [4*`HIC_LINE_W-1:0] lq_line,
+    input logic [ 4*`HIC_TAG_W-1:0] lq_tag,
+
+    input logic [            `HIC_MC_BANKS-1:0] dp_valid,
+    input logic [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
+    input logic [            `HIC_MC_BANKS-1:0] dp_ready,
+
+    input logic                   mr_valid,
+    input logic                   mr_ready,
+    input logic [`HIC_LINE_W-1:0] mr_addr,
+    input logic [`HIC_DSRC_W-1:0] mr_src,
+    input logic                   mw_valid,
+    input logic                   mw_ready,
+    input logic [`HIC_LINE_W-1:0] mw_addr,
+    input logic [`HIC_DSRC_W-1:0] mw_src,
+    input logic [`HIC_DATA_W-1:0] mw_data,
+    input logic [`HIC_STRB_W-1:0] mw_strb,
+    input logic                   mrr_valid,
+    input logic [`HIC_DSRC_W-1:0] mrr_src,
+    input logic                   mbr_valid,
+    input logic [`HIC_DSRC_W-1:0] mbr_src,
+    input logic                   err_valid,
+
+    // internal state
+    input logic [$clog2(PARK_DEPTH+1)-1:0] inside_reg,
+    input logic [$clog2(PARK_DEPTH+1)-1:0] park_count,
+    input logic [          PARK_DEPTH-1:0] park_occupied,
+    input logic [       `HIC_MC_BANKS-1:0] park_valid,
+    input logic [       `HIC_MC_BANKS-1:0] park_slot_valid,
+
+    input logic [               `HIC_MC_MSHRS-1:0] handler_active,
+    input logic [   `HIC_MC_MSHRS*`HIC_PAGE_W-1:0] handler_page,
+    input logic [               `HIC_MC_BANKS-1:0] handler_free_valid,
+    input logic [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] handler_free,
+    input logic [               `HIC_MC_BANKS-1:0] alloc_valid,
+    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] alloc_page,
+    input logic [               `HIC_MC_BANKS-1:0] fill_valid,
+    input logic [               `HIC_MC_BANKS-1:0] fill_grant,
+    input logic [              `HIC_MC_MSHR_W-1:0] fill_handler,
+    input logic [               `HIC_MC_BANKS-1:0] release_valid,
+
+    input logic [            `HIC_MC_WBUF-1:0] wbuf_active,
+    input logic [`HIC_MC_WBUF*`HIC_PAGE_W-1:0] wbuf_page,
+    input logic [           `HIC_MC_BANKS-1:0] wb_valid,
+    input logic                                wbuf_free_valid,
+    input logic [          `HIC_MC_BANK_W-1:0] wbuf_turn_reg,
+
+    input logic [`HIC_MC_BANKS*`HIC_MC_WAYS-1:0] bank_hit_ways,
+    input logic [             `HIC_MC_BANKS-1:0] bank_fill_in_s2,
+    input logic [             `HIC_MC_BANKS-1:0] bank_lookup_admit,
+    input logic [             `HIC_MC_BANKS-1:0] bank_fill_overwrite
+);
+
+  localparam integer Banks = `HIC_MC_BANKS;
+  localparam integer LineW = `HIC_LINE_W;
+  localparam integer TagW = `HIC_TAG_W;
+  localparam integer PageW = `HIC_PAGE_W;
+  localparam integer HandlerW = `HIC_MC_MSHR_W;
+  localparam integer Ways = `HIC_MC_WAYS;
+
+  // only the bank bits of each dispatched line are checked
+  wire unused_line = ^dp_line;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  genvar stream;
+  generate
+    for (stream = 0; stream < 4; stream = stream + 1) begin : g_lq
+      a_lq_hold :
+      assert property (lq_valid[stream] && !lq_ready[stream] |=> lq_valid[stream] && $stable(
+          lq_line[stream*LineW+:LineW]
+      ) && $stable(
+          lq_tag[stream*TagW+:TagW]
+      ));
+    end
+  endgenerate
+
+  a_mr_hold :
+  assert property (mr_valid && !mr_ready |=> mr_valid && $stable(mr_addr) && $stable(mr_src));
+
+  a_mw_hold :
+  assert property (mw_valid && !mw_ready |=> mw_valid && $stable(
+      mw_addr
+  ) && $stable(
+      mw_src
+  ) && $stable(
+      mw_data
+  ) && $stable(
+      mw_strb
+  ));
+
+  a_mw_strobes :
+  assert property (mw_valid |-> (mw_strb == {{32{1'b1}}, {32{1'b0}}}) ||
+                   (mw_strb == {{32{1'b0}}, {32{1'b1}}}));
+
+  a_mr_source :
+  assert property (mr_valid |-> mr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_MSHR);
+
+  a_mw_source :
+  assert property (mw_valid |-> mw_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_WBUF);
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   !rst_n |-> !(|lq_ready) && !(|dp_valid) && !mr_valid && !mw_valid && !err_valid);
+
+  // --------------------------------------------------------------------------
+  // Responses match an owner
+  // --------------------------------------------------------------------------
+  a_fill_response_owner :
+  assert property (mrr_valid && (mrr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_MSHR) |->
+                   handler_active[mrr_src[HandlerW-1:0]]);
+
+  a_write_response_owner :
+  assert property (mbr_valid && (mbr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_WBUF) |->
+                   wbuf_active[mbr_src[HandlerW-1:0]]);
+
+  a_fill_has_handler :
+  assert property (|fill_grant |-> $onehot(
+      fill_grant
+  ) && |(fill_grant & fill_valid) && handler_active[fill_handler]);
+
+  a_one_release :
+  assert property ($onehot0(release_valid));
+
+  // --------------------------------------------------------------------------
+  // Allocation
+  // --------------------------------------------------------------------------
+  genvar bank;
+  genvar other;
+  generate
+    for (bank = 0; bank < Banks; bank = bank + 1) begin : g_bank
+      a_handler_free :
+      assert property (alloc_valid[bank] |-> handler_free_valid[bank] &&
+                       !handler_active[handler_free[bank*HandlerW+:HandlerW]]);
+
+      for (other = bank + 1; other < Banks; other = other + 1) begin : g_pair
+        a_handler_distinct :
+        assert property (alloc_valid[bank] && alloc_valid[other] |->
+                         handler_free[bank*HandlerW+:HandlerW] !=
+                         handler_free[other*HandlerW+:HandlerW]);
+      end
+
+      a_wbuf_turn :
+      assert property (wb_valid[bank] |-> wbuf_free_valid && (wbuf_turn_reg == bank));
+
+      a_park_slot :
+      assert property (park_valid[bank] |-> park_slot_valid[bank]);
+
+      // one tag per set
+      a_one_hit_way :
+      assert property ($onehot0(bank_hit_ways[bank*Ways+:Ways]));
+
+      // dispatch lanes
+      a_dp_lane_bank :
+      assert property (dp_valid[bank] |->
+                       dp_line[bank*LineW+`HIC_LINE_IN_PAGE_W+:`HIC_MC_BANK_W] == bank);
+
+      a_dp_after_ready :
+      assert property (dp_valid[bank] |-> $past(dp_ready[bank], 2));
+
+      // a fill lands only in the way reserved for it
+      a_fill_into_free_way :
+      assert property (!bank_fill_overwrite[bank]);
+
+      a_tag_port_free :
+      assert property (bank_fill_in_s2[bank] |-> !bank_lookup_admit[bank]);
+
+      // a miss never refetches an entry that is still being written back
+      for (other = 0; other < `HIC_MC_WBUF; other = other + 1) begin : g_wbuf
+        a_no_stale_fill :
+        assert property (alloc_valid[bank] && wbuf_active[other] |->
+                         wbuf_page[other*PageW+:PageW] != alloc_page[bank*PageW+:PageW]);
+      end
+
+      // one handler per page
+      for (other = 0; other < `HIC_MC_MSHRS; other = other + 1) begin : g_handler
+        a_one_handler_per_page :
+        assert property (alloc_valid[bank] && handler_active[other] |->
+                         handler_page[other*PageW+:PageW] != alloc_page[bank*PageW+:PageW]);
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Park buffer
+  // --------------------------------------------------------------------------
+  a_park_within_inside :
+  assert property (park_count <= inside_reg);
+
+  a_inside_bound :
+  assert property (32'(inside_reg) <= PARK_DEPTH);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < PARK_DEPTH; slot = slot + 1) begin : g_age
+      logic [$clog2(PARK_MAX_AGE+1)-1:0] age;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !park_occupied[slot] || $rose(park_occupied[slot])) begin
+          age <= '0;
+        end else if (32'(age) != PARK_MAX_AGE) begin
+          age <= age + 1'b1;
+        end
+      end
+
+      // A slot that is freed and refilled in one cycle restarts its age late,
+      // which only loosens the bound slightly.
+      a_park_replays :
+      assert property (32'(age) < PARK_MAX_AGE);
+    end
+  endgenerate
+
+endmodule
+
+bind hic_mcache hic_mcache_chk #(
+    .PARK_DEPTH(PARK_DEPTH)
+) u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lq_valid           (lq_valid),
+    .lq_ready           (lq_ready),
+    .lq_line            (lq_line),
+    .lq_tag             (lq_tag),
+    .dp_valid           (dp_valid),
+    .dp_line            (dp_line),
+    .dp_ready           (dp_ready),
+    .mr_valid           (mr_valid),
+    .mr_ready           (mr_ready),
+    .mr_addr            (mr_addr),
+    .mr_src             (mr_src),
+    .mw_valid           (mw_valid),
+    .mw_ready           (mw_ready),
+    .mw_addr            (mw_addr),
+    .mw_src             (mw_src),
+    .mw_data            (mw_data),
+    .mw_strb            (mw_strb),
+    .mrr_valid          (mrr_valid),
+    .mrr_src            (mrr_src),
+    .mbr_valid          (mbr_valid),
+    .mbr_src            (mbr_src),
+    .err_valid          (err_valid),
+    .inside_reg         (inside_reg),
+    .park_count         (park_count),
+    .park_occupied      (park_occupied),
+    .park_valid         (park_valid),
+    .park_slot_valid    (park_slot_valid),
+    .handler_active     (handler_active),
+    .handler_page       (handler_page),
+    .handler_free_valid (handler_free_valid),
+    .handler_free       (handler_free),
+    .alloc_valid        (alloc_valid),
+    .alloc_page         (alloc_page),
+    .fill_valid         (fill_valid),
+    .fill_grant         (fill_grant),
+    .fill_handler       (fill_handler),
+    .release_valid      (release_valid),
+    .wbuf_active        (wbuf_active),
+    .wbuf_page          (wbuf_page),
+    .wb_valid           (wb_valid),
+    .wbuf_free_valid    (wbuf_free_valid),
+    .wbuf_turn_reg      (wbuf_turn_reg),
+    .bank_hit_ways      (bank_hit_ways),
+    .bank_fill_in_s2    (bank_fill_in_s2),
+    .bank_lookup_admit  (bank_lookup_admit),
+    .bank_fill_overwrite(bank_fill_overwrite)
+);
