@@ -1,0 +1,490 @@
+// ============================================================================
+// hic_arb.v : downstream classes onto the two DDR master ports
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_arb #(
+    parameter integer RD_CREDITS      = 64,
+    parameter integer WR_CREDITS      = 48,
+    parameter integer META_RD_RESERVE = 4,
+    parameter integer META_WR_RESERVE = 4,
+    parameter integer MIG_RD_RESERVE  = 4,
+    parameter integer MIG_WR_RESERVE  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // demand queue
+    input  wire [            `HIC_MC_BANKS-1:0] dq_valid,
+    input  wire [            `HIC_MC_BANKS-1:0] dq_write,
+    input  wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
+    input  wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] dq_tag,
+    output wire [            `HIC_MC_BANKS-1:0] dq_ready,
+
+    // metadata requests
+    input  wire                   mr_valid,
+    output wire                   mr_ready,
+    input  wire [`HIC_LINE_W-1:0] mr_addr,
+    input  wire [`HIC_DSRC_W-1:0] mr_src,
+    input  wire                   mw_valid,
+    output wire                   mw_ready,
+    input  wire [`HIC_LINE_W-1:0] mw_addr,
+    input  wire [`HIC_DSRC_W-1:0] mw_src,
+    input  wire [`HIC_DATA_W-1:0] mw_data,
+    input  wire [`HIC_STRB_W-1:0] mw_strb,
+
+    // metadata responses
+    output wire                   mrr_valid,
+    output wire [`HIC_DSRC_W-1:0] mrr_src,
+    output wire [`HIC_DATA_W-1:0] mrr_data,
+    output wire [            1:0] mrr_resp,
+    output wire                   mbr_valid,
+    output wire [`HIC_DSRC_W-1:0] mbr_src,
+    output wire [            1:0] mbr_resp,
+
+    // demand returns
+    output wire [               1:0] rr_valid,
+    output wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
+    output wire [ 2*`HIC_DATA_W-1:0] rr_data,
+    output wire [               3:0] rr_resp,
+    output wire [               1:0] br_valid,
+    output wire [2*`HIC_WSLOT_W-1:0] br_slot,
+    output wire [               3:0] br_resp,
+
+    // write data fetch
+    output wire [               1:0] wd_req,
+    output wire [2*`HIC_WSLOT_W-1:0] wd_slot,
+    input  wire [ 2*`HIC_DATA_W-1:0] wd_data,
+    input  wire [ 2*`HIC_STRB_W-1:0] wd_strb,
+
+    // DDR port 0
+    output wire [  `HIC_ID_W-1:0] m0_awid,
+    output wire [`HIC_ADDR_W-1:0] m0_awaddr,
+    output wire [ `HIC_LEN_W-1:0] m0_awlen,
+    output wire [            2:0] m0_awsize,
+    output wire [            1:0] m0_awburst,
+    output wire                   m0_awlock,
+    output wire [            3:0] m0_awcache,
+    output wire [            2:0] m0_awprot,
+    output wire [            3:0] m0_awqos,
+    output wire                   m0_awvalid,
+    input  wire                   m0_awready,
+    output wire [`HIC_DATA_W-1:0] m0_wdata,
+    output wire [`HIC_STRB_W-1:0] m0_wstrb,
+    output wire                   m0_wlast,
+    output wire                   m0_wvalid,
+    input  wire                   m0_wready,
+    input  wire [  `HIC_ID_W-1:0] m0_bid,
+    input  wire [            1:0] m0_bresp,
+    input  wire                   m0_bvalid,
+    output wire                   m0_bready,
+    output wire [  `HIC_ID_W-1:0] m0_arid,
+    output wire [`HIC_ADDR_W-1:0] m0_araddr,
+    output wire [ `HIC_LEN_W-1:0] m0_arlen,
+    output wire [            2:0] m0_arsize,
+    output wire [            1:0] m0_arburst,
+    output wire                   m0_arlock,
+    output wire [            3:0] m0_arcache,
+    output wire [            2:0] m0_arprot,
+    output wire [            3:0] m0_arqos,
+    output wire                   m0_arvalid,
+    input  wire                   m0_arready,
+    input  wire [  `HIC_ID_W-1:0] m0_rid,
+    input  wire [`HIC_DATA_W-1:0] m0_rdata,
+    input  wire [            1:0] m0_rresp,
+    input  wire                   m0_rlast,
+    input  wire                   m0_rvalid,
+    output wire                   m0_rready,
+
+    // DDR port 1
+    output wire [  `HIC_ID_W-1:0] m1_awid,
+    output wire [`HIC_ADDR_W-1:0] m1_awaddr,
+    output wire [ `HIC_LEN_W-1:0] m1_awlen,
+    output wire [            2:0] m1_awsize,
+    output wire [            1:0] m1_awburst,
+    output wire                   m1_awlock,
+    output wire [            3:0] m1_awcache,
+    output wire [            2:0] m1_awprot,
+    output wire [            3:0] m1_awqos,
+    output wire                   m1_awvalid,
+    input  wire                   m1_awready,
+    output wire [`HIC_DATA_W-1:0] m1_wdata,
+    output wire [`HIC_STRB_W-1:0] m1_wstrb,
+    output wire                   m1_wlast,
+    output wire                   m1_wvalid,
+    input  wire                   m1_wready,
+    input  wire [  `HIC_ID_W-1:0] m1_bid,
+    input  wire [            1:0] m1_bresp,
+    input  wire                   m1_bvalid,
+    output wire                   m1_bready,
+    output wire [  `HIC_ID_W-1:0] m1_arid,
+    output wire [`HIC_ADDR_W-1:0] m1_araddr,
+    output wire [ `HIC_LEN_W-1:0] m1_arlen,
+    output wire [            2:0] m1_arsize,
+    output wire [            1:0] m1_arburst,
+    output wire                   m1_arlock,
+    output wire [            3:0] m1_arcache,
+    output wire [            2:0] m1_arprot,
+    output wire [            3:0] m1_arqos,
+    output wire                   m1_arvalid,
+    input  wire                   m1_arready,
+    input  wire [  `HIC_ID_W-1:0] m1_rid,
+    input  wire [`HIC_DATA_W-1:0] m1_rdata,
+    input  wire [            1:0] m1_rresp,
+    input  wire                   m1_rlast,
+    input  wire                   m1_rvalid,
+    output wire                   m1_rready
+);
+
+  localparam integer Lanes = `HIC_MC_BANKS;
+  localparam integer LineW = `HIC_LINE_W;
+  localparam integer IdW = `HIC_ID_W;
+  localparam integer ClassW = `HIC_CLASS_W;
+  localparam integer SlotW = `HIC_WSLOT_W;
+
+  // The migration class joins as class 2 when its requester exists.
+  localparam integer Classes = 2;
+
+  // Master port of a DRAM line
+  localparam [LineW-1:0] PortHash = 34'h0_0000_0041;
+
+  // Fixed downstream attributes
+  localparam [`HIC_LEN_W-1:0] BeatLen = {`HIC_LEN_W{1'b0}};
+  localparam [3:0] CacheAttr = 4'b0011;
+  localparam [2:0] ProtAttr = 3'b000;
+
+  // Class of a downstream ID
+  function automatic [ClassW-1:0] id_class(input [IdW-1:0] id);
+    begin
+      if (!id[IdW-1]) begin
+        id_class = `HIC_CLASS_DEMAND;
+      end else if (!id[IdW-2]) begin
+        id_class = `HIC_CLASS_META;
+      end else begin
+        id_class = `HIC_CLASS_MIG;
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Demand lanes to master ports
+  // ----------------------------------------------------------------------------
+  wire [Lanes-1:0] lane_port;
+  wire [Lanes-1:0] lane_room0;
+  wire [Lanes-1:0] lane_room1;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_lane
+      assign lane_port[lane] = ^(dq_addr[lane*LineW+:LineW] & PortHash);
+    end
+  endgenerate
+
+  wire [Lanes-1:0] lane_rd0 = dq_valid & ~dq_write & ~lane_port;
+  wire [Lanes-1:0] lane_wr0 = dq_valid & dq_write & ~lane_port;
+  wire [Lanes-1:0] lane_rd1 = dq_valid & ~dq_write & lane_port;
+  wire [Lanes-1:0] lane_wr1 = dq_valid & dq_write & lane_port;
+
+  assign dq_ready = {Lanes{rst_n}} & lane_room0 & lane_room1;
+
+  // ----------------------------------------------------------------------------
+  // Metadata requests to master ports
+  // ----------------------------------------------------------------------------
+  wire meta_rd_port = ^(mr_addr & PortHash);
+  wire meta_wr_port = ^(mw_addr & PortHash);
+  wire meta_rd_full0;
+  wire meta_rd_full1;
+  wire meta_wr_full0;
+  wire meta_wr_full1;
+
+  assign mr_ready = rst_n && !(meta_rd_port ? meta_rd_full1 : meta_rd_full0);
+  assign mw_ready = rst_n && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
+
+  wire                      meta_rd_push = mr_valid && mr_ready;
+  wire                      meta_wr_push = mw_valid && mw_ready;
+
+  // ----------------------------------------------------------------------------
+  // Write data fetch
+  // ----------------------------------------------------------------------------
+  // Each host port has one write buffer read a cycle. The two master ports
+  // are matched to distinct host ports when their candidates allow it.
+  wire [               1:0] fetch_avail0;
+  wire [               1:0] fetch_avail1;
+  wire [2*`HIC_WSLOT_W-1:0] fetch_slot0;
+  wire [2*`HIC_WSLOT_W-1:0] fetch_slot1;
+  reg                       fetch_go0;
+  reg                       fetch_go1;
+  reg                       fetch_host0;
+  reg                       fetch_host1;
+  reg                       fetch_turn_reg;
+
+  wire                      fetch_straight = fetch_avail0[0] && fetch_avail1[1];
+  wire                      fetch_crossed = fetch_avail0[1] && fetch_avail1[0];
+
+  always @(*) begin
+    fetch_go0   = 1'b0;
+    fetch_go1   = 1'b0;
+    fetch_host0 = 1'b0;
+    fetch_host1 = 1'b1;
+    if (fetch_straight && (!fetch_crossed || !fetch_turn_reg)) begin
+      fetch_go0 = 1'b1;
+      fetch_go1 = 1'b1;
+    end else if (fetch_crossed) begin
+      fetch_go0   = 1'b1;
+      fetch_go1   = 1'b1;
+      fetch_host0 = 1'b1;
+      fetch_host1 = 1'b0;
+    end else if ((|fetch_avail0) && (!(|fetch_avail1) || !fetch_turn_reg)) begin
+      fetch_go0   = 1'b1;
+      fetch_host0 = fetch_avail0[1] && (!fetch_avail0[0] || fetch_turn_reg);
+    end else if (|fetch_avail1) begin
+      fetch_go1   = 1'b1;
+      fetch_host1 = fetch_avail1[1] && (!fetch_avail1[0] || fetch_turn_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_turn_reg <= 1'b0;
+    end else begin
+      fetch_turn_reg <= !fetch_turn_reg;
+    end
+  end
+
+  wire [1:0] fetch_by0 = {fetch_go0 && fetch_host0, fetch_go0 && !fetch_host0};
+  wire [1:0] fetch_by1 = {fetch_go1 && fetch_host1, fetch_go1 && !fetch_host1};
+
+  assign wd_req = fetch_by0 | fetch_by1;
+  assign wd_slot = {
+    fetch_by1[1] ? fetch_slot1[SlotW+:SlotW] : fetch_slot0[SlotW+:SlotW],
+    fetch_by1[0] ? fetch_slot1[0+:SlotW] : fetch_slot0[0+:SlotW]
+  };
+
+  // ----------------------------------------------------------------------------
+  // Read return routing
+  // ----------------------------------------------------------------------------
+  // A demand line returns on the lane of its host port and a metadata line
+  // on mrr. When both master ports target one of them, one port waits.
+  reg r_turn_reg;
+  wire r_demand0 = m0_rvalid && !m0_rid[IdW-1];
+  wire r_demand1 = m1_rvalid && !m1_rid[IdW-1];
+  wire r_meta0 = m0_rvalid && (m0_rid[IdW-1-:2] == `HIC_DID_META);
+  wire r_meta1 = m1_rvalid && (m1_rid[IdW-1-:2] == `HIC_DID_META);
+  wire r_clash = (r_demand0 && r_demand1 && (m0_rid[`HIC_TAG_PORT-1] == m1_rid[`HIC_TAG_PORT-1])) ||
+      (r_meta0 && r_meta1);
+  wire r_pass0 = rst_n && (!r_clash || !r_turn_reg);
+  wire r_pass1 = rst_n && (!r_clash || r_turn_reg);
+  wire r_host0 = m0_rid[IdW-2];
+  wire r_host1 = m1_rid[IdW-2];
+
+  wire [1:0] rr_from0 = {2{r_demand0 && r_pass0}} & {r_host0, !r_host0};
+  wire [1:0] rr_from1 = {2{r_demand1 && r_pass1}} & {r_host1, !r_host1};
+
+  assign m0_rready = r_pass0;
+  assign m1_rready = r_pass1;
+
+  assign rr_valid = rr_from0 | rr_from1;
+  assign rr_slot = {
+    rr_from1[1] ? m1_rid[`HIC_SLOT_W-1:0] : m0_rid[`HIC_SLOT_W-1:0],
+    rr_from1[0] ? m1_rid[`HIC_SLOT_W-1:0] : m0_rid[`HIC_SLOT_W-1:0]
+  };
+  assign rr_data = {rr_from1[1] ? m1_rdata : m0_rdata, rr_from1[0] ? m1_rdata : m0_rdata};
+  assign rr_resp = {rr_from1[1] ? m1_rresp : m0_rresp, rr_from1[0] ? m1_rresp : m0_rresp};
+
+  wire mrr_from1 = r_meta1 && r_pass1;
+  assign mrr_valid = (r_meta0 && r_pass0) || mrr_from1;
+  assign mrr_src   = mrr_from1 ? m1_rid[`HIC_DSRC_W-1:0] : m0_rid[`HIC_DSRC_W-1:0];
+  assign mrr_data  = mrr_from1 ? m1_rdata : m0_rdata;
+  assign mrr_resp  = mrr_from1 ? m1_rresp : m0_rresp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_turn_reg <= 1'b0;
+    end else if (r_clash) begin
+      r_turn_reg <= !r_turn_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Write response routing
+  // ----------------------------------------------------------------------------
+  reg b_turn_reg;
+  wire b_demand0 = m0_bvalid && !m0_bid[IdW-1];
+  wire b_demand1 = m1_bvalid && !m1_bid[IdW-1];
+  wire b_meta0 = m0_bvalid && (m0_bid[IdW-1-:2] == `HIC_DID_META);
+  wire b_meta1 = m1_bvalid && (m1_bid[IdW-1-:2] == `HIC_DID_META);
+  wire b_clash = (b_demand0 && b_demand1 && (m0_bid[IdW-2] == m1_bid[IdW-2])) ||
+      (b_meta0 && b_meta1);
+  wire b_pass0 = rst_n && (!b_clash || !b_turn_reg);
+  wire b_pass1 = rst_n && (!b_clash || b_turn_reg);
+  wire b_host0 = m0_bid[IdW-2];
+  wire b_host1 = m1_bid[IdW-2];
+
+  wire [1:0] br_from0 = {2{b_demand0 && b_pass0}} & {b_host0, !b_host0};
+  wire [1:0] br_from1 = {2{b_demand1 && b_pass1}} & {b_host1, !b_host1};
+
+  assign m0_bready = b_pass0;
+  assign m1_bready = b_pass1;
+
+  assign br_valid = br_from0 | br_from1;
+  assign br_slot = {
+    br_from1[1] ? m1_bid[`HIC_WSLOT_W-1:0] : m0_bid[`HIC_WSLOT_W-1:0],
+    br_from1[0] ? m1_bid[`HIC_WSLOT_W-1:0] : m0_bid[`HIC_WSLOT_W-1:0]
+  };
+  assign br_resp = {br_from1[1] ? m1_bresp : m0_bresp, br_from1[0] ? m1_bresp : m0_bresp};
+
+  wire mbr_from1 = b_meta1 && b_pass1;
+  assign mbr_valid = (b_meta0 && b_pass0) || mbr_from1;
+  assign mbr_src   = mbr_from1 ? m1_bid[`HIC_DSRC_W-1:0] : m0_bid[`HIC_DSRC_W-1:0];
+  assign mbr_resp  = mbr_from1 ? m1_bresp : m0_bresp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_turn_reg <= 1'b0;
+    end else if (b_clash) begin
+      b_turn_reg <= !b_turn_reg;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Master ports
+  // ----------------------------------------------------------------------------
+  hic_arb_port #(
+      .LANES          (Lanes),
+      .CLASSES        (Classes),
+      .RD_CREDITS     (RD_CREDITS),
+      .WR_CREDITS     (WR_CREDITS),
+      .META_RD_RESERVE(META_RD_RESERVE),
+      .META_WR_RESERVE(META_WR_RESERVE),
+      .MIG_RD_RESERVE (MIG_RD_RESERVE),
+      .MIG_WR_RESERVE (MIG_WR_RESERVE)
+  ) u_port0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_rd_valid(lane_rd0),
+      .lane_wr_valid(lane_wr0),
+      .lane_addr    (dq_addr),
+      .lane_tag     (dq_tag),
+      .lane_room    (lane_room0),
+      .fetch_avail  (fetch_avail0),
+      .fetch_slot   (fetch_slot0),
+      .fetch_go     (fetch_go0),
+      .fetch_host   (fetch_host0),
+      .wd_data      (wd_data),
+      .wd_strb      (wd_strb),
+      .meta_rd_push (meta_rd_push && !meta_rd_port),
+      .meta_rd_addr (mr_addr),
+      .meta_rd_src  (mr_src),
+      .meta_rd_full (meta_rd_full0),
+      .meta_wr_push (meta_wr_push && !meta_wr_port),
+      .meta_wr_addr (mw_addr),
+      .meta_wr_src  (mw_src),
+      .meta_wr_data (mw_data),
+      .meta_wr_strb (mw_strb),
+      .meta_wr_full (meta_wr_full0),
+      .rd_give      (m0_rvalid && m0_rready),
+      .rd_give_class(id_class(m0_rid)),
+      .wr_give      (m0_bvalid && m0_bready),
+      .wr_give_class(id_class(m0_bid)),
+      .m_arid       (m0_arid),
+      .m_araddr     (m0_araddr),
+      .m_arqos      (m0_arqos),
+      .m_arvalid    (m0_arvalid),
+      .m_arready    (m0_arready),
+      .m_awid       (m0_awid),
+      .m_awaddr     (m0_awaddr),
+      .m_awqos      (m0_awqos),
+      .m_awvalid    (m0_awvalid),
+      .m_awready    (m0_awready),
+      .m_wdata      (m0_wdata),
+      .m_wstrb      (m0_wstrb),
+      .m_wvalid     (m0_wvalid),
+      .m_wready     (m0_wready)
+  );
+
+  hic_arb_port #(
+      .LANES          (Lanes),
+      .CLASSES        (Classes),
+      .RD_CREDITS     (RD_CREDITS),
+      .WR_CREDITS     (WR_CREDITS),
+      .META_RD_RESERVE(META_RD_RESERVE),
+      .META_WR_RESERVE(META_WR_RESERVE),
+      .MIG_RD_RESERVE (MIG_RD_RESERVE),
+      .MIG_WR_RESERVE (MIG_WR_RESERVE)
+  ) u_port1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_rd_valid(lane_rd1),
+      .lane_wr_valid(lane_wr1),
+      .lane_addr    (dq_addr),
+      .lane_tag     (dq_tag),
+      .lane_room    (lane_room1),
+      .fetch_avail  (fetch_avail1),
+      .fetch_slot   (fetch_slot1),
+      .fetch_go     (fetch_go1),
+      .fetch_host   (fetch_host1),
+      .wd_data      (wd_data),
+      .wd_strb      (wd_strb),
+      .meta_rd_push (meta_rd_push && meta_rd_port),
+      .meta_rd_addr (mr_addr),
+      .meta_rd_src  (mr_src),
+      .meta_rd_full (meta_rd_full1),
+      .meta_wr_push (meta_wr_push && meta_wr_port),
+      .meta_wr_addr (mw_addr),
+      .meta_wr_src  (mw_src),
+      .meta_wr_data (mw_data),
+      .meta_wr_strb (mw_strb),
+      .meta_wr_full (meta_wr_full1),
+      .rd_give      (m1_rvalid && m1_rready),
+      .rd_give_class(id_class(m1_rid)),
+      .wr_give      (m1_bvalid && m1_bready),
+      .wr_give_class(id_class(m1_bid)),
+      .m_arid       (m1_arid),
+      .m_araddr     (m1_araddr),
+      .m_arqos      (m1_arqos),
+      .m_arvalid    (m1_arvalid),
+      .m_arready    (m1_arready),
+      .m_awid       (m1_awid),
+      .m_awaddr     (m1_awaddr),
+      .m_awqos      (m1_awqos),
+      .m_awvalid    (m1_awvalid),
+      .m_awready    (m1_awready),
+      .m_wdata      (m1_wdata),
+      .m_wstrb      (m1_wstrb),
+      .m_wvalid     (m1_wvalid),
+      .m_wready     (m1_wready)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Fixed attributes
+  // ----------------------------------------------------------------------------
+  assign m0_arlen   = BeatLen;
+  assign m0_arsize  = `HIC_SIZE_LINE;
+  assign m0_arburst = `HIC_BURST_INCR;
+  assign m0_arlock  = 1'b0;
+  assign m0_arcache = CacheAttr;
+  assign m0_arprot  = ProtAttr;
+  assign m0_awlen   = BeatLen;
+  assign m0_awsize  = `HIC_SIZE_LINE;
+  assign m0_awburst = `HIC_BURST_INCR;
+  assign m0_awlock  = 1'b0;
+  assign m0_awcache = CacheAttr;
+  assign m0_awprot  = ProtAttr;
+  assign m0_wlast   = 1'b1;
+
+  assign m1_arlen   = BeatLen;
+  assign m1_arsize  = `HIC_SIZE_LINE;
+  assign m1_arburst = `HIC_BURST_INCR;
+  assign m1_arlock  = 1'b0;
+  assign m1_arcache = CacheAttr;
+  assign m1_arprot  = ProtAttr;
+  assign m1_awlen   = BeatLen;
+  assign m1_awsize  = `HIC_SIZE_LINE;
+  assign m1_awburst = `HIC_BURST_INCR;
+  assign m1_awlock  = 1'b0;
+  assign m1_awcache = CacheAttr;
+  assign m1_awprot  = ProtAttr;
+  assign m1_wlast   = 1'b1;
+
+endmodule
