@@ -1,0 +1,433 @@
+// ============================================================================
+// hic_tb_pkg.sv : testbench types, shared state and model imports
+// ============================================================================
+
+`include "hic_defs.vh"
+
+package hic_tb_pkg;
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void ref_reset();
+  import "DPI-C" function void ref_set_entry(
+    input int page,
+    input int state,
+    input int frame,
+    input int flip_a,
+    input int flip_b,
+    output bit [255:0] image
+  );
+  import "DPI-C" function void ref_entry_clean(
+    input int page,
+    output bit [255:0] image
+  );
+  import "DPI-C" function void ref_pattern(
+    input longint unsigned line,
+    output bit [511:0] data
+  );
+  import "DPI-C" function int ref_ar(
+    input int port,
+    input int id,
+    input longint unsigned addr,
+    input int len,
+    input int size,
+    input int burst,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_aw(
+    input int port,
+    input int id,
+    input longint unsigned addr,
+    input int len,
+    input int size,
+    input int burst,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_w(
+    input int port,
+    input bit [511:0] data,
+    input bit [63:0] strb,
+    input int last,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_r(
+    input int port,
+    input int id,
+    input bit [511:0] data,
+    input int resp,
+    input int last,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_b(
+    input int port,
+    input int id,
+    input int resp,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_dram_rd(
+    input int mport,
+    input longint unsigned line,
+    input int resp,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_dram_wr(
+    input int mport,
+    input longint unsigned line,
+    input bit [511:0] data,
+    input bit [63:0] strb,
+    input int resp,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_apb_wr(
+    input int addr,
+    input int unsigned data,
+    input int slverr,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_apb_wr_strb(
+    input int addr,
+    input int unsigned data,
+    input int strb,
+    input int slverr,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_apb_rd(
+    input int addr,
+    input int unsigned data,
+    input int slverr,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_elog_record(
+    input int unsigned d0,
+    input int unsigned d1,
+    input int unsigned d2,
+    input int unsigned d3,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_elog_done(
+    input int count_read,
+    input int overflow,
+    input int dropped
+  );
+  import "DPI-C" function int ref_elog_expected();
+  import "DPI-C" function int ref_outstanding();
+  import "DPI-C" function int ref_end_check();
+  import "DPI-C" function int ref_errors();
+  import "DPI-C" function int ref_counter(input int index);
+  import "DPI-C" function void ref_set_variant(input int far_variant);
+  import "DPI-C" function void ref_allow(
+    input int page,
+    input longint unsigned lo,
+    input longint unsigned hi
+  );
+
+  // --------------------------------------------------------------------------
+  // Codes
+  // --------------------------------------------------------------------------
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+  localparam bit [1:0] RESP_DECERR = 2'b11;
+  localparam bit [1:0] BURST_FIXED = 2'b00;
+  localparam bit [1:0] BURST_INCR = 2'b01;
+  localparam bit [1:0] BURST_WRAP = 2'b10;
+
+  localparam int ST_ZERO = 0;
+  localparam int ST_NEAR = 1;
+  localparam int ST_COMP = 2;
+  localparam int ST_FAR = 3;
+  localparam int ST_ERROR = 4;
+
+  // Model-only tally of demand lines
+  localparam int REF_CNT_DEMAND = 14;
+
+  // --------------------------------------------------------------------------
+  // Geometry used by every test
+  // --------------------------------------------------------------------------
+  localparam int HOST_PAGES = 16384;
+  localparam int TT_BASE = 'h100;
+  localparam int CBMP_BASE = 'h200;
+  localparam int FBMP_BASE = 'h280;
+  localparam int MGD_BASE = 'h1000;
+  localparam int MGD_FRAMES = 16384;
+  localparam int MGD_CHUNKS = MGD_FRAMES * 8;
+  localparam int POOL_LIMIT = 0;
+  localparam int FAR_BASE = 'h8000;
+  localparam int FAR_FRAMES = 1024;
+  localparam int NEAR_PAGES = 8192;
+
+  // Special pages of the standard map
+  localparam int PG_ZERO = 100;
+  localparam int PG_ERROR = 200;
+  localparam int PG_RESERVED = 204;
+  localparam int PG_COMP = 210;
+  localparam int PG_FAR = 211;
+
+  // --------------------------------------------------------------------------
+  // Host requests
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit [7:0]  id;
+    bit [39:0] addr;
+    bit [7:0]  len;
+    bit [2:0]  size;
+    bit [1:0]  burst;
+    bit        lock;
+    int        gap;
+  } host_req_t;
+
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit         last;
+  } host_beat_t;
+
+  host_req_t ar_q0[$];
+  host_req_t ar_q1[$];
+  host_req_t aw_q0[$];
+  host_req_t aw_q1[$];
+  host_beat_t w_q0[$];
+  host_beat_t w_q1[$];
+
+  // Host agent knobs
+  int rready_pct[2] = '{100, 100};
+  int bready_pct[2] = '{100, 100};
+  int w_gap_pct[2] = '{0, 0};
+  bit w_early[2] = '{1'b0, 1'b0};
+
+  // Host bookkeeping kept by the monitor
+  int unsigned presented;
+  int unsigned rd_out[2];
+  int unsigned wr_out[2];
+  int unsigned aw_done[2];
+  longint unsigned rd_lines_done;
+  longint unsigned wr_lines_done;
+  longint unsigned last_ar_cycle[2];
+  longint unsigned first_rvalid_cycle[2];
+  bit rvalid_seen[2];
+  int unsigned same_cycle_ties;
+  longint unsigned reset_release_cycle;
+  longint unsigned first_accept_cycle;
+  bit accept_seen;
+
+  // Write data order against the address channel
+  longint unsigned aw_beats[2];
+  longint unsigned w_beats[2];
+  int unsigned w_ahead_cycles[2];
+  int unsigned w_with_aw_cycles[2];
+
+  // --------------------------------------------------------------------------
+  // DRAM model
+  // --------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int dir;
+    int count;
+    int pct;
+  } inject_t;
+
+  bit [511:0] dram_mem[longint unsigned];
+  longint unsigned pattern_floor;
+  inject_t inject_rules[$];
+  int dram_lat_min = 20;
+  int dram_lat_max = 60;
+  int dram_ar_ready_pct = 100;
+  int dram_aw_ready_pct = 100;
+  int dram_w_ready_pct = 100;
+  int unsigned dram_rd_inflight[longint unsigned];
+  int unsigned dram_wr_inflight[longint unsigned];
+  longint unsigned dram_reads;
+  longint unsigned dram_writes;
+
+  // Lines the block must never touch downstream
+  bit forbidden_lines[longint unsigned];
+
+  localparam int DIR_READ = 0;
+  localparam int DIR_WRITE = 1;
+  localparam int DIR_BOTH = 2;
+
+  // --------------------------------------------------------------------------
+  // APB requests
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+  } apb_req_t;
+
+  apb_req_t apb_q[$];
+  bit apb_done;
+  bit [31:0] apb_rdata;
+  bit apb_slverr;
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  event tick;
+  bit tb_rst_n;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  longint unsigned max_cycles = 2000000;
+  int tb_errors;
+  bit check_constants;
+  string test_name = "smoke";
+  string variant_name;
+  int seed = 1;
+  longint unsigned far_active_cycles;
+  int unsigned meta_rd_inflight;
+  int unsigned meta_rd_inflight_max;
+  longint unsigned ar_cycle_by_id[2][256];
+  longint unsigned r_done_by_id[2][256];
+  longint unsigned max_read_wait;
+
+  function automatic void tb_fail(string msg);
+    tb_errors++;
+    if (tb_errors <= 20) $display("TB ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void end_test();
+    int errors;
+    if (far_active_cycles != 0)
+      tb_fail($sformatf("far port active in %0d cycles", far_active_cycles));
+    errors = tb_errors + ref_errors();
+    $display("INFO %s %s lines=%0d dram_reads=%0d dram_writes=%0d max_read_wait=%0d", variant_name,
+             test_name, rd_lines_done + wr_lines_done, dram_reads, dram_writes, max_read_wait);
+    if (errors == 0)
+      $display("PASS %s %s seed=%0d cycles=%0d", variant_name, test_name, seed, cycle);
+    else $display("FAIL %s %s seed=%0d errors=%0d", variant_name, test_name, seed, errors);
+    $finish;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DRAM helpers
+  // --------------------------------------------------------------------------
+  function automatic bit [511:0] dram_peek(longint unsigned line);
+    bit [511:0] data;
+    if (dram_mem.exists(line)) return dram_mem[line];
+    if (line >= pattern_floor) begin
+      ref_pattern(line, data);
+      return data;
+    end
+    return '0;
+  endfunction
+
+  function automatic void dram_poke(longint unsigned line, bit [511:0] data, bit [63:0] strb);
+    bit [511:0] old;
+    old = dram_peek(line);
+    for (int i = 0; i < 64; i++) begin
+      if (strb[i]) old[8*i+:8] = data[8*i+:8];
+    end
+    dram_mem[line] = old;
+  endfunction
+
+  function automatic bit [1:0] dram_inject(longint unsigned line, bit write);
+    foreach (inject_rules[i]) begin
+      if (line >= inject_rules[i].lo && line <= inject_rules[i].hi &&
+          (inject_rules[i].dir == DIR_BOTH || inject_rules[i].dir == int'(write)) &&
+          inject_rules[i].count != 0 && $urandom_range(
+              99
+          ) < inject_rules[i].pct) begin
+        if (inject_rules[i].count > 0) inject_rules[i].count--;
+        return RESP_SLVERR;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function automatic longint unsigned tt_line(int page);
+    return (longint'(TT_BASE) << 6) + longint'(page / 2);
+  endfunction
+
+  function automatic longint unsigned near_frame(int page);
+    return longint'((page * 4099 + 77) % MGD_FRAMES);
+  endfunction
+
+  function automatic longint unsigned data_line(int page, int line_in_page);
+    return ((longint'(MGD_BASE) + near_frame(page)) << 6) + longint'(line_in_page);
+  endfunction
+
+  // Writes a page's entry through the model into the DRAM image.
+  function automatic void set_entry(int page, int state, int frame, int flip_a = -1,
+                                    int flip_b = -1);
+    bit [255:0] image;
+    bit [511:0] data;
+    bit [ 63:0] strb;
+    ref_set_entry(page, state, frame, flip_a, flip_b, image);
+    data = {image, image};
+    strb = page[0] ? {{32{1'b1}}, 32'h0} : {32'h0, {32{1'b1}}};
+    dram_poke(tt_line(page), data, strb);
+  endfunction
+
+  function automatic bit [255:0] dram_entry(int page);
+    bit [511:0] line;
+    line = dram_peek(tt_line(page));
+    return page[0] ? line[511:256] : line[255:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Host request helpers
+  // --------------------------------------------------------------------------
+  function automatic void push_read(int port, int id, longint unsigned addr, int len,
+                                    bit [1:0] burst = BURST_INCR, int size = 6, int gap = 0);
+    host_req_t r;
+    r.id = id[7:0];
+    r.addr = addr[39:0];
+    r.len = len[7:0];
+    r.size = size[2:0];
+    r.burst = burst;
+    r.lock = 1'b0;
+    r.gap = gap;
+    if (port == 0) ar_q0.push_back(r);
+    else ar_q1.push_back(r);
+  endfunction
+
+  function automatic bit [63:0] random_strb(int mode);
+    bit [63:0] s;
+    case (mode)
+      0: s = '1;
+      1: s = {$urandom, $urandom};
+      2: s = '0;
+      default: s = ($urandom_range(3) == 0) ? {$urandom, $urandom} : '1;
+    endcase
+    return s;
+  endfunction
+
+  function automatic bit [511:0] random_line();
+    bit [511:0] d;
+    for (int i = 0; i < 16; i++) d[32*i+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic void push_write(int port, int id, longint unsigned addr, int len,
+                                     bit [1:0] burst = BURST_INCR, int size = 6, int gap = 0,
+                                     int strb_mode = 3);
+    host_req_t  r;
+    host_beat_t b;
+    r.id = id[7:0];
+    r.addr = addr[39:0];
+    r.len = len[7:0];
+    r.size = size[2:0];
+    r.burst = burst;
+    r.lock = 1'b0;
+    r.gap = gap;
+    if (port == 0) aw_q0.push_back(r);
+    else aw_q1.push_back(r);
+    for (int i = 0; i <= len; i++) begin
+      b.data = random_line();
+      b.strb = random_strb(strb_mode);
+      b.last = (i == len);
+      if (port == 0) w_q0.push_back(b);
+      else w_q1.push_back(b);
+    end
+  endfunction
+
+  function automatic int host_pending();
+    return ar_q0.size() + ar_q1.size() + aw_q0.size() + aw_q1.size() + w_q0.size() +
+        w_q1.size() + presented + ref_outstanding();
+  endfunction
+
+  `include "hic_tb_env.svh"
+
+endpackage

@@ -1,0 +1,114 @@
+# ============================================================================
+# top.mk : top-level testbench build and test targets
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+TB_DIR        := dv/tb
+TB_REF_DIR    := dv/ref
+TB_SEED       ?= 1
+TB_JOBS       ?= 8
+TB_VERILATOR  ?= verilator
+TB_CC         ?= cc
+TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
+
+TOP_TESTS := smoke bursts random hazard id_order outstanding page_states \
+             unsupported disabled first_cycle reset_mid set_conflict ecc_single \
+             ecc_double dram_err meta_fill_err meta_wb_err pinned mshr starvation \
+             latency throughput apb_regs port_constants cross_4k w_early apb_strobes
+
+TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
+              $(TB_DIR)/hic_tb_host.sv \
+              $(TB_DIR)/hic_tb_dram.sv \
+              $(TB_DIR)/hic_tb_far.sv \
+              $(TB_DIR)/hic_tb_apb.sv \
+              $(TB_DIR)/hic_tb_top.sv
+
+TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_REF_DIR)/hic_ref.c \
+           $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
+
+# Warnings waived for the testbench build:
+#   -Wno-lint                lint of the RTL is judged by the lint target with
+#                            its own waivers, so this build does not repeat it
+#   BLKANDNBLK               testbench state shared with the test tasks is
+#                            written with blocking assignments
+#   BLKSEQ                   the same, inside clocked testbench blocks
+TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
+
+TB_VFLAGS := --binary --timing --assert -j 0 --timescale 1ps/1ps \
+             --x-assign unique --x-initial unique \
+             --top-module hic_tb_top -Irtl -I$(TB_DIR) \
+             $(TB_WAIVERS) -CFLAGS -O1
+
+# A failing assertion stops the run unless the error limit is raised. It is
+# raised so that the run ends with its own result, and any %Error in the log
+# still fails the test.
+TB_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
+               +verilator+error+limit+1000
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+build/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h
+	@mkdir -p $(@D)
+	$(TB_CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(TB_VLT_ROOT)/include/vltstd \
+	  -c $< -o $@
+
+build/tb_n/Vhic_tb_top: $(TB_DEPS) build/tb_n/hic_ref.o
+	@test -f rtl/hic_n.f && test -f rtl/macro.f || \
+	  { echo "FAIL build tb_n: rtl/hic_n.f or rtl/macro.f missing"; exit 1; }
+	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_n -o Vhic_tb_top \
+	  -f rtl/hic_n.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
+	  $(TB_SOURCES) $(abspath build/tb_n/hic_ref.o)
+
+build/tb_f/Vhic_tb_top: $(TB_DEPS) build/tb_f/hic_ref.o
+	@test -f rtl/hic_f.f && test -f rtl/macro.f || \
+	  { echo "FAIL build tb_f: rtl/hic_f.f or rtl/macro.f missing"; exit 1; }
+	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_f -o Vhic_tb_top +define+HIC_VARIANT_F \
+	  -f rtl/hic_f.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
+	  $(TB_SOURCES) $(abspath build/tb_f/hic_ref.o)
+
+.PHONY: tb-build
+tb-build: build/tb_n/Vhic_tb_top build/tb_f/Vhic_tb_top
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# Each run prints one result line. A run without a PASS line (crash,
+# time-out, missing binary) fails, and so does a PASS in a log that holds a
+# failed assertion.
+define tb_run
+	@mkdir -p build/tb_$(1)/log
+	@log=build/tb_$(1)/log/$(2).log; \
+	timeout 600 build/tb_$(1)/Vhic_tb_top +test=$(2) $(TB_RUN_FLAGS) > $$$$log 2>&1; \
+	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
+	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
+	asserts=$$$$(grep -c "%Error" $$$$log); \
+	first=$$$$(grep -m1 "%Error" $$$$log | sed "s/.*Assertion failed in //;s/: .*//"); \
+	if [ -z "$$$$result" ]; then \
+	  echo "FAIL hic_top_$(1) $(2) seed=$(TB_SEED) no result, see $$$$log"; exit 1; \
+	elif [ "$$$$asserts" -gt 0 ]; then \
+	  echo "FAIL hic_top_$(1) $(2) seed=$(TB_SEED) $$$$(echo $$$$result | cut -d' ' -f5-)" \
+	    "assertions=$$$$asserts first=$$$$first"; exit 1; \
+	else \
+	  echo "$$$$result"; echo "$$$$result" | grep -q "^PASS"; \
+	fi
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval .PHONY: test-top-n-$(t) test-top-f-$(t)))
+$(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t))))
+$(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t))))
+
+.PHONY: test-top
+test-top:
+	@$(MAKE) --no-print-directory -j2 tb-build
+	@rm -f build/tb_summary.txt
+	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
+	  $(foreach t,$(TOP_TESTS),test-top-n-$(t) test-top-f-$(t)) \
+	  > build/tb_summary.txt 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL) " build/tb_summary.txt | sort -k2,2 -k3,3; \
+	grep -E "^MEASURE " build/tb_summary.txt | sort; \
+	echo "top-level: $$(grep -c '^PASS ' build/tb_summary.txt) passed," \
+	  "$$(grep -c '^FAIL ' build/tb_summary.txt) failed"; \
+	exit $$status
