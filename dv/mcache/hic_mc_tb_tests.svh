@@ -1,0 +1,811 @@
+// ============================================================================
+// hic_mc_tb_tests.svh : directed and random metadata cache tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Page helpers
+// ----------------------------------------------------------------------------
+int tag_base = 0;
+
+function automatic int make_page(int bank, int set, int way_index);
+  return ((tag_base + way_index) << 9) | ((set & 127) << 2) | (bank & 3);
+endfunction
+
+function automatic void quiet_knobs(int latency);
+  lq_rate = 100;
+  dp_ready_rate = 100;
+  mr_ready_rate = 100;
+  mw_ready_rate = 100;
+  mw_hold = 1'b0;
+  read_latency_min = latency;
+  read_latency_max = latency;
+  write_latency_min = latency;
+  write_latency_max = latency;
+  reorder = 1'b0;
+  read_error_permille = 0;
+  write_error_permille = 0;
+  exokay_percent = 0;
+endfunction
+
+function automatic void busy_knobs();
+  lq_rate = $urandom_range(50, 100);
+  dp_ready_rate = $urandom_range(30, 95);
+  mr_ready_rate = $urandom_range(20, 100);
+  mw_ready_rate = $urandom_range(20, 100);
+  mw_hold = 1'b0;
+  read_latency_min = $urandom_range(1, 10);
+  read_latency_max = $urandom_range(20, 200);
+  write_latency_min = $urandom_range(1, 10);
+  write_latency_max = $urandom_range(20, 200);
+  reorder = 1'b1;
+  exokay_percent = 0;
+endfunction
+
+function automatic void expect_kind(string what, bit [1:0] seen, bit [1:0] expected);
+  if (seen != expected) fail($sformatf("%s: kind %0d, expected %0d", what, seen, expected));
+endfunction
+
+bit conflict_dirty[int];
+
+// The cache keeps dirty entries while clean ways can be replaced, so the
+// conflicting pages carry a single error too and are installed dirty
+function automatic int dirty_conflict(int page, int way);
+  int other;
+  other = make_page(page & 3, (page >> 2) & 127, way);
+  if (!conflict_dirty.exists(other)) begin
+    conflict_dirty[other] = 1'b1;
+    inject_error(other, 1);
+  end
+  return other;
+endfunction
+
+// Touches other pages of the set until the page has the given number of
+// metadata writes, so the entry is evicted
+task automatic evict_until_written(int page, int writes, int first_way, output int next_way);
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  int way;
+  way = first_way;
+  while (writes_of_page(
+      page
+  ) < writes && way < first_way + 64 && !test_done) begin
+    lookup_once(way % LANES, dirty_conflict(page, way), kind, reads, latency);
+    wait_cycles(4);
+    way++;
+  end
+  if (writes_of_page(page) < writes) begin
+    lookup_once(0, page, kind, reads, latency);
+    fail($sformatf(
+         "page %07x: %0d metadata writes after %0d conflicting pages, expected %0d, page then %s",
+         page,
+         writes_of_page(
+             page
+         ),
+         way - first_way,
+         writes,
+         reads == 0 ? "hits" : "misses"
+         ));
+  end
+  next_way = way;
+endtask
+
+// ----------------------------------------------------------------------------
+// hit_fill: fills, hits and the hit latency
+// ----------------------------------------------------------------------------
+task automatic test_hit_fill();
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  int lowest;
+  int highest;
+  int pages[16];
+  quiet_knobs(20);
+  lowest  = 1000;
+  highest = 0;
+  for (int i = 0; i < 16; i++) begin
+    pages[i] = make_page(i, $urandom_range(0, 127), i);
+    lookup_once(i % LANES, pages[i], kind, reads, latency);
+    expect_kind("first access", kind, KIND_OK);
+    expect_equal($sformatf("metadata reads of the first access to page %07x", pages[i]), reads, 1);
+    wait_cycles(3);
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      lookup_once((i + 1 + repeat_index) % LANES, pages[i], kind, reads, latency);
+      expect_kind("second access", kind, KIND_OK);
+      expect_equal($sformatf("metadata reads of a repeated access to page %07x", pages[i]), reads,
+                   0);
+      if (latency < lowest) lowest = latency;
+      if (latency > highest) highest = latency;
+      wait_cycles(2);
+    end
+  end
+  wait_idle();
+  expect_equal("hit events", total_hit, 32);
+  expect_equal("miss events", total_miss, 16);
+  $display("MEASURE mcache hit latency %0d to %0d cycles from lq handshake to dp_valid", lowest,
+           highest);
+  if (highest > 2)
+    fail($sformatf("hit latency %0d cycles, three stages from the handshake give 2", highest));
+
+  // Four streams at once, every bank
+  for (int round = 0; round < 32; round++)
+    for (int s = 0; s < LANES; s++)
+      void'(issue(s, host_line(pages[$urandom_range(0, 15)], $urandom_range(0, 63))));
+  wait_idle();
+  expect_equal("metadata reads after hits only", mr_handshakes, 16);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// miss_merge: several requests to one missing page share one fill
+// ----------------------------------------------------------------------------
+task automatic test_miss_merge();
+  int ids[$];
+  quiet_knobs(150);
+  for (int round = 0; round < 8; round++) begin
+    int page;
+    page = make_page(round, $urandom_range(0, 127), round);
+    ids.delete();
+    for (int i = 0; i < 8; i++) ids.push_back(issue(i % LANES, host_line(page, i * 7)));
+    drain();
+    expect_equal($sformatf("metadata reads of page %07x with 8 waiting lines", page), reads_of_page(
+                 page), 1);
+    foreach (ids[i]) expect_kind("merged line", result_kind[ids[i]], KIND_OK);
+  end
+  wait_idle();
+  expect_equal("miss events of merged lines", total_miss, 64);
+  expect_equal("hit events of merged lines", total_hit, 0);
+
+  // Both entries of one table line, in two banks
+  for (int round = 0; round < 4; round++) begin
+    int page;
+    page = make_page(0, $urandom_range(0, 127), 100 + round) & ~1;
+    for (int i = 0; i < 4; i++) begin
+      void'(issue(i, host_line(page, i)));
+      void'(issue(3 - i, host_line(page + 1, i)));
+    end
+    drain();
+    if (reads_of_page(page) < 1 || reads_of_page(page) > 2)
+      fail($sformatf(
+           "%0d metadata reads of the line holding pages %07x and %07x",
+           reads_of_page(
+               page
+           ),
+           page,
+           page + 1
+           ));
+  end
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// mshr_full: more missing pages than miss handlers
+// ----------------------------------------------------------------------------
+task automatic test_mshr_full();
+  quiet_knobs(500);
+  read_latency_max = 700;
+  reorder = 1'b1;
+  for (int i = 0; i < 48; i++)
+    void'(issue(i % LANES, host_line(make_page(i, i / 4, 0), $urandom_range(0, 63))));
+  drain();
+  wait_idle();
+  expect_equal("metadata reads of 48 missing pages", mr_handshakes, 48);
+  $display("MEASURE mcache largest number of metadata reads in flight %0d", max_reads_in_flight);
+  if (max_reads_in_flight != `HIC_MC_MSHRS)
+    fail($sformatf(
+         "at most %0d metadata reads in flight, expected %0d", max_reads_in_flight, `HIC_MC_MSHRS));
+
+  // Again with backpressure and waiting lines on every page
+  busy_knobs();
+  read_latency_min = 50;
+  read_latency_max = 600;
+  for (int i = 0; i < 48; i++)
+    for (int j = 0; j < 3; j++)
+      void'(issue($urandom_range(0, 3), host_line(make_page(i, i / 4, 1), $urandom_range(0, 63))));
+  wait_idle(40000);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// evict: more than eight pages in one set
+// ----------------------------------------------------------------------------
+localparam int ACCESSES = 300;
+localparam int SET_PAGES = 12;
+localparam int DIRTY_PAGES = 12;
+
+task automatic test_evict();
+  int bank;
+  int set;
+  int order_page[ACCESSES];
+  bit order_hit[ACCESSES];
+  int hits;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(8);
+  read_latency_max = 30;
+  bank = $urandom_range(0, 3);
+  set = $urandom_range(0, 127);
+  hits = 0;
+  for (int i = 0; i < ACCESSES; i++) begin
+    int way;
+    way = (i < SET_PAGES) ? i : $urandom_range(0, SET_PAGES - 1);
+    order_page[i] = make_page(bank, set, way);
+    lookup_once($urandom_range(0, 3), order_page[i], kind, reads, latency);
+    expect_kind("set access", kind, KIND_OK);
+    order_hit[i] = (reads == 0);
+    if (reads > 1) fail($sformatf("one access made %0d metadata reads", reads));
+    hits += int'(order_hit[i]);
+    wait_cycles($urandom_range(0, 3));
+  end
+
+  // No more than eight pages provably resident at once
+  for (int t = 0; t < ACCESSES; t++) begin
+    int resident;
+    resident = 0;
+    for (int way = 0; way < SET_PAGES; way++) begin
+      int page;
+      int fill_at;
+      bit covered;
+      page = make_page(bank, set, way);
+      fill_at = -1;
+      covered = 1'b0;
+      for (int i = 0; i < ACCESSES; i++) begin
+        if (order_page[i] != page) continue;
+        if (!order_hit[i]) fill_at = i;
+        else if (fill_at < 0) fail($sformatf("page %07x hit before its first fill", page));
+        if (fill_at >= 0 && fill_at <= t && i >= t) covered = 1'b1;
+      end
+      resident += int'(covered);
+    end
+    if (resident > `HIC_MC_WAYS) begin
+      fail($sformatf("%0d pages of one set resident at access %0d", resident, t));
+      break;
+    end
+  end
+  $display("MEASURE mcache evict %0d hits and %0d misses over %0d pages of one set", hits,
+           ACCESSES - hits, SET_PAGES);
+  if (hits == 0 || ACCESSES - hits < SET_PAGES) fail("set accesses show no hits or too few misses");
+
+  // Two conflicting sets under backpressure and reordering
+  busy_knobs();
+  for (int i = 0; i < 800; i++) begin
+    int way;
+    way = $urandom_range(0, SET_PAGES - 1);
+    while (pending_requests() > 16) @(negedge clk);
+    if ($urandom_range(0, 1) == 0)
+      void'(issue(
+          $urandom_range(0, 3), host_line(make_page(bank, set, way), $urandom_range(0, 63))
+      ));
+    else
+      void'(issue(
+          $urandom_range(0, 3), host_line(make_page(bank + 1, set + 1, way), $urandom_range(0, 63))
+      ));
+  end
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// ecc_single: corrected fills and the write-back of the corrected entry
+// ----------------------------------------------------------------------------
+task automatic test_ecc_single();
+  int pages[4];
+  int way;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  way = 1;
+  for (int i = 0; i < 4; i++) begin
+    payload_t payload;
+    pages[i] = make_page(i, $urandom_range(0, 127), 0);
+    case (i)
+      0: inject_error(pages[i], 1, 0, 0);
+      1: inject_error(pages[i], 1, 1, 2);
+      2: inject_error(pages[i], 1, 2, 37);
+      default: inject_error(pages[i], 1);
+    endcase
+    if (entry_decode(
+            dram_entry(pages[i]), payload
+        ) != ENTRY_SINGLE || payload != ref_payload[pages[i]])
+      fail("injected single error does not decode as one");
+    lookup_once(i, pages[i], kind, reads, latency);
+    expect_kind("corrected fill", kind, KIND_OK);
+    expect_equal("metadata reads of a corrected fill", reads, 1);
+    lookup_once((i + 1) % LANES, pages[i], kind, reads, latency);
+    expect_equal("metadata reads after a corrected fill", reads, 0);
+  end
+  wait_cycles(10);
+  expect_equal("ev_ecc_corr after four corrected fills", total_corr, 4);
+
+  // Evict each corrected entry and check its write-back
+  for (int i = 0; i < 4; i++) begin
+    payload_t payload;
+    evict_until_written(pages[i], 1, way, way);
+    wait_cycles(write_latency_max + 4);
+    if (entry_decode(
+            dram_entry(pages[i]), payload
+        ) != ENTRY_CLEAN || dram_entry(
+            pages[i]
+        ) != entry_encode(
+            ref_payload[pages[i]]
+        ))
+      fail($sformatf("DRAM copy of page %07x not corrected after its write-back", pages[i]));
+    lookup_once(i, pages[i], kind, reads, latency);
+    expect_kind("access after write-back", kind, KIND_OK);
+  end
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// ecc_double: uncorrectable fills are reported and fetched again
+// ----------------------------------------------------------------------------
+task automatic test_ecc_double();
+  int pages[4];
+  int ids[$];
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(60);
+  for (int i = 0; i < 4; i++) begin
+    pages[i] = make_page(i, $urandom_range(0, 127), 0);
+    inject_error(pages[i], 2, i);
+    ids.delete();
+    for (int s = 0; s < 3; s++) ids.push_back(issue(s, host_line(pages[i], s)));
+    drain();
+    foreach (ids[k])
+    expect_kind("line waiting on an uncorrectable fill", result_kind[ids[k]], KIND_UNCORR);
+    expect_equal("metadata reads of an uncorrectable page", reads_of_page(pages[i]), 1);
+    lookup_once(3, pages[i], kind, reads, latency);
+    expect_kind("second access to an uncorrectable page", kind, KIND_UNCORR);
+    expect_equal("metadata reads of the second access", reads, 1);
+    repair_entry(pages[i]);
+    lookup_once(0, pages[i], kind, reads, latency);
+    expect_kind("access after the DRAM copy is repaired", kind, KIND_OK);
+    expect_equal("metadata reads after the repair", reads, 1);
+  end
+  wait_idle();
+  expect_equal("ev_ecc_uncorr", total_uncorr, 8);
+  expect_equal("HIC_EC_META_UNC records", records.exists(EC_META_UNC) ? records[EC_META_UNC] : 0,
+               8);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// fill_err: error response on a fill
+// ----------------------------------------------------------------------------
+task automatic test_fill_err();
+  int pages[4];
+  int ids[$];
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(100);
+  for (int i = 0; i < 4; i++) begin
+    pages[i] = make_page(i, $urandom_range(0, 127), 0);
+    ensure_page(pages[i]);
+    fail_read_next[table_line(pages[i])] = 1;
+    ids.delete();
+    for (int s = 0; s < LANES; s++) ids.push_back(issue(s, host_line(pages[i], s)));
+    drain();
+    foreach (ids[k])
+    expect_kind("line waiting on a failed fill", result_kind[ids[k]], KIND_FILL_ERR);
+    expect_equal("metadata reads of a failed fill", reads_of_page(pages[i]), 1);
+    lookup_once(i, pages[i], kind, reads, latency);
+    expect_kind("access after a failed fill", kind, KIND_OK);
+    expect_equal("metadata reads after a failed fill", reads, 1);
+  end
+  wait_idle();
+  expect_equal("HIC_EC_META_FILL records", records.exists(EC_META_FILL) ? records[EC_META_FILL] : 0,
+               4);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// wb_retry: one failed write-back is retried
+// ----------------------------------------------------------------------------
+task automatic test_wb_retry();
+  int page;
+  int way;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  page = make_page($urandom_range(0, 3), $urandom_range(0, 127), 0);
+  inject_error(page, 1);
+  lookup_once(0, page, kind, reads, latency);
+  fail_write_next[table_line(page)] = 1;
+  evict_until_written(page, 2, 1, way);
+  wait_cycles(100);
+  expect_equal("write-backs of a page whose first write-back failed", writes_of_page(page), 2);
+  if (error_state_now(page)) fail("page entered ERROR after one failed write-back");
+  for (int i = 0; i < 4; i++) begin
+    lookup_once(i, page, kind, reads, latency);
+    expect_kind("access after a retried write-back", kind, KIND_OK);
+  end
+  wait_idle();
+  expect_equal("HIC_EC_META_WB records", records.exists(EC_META_WB) ? records[EC_META_WB] : 0, 0);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// wb_error: the retry fails too, the page answers ERROR until written
+// ----------------------------------------------------------------------------
+task automatic test_wb_error();
+  int page;
+  int way;
+  int reads_before;
+  int waited;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  page = make_page($urandom_range(0, 3), $urandom_range(0, 127), 0);
+  inject_error(page, 1);
+  lookup_once(0, page, kind, reads, latency);
+  fail_write_always[table_line(page)] = 1'b1;
+  evict_until_written(page, 2, 1, way);
+  waited = 0;
+  while (!error_state_now(
+      page
+  ) && waited < 1000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (!error_state_now(page)) fail("second write-back failure not seen");
+  wait_cycles(ERROR_SETTLE + 4);
+  reads_before = reads_of_page(page);
+
+  // Page answers ERROR, and the other ways keep working
+  for (int i = 0; i < 12; i++) begin
+    lookup_once(i % LANES, page, kind, reads, latency);
+    expect_kind("access to a page whose write-back failed twice", kind, KIND_OK);
+    if (result_payload[next_id-1][2:0] != STATE_ERROR)
+      fail($sformatf(
+           "page %07x dispatched state %0d after its write-back failed twice",
+           page,
+           result_payload[next_id-1][2:0]
+           ));
+    lookup_once(i % LANES, make_page(page & 3, (page >> 2) & 127, way + i), kind, reads, latency);
+    expect_kind("access to another page of the set", kind, KIND_OK);
+    wait_cycles(10);
+  end
+  expect_equal("metadata reads of a pinned page", reads_of_page(page), reads_before);
+
+  // Retries about every 1,024 cycles
+  waited = 0;
+  while (writes_of_page(
+      page
+  ) < 5 && waited < 6000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  expect_equal("write-back attempts within 6,000 cycles", writes_of_page(page) >= 5, 1);
+  for (int i = 3; i < write_times[page].size(); i++) begin
+    longint gap;
+    gap = write_times[page][i] - write_times[page][i-1];
+    $display("MEASURE mcache pinned write-back retry interval %0d cycles", gap);
+    if (gap < 1000 || gap > 1024 + write_latency_max + 100)
+      fail($sformatf("pinned write-back retried after %0d cycles, expected about 1,024", gap));
+  end
+
+  // Let the retry succeed, then the DRAM copy holds the ERROR entry
+  fail_write_always[table_line(page)] = 1'b0;
+  waited = 0;
+  while (!(dram_error.exists(
+      page
+  ) && dram_error[page]) && waited < 3000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (!(dram_error.exists(page) && dram_error[page]))
+    fail("pinned write-back did not succeed once the DRAM accepted it");
+  for (int i = 0; i < 12; i++) begin
+    lookup_once(0, make_page(page & 3, (page >> 2) & 127, way + i), kind, reads, latency);
+  end
+  lookup_once(1, page, kind, reads, latency);
+  expect_kind("access after the ERROR entry reached DRAM", kind, KIND_OK);
+  if (result_payload[next_id-1][2:0] != STATE_ERROR)
+    fail("page lost its ERROR state after the write-back succeeded");
+  wait_idle();
+  expect_equal("HIC_EC_META_WB records", records.exists(EC_META_WB) ? records[EC_META_WB] : 0, 1);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// pinned: a miss in a set whose eight ways are pinned
+// ----------------------------------------------------------------------------
+task automatic test_pinned();
+  int bank;
+  int set;
+  int key;
+  int round;
+  int waited;
+  int fresh;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  bank = $urandom_range(0, 3);
+  set  = $urandom_range(0, 127);
+  key  = set_key(make_page(bank, set, 0));
+  for (int way = 0; way < DIRTY_PAGES; way++) begin
+    inject_error(make_page(bank, set, way), 1);
+    fail_write_always[table_line(make_page(bank, set, way))] = 1'b1;
+  end
+  round = 0;
+  while (pinned_dispatches == 0 && round < 30 && !test_done) begin
+    for (int way = 0; way < DIRTY_PAGES; way++) begin
+      lookup_once(way % LANES, make_page(bank, set, way), kind, reads, latency);
+      wait_cycles(30);
+    end
+    round++;
+  end
+  $display("MEASURE mcache pinned set: %0d pinned entries after %0d rounds, %0d PINNED lines",
+           set_pinned.exists(key) ? set_pinned[key] : 0, round, pinned_dispatches);
+  fresh = make_page(bank, set, 40);
+  lookup_once(0, fresh, kind, reads, latency);
+  expect_kind("miss in a set of eight pinned ways", kind, KIND_PINNED);
+  expect_equal("metadata reads of a miss in a pinned set", reads, 0);
+
+  // Write-backs succeed, the ways unpin and the set serves misses again
+  for (int way = 0; way < DIRTY_PAGES; way++)
+    fail_write_always[table_line(make_page(bank, set, way))] = 1'b0;
+  waited = 0;
+  while (set_pinned.exists(
+      key
+  ) && set_pinned[key] > 0 && waited < 4000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  expect_equal("pinned entries left 4,000 cycles after the DRAM accepts writes", set_pinned.exists(
+               key) ? set_pinned[key] : 0, 0);
+  wait_cycles(20);
+  lookup_once(1, fresh, kind, reads, latency);
+  expect_kind("miss in the set once its ways are unpinned", kind, KIND_OK);
+  wait_idle();
+  final_checks();
+
+  // Pin the set again, then reset empties the cache and the pins
+  for (int way = DIRTY_PAGES; way < 2 * DIRTY_PAGES; way++) begin
+    inject_error(make_page(bank, set, way), 1);
+    fail_write_always[table_line(make_page(bank, set, way))] = 1'b1;
+  end
+  pinned_dispatches = 0;
+  round = 0;
+  while (pinned_dispatches == 0 && round < 30 && !test_done) begin
+    for (int way = DIRTY_PAGES; way < 2 * DIRTY_PAGES; way++) begin
+      lookup_once(way % LANES, make_page(bank, set, way), kind, reads, latency);
+      wait_cycles(30);
+    end
+    round++;
+  end
+  if (pinned_dispatches == 0) fail("set not pinned a second time");
+  start_reset(4, host_line(fresh, 3));
+  for (int way = DIRTY_PAGES; way < 2 * DIRTY_PAGES; way++)
+    fail_write_always[table_line(make_page(bank, set, way))] = 1'b0;
+  drain();
+  expect_kind("first lookup after reset in a set that was pinned", result_kind[release_id],
+              KIND_OK);
+  for (int way = DIRTY_PAGES; way < 2 * DIRTY_PAGES; way++) begin
+    lookup_once(way % LANES, make_page(bank, set, way), kind, reads, latency);
+    expect_kind("page whose pinned entry was lost in reset", kind, KIND_OK);
+    expect_equal("metadata reads of a page after reset", reads, 1);
+  end
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// wbuf: a miss while the entry's write-back is still on its way
+// ----------------------------------------------------------------------------
+task automatic test_wbuf();
+  int page;
+  int way;
+  int id;
+  int waited;
+  bit served_early;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+
+  // Write-back held by mw_ready
+  page = make_page($urandom_range(0, 3), $urandom_range(0, 127), 0);
+  inject_error(page, 1);
+  lookup_once(0, page, kind, reads, latency);
+  mw_hold = 1'b1;
+  way = 1;
+  while (!(mw_valid && mw_addr == table_line(
+      page
+  )) && way < 64 && !test_done) begin
+    int other;
+    other  = issue(way % LANES, host_line(dirty_conflict(page, way), 0));
+    waited = 0;
+    while (!(result_done.exists(
+        other
+    ) && result_done[other]) && waited < 200 && !(mw_valid && mw_addr == table_line(
+        page
+    ))) begin
+      wait_cycles(1);
+      waited++;
+    end
+    way++;
+  end
+  if (!(mw_valid && mw_addr == table_line(page)))
+    fail("evicted dirty entry never offered a write-back");
+  id = issue(1, host_line(page, 5));
+  wait_cycles(300);
+  served_early = result_done.exists(id) && result_done[id];
+  $display("MEASURE mcache wbuf: page dispatched %s the held write-back",
+           served_early ? "before" : "after");
+  mw_hold = 1'b0;
+  drain();
+  expect_kind("access during a held write-back", result_kind[id], KIND_OK);
+  wait_idle();
+  expect_equal("corrected fills of a page with a held write-back", corrected_fills_of(page), 1);
+
+  // Write accepted, slow write response
+  write_latency_min = 400;
+  write_latency_max = 400;
+  page = make_page($urandom_range(0, 3), $urandom_range(0, 127), 100);
+  inject_error(page, 1);
+  lookup_once(2, page, kind, reads, latency);
+  way = 101;
+  while (writes_of_page(
+      page
+  ) == 0 && way < 164 && !test_done) begin
+    int other;
+    other  = issue(way % LANES, host_line(dirty_conflict(page, way), 0));
+    waited = 0;
+    while (!(result_done.exists(
+        other
+    ) && result_done[other]) && waited < 200 && writes_of_page(
+        page
+    ) == 0) begin
+      wait_cycles(1);
+      waited++;
+    end
+    way++;
+  end
+  if (writes_of_page(page) == 0) fail("evicted dirty entry never written back");
+  id = issue(3, host_line(page, 9));
+  drain();
+  expect_kind("access during a slow write response", result_kind[id], KIND_OK);
+  wait_idle();
+  expect_equal("corrected fills of a page with a slow write-back", corrected_fills_of(page), 1);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// random: every feature at once
+// ----------------------------------------------------------------------------
+int pool[$];
+
+function automatic void build_pool(int sets, int ways, int single_pages, int double_pages);
+  int chosen;
+  int key_sets[$];
+  pool.delete();
+  for (int i = 0; i < sets; i++) key_sets.push_back($urandom_range(0, 127));
+  for (int bank = 0; bank < LANES; bank++)
+  foreach (key_sets[i])
+  for (int way = 0; way < ways; way++) pool.push_back(make_page(bank, key_sets[i], way));
+  pool.shuffle();
+
+  // Error pages keep their partner entry out of the pool
+  chosen = 0;
+  while (chosen < single_pages + double_pages) begin
+    int page;
+    int partner_index[$];
+    page = pool[chosen];
+    partner_index = pool.find_first_index(x) with (x == (page ^ 1));
+    if (partner_index.size() != 0 && partner_index[0] > chosen) begin
+      pool.delete(partner_index[0]);
+    end else if (partner_index.size() != 0) begin
+      pool.delete(chosen);
+      continue;
+    end
+    inject_error(page, (chosen < single_pages) ? 1 : 2);
+    chosen++;
+  end
+endfunction
+
+task automatic random_traffic(int count);
+  for (int i = 0; i < count && !test_done; i++) begin
+    int page;
+    while (pending_requests() > 24 && !test_done) @(negedge clk);
+    if ($urandom_range(0, 1) == 0) page = pool[$urandom_range(0, pool.size()-1)];
+    else page = pool[$urandom_range(0, (pool.size()-1)/2)];
+    void'(issue($urandom_range(0, 3), host_line(page, $urandom_range(0, 63))));
+    if ($urandom_range(0, 7) == 0) wait_cycles($urandom_range(1, 20));
+  end
+endtask
+
+task automatic test_random();
+  busy_knobs();
+  read_error_permille  = 10;
+  write_error_permille = 300;
+  build_pool(2, 20, 40, 4);
+  random_traffic(4000);
+  drain(40000);
+  write_error_permille = 0;
+  read_error_permille  = 0;
+  wait_idle(20000);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// reset: reset under traffic and a lookup in the first cycle after it
+// ----------------------------------------------------------------------------
+task automatic test_reset();
+  busy_knobs();
+  read_error_permille  = 5;
+  write_error_permille = 150;
+  build_pool(2, 20, 30, 2);
+  for (int round = 0; round < 3; round++) begin
+    random_traffic($urandom_range(200, 800));
+    if (round == 2) mw_hold = 1'b1;
+    wait_cycles($urandom_range(0, 30));
+    start_reset($urandom_range(1, 8), host_line(pool[0], 1));
+    mw_hold = 1'b0;
+    if (release_id < 0) fail("no lookup presented in the first cycle after reset");
+    random_traffic(300);
+    drain(40000);
+    if (release_id >= 0) begin
+      if (!(result_done.exists(release_id) && result_done[release_id]))
+        fail("lookup of the first cycle after reset never dispatched");
+      $display("MEASURE mcache reset %0d: first-cycle lookup accepted %0d cycles after release",
+               round, handshake_of.exists(release_id
+               ) ? handshake_of[release_id] - release_cycle : -1);
+      release_id = -1;
+    end
+  end
+  write_error_permille = 0;
+  read_error_permille  = 0;
+  wait_idle(20000);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// exokay: EXOKAY on a fill is a good response
+// ----------------------------------------------------------------------------
+task automatic test_exokay();
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  exokay_percent = 100;
+  for (int i = 0; i < 4; i++) begin
+    lookup_once(i, make_page(i, $urandom_range(0, 127), 0), kind, reads, latency);
+    expect_kind("fill answered EXOKAY", kind, KIND_OK);
+  end
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// Test table
+// ----------------------------------------------------------------------------
+task automatic run_test(string name);
+  tag_base = $urandom_range(0, 1023);
+  case (name)
+    "hit_fill":   test_hit_fill();
+    "miss_merge": test_miss_merge();
+    "mshr_full":  test_mshr_full();
+    "evict":      test_evict();
+    "ecc_single": test_ecc_single();
+    "ecc_double": test_ecc_double();
+    "fill_err":   test_fill_err();
+    "wb_retry":   test_wb_retry();
+    "wb_error":   test_wb_error();
+    "pinned":     test_pinned();
+    "wbuf":       test_wbuf();
+    "exokay":     test_exokay();
+    "random":     test_random();
+    "reset":      test_reset();
+    default:      fail($sformatf("unknown test %s", name));
+  endcase
+endtask

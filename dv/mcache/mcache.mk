@@ -1,0 +1,84 @@
+# ============================================================================
+# mcache.mk : metadata cache unit testbench build and tests
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+MC_DIR        := dv/mcache
+MC_BUILD      := $(BUILD_DIR)/mcache_tb
+MC_VERILATOR  ?= verilator
+MC_JOBS       ?= 8
+MC_TIMEOUT    ?= 300
+
+# Every run is a test name and its fixed seed
+MC_RUNS := hit_fill:1 miss_merge:1 mshr_full:1 evict:1 ecc_single:1 ecc_double:1 exokay:1 \
+           fill_err:1 wb_retry:1 wb_error:1 pinned:1 wbuf:1 random:1 random:2 \
+           random:3 reset:1 reset:2
+
+MC_COMMON   := hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo \
+               hic_rr_arb hic_ram_sp hic_ram_1r1w
+MC_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(MC_COMMON))) \
+               $(wildcard $(RTL_DIR)/hic_mcache*.v)
+MC_CHECKERS := dv/chk/hic_mcache_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+MC_SOURCES  := $(MC_DIR)/hic_mc_tb_pkg.sv $(MC_DIR)/hic_mc_tb_top.sv
+MC_DEPS     := $(MC_SOURCES) $(MC_DIR)/hic_mc_tb_tests.svh $(MC_RTL) $(RTL_DIR)/hic_defs.vh \
+               $(RTL_DIR)/macro.f $(MC_CHECKERS) $(wildcard $(RTL_DIR)/macro/*.v)
+
+# Warnings waived for the testbench build:
+#   WIDTHTRUNC, WIDTHEXPAND  testbench arithmetic mixes int and longint on purpose
+#   BLKANDNBLK, BLKSEQ       testbench state shared with the test tasks is
+#                            written with blocking assignments in clocked blocks
+MC_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
+
+MC_VFLAGS := --binary --timing --assert -j 0 --timescale 1ps/1ps \
+             --x-assign unique --x-initial unique \
+             --top-module hic_mc_tb_top +incdir+$(RTL_DIR) -I$(MC_DIR) \
+             $(MC_WAIVERS) -CFLAGS -O1
+
+# A failing assertion stops the run unless the error limit is raised. It is
+# raised so that the run ends with its own result, and any %Error in the log
+# still fails the test.
+MC_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+$(MC_BUILD)/Vhic_mc_tb_top: $(MC_DEPS)
+	@mkdir -p $(MC_BUILD)
+	$(MC_VERILATOR) $(MC_VFLAGS) --Mdir $(MC_BUILD) -o Vhic_mc_tb_top \
+	  -f $(RTL_DIR)/macro.f $(MC_RTL) $(MC_CHECKERS) $(MC_SOURCES)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# A run without a PASS line (build failure, crash, time-out) counts as FAIL,
+# and so does a PASS line in a log that holds a failed assertion.
+.PHONY: test-mcache
+test-mcache:
+	@mkdir -p $(MC_BUILD)/log
+	@if ! $(MAKE) --no-print-directory $(MC_BUILD)/Vhic_mc_tb_top \
+	    > $(MC_BUILD)/log/build.log 2>&1; then \
+	  tail -n 20 $(MC_BUILD)/log/build.log; \
+	  echo "FAIL mcache build, see $(MC_BUILD)/log/build.log"; exit 1; fi
+	@printf '%s\n' $(MC_RUNS) | xargs -P $(MC_JOBS) -I{} sh -c \
+	  'test=$${1%%:*}; seed=$${1##*:}; \
+	   timeout $(MC_TIMEOUT) $(MC_BUILD)/Vhic_mc_tb_top +test=$$test +seed=$$seed \
+	     +verilator+seed+$$seed $(MC_RUN_FLAGS) \
+	     > $(MC_BUILD)/log/$$test.$$seed.log 2>&1; true' sh {}
+	@status=0; \
+	for run in $(MC_RUNS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(MC_BUILD)/log/$$test.$$seed.log; \
+	  grep -E '^MEASURE' $$log; \
+	  if grep -q '%Error' $$log; then \
+	    echo "FAIL mcache $$test seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
+	      "first: $$(grep -m1 '%Error' $$log | sed 's/.*Assertion failed in //')"; \
+	    status=1; \
+	  elif grep -q '^PASS' $$log; then \
+	    grep -E '^PASS' $$log; \
+	  else \
+	    grep -E '^FAIL' $$log || echo "FAIL mcache $$test seed=$$seed no result, see $$log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
