@@ -1,0 +1,166 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, mutants and synthesis
+# ============================================================================
+
+SHELL         := /bin/bash
+.DEFAULT_GOAL := all
+
+RTL_DIR       ?= rtl
+BUILD_DIR     ?= build
+VARIANTS      := n f
+MACRO_LIST    := $(RTL_DIR)/macro.f
+MACROS        := $(basename $(notdir $(wildcard $(RTL_DIR)/macro/*.v)))
+
+export RTL_DIR BUILD_DIR
+
+.PHONY: all lint lint-waivers elab test test-unit test-top-n mutants synth
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Test fragments
+# ----------------------------------------------------------------------------
+
+# The top-level testbench is required, the metadata cache testbench is used
+# when it is present, and the protocol models serve only the model target.
+TOP_MK        := dv/tb/top.mk
+MCACHE_MK     := dv/mcache/mcache.mk
+PROTOCOL_MK   := dv/protocol/protocol.mk
+
+-include $(TOP_MK)
+-include $(MCACHE_MK)
+-include $(PROTOCOL_MK)
+
+ifeq ($(wildcard $(PROTOCOL_MK)),)
+model:
+	@echo "model: $(PROTOCOL_MK) is not present"; exit 1
+endif
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+lint: lint-waivers $(foreach v,$(VARIANTS),lint-verilator-$(v) lint-slang-$(v))
+
+# Waivers live in dv/lint/ with their reasons, never in the RTL
+lint-waivers:
+	@if grep -rn -E 'verilator[[:space:]]+lint_off|slang[[:space:]]+(lint|diagnostic)' $(RTL_DIR); then \
+	  echo "lint: waivers in the RTL above must move to dv/lint/ with a reason"; exit 1; fi
+
+lint-verilator-%:
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@echo "lint hic_top_$*: verilator -Wall"
+	verilator --lint-only -Wall --top-module hic_top_$* \
+	  --Mdir $(BUILD_DIR)/lint/$* dv/lint/hic.vlt \
+	  -f $(RTL_DIR)/hic_$*.f -f $(MACRO_LIST)
+
+lint-slang-%:
+	@echo "lint hic_top_$*: slang"
+	slang --top hic_top_$* -f dv/lint/slang.f \
+	  -f $(RTL_DIR)/hic_$*.f -f $(MACRO_LIST)
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(VARIANTS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	@ELAB_TOP=hic_top_$* ELAB_LIST="$(RTL_DIR)/hic_$*.f $(MACRO_LIST)" \
+	  ELAB_MACROS="$(MACROS)" ELAB_OUT=$(BUILD_DIR)/elab/$* \
+	  yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/$*/yosys.log; \
+	       echo "elab hic_top_$*: FAILED"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+
+# Every test prints lines starting with PASS or FAIL, then its unit, name and
+# seed. A test with any FAIL line has failed. A test target that exits
+# non-zero without a FAIL line counts as one failed test, and a run that
+# reports no test at all fails.
+TEST_LOG      := $(BUILD_DIR)/test/test.log
+
+ifneq ($(wildcard $(MCACHE_MK)),)
+test-unit: test-mcache
+else
+test-unit:
+	@echo "test-unit: $(MCACHE_MK) is not present, no unit testbench to run"
+endif
+
+test:
+	@mkdir -p $(BUILD_DIR)/test
+	@: > $(TEST_LOG); targets=test-unit; \
+	if grep -qsE '^test-top[[:space:]]*:' $(TOP_MK); then \
+	  targets="$$targets test-top"; \
+	else \
+	  echo "FAIL test-top (no test-top target in $(TOP_MK))" | tee -a $(TEST_LOG); \
+	fi; \
+	for target in $$targets; do \
+	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD_DIR)/test/$$target.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  grep -E '^(PASS|FAIL)\b' $(BUILD_DIR)/test/$$target.log >> $(TEST_LOG); \
+	  if [ $$status -ne 0 ] && \
+	     ! grep -qE '^FAIL\b' $(BUILD_DIR)/test/$$target.log; then \
+	    echo "FAIL $$target (exit status $$status)" | tee -a $(TEST_LOG); \
+	  fi; \
+	done; \
+	awk '{ test = $$2 " " $$3 " " $$4 } \
+	  $$1 == "FAIL" { failed[test] = 1 } $$1 == "PASS" { passed[test] = 1 } \
+	  END { for (test in passed) if (!(test in failed)) pass_count++; \
+	        for (test in failed) fail_count++; \
+	        printf "%d passed, %d failed\n", pass_count, fail_count; \
+	        exit !(pass_count > 0 && fail_count == 0) }' $(TEST_LOG)
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+
+MUTANT_JOBS    ?= 8
+MUTANT_TIMEOUT ?= 900
+
+# Variant N half of the top-level tests. The mutants run it to save one
+# testbench build, because every unit they change is common to both variants.
+test-top-n: $(addprefix test-top-n-,$(TOP_TESTS))
+	@test -n "$(TOP_TESTS)" || { echo "FAIL test-top-n (no tests in $(TOP_MK))"; exit 1; }
+
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  bash dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD_DIR)/mutants
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+UNIT          ?= hic_top_n
+SYN_OUT       := $(BUILD_DIR)/synth/$(UNIT)
+SYN_LIB_DIR   := $(BUILD_DIR)/synth/lib
+SYN_LIST      := $(RTL_DIR)/$(if $(filter hic_top_n,$(UNIT)),hic_n.f,hic_f.f)
+ASAP7_LIB     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Slow corner standard cells, as named by the platform configuration
+SYN_CELL_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
+                 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+                 asap7sc7p5t_OA_RVT_SS_nldm_211120 \
+                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+SYN_LIBS      := $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_CELL_LIBS)))
+SYN_MACRO_LIBS := $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(MACROS)))
+
+$(SYN_LIB_DIR)/%.lib:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_LIB_DIR)
+	if [ -f $(ASAP7_LIB)/$*.lib.gz ]; then \
+	  zcat $(ASAP7_LIB)/$*.lib.gz > $@; else cp $(ASAP7_LIB)/$*.lib $@; fi
+
+synth: $(SYN_LIBS)
+	@mkdir -p $(SYN_OUT)
+	SYN_TOP=$(UNIT) SYN_LIST="$(SYN_LIST)" SYN_OUT=$(SYN_OUT) \
+	  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	  SYN_MACROS="$(MACROS)" \
+	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	set -o pipefail; SYN_TOP=$(UNIT) SYN_OUT=$(SYN_OUT) SYN_LIBS="$(SYN_LIBS)" \
+	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	  sta -no_splash -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log

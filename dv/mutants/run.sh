@@ -1,0 +1,167 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : applies each mutant to a copy and runs its test
+# ============================================================================
+set -euo pipefail
+export LC_ALL=C
+
+table=$(realpath "$1")
+out=$(realpath -m "$2")
+jobs=${MUTANT_JOBS:-8}
+test_jobs=${MUTANT_TEST_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-600}
+waivers=$(dirname "$table")/waived.tsv
+root=$(pwd)
+
+# ----------------------------------------------------------------------------
+# Copy of the tree
+# ----------------------------------------------------------------------------
+
+# The tree is copied once, so every run sees the same sources even while the
+# working tree changes.
+snapshot() {
+  local entry
+  rm -rf "$out/source"
+  mkdir -p "$out/source"
+  for entry in "$root"/* "$root"/.[!.]*; do
+    case $(basename "$entry") in
+      build | .git) ;;
+      *) cp -r "$entry" "$out/source/" ;;
+    esac
+  done
+}
+
+# Every top-level entry but rtl/ is linked, so the test fragments run
+# unchanged against the mutated RTL and build inside the copy.
+make_tree() {
+  local tree=$1 entry
+  rm -rf "$tree"
+  mkdir -p "$tree/build"
+  cp -r "$out/source/rtl" "$tree/rtl"
+  for entry in "$out/source"/* "$out/source"/.[!.]*; do
+    case $(basename "$entry") in
+      rtl) ;;
+      *) ln -s "$entry" "$tree/$(basename "$entry")" ;;
+    esac
+  done
+}
+
+# Line that holds the old text: the one named in the table, or else the only
+# line in the file with exactly that text.
+find_line() {
+  local file=$1 line=$2
+  OLD=$3 awk -v n="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] { hits[++count] = FNR; if (FNR == n) at_line = 1 }
+    END { if (at_line) print n; else if (count == 1) print hits[1] }' "$file"
+}
+
+# Every test of the target runs, and its PASS and FAIL lines name each test
+# by unit, name and seed.
+run_test() {
+  timeout -k 30 "$limit" make -C "$1" -k -j "$test_jobs" --no-print-directory \
+    "$2" BUILD_DIR=build >"$1/test.log" 2>&1
+}
+
+passed_tests() {
+  awk '{ test = $2 " " $3 " " $4 } $1 == "PASS" { passed[test] = 1 } $1 == "FAIL" { failed[test] = 1 }
+    END { for (test in passed) if (!(test in failed)) print test }' "$1" | sort
+}
+
+# ----------------------------------------------------------------------------
+# One mutant
+# ----------------------------------------------------------------------------
+
+run_mutant() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local tree=$out/$id top=hic_top_n start status found note=""
+  [ "$unit" = hic_far ] && top=hic_top_f
+  start=$(date +%s)
+  make_tree "$tree"
+
+  found=$(find_line "$tree/$file" "$line" "$old")
+  if [ -z "$found" ]; then
+    printf '%s\t%s\t%s\tline gone\t0\t%s\n' "$id" "$unit" "$test" "$file:$line"
+    return
+  fi
+  [ "$found" != "$line" ] && note="moved to line $found"
+  NEW=$new awk -v n="$found" '
+    NR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
+    { print }' "$out/source/$file" > "$tree/$file"
+
+  if ! (cd "$tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "$top" -f "rtl/hic_${top#hic_top_}.f" -f rtl/macro.f \
+    >"$tree/build.log" 2>&1); then
+    printf '%s\t%s\t%s\tdoes not build\t%s\t%s\n' "$id" "$unit" "$test" \
+      $(($(date +%s) - start)) "$note"
+    return
+  fi
+
+  status=0
+  run_test "$tree" "$test" || status=$?
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    status="timed out"
+  elif ! grep -qE '^(PASS|FAIL) ' "$tree/test.log"; then
+    status="does not build"
+    note="no test ran, see $tree/test.log"
+  else
+    lost=$(passed_tests "$tree/test.log" | comm -23 "$out/baseline-$test/passed.txt" -)
+    if [ -n "$lost" ]; then
+      status=killed
+      note="$note${note:+, }$(wc -l <<<"$lost") tests lost, first $(head -n 1 <<<"$lost")"
+    else
+      status=survived
+    fi
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$status" \
+    $(($(date +%s) - start)) "$note"
+}
+
+# ----------------------------------------------------------------------------
+# All mutants
+# ----------------------------------------------------------------------------
+
+mkdir -p "$out"
+snapshot
+export -f make_tree find_line run_test passed_tests run_mutant
+export root out limit test_jobs
+
+# A mutant is killed when a test that passes on the unchanged RTL fails or
+# goes missing. Tests that already fail there cannot judge a mutant.
+for test in $(tail -n +2 "$table" | cut -f7 | sort -u); do
+  make_tree "$out/baseline-$test"
+  run_test "$out/baseline-$test" "$test" || true
+  passed_tests "$out/baseline-$test/test.log" >"$out/baseline-$test/passed.txt"
+  failing=$(grep -cE '^FAIL ' "$out/baseline-$test/test.log" || true)
+  echo "mutants: $test on the unchanged RTL: $(wc -l <"$out/baseline-$test/passed.txt") tests pass, $failing FAIL lines"
+  if [ ! -s "$out/baseline-$test/passed.txt" ]; then
+    echo "mutants: no test of $test passes on the unchanged RTL, see $out/baseline-$test/test.log"
+    exit 1
+  fi
+done
+
+printf 'id\tunit\ttest\tstatus\tseconds\tnote\n' > "$out/results.tsv"
+tail -n +2 "$table" | tr '\t' '\037' |
+  xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<<"$1"; run_mutant "${f[@]:0:7}"' _ {} |
+  sort >> "$out/results.tsv"
+cat "$out/results.tsv"
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+count() { tail -n +2 "$out/results.tsv" | cut -f4 | grep -cx "$1" || true; }
+survivors=$(tail -n +2 "$out/results.tsv" | awk -F'\t' '$4 == "survived" { print $1 }')
+unwaived=0
+for id in $survivors; do
+  if [ -f "$waivers" ] && cut -f1 "$waivers" | grep -qx "$id"; then
+    echo "mutants: $id survived, waived: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+  else
+    echo "mutants: $id survived, it needs a new test or an equivalence proof"
+    unwaived=$((unwaived + 1))
+  fi
+done
+echo "mutants: $(count killed) killed, $(count survived) survived," \
+  "$(count 'timed out') timed out, $(count 'does not build') do not build," \
+  "$(count 'line gone') line gone, of $(($(wc -l <"$out/results.tsv") - 1))"
+[ "$unwaived" -eq 0 ] && [ "$(count 'timed out')" -eq 0 ]

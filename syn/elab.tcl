@@ -1,0 +1,53 @@
+# ============================================================================
+# elab.tcl : whole-design elaboration checks in Yosys
+# ============================================================================
+
+set top    $::env(ELAB_TOP)
+set out    $::env(ELAB_OUT)
+set lists  $::env(ELAB_LIST)
+set macros $::env(ELAB_MACROS)
+
+# ----------------------------------------------------------------------------
+# Read
+# ----------------------------------------------------------------------------
+
+set read_args [list --top $top --keep-hierarchy]
+foreach list $lists {
+  lappend read_args -f $list
+}
+foreach macro $macros {
+  lappend read_args --blackboxed-module $macro
+}
+yosys read_slang {*}$read_args
+yosys hierarchy -check -top $top
+yosys tee -q -o $out/modules.txt select -list-mod {*}
+set module_count [llength [split [string trim [read [open $out/modules.txt]]] \n]]
+puts "elab $top: parsed and linked $module_count modules (one per parameter set)"
+puts "elab $top: macros read as blackboxes: $macros"
+
+# ----------------------------------------------------------------------------
+# Latches
+# ----------------------------------------------------------------------------
+
+yosys proc
+yosys tee -q -o $out/latches.txt select -list {t:$*latch*} {t:$_DLATCH*} {t:$sr} {t:$_SR_*}
+set latches [string trim [read [open $out/latches.txt]]]
+if {$latches ne ""} {
+  puts "elab $top: latches after proc:\n$latches"
+  error "latch found"
+}
+puts "elab $top: no latch after proc"
+
+# ----------------------------------------------------------------------------
+# Loops and drivers
+# ----------------------------------------------------------------------------
+
+yosys flatten
+yosys opt_clean
+yosys tee -q -o $out/check.txt check
+set report [read [open $out/check.txt]]
+if {![regexp {Found and reported 0 problems} $report]} {
+  puts $report
+  error "check found problems"
+}
+puts "elab $top: no combinational loop, undriven or multiply driven net"

@@ -1,0 +1,78 @@
+# ============================================================================
+# synth.tcl : Yosys synthesis of one unit to ASAP7
+# ============================================================================
+
+set top    $::env(SYN_TOP)
+set out    $::env(SYN_OUT)
+set lists  $::env(SYN_LIST)
+set libs   $::env(SYN_LIBS)
+set macros $::env(SYN_MACROS)
+
+# Cells the platform configuration keeps out of synthesis
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# ----------------------------------------------------------------------------
+# Read
+# ----------------------------------------------------------------------------
+
+foreach lib $libs {
+  yosys read_liberty -lib -ignore_miss_func $lib
+}
+foreach lib $::env(SYN_MACRO_LIBS) {
+  yosys read_liberty -lib $lib
+}
+
+set read_args [list --top $top --keep-hierarchy]
+foreach list $lists {
+  lappend read_args -f $list
+}
+foreach macro $macros {
+  lappend read_args --blackboxed-module $macro
+}
+yosys read_slang {*}$read_args
+yosys hierarchy -check -top $top
+
+# ----------------------------------------------------------------------------
+# Generic synthesis
+# ----------------------------------------------------------------------------
+
+yosys synth -top $top -flatten -noabc
+yosys opt_clean -purge
+
+# ----------------------------------------------------------------------------
+# Technology mapping
+# ----------------------------------------------------------------------------
+
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+set liberty_args {}
+foreach lib $libs {
+  lappend liberty_args -liberty $lib
+}
+
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+
+yosys dfflibmap {*}$liberty_args {*}$dont_use_args
+yosys opt -purge
+
+# No delay target is given to ABC because it would also retime the flops.
+yosys abc {*}$liberty_args {*}$dont_use_args -constr $out/abc.constr
+yosys setundef -zero
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys opt_clean -purge
+
+# Flops take the names of the registers they hold, for readable timing reports.
+yosys autoname t:*DFF*
+
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
+
+yosys tee -q -o $out/area.txt stat {*}$liberty_args
+yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+puts "synth $top: netlist in $out/netlist.v, area in $out/area.txt"
