@@ -1,0 +1,242 @@
+===============================
+Hualpen-IMC Design Review
+===============================
+
+1 Result
+========
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and worked only from the requirements and the architecture. They worked
+concrete cases through it step by step and recomputed its budgets. A second
+look at the verification plan added six cases. Every fault below has been
+fixed in the architecture and stated as a rule of the interface
+specification.
+
+The following table lists each failing case, its severity, the fix and the
+test or run that covers it. Tests are named as in the Hualpen-IMC
+Verification Plan, Section 3. "Built" marks a test that runs in ``make test``
+and "planned" a test of a feature that is not built yet. The protocol model
+runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
+``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - A two-line read burst to a compressed page. Line 0 installs a lock in
+       the dispatch stage while line 1, one stage behind, compares the lock
+       table and reads the old entry, so line 1 starts a second promote. Two
+       locks are held on one page, a frame leaks and redirected writes are
+       lost. The same gap lets a heat update one cycle behind a commit write
+       back the old entry, and a write one cycle behind a demote commit land
+       in a frame about to be freed.
+     - critical
+     - Every read and change of entry and lock state resolves in the dispatch
+       stage. Entry writes, lock installs and releases are forwarded to the
+       operation one stage behind, and fills are matched by set and way.
+     - ``hic_pipe`` TC-HIC-62 at faults 1 and 5 to 8,
+       ``lock_burst_comp_promote`` TC-HIC-70, ``lock_heat_behind_commit``
+       TC-HIC-73, ``lock_write_behind_demote`` TC-HIC-72 and
+       ``mc_bank_forward`` TC-HIC-31 (all planned)
+   * - DR-02
+     - A copy migration sees an empty dirty mask and queues its commit. A
+       host write reaches dispatch first, is served at the source and marks a
+       line dirty, then the commit installs the new entry and the write is
+       lost when the source is freed. A demote commits although a write set
+       its abort bit.
+     - critical
+     - The commit is a conditional bank pipeline operation that reads the
+       abort bit, the dirty mask and the writes in flight to the source. A
+       dirty copy cancels the commit and runs another pass, and a second
+       cancel holds writes for the final pass.
+     - ``hic_msg_copy`` TC-HIC-60 at faults 1 and 6,
+       ``lock_write_before_demote`` TC-HIC-76 and ``lock_write_before_copy``
+       TC-HIC-77 (both planned)
+   * - DR-03
+     - A write to a compressed page being promoted is redirected to the new
+       frame and acknowledged. A chunk read then returns SLVERR, or the block
+       is malformed, the promote aborts and the page stays compressed, so the
+       acknowledged write is lost.
+     - critical
+     - A failed read is retried once. The promote aborts with the page
+       unchanged only if no host write was redirected, and otherwise the page
+       commits in the error state and answers SLVERR until INIT. A failed
+       write to the new frame is handled the same way.
+     - ``hic_msg_promote`` TC-HIC-61 at fault 3,
+       ``lock_promote_err_after_write`` TC-HIC-82 and ``promote_err``
+       TC-HIC-34 (both planned)
+   * - DR-04
+     - A pool grow or shrink hands space to the other pool while a migration
+       that was given a frame or chunk inside it commits behind the walker,
+       or while a decompress-only read still reads a chunk there. One DRAM
+       range ends with two owners, or a read returns another page's bytes.
+     - critical
+     - The shrinking side's allocator is fenced first, every index is checked
+       against its bound when it is handed out, migrations that allocated
+       before the fence finish, a destination outside its bound aborts at
+       commit, the walker moves every page in the space, and the other bound
+       moves only after a grace period that began after the walk's last
+       commit.
+     - ``hic_msg_promote`` TC-HIC-61 at faults 5 and 6,
+       ``lock_grow_early_promote`` TC-HIC-85, ``lock_shrink_decomp_read``
+       TC-HIC-86, ``resize_shrink`` TC-HIC-39, ``resize_grow`` TC-HIC-40
+       (all planned), ``formal_alloc`` TC-HIC-63 (planned run)
+   * - DR-05
+     - FAR_DRAIN walks past a near page that is then demoted to far, because
+       it is incompressible and the tier is still online. The tier goes
+       offline with a page still far.
+     - major
+     - FAR_DRAIN closes the far-frame pool and marks the tier draining first.
+       A demote to far that commits while draining aborts. The drain waits
+       for far migrations in flight, walks, waits a grace period and only
+       then takes the tier offline.
+     - ``hic_msg_copy`` TC-HIC-60 at fault 5, ``lock_drain_demote_far``
+       TC-HIC-89 and ``far_drain`` TC-HIC-45 (both planned)
+   * - DR-06
+     - A dirty entry whose write-back fails twice is dropped. The DRAM copy
+       still names chunks that were freed and reused, so a later miss loads
+       it and the page returns another page's data, and a later promote frees
+       a chunk that has another owner.
+     - major
+     - A dirty entry is never dropped. After the retry fails it stays cached,
+       dirty and pinned in the error state, and its write-back is retried
+       every 1,024 cycles until it succeeds.
+     - ``meta_wb_err`` TC-HIC-17 (built), ``hic_msg_copy`` TC-HIC-60 at
+       fault 4, ``lock_meta_wb_reuse`` TC-HIC-88 (planned)
+   * - DR-07
+     - During a shrink or range disable under full traffic the walker holds
+       up to 24 locks whose pages hold host requests, while migration gets one
+       issue slot in eight. The batch takes about 5,700 cycles for a shrink
+       and 6,100 for a disable, past the 4,000-cycle bound.
+     - critical
+     - Walker migrations that hold host requests are limited to four and take
+       a lock only when their engine slot is granted. Pages with held
+       requests and demand promotes go first in the migration class, and
+       migration gets at least one issue slot in four on each master port.
+     - ``reconfig_bound`` TC-HIC-52 (planned)
+   * - DR-08
+     - The decompressor spends one cycle on the literals and one on the match
+       of each sequence. A page of short sequences decodes at about 6 bytes a
+       cycle, 680 cycles a page, and the decompressor queue grows without
+       bound during reconfiguration.
+     - major
+     - The literals and the start of the match of one sequence are written in
+       the same 16-byte cycle, about 340 cycles a page. Demand jobs start
+       ahead of walker jobs.
+     - ``decomp_unit`` TC-HIC-53, ``reconfig_bound`` TC-HIC-52 (both
+       planned)
+   * - DR-09
+     - A match with an offset of 16 to 47 reads history bytes written in the
+       last three cycles. The 1R1W macro returns stale data for them and the
+       output is corrupt.
+     - major
+     - The last 48 output bytes are kept in flops and forwarded.
+     - ``decomp_unit`` TC-HIC-53 (planned), offsets 1 to 64 checked against
+       liblz4
+   * - DR-10
+     - The pool limit moved in 512-chunk steps, but one frame-bitmap line
+       covers 4,096 chunks. A frame refill could read pool bits as free frames
+       and hand out a frame on top of live chunks.
+     - major
+     - The limit moves in steps of 4,096 chunks (2 MiB), and every index is
+       checked against its bound when it is handed out.
+     - ``resize_shrink`` TC-HIC-39 (planned), ``formal_alloc`` TC-HIC-63
+       (planned run)
+   * - DR-11
+     - The compressor's loop from match selection to the next history read
+       takes about 3.2 ns against the 3.0 ns clock, so it would take two
+       cycles a sequence and fall to about 6 bytes a cycle.
+     - minor
+     - Each hash entry holds the position already offset for the extension
+       read, so the loop fits one cycle.
+     - ``comp_unit`` TC-HIC-54 (planned), ``synth`` TC-HIC-65 (planned run)
+   * - DR-12
+     - A write with some strobes clear reaches a compressed or zero page
+       during its promote before its line has been decompressed. If it is
+       redirected and the copy of the line dropped, the bytes it did not
+       strobe are never written to the frame.
+     - critical
+     - The copy of a line is dropped only for a write with all 64 strobes
+       set. A partial write is held until the decompressed or zero line is in
+       the frame, then redirected, so the line holds the old bytes merged
+       with the new ones.
+     - ``hic_msg_promote`` TC-HIC-61 at fault 1,
+       ``lock_promote_partial_write`` TC-HIC-81 and ``promote_write``
+       TC-HIC-33 (both planned)
+   * - DR-13
+     - A grow moves the frame bound while a promote holds a redirected and
+       acknowledged host write in a frame that falls in the space handed
+       over. The out-of-bound abort at commit discards the write.
+     - critical
+     - The out-of-bound abort applies only to migrations with no redirected
+       host write. Such a promote commits, and the resize walk that follows
+       relocates it.
+     - ``hic_msg_promote`` TC-HIC-61 at fault 2, ``lock_grow_redirected``
+       TC-HIC-84 (planned)
+   * - DR-14
+     - A RESIZE page move fails, yet the receiving pool's bound moves and a
+       chunk or frame still in use is handed to the other pool.
+     - major
+     - The command completes with status ERROR, the receiving bound stays,
+       and the fenced space stays closed to allocation (``STATUS.GAP``) until
+       a repeated RESIZE succeeds.
+     - ``hic_msg_promote`` TC-HIC-61 at fault 7, ``lock_resize_error_page``
+       TC-HIC-87 and ``resize_fail`` TC-HIC-41 (both planned)
+   * - DR-15
+     - A range disable or far drain promotes pages until no frame is free. A
+       demand write to a compressed page is then held until
+       ``ALLOC_TIMEOUT`` and answers SLVERR, an error the host did not cause.
+     - major
+     - Walker promotes and drains stop at the ``FRAME_LOW_WM`` reserve while
+       background demotion refills it, and the command ends with NO_SPACE if
+       the reserve is not refilled by the fourth epoch tick.
+     - ``range_disable`` TC-HIC-42, ``reconfig_bound`` TC-HIC-52 (both
+       planned)
+   * - DR-16
+     - Demand traffic saturates both master ports. Fills and write-backs have
+       only their reserved credits and never win an issue slot, so a miss
+       waits without bound.
+     - major
+     - On each master port's AR and AW channels the metadata class gets at
+       least one issue slot in four while it has requests, as migration
+       does.
+     - ``starvation`` TC-HIC-20 (built), ``reconfig_bound`` TC-HIC-52
+       (planned)
+   * - DR-17
+     - All eight ways of a set are pinned by failed write-backs. A miss there
+       waits for a way that never frees, and a command that needs the set
+       hangs, so the INIT that would recover the pages cannot run.
+     - major
+     - A miss in a fully pinned set answers SLVERR with ``HIC_EC_PINNED``,
+       pinned write-backs are retried every 1,024 cycles, and a command that
+       needs the set ends with status ERROR.
+     - ``pinned`` TC-HIC-18 and ``mc pinned`` TC-MC-10 (both built),
+       ``pinned_command`` TC-HIC-51 (planned)
+   * - DR-18
+     - A reset of the block alone with downstream transactions outstanding
+       would pair a stale W beat or response with new traffic.
+     - note
+     - None in the design. The block and its AXI neighbours leave reset
+       together, as AXI requires, and the specification says that a reset of
+       the block alone is not supported.
+     - ``reset_mid`` TC-HIC-11 and ``first_cycle`` TC-HIC-10 (both built),
+       which reset the testbench's models with the block
+
+2 Budgets rechecked
+===================
+
+The reviewers recomputed three budgets and found them within target. The
+added latency of a near read with a metadata hit is 6 cycles, with cycle 2 at
+about 1.2 ns and cycle 3 at about 1.8 ns. The throughput of 1.8 lines a cycle
+needs about 2.6 lookups a cycle from four streams into four banks, which
+holds when each port presents its read and its write in the same cycle. The
+metadata cache fits the fakeram macros (Hualpen-IMC Microarchitecture,
+Section 4.1), and the hash tables fit 1R1W fakeregfile macros. Whether bank-conflict drops in the compressor's hash table keep the
+compressed size within 115% can only be settled on the corpus
+(``comp_unit`` TC-HIC-54).

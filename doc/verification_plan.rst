@@ -1,0 +1,992 @@
+====================================
+Hualpen-IMC Verification Plan
+====================================
+
+1 Overview
+==========
+
+Hualpen-IMC is verified against a transaction-level C reference model that is
+written from the Hualpen-IMC Interface Specification and runs in the
+testbench over DPI. The model keeps the host memory image, the state and
+location of every page, the error log and the counters, and predicts every
+host response, register read and error log record. Behavioural DRAM and far
+memory models sit behind the master ports with random latency, backpressure
+and injected error responses. They check every transaction against the
+downstream rules (one-beat lines, one transaction per ID, no write in flight
+with another access to its line). Once the compressor is built, liblz4 decompresses every
+block the design writes to the compressed pool through DPI, and the result
+must match the model's bytes.
+
+Tests observe ports only: the host ports, the master ports (and the memory
+contents the models hold behind them), the APB port and ``irq``. Expected
+values come from the reference model or from liblz4, never from the design.
+Bound SystemVerilog checkers assert the handshakes, FIFOs and invariants of
+each unit in every test. Two message models and a bank pipeline model of the
+protocol are checked with rumur, and each of their counterexamples is
+repeated as a test at the ports. Proofs of the allocator and the lock table at small sizes with
+SymbiYosys are planned.
+
+Features that are not built in the current landing have their tests listed as
+planned. Until then the interim rules HIC-TMP-01 to HIC-TMP-03 of the
+specification are tested instead.
+
+2 Test configuration
+====================
+
+The following table gives the top-level test configuration.
+
+=================  ==========================================================================
+Item               Setting
+=================  ==========================================================================
+Testbench          ``hic_tb_top`` with the test tasks, one test per run (``+test=<name>``)
+DUT                ``hic_top_n``, and ``hic_top_f`` with ``HIC_VARIANT_F`` defined
+Host side          two AXI4 host models on ``s0_`` and ``s1_`` with random ``RREADY`` and
+                   ``BREADY``, random gaps and IDs
+Memory side        one DRAM image behind ``m0_`` and ``m1_``, latency drawn per transaction
+                   from a range set by the test, random ready, error injection by address
+                   range, direction, count and rate, and a far model on ``m_far_`` in F
+Registers          APB master model
+Reference model    C model over DPI (``dv/ref``), and liblz4 over DPI once pages are compressed
+Start-up           geometry programmed over APB, translation table, bitmaps and page data
+                   loaded into the DRAM model directly (HIC-CMD-05), then ``CTRL.ENABLE`` set
+Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
+                   flop starts from a random value
+Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run
+Result             each test prints one ``PASS`` or ``FAIL`` line, targets print ``MEASURE``
+                   lines, and a test that times out or cannot run fails
+=================  ==========================================================================
+
+Every test ends with the same final checks: the block is idle, every request
+has its response, the error log and the counters match the model, and the
+bound checkers have reported no failure.
+
+3 Test cases
+============
+
+The following table lists the test cases. Status "built" marks a test that
+is in the testbench and runs in ``make test``, and every other test is
+"planned". The top-level tests built are those of ``TOP_TESTS`` in
+``dv/tb/top.mk``, run on both variants. Tests named ``mc`` run in the metadata
+cache unit testbench, which runs those of ``MC_RUNS`` in
+``dv/mcache/mcache.mk``, and observe the ports of that unit. A run is a check
+made by a tool other than the simulator. Status "run" marks a run that exists
+and passes in its make target, and "planned run" one that is not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 8 44 22
+
+   * - Test
+     - ID
+     - Status
+     - Description
+     - Requirements
+   * - ``smoke``
+     - TC-HIC-01
+     - built
+     - A read and a write of a near page, a zero-page read and a read of a page
+       of another state, checked against the model.
+     - HIC-PG-01, HIC-PG-02, HIC-ORD-01
+   * - ``bursts``
+     - TC-HIC-02
+     - built
+     - INCR bursts of every length from 1 to 64 beats, WRAP bursts of 2, 4, 8
+       and 16 beats from every start line, unaligned start addresses, random
+       strobes, with host and DRAM backpressure.
+     - HIC-AXI-01, HIC-AXI-03, HIC-ORD-01, HIC-ORD-04, HIC-ORD-05, HIC-MEM-01,
+       HIC-DN-01, HIC-DN-03
+   * - ``random``
+     - TC-HIC-03
+     - built
+     - 2,500 random bursts over hot, near, zero, error and not-served pages on
+       both ports, DRAM latency from 5 to 120 cycles, backpressure on every
+       channel.
+     - HIC-ORD-01 to HIC-ORD-07, HIC-AXI-05, HIC-DN-01 to HIC-DN-05,
+       HIC-PG-01 to HIC-PG-03, HIC-MD-03, HIC-ERR-06, HIC-TMP-01
+   * - ``hazard``
+     - TC-HIC-04
+     - built
+     - Reads and writes of four lines of one page from both ports, with
+       writes and reads accepted in the same cycle on one line. The test fails
+       if no same-cycle tie was produced.
+     - HIC-ORD-01, HIC-ORD-02, HIC-ORD-07, HIC-ORD-10
+   * - ``id_order``
+     - TC-HIC-05
+     - built
+     - Three reused IDs mixed with random ones, DRAM latency up to 300
+       cycles, so responses of one ID must wait for older ones while other
+       IDs overtake.
+     - HIC-ORD-03, HIC-ORD-04, HIC-ORD-06
+   * - ``outstanding``
+     - TC-HIC-06
+     - built
+     - With ``RREADY`` low each port accepts at least 64 single-beat read
+       bursts, and with ``BREADY`` low at least 32 single-beat write bursts,
+       then drains.
+     - HIC-AXI-05
+   * - ``page_states``
+     - TC-HIC-07
+     - built
+     - Reads and writes of zero, error, reserved-state, compressed and far
+       pages and of the last host page.
+     - HIC-PG-02, HIC-PG-03, HIC-MEM-09, HIC-MEM-10, HIC-ERR-01, HIC-ERR-04,
+       HIC-TMP-01
+   * - ``unsupported``
+     - TC-HIC-08
+     - built
+     - FIXED bursts, sizes 5 and 0, WRAP of 1, 3 and 32 beats, pages at and
+       above ``HOST_PAGES``, the highest address, and a FIXED burst above
+       ``HOST_PAGES`` for the priority.
+     - HIC-AXI-07, HIC-AXI-08, HIC-ORD-05, HIC-ERR-01 to HIC-ERR-04
+   * - ``disabled``
+     - TC-HIC-09
+     - built
+     - Bursts before ``ENABLE`` with the priority over unsupported and decode
+       errors, then enable, clearing ``ENABLE`` with bursts in flight, and a
+       geometry write after the lock.
+     - HIC-AXI-07, HIC-RST-04, HIC-ORD-08, HIC-REG-02, HIC-REG-04
+   * - ``first_cycle``
+     - TC-HIC-10
+     - built
+     - A host burst and an APB access in the first cycle after reset ends.
+     - HIC-RST-01, HIC-RST-03, HIC-IF-01
+   * - ``reset_mid``
+     - TC-HIC-11
+     - built
+     - Reset in mid traffic twice, with the host and DRAM models reset with
+       the block, an access in the first cycle after each reset, then normal
+       traffic.
+     - HIC-RST-01, HIC-RST-02, HIC-RST-03, HIC-RST-05
+   * - ``set_conflict``
+     - TC-HIC-12
+     - built
+     - Sixteen pages of one set, four with single-bit errors, so corrected
+       entries are evicted and written back, then checked in DRAM.
+     - HIC-MD-01, HIC-MD-07, HIC-MEM-08, HIC-ERR-06
+   * - ``ecc_single``
+     - TC-HIC-13
+     - built
+     - Single-bit errors at 20 codeword positions, including the parity bit,
+       check bits and every word, corrected with no host-visible effect and
+       written back corrected after eviction.
+     - HIC-MEM-07, HIC-MEM-08, HIC-ERR-06
+   * - ``ecc_double``
+     - TC-HIC-14
+     - built
+     - Double errors in fetched entries: every waiting request answers
+       SLVERR, the entry is fetched again on the next access.
+     - HIC-MEM-08, HIC-MD-04, HIC-ERR-01, HIC-ERR-03
+   * - ``dram_err``
+     - TC-HIC-15
+     - built
+     - Error responses on demand reads and writes, always and at random,
+       then reads of the lines written.
+     - HIC-PG-01, HIC-ORD-05, HIC-ORD-09, HIC-DN-06, HIC-ERR-01 to HIC-ERR-04
+   * - ``meta_fill_err``
+     - TC-HIC-16
+     - built
+     - An error response on the fill of a read, of a write and of two
+       requests waiting on one fill, then a successful access.
+     - HIC-MD-04, HIC-ERR-01, HIC-ERR-03
+   * - ``meta_wb_err``
+     - TC-HIC-17
+     - built
+     - Two error responses on the write-back of a dirty entry: the page
+       answers SLVERR, the periodic retry writes the error entry to DRAM.
+     - HIC-MD-05, HIC-ERR-01
+   * - ``pinned``
+     - TC-HIC-18
+     - built
+     - Eight pinned ways in one set, a miss there answers SLVERR with
+       ``HIC_EC_PINNED``, then recovery once the write-backs succeed.
+     - HIC-MD-05, HIC-MD-06
+   * - ``mshr``
+     - TC-HIC-19
+     - built
+     - 48 misses to different pages with long DRAM latency, 16 fills in
+       flight at most and exactly 16 reached.
+     - HIC-MD-02
+   * - ``starvation``
+     - TC-HIC-20
+     - built
+     - A metadata miss while both ports keep demand hits queued on one master
+       port. The miss completes within 1,000 cycles.
+     - HIC-DN-07
+   * - ``latency``
+     - TC-HIC-21
+     - built
+     - Single reads on an idle block with a cached entry and a fixed 40-cycle
+       DRAM latency, largest added latency reported.
+     - HIC-PRF-01
+   * - ``throughput``
+     - TC-HIC-22
+     - built
+     - Warm-up over 2,048 consecutive near pages, then AR and AW every cycle
+       on both ports for a 20,000-cycle window at 40 cycles of DRAM latency.
+     - HIC-PRF-02
+   * - ``apb_regs``
+     - TC-HIC-23
+     - built
+     - Reset values, geometry read and write, unmapped offsets, the lock,
+       counters and their clear, error log count, overflow and drops.
+     - HIC-REG-01 to HIC-REG-04, HIC-REG-07, HIC-REG-08, HIC-ERR-05 to
+       HIC-ERR-07, HIC-IF-02, HIC-TMP-02
+   * - ``port_constants``
+     - TC-HIC-24
+     - built
+     - Random traffic with a monitor that checks every constant output of the
+       master ports (and the far port in variant F) in every cycle, including
+       reset, and the ``AxQOS`` of each class while ``AxVALID`` is high.
+     - HIC-IF-01, HIC-DN-01, HIC-DN-05
+   * - ``cross_4k``
+     - TC-HIC-25
+     - planned
+     - INCR reads and writes whose start line plus ``AxLEN`` passes line 63
+       of the page, each answered SLVERR on every beat with one
+       ``HIC_EC_UNSUP`` record.
+     - HIC-AXI-02, HIC-AXI-07
+   * - ``w_early``
+     - TC-HIC-26
+     - planned
+     - Write data offered ahead of its AW, and many AWs sent ahead of their
+       W data. No W beat is taken before its AW, and ``AWREADY`` drops once
+       8 bursts wait for their lines.
+     - HIC-AXI-05, HIC-AXI-06
+   * - ``apb_strobes``
+     - TC-HIC-27
+     - planned
+     - APB writes with partial and empty ``pstrb`` to geometry, ``CTRL``,
+       ``ELOG_STATUS``, ``ELOG_POP`` and ``CNT_CTRL``.
+     - HIC-REG-10
+   * - ``mc hit_fill``
+     - TC-MC-01
+     - built
+     - Lookups that hit and fill on all four streams and banks at once.
+     - HIC-MD-01, HIC-MD-03
+   * - ``mc miss_merge``
+     - TC-MC-02
+     - built
+     - Several requests to one entry, and both entries of one table line,
+       merged on one fill.
+     - HIC-MD-02
+   * - ``mc mshr_full``
+     - TC-MC-03
+     - built
+     - All 16 miss handlers busy, with backpressure and waiting lines on every
+       page.
+     - HIC-MD-02
+   * - ``mc evict``
+     - TC-MC-04
+     - built
+     - Eviction of clean and dirty entries, at most eight pages of a set
+       resident, conflicting sets under backpressure and reordering.
+     - HIC-MD-07
+   * - ``mc ecc_single``
+     - TC-MC-05
+     - built
+     - Single errors in fetched entries, corrected, installed dirty and
+       written back corrected on eviction.
+     - HIC-MEM-08
+   * - ``mc ecc_double``
+     - TC-MC-06
+     - built
+     - Double errors in fetched entries, reported and fetched again.
+     - HIC-MD-04
+   * - ``mc fill_err``
+     - TC-MC-07
+     - built
+     - Error responses on fills, every waiting request reported, the entry
+       fetched again.
+     - HIC-MD-04
+   * - ``mc wb_retry``
+     - TC-MC-08
+     - built
+     - A write-back that fails once and succeeds on its retry.
+     - HIC-MD-05
+   * - ``mc wb_error``
+     - TC-MC-09
+     - built
+     - A write-back that fails twice, the page in the error state, retries
+       about every 1,024 cycles until the DRAM copy holds the error entry.
+     - HIC-MD-05
+   * - ``mc pinned``
+     - TC-MC-10
+     - built
+     - A set with every way pinned answers misses with the pinned result, then
+       serves misses again once the write-backs succeed.
+     - HIC-MD-06
+   * - ``mc wbuf``
+     - TC-MC-11
+     - built
+     - Write-back buffer held by backpressure and slow responses, misses to
+       entries in it, error pages beside their partner entry.
+     - HIC-MD-07
+   * - ``mc random``
+     - TC-MC-12
+     - built
+     - Random lookups, fills and write-backs with errors and backpressure,
+       seeds 1, 2 and 3.
+     - HIC-MD-01 to HIC-MD-07
+   * - ``mc reset``
+     - TC-MC-13
+     - built
+     - Reset in mid traffic, seeds 1 and 2.
+     - HIC-RST-01, HIC-RST-02
+   * - ``mc exokay``
+     - TC-MC-14
+     - built
+     - EXOKAY on a fill is taken as a good response.
+     - HIC-DN-06
+   * - ``mc_sram_ecc``
+     - TC-HIC-30
+     - planned
+     - Metadata cache unit testbench: single and double errors injected in
+       the SRAM copy of clean and dirty entries through the RAM model's
+       injection input.
+     - HIC-MD-05, HIC-MEM-08
+   * - ``mc_bank_forward``
+     - TC-HIC-31
+     - planned
+     - Metadata cache unit testbench: back-to-back operations on one page in
+       the bank pipeline (lookup behind a lock install, heat update behind a
+       commit, write behind a demote commit).
+     - HIC-MIG-07
+   * - ``promote_read``
+     - TC-HIC-32
+     - planned
+     - Reads and multi-line bursts of compressed pages, critical line first,
+       exactly one promote per page, decompress-only reads when promotion is
+       off, the heat is low, frames or locks run out, or the page is in a
+       disabled range.
+     - HIC-PG-04, HIC-MIG-01, HIC-MIG-06, HIC-MIG-07, HIC-ENG-04
+   * - ``promote_write``
+     - TC-HIC-33
+     - planned
+     - Full-line and partial-strobe writes to compressed and zero pages,
+       placed before, during and after the copy of their line.
+     - HIC-MIG-04, HIC-PG-05, HIC-ORD-01
+   * - ``promote_err``
+     - TC-HIC-34
+     - planned
+     - Error responses on a chunk read and on a frame write, and a malformed
+       block, each before and after a host write was redirected.
+     - HIC-MIG-08, HIC-MIG-09, HIC-MIG-10, HIC-MD-08, HIC-ERR-01
+   * - ``demote``
+     - TC-HIC-35
+     - planned
+     - Demotes of all-zero, compressible and incompressible pages, pages whose
+       block is 3,584 and 3,585 bytes, and a host write that aborts a
+       demote. Every block is decoded by liblz4.
+     - HIC-MIG-02, HIC-MIG-05, HIC-MEM-11, HIC-MEM-12, HIC-POL-04
+   * - ``alloc_timeout``
+     - TC-HIC-38
+     - planned
+     - Writes to compressed pages with no free frame or lock entry: held,
+       then SLVERR after ``ALLOC_TIMEOUT``, or served when space frees in
+       time.
+     - HIC-PG-05, HIC-REG-06
+   * - ``resize_shrink``
+     - TC-HIC-39
+     - planned
+     - Shrinks by every legal step under traffic, with migrations and
+       decompress-only reads in flight and free-cache indices above the new
+       limit.
+     - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05
+   * - ``resize_grow``
+     - TC-HIC-40
+     - planned
+     - Grows under traffic, including a promote holding a redirected write
+       whose frame falls in the space handed over.
+     - HIC-CMD-06, HIC-CMD-07
+   * - ``resize_fail``
+     - TC-HIC-41
+     - planned
+     - An evacuate read that fails twice (status ERROR) and a shrink with no
+       room (NO_SPACE): bounds, ``STATUS.GAP`` and ``POOL_LIMIT`` checked,
+       then a repeated RESIZE that succeeds.
+     - HIC-CMD-08, HIC-MIG-08
+   * - ``range_disable``
+     - TC-HIC-42
+     - planned
+     - Range disable and enable, a demote into a disabled range, the frame
+       reserve with demotion on and off, NO_SPACE after four epoch ticks.
+     - HIC-CMD-09, HIC-MIG-12
+   * - ``compact``
+     - TC-HIC-43
+     - planned
+     - COMPACT of chunk ranges under traffic, and with no room.
+     - HIC-CMD-10
+   * - ``far_access``
+     - TC-HIC-44
+     - planned
+     - Variant F: reads and writes of far pages with partial strobes, far
+       error responses.
+     - HIC-PG-06, HIC-MEM-01, HIC-DN-01, HIC-DN-02
+   * - ``far_drain``
+     - TC-HIC-45
+     - planned
+     - Variant F: a drain with an incompressible cold page being demoted to
+       far as it starts, a far error during a drain, FAR_ONLINE after a
+       drain.
+     - HIC-CMD-11, HIC-CMD-12
+   * - ``init_flush``
+     - TC-HIC-46
+     - planned
+     - INIT with and without the bitmap clear, invalid ranges, INIT of an
+       error page, and FLUSH on an idle block followed by a check of both
+       bitmaps against the model's pages.
+     - HIC-CMD-04, HIC-CMD-13, HIC-MEM-04 to HIC-MEM-06, HIC-MD-08
+   * - ``commands``
+     - TC-HIC-47
+     - planned
+     - A full command queue, a full completion queue, invalid opcodes and
+       arguments, variant F opcodes in variant N, tags and counts.
+     - HIC-CMD-01 to HIC-CMD-03, HIC-CMD-14
+   * - ``policy``
+     - TC-HIC-48
+     - planned
+     - Shadow writes with and without commit, the copy at the tick, short
+       epochs, each ``POLICY_EN`` bit.
+     - HIC-POL-01 to HIC-POL-04
+   * - ``irq``
+     - TC-HIC-49
+     - planned
+     - Each interrupt cause with its enable set and clear, W1C.
+     - HIC-REG-09
+   * - ``meta_evict_mig``
+     - TC-HIC-50
+     - planned
+     - Eviction of the entry of a page in migration, and two failed
+       write-backs of a page just promoted whose chunks are reused, then
+       reads of both pages.
+     - HIC-MD-05, HIC-MD-07
+   * - ``pinned_command``
+     - TC-HIC-51
+     - planned
+     - A walker step and an INIT that need a fully pinned set end with status
+       ERROR, then INIT of those pages once their write-backs succeed.
+     - HIC-MD-06
+   * - ``reconfig_bound``
+     - TC-HIC-52
+     - planned
+     - The three reconfigurations of HIC-PRF-04 under full traffic, largest
+       host wait and decompressor queue depth reported.
+     - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
+   * - ``decomp_unit``
+     - TC-HIC-53
+     - planned
+     - Decompressor unit testbench: every offset from 1 to 64 with match
+       lengths across the 16-byte boundary, each malformed reason, cycles
+       per page for each corpus class.
+     - HIC-ENG-02, HIC-ENG-03
+   * - ``comp_unit``
+     - TC-HIC-54
+     - planned
+     - Compressor unit testbench: the page corpus, total chunks against
+       ``LZ4_compress_default``, cycles per page for each corpus class.
+     - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
+   * - ``lock_burst_comp_promote``
+     - TC-HIC-70
+     - planned
+     - A two-line INCR read of a compressed page with both lines back to back
+       in the bank.
+     - HIC-MIG-07, HIC-PG-04
+   * - ``lock_write_behind_commit``
+     - TC-HIC-71
+     - planned
+     - A write to a promoting page timed to reach the bank one cycle after the
+       promote commit.
+     - HIC-MIG-06, HIC-MIG-07
+   * - ``lock_write_behind_demote``
+     - TC-HIC-72
+     - planned
+     - A write to a page one cycle behind its demote commit.
+     - HIC-MIG-07
+   * - ``lock_heat_behind_commit``
+     - TC-HIC-73
+     - planned
+     - Sample rate 1 and a read of a page in the cycle after its promote
+       commit.
+     - HIC-MIG-07, HIC-POL-03
+   * - ``lock_fill_match``
+     - TC-HIC-74
+     - planned
+     - A miss with a second request to the same entry entering the bank in the
+       fill cycle and in the cycle before.
+     - HIC-MD-02, HIC-MD-07
+   * - ``lock_fill_waiter_evicted``
+     - TC-HIC-75
+     - planned
+     - Requests waiting on a fill while the set is forced to evict the entry
+       again before they replay.
+     - HIC-MD-02
+   * - ``lock_write_before_demote``
+     - TC-HIC-76
+     - planned
+     - A write to a page in each of the ten cycles before its demote commit.
+     - HIC-MIG-05
+   * - ``lock_write_before_copy``
+     - TC-HIC-77
+     - planned
+     - A write to a page in each of the ten cycles before the commit of a
+       demote to far and of a promote from far.
+     - HIC-MIG-05
+   * - ``lock_write_before_lock``
+     - TC-HIC-78
+     - planned
+     - A write to a near page dispatched in the cycle before a demote takes
+       its lock, with the DRAM write delayed.
+     - HIC-MIG-03
+   * - ``lock_read_before_free``
+     - TC-HIC-79
+     - planned
+     - A read of a page dispatched just before its demote commit, with the
+       DRAM read delayed past the reuse of the frame.
+     - HIC-MIG-03
+   * - ``lock_recopy_bound``
+     - TC-HIC-80
+     - planned
+     - Writes to one line of a page in every cycle of a promote from far.
+     - HIC-MIG-05, HIC-MIG-13
+   * - ``lock_promote_partial_write``
+     - TC-HIC-81
+     - planned
+     - A write with 32 of 64 strobes to a line of a page being promoted,
+       before that line is copied.
+     - HIC-MIG-04
+   * - ``lock_promote_err_after_write``
+     - TC-HIC-82
+     - planned
+     - SLVERR on both reads of a chunk after a full-line write was redirected.
+     - HIC-MIG-08, HIC-MIG-09
+   * - ``lock_promote_err_no_write``
+     - TC-HIC-83
+     - planned
+     - SLVERR on both reads of a chunk with reads of copied lines in flight,
+       then a promote of another page.
+     - HIC-MIG-03, HIC-MIG-08, HIC-MIG-09
+   * - ``lock_grow_redirected``
+     - TC-HIC-84
+     - planned
+     - A pool grow while a promote into the frames handed over holds a
+       redirected, acknowledged write.
+     - HIC-CMD-07
+   * - ``lock_grow_early_promote``
+     - TC-HIC-85
+     - planned
+     - A pool grow while a promote locked before the fence is still copying
+       into the frames handed over.
+     - HIC-CMD-06
+   * - ``lock_shrink_decomp_read``
+     - TC-HIC-86
+     - planned
+     - A pool shrink with a decompress-only read of a chunk above the new
+       limit in flight and the DRAM read delayed.
+     - HIC-CMD-06, HIC-MIG-03
+   * - ``lock_resize_error_page``
+     - TC-HIC-87
+     - planned
+     - A pool grow with a page in the error state in the frames handed over.
+     - HIC-CMD-08, HIC-MD-08
+   * - ``lock_meta_wb_reuse``
+     - TC-HIC-88
+     - planned
+     - SLVERR on both write-backs of the entry of an evacuated page, then
+       reads of it and of the page that reused its chunk.
+     - HIC-MD-05
+   * - ``lock_drain_demote_far``
+     - TC-HIC-89
+     - planned
+     - FAR_DRAIN while an incompressible cold page is demoted to far.
+     - HIC-CMD-11
+   * - ``lock_drain_error_page``
+     - TC-HIC-90
+     - planned
+     - FAR_DRAIN with a far page whose entry write-back failed twice.
+     - HIC-CMD-11, HIC-MD-08
+   * - ``hic_msg_copy``
+     - TC-HIC-60
+     - run
+     - Message model of copy migrations, the conditional commit, grace
+       periods, failed write-backs and the far drain, run by ``make model``.
+       It passes at fault 0, and faults 1 to 6 each give a counterexample.
+     - HIC-MIG-03, HIC-MIG-05, HIC-MD-05, HIC-CMD-11
+   * - ``hic_msg_promote``
+     - TC-HIC-61
+     - run
+     - Message model of promotes, redirected writes and both resize
+       directions, with chunk read and frame write errors, run by
+       ``make model``. It passes at fault 0, and faults 1 to 7 each give a
+       counterexample.
+     - HIC-MIG-04, HIC-MIG-08, HIC-MIG-09, HIC-CMD-06, HIC-CMD-07
+   * - ``hic_pipe``
+     - TC-HIC-62
+     - run
+     - Bank pipeline model with the lock table, cycle by cycle, with its
+       forwarding, fill matching and replay, run by ``make model``. It
+       passes at fault 0, and faults 1 to 8 each give a counterexample.
+     - HIC-MIG-06, HIC-MIG-07
+   * - ``formal_alloc``
+     - TC-HIC-63
+     - planned run
+     - SymbiYosys proof of the allocator at small sizes: no index handed out
+       twice or outside its bound.
+     - HIC-MEM-03, HIC-MEM-05
+   * - ``formal_lock``
+     - TC-HIC-64
+     - planned run
+     - SymbiYosys proof of the lock table at small sizes: one lock per page,
+       held requests released within a bound.
+     - HIC-MIG-01, HIC-MIG-06
+   * - ``synth``
+     - TC-HIC-65
+     - planned run
+     - ``make synth`` of the full design at 333 MHz, with the compressor's
+       match loop reported.
+     - HIC-PRF-05
+
+4 Requirement coverage
+======================
+
+The following table traces each requirement of the specification to its
+test cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requirement
+     - Test cases
+   * - HIC-IF-01
+     - TC-HIC-10, TC-HIC-24
+   * - HIC-IF-02
+     - TC-HIC-23
+   * - HIC-AXI-01
+     - TC-HIC-02
+   * - HIC-AXI-02
+     - TC-HIC-25
+   * - HIC-AXI-03
+     - TC-HIC-02, TC-HIC-33
+   * - HIC-AXI-04
+     - TC-HIC-03
+   * - HIC-AXI-05
+     - TC-HIC-03, TC-HIC-06, TC-HIC-26
+   * - HIC-AXI-06
+     - TC-HIC-03, TC-HIC-26
+   * - HIC-AXI-07, HIC-AXI-08
+     - TC-HIC-08, TC-HIC-09, TC-HIC-25
+   * - HIC-ORD-01
+     - TC-HIC-01 to TC-HIC-04, TC-HIC-33
+   * - HIC-ORD-02
+     - TC-HIC-04
+   * - HIC-ORD-03, HIC-ORD-04
+     - TC-HIC-03, TC-HIC-05
+   * - HIC-ORD-05
+     - TC-HIC-02, TC-HIC-08, TC-HIC-15
+   * - HIC-ORD-06
+     - TC-HIC-03, TC-HIC-05
+   * - HIC-ORD-07
+     - TC-HIC-03, TC-HIC-04
+   * - HIC-ORD-08
+     - TC-HIC-09
+   * - HIC-ORD-09
+     - TC-HIC-15
+   * - HIC-ORD-10
+     - TC-HIC-04, and the planned tests named in each row of its table
+   * - HIC-MEM-01
+     - TC-HIC-02, TC-HIC-44
+   * - HIC-MEM-02
+     - none, a rule for software
+   * - HIC-MEM-03
+     - TC-HIC-39, TC-HIC-63
+   * - HIC-MEM-04 to HIC-MEM-06
+     - TC-HIC-39, TC-HIC-46, TC-HIC-63
+   * - HIC-MEM-07
+     - TC-HIC-13, and every test through the model's entry encoder
+   * - HIC-MEM-08
+     - TC-HIC-12 to TC-HIC-14, TC-MC-05, TC-HIC-30
+   * - HIC-MEM-09, HIC-MEM-10
+     - TC-HIC-07
+   * - HIC-MEM-11
+     - TC-HIC-35, TC-HIC-54
+   * - HIC-MEM-12
+     - TC-HIC-35
+   * - HIC-DN-01 to HIC-DN-05
+     - TC-HIC-02, TC-HIC-03, TC-HIC-24, TC-HIC-44, and the DRAM model's
+       checks in every test
+   * - HIC-DN-06
+     - TC-HIC-15, TC-MC-14
+   * - HIC-DN-07
+     - TC-HIC-20, TC-HIC-52
+   * - HIC-PG-01
+     - TC-HIC-01, TC-HIC-03, TC-HIC-15
+   * - HIC-PG-02, HIC-PG-03
+     - TC-HIC-01, TC-HIC-03, TC-HIC-07
+   * - HIC-PG-04
+     - TC-HIC-32
+   * - HIC-PG-05
+     - TC-HIC-33, TC-HIC-38
+   * - HIC-PG-06
+     - TC-HIC-44
+   * - HIC-PG-07, HIC-MIG-01
+     - TC-HIC-32, TC-HIC-64
+   * - HIC-MIG-02
+     - TC-HIC-35
+   * - HIC-MIG-03
+     - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86
+   * - HIC-MIG-04
+     - TC-HIC-33, TC-HIC-61, TC-HIC-81
+   * - HIC-MIG-05
+     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80
+   * - HIC-MIG-06
+     - TC-HIC-32, TC-HIC-62, TC-HIC-64, TC-HIC-71
+   * - HIC-MIG-07
+     - TC-HIC-31, TC-HIC-32, TC-HIC-62, TC-HIC-70 to TC-HIC-73
+   * - HIC-MIG-08 to HIC-MIG-10
+     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83
+   * - HIC-MIG-11
+     - TC-HIC-52
+   * - HIC-MIG-12
+     - TC-HIC-42
+   * - HIC-MIG-13
+     - TC-HIC-52, TC-HIC-80
+   * - HIC-MD-01
+     - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
+   * - HIC-MD-02
+     - TC-HIC-19, TC-MC-02, TC-MC-03, TC-HIC-74, TC-HIC-75
+   * - HIC-MD-03
+     - TC-HIC-03, TC-HIC-23, TC-MC-01
+   * - HIC-MD-04
+     - TC-HIC-14, TC-HIC-16, TC-MC-06, TC-MC-07
+   * - HIC-MD-05
+     - TC-HIC-17, TC-HIC-18, TC-MC-08, TC-MC-09, TC-HIC-30, TC-HIC-50,
+       TC-HIC-60, TC-HIC-88
+   * - HIC-MD-06
+     - TC-HIC-18, TC-MC-10, TC-HIC-51
+   * - HIC-MD-07
+     - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74
+   * - HIC-MD-08
+     - TC-HIC-34, TC-HIC-46, TC-HIC-87, TC-HIC-90
+   * - HIC-ERR-01 to HIC-ERR-04
+     - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18
+   * - HIC-ERR-05
+     - TC-HIC-23
+   * - HIC-ERR-06
+     - TC-HIC-03, TC-HIC-12, TC-HIC-13, TC-HIC-23
+   * - HIC-ERR-07
+     - TC-HIC-23
+   * - HIC-REG-01, HIC-REG-02
+     - TC-HIC-09, TC-HIC-23
+   * - HIC-REG-03
+     - TC-HIC-23
+   * - HIC-REG-04
+     - TC-HIC-09, TC-HIC-23
+   * - HIC-REG-05
+     - TC-HIC-39, TC-HIC-41
+   * - HIC-REG-06
+     - TC-HIC-38
+   * - HIC-REG-07, HIC-REG-08
+     - TC-HIC-23
+   * - HIC-REG-10
+     - TC-HIC-27
+   * - HIC-REG-09
+     - TC-HIC-49
+   * - HIC-POL-01 to HIC-POL-04
+     - TC-HIC-35, TC-HIC-48, TC-HIC-73
+   * - HIC-CMD-01 to HIC-CMD-03
+     - TC-HIC-47
+   * - HIC-CMD-04, HIC-CMD-13
+     - TC-HIC-46
+   * - HIC-CMD-05
+     - every built test (start-up)
+   * - HIC-CMD-06, HIC-CMD-07
+     - TC-HIC-39, TC-HIC-40, TC-HIC-61, TC-HIC-84 to TC-HIC-86
+   * - HIC-CMD-08
+     - TC-HIC-41, TC-HIC-61, TC-HIC-87
+   * - HIC-CMD-09
+     - TC-HIC-42
+   * - HIC-CMD-10
+     - TC-HIC-43
+   * - HIC-CMD-11, HIC-CMD-12
+     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90
+   * - HIC-CMD-14
+     - TC-HIC-39, TC-HIC-42, TC-HIC-47
+   * - HIC-RST-01, HIC-RST-02
+     - TC-HIC-10, TC-HIC-11, TC-MC-13
+   * - HIC-RST-03
+     - TC-HIC-10, TC-HIC-11
+   * - HIC-RST-04
+     - TC-HIC-09
+   * - HIC-RST-05
+     - TC-HIC-11
+   * - HIC-ENG-01
+     - TC-HIC-54
+   * - HIC-ENG-02, HIC-ENG-03
+     - TC-HIC-53
+   * - HIC-ENG-04
+     - TC-HIC-32, TC-HIC-52
+   * - HIC-PRF-01
+     - TC-HIC-21
+   * - HIC-PRF-02
+     - TC-HIC-22
+   * - HIC-PRF-03
+     - TC-HIC-54
+   * - HIC-PRF-04
+     - TC-HIC-52
+   * - HIC-PRF-05
+     - TC-HIC-65
+   * - HIC-TMP-01
+     - TC-HIC-03, TC-HIC-07
+   * - HIC-TMP-02
+     - TC-HIC-23
+   * - HIC-TMP-03
+     - every built test (start-up)
+
+5 Negative tests
+================
+
+The following table lists each checker of the design and the tests that
+drive it into its error path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Checker
+     - Test cases
+   * - Enable gate (``CTRL.ENABLE``)
+     - TC-HIC-09, TC-HIC-10, TC-HIC-11
+   * - Burst checker (FIXED, size, WRAP length, 4 KiB crossing)
+     - TC-HIC-08, TC-HIC-09, TC-HIC-25 (planned)
+   * - Address decoder (``HOST_PAGES``)
+     - TC-HIC-07, TC-HIC-08, TC-HIC-23
+   * - Hazard table (same-line stall)
+     - TC-HIC-04, TC-HIC-03
+   * - Response ordering per ID
+     - TC-HIC-05, TC-HIC-06
+   * - Page state decoder (error, reserved and not-served states)
+     - TC-HIC-07, TC-HIC-03
+   * - Demand response error path
+     - TC-HIC-15
+   * - SECDED decoder, DRAM copy
+     - TC-HIC-12, TC-HIC-13, TC-HIC-14, TC-MC-05, TC-MC-06
+   * - SECDED decoder, SRAM copy
+     - TC-HIC-30 (planned)
+   * - Fill error path
+     - TC-HIC-14, TC-HIC-16, TC-MC-06, TC-MC-07
+   * - Write-back retry and pin
+     - TC-HIC-17, TC-HIC-18, TC-MC-08, TC-MC-09, TC-HIC-50 (planned)
+   * - Pinned-set miss
+     - TC-HIC-18, TC-MC-10, TC-HIC-51 (planned)
+   * - Miss handler limit
+     - TC-HIC-19, TC-MC-03
+   * - Metadata issue slot
+     - TC-HIC-20
+   * - APB decoder (unmapped offsets, read-only writes)
+     - TC-HIC-23
+   * - Geometry lock
+     - TC-HIC-09, TC-HIC-23
+   * - Error log overflow and drop count
+     - TC-HIC-23
+   * - Malformed-block detector
+     - TC-HIC-34, TC-HIC-53 (planned)
+   * - Migration retry and abort
+     - TC-HIC-34, TC-HIC-41 (planned)
+   * - Commit conditions (abort bit, dirty lines, destination out of bound)
+     - TC-HIC-35, TC-HIC-40, TC-HIC-76, TC-HIC-77 (planned)
+   * - Allocator bounds
+     - TC-HIC-39, TC-HIC-40, TC-HIC-63 (planned)
+   * - Lock table (full table, hold, timeout)
+     - TC-HIC-32, TC-HIC-38, TC-HIC-64 (planned)
+   * - Frame reserve watermark
+     - TC-HIC-42 (planned)
+   * - Command decoder (BAD_COMMAND)
+     - TC-HIC-46, TC-HIC-47 (planned)
+   * - Command and completion queues full
+     - TC-HIC-47 (planned)
+   * - Far error path
+     - TC-HIC-44, TC-HIC-45 (planned)
+
+6 Runs outside the tests
+========================
+
+``make model`` runs the three protocol models with rumur. It is not part of
+CI. Each model is checked as designed, where it must pass, and with each of
+its deliberate faults, where it must give a counterexample. The tests
+TC-HIC-70 to TC-HIC-90 repeat the counterexamples at the ports. They are the
+tests listed in the Hualpen-IMC Protocol Models, Section 10. The following
+table maps each fault to its tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 40 30
+
+   * - Model
+     - Fault
+     - Counterexample
+     - Test cases
+   * - ``hic_msg_copy``
+     - 1, 6
+     - a commit that ignores its conditions, a re-copy while writes are in
+       flight
+     - TC-HIC-76, TC-HIC-77, TC-HIC-80
+   * - ``hic_msg_copy``
+     - 2, 3
+     - a source freed, or a copy started, with no grace period
+     - TC-HIC-78, TC-HIC-79
+   * - ``hic_msg_copy``
+     - 4
+     - a dirty entry dropped after two failed write-backs
+     - TC-HIC-17, TC-HIC-88
+   * - ``hic_msg_copy``
+     - 5
+     - a far drain that leaves the far-frame pool open
+     - TC-HIC-89
+   * - ``hic_msg_copy``
+     - CE-1
+     - a pinned far page in the error state skipped by the drain
+     - TC-HIC-90
+   * - ``hic_msg_promote``
+     - 1
+     - a partial write redirected before its line is in the frame
+     - TC-HIC-81
+   * - ``hic_msg_promote``
+     - 2
+     - an out-of-bound promote aborted after a redirected write
+     - TC-HIC-84
+   * - ``hic_msg_promote``
+     - 3
+     - a failed chunk read that aborts after a redirected write
+     - TC-HIC-82
+   * - ``hic_msg_promote``
+     - 4
+     - an aborted promote that frees its frame with no grace period
+     - TC-HIC-83
+   * - ``hic_msg_promote``
+     - 5, 6
+     - a resize that does not wait for earlier migrations, or hands the
+       space over at once
+     - TC-HIC-85, TC-HIC-86
+   * - ``hic_msg_promote``
+     - 7
+     - a resize walk that passes over a page in the error state
+     - TC-HIC-87
+   * - ``hic_pipe``
+     - 1, 5 to 8
+     - a dispatch-stage entry write, lock install or release not forwarded
+     - TC-HIC-70 to TC-HIC-73
+   * - ``hic_pipe``
+     - 2, 3, CE-3
+     - a fill not matched against the operations behind it, or a waiter
+       stranded by a second eviction
+     - TC-HIC-74, TC-HIC-75
+   * - ``hic_pipe``
+     - 4
+     - held requests not replayed at release
+     - TC-HIC-71
+
+The models leave out bursts, the cache geometry and the built fill timing,
+entry errors, compaction and range disable, frame compact as a copy
+migration, the walker's rate limits (so the 4,000-cycle bound), far errors
+during a drain, and reset (Hualpen-IMC Protocol Models, Section 11). The unit
+testbenches and the top-level tests cover these.
