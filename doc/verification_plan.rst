@@ -240,21 +240,22 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-IF-01, HIC-DN-01, HIC-DN-05
    * - ``cross_4k``
      - TC-HIC-25
-     - planned
+     - built
      - INCR reads and writes whose start line plus ``AxLEN`` passes line 63
        of the page, each answered SLVERR on every beat with one
        ``HIC_EC_UNSUP`` record.
      - HIC-AXI-02, HIC-AXI-07
    * - ``w_early``
      - TC-HIC-26
-     - planned
-     - Write data offered ahead of its AW, and many AWs sent ahead of their
-       W data. No W beat is taken before its AW, and ``AWREADY`` drops once
-       8 bursts wait for their lines.
+     - built
+     - Write data offered ahead of its AW and in the same cycle, with long
+       bursts so that write slots recycle. No W beat is taken before its AW,
+       nothing deadlocks, at least 8 AWs are taken while their data is held
+       back, and the data lands as the model predicts.
      - HIC-AXI-05, HIC-AXI-06
    * - ``apb_strobes``
      - TC-HIC-27
-     - planned
+     - built
      - APB writes with partial and empty ``pstrb`` to geometry, ``CTRL``,
        ``ELOG_STATUS``, ``ELOG_POP`` and ``CNT_CTRL``.
      - HIC-REG-10
