@@ -38,7 +38,7 @@ standard cells only, because the macro models carry no area.
 Unit            Cells    Flops   Macros                                      Area (um2)
 ==============  =======  ======  ==========================================  ==========
 ``hic_mcache``  247,678  31,029  16 fakeram7_256x256, 12 fakeram7_128x64     32,596
-``hic_port``    246,002  43,326  26 fakeregfile_32x46, 16 fakeregfile_64x64  35,252
+``hic_port``    245,636  43,326  26 fakeregfile_32x46, 16 fakeregfile_64x64  35,197
 ==============  =======  ======  ==========================================  ==========
 
 The following table gives the worst setup slack of each path group in
@@ -48,7 +48,7 @@ picoseconds. A negative slack misses the 3.0 ns clock.
 Unit            reg2reg  in2reg  reg2out  in2out
 ==============  =======  ======  =======  ======
 ``hic_mcache``  496      885     39       702
-``hic_port``    151      136     1,495    none
+``hic_port``    219      122     1,518    none
 ==============  =======  ======  =======  ======
 
 3 Worst paths
@@ -60,8 +60,8 @@ less than 600 ps of slack.
 ==============  ===========================  ==================================  =====  ==============================================
 Unit            Start                        End                                 Slack  Logic
 ==============  ===========================  ==================================  =====  ==============================================
-``hic_port``    ``rr_slot``                  ``u_rd0.u_order.tail_valid_reg``    136    read return slot decode into the order queue
-``hic_port``    ``u_rd0.txn_error_reg[61]``  ``u_rd0.u_order.tail_valid_reg``    151    pick of the next read transaction and the
+``hic_port``    ``rr_slot``                  ``u_rd1.u_order.tail_valid_reg``    122    read return slot decode into the order queue
+``hic_port``    ``u_rd1.txn_error_reg[59]``  ``u_rd1.u_order.next_valid_reg``    219    pick of the next read transaction and the
                                                                                         order queue update
 ``hic_mcache``  ``u_park.occupied``          ``mc_idle``                         39     park list occupancy count into the idle flag
 ``hic_mcache``  ``u_park.occupied``          ``u_park.kind_reg``                 496    free entry search of the park list
@@ -74,7 +74,7 @@ The first synthesis of ``hic_port`` missed 3.0 ns by 238 ps. About 1.2 ns of
 that path was a serial OR chain inside the round-robin pick of the next of 64
 read transactions, because the arbiter isolated the lowest request with a
 borrow chain. The arbiter now finds it with log-depth prefix ORs, and the
-same path has 151 ps of slack.
+same path has 219 ps of slack.
 
 Before placement the worst hold slack is -35 ps, on host write data that goes
 straight from the input ports into the write buffer macros against the 50 ps

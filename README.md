@@ -96,7 +96,7 @@ measured in this landing, with the make target that measured each.
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.50 (variant N), 2.51 (variant F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | not measured, compressor not built | |
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, migration not built | |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_port` +136 ps, `hic_mcache` +39 ps | `make synth UNIT=hic_port`, `make synth UNIT=hic_mcache` |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_port` +122 ps, `hic_mcache` +39 ps | `make synth UNIT=hic_port`, `make synth UNIT=hic_mcache` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
