@@ -21,14 +21,16 @@ all: lint test elab
 # Test fragments
 # ----------------------------------------------------------------------------
 
-# The top-level testbench is required, the metadata cache testbench is used
-# when it is present, and the protocol models serve only the model target.
+# The top-level testbench is required. Every other folder of dv/ may hold one
+# unit testbench fragment, which adds its target to UNIT_TESTS, and the
+# protocol models serve only the model target.
 TOP_MK        := dv/tb/top.mk
-MCACHE_MK     := dv/mcache/mcache.mk
 PROTOCOL_MK   := dv/protocol/protocol.mk
+UNIT_MKS      := $(filter-out $(TOP_MK) $(PROTOCOL_MK),$(wildcard dv/*/*.mk))
+UNIT_TESTS    :=
 
 -include $(TOP_MK)
--include $(MCACHE_MK)
+-include $(UNIT_MKS)
 -include $(PROTOCOL_MK)
 
 ifeq ($(wildcard $(PROTOCOL_MK)),)
@@ -83,12 +85,8 @@ elab-%:
 # reports no test at all fails.
 TEST_LOG      := $(BUILD_DIR)/test/test.log
 
-ifneq ($(wildcard $(MCACHE_MK)),)
-test-unit: test-mcache
-else
-test-unit:
-	@echo "test-unit: $(MCACHE_MK) is not present, no unit testbench to run"
-endif
+test-unit: $(UNIT_TESTS)
+	@test -n "$(UNIT_TESTS)" || echo "test-unit: no unit testbench fragment in dv/"
 
 test:
 	@mkdir -p $(BUILD_DIR)/test

@@ -406,10 +406,8 @@ pinned entry waiting for its retry). ``STATUS.IDLE`` is the AND of the two.
 7 Lock table and migrations
 ===========================
 
-The lock table, the migration engine and the table walker are not built in
-this landing. When they are, the bank pipeline and the lock table follow the
-rules below, which the protocol models check (Hualpen-IMC Protocol Models,
-Section 8).
+7.1 Rules
+---------
 
 Every operation that reads or changes entry or lock state resolves in the
 dispatch stage. An entry write, a lock install or a lock release made there is
@@ -417,8 +415,9 @@ forwarded to the operation one stage behind, in the compare stage, so two
 operations on one page never both act on the old state.
 
 A heat update or a demote lock acquisition that misses, or that finds the page
-changed, is dropped. A commit that misses is parked and replays, and a commit
-whose entry was evicted fills it first.
+changed, is dropped. A commit that misses starts the fill of its entry and is
+issued again when the fill is written, so a commit whose entry was evicted
+fills it first.
 
 A location is returned to its pool only after a grace period that began after
 the event that unpublished it (a commit, or the abort of a promote whose frame
@@ -427,3 +426,426 @@ demand access dispatched before it began has completed. A copy from a frame
 (demote, demote to far and frame compact) also waits for a grace period after
 it takes its lock and before its first copy read, so that writes dispatched
 before the lock have reached the frame.
+
+Lock entry ``i`` and migration context ``i`` are the same index (``ctx``, 0 to
+31). A context is busy from the dispatch that installs its lock until the
+dispatch that releases it. Background and command migrations take a lock only
+while more than eight entries are free, so eight stay for demand promotes.
+
+7.2 Bank operations
+-------------------
+
+Besides the host lookups and their replays, each bank pipeline carries
+operations of the following table. They take a stage-1 slot like a lookup and
+resolve in the dispatch stage, where ``hic_lock`` decides them against the
+entry and the lock table and reports the result to ``hic_mig``.
+
+=================  ====  ============================================================
+Operation          Code  Dispatch
+=================  ====  ============================================================
+``HIC_OP_HOST``    0     host line lookup or replay (internal to the cache and lock)
+``HIC_OP_ACQUIRE`` 1     install lock ``ctx`` of kind ``mo_kind`` if the page is
+                         unlocked, not pinned and its state is a source of that kind
+``HIC_OP_COMMIT``  2     conditional commit of ``mo_entry``, releases ``ctx``
+``HIC_OP_RELEASE`` 3     releases ``ctx`` and leaves the entry unchanged (abort)
+``HIC_OP_HEAT``    4     heat update (``hic_heat`` only), dropped on a miss or a lock
+=================  ====  ============================================================
+
+The following table gives the migration operation interface (``hic_mig`` to
+``hic_mcache``), one lane per bank, valid/ready. The bank of an operation is
+``mo_page[1:0]``.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``mo_valid``        4        operation
+``mo_ready``        4        accepted
+``mo_code``         4x3      ``HIC_OP_*``
+``mo_page``         4x28     host page
+``mo_ctx``          4x5      lock entry and migration context
+``mo_kind``         4x4      migration kind ``HIC_MK_*`` (ACQUIRE)
+``mo_entry``        4x228    new entry payload (COMMIT)
+==================  =======  ==============================================================
+
+The following table gives the operation results (``hic_lock`` to
+``hic_mig``), one lane per bank, *no ready*.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``mres_valid``      4        an operation dispatched
+``mres_ctx``        4x5      its context
+``mres_code``       4x3      its ``HIC_OP_*``
+``mres_status``     4x3      ``HIC_OS_*``
+``mres_entry``      4x228    entry found (ACQUIRE, corrected payload)
+==================  =======  ==============================================================
+
+The following table gives the result codes.
+
+====================  ====  ====================================================================
+Status                Code  Meaning
+====================  ====  ====================================================================
+``HIC_OS_OK``         0     done (ACQUIRE: lock installed, COMMIT: entry written, lock released)
+``HIC_OS_MISS``       1     entry not cached, its fill has been started, issue again after
+                            ``fe_valid`` names the page
+``HIC_OS_CHANGED``    2     ACQUIRE found the page locked, in the error state or not a source
+                            of the kind, nothing done
+``HIC_OS_CANCEL``     3     COMMIT found a dirty line or a source write in flight, lock kept
+``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, lock released, entry
+                            unchanged
+``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, nothing done
+====================  ====  ====================================================================
+
+The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
+lane per bank, *no ready*.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``fe_valid``        4        a fill was written to the cache
+``fe_page``         4x28     its page
+==================  =======  ==============================================================
+
+The following table gives the heat update interface (``hic_heat`` to
+``hic_mcache``), one lane per bank, valid/ready, and the samples it draws
+from (``hic_lock`` to ``hic_heat``), *no ready*. A sample is a host line
+that dispatched on an unlocked near, compressed or far page.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``ho_valid``        4        heat update
+``ho_ready``        4        accepted, lowest priority in stage 1
+``ho_page``         4x28     host page
+``hs_valid``        4        demand line dispatched
+``hs_page``         4x28     its page
+==================  =======  ==============================================================
+
+The following table gives the range interface of the cache (``hic_mig`` to
+``hic_mcache``), valid/ready for the request and a pulse for the result.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``mc_cmd_valid``    1        start INIT of a page range or FLUSH
+``mc_cmd_ready``    1        accepted
+``mc_cmd_flush``    1        1 for FLUSH, 0 for INIT
+``mc_cmd_page``     28       first page (INIT)
+``mc_cmd_count``    28       page count (INIT)
+``mc_cmd_done``     1        the command finished, every DRAM write it made has its response
+``mc_cmd_status``   2        ``HIC_CPL_OK``, or ``HIC_CPL_ERROR`` for a pinned entry
+``mc_cmd_result``   28       entries written (INIT) or written back (FLUSH)
+==================  =======  ==============================================================
+
+7.3 Demand promotes and decompress-only reads
+---------------------------------------------
+
+``hic_lock`` starts a demand promote in the dispatch stage of the triggering
+line, at most one a cycle over the four banks. It pops a frame from the
+allocator's demand head in that cycle, so the start can never find the frame
+gone. The following table gives the frame head (``hic_alloc`` to
+``hic_lock``) and the promote start (``hic_lock`` to ``hic_mig``), *no
+ready*, because the context is free by construction.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``fd_valid``        1        a frame is available to a demand promote
+``fd_frame``        28       the frame
+``fd_pop``          1        taken (from ``hic_lock``)
+``ps_valid``        1        promote started, lock installed
+``ps_ctx``          5        context
+``ps_kind``         4        ``HIC_MK_PROMOTE`` or ``HIC_MK_PROMOTE_ZERO``
+``ps_page``         28       page
+``ps_entry``        228      entry at the start (chunks and length)
+``ps_frame``        28       destination frame
+``ps_trig``         1        a read triggered it, forward line ``ps_line`` to ``ps_tag``
+``ps_tag``          8        host tag of the triggering read
+``ps_line``         6        line in the page
+==================  =======  ==============================================================
+
+A read of a compressed page that cannot start a promote becomes a
+decompress-only job. The following table gives its request (``hic_lock`` to
+``hic_mig``), valid/ready. ``hic_lock`` queues jobs it cannot hand over and
+lowers ``dp_ready`` before its queue overflows.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``dj_valid``        1        decompress-only read of one line
+``dj_ready``        1        accepted
+``dj_page``         28       page
+``dj_entry``        228      entry (chunks and length)
+``dj_tag``          8        host tag
+``dj_line``         6        line in the page
+==================  =======  ==============================================================
+
+Forwarded lines (from a promote's decompressor output, a decompress-only job
+or a far read) reach ``hic_port`` on one lane, valid/ready, merged into the
+read buffer when no downstream return for that port is in the same cycle.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``fr_valid``        1        a read line completes with data
+``fr_ready``        1        accepted
+``fr_tag``          8        host tag
+``fr_data``         512      data
+``fr_resp``         2        AXI response
+==================  =======  ==============================================================
+
+7.4 Copy lines and grace periods
+--------------------------------
+
+The copier claims each line before it writes the line to the destination,
+and reports each line written. ``hic_lock`` keeps the per-line state of every
+context (not copied, copy in flight, copied, redirected, dirty), so the claim
+and a host write to that line are ordered in one place. The following table
+gives the interface (``hic_mig`` to ``hic_lock``).
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``lc_valid``        1        claim a line, valid/ready
+``lc_ready``        1        accepted
+``lc_ctx``          5        context
+``lc_line``         6        line
+``lc_redo``         1        re-copy pass, claim only if the line is dirty
+``lcr_valid``       1        claim result, in claim order, *no ready*
+``lcr_ctx``         5        context
+``lcr_line``        6        line
+``lcr_go``          1        1: copy it now (in flight), 0: skip it (redirected or clean)
+``ld_valid``        1        a claimed line is written at the destination, *no ready*
+``ld_ctx``          5        context
+``ld_line``         6        line
+``ld_ok``           1        0 when the write failed after its retry
+==================  =======  ==============================================================
+
+A grace period is requested by level and counted by ``hic_lock``. A context
+that samples ``gp_count`` at an event may reuse what the event unpublished
+once ``gp_count`` has advanced by two, because the first period to end may
+have begun before the event.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``gp_req``          1        some context waits for a grace period (``hic_mig``)
+``gp_count``        4        grace periods completed, wraps (``hic_lock``)
+==================  =======  ==============================================================
+
+``hic_lock`` counts every demand access from its dispatch to its last
+completion. It observes the downstream returns ``rr_*`` and ``br_*``, its own
+completions ``pc_*`` and the forwarded lines ``fr_*`` for this.
+
+8 Engines, allocator and data paths
+===================================
+
+8.1 Migration data
+------------------
+
+The following table gives the migration class (``hic_mig`` to ``hic_arb``).
+Requests are valid/ready and responses have *no ready*. A slot is the low six
+bits of the downstream ID ``{2'b11, slot}``, and ``hic_mig`` keeps at most one
+transaction in flight per slot.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``gr_valid``        1        migration line read
+``gr_ready``        1        accepted
+``gr_addr``         34       DRAM line address
+``gr_slot``         6        slot
+``grr_valid``       1        read response
+``grr_slot``        6        slot
+``grr_data``        512      data
+``grr_resp``        2        AXI response
+``gw_valid``        1        migration line write, data with the request
+``gw_ready``        1        accepted
+``gw_addr``         34       DRAM line address
+``gw_slot``         6        slot
+``gw_data``         512      data
+``gw_strb``         64       strobes
+``gbr_valid``       1        write response
+``gbr_slot``        6        slot
+``gbr_resp``        2        AXI response
+==================  =======  ==============================================================
+
+8.2 Compressor
+--------------
+
+A compressor job is one page. Its 64 lines are given in order, and its
+output is the LZ4 block in 64-byte lines, line ``k`` holding block bytes
+``64k`` to ``64k+63``. ``hic_mig`` writes output line ``k`` to chunk slot
+``k/8``, and allocates the chunk when line ``8j`` of slot ``j`` arrives. The
+job ends with one status. A job id is the context.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``cj_valid``        1        job start, valid/ready
+``cj_ready``        1        an engine is free
+``cj_ctx``          5        job id
+``ci_valid``        1        input line, valid/ready, lines of one job in order
+``ci_ready``        1        accepted
+``ci_ctx``          5        job id
+``ci_data``         512      page bytes, byte 0 in bits 7:0
+``co_valid``        1        output line, valid/ready
+``co_ready``        1        accepted
+``co_ctx``          5        job id
+``co_index``        6        line of the block, 0 to 55
+``co_data``         512      block bytes, bytes past the end undefined
+``cs_valid``        1        job end, after its last output line, *no ready*
+``cs_ctx``          5        job id
+``cs_status``       2        ``HIC_CS_BLOCK``, ``HIC_CS_ZERO``, ``HIC_CS_INCOMP``
+``cs_length``       12       block length in bytes (BLOCK)
+``cx_valid``        1        cancel a job (demote aborted), *no ready*
+``cx_ctx``          5        job id
+==================  =======  ==============================================================
+
+8.3 Decompressor
+----------------
+
+A decompressor job is one block. Its input lines are the block in order,
+``ceil(length/64)`` of them. Its output lines come in line order, 0 to 63.
+Job ids 0 to 31 are contexts and 32 to 63 decompress-only jobs.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``xj_valid``        1        job start, valid/ready
+``xj_ready``        1        an engine can take it
+``xj_job``          6        job id
+``xj_length``       12       block length in bytes
+``xj_demand``       1        demand job, starts ahead of walker jobs
+``xi_valid``        1        input line, valid/ready
+``xi_ready``        1        accepted
+``xi_job``          6        job id
+``xi_data``         512      block bytes
+``xo_valid``        1        output line, valid/ready
+``xo_ready``        1        accepted
+``xo_job``          6        job id
+``xo_line``         6        line of the page
+``xo_data``         512      page bytes
+``xs_valid``        1        job end, *no ready*
+``xs_job``          6        job id
+``xs_ok``           1        the block decoded to exactly 4,096 bytes
+``xs_reason``       3        malformed-block reason of HIC-ERR-04 when not ok
+==================  =======  ==============================================================
+
+8.4 Allocator
+-------------
+
+The allocator serves requests in order. An empty pool answers at once with
+``ar_ok`` low. The following table gives the interface (``hic_mig`` to
+``hic_alloc``). Pools are ``HIC_POOL_CHUNK`` (0), ``HIC_POOL_FRAME`` (1) and
+``HIC_POOL_FAR`` (2).
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``aq_valid``        1        allocation request, valid/ready
+``aq_ready``        1        accepted
+``aq_pool``         2        pool
+``aq_walker``       1        a walker request, refused while frames are at the reserve
+``ar_valid``        1        answer, in request order, *no ready*
+``ar_pool``         2        pool
+``ar_ok``           1        an index was handed out
+``ar_index``        28       chunk, frame or far frame
+``af_valid``        1        free an index, valid/ready
+``af_ready``        1        accepted
+``af_pool``         2        pool
+``af_index``        28       index
+``ab_valid``        1        set a bound, valid/ready, acts on every later hand-out
+``ab_ready``        1        accepted, cached indices outside it are being returned
+``ab_pool``         2        pool
+``ab_bound``        28       chunk pool: first chunk outside, frame pool: lowest chunk
+                             inside, far pool: 0 closes it and 1 opens it
+``ax_valid``        1        exclude a chunk range from hand-out (COMPACT), level
+``ax_first``        28       first chunk
+``ax_count``        28       chunk count
+``al_op``           2        0 none, 1 return every cached index to its bitmap, 2 clear
+                             both bitmaps and empty every cache (INIT)
+``al_busy``         1        a bound move or an ``al_op`` is in progress
+``al_frames``       28       free frames known to the allocator
+``al_reserve``      28       ``FRAME_LOW_WM`` of the active policy set
+==================  =======  ==============================================================
+
+The metadata port of ``hic_arb`` is shared by the cache (sources 0 to 31),
+the allocator's bitmap engine (32 to 47) and the table walker and heat sweep
+(48 to 55 and 56 to 63) through ``hic_meta_mux``.
+
+8.5 Commands
+------------
+
+``hic_cfg`` hands the head command to ``hic_mig`` and takes its completion.
+Both are valid/ready.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``cmd_valid``       1        head of the command queue
+``cmd_ready``       1        taken, the command runs
+``cmd_rec``         104      ``{arg2, arg1, arg0, tag[7:0], opcode[7:0]}``
+``cpl_valid``       1        completion
+``cpl_ready``       1        the completion queue has room
+``cpl_rec``         64       ``{count[31:0], 12'b0, status[3:0], tag[7:0], opcode[7:0]}``
+``st_busy``         1        a command runs
+``st_pool_limit``   28       ``POOL_LIMIT`` after geometry is locked
+``st_gap``          1        ``STATUS.GAP``
+``st_far``          2        ``STATUS.FAR``
+``mig_idle``        1        no migration, job or command outstanding
+==================  =======  ==============================================================
+
+8.6 Walker starts
+-----------------
+
+Inside ``hic_mig``, the command and walker block (``hic_mig_cmd``) starts page
+moves in the context block (``hic_mig_ctx``) through the interface of the
+following table. ``ms_ready`` stays low while four walker migrations that hold
+host requests are in flight, or while no context may be taken (Section 7.1).
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``ms_valid``        1        move a page, valid/ready
+``ms_ready``        1        accepted, the context acquires the lock itself
+``ms_kind``         4        ``HIC_MK_*``
+``ms_page``         28       page, from the walker's hint
+``md_valid``        1        the move ended, *no ready*
+``md_page``         28       page
+``md_status``       2        ``HIC_MD_MOVED``, ``HIC_MD_SKIPPED`` (changed or not a source),
+                             ``HIC_MD_ERROR``, ``HIC_MD_NO_SPACE``
+``ctx_busy``        32       contexts holding a lock or an allocation
+``ctx_far``         32       busy contexts whose source or destination is far
+``dis_valid``       4        disabled ranges, from ``hic_mig_cmd``
+``dis_first``       4x28     first page
+``dis_count``       4x28     page count
+``bnd_chunk``       28       chunk pool bound ``C`` for the commit check
+``bnd_frame``       28       frame pool bound ``F`` for the commit check
+``far_state``       2        ``STATUS.FAR`` encoding
+==================  =======  ==============================================================
+
+8.7 Policy and epochs
+---------------------
+
+``hic_cfg`` drives the active policy set and the epoch to every unit.
+
+=======================  =====  ============================================================
+Signal                   Width  Meaning
+=======================  =====  ============================================================
+``pol_promote_th``       8      ``ACTIVE_PROMOTE_TH``
+``pol_demote_th``        8      ``ACTIVE_DEMOTE_TH``
+``pol_sample_rate``      4      ``ACTIVE_SAMPLE_RATE``
+``pol_demote_budget``    16     ``ACTIVE_DEMOTE_BUDGET``
+``pol_frame_low_wm``     28     ``ACTIVE_FRAME_LOW_WM``
+``pol_frame_high_wm``    28     ``ACTIVE_FRAME_HIGH_WM``
+``pol_en``               4      ``ACTIVE_POLICY_EN``
+``epoch``                32     ``EPOCH``
+``epoch_tick``           1      pulse in the cycle ``EPOCH`` advances
+``cfg_alloc_timeout``    32     ``ALLOC_TIMEOUT``
+=======================  =====  ============================================================
+
+Each of ``hic_port``, ``hic_mcache``, ``hic_lock``, ``hic_mig`` and ``hic_far``
+has an error lane into ``hic_cfg``. ``IRQ_STATUS.ERROR`` is set from the codes
+that Section 8.1 of the specification marks, decoded by ``hic_cfg`` from the
+lanes before any drop.

@@ -225,4 +225,103 @@
 `define HIC_VERSION_MAJOR     8'd0
 `define HIC_VERSION_MINOR     8'd1
 
+// ----------------------------------------------------------------------------
+// Lock table and migrations
+// ----------------------------------------------------------------------------
+`define HIC_LK_ENTRIES    32
+`define HIC_CTX_W         5
+`define HIC_LK_DEMAND_RESERVE 8
+`define HIC_LINES_PER_PAGE 64
+
+// Bank operations
+`define HIC_OP_W          3
+`define HIC_OP_HOST       3'd0
+`define HIC_OP_ACQUIRE    3'd1
+`define HIC_OP_COMMIT     3'd2
+`define HIC_OP_RELEASE    3'd3
+`define HIC_OP_HEAT       3'd4
+
+// Operation results
+`define HIC_OS_W          3
+`define HIC_OS_OK         3'd0
+`define HIC_OS_MISS       3'd1
+`define HIC_OS_CHANGED    3'd2
+`define HIC_OS_CANCEL     3'd3
+`define HIC_OS_ABORT      3'd4
+`define HIC_OS_PINNED     3'd5
+
+// Migration kinds
+`define HIC_MK_W            4
+`define HIC_MK_PROMOTE      4'd0
+`define HIC_MK_PROMOTE_ZERO 4'd1
+`define HIC_MK_DEMOTE       4'd2
+`define HIC_MK_DEMOTE_FAR   4'd3
+`define HIC_MK_PROMOTE_FAR  4'd4
+`define HIC_MK_FRAME_COMPACT 4'd5
+`define HIC_MK_EVACUATE     4'd6
+`define HIC_MK_CHUNK_COMPACT 4'd7
+
+// Walker move results
+`define HIC_MD_W          2
+`define HIC_MD_MOVED      2'd0
+`define HIC_MD_SKIPPED    2'd1
+`define HIC_MD_ERROR      2'd2
+`define HIC_MD_NO_SPACE   2'd3
+
+// ----------------------------------------------------------------------------
+// Engines and pools
+// ----------------------------------------------------------------------------
+`define HIC_JOB_W         6
+`define HIC_BLOCK_LEN_W   12
+`define HIC_BLOCK_MAX     3584
+`define HIC_CHUNK_BYTES   512
+`define HIC_CHUNK_LINES   8
+`define HIC_MAX_CHUNKS    7
+
+`define HIC_CS_W          2
+`define HIC_CS_BLOCK      2'd0
+`define HIC_CS_ZERO       2'd1
+`define HIC_CS_INCOMP     2'd2
+
+`define HIC_MAL_W         3
+`define HIC_MAL_NONE      3'd0
+`define HIC_MAL_ZERO_OFS  3'd1
+`define HIC_MAL_FAR_OFS   3'd2
+`define HIC_MAL_OUT_OVER  3'd3
+`define HIC_MAL_IN_OVER   3'd4
+`define HIC_MAL_IN_SHORT  3'd5
+
+`define HIC_POOL_W        2
+`define HIC_POOL_CHUNK    2'd0
+`define HIC_POOL_FRAME    2'd1
+`define HIC_POOL_FAR      2'd2
+
+// ----------------------------------------------------------------------------
+// Commands
+// ----------------------------------------------------------------------------
+`define HIC_CMD_REC_W     104
+`define HIC_CPL_REC_W     64
+`define HIC_CMD_INIT          8'h01
+`define HIC_CMD_RESIZE        8'h02
+`define HIC_CMD_RANGE_DISABLE 8'h03
+`define HIC_CMD_RANGE_ENABLE  8'h04
+`define HIC_CMD_COMPACT       8'h05
+`define HIC_CMD_FAR_DRAIN     8'h06
+`define HIC_CMD_FAR_ONLINE    8'h07
+`define HIC_CMD_FLUSH         8'h08
+
+`define HIC_CPL_W         4
+`define HIC_CPL_OK        4'd0
+`define HIC_CPL_NO_SPACE  4'd1
+`define HIC_CPL_ERROR     4'd2
+`define HIC_CPL_BAD_COMMAND 4'd3
+
+`define HIC_FAR_OFFLINE   2'd0
+`define HIC_FAR_ONLINE    2'd1
+`define HIC_FAR_DRAINING  2'd2
+
+// Metadata source groups beyond the cache
+`define HIC_MSRC_WALK_LO  6'd48
+`define HIC_MSRC_HEAT_LO  6'd56
+
 `endif

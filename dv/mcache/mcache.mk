@@ -11,6 +11,8 @@ MC_VERILATOR  ?= verilator
 MC_JOBS       ?= 8
 MC_TIMEOUT    ?= 300
 
+UNIT_TESTS    += test-mcache
+
 # Every run is a test name and its fixed seed
 MC_RUNS := hit_fill:1 miss_merge:1 mshr_full:1 evict:1 ecc_single:1 ecc_double:1 exokay:1 \
            fill_err:1 wb_retry:1 wb_error:1 pinned:1 wbuf:1 random:1 random:2 \
