@@ -637,6 +637,37 @@ Signal              Width    Meaning
 completion. It observes the downstream returns ``rr_*`` and ``br_*``, its own
 completions ``pc_*`` and the forwarded lines ``fr_*`` for this.
 
+7.5 Cache and lock table
+------------------------
+
+The bank pipeline of ``hic_mcache`` and the lock table of ``hic_lock`` meet
+through the interface of the following table, one lane per bank. The lock
+compare runs in stage 2 on ``cq_page``. The dispatch lane ``dp_*`` of Section
+4.4 also carries operations, and a lookup of an operation that misses reaches
+``hic_lock`` with ``dp_miss`` set after the cache has started its fill, so
+``hic_lock`` can report ``HIC_OS_MISS``. ``dw_*`` is registered in
+``hic_lock`` and valid in the cycle after the dispatch it belongs to. The
+cache writes it to the set and way of that dispatch and forwards it to the
+operations in stages 2 and 3 that read the same way.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``cq_valid``        4        an operation or lookup is in the compare stage
+``cq_page``         4x28     its page
+``dp_op``           4x3      ``HIC_OP_*`` of the dispatched operation
+``dp_ctx``          4x5      its context
+``dp_mkind``        4x4      its migration kind (ACQUIRE)
+``dp_new``          4x228    its new entry (COMMIT)
+``dp_miss``         4        the operation missed, its fill has started
+``dw_valid``        4        write ``dw_entry`` to the way dispatched last cycle, dirty
+``dw_entry``        4x228    payload
+``lr_valid``        4        replay of a held host request, valid/ready
+``lr_ready``        4        accepted, ahead of new lookups
+``lr_line``         4x34     host line
+``lr_tag``          4x8      host tag
+==================  =======  ==============================================================
+
 8 Engines, allocator and data paths
 ===================================
 
