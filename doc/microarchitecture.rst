@@ -660,13 +660,20 @@ Signal              Width    Meaning
 ``dp_mkind``        4x4      its migration kind (ACQUIRE)
 ``dp_new``          4x228    its new entry (COMMIT)
 ``dp_miss``         4        the operation missed, its fill has started
+``dp_full``         4        the host write has all 64 strobes set, from ``lq_full``
 ``dw_valid``        4        write ``dw_entry`` to the way dispatched last cycle, dirty
 ``dw_entry``        4x228    payload
 ``lr_valid``        4        replay of a held host request, valid/ready
 ``lr_ready``        4        accepted, ahead of new lookups
 ``lr_line``         4x34     host line
 ``lr_tag``          4x8      host tag
+``lr_full``         4        the write has all 64 strobes set
 ==================  =======  ==============================================================
+
+``hic_port`` adds ``lq_full`` (4 bits, one per lookup stream) to the lookup
+interface of Section 3.4, high for a write line whose 64 strobes are all set,
+and the cache carries it with the request, through the park buffer, to
+``dp_full``.
 
 8 Engines, allocator and data paths
 ===================================
