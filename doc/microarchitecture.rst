@@ -887,3 +887,31 @@ Each of ``hic_port``, ``hic_mcache``, ``hic_lock``, ``hic_mig`` and ``hic_far``
 has an error lane into ``hic_cfg``. ``IRQ_STATUS.ERROR`` is set from the codes
 that Section 8.1 of the specification marks, decoded by ``hic_cfg`` from the
 lanes before any drop.
+
+8.8 Command block ports
+-----------------------
+
+``hic_mig_cmd`` has parameter ``FAR_EN`` and the following ports besides
+``clk`` and ``rst_n``: ``cmd_*``, ``cpl_*`` and ``st_*`` of Section 8.5;
+``mc_cmd_*`` of Section 7.2; ``ab_*``, ``ax_*``, ``al_op``, ``al_busy`` and
+``al_frames`` of Section 8.4; ``ms_*``, ``md_*``, ``ctx_busy``, ``ctx_far``,
+``dis_*``, ``bnd_*`` and ``far_state`` of Section 8.6; ``gp_req`` (named
+``cmd_gp_req`` at the ``hic_mig`` level, where it is ORed with the contexts'
+request) and ``gp_count`` of Section 7.4; ``pol_frame_low_wm`` and
+``epoch_tick`` of Section 8.7; the geometry ``cfg_host_pages``,
+``cfg_tt_base``, ``cfg_mgd_chunks``, ``cfg_pool_limit`` and
+``cfg_far_frames``; and the walker's metadata read port of the following
+table, which ``hic_mig`` passes to ``hic_meta_mux``.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``wm_valid``        1        translation table line read, valid/ready
+``wm_ready``        1        accepted
+``wm_addr``         34       DRAM line address
+``wm_src``          6        source, 48 to 55
+``wmr_valid``       1        response, *no ready*
+``wmr_src``         6        source
+``wmr_data``        512      two entries, the even page in bytes 0 to 31
+``wmr_resp``        2        AXI response
+==================  =======  ==============================================================
