@@ -93,3 +93,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'entry'*"
 // EXOKAY counts as OKAY, so only bit 1 of a metadata response is read
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache_wbuf.v" -match "*'mbr_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache_mshr.v" -match "*'mrr_resp'*"
+
+// ----------------------------------------------------------------------------
+// Decompressor queues
+// ----------------------------------------------------------------------------
+
+// The step queue needs only its full flag, and the line queue's room is read
+// through its count
+lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'rec_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'out_full'*"
