@@ -102,3 +102,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache_mshr.v" -match "*'mrr_resp'*"
 // through its count
 lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'rec_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'out_full'*"
+
+// ----------------------------------------------------------------------------
+// Compressor queues
+// ----------------------------------------------------------------------------
+
+// FIFO status read only by the bound FIFO checker
+lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'seq_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'out_full'*"

@@ -1,0 +1,114 @@
+# ============================================================================
+# comp.mk : compressor unit testbench build, tests and corpus ratio
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+COMP_DIR        := dv/comp
+COMP_BUILD      := $(BUILD_DIR)/comp
+COMP_VERILATOR  ?= verilator
+COMP_JOBS       ?= 8
+COMP_BUILD_JOBS ?= 0
+COMP_TIMEOUT    ?= 300
+COMP_CORPUS     ?= dv/tests/cases/corpus.list
+
+UNIT_TESTS      += test-comp test-corpus
+
+# Every run is a test name and its fixed seed
+COMP_RUNS := zero:1 literal_edges:1 match_edges:1 random:1 text:1 text:2 boundary:1 back_to_back:1 back_to_back:2 \
+             cancel:1 cancel:2 backpressure:1 reset:1 reset:2 throughput:1
+
+COMP_COMMON   := hic_fifo hic_prefix_or hic_rr_arb hic_ram_1r1w
+COMP_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(COMP_COMMON))) \
+                 $(wildcard $(RTL_DIR)/hic_comp*.v)
+COMP_CHECKERS := dv/chk/hic_comp_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+COMP_SOURCES  := $(COMP_DIR)/hic_comp_tb_top.sv
+# The reference model is required: without it the build, and so every test,
+# fails.
+COMP_C        := $(COMP_DIR)/hic_comp_tb.c $(COMP_DIR)/hic_comp_corpus.c dv/ref/hic_ref_lz4.c
+COMP_OBJECTS  := $(addprefix $(COMP_BUILD)/c/,$(notdir $(COMP_C:.c=.o)))
+COMP_DEPS     := $(COMP_SOURCES) $(COMP_RTL) $(COMP_OBJECTS) $(RTL_DIR)/hic_defs.vh \
+                 dv/ref/hic_ref_lz4.h \
+                 $(RTL_DIR)/macro.f $(COMP_CHECKERS) $(wildcard $(RTL_DIR)/macro/*.v)
+
+# Warnings waived for the testbench build:
+#   WIDTHTRUNC, WIDTHEXPAND  testbench arithmetic mixes int and longint on purpose
+#   BLKANDNBLK, BLKSEQ       job tables shared with the test tasks are written
+#                            with blocking assignments in the clocked monitor
+COMP_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
+
+COMP_VFLAGS := --binary --timing --assert -j $(COMP_BUILD_JOBS) --timescale 1ps/1ps \
+               --x-assign unique --x-initial unique \
+               --top-module hic_comp_tb_top +incdir+$(RTL_DIR) -I$(COMP_DIR) \
+               $(COMP_WAIVERS) -CFLAGS -O1
+
+# A failing assertion stops the run unless the error limit is raised. It is
+# raised so that the run ends with its own result, and any %Error in the log
+# still fails the test.
+COMP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000 +corpus=$(COMP_CORPUS)
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+# The C sources are compiled as C, apart from the Verilator build, which
+# would compile them as C++ without C linkage
+define comp_object
+$(COMP_BUILD)/c/$(notdir $(1:.c=.o)): $(1)
+	@mkdir -p $(COMP_BUILD)/c
+	$(CC) -O2 -Wall -Idv/ref -c -o $$@ $$<
+endef
+$(foreach source,$(COMP_C),$(eval $(call comp_object,$(source))))
+
+$(COMP_BUILD)/Vhic_comp_tb_top: $(COMP_DEPS)
+	@mkdir -p $(COMP_BUILD)
+	$(COMP_VERILATOR) $(COMP_VFLAGS) --Mdir $(COMP_BUILD) -o Vhic_comp_tb_top \
+	  -f $(RTL_DIR)/macro.f $(COMP_RTL) $(COMP_CHECKERS) $(COMP_SOURCES) \
+	  -LDFLAGS "$(abspath $(COMP_OBJECTS)) -llz4"
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# A run without a PASS line (build failure, crash, time-out) counts as FAIL,
+# and so does a PASS line in a log that holds a failed assertion.
+.PHONY: test-comp test-corpus comp-build
+
+comp-build:
+	@mkdir -p $(COMP_BUILD)/log
+	@if ! $(MAKE) --no-print-directory $(COMP_BUILD)/Vhic_comp_tb_top \
+	    > $(COMP_BUILD)/log/build.log 2>&1; then \
+	  tail -n 20 $(COMP_BUILD)/log/build.log; \
+	  echo "FAIL comp build, see $(COMP_BUILD)/log/build.log"; exit 1; fi
+
+# $(1) target, $(2) runs
+define comp_runs
+	@printf '%s\n' $(2) | xargs -P $(COMP_JOBS) -I{} sh -c \
+	  'test=$${1%%:*}; seed=$${1##*:}; \
+	   timeout $(COMP_TIMEOUT) $(COMP_BUILD)/Vhic_comp_tb_top +test=$$test +seed=$$seed \
+	     +verilator+seed+$$seed $(COMP_RUN_FLAGS) \
+	     > $(COMP_BUILD)/log/$$test.$$seed.log 2>&1; true' sh {}
+	@status=0; \
+	for run in $(2); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(COMP_BUILD)/log/$$test.$$seed.log; \
+	  grep -E '^MEASURE' $$log; \
+	  if grep -q '%Error' $$log; then \
+	    echo "FAIL comp $$test seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
+	      "first: $$(grep -m1 '%Error' $$log | sed 's/.*Assertion failed in //')"; \
+	    status=1; \
+	  elif grep -q '^PASS' $$log; then \
+	    grep -E '^PASS' $$log; \
+	  else \
+	    grep -E '^FAIL' $$log || echo "FAIL comp $$test seed=$$seed no result, see $$log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+endef
+
+test-comp: comp-build
+	$(call comp_runs,test-comp,$(COMP_RUNS))
+
+# The corpus is built from installed files at run time, so the run fails when
+# a listed file is missing
+test-corpus: comp-build
+	$(call comp_runs,test-corpus,corpus:1)

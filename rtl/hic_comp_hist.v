@@ -1,0 +1,91 @@
+// ============================================================================
+// hic_comp_hist.v : compressor page history with unaligned reads
+// ============================================================================
+
+module hic_comp_hist (
+    input wire clk,
+
+    // row write
+    input wire         s_write_valid,
+    input wire [  7:0] s_write_row,
+    input wire [127:0] s_write_data,
+
+    // unaligned 16-byte read, data in the next cycle
+    input  wire         s_read_valid,
+    input  wire [ 11:0] s_read_addr,
+    output wire [127:0] m_read_data
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam integer RowBytes = 16;
+  localparam integer RowW = RowBytes * 8;
+  localparam integer BankDepth = 128;
+  localparam integer BankAddrW = 7;
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  // Even rows sit in bank 0 and odd rows in bank 1, so the two rows under any
+  // unaligned 16-byte window are read in one cycle.
+  wire [          7:0] read_row = s_read_addr[11:4];
+  wire [BankAddrW-1:0] even_read_addr = read_row[7:1] + {{(BankAddrW - 1) {1'b0}}, read_row[0]};
+  wire [BankAddrW-1:0] odd_read_addr = read_row[7:1];
+  wire                 even_write = s_write_valid && !s_write_row[0];
+  wire                 odd_write = s_write_valid && s_write_row[0];
+  wire [     RowW-1:0] even_data;
+  wire [     RowW-1:0] odd_data;
+
+  hic_ram_1r1w #(
+      .WIDTH(RowW),
+      .DEPTH(BankDepth)
+  ) u_even (
+      .clk  (clk),
+      .wen  (even_write),
+      .waddr(s_write_row[7:1]),
+      .wdata(s_write_data),
+      .ren  (s_read_valid),
+      .raddr(even_read_addr),
+      .rdata(even_data)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH(RowW),
+      .DEPTH(BankDepth)
+  ) u_odd (
+      .clk  (clk),
+      .wen  (odd_write),
+      .waddr(s_write_row[7:1]),
+      .wdata(s_write_data),
+      .ren  (s_read_valid),
+      .raddr(odd_read_addr),
+      .rdata(odd_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Alignment
+  // --------------------------------------------------------------------------
+  reg [3:0] byte_offset_reg;
+  reg       odd_first_reg;
+
+  always @(posedge clk) begin
+    if (s_read_valid) begin
+      byte_offset_reg <= s_read_addr[3:0];
+      odd_first_reg   <= read_row[0];
+    end
+  end
+
+  wire    [2*RowW-1:0] window = odd_first_reg ? {even_data, odd_data} : {odd_data, even_data};
+  reg     [  RowW-1:0] aligned;
+  integer              byte_index;
+
+  always @(*) begin
+    for (byte_index = 0; byte_index < RowBytes; byte_index = byte_index + 1) begin
+      aligned[byte_index*8+:8] = window[({1'b0, byte_offset_reg}+byte_index[4:0])*8+:8];
+    end
+  end
+
+  assign m_read_data = aligned;
+
+endmodule
