@@ -12,8 +12,9 @@ operators=dv/mutants/operators.tsv
 # Shares
 # ----------------------------------------------------------------------------
 
-# The far master is tested only in variant F, and every other unit by the
-# variant N half of the top-level tests.
+# A unit with a testbench of its own is tested by it, because that builds in
+# a fraction of the time of the top level. The others are tested by the
+# variant N half of the top-level tests, and the far master by both variants.
 #
 # Common modules go with the unit that instantiates them most: FIFOs and
 # round-robin arbiters with hic_arb, SECDED, entry coders and the single-port
@@ -31,6 +32,18 @@ hic_decomp  1 2 rtl/hic_decomp*.v
 hic_alloc   1 1 rtl/hic_alloc*.v
 hic_heat    1 1 rtl/hic_heat*.v
 hic_far     1 1 rtl/hic_far*.v"
+
+#           unit        unit testbench target
+test_table="hic_mcache  test-mcache
+hic_lock    test-lock
+hic_arb     test-arb-mig
+hic_cfg     test-cmd
+hic_mig     test-mig
+hic_comp    test-comp
+hic_decomp  test-decomp
+hic_alloc   test-alloc
+hic_heat    test-heat
+hic_far     test-far"
 
 # ----------------------------------------------------------------------------
 # Helpers
@@ -97,7 +110,10 @@ builds() {
 if [ ! -f "$table" ]; then
   printf 'id\tunit\tfile\tline\told\tnew\ttest\tclass\toperator\n' > "$table"
 fi
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+# Rows leave the table when their line is gone, so numbering continues from
+# the highest id rather than the row count.
+last_id=$(tail -n +2 "$table" | cut -f1 | sed 's/^M0*//' | sort -n | tail -n 1)
+next_id=$((${last_id:-0} + 1))
 
 for unit in "$@"; do
   if cut -f2 "$table" | grep -qx "$unit"; then
@@ -107,6 +123,10 @@ for unit in "$@"; do
   read -r _ control_count data_count files < <(grep "^$unit " <<<"$share_table")
   test=test-top-n
   [ "$unit" = hic_far ] && test=test-top
+  unit_test=$(awk -v u="$unit" '$1 == u { print $2 }' <<<"$test_table")
+  if [ -n "$unit_test" ] && grep -qsE "^$unit_test:" dv/*/*.mk; then
+    test=$unit_test
+  fi
   for class in control data; do
     wanted=$control_count
     [ "$class" = data ] && wanted=$data_count

@@ -57,10 +57,21 @@ find_line() {
 }
 
 # Every test of the target runs, and its PASS and FAIL lines name each test
-# by unit, name and seed.
+# by unit, name and seed. Each top-level test is its own target, and a unit
+# testbench target runs all of its tests.
 run_test() {
   timeout -k 30 "$limit" make -C "$1" -k -j "$test_jobs" --no-print-directory \
     "$2" BUILD_DIR=build >"$1/test.log" 2>&1
+}
+
+# Targets that build the same testbench share one baseline tree, so the
+# top-level testbench is built once per variant and each unit testbench once.
+build_group() {
+  case $1 in
+    test-top-n-*) echo top-n ;;
+    test-top-f-*) echo top-f ;;
+    *) echo "$1" ;;
+  esac
 }
 
 passed_tests() {
@@ -105,7 +116,7 @@ run_mutant() {
     status="does not build"
     note="no test ran, see $tree/test.log"
   else
-    lost=$(passed_tests "$tree/test.log" | comm -23 "$out/baseline-$test/passed.txt" -)
+    lost=$(passed_tests "$tree/test.log" | comm -23 "$out/baseline/$test.passed" -)
     if [ -n "$lost" ]; then
       status=killed
       note="$note${note:+, }$(wc -l <<<"$lost") tests lost, first $(head -n 1 <<<"$lost")"
@@ -123,19 +134,38 @@ run_mutant() {
 
 mkdir -p "$out"
 snapshot
-export -f make_tree find_line run_test passed_tests run_mutant
+export -f make_tree find_line run_test build_group passed_tests run_mutant
 export root out limit test_jobs
 
 # A mutant is killed when a test that passes on the unchanged RTL fails or
-# goes missing. Tests that already fail there cannot judge a mutant.
-for test in $(tail -n +2 "$table" | cut -f7 | sort -u); do
-  make_tree "$out/baseline-$test"
-  run_test "$out/baseline-$test" "$test" || true
-  passed_tests "$out/baseline-$test/test.log" >"$out/baseline-$test/passed.txt"
-  failing=$(grep -cE '^FAIL ' "$out/baseline-$test/test.log" || true)
-  echo "mutants: $test on the unchanged RTL: $(wc -l <"$out/baseline-$test/passed.txt") tests pass, $failing FAIL lines"
-  if [ ! -s "$out/baseline-$test/passed.txt" ]; then
-    echo "mutants: no test of $test passes on the unchanged RTL, see $out/baseline-$test/test.log"
+# goes missing. Tests that already fail there cannot judge a mutant. The
+# groups build in parallel, and the targets of one group run one after the
+# other in its tree.
+baseline_group() {
+  local group=$1 test tree=$out/baseline/$1
+  shift
+  make_tree "$tree"
+  for test in "$@"; do
+    run_test "$tree" "$test" || true
+    cp "$tree/test.log" "$out/baseline/$test.log"
+    passed_tests "$out/baseline/$test.log" >"$out/baseline/$test.passed"
+  done
+}
+export -f baseline_group
+
+mkdir -p "$out/baseline"
+tests=$(tail -n +2 "$table" | cut -f7 | sort -u)
+for group in $(for test in $tests; do build_group "$test"; done | sort -u); do
+  printf '%s\037' "$group" $(for test in $tests; do
+    [ "$(build_group "$test")" = "$group" ] && echo "$test"; done)
+  echo
+done | xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<<"$1"; baseline_group "${f[@]}"' _ {}
+
+for test in $tests; do
+  failing=$(grep -cE '^FAIL ' "$out/baseline/$test.log" || true)
+  echo "mutants: $test on the unchanged RTL: $(wc -l <"$out/baseline/$test.passed") tests pass, $failing FAIL lines"
+  if [ ! -s "$out/baseline/$test.passed" ]; then
+    echo "mutants: no test of $test passes on the unchanged RTL, see $out/baseline/$test.log"
     exit 1
   fi
 done
