@@ -43,6 +43,27 @@ module hic_arb #(
     output wire [`HIC_DSRC_W-1:0] mbr_src,
     output wire [            1:0] mbr_resp,
 
+    // migration requests
+    input  wire                   gr_valid,
+    output wire                   gr_ready,
+    input  wire [`HIC_LINE_W-1:0] gr_addr,
+    input  wire [`HIC_SLOT_W-1:0] gr_slot,
+    input  wire                   gw_valid,
+    output wire                   gw_ready,
+    input  wire [`HIC_LINE_W-1:0] gw_addr,
+    input  wire [`HIC_SLOT_W-1:0] gw_slot,
+    input  wire [`HIC_DATA_W-1:0] gw_data,
+    input  wire [`HIC_STRB_W-1:0] gw_strb,
+
+    // migration responses
+    output wire                   grr_valid,
+    output wire [`HIC_SLOT_W-1:0] grr_slot,
+    output wire [`HIC_DATA_W-1:0] grr_data,
+    output wire [            1:0] grr_resp,
+    output wire                   gbr_valid,
+    output wire [`HIC_SLOT_W-1:0] gbr_slot,
+    output wire [            1:0] gbr_resp,
+
     // demand returns
     output wire [               1:0] rr_valid,
     output wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
@@ -143,8 +164,7 @@ module hic_arb #(
   localparam integer ClassW = `HIC_CLASS_W;
   localparam integer SlotW = `HIC_WSLOT_W;
 
-  // The migration class joins as class 2 when its requester exists.
-  localparam integer Classes = 2;
+  localparam integer Classes = 3;
 
   // Master port of a DRAM line
   localparam [LineW-1:0] PortHash = 34'h0_0000_0041;
@@ -201,8 +221,24 @@ module hic_arb #(
   assign mr_ready = rst_n && !(meta_rd_port ? meta_rd_full1 : meta_rd_full0);
   assign mw_ready = rst_n && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
 
-  wire                      meta_rd_push = mr_valid && mr_ready;
-  wire                      meta_wr_push = mw_valid && mw_ready;
+  wire meta_rd_push = mr_valid && mr_ready;
+  wire meta_wr_push = mw_valid && mw_ready;
+
+  // ----------------------------------------------------------------------------
+  // Migration requests to master ports
+  // ----------------------------------------------------------------------------
+  wire mig_rd_port = ^(gr_addr & PortHash);
+  wire mig_wr_port = ^(gw_addr & PortHash);
+  wire mig_rd_full0;
+  wire mig_rd_full1;
+  wire mig_wr_full0;
+  wire mig_wr_full1;
+
+  assign gr_ready = rst_n && !(mig_rd_port ? mig_rd_full1 : mig_rd_full0);
+  assign gw_ready = rst_n && !(mig_wr_port ? mig_wr_full1 : mig_wr_full0);
+
+  wire                      mig_rd_push = gr_valid && gr_ready;
+  wire                      mig_wr_push = gw_valid && gw_ready;
 
   // ----------------------------------------------------------------------------
   // Write data fetch
@@ -264,15 +300,18 @@ module hic_arb #(
   // ----------------------------------------------------------------------------
   // Read return routing
   // ----------------------------------------------------------------------------
-  // A demand line returns on the lane of its host port and a metadata line
-  // on mrr. When both master ports target one of them, one port waits.
+  // A demand line returns on the lane of its host port, a metadata line on
+  // mrr and a migration line on grr. When both master ports target one of
+  // them, one port waits.
   reg r_turn_reg;
   wire r_demand0 = m0_rvalid && !m0_rid[IdW-1];
   wire r_demand1 = m1_rvalid && !m1_rid[IdW-1];
   wire r_meta0 = m0_rvalid && (m0_rid[IdW-1-:2] == `HIC_DID_META);
   wire r_meta1 = m1_rvalid && (m1_rid[IdW-1-:2] == `HIC_DID_META);
+  wire r_mig0 = m0_rvalid && (m0_rid[IdW-1-:2] == `HIC_DID_MIG);
+  wire r_mig1 = m1_rvalid && (m1_rid[IdW-1-:2] == `HIC_DID_MIG);
   wire r_clash = (r_demand0 && r_demand1 && (m0_rid[`HIC_TAG_PORT-1] == m1_rid[`HIC_TAG_PORT-1])) ||
-      (r_meta0 && r_meta1);
+      (r_meta0 && r_meta1) || (r_mig0 && r_mig1);
   wire r_pass0 = rst_n && (!r_clash || !r_turn_reg);
   wire r_pass1 = rst_n && (!r_clash || r_turn_reg);
   wire r_host0 = m0_rid[IdW-2];
@@ -298,6 +337,12 @@ module hic_arb #(
   assign mrr_data  = mrr_from1 ? m1_rdata : m0_rdata;
   assign mrr_resp  = mrr_from1 ? m1_rresp : m0_rresp;
 
+  wire grr_from1 = r_mig1 && r_pass1;
+  assign grr_valid = (r_mig0 && r_pass0) || grr_from1;
+  assign grr_slot  = grr_from1 ? m1_rid[`HIC_SLOT_W-1:0] : m0_rid[`HIC_SLOT_W-1:0];
+  assign grr_data  = grr_from1 ? m1_rdata : m0_rdata;
+  assign grr_resp  = grr_from1 ? m1_rresp : m0_rresp;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       r_turn_reg <= 1'b0;
@@ -314,8 +359,10 @@ module hic_arb #(
   wire b_demand1 = m1_bvalid && !m1_bid[IdW-1];
   wire b_meta0 = m0_bvalid && (m0_bid[IdW-1-:2] == `HIC_DID_META);
   wire b_meta1 = m1_bvalid && (m1_bid[IdW-1-:2] == `HIC_DID_META);
+  wire b_mig0 = m0_bvalid && (m0_bid[IdW-1-:2] == `HIC_DID_MIG);
+  wire b_mig1 = m1_bvalid && (m1_bid[IdW-1-:2] == `HIC_DID_MIG);
   wire b_clash = (b_demand0 && b_demand1 && (m0_bid[IdW-2] == m1_bid[IdW-2])) ||
-      (b_meta0 && b_meta1);
+      (b_meta0 && b_meta1) || (b_mig0 && b_mig1);
   wire b_pass0 = rst_n && (!b_clash || !b_turn_reg);
   wire b_pass1 = rst_n && (!b_clash || b_turn_reg);
   wire b_host0 = m0_bid[IdW-2];
@@ -338,6 +385,11 @@ module hic_arb #(
   assign mbr_valid = (b_meta0 && b_pass0) || mbr_from1;
   assign mbr_src   = mbr_from1 ? m1_bid[`HIC_DSRC_W-1:0] : m0_bid[`HIC_DSRC_W-1:0];
   assign mbr_resp  = mbr_from1 ? m1_bresp : m0_bresp;
+
+  wire gbr_from1 = b_mig1 && b_pass1;
+  assign gbr_valid = (b_mig0 && b_pass0) || gbr_from1;
+  assign gbr_slot  = gbr_from1 ? m1_bid[`HIC_SLOT_W-1:0] : m0_bid[`HIC_SLOT_W-1:0];
+  assign gbr_resp  = gbr_from1 ? m1_bresp : m0_bresp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -383,6 +435,16 @@ module hic_arb #(
       .meta_wr_data (mw_data),
       .meta_wr_strb (mw_strb),
       .meta_wr_full (meta_wr_full0),
+      .mig_rd_push  (mig_rd_push && !mig_rd_port),
+      .mig_rd_addr  (gr_addr),
+      .mig_rd_slot  (gr_slot),
+      .mig_rd_full  (mig_rd_full0),
+      .mig_wr_push  (mig_wr_push && !mig_wr_port),
+      .mig_wr_addr  (gw_addr),
+      .mig_wr_slot  (gw_slot),
+      .mig_wr_data  (gw_data),
+      .mig_wr_strb  (gw_strb),
+      .mig_wr_full  (mig_wr_full0),
       .rd_give      (m0_rvalid && m0_rready),
       .rd_give_class(id_class(m0_rid)),
       .wr_give      (m0_bvalid && m0_bready),
@@ -436,6 +498,16 @@ module hic_arb #(
       .meta_wr_data (mw_data),
       .meta_wr_strb (mw_strb),
       .meta_wr_full (meta_wr_full1),
+      .mig_rd_push  (mig_rd_push && mig_rd_port),
+      .mig_rd_addr  (gr_addr),
+      .mig_rd_slot  (gr_slot),
+      .mig_rd_full  (mig_rd_full1),
+      .mig_wr_push  (mig_wr_push && mig_wr_port),
+      .mig_wr_addr  (gw_addr),
+      .mig_wr_slot  (gw_slot),
+      .mig_wr_data  (gw_data),
+      .mig_wr_strb  (gw_strb),
+      .mig_wr_full  (mig_wr_full1),
       .rd_give      (m1_rvalid && m1_rready),
       .rd_give_class(id_class(m1_rid)),
       .wr_give      (m1_bvalid && m1_bready),

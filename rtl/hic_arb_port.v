@@ -6,12 +6,13 @@
 
 module hic_arb_port #(
     parameter integer       LANES           = `HIC_MC_BANKS,
-    parameter integer       CLASSES         = 2,
+    parameter integer       CLASSES         = 3,
     parameter integer       QUEUE_DEPTH     = 8,
     parameter integer       QUEUE_ROOM      = 5,
     parameter integer       STAGE_DEPTH     = 4,
     parameter integer       WDATA_DEPTH     = 4,
     parameter integer       META_DEPTH      = 2,
+    parameter integer       MIG_DEPTH       = 2,
     parameter integer       RD_CREDITS      = 64,
     parameter integer       WR_CREDITS      = 48,
     parameter integer       META_RD_RESERVE = 4,
@@ -19,7 +20,8 @@ module hic_arb_port #(
     parameter integer       MIG_RD_RESERVE  = 4,
     parameter integer       MIG_WR_RESERVE  = 4,
     parameter         [3:0] DEMAND_QOS      = 4'h8,
-    parameter         [3:0] META_QOS        = 4'hC
+    parameter         [3:0] META_QOS        = 4'hC,
+    parameter         [3:0] MIG_QOS         = 4'h4
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,6 +52,18 @@ module hic_arb_port #(
     input  wire [`HIC_DATA_W-1:0] meta_wr_data,
     input  wire [`HIC_STRB_W-1:0] meta_wr_strb,
     output wire                   meta_wr_full,
+
+    // migration requests
+    input  wire                   mig_rd_push,
+    input  wire [`HIC_LINE_W-1:0] mig_rd_addr,
+    input  wire [`HIC_SLOT_W-1:0] mig_rd_slot,
+    output wire                   mig_rd_full,
+    input  wire                   mig_wr_push,
+    input  wire [`HIC_LINE_W-1:0] mig_wr_addr,
+    input  wire [`HIC_SLOT_W-1:0] mig_wr_slot,
+    input  wire [`HIC_DATA_W-1:0] mig_wr_data,
+    input  wire [`HIC_STRB_W-1:0] mig_wr_strb,
+    output wire                   mig_wr_full,
 
     // responses returning credits
     input wire                    rd_give,
@@ -88,6 +102,8 @@ module hic_arb_port #(
   localparam integer WdataW = StrbW + DataW;
   localparam integer MetaRdW = `HIC_DSRC_W + LineW;
   localparam integer MetaWrW = `HIC_DSRC_W + LineW + StrbW + DataW;
+  localparam integer MigRdW = `HIC_SLOT_W + LineW;
+  localparam integer MigWrW = `HIC_SLOT_W + LineW + StrbW + DataW;
   localparam integer RdCountW = $clog2(RD_CREDITS + 1);
   localparam integer WrCountW = $clog2(WR_CREDITS + 1);
   localparam integer RoomLimit = QUEUE_DEPTH - QUEUE_ROOM;
@@ -235,6 +251,50 @@ module hic_arb_port #(
   );
 
   // ----------------------------------------------------------------------------
+  // Migration request queues
+  // ----------------------------------------------------------------------------
+  // A migration write carries its data, so the queue entry is its staging
+  // entry and its W beat joins the W queue when the address issues.
+  wire                           mig_rd_empty;
+  wire                           mig_rd_pop;
+  wire [             MigRdW-1:0] mig_rd_head;
+  wire                           mig_wr_empty;
+  wire                           mig_wr_pop;
+  wire [             MigWrW-1:0] mig_wr_head;
+  wire [$clog2(MIG_DEPTH+1)-1:0] mig_rd_count;
+  wire [$clog2(MIG_DEPTH+1)-1:0] mig_wr_count;
+
+  hic_fifo #(
+      .WIDTH(MigRdW),
+      .DEPTH(MIG_DEPTH)
+  ) u_mig_rd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mig_rd_push),
+      .push_data({mig_rd_slot, mig_rd_addr}),
+      .full     (mig_rd_full),
+      .pop      (mig_rd_pop),
+      .pop_data (mig_rd_head),
+      .empty    (mig_rd_empty),
+      .count    (mig_rd_count)
+  );
+
+  hic_fifo #(
+      .WIDTH(MigWrW),
+      .DEPTH(MIG_DEPTH)
+  ) u_mig_wr_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (mig_wr_push),
+      .push_data({mig_wr_slot, mig_wr_addr, mig_wr_strb, mig_wr_data}),
+      .full     (mig_wr_full),
+      .pop      (mig_wr_pop),
+      .pop_data (mig_wr_head),
+      .empty    (mig_wr_empty),
+      .count    (mig_wr_count)
+  );
+
+  // ----------------------------------------------------------------------------
   // Read credits
   // ----------------------------------------------------------------------------
   wire [         CLASSES-1:0] rd_available;
@@ -278,12 +338,14 @@ module hic_arb_port #(
     ar_request = 4'b0000;
     ar_request[Demand] = (|rd_head_valid) && rd_available_all[Demand];
     ar_request[Meta] = !meta_rd_empty && rd_available_all[Meta];
+    ar_request[Mig] = !mig_rd_empty && rd_available_all[Mig];
     ar_class = pick_class(ar_request, ar_position_reg);
   end
 
   assign ar_issue       = ar_load && (|ar_request);
   assign ar_take_demand = ar_issue && (ar_class == Demand);
   assign meta_rd_pop    = ar_issue && (ar_class == Meta);
+  assign mig_rd_pop     = ar_issue && (ar_class == Mig);
 
   hic_rr_arb #(
       .N(LANES)
@@ -326,10 +388,14 @@ module hic_arb_port #(
         arid_reg   <= {`HIC_DID_DEMAND, rd_pick[LineW+`HIC_TAG_PORT], rd_pick[LineW+:`HIC_SLOT_W]};
         araddr_reg <= rd_pick[LineW-1:0];
         arqos_reg  <= DEMAND_QOS;
-      end else begin
+      end else if (ar_class == Meta) begin
         arid_reg   <= {`HIC_DID_META, meta_rd_head[LineW+:`HIC_DSRC_W]};
         araddr_reg <= meta_rd_head[LineW-1:0];
         arqos_reg  <= META_QOS;
+      end else begin
+        arid_reg   <= {`HIC_DID_MIG, mig_rd_head[LineW+:`HIC_SLOT_W]};
+        araddr_reg <= mig_rd_head[LineW-1:0];
+        arqos_reg  <= MIG_QOS;
       end
     end
   end
@@ -485,12 +551,14 @@ module hic_arb_port #(
     aw_request = 4'b0000;
     aw_request[Demand] = !stage_empty && wr_available_all[Demand];
     aw_request[Meta] = !meta_wr_empty && wr_available_all[Meta];
+    aw_request[Mig] = !mig_wr_empty && wr_available_all[Mig];
     aw_class = pick_class(aw_request, aw_position_reg);
   end
 
   assign aw_issue    = aw_load && (|aw_request);
   assign stage_pop   = aw_issue && (aw_class == Demand);
   assign meta_wr_pop = aw_issue && (aw_class == Meta);
+  assign mig_wr_pop  = aw_issue && (aw_class == Mig);
 
   // ----------------------------------------------------------------------------
   // AW output register and W queue
@@ -515,12 +583,26 @@ module hic_arb_port #(
         awid_reg   <= stage_head[StageW-1-:IdW];
         awaddr_reg <= stage_head[WdataW+:LineW];
         awqos_reg  <= DEMAND_QOS;
-      end else begin
+      end else if (aw_class == Meta) begin
         awid_reg   <= {`HIC_DID_META, meta_wr_head[WdataW+LineW+:`HIC_DSRC_W]};
         awaddr_reg <= meta_wr_head[WdataW+:LineW];
         awqos_reg  <= META_QOS;
+      end else begin
+        awid_reg   <= {`HIC_DID_MIG, mig_wr_head[WdataW+LineW+:`HIC_SLOT_W]};
+        awaddr_reg <= mig_wr_head[WdataW+:LineW];
+        awqos_reg  <= MIG_QOS;
       end
     end
+  end
+
+  reg [WdataW-1:0] w_source;
+
+  always @(*) begin
+    case (aw_class)
+      Demand:  w_source = stage_head[WdataW-1:0];
+      Meta:    w_source = meta_wr_head[WdataW-1:0];
+      default: w_source = mig_wr_head[WdataW-1:0];
+    endcase
   end
 
   // Write data enters the W queue in the cycle its address is loaded, so W
@@ -532,7 +614,7 @@ module hic_arb_port #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (aw_issue),
-      .push_data((aw_class == Demand) ? stage_head[WdataW-1:0] : meta_wr_head[WdataW-1:0]),
+      .push_data(w_source),
       .full     (wdata_full),
       .pop      (m_wvalid && m_wready),
       .pop_data (wdata_head),

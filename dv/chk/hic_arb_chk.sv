@@ -23,6 +23,10 @@ module hic_arb_chk #(
     input wire                     mw_ready,
     input wire                     mrr_valid,
     input wire                     mbr_valid,
+    input wire                     gr_ready,
+    input wire                     gw_ready,
+    input wire                     grr_valid,
+    input wire                     gbr_valid,
     input wire [              1:0] rr_valid,
     input wire [              1:0] br_valid,
     input wire [              1:0] wd_req,
@@ -110,10 +114,10 @@ module hic_arb_chk #(
     input wire [3:0] aw_position,
 
     // credit counters
-    input wire [2*RD_COUNT_W-1:0] rd_outstanding0,
-    input wire [2*RD_COUNT_W-1:0] rd_outstanding1,
-    input wire [2*WR_COUNT_W-1:0] wr_outstanding0,
-    input wire [2*WR_COUNT_W-1:0] wr_outstanding1,
+    input wire [3*RD_COUNT_W-1:0] rd_outstanding0,
+    input wire [3*RD_COUNT_W-1:0] rd_outstanding1,
+    input wire [3*WR_COUNT_W-1:0] wr_outstanding0,
+    input wire [3*WR_COUNT_W-1:0] wr_outstanding1,
     input wire [  RD_COUNT_W-1:0] rd_shared_used0,
     input wire [  RD_COUNT_W-1:0] rd_shared_used1,
     input wire [  WR_COUNT_W-1:0] wr_shared_used0,
@@ -125,6 +129,7 @@ module hic_arb_chk #(
   localparam integer RdShared = RD_CREDITS - META_RD_RESERVE - MIG_RD_RESERVE;
   localparam integer WrShared = WR_CREDITS - META_WR_RESERVE - MIG_WR_RESERVE;
   localparam [`HIC_CLASS_W-1:0] Meta = `HIC_CLASS_META;
+  localparam [`HIC_CLASS_W-1:0] Mig = `HIC_CLASS_MIG;
 
   localparam integer DemandIndex = 32'(`HIC_CLASS_DEMAND);
   localparam integer MetaIndex = 32'(`HIC_CLASS_META);
@@ -134,6 +139,12 @@ module hic_arb_chk #(
     if (!id[IdW-1]) return DemandIndex;
     if (!id[IdW-2]) return MetaIndex;
     return MigIndex;
+  endfunction
+
+  function automatic logic [3:0] class_qos(input logic [IdW-1:0] id);
+    if (!id[IdW-1]) return 4'h8;
+    if (!id[IdW-2]) return 4'hC;
+    return 4'h4;
   endfunction
 
   function automatic integer over(input integer count, input integer reserve);
@@ -188,8 +199,8 @@ module hic_arb_chk #(
   assign w_payload[0] = {m0_wlast, m0_wstrb, m0_wdata};
   assign w_payload[1] = {m1_wlast, m1_wstrb, m1_wdata};
 
-  wire [2*RD_COUNT_W-1:0] rd_outstanding[2];
-  wire [2*WR_COUNT_W-1:0] wr_outstanding[2];
+  wire [3*RD_COUNT_W-1:0] rd_outstanding[2];
+  wire [3*WR_COUNT_W-1:0] wr_outstanding[2];
 
   assign rd_outstanding[0] = rd_outstanding0;
   assign rd_outstanding[1] = rd_outstanding1;
@@ -212,6 +223,8 @@ module hic_arb_chk #(
   integer w_behind[2];
   integer ar_meta_skips[2];
   integer aw_meta_skips[2];
+  integer ar_mig_skips[2];
+  integer aw_mig_skips[2];
 
   // change of the count of class c on port p this cycle
   function automatic integer rd_step(input bit p, input integer c);
@@ -232,6 +245,8 @@ module hic_arb_chk #(
         w_behind[p] <= 0;
         ar_meta_skips[p] <= 0;
         aw_meta_skips[p] <= 0;
+        ar_mig_skips[p] <= 0;
+        aw_mig_skips[p] <= 0;
         for (int c = 0; c < 3; c++) begin
           rd_count[p][c] <= 0;
           wr_count[p][c] <= 0;
@@ -266,6 +281,16 @@ module hic_arb_chk #(
         end else if (aw_issue[p]) begin
           aw_meta_skips[p] <= aw_meta_skips[p] + 1;
         end
+        if (!ar_request[4*p+MigIndex] || (ar_issue[p] && ar_class[2*p+:2] == Mig)) begin
+          ar_mig_skips[p] <= 0;
+        end else if (ar_issue[p]) begin
+          ar_mig_skips[p] <= ar_mig_skips[p] + 1;
+        end
+        if (!aw_request[4*p+MigIndex] || (aw_issue[p] && aw_class[2*p+:2] == Mig)) begin
+          aw_mig_skips[p] <= 0;
+        end else if (aw_issue[p]) begin
+          aw_mig_skips[p] <= aw_mig_skips[p] + 1;
+        end
       end
     end
   end
@@ -290,7 +315,8 @@ module hic_arb_chk #(
   // ----------------------------------------------------------------------------
   logic reset_held = 1'b0;
   wire  outputs_quiet = !(|arvalid) && !(|awvalid) && !(|wvalid) && !(|rready) && !(|bready) &&
-      !(|dq_ready) && !mr_ready && !mw_ready && !mrr_valid && !mbr_valid && !(|rr_valid) &&
+      !(|dq_ready) && !mr_ready && !mw_ready && !mrr_valid && !mbr_valid && !gr_ready &&
+      !gw_ready && !grr_valid && !gbr_valid && !(|rr_valid) &&
       !(|br_valid) && !(|wd_req);
 
   always_ff @(posedge clk) begin
@@ -367,10 +393,11 @@ module hic_arb_chk #(
     assert property (r_hs[p] |-> rd_open[p][rid[p]]);
     b_id_open :
     assert property (b_hs[p] |-> wr_open[p][bid[p]]);
-    ar_no_mig_id :
-    assert property (arvalid[p] |-> id_class(arid[p]) != MigIndex);
-    aw_no_mig_id :
-    assert property (awvalid[p] |-> id_class(awid[p]) != MigIndex);
+    // traffic class in AxQOS
+    ar_class_qos :
+    assert property (arvalid[p] |-> (p == 0 ? m0_arqos : m1_arqos) == class_qos(arid[p]));
+    aw_class_qos :
+    assert property (awvalid[p] |-> (p == 0 ? m0_awqos : m1_awqos) == class_qos(awid[p]));
 
     // credits within their budgets
     rd_total_limit :
@@ -393,12 +420,28 @@ module hic_arb_chk #(
     assert property (int'(wr_outstanding[p][0+:WR_COUNT_W]) == wr_held(p, 0));
     wr_meta_match :
     assert property (int'(wr_outstanding[p][WR_COUNT_W+:WR_COUNT_W]) == wr_held(p, 1));
+    rd_mig_match :
+    assert property (int'(rd_outstanding[p][2*RD_COUNT_W+:RD_COUNT_W]) == rd_held(p, 2));
+    wr_mig_match :
+    assert property (int'(wr_outstanding[p][2*WR_COUNT_W+:WR_COUNT_W]) == wr_held(p, 2));
 
     // metadata share: granted within four issues while it waits with a credit
     ar_meta_share :
     assert property (ar_meta_skips[p] <= 3);
     aw_meta_share :
     assert property (aw_meta_skips[p] <= 3);
+
+    // migration share: one issue in four while it waits with a credit
+    ar_mig_share :
+    assert property (ar_mig_skips[p] <= 3);
+    aw_mig_share :
+    assert property (aw_mig_skips[p] <= 3);
+    ar_mig_slot :
+    assert property (ar_issue[p] && ar_request[4*p+DemandIndex] && ar_request[4*p+MigIndex] |->
+        ((ar_class[2*p+:2] == Mig) == (ar_position[2*p+:2] == 2'd1)));
+    aw_mig_slot :
+    assert property (aw_issue[p] && aw_request[4*p+DemandIndex] && aw_request[4*p+MigIndex] |->
+        ((aw_class[2*p+:2] == Mig) == (aw_position[2*p+:2] == 2'd1)));
     ar_work_conserving :
     assert property ((|ar_request[4*p+:4]) && (!arvalid[p] || arready[p]) |-> ar_issue[p]);
     ar_issue_eligible :
@@ -426,9 +469,17 @@ module hic_arb_chk #(
   // Response routing
   // ----------------------------------------------------------------------------
   rd_return_count :
-  assert property ($countones(r_hs) == $countones(rr_valid) + (mrr_valid ? 1 : 0));
+  assert property ($countones(
+      r_hs
+  ) == $countones(
+      rr_valid
+  ) + (mrr_valid ? 1 : 0) + (grr_valid ? 1 : 0));
   wr_return_count :
-  assert property ($countones(b_hs) == $countones(br_valid) + (mbr_valid ? 1 : 0));
+  assert property ($countones(
+      b_hs
+  ) == $countones(
+      br_valid
+  ) + (mbr_valid ? 1 : 0) + (gbr_valid ? 1 : 0));
 
 endmodule
 
@@ -447,6 +498,10 @@ bind hic_arb hic_arb_chk #(
     .mw_ready       (mw_ready),
     .mrr_valid      (mrr_valid),
     .mbr_valid      (mbr_valid),
+    .gr_ready       (gr_ready),
+    .gw_ready       (gw_ready),
+    .grr_valid      (grr_valid),
+    .gbr_valid      (gbr_valid),
     .rr_valid       (rr_valid),
     .br_valid       (br_valid),
     .wd_req         (wd_req),
