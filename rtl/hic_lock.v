@@ -1,14 +1,20 @@
 // ============================================================================
-// hic_lock.v : post-lookup dispatch of demand requests
+// hic_lock.v : page lock table and post-lookup dispatch
 // ============================================================================
 
 `include "hic_defs.vh"
 
 module hic_lock #(
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer MIG_EN     = 1,
+    parameter integer FAR_EN     = 1
 ) (
     input wire clk,
     input wire rst_n,
+
+    // compare stage of the bank pipelines
+    input wire [            `HIC_MC_BANKS-1:0] cq_valid,
+    input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
 
     // dispatch from the bank pipelines
     input  wire [               `HIC_MC_BANKS-1:0] dp_valid,
@@ -16,7 +22,88 @@ module hic_lock #(
     input  wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
     input  wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
+    input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] dp_ctx,
+    input  wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] dp_mkind,
+    input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_new,
+    input  wire [               `HIC_MC_BANKS-1:0] dp_miss,
+    input  wire [               `HIC_MC_BANKS-1:0] dp_full,
     output wire [               `HIC_MC_BANKS-1:0] dp_ready,
+
+    // entry writes and replays into the bank pipelines
+    output wire [               `HIC_MC_BANKS-1:0] dw_valid,
+    output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dw_entry,
+    output wire [               `HIC_MC_BANKS-1:0] lr_valid,
+    input  wire [               `HIC_MC_BANKS-1:0] lr_ready,
+    output wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] lr_line,
+    output wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] lr_tag,
+    output wire [               `HIC_MC_BANKS-1:0] lr_full,
+
+    // operation results to hic_mig
+    output wire [               `HIC_MC_BANKS-1:0] mres_valid,
+    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
+    output wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
+    output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
+
+    // demand promotes
+    input  wire                           fd_valid,
+    input  wire [         `HIC_IDX_W-1:0] fd_frame,
+    output wire                           fd_pop,
+    output wire                           ps_valid,
+    output wire [         `HIC_CTX_W-1:0] ps_ctx,
+    output wire [          `HIC_MK_W-1:0] ps_kind,
+    output wire [        `HIC_PAGE_W-1:0] ps_page,
+    output wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
+    output wire [         `HIC_IDX_W-1:0] ps_frame,
+    output wire                           ps_trig,
+    output wire [         `HIC_TAG_W-1:0] ps_tag,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
+
+    // decompress-only reads
+    output wire                           dj_valid,
+    input  wire                           dj_ready,
+    output wire [        `HIC_PAGE_W-1:0] dj_page,
+    output wire [     `HIC_PAYLOAD_W-1:0] dj_entry,
+    output wire [         `HIC_TAG_W-1:0] dj_tag,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] dj_line,
+
+    // copy line claims and writes
+    input  wire                           lc_valid,
+    output wire                           lc_ready,
+    input  wire [         `HIC_CTX_W-1:0] lc_ctx,
+    input  wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
+    input  wire                           lc_redo,
+    output wire                           lcr_valid,
+    output wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
+    output wire                           lcr_go,
+    input  wire                           ld_valid,
+    input  wire [         `HIC_CTX_W-1:0] ld_ctx,
+    input  wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
+    input  wire                           ld_ok,
+
+    // frame wanted by a demand promote, and redirected host writes
+    output wire                  fd_want,
+    output wire                  lw_valid,
+    output wire [`HIC_CTX_W-1:0] lw_ctx,
+
+    // grace periods
+    input  wire       gp_req,
+    output wire [3:0] gp_count,
+
+    // heat samples
+    output wire [            `HIC_MC_BANKS-1:0] hs_valid,
+    output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hs_page,
+
+    // completions observed
+    input wire                      fr_valid,
+    input wire                      fr_ready,
+    input wire [    `HIC_TAG_W-1:0] fr_tag,
+    input wire [               1:0] rr_valid,
+    input wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
+    input wire [               1:0] br_valid,
+    input wire [2*`HIC_WSLOT_W-1:0] br_slot,
 
     // demand queue to hic_arb
     output wire [            `HIC_MC_BANKS-1:0] dq_valid,
@@ -31,8 +118,18 @@ module hic_lock #(
     output wire [         2*`HIC_MC_BANKS-1:0] pc_resp,
     output wire [           `HIC_MC_BANKS-1:0] pc_zero,
 
-    // configuration
-    input wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
+    // policy, ranges and configuration
+    input wire [              3:0] pol_en,
+    input wire [              7:0] pol_promote_th,
+    input wire [             31:0] epoch,
+    input wire [             31:0] cfg_alloc_timeout,
+    input wire [              3:0] dis_valid,
+    input wire [4*`HIC_PAGE_W-1:0] dis_first,
+    input wire [4*`HIC_PAGE_W-1:0] dis_count,
+    input wire                     ini_valid,
+    input wire [  `HIC_PAGE_W-1:0] ini_first,
+    input wire [  `HIC_PAGE_W-1:0] ini_count,
+    input wire [  `HIC_PAGE_W-1:0] cfg_mgd_base,
 
     // error log lane and events
     output wire                    err_valid,
@@ -44,141 +141,618 @@ module hic_lock #(
 
   localparam integer Lanes = `HIC_MC_BANKS;
   localparam integer CountW = `HIC_MC_BANK_W + 1;
-  localparam integer InfoW = 24;
+  localparam integer Entries = `HIC_LK_ENTRIES;
+  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer LineW = `HIC_LINE_IN_PAGE_W;
+  localparam integer KindW = `HIC_MK_W;
+  localparam integer PageW = `HIC_PAGE_W;
+  localparam integer StateW = 2;
+  localparam integer Tags = 2 * (`HIC_RD_SLOTS + `HIC_WR_SLOTS);
+  localparam integer IndexW = 8;
+  localparam integer PortTags = `HIC_RD_SLOTS + `HIC_WR_SLOTS;
+  localparam integer WriteTags = 2 * `HIC_WR_SLOTS;
+  localparam integer WTagW = `HIC_WSLOT_W + 1;
+  localparam integer Ranges = 4;
 
   // ----------------------------------------------------------------------------
-  // Dispatch outcomes
+  // Tag index over the 192 host line slots
   // ----------------------------------------------------------------------------
-  localparam integer OutcomeW = 3;
-  localparam [OutcomeW-1:0] OutDemand = 3'd0;
-  localparam [OutcomeW-1:0] OutZero = 3'd1;
-  localparam [OutcomeW-1:0] OutMetaError = 3'd2;
-  localparam [OutcomeW-1:0] OutPageError = 3'd3;
-  localparam [OutcomeW-1:0] OutNotImpl = 3'd4;
+  function automatic [IndexW-1:0] tag_index;
+    input [`HIC_TAG_W-1:0] tag;
+    begin
+      tag_index = (tag[`HIC_TAG_PORT] ? PortTags[IndexW-1:0] : {IndexW{1'b0}}) +
+          (tag[`HIC_TAG_WRITE] ? {2'b01, 1'b0, tag[`HIC_WSLOT_W-1:0]} : {2'b00, tag[`HIC_TAG_SLOT]});
+    end
+  endfunction
 
+  // ----------------------------------------------------------------------------
+  // Shared wiring
+  // ----------------------------------------------------------------------------
+  wire [   Lanes*Entries-1:0] hit;
+  wire [     Lanes*KindW-1:0] view_kind;
+  wire [           Lanes-1:0] view_final;
+  wire [     Lanes*PageW-1:0] view_dest;
+  wire [    Lanes*StateW-1:0] view_state;
+  wire [           Lanes-1:0] op_busy;
+  wire [     Lanes*KindW-1:0] op_kind;
+  wire [           Lanes-1:0] op_abort;
+  wire [           Lanes-1:0] op_dirty;
+  wire [           Lanes-1:0] op_writes;
+  wire [         Entries-1:0] busy;
+  wire [         Entries-1:0] released;
+
+  wire [           Lanes-1:0] act_install;
+  wire [           Lanes-1:0] act_release;
+  wire [           Lanes-1:0] act_redirect;
+  wire [           Lanes-1:0] act_dirty;
+  wire [           Lanes-1:0] act_abort;
+  wire [           Lanes-1:0] act_count;
+  wire [           Lanes-1:0] act_cancel;
+  wire [           Lanes-1:0] act_fail;
+  wire [      Lanes*CtxW-1:0] act_ctx;
+  wire [     Lanes*LineW-1:0] act_line;
+  wire [     Lanes*PageW-1:0] act_page;
+  wire [     Lanes*KindW-1:0] act_kind;
+  wire [     Lanes*PageW-1:0] act_dest;
+  wire [     Lanes*WTagW-1:0] act_wtag;
+
+  wire [           Lanes-1:0] hold_valid;
+  wire [    Lanes*IndexW-1:0] hold_index;
+  wire [         Lanes*2-1:0] hold_wait;
+  wire [      Lanes*CtxW-1:0] hold_ctx;
+  wire [           Lanes-1:0] disp_valid;
+  wire [    Lanes*IndexW-1:0] disp_index;
+  wire [           Lanes-1:0] disp_keep;
+  wire [           Lanes-1:0] flag_failed;
+  wire [           Lanes-1:0] flag_expired;
+
+  wire [           Lanes-1:0] count_valid;
+  wire [           Lanes-1:0] job_push;
+  wire [           Lanes-1:0] job_room;
+
+  wire [           Lanes-1:0] start_request;
+  wire [           Lanes-1:0] start_grant;
+  wire [           Lanes-1:0] start_lane;
+
+  wire [           Lanes-1:0] frame_wanted;
+  wire [           Lanes-1:0] redirect_write;
+  wire [      Lanes*CtxW-1:0] redirect_ctx;
+  wire [           Lanes-1:0] record_hit;
+  wire [Lanes*`HIC_ERR_W-1:0] lane_rec;
   wire [           Lanes-1:0] zero_hit;
   wire [           Lanes-1:0] page_error_hit;
-  wire [           Lanes-1:0] not_impl_hit;
-  wire [Lanes*`HIC_ERR_W-1:0] lane_rec;
+
+  wire [         Entries-1:0] failed_mask;
+  wire [         Entries-1:0] spare_onehot;
+  reg  [            CtxW-1:0] spare_ctx;
+  wire                        spare_valid = ~&busy;
+  reg                         acquire_conflict;
 
   // ----------------------------------------------------------------------------
-  // Per-lane decode and output registers
+  // Spare entry for a demand promote
   // ----------------------------------------------------------------------------
+  wire [         Entries-1:0] free_prefix;
+
+  hic_prefix_or #(
+      .N(Entries)
+  ) u_spare_prefix (
+      .in (~busy),
+      .out(free_prefix)
+  );
+
+  assign spare_onehot = free_prefix & ~(free_prefix << 1);
+
+  always @(*) begin : b_spare
+    integer index;
+    spare_ctx = {CtxW{1'b0}};
+    for (index = 0; index < Entries; index = index + 1) begin
+      if (spare_onehot[index]) begin
+        spare_ctx = spare_ctx | index[CtxW-1:0];
+      end
+    end
+  end
+
+  // A walker acquisition of the spare entry in this cycle wins, and the
+  // promote candidate replays.
+  always @(*) begin : b_conflict
+    integer index;
+    acquire_conflict = 1'b0;
+    for (index = 0; index < Lanes; index = index + 1) begin
+      if (dp_valid[index] && dp_op[index*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE &&
+          dp_ctx[index*CtxW+:CtxW] == spare_ctx) begin
+        acquire_conflict = 1'b1;
+      end
+    end
+  end
+
+  wire can_start = (MIG_EN != 0) && spare_valid && fd_valid;
+
+  // one promote start a cycle over the four banks
+  hic_rr_arb #(
+      .N(Lanes)
+  ) u_start_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (start_request),
+      .advance(1'b1),
+      .grant  (start_grant)
+  );
+
+  assign start_lane = start_request & start_grant;
+  assign fd_pop     = |start_lane;
+
+  // ----------------------------------------------------------------------------
+  // Disabled ranges, decided in the compare stage
+  // ----------------------------------------------------------------------------
+  reg [Lanes-1:0] disabled_reg;
+  reg [Lanes-1:0] initing_reg;
+
   genvar lane;
   generate
-    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_lane
-      wire [    `HIC_TAG_W-1:0] tag = dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
-      wire [   `HIC_LINE_W-1:0] line = dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W];
-      wire [     `HIC_LK_W-1:0] kind = dp_kind[lane*`HIC_LK_W+:`HIC_LK_W];
-      wire [`HIC_PAYLOAD_W-1:0] entry = dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W];
-      wire [  `HIC_STATE_W-1:0] state = entry[`HIC_E_STATE];
-      wire [    `HIC_IDX_W-1:0] frame = entry[`HIC_E_SLOT0];
-      wire                      write = tag[`HIC_TAG_WRITE];
-      wire [   `HIC_PAGE_W-1:0] dram_page = cfg_mgd_base + frame;
-      wire [   `HIC_ADDR_W-1:0] host_addr = {line, {`HIC_LINE_IN_PAGE_W{1'b0}}};
-      wire [         InfoW-1:0] info = {{(InfoW - `HIC_STATE_W) {1'b0}}, state};
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_range
+      reg in_range;
+      wire [PageW:0] init_offset = {1'b0, cq_page[lane*PageW+:PageW]} - {1'b0, ini_first};
+      wire in_init = ini_valid && !init_offset[PageW] && (init_offset[PageW-1:0] < ini_count);
 
-      reg  [      OutcomeW-1:0] outcome;
-
-      reg                       dq_valid_reg;
-      reg                       dq_write_reg;
-      reg  [   `HIC_LINE_W-1:0] dq_addr_reg;
-      reg  [    `HIC_TAG_W-1:0] dq_tag_reg;
-      reg                       pc_valid_reg;
-      reg  [    `HIC_TAG_W-1:0] pc_tag_reg;
-      reg  [               1:0] pc_resp_reg;
-      reg                       pc_zero_reg;
-
-      // state decode
-      always @(*) begin
-        if (kind != `HIC_LK_OK) begin
-          outcome = OutMetaError;
-        end else begin
-          case (state)
-            `HIC_ST_NEAR: outcome = OutDemand;
-            `HIC_ST_ZERO: outcome = write ? OutNotImpl : OutZero;
-            `HIC_ST_COMP: outcome = OutNotImpl;
-            `HIC_ST_FAR:  outcome = OutNotImpl;
-            default:      outcome = OutPageError;
-          endcase
+      always @(*) begin : b_range
+        integer index;
+        reg [PageW:0] offset;
+        in_range = 1'b0;
+        for (index = 0; index < Ranges; index = index + 1) begin
+          offset = {1'b0, cq_page[lane*PageW+:PageW]} - {1'b0, dis_first[index*PageW+:PageW]};
+          if (dis_valid[index] && !offset[PageW] &&
+              offset[PageW-1:0] < dis_count[index*PageW+:PageW]) begin
+            in_range = 1'b1;
+          end
         end
       end
 
-      assign zero_hit[lane] = dp_valid[lane] && (outcome == OutZero);
-      assign page_error_hit[lane] = dp_valid[lane] && (outcome == OutPageError);
-      assign not_impl_hit[lane] = dp_valid[lane] && (outcome == OutNotImpl);
-
-      // The AXI ID is not carried past hic_port, so the record carries zero there.
-      assign lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W] = {
-        `HIC_EC_NOT_IMPL,
-        {`HIC_ID_W{1'b0}},
-        tag[`HIC_TAG_PORT],
-        write,
-        `HIC_RESP_SLVERR,
-        host_addr,
-        info
-      };
-
-      // route
       always @(posedge clk) begin
         if (!rst_n) begin
-          dq_valid_reg <= 1'b0;
-          dq_write_reg <= 1'b0;
-          dq_addr_reg  <= {`HIC_LINE_W{1'b0}};
-          dq_tag_reg   <= {`HIC_TAG_W{1'b0}};
-          pc_valid_reg <= 1'b0;
-          pc_tag_reg   <= {`HIC_TAG_W{1'b0}};
-          pc_resp_reg  <= `HIC_RESP_OKAY;
-          pc_zero_reg  <= 1'b0;
+          disabled_reg[lane] <= 1'b0;
+          initing_reg[lane]  <= 1'b0;
         end else begin
-          dq_valid_reg <= dp_valid[lane] && (outcome == OutDemand);
-          pc_valid_reg <= dp_valid[lane] && (outcome != OutDemand);
-          if (dp_valid[lane] && (outcome == OutDemand)) begin
-            dq_write_reg <= write;
-            dq_addr_reg  <= {dram_page, line[`HIC_LINE_IN_PAGE_W-1:0]};
-            dq_tag_reg   <= tag;
-          end
-          if (dp_valid[lane] && (outcome != OutDemand)) begin
-            pc_tag_reg  <= tag;
-            pc_resp_reg <= (outcome == OutZero) ? `HIC_RESP_OKAY : `HIC_RESP_SLVERR;
-            pc_zero_reg <= (outcome == OutZero);
-          end
+          disabled_reg[lane] <= in_range;
+          initing_reg[lane]  <= in_init;
         end
       end
-
-      assign dq_valid[lane]                         = dq_valid_reg;
-      assign dq_write[lane]                         = dq_write_reg;
-      assign dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] = dq_addr_reg;
-      assign dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]    = dq_tag_reg;
-      assign pc_valid[lane]                         = pc_valid_reg;
-      assign pc_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]    = pc_tag_reg;
-      assign pc_resp[lane*2+:2]                     = pc_resp_reg;
-      assign pc_zero[lane]                          = pc_zero_reg;
-
-      // Zero and error completions need no room downstream.
-      assign dp_ready[lane]                         = dq_ready[lane];
     end
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // Line and page of each dispatch lane
+  // ----------------------------------------------------------------------------
+  wire [Lanes*LineW-1:0] view_lines;
+  wire [Lanes*PageW-1:0] dp_pages;
+
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_split
+      assign view_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
+      assign dp_pages[lane*PageW+:PageW]   = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Per-lane dispatch
+  // ----------------------------------------------------------------------------
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_lane
+      wire [IndexW-1:0] slot_index = tag_index(dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]);
+
+      assign hold_index[lane*IndexW+:IndexW] = slot_index;
+      assign disp_index[lane*IndexW+:IndexW] = slot_index;
+
+      hic_lock_lane #(
+          .MIG_EN(MIG_EN),
+          .FAR_EN(FAR_EN)
+      ) u_lane (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .dp_valid        (dp_valid[lane]),
+          .dp_tag          (dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .dp_line         (dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W]),
+          .dp_kind         (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W]),
+          .dp_entry        (dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dp_op           (dp_op[lane*`HIC_OP_W+:`HIC_OP_W]),
+          .dp_ctx          (dp_ctx[lane*CtxW+:CtxW]),
+          .dp_mkind        (dp_mkind[lane*KindW+:KindW]),
+          .dp_new          (dp_new[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dp_miss         (dp_miss[lane]),
+          .dp_full         (dp_full[lane]),
+          .dp_ready        (dp_ready[lane]),
+          .hit             (hit[lane*Entries+:Entries]),
+          .view_kind       (view_kind[lane*KindW+:KindW]),
+          .view_final      (view_final[lane]),
+          .view_dest       (view_dest[lane*PageW+:PageW]),
+          .view_state      (view_state[lane*StateW+:StateW]),
+          .op_busy         (op_busy[lane]),
+          .op_kind         (op_kind[lane*KindW+:KindW]),
+          .op_abort        (op_abort[lane]),
+          .op_dirty        (op_dirty[lane]),
+          .op_writes       (op_writes[lane]),
+          .flag_failed     (flag_failed[lane]),
+          .flag_expired    (flag_expired[lane]),
+          .disabled        (disabled_reg[lane]),
+          .can_start       (can_start && !initing_reg[lane]),
+          .acquire_conflict(acquire_conflict),
+          .start_lane      (start_lane[lane]),
+          .spare_ctx       (spare_ctx),
+          .fd_frame        (fd_frame),
+          .start_request   (start_request[lane]),
+          .act_install     (act_install[lane]),
+          .act_release     (act_release[lane]),
+          .act_redirect    (act_redirect[lane]),
+          .act_dirty       (act_dirty[lane]),
+          .act_abort       (act_abort[lane]),
+          .act_count       (act_count[lane]),
+          .act_cancel      (act_cancel[lane]),
+          .act_fail        (act_fail[lane]),
+          .act_ctx         (act_ctx[lane*CtxW+:CtxW]),
+          .act_line        (act_line[lane*LineW+:LineW]),
+          .act_page        (act_page[lane*PageW+:PageW]),
+          .act_kind        (act_kind[lane*KindW+:KindW]),
+          .act_dest        (act_dest[lane*PageW+:PageW]),
+          .act_wtag        (act_wtag[lane*WTagW+:WTagW]),
+          .hold_valid      (hold_valid[lane]),
+          .hold_wait       (hold_wait[lane*2+:2]),
+          .hold_ctx        (hold_ctx[lane*CtxW+:CtxW]),
+          .disp_valid      (disp_valid[lane]),
+          .disp_keep       (disp_keep[lane]),
+          .job_push        (job_push[lane]),
+          .count_valid     (count_valid[lane]),
+          .promote_enable  (pol_en[1]),
+          .pol_promote_th  (pol_promote_th),
+          .epoch_low       (epoch[7:0]),
+          .cfg_mgd_base    (cfg_mgd_base),
+          .dq_ready        (dq_ready[lane]),
+          .job_room        (job_room[lane]),
+          .dq_valid        (dq_valid[lane]),
+          .dq_write        (dq_write[lane]),
+          .dq_addr         (dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
+          .dq_tag          (dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .pc_valid        (pc_valid[lane]),
+          .pc_tag          (pc_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .pc_resp         (pc_resp[lane*2+:2]),
+          .pc_zero         (pc_zero[lane]),
+          .hs_valid        (hs_valid[lane]),
+          .hs_page         (hs_page[lane*PageW+:PageW]),
+          .mres_valid      (mres_valid[lane]),
+          .mres_ctx        (mres_ctx[lane*CtxW+:CtxW]),
+          .mres_code       (mres_code[lane*`HIC_OP_W+:`HIC_OP_W]),
+          .mres_status     (mres_status[lane*`HIC_OS_W+:`HIC_OS_W]),
+          .mres_entry      (mres_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dw_valid        (dw_valid[lane]),
+          .dw_entry        (dw_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .frame_wanted    (frame_wanted[lane]),
+          .redirect_write  (redirect_write[lane]),
+          .redirect_ctx    (redirect_ctx[lane*CtxW+:CtxW]),
+          .record_hit      (record_hit[lane]),
+          .lane_rec        (lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]),
+          .zero_hit        (zero_hit[lane]),
+          .page_error_hit  (page_error_hit[lane])
+      );
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Redirected write reports
+  // ----------------------------------------------------------------------------
+  // Several lanes can redirect writes of different contexts in one cycle, so
+  // the contexts are kept in a mask and reported one a cycle.
+  reg  [Entries-1:0] lw_pending_reg;
+  reg  [Entries-1:0] lw_set;
+  reg                lw_valid_reg;
+  reg  [   CtxW-1:0] lw_ctx_reg;
+  wire [Entries-1:0] lw_all = lw_pending_reg | lw_set;
+  wire               lw_found;
+  wire [   CtxW-1:0] lw_index;
+
+  always @(*) begin : b_lw_set
+    integer index;
+    lw_set = {Entries{1'b0}};
+    for (index = 0; index < Lanes; index = index + 1) begin
+      if (redirect_write[index]) begin
+        lw_set[redirect_ctx[index*CtxW+:CtxW]] = 1'b1;
+      end
+    end
+  end
+
+  hic_prio_enc #(
+      .N(Entries),
+      .W(CtxW)
+  ) u_lw_pick (
+      .in   (lw_all),
+      .found(lw_found),
+      .index(lw_index)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lw_pending_reg <= {Entries{1'b0}};
+      lw_valid_reg   <= 1'b0;
+      lw_ctx_reg     <= {CtxW{1'b0}};
+    end else begin
+      lw_pending_reg <= lw_all & ~({{(Entries - 1) {1'b0}}, lw_found} << lw_index);
+      lw_valid_reg   <= lw_found;
+      lw_ctx_reg     <= lw_index;
+    end
+  end
+
+  assign lw_valid = lw_valid_reg;
+  assign lw_ctx   = lw_ctx_reg;
+
+  // ----------------------------------------------------------------------------
+  // Frame wanted by a demand promote
+  // ----------------------------------------------------------------------------
+  // Raised for a line that would start a promote and for as long as a write
+  // is parked for a frame or lock entry, so the frame refill stays armed.
+  wire alloc_wait;
+  reg  fd_want_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fd_want_reg <= 1'b0;
+    end else begin
+      fd_want_reg <= (|frame_wanted) || alloc_wait;
+    end
+  end
+
+  assign fd_want = fd_want_reg;
+
+  // ----------------------------------------------------------------------------
+  // Promote start register
+  // ----------------------------------------------------------------------------
+  reg ps_valid_reg;
+  reg [CtxW-1:0] ps_ctx_reg;
+  reg [KindW-1:0] ps_kind_reg;
+  reg [PageW-1:0] ps_page_reg;
+  reg [`HIC_PAYLOAD_W-1:0] ps_entry_reg;
+  reg [`HIC_IDX_W-1:0] ps_frame_reg;
+  reg ps_trig_reg;
+  reg [`HIC_TAG_W-1:0] ps_tag_reg;
+  reg [LineW-1:0] ps_line_reg;
+
+  reg [`HIC_PAYLOAD_W-1:0] start_entry;
+  reg [`HIC_TAG_W-1:0] start_tag;
+  reg [`HIC_LINE_W-1:0] start_line;
+
+  always @(*) begin : b_start_select
+    integer index;
+    start_entry = {`HIC_PAYLOAD_W{1'b0}};
+    start_tag   = {`HIC_TAG_W{1'b0}};
+    start_line  = {`HIC_LINE_W{1'b0}};
+    for (index = 0; index < Lanes; index = index + 1) begin
+      start_entry = start_entry |
+          (dp_entry[index*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W] & {`HIC_PAYLOAD_W{start_lane[index]}});
+      start_tag = start_tag | (dp_tag[index*`HIC_TAG_W+:`HIC_TAG_W] & {`HIC_TAG_W{start_lane[index]}});
+      start_line = start_line |
+          (dp_line[index*`HIC_LINE_W+:`HIC_LINE_W] & {`HIC_LINE_W{start_lane[index]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ps_valid_reg <= 1'b0;
+      ps_ctx_reg   <= {CtxW{1'b0}};
+      ps_kind_reg  <= `HIC_MK_PROMOTE;
+      ps_page_reg  <= {PageW{1'b0}};
+      ps_entry_reg <= {`HIC_PAYLOAD_W{1'b0}};
+      ps_frame_reg <= {`HIC_IDX_W{1'b0}};
+      ps_trig_reg  <= 1'b0;
+      ps_tag_reg   <= {`HIC_TAG_W{1'b0}};
+      ps_line_reg  <= {LineW{1'b0}};
+    end else begin
+      ps_valid_reg <= fd_pop;
+      if (fd_pop) begin
+        ps_ctx_reg <= spare_ctx;
+        ps_kind_reg  <= (start_entry[`HIC_E_STATE] == `HIC_ST_ZERO) ?
+            `HIC_MK_PROMOTE_ZERO : `HIC_MK_PROMOTE;
+        ps_page_reg <= start_line[`HIC_LINE_W-1:LineW];
+        ps_entry_reg <= start_entry;
+        ps_frame_reg <= fd_frame;
+        ps_trig_reg <= !start_tag[`HIC_TAG_WRITE];
+        ps_tag_reg <= start_tag;
+        ps_line_reg <= start_line[LineW-1:0];
+      end
+    end
+  end
+
+  assign ps_valid = ps_valid_reg;
+  assign ps_ctx   = ps_ctx_reg;
+  assign ps_kind  = ps_kind_reg;
+  assign ps_page  = ps_page_reg;
+  assign ps_entry = ps_entry_reg;
+  assign ps_frame = ps_frame_reg;
+  assign ps_trig  = ps_trig_reg;
+  assign ps_tag   = ps_tag_reg;
+  assign ps_line  = ps_line_reg;
+
+  // ----------------------------------------------------------------------------
+  // Lock table
+  // ----------------------------------------------------------------------------
+  hic_lock_table #(
+      .ENTRIES (Entries),
+      .CTX_W   (CtxW),
+      .LINES   (`HIC_LINES_PER_PAGE),
+      .LINE_W  (LineW),
+      .LANES   (Lanes),
+      .PAGE_W  (PageW),
+      .WTAGS   (WriteTags),
+      .WTAG_W  (WTagW),
+      .LSTATE_W(StateW)
+  ) u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cq_valid    (cq_valid),
+      .cq_page     (cq_page),
+      .hit         (hit),
+      .view_line   (view_lines),
+      .view_kind   (view_kind),
+      .view_final  (view_final),
+      .view_dest   (view_dest),
+      .view_state  (view_state),
+      .op_ctx      (dp_ctx),
+      .op_busy     (op_busy),
+      .op_kind     (op_kind),
+      .op_abort    (op_abort),
+      .op_dirty    (op_dirty),
+      .op_writes   (op_writes),
+      .act_install (act_install),
+      .act_release (act_release),
+      .act_redirect(act_redirect),
+      .act_dirty   (act_dirty),
+      .act_abort   (act_abort),
+      .act_count   (act_count),
+      .act_cancel  (act_cancel),
+      .act_ctx     (act_ctx),
+      .act_line    (act_line),
+      .act_page    (act_page),
+      .act_kind    (act_kind),
+      .act_dest    (act_dest),
+      .act_wtag    (act_wtag),
+      .lc_valid    (lc_valid),
+      .lc_ready    (lc_ready),
+      .lc_ctx      (lc_ctx),
+      .lc_line     (lc_line),
+      .lc_redo     (lc_redo),
+      .lcr_valid   (lcr_valid),
+      .lcr_ctx     (lcr_ctx),
+      .lcr_line    (lcr_line),
+      .lcr_go      (lcr_go),
+      .ld_valid    (ld_valid),
+      .ld_ctx      (ld_ctx),
+      .ld_line     (ld_line),
+      .ld_ok       (ld_ok),
+      .br_valid    (br_valid),
+      .br_slot     (br_slot),
+      .busy        (busy),
+      .released    (released)
+  );
+
+  reg [Entries-1:0] fail_mask;
+
+  always @(*) begin : b_fail
+    integer index;
+    fail_mask = {Entries{1'b0}};
+    for (index = 0; index < Lanes; index = index + 1) begin
+      fail_mask = fail_mask |
+          ({{(Entries - 1) {1'b0}}, act_fail[index]} << act_ctx[index*CtxW+:CtxW]);
+    end
+  end
+
+  assign failed_mask = fail_mask;
+
+  // ----------------------------------------------------------------------------
+  // Held requests
+  // ----------------------------------------------------------------------------
+  hic_lock_hold #(
+      .TAGS       (Tags),
+      .INDEX_W    (IndexW),
+      .PORT_TAGS  (PortTags),
+      .WRITE_FIRST(`HIC_RD_SLOTS),
+      .ENTRIES    (Entries),
+      .CTX_W      (CtxW),
+      .LINE_W     (LineW),
+      .LANES      (Lanes)
+  ) u_hold (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hold_valid       (hold_valid),
+      .hold_index       (hold_index),
+      .hold_tag         (dp_tag),
+      .hold_line        (dp_line),
+      .hold_full        (dp_full),
+      .hold_wait        (hold_wait),
+      .hold_ctx         (hold_ctx),
+      .disp_valid       (disp_valid),
+      .disp_index       (disp_index),
+      .disp_keep        (disp_keep),
+      .flag_failed      (flag_failed),
+      .flag_expired     (flag_expired),
+      .released         (released),
+      .failed           (failed_mask),
+      .ld_valid         (ld_valid),
+      .ld_ok            (ld_ok),
+      .ld_ctx           (ld_ctx),
+      .ld_line          (ld_line),
+      .fd_valid         (fd_valid),
+      .alloc_wait       (alloc_wait),
+      .cfg_alloc_timeout(cfg_alloc_timeout),
+      .admit            (dp_ready),
+      .lr_valid         (lr_valid),
+      .lr_ready         (lr_ready),
+      .lr_line          (lr_line),
+      .lr_tag           (lr_tag),
+      .lr_full          (lr_full)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Decompress-only jobs
+  // ----------------------------------------------------------------------------
+  hic_lock_dj #(
+      .LANES(Lanes),
+      .DEPTH(8)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (job_push),
+      .push_page (dp_pages),
+      .push_entry(dp_entry),
+      .push_tag  (dp_tag),
+      .push_line (view_lines),
+      .room      (job_room),
+      .dj_valid  (dj_valid),
+      .dj_ready  (dj_ready),
+      .dj_page   (dj_page),
+      .dj_entry  (dj_entry),
+      .dj_tag    (dj_tag),
+      .dj_line   (dj_line)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Grace periods
+  // ----------------------------------------------------------------------------
+  hic_lock_grace #(
+      .TAGS       (Tags),
+      .INDEX_W    (IndexW),
+      .PORT_TAGS  (PortTags),
+      .WRITE_FIRST(`HIC_RD_SLOTS),
+      .LANES      (Lanes)
+  ) u_grace (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_valid(count_valid),
+      .count_index(disp_index),
+      .rr_valid   (rr_valid),
+      .rr_slot    (rr_slot),
+      .br_valid   (br_valid),
+      .br_slot    (br_slot),
+      .fr_valid   (fr_valid),
+      .fr_ready   (fr_ready),
+      .fr_index   (tag_index(fr_tag)),
+      .gp_req     (gp_req),
+      .gp_count   (gp_count)
+  );
+
+  // ----------------------------------------------------------------------------
   // Error record and event counts
   // ----------------------------------------------------------------------------
-  reg     [`HIC_ERR_W-1:0] record_next;
-  reg     [    CountW-1:0] drop_count;
-  reg     [    CountW-1:0] zero_count;
-  reg     [    CountW-1:0] page_error_count;
-  integer                  index;
+  reg  [`HIC_ERR_W-1:0] record_next;
+  reg  [    CountW-1:0] drop_count;
+  reg  [    CountW-1:0] zero_count;
+  reg  [    CountW-1:0] page_error_count;
 
   // The lowest lane wins the record and the others count as dropped.
-  wire    [     Lanes-1:0] extra_hit = not_impl_hit & (not_impl_hit - 1'b1);
+  wire [     Lanes-1:0] extra_hit = record_hit & (record_hit - 1'b1);
 
-  always @(*) begin
+  always @(*) begin : b_records
+    integer index;
     record_next      = {`HIC_ERR_W{1'b0}};
     drop_count       = {CountW{1'b0}};
     zero_count       = {CountW{1'b0}};
     page_error_count = {CountW{1'b0}};
     for (index = Lanes - 1; index >= 0; index = index - 1) begin
-      if (not_impl_hit[index]) begin
+      if (record_hit[index]) begin
         record_next = lane_rec[index*`HIC_ERR_W+:`HIC_ERR_W];
       end
       drop_count       = drop_count + {{(CountW - 1) {1'b0}}, extra_hit[index]};
@@ -210,7 +784,7 @@ module hic_lock #(
       ev_zero_rd_reg  <= {CountW{1'b0}};
       ev_err_page_reg <= {CountW{1'b0}};
     end else begin
-      err_valid_reg   <= |not_impl_hit;
+      err_valid_reg   <= |record_hit;
       err_rec_reg     <= record_next;
       err_drop_reg    <= drop_saturated;
       ev_zero_rd_reg  <= zero_count;

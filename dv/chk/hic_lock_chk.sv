@@ -1,11 +1,15 @@
 // ============================================================================
-// hic_lock_chk.sv : dispatch outcome and error lane checks
+// hic_lock_chk.sv : lock table, hold and dispatch checks
 // ============================================================================
 
 `include "hic_defs.vh"
 
+// ----------------------------------------------------------------------------
+// Dispatch, handshakes and error lane
+// ----------------------------------------------------------------------------
 module hic_lock_chk #(
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer MIG_EN     = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,18 +19,44 @@ module hic_lock_chk #(
     input wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
     input wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
     input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
+    input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    input wire [               `HIC_MC_BANKS-1:0] dp_miss,
     input wire [               `HIC_MC_BANKS-1:0] dp_ready,
+    input wire [               `HIC_MC_BANKS-1:0] cq_valid,
 
     input wire [            `HIC_MC_BANKS-1:0] dq_valid,
-    input wire [            `HIC_MC_BANKS-1:0] dq_write,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
     input wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] dq_tag,
+    input wire [            `HIC_MC_BANKS-1:0] dq_write,
     input wire [            `HIC_MC_BANKS-1:0] dq_ready,
+    input wire [            `HIC_MC_BANKS-1:0] pc_valid,
+    input wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] pc_tag,
+    input wire [          2*`HIC_MC_BANKS-1:0] pc_resp,
+    input wire [            `HIC_MC_BANKS-1:0] pc_zero,
 
-    input wire [           `HIC_MC_BANKS-1:0] pc_valid,
-    input wire [`HIC_MC_BANKS*`HIC_TAG_W-1:0] pc_tag,
-    input wire [         2*`HIC_MC_BANKS-1:0] pc_resp,
-    input wire [           `HIC_MC_BANKS-1:0] pc_zero,
+    input wire [            `HIC_MC_BANKS-1:0] lr_valid,
+    input wire [            `HIC_MC_BANKS-1:0] lr_ready,
+    input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] lr_line,
+    input wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] lr_tag,
+    input wire [            `HIC_MC_BANKS-1:0] lr_full,
+    input wire [            `HIC_MC_BANKS-1:0] mres_valid,
+    input wire [  `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
+    input wire [  `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
+    input wire [            `HIC_MC_BANKS-1:0] dw_valid,
+
+    input wire                   fd_valid,
+    input wire [ `HIC_IDX_W-1:0] fd_frame,
+    input wire                   fd_pop,
+    input wire                   fd_want,
+    input wire                   ps_valid,
+    input wire [ `HIC_IDX_W-1:0] ps_frame,
+    input wire                   dj_valid,
+    input wire                   dj_ready,
+    input wire [ `HIC_TAG_W-1:0] dj_tag,
+    input wire [`HIC_PAGE_W-1:0] dj_page,
+    input wire                   lc_valid,
+    input wire                   lc_ready,
+    input wire                   lcr_valid,
 
     input wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
 
@@ -34,95 +64,148 @@ module hic_lock_chk #(
     input wire [  `HIC_ERR_W-1:0] err_rec,
     input wire [  ERR_DROP_W-1:0] err_drop,
     input wire [`HIC_MC_BANK_W:0] ev_zero_rd,
-    input wire [`HIC_MC_BANK_W:0] ev_err_page
+    input wire [`HIC_MC_BANK_W:0] ev_err_page,
+
+    // internal dispatch results
+    input wire [`HIC_MC_BANKS-1:0] hold_valid,
+    input wire [`HIC_MC_BANKS-1:0] count_valid,
+    input wire [`HIC_LK_ENTRIES-1:0] released,
+    input wire [`HIC_MC_BANKS-1:0] job_push,
+    input wire [`HIC_MC_BANKS-1:0] start_lane,
+    input wire [`HIC_MC_BANKS-1:0] act_install,
+    input wire [`HIC_LK_ENTRIES-1:0] busy,
+    input wire [`HIC_MC_BANKS*`HIC_LK_ENTRIES-1:0] hit,
+
+    // hold state
+    input wire [             191:0] held_reg,
+    input wire [             191:0] wake_reg,
+    input wire [         2*192-1:0] wait_reg,
+    input wire [192*`HIC_CTX_W-1:0] hold_ctx_reg,
+    input wire [             191:0] frame_wait,
+
+    // grace counts
+    input wire [191:0] counted_reg
 );
 
   localparam int Lanes = `HIC_MC_BANKS;
   localparam int Admission = 4;
+  localparam int Tags = 192;
+  localparam logic [`HIC_OS_W-1:0] OsLocked = 3'd6;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // ----------------------------------------------------------------------------
-  // Reference decode
-  // ----------------------------------------------------------------------------
-  logic [Lanes-1:0] expect_demand;
-  logic [Lanes-1:0] expect_zero;
-  logic [Lanes-1:0] expect_not_impl;
-  logic [Lanes-1:0] expect_page_error;
-  logic [Lanes*`HIC_LINE_W-1:0] expect_addr;
-  logic [`HIC_ADDR_W-1:0] expect_host_addr;
-  logic [`HIC_TAG_W-1:0] expect_tag;
-  logic [`HIC_STATE_W-1:0] expect_state;
-
-  always_comb begin
-    expect_host_addr = '0;
-    expect_tag = '0;
-    expect_state = '0;
-    for (int lane = Lanes - 1; lane >= 0; lane--) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [`HIC_PAYLOAD_W-1:0] entry;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic ok;
-      logic write;
-      logic [`HIC_STATE_W-1:0] state;
-      entry = dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W];
-      ok = dp_valid[lane] && (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] == `HIC_LK_OK);
-      write = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
-      state = entry[`HIC_E_STATE];
-      expect_demand[lane] = ok && (state == `HIC_ST_NEAR);
-      expect_zero[lane] = ok && (state == `HIC_ST_ZERO) && !write;
-      expect_not_impl[lane] = ok && ((state == `HIC_ST_ZERO && write) ||
-                                     state == `HIC_ST_COMP || state == `HIC_ST_FAR);
-      expect_page_error[lane] = ok && (state > `HIC_ST_FAR);
-      expect_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] = {
-        entry[`HIC_E_SLOT0] + cfg_mgd_base, dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W]
-      };
-      if (expect_not_impl[lane]) begin
-        expect_host_addr = {dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W], 6'd0};
-        expect_tag = dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
-        expect_state = state;
-      end
-    end
-  end
+  function automatic int tag_index(logic [`HIC_TAG_W-1:0] tag);
+    int base;
+    base = tag[`HIC_TAG_PORT] ? 96 : 0;
+    return tag[`HIC_TAG_WRITE] ? base + 64 + int'(tag[4:0]) : base + int'(tag[5:0]);
+  endfunction
 
   // Reset history must be known before the first clock edge, so these two
   // testbench flags start from a declared value.
   /* verilator lint_off PROCASSINIT */
-  logic                         running = 1'b0;
-  logic                         was_reset = 1'b0;
+  logic running = 1'b0;
+  logic was_reset = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
-  // expectations one cycle on, beside the registered outputs
-  logic [            Lanes-1:0] was_valid;
-  logic [            Lanes-1:0] was_demand;
-  logic [            Lanes-1:0] was_zero;
-  logic [            Lanes-1:0] was_not_impl;
-  logic [            Lanes-1:0] was_page_error;
-  logic [Lanes*`HIC_LINE_W-1:0] was_addr;
-  logic [ Lanes*`HIC_TAG_W-1:0] was_tag;
-  logic [      `HIC_ADDR_W-1:0] was_host_addr;
-  logic [       `HIC_TAG_W-1:0] was_record_tag;
-  logic [     `HIC_STATE_W-1:0] was_record_state;
-
   always_ff @(posedge clk) begin
-    running          <= rst_n;
-    was_reset        <= !rst_n;
-    was_valid        <= dp_valid;
-    was_demand       <= expect_demand;
-    was_zero         <= expect_zero;
-    was_not_impl     <= expect_not_impl;
-    was_page_error   <= expect_page_error;
-    was_addr         <= expect_addr;
-    was_tag          <= dp_tag;
-    was_host_addr    <= expect_host_addr;
-    was_record_tag   <= expect_tag;
-    was_record_state <= expect_state;
+    running   <= rst_n;
+    was_reset <= !rst_n;
   end
 
   // ----------------------------------------------------------------------------
-  // Per-lane outcome
+  // Reference decode of unlocked host lookups
+  // ----------------------------------------------------------------------------
+  logic [Lanes-1:0] host;
+  logic [Lanes-1:0] plain_near;
+  logic [Lanes-1:0] plain_zero;
+  logic [Lanes-1:0] page_error;
+  logic [Lanes-1:0] entry_usable;
+  logic [Lanes-1:0] meta_error;
+  logic [Lanes*`HIC_LINE_W-1:0] near_addr;
+  logic [Lanes-1:0] was_host;
+  logic [Lanes-1:0] was_hold;
+  logic [Lanes-1:0] was_job;
+  logic [Lanes-1:0] was_start_read;
+  logic [Lanes-1:0] was_near;
+  logic [Lanes-1:0] was_zero;
+  logic [Lanes-1:0] was_page_error;
+  logic [Lanes-1:0] was_meta_error;
+  logic [Lanes-1:0] was_op;
+  logic [Lanes-1:0] was_dw_op;
+  logic [Lanes*`HIC_LINE_W-1:0] was_addr;
+  logic [Lanes*`HIC_TAG_W-1:0] was_tag;
+  logic [Lanes-1:0] was_cq;
+  logic [Lanes-1:0] was_acquire_locked;
+  logic [Lanes-1:0] was_lock_hit;
+  logic [Lanes-1:0] was_count;
+
+  // The compare result is registered, so a lane with no lock found in the
+  // compare stage is checked against the plain state decode.
+  logic [Lanes-1:0] unlocked;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [`HIC_PAYLOAD_W-1:0] entry;
+      logic [`HIC_OP_W-1:0] op;
+      logic ok;
+      logic write;
+      logic [`HIC_STATE_W-1:0] state;
+      entry = dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W];
+      op = dp_op[lane*`HIC_OP_W+:`HIC_OP_W];
+      host[lane] = dp_valid[lane] && op == `HIC_OP_HOST;
+      ok = host[lane] && (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] == `HIC_LK_OK);
+      write = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
+      state = entry[`HIC_E_STATE];
+      plain_near[lane] = ok && unlocked[lane] && state == `HIC_ST_NEAR;
+      plain_zero[lane] = ok && unlocked[lane] && state == `HIC_ST_ZERO && !write;
+      page_error[lane] = ok && unlocked[lane] && state > `HIC_ST_FAR;
+      entry_usable[lane] = (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] == `HIC_LK_OK) &&
+          state <= `HIC_ST_FAR;
+      meta_error[lane] = host[lane] && !ok;
+      near_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] = {
+        entry[`HIC_E_SLOT0] + cfg_mgd_base, dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    was_host <= host;
+    was_hold <= hold_valid;
+    was_job <= job_push;
+    was_start_read <= start_lane & ~{dp_tag[3*`HIC_TAG_W+`HIC_TAG_WRITE],
+                                     dp_tag[2*`HIC_TAG_W+`HIC_TAG_WRITE],
+                                     dp_tag[1*`HIC_TAG_W+`HIC_TAG_WRITE],
+                                     dp_tag[0*`HIC_TAG_W+`HIC_TAG_WRITE]};
+    was_near <= plain_near;
+    was_zero <= plain_zero;
+    was_page_error <= page_error;
+    was_meta_error <= meta_error;
+    was_addr <= near_addr;
+    was_tag <= dp_tag;
+    was_cq <= cq_valid;
+    was_count <= count_valid;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      was_op[lane] <= dp_valid[lane] &&
+          (dp_op[lane*`HIC_OP_W+:`HIC_OP_W] inside {`HIC_OP_ACQUIRE, `HIC_OP_COMMIT,
+                                                   `HIC_OP_RELEASE});
+      was_dw_op[lane] <= dp_valid[lane] &&
+          (dp_op[lane*`HIC_OP_W+:`HIC_OP_W] inside {`HIC_OP_COMMIT, `HIC_OP_HEAT});
+      was_acquire_locked[lane] <= dp_valid[lane] && !dp_miss[lane] &&
+          dp_op[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE &&
+          entry_usable[lane] && !unlocked[lane];
+      was_lock_hit[lane] <= !unlocked[lane];
+    end
+  end
+
+  // the registered compare result of the dispatch stage
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_unlocked
+    assign unlocked[lane] = (hit[lane*`HIC_LK_ENTRIES+:`HIC_LK_ENTRIES] == '0);
+  end
+
+  // ----------------------------------------------------------------------------
+  // Per-lane dispatch
   // ----------------------------------------------------------------------------
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     wire [`HIC_TAG_W-1:0] tag = was_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
@@ -137,75 +220,474 @@ module hic_lock_chk #(
       end
     end
 
+    // every host dispatch has exactly one outcome
     one_outcome :
-    assert property (running |-> (dq_valid[lane] || pc_valid[lane]) == was_valid[lane]);
+    assert property (running |->
+        (dq_valid[lane] || pc_valid[lane] || was_hold[lane] || was_job[lane] ||
+         was_start_read[lane]) == was_host[lane]);
     outcome_exclusive :
-    assert property (!(dq_valid[lane] && pc_valid[lane]));
-    ready_follows_queue :
-    assert property (dp_ready[lane] == dq_ready[lane]);
-    demand_near_only :
-    assert property (dq_valid[lane] |-> was_demand[lane]);
-    demand_addr :
-    assert property (dq_valid[lane] |->
-        dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] == was_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]);
+    assert property ($countones(
+        {dq_valid[lane], pc_valid[lane], was_hold[lane], was_job[lane], was_start_read[lane]}
+    ) <= 1);
+    ready_needs_queue :
+    assert property (dp_ready[lane] |-> dq_ready[lane]);
+    near_addr_ok :
+    assert property (was_near[lane] |->
+        dq_valid[lane] && dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] == was_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]);
     demand_tag :
     assert property (dq_valid[lane] |->
         dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] == tag && dq_write[lane] == tag[`HIC_TAG_WRITE]);
     completion_tag :
     assert property (pc_valid[lane] |-> pc_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] == tag);
     zero_read_okay :
-    assert property (pc_valid[lane] && was_zero[lane] |-> pc_zero[lane] && resp == `HIC_RESP_OKAY);
-    other_slverr :
-    assert property (pc_valid[lane] && !was_zero[lane] |->
-        !pc_zero[lane] && resp == `HIC_RESP_SLVERR);
-    // hic_arb promises room for four dispatches after it last showed ready
+    assert property (was_zero[lane] |-> pc_valid[lane] && pc_zero[lane] && resp == `HIC_RESP_OKAY);
+    zero_only_okay :
+    assert property (pc_valid[lane] && !pc_zero[lane] |-> resp == `HIC_RESP_SLVERR);
+    page_error_slverr :
+    assert property ((was_page_error[lane] || was_meta_error[lane]) |->
+        pc_valid[lane] && resp == `HIC_RESP_SLVERR);
     admission_bound :
     assert property (!dq_ready[lane] |-> issued_without_room + 32'(dq_valid[lane]) <= Admission);
+
+    // compare result and dispatch stay in step
+    dispatch_after_compare :
+    assert property (dp_valid[lane] && MIG_EN != 0 |-> was_cq[lane]);
+
+    // operation results and entry writes
+    result_follows_op :
+    assert property (running |-> mres_valid[lane] == was_op[lane]);
+    acquire_locked :
+    assert property (running && was_acquire_locked[lane] |->
+        mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == OsLocked);
+    locked_needs_lock :
+    assert property (mres_valid[lane] && mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == OsLocked |->
+        was_lock_hit[lane] && mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE);
+
+    // A demand access counts toward grace periods from the dispatch that
+    // sends it on, and a parked request does not count.
+    hold_not_counted :
+    assert property (hold_valid[lane] |-> !count_valid[lane]);
+    counted_sent :
+    assert property (running && was_count[lane] |->
+        dq_valid[lane] || was_job[lane] || was_start_read[lane]);
+    demand_counted :
+    assert property (running && dq_valid[lane] |-> was_count[lane]);
+    entry_write_source :
+    assert property (dw_valid[lane] |-> was_dw_op[lane]);
+
+    // replay handshake
+    replay_stable :
+    assert property (lr_valid[lane] && !lr_ready[lane] |=> lr_valid[lane] && $stable(
+        lr_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]
+    ) && $stable(
+        lr_line[lane*`HIC_LINE_W+:`HIC_LINE_W]
+    ) && $stable(
+        lr_full[lane]
+    ));
+    replay_not_held :
+    assert property (lr_valid[lane] |-> !held_reg[tag_index(lr_tag[lane*`HIC_TAG_W+:`HIC_TAG_W])]);
+    for (genvar other = lane + 1; other < Lanes; other++) begin : g_other
+      replay_distinct :
+      assert property (lr_valid[lane] && lr_valid[other] |->
+          lr_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] != lr_tag[other*`HIC_TAG_W+:`HIC_TAG_W]);
+    end
   end
+
+  // ----------------------------------------------------------------------------
+  // Promote starts, jobs and claims
+  // ----------------------------------------------------------------------------
+  pop_needs_frame :
+  assert property (fd_pop |-> fd_valid);
+  start_one_lane :
+  assert property ($onehot0(start_lane));
+  start_installs :
+  assert property ((start_lane & ~act_install) == '0);
+  start_follows_pop :
+  assert property (running |-> ps_valid == $past(fd_pop));
+  start_frame :
+  assert property (fd_pop |=> ps_frame == $past(fd_frame));
+  no_start_without_engine :
+  assert property (MIG_EN == 0 |-> !fd_pop && !dj_valid && hold_valid == '0);
+  job_stable :
+  assert property (dj_valid && !dj_ready |=> dj_valid && $stable(dj_tag) && $stable(dj_page));
+  claim_result :
+  assert property (running |-> lcr_valid == $past(lc_valid && lc_ready));
+
+  // ----------------------------------------------------------------------------
+  // Held requests have a wake-up
+  // ----------------------------------------------------------------------------
+  // A request waiting for a line or for the release of its entry is parked
+  // on a busy entry, whose copy or commit wakes it.
+  always_ff @(posedge clk) begin
+    if (rst_n && running) begin
+      for (int tag = 0; tag < Tags; tag++) begin
+        if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] inside {2'd0, 2'd1}) begin
+          held_on_busy_entry :
+          assert (busy[hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]])
+          else
+            $error(
+                "tag index %0d waits on free entry %0d",
+                tag,
+                hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]
+            );
+        end
+        if (held_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
+          alloc_wait_is_write :
+          assert ((tag % 96) >= 64)
+          else $error("read tag index %0d waits for a frame", tag);
+        end
+      end
+    end
+  end
+
+  held_not_counted :
+  assert property ((held_reg & counted_reg) == '0);
+
+  // ----------------------------------------------------------------------------
+  // Writes waiting for a frame
+  // ----------------------------------------------------------------------------
+  // A lock release or a frame arriving wakes every write parked for a frame,
+  // including one parked in that cycle, and the refill is wanted meanwhile.
+  logic any_release_before;
+  logic frame_arrived_before;
+  logic fd_valid_before;
+
+  always_ff @(posedge clk) begin
+    any_release_before   <= |released;
+    fd_valid_before      <= fd_valid;
+    frame_arrived_before <= fd_valid && !fd_valid_before && running;
+    if (rst_n && running) begin
+      for (int tag = 0; tag < Tags; tag++) begin
+        if ((any_release_before || frame_arrived_before) && held_reg[tag] &&
+            wait_reg[tag*2+:2] == 2'd2) begin
+          alloc_wait_woken :
+          assert (wake_reg[tag])
+          else $error("tag index %0d waits for a frame after a release or a frame", tag);
+        end
+      end
+    end
+  end
+
+  frame_wanted :
+  assert property (frame_wait != '0 |=> fd_want);
 
   // ----------------------------------------------------------------------------
   // Error lane and events
   // ----------------------------------------------------------------------------
-  function automatic int expected_drops(int records);
-    int extra;
-    int limit;
-    extra = (records > 0) ? records - 1 : 0;
-    limit = (1 << ERR_DROP_W) - 1;
-    return (extra > limit) ? limit : extra;
-  endfunction
-
-  wire [23:0] record_info = 24'(was_record_state);
-
-  record_present :
-  assert property (running |-> err_valid == (was_not_impl != '0));
-  drops_counted :
-  assert property (running |-> 32'(err_drop) == expected_drops($countones(was_not_impl)));
-  record_lowest_lane :
-  assert property (err_valid |->
-      err_rec[`HIC_ERR_ADDR] == was_host_addr && err_rec[`HIC_ERR_INFO] == record_info &&
-      err_rec[`HIC_ERR_PORT] == was_record_tag[`HIC_TAG_PORT] &&
-      err_rec[`HIC_ERR_WRITE] == was_record_tag[`HIC_TAG_WRITE]);
   record_code :
   assert property (err_valid |->
-      err_rec[`HIC_ERR_CODE] == `HIC_EC_NOT_IMPL && err_rec[`HIC_ERR_RESP] == `HIC_RESP_SLVERR &&
+      err_rec[`HIC_ERR_CODE] inside {`HIC_EC_NOT_IMPL, `HIC_EC_ALLOC_TO} &&
+      err_rec[`HIC_ERR_RESP] == `HIC_RESP_SLVERR);
+  not_impl_no_id :
+  assert property (err_valid && err_rec[`HIC_ERR_CODE] == `HIC_EC_NOT_IMPL |->
       err_rec[`HIC_ERR_ID] == '0);
   drop_needs_record :
   assert property (err_drop != '0 |-> err_valid);
   zero_count :
-  assert property (running |-> 32'(ev_zero_rd) == $countones(was_zero));
+  assert property (running |-> 32'(ev_zero_rd) >= $countones(was_zero));
   error_page_count :
-  assert property (running |-> 32'(ev_err_page) == $countones(was_page_error));
+  assert property (running |-> 32'(ev_err_page) >= $countones(was_page_error));
 
   // ----------------------------------------------------------------------------
   // Reset
   // ----------------------------------------------------------------------------
   quiet_after_reset :
-  assert property (disable iff (1'b0) was_reset |-> dq_valid == '0 && pc_valid == '0 && !err_valid);
+  assert property (disable iff (1'b0) was_reset |->
+      dq_valid == '0 && pc_valid == '0 && !err_valid && lr_valid == '0 && !dj_valid &&
+      !ps_valid && mres_valid == '0 && dw_valid == '0 && !lcr_valid);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Lock entries and line states
+// ----------------------------------------------------------------------------
+module hic_lock_table_chk #(
+    parameter integer ENTRIES  = 32,
+    parameter integer CTX_W    = 5,
+    parameter integer LINES    = 64,
+    parameter integer LANES    = 4,
+    parameter integer PAGE_W   = 28,
+    parameter integer WTAGS    = 64,
+    parameter integer LSTATE_W = 2
+) (
+    input wire                                                   clk,
+    input wire                                                   rst_n,
+    input wire [                                    ENTRIES-1:0] busy_reg,
+    input wire [                             ENTRIES*PAGE_W-1:0] page_reg,
+    input wire [                     ENTRIES*LINES*LSTATE_W-1:0] line_reg,
+    input wire [ENTRIES*(WTAGS > 1 ? $clog2(WTAGS) + 1 : 2)-1:0] writes_reg,
+    input wire [                                      WTAGS-1:0] src_valid_reg,
+    input wire [                                WTAGS*CTX_W-1:0] src_ctx_reg,
+    input wire [                              LANES*ENTRIES-1:0] hit_reg,
+    input wire [                                    ENTRIES-1:0] install_mask,
+    input wire [                                    ENTRIES-1:0] release_mask,
+    input wire [                              ENTRIES*LINES-1:0] dirty_reg,
+    input wire [                                      LANES-1:0] act_dirty,
+    input wire [                                LANES*CTX_W-1:0] act_ctx,
+    input wire [                        LANES*$clog2(LINES)-1:0] act_line,
+    input wire                                                   claim_go,
+    input wire                                                   lc_redo,
+    input wire [                                      CTX_W-1:0] lc_ctx,
+    input wire [                              $clog2(LINES)-1:0] lc_line
+);
+
+  localparam int CountW = (WTAGS > 1) ? $clog2(WTAGS) + 1 : 2;
+  localparam int RowW = LINES * LSTATE_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // install only into a free entry, release only a held one
+  install_free :
+  assert property ((install_mask & busy_reg) == '0);
+  release_busy :
+  assert property ((release_mask & ~busy_reg) == '0);
+  install_release_apart :
+  assert property ((install_mask & release_mask) == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    compare_onehot :
+    assert property ($onehot0(hit_reg[lane*ENTRIES+:ENTRIES]));
+    compare_busy :
+    assert property ((hit_reg[lane*ENTRIES+:ENTRIES] & ~busy_reg) == '0);
+  end
+
+  // one lock per page, ever
+  for (genvar first = 0; first < ENTRIES; first++) begin : g_first
+    for (genvar second = first + 1; second < ENTRIES; second++) begin : g_second
+      one_lock_per_page :
+      assert property (!(busy_reg[first] && busy_reg[second] &&
+                         page_reg[first*PAGE_W+:PAGE_W] == page_reg[second*PAGE_W+:PAGE_W]));
+    end
+  end
+
+  // source writes counted per entry match the tags that carry them
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        int tags;
+        tags = 0;
+        for (int tag = 0; tag < WTAGS; tag++) begin
+          if (src_valid_reg[tag] && src_ctx_reg[tag*CTX_W+:CTX_W] == CTX_W'(entry)) tags++;
+        end
+        if (busy_reg[entry]) begin
+          source_writes_counted :
+          assert (int'(writes_reg[entry*CountW+:CountW]) == tags)
+          else
+            $error(
+                "entry %0d counts %0d source writes, %0d tags carry one",
+                entry,
+                writes_reg[entry*CountW+:CountW],
+                tags
+            );
+        end
+      end
+    end
+  end
+
+  // legal line state transitions
+  localparam int LineW = $clog2(LINES);
+
+  logic [ENTRIES*RowW-1:0] line_before;
+  logic [ENTRIES*LINES-1:0] dirty_before;
+  logic [ENTRIES-1:0] install_before;
+  logic [LANES-1:0] dirty_act_before;
+  logic [LANES*CTX_W-1:0] act_ctx_before;
+  logic [LANES*LineW-1:0] act_line_before;
+  logic clean_before;
+  logic [CTX_W-1:0] clean_ctx_before;
+  logic [LineW-1:0] clean_line_before;
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    line_before       <= line_reg;
+    dirty_before      <= dirty_reg;
+    install_before    <= install_mask;
+    dirty_act_before  <= act_dirty;
+    act_ctx_before    <= act_ctx;
+    act_line_before   <= act_line;
+    clean_before      <= claim_go && lc_redo;
+    clean_ctx_before  <= lc_ctx;
+    clean_line_before <= lc_line;
+    checking          <= rst_n;
+    if (rst_n && checking) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int line = 0; line < LINES; line++) begin
+          logic [LSTATE_W-1:0] from;
+          logic [LSTATE_W-1:0] to;
+          logic legal;
+          logic marked;
+          logic cleaned;
+          from = line_before[entry*RowW+line*LSTATE_W+:LSTATE_W];
+          to   = line_reg[entry*RowW+line*LSTATE_W+:LSTATE_W];
+          case (from)
+            2'd0: legal = to inside {2'd0, 2'd1, 2'd3};
+            2'd1: legal = to inside {2'd1, 2'd2};
+            2'd2: legal = to inside {2'd2, 2'd1};
+            2'd3: legal = to == 2'd3;
+            default: legal = 1'b0;
+          endcase
+          if (install_before[entry]) legal = (to == 2'd0);
+          line_transition :
+          assert (legal)
+          else $error("entry %0d line %0d moved from state %0d to %0d", entry, line, from, to);
+
+          // A dirty bit is set only by a host write to the source and cleared
+          // only by a re-copy claim that goes, never by the copy write.
+          marked = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (dirty_act_before[lane] && act_ctx_before[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
+                act_line_before[lane*LineW+:LineW] == LineW'(line)) begin
+              marked = 1'b1;
+            end
+          end
+          cleaned = clean_before && clean_ctx_before == CTX_W'(entry) &&
+              clean_line_before == LineW'(line);
+          if (install_before[entry]) begin
+            dirty_after_install :
+            assert (!dirty_reg[entry*LINES+line])
+            else $error("entry %0d line %0d dirty after install", entry, line);
+          end else begin
+            dirty_set_by_write :
+            assert (dirty_reg[entry*LINES+line] == (marked ||
+                                                   (dirty_before[entry*LINES+line] && !cleaned)))
+            else
+              $error(
+                  "entry %0d line %0d dirty %0d, was %0d, write %0d, re-copy %0d",
+                  entry,
+                  line,
+                  dirty_reg[entry*LINES+line],
+                  dirty_before[entry*LINES+line],
+                  marked,
+                  cleaned
+              );
+          end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // No write lost at a commit
+  // ----------------------------------------------------------------------------
+  // A shadow of each line records whether the host wrote it at the source and
+  // whether a copy claim went after the last such write had completed. An
+  // entry that would let a copy commit (no dirty line, no source write in
+  // flight) must have every written line copied again.
+  logic [ENTRIES*LINES-1:0] written_reg;
+  logic [ENTRIES*LINES-1:0] fresh_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= '0;
+      fresh_reg   <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int line = 0; line < LINES; line++) begin
+          logic write_here;
+          write_here = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (act_dirty[lane] && act_ctx[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
+                act_line[lane*LineW+:LineW] == LineW'(line)) begin
+              write_here = 1'b1;
+            end
+          end
+          if (install_mask[entry]) begin
+            written_reg[entry*LINES+line] <= 1'b0;
+            fresh_reg[entry*LINES+line]   <= 1'b0;
+          end else if (write_here) begin
+            written_reg[entry*LINES+line] <= 1'b1;
+            fresh_reg[entry*LINES+line]   <= 1'b0;
+          end else if (claim_go && lc_ctx == CTX_W'(entry) && lc_line == LineW'(line) &&
+                       writes_reg[entry*CountW+:CountW] == '0) begin
+            fresh_reg[entry*LINES+line] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_commit
+    never_clean_when_written :
+    assert property (busy_reg[entry] && dirty_reg[entry*LINES+:LINES] == '0 &&
+                     writes_reg[entry*CountW+:CountW] == '0 |->
+        (written_reg[entry*LINES+:LINES] & ~fresh_reg[entry*LINES+:LINES]) == '0);
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Held requests
+// ----------------------------------------------------------------------------
+module hic_lock_hold_chk #(
+    parameter integer TAGS    = 192,
+    parameter integer INDEX_W = 8,
+    parameter integer LANES   = 4
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [        LANES-1:0] hold_valid,
+    input wire [LANES*INDEX_W-1:0] hold_index,
+    input wire [         TAGS-1:0] held_reg,
+    input wire [         TAGS-1:0] wake_reg,
+    input wire [         TAGS-1:0] picked
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    park_free_tag :
+    assert property (hold_valid[lane] |-> !held_reg[hold_index[lane*INDEX_W+:INDEX_W]]);
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      park_distinct :
+      assert property (hold_valid[lane] && hold_valid[other] |->
+          hold_index[lane*INDEX_W+:INDEX_W] != hold_index[other*INDEX_W+:INDEX_W]);
+    end
+  end
+
+  // nothing lost: a held tag leaves only by its replay, nothing duplicated: a
+  // replay takes a held and woken tag once
+  pick_held_woken :
+  assert property ((picked & ~(held_reg & wake_reg)) == '0);
+  held_kept :
+  assert property ((($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Grace period counts
+// ----------------------------------------------------------------------------
+module hic_lock_grace_chk #(
+    parameter integer TAGS    = 192,
+    parameter integer INDEX_W = 8
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [ TAGS-1:0] counted_reg,
+    input wire [ TAGS-1:0] epoch_of_reg,
+    input wire [ TAGS-1:0] start,
+    input wire [ TAGS-1:0] finished,
+    input wire [INDEX_W:0] count_even,
+    input wire [INDEX_W:0] count_odd
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); count_once :
+  assert property ((start & counted_reg & ~finished) == '0);
+  even_count :
+  assert property (32'(count_even) == $countones(counted_reg & ~epoch_of_reg));
+  odd_count :
+  assert property (32'(count_odd) == $countones(counted_reg & epoch_of_reg));
 
 endmodule
 
 bind hic_lock hic_lock_chk #(
-    .ERR_DROP_W(ERR_DROP_W)
+    .ERR_DROP_W(ERR_DROP_W),
+    .MIG_EN    (MIG_EN)
 ) u_hic_lock_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -214,20 +696,117 @@ bind hic_lock hic_lock_chk #(
     .dp_line     (dp_line),
     .dp_kind     (dp_kind),
     .dp_entry    (dp_entry),
+    .dp_op       (dp_op),
+    .dp_miss     (dp_miss),
     .dp_ready    (dp_ready),
+    .cq_valid    (cq_valid),
     .dq_valid    (dq_valid),
-    .dq_write    (dq_write),
     .dq_addr     (dq_addr),
     .dq_tag      (dq_tag),
+    .dq_write    (dq_write),
     .dq_ready    (dq_ready),
     .pc_valid    (pc_valid),
     .pc_tag      (pc_tag),
     .pc_resp     (pc_resp),
     .pc_zero     (pc_zero),
+    .lr_valid    (lr_valid),
+    .lr_ready    (lr_ready),
+    .lr_line     (lr_line),
+    .lr_tag      (lr_tag),
+    .lr_full     (lr_full),
+    .mres_valid  (mres_valid),
+    .mres_status (mres_status),
+    .mres_code   (mres_code),
+    .dw_valid    (dw_valid),
+    .fd_valid    (fd_valid),
+    .fd_frame    (fd_frame),
+    .fd_pop      (fd_pop),
+    .fd_want     (fd_want),
+    .ps_valid    (ps_valid),
+    .ps_frame    (ps_frame),
+    .dj_valid    (dj_valid),
+    .dj_ready    (dj_ready),
+    .dj_tag      (dj_tag),
+    .dj_page     (dj_page),
+    .lc_valid    (lc_valid),
+    .lc_ready    (lc_ready),
+    .lcr_valid   (lcr_valid),
     .cfg_mgd_base(cfg_mgd_base),
     .err_valid   (err_valid),
     .err_rec     (err_rec),
     .err_drop    (err_drop),
     .ev_zero_rd  (ev_zero_rd),
-    .ev_err_page (ev_err_page)
+    .ev_err_page (ev_err_page),
+    .hold_valid  (hold_valid),
+    .count_valid (count_valid),
+    .released    (released),
+    .job_push    (job_push),
+    .start_lane  (start_lane),
+    .act_install (act_install),
+    .busy        (busy),
+    .hit         (hit),
+    .held_reg    (u_hold.held_reg),
+    .wake_reg    (u_hold.wake_reg),
+    .wait_reg    (u_hold.wait_reg),
+    .hold_ctx_reg(u_hold.ctx_reg),
+    .frame_wait  (u_hold.for_frame),
+    .counted_reg (u_grace.counted_reg)
+);
+
+bind hic_lock_table hic_lock_table_chk #(
+    .ENTRIES (ENTRIES),
+    .CTX_W   (CTX_W),
+    .LINES   (LINES),
+    .LANES   (LANES),
+    .PAGE_W  (PAGE_W),
+    .WTAGS   (WTAGS),
+    .LSTATE_W(LSTATE_W)
+) u_hic_lock_table_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .busy_reg     (busy_reg),
+    .page_reg     (page_reg),
+    .line_reg     (line_reg),
+    .writes_reg   (writes_reg),
+    .src_valid_reg(src_valid_reg),
+    .src_ctx_reg  (src_ctx_reg),
+    .hit_reg      (hit_reg),
+    .install_mask (install_mask),
+    .release_mask (release_mask),
+    .dirty_reg    (dirty_reg),
+    .act_dirty    (act_dirty),
+    .act_ctx      (act_ctx),
+    .act_line     (act_line),
+    .claim_go     (claim_go),
+    .lc_redo      (lc_redo),
+    .lc_ctx       (lc_ctx),
+    .lc_line      (lc_line)
+);
+
+bind hic_lock_hold hic_lock_hold_chk #(
+    .TAGS   (TAGS),
+    .INDEX_W(INDEX_W),
+    .LANES  (LANES)
+) u_hic_lock_hold_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hold_valid(hold_valid),
+    .hold_index(hold_index),
+    .held_reg  (held_reg),
+    .wake_reg  (wake_reg),
+    .picked    (picked)
+);
+
+bind hic_lock_grace hic_lock_grace_chk #(
+    .TAGS   (TAGS),
+    .INDEX_W(INDEX_W)
+) u_hic_lock_grace_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .counted_reg (counted_reg),
+    .epoch_of_reg(epoch_of_reg),
+    .start       (start),
+    .finished    (finished),
+    .count_even  (count_reg[0]),
+    .count_odd   (count_reg[1])
 );

@@ -1,0 +1,27 @@
+[tasks]
+table
+dirty
+hold
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+table: read_slang --top hic_lock_table_fv -I. hic_prefix_or.v hic_rr_arb.v hic_ram_1r1w.v hic_lock_table.v hic_lock_hold.v hic_lock_fv.sv
+dirty: read_slang --top hic_lock_dirty_fv -I. hic_prefix_or.v hic_rr_arb.v hic_ram_1r1w.v hic_lock_table.v hic_lock_hold.v hic_lock_fv.sv
+hold: read_slang --top hic_lock_hold_fv -I. hic_prefix_or.v hic_rr_arb.v hic_ram_1r1w.v hic_lock_table.v hic_lock_hold.v hic_lock_fv.sv
+table: prep -top hic_lock_table_fv
+dirty: prep -top hic_lock_dirty_fv
+hold: prep -top hic_lock_hold_fv
+
+[files]
+rtl/hic_defs.vh
+rtl/hic_prefix_or.v
+rtl/hic_rr_arb.v
+rtl/hic_ram_1r1w.v
+rtl/hic_lock_table.v
+rtl/hic_lock_hold.v
+dv/formal/hic_lock_fv.sv
