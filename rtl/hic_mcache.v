@@ -15,6 +15,32 @@ module hic_mcache #(
     output wire [              3:0] lq_ready,
     input  wire [4*`HIC_LINE_W-1:0] lq_line,
     input  wire [ 4*`HIC_TAG_W-1:0] lq_tag,
+    input  wire [              3:0] lq_full,
+
+    // replays of held requests
+    input  wire [            `HIC_MC_BANKS-1:0] lr_valid,
+    output wire [            `HIC_MC_BANKS-1:0] lr_ready,
+    input  wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] lr_line,
+    input  wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] lr_tag,
+    input  wire [            `HIC_MC_BANKS-1:0] lr_full,
+
+    // migration operations
+    input  wire [               `HIC_MC_BANKS-1:0] mo_valid,
+    output wire [               `HIC_MC_BANKS-1:0] mo_ready,
+    input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
+    input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
+    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    input  wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
+    input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
+
+    // heat updates
+    input  wire [            `HIC_MC_BANKS-1:0] ho_valid,
+    output wire [            `HIC_MC_BANKS-1:0] ho_ready,
+    input  wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] ho_page,
+
+    // lock compare stage
+    output wire [            `HIC_MC_BANKS-1:0] cq_valid,
+    output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
 
     // dispatch
     output wire [               `HIC_MC_BANKS-1:0] dp_valid,
@@ -22,7 +48,31 @@ module hic_mcache #(
     output wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
     output wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
+    output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] dp_ctx,
+    output wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] dp_mkind,
+    output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_new,
+    output wire [               `HIC_MC_BANKS-1:0] dp_miss,
+    output wire [               `HIC_MC_BANKS-1:0] dp_full,
     input  wire [               `HIC_MC_BANKS-1:0] dp_ready,
+
+    // entry writes of the lock table
+    input wire [               `HIC_MC_BANKS-1:0] dw_valid,
+    input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dw_entry,
+
+    // fill events
+    output wire [            `HIC_MC_BANKS-1:0] fe_valid,
+    output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+
+    // range commands
+    input  wire                   mc_cmd_valid,
+    output wire                   mc_cmd_ready,
+    input  wire                   mc_cmd_flush,
+    input  wire [`HIC_PAGE_W-1:0] mc_cmd_page,
+    input  wire [`HIC_PAGE_W-1:0] mc_cmd_count,
+    output wire                   mc_cmd_done,
+    output wire [            1:0] mc_cmd_status,
+    output wire [`HIC_PAGE_W-1:0] mc_cmd_result,
 
     // metadata requests
     output wire                   mr_valid,
@@ -79,13 +129,14 @@ module hic_mcache #(
   localparam integer CountW = $clog2(PARK_DEPTH + 1);
   localparam integer ParkCountW = $clog2(PARK_DEPTH + 1);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
+  localparam integer SetW2 = `HIC_MC_SET_W;
+  localparam integer Ways = `HIC_MC_WAYS;
+  localparam integer CodeW = `HIC_OP_W;
 
   // Admission closes eight below the park depth. Up to four requests enter in
   // the last open cycle, so at most PARK_DEPTH - 4 requests are inside and
   // every bank finds its own free park slot in any cycle.
   localparam integer AdmitLimit = PARK_DEPTH - 2 * Banks;
-
-  localparam integer WakeW = 6;
 
   integer stream;
   integer lane;
@@ -100,7 +151,30 @@ module hic_mcache #(
   wire [Banks*LineW-1:0] rp_line;
   wire [Banks*TagW-1:0] rp_tag;
   wire [Banks*`HIC_LK_W-1:0] rp_kind;
+  wire [Banks-1:0] rp_full;
   wire [Banks-1:0] rp_grant;
+
+  wire [Banks-1:0] bank_lr_valid;
+
+  wire [Banks-1:0] step_valid;
+  wire [Banks*CodeW-1:0] step_code;
+  wire [Banks*LineW-1:0] step_line;
+  wire [Banks*WayW-1:0] step_way;
+  wire [Banks-1:0] step_grant;
+  wire [Banks*SetW2-1:0] walk_set;
+  wire [Banks*Ways-1:0] walk_valid;
+  wire [Banks*Ways-1:0] walk_dirty;
+  wire [Banks*Ways-1:0] walk_pinned;
+  wire [Banks-1:0] bank_command_busy;
+  wire [Banks-1:0] bank_command_error;
+  wire wbuf_command_busy;
+  wire wbuf_command_ok;
+  wire wbuf_command_fail;
+  wire command_busy;
+
+  wire [Banks-1:0] bank_fe_valid;
+  wire [Banks*PageW-1:0] bank_fe_page;
+  wire [Banks-1:0] bank_host_dispatch;
 
   wire [Banks-1:0] fill_valid;
   wire [HandlerW-1:0] fill_handler;
@@ -127,6 +201,8 @@ module hic_mcache #(
   wire [Banks*HandlerW-1:0] handler_free;
 
   wire [Buffers-1:0] wbuf_active;
+  wire [Buffers-1:0] wbuf_has_way;
+  wire [Buffers-1:0] wbuf_pinned;
   wire [Buffers*PageW-1:0] wbuf_page;
   wire [Buffers*WayW-1:0] wbuf_way;
   wire wbuf_free_valid;
@@ -136,6 +212,7 @@ module hic_mcache #(
   wire [Banks*HandlerW-1:0] park_handler;
   wire [Banks*LineW-1:0] park_line;
   wire [Banks*TagW-1:0] park_tag;
+  wire [Banks-1:0] park_full;
   // status for the bound checker
   wire [Banks-1:0] park_slot_valid;
   wire [ParkCountW-1:0] park_count;
@@ -153,6 +230,11 @@ module hic_mcache #(
   wire [Banks*WayW-1:0] wb_way;
   wire [Banks*PayloadW-1:0] wb_payload;
   wire [Banks-1:0] wb_pinned;
+  wire [Banks-1:0] wb_command;
+  wire [Banks-1:0] wb_no_way;
+  wire [Banks-1:0] rewrite_valid;
+  wire [Banks*SetW2-1:0] rewrite_set;
+  wire [Banks*WayW-1:0] rewrite_way;
 
   wire [Banks-1:0] bank_hit;
   wire [Banks-1:0] bank_miss;
@@ -186,6 +268,8 @@ module hic_mcache #(
   wire [ErrW-1:0] wbuf_err_rec;
   wire wbuf_busy;
 
+  wire wake;
+
   // --------------------------------------------------------------------------
   // Input crossbar
   // --------------------------------------------------------------------------
@@ -205,6 +289,9 @@ module hic_mcache #(
              bank_index[`HIC_MC_BANK_W-1:0]);
       end
     end
+    for (bank_index = 0; bank_index < Banks; bank_index = bank_index + 1) begin : g_replay
+      assign bank_lr_valid[bank_index] = lr_valid[bank_index] && admit_open;
+    end
     for (stream_index = 0; stream_index < Streams; stream_index = stream_index + 1) begin : g_ready
       assign lq_ready[stream_index] = bank_lq_grant[0*Streams+stream_index] ||
           bank_lq_grant[1*Streams+stream_index] || bank_lq_grant[2*Streams+stream_index] ||
@@ -212,18 +299,19 @@ module hic_mcache #(
     end
   endgenerate
 
-  // requests inside the cache
-  reg [2:0] accepted;
-  reg [2:0] dispatched;
+  // host requests inside the cache, operations never park
+  reg [3:0] accepted;
+  reg [3:0] dispatched;
 
   always @(*) begin
-    accepted   = 3'd0;
-    dispatched = 3'd0;
+    accepted   = 4'd0;
+    dispatched = 4'd0;
     for (stream = 0; stream < Streams; stream = stream + 1) begin
-      accepted = accepted + {2'b00, lq_valid[stream] && lq_ready[stream]};
+      accepted = accepted + {3'b000, lq_valid[stream] && lq_ready[stream]};
     end
     for (lane = 0; lane < Banks; lane = lane + 1) begin
-      dispatched = dispatched + {2'b00, dp_valid[lane]};
+      accepted   = accepted + {3'b000, lr_valid[lane] && lr_ready[lane]};
+      dispatched = dispatched + {3'b000, bank_host_dispatch[lane] && rst_n};
     end
   end
 
@@ -231,8 +319,8 @@ module hic_mcache #(
     if (!rst_n) begin
       inside_reg <= {CountW{1'b0}};
     end else begin
-      inside_reg <= inside_reg + {{(CountW - 3) {1'b0}}, accepted} -
-          {{(CountW - 3) {1'b0}}, dispatched};
+      inside_reg <= inside_reg + {{(CountW - 4) {1'b0}}, accepted} -
+          {{(CountW - 4) {1'b0}}, dispatched};
     end
   end
 
@@ -260,12 +348,38 @@ module hic_mcache #(
           .s_lq_valid          (bank_lq_valid[bank_index*Streams+:Streams]),
           .s_lq_line           (lq_line),
           .s_lq_tag            (lq_tag),
+          .s_lq_full           (lq_full),
           .s_lq_grant          (bank_lq_grant[bank_index*Streams+:Streams]),
           .s_rp_valid          (rp_valid[bank_index]),
           .s_rp_line           (rp_line[bank_index*LineW+:LineW]),
           .s_rp_tag            (rp_tag[bank_index*TagW+:TagW]),
           .s_rp_kind           (rp_kind[bank_index*`HIC_LK_W+:`HIC_LK_W]),
+          .s_rp_full           (rp_full[bank_index]),
           .s_rp_grant          (rp_grant[bank_index]),
+          .s_lr_valid          (bank_lr_valid[bank_index]),
+          .s_lr_line           (lr_line[bank_index*LineW+:LineW]),
+          .s_lr_tag            (lr_tag[bank_index*TagW+:TagW]),
+          .s_lr_full           (lr_full[bank_index]),
+          .s_lr_grant          (lr_ready[bank_index]),
+          .s_mo_valid          (mo_valid[bank_index]),
+          .s_mo_code           (mo_code[bank_index*CodeW+:CodeW]),
+          .s_mo_page           (mo_page[bank_index*PageW+:PageW]),
+          .s_mo_ctx            (mo_ctx[bank_index*`HIC_CTX_W+:`HIC_CTX_W]),
+          .s_mo_kind           (mo_kind[bank_index*`HIC_MK_W+:`HIC_MK_W]),
+          .s_mo_entry          (mo_entry[bank_index*PayloadW+:PayloadW]),
+          .s_mo_grant          (mo_ready[bank_index]),
+          .s_ho_valid          (ho_valid[bank_index]),
+          .s_ho_page           (ho_page[bank_index*PageW+:PageW]),
+          .s_ho_grant          (ho_ready[bank_index]),
+          .s_cmd_valid         (step_valid[bank_index]),
+          .s_cmd_code          (step_code[bank_index*CodeW+:CodeW]),
+          .s_cmd_line          (step_line[bank_index*LineW+:LineW]),
+          .s_cmd_way           (step_way[bank_index*WayW+:WayW]),
+          .s_cmd_grant         (step_grant[bank_index]),
+          .s_walk_set          (walk_set[bank_index*SetW2+:SetW2]),
+          .m_walk_valid        (walk_valid[bank_index*Ways+:Ways]),
+          .m_walk_dirty        (walk_dirty[bank_index*Ways+:Ways]),
+          .m_walk_pinned       (walk_pinned[bank_index*Ways+:Ways]),
           .s_fill_valid        (fill_valid[bank_index]),
           .s_fill_handler      (fill_handler),
           .s_fill_page         (fill_page),
@@ -287,20 +401,36 @@ module hic_mcache #(
           .s_handler_free_valid(handler_free_valid[bank_index]),
           .s_handler_free      (handler_free[bank_index*HandlerW+:HandlerW]),
           .s_wbuf_active       (wbuf_active),
+          .s_wbuf_has_way      (wbuf_has_way),
+          .s_wbuf_pinned       (wbuf_pinned),
           .s_wbuf_page         (wbuf_page),
           .s_wbuf_way          (wbuf_way),
           .s_wbuf_free_valid   (wbuf_free_valid && (wbuf_turn_reg == bank_index)),
+          .s_wake              (wake),
+          .cq_valid            (cq_valid[bank_index]),
+          .cq_page             (cq_page[bank_index*PageW+:PageW]),
           .dp_valid            (bank_dp_valid[bank_index]),
           .dp_tag              (dp_tag[bank_index*TagW+:TagW]),
           .dp_line             (dp_line[bank_index*LineW+:LineW]),
           .dp_kind             (dp_kind[bank_index*`HIC_LK_W+:`HIC_LK_W]),
           .dp_entry            (dp_entry[bank_index*PayloadW+:PayloadW]),
-          .dp_ready            (dp_ready[bank_index]),
+          .dp_op               (dp_op[bank_index*CodeW+:CodeW]),
+          .dp_ctx              (dp_ctx[bank_index*`HIC_CTX_W+:`HIC_CTX_W]),
+          .dp_mkind            (dp_mkind[bank_index*`HIC_MK_W+:`HIC_MK_W]),
+          .dp_new              (dp_new[bank_index*PayloadW+:PayloadW]),
+          .dp_miss             (dp_miss[bank_index]),
+          .dp_full             (dp_full[bank_index]),
+          .dp_ready            (dp_ready[bank_index] && rst_n),
+          .dw_valid            (dw_valid[bank_index] && rst_n),
+          .dw_entry            (dw_entry[bank_index*PayloadW+:PayloadW]),
+          .m_fe_valid          (bank_fe_valid[bank_index]),
+          .m_fe_page           (bank_fe_page[bank_index*PageW+:PageW]),
           .m_park_valid        (park_valid[bank_index]),
           .m_park_mode         (park_mode[bank_index*2+:2]),
           .m_park_handler      (park_handler[bank_index*HandlerW+:HandlerW]),
           .m_park_line         (park_line[bank_index*LineW+:LineW]),
           .m_park_tag          (park_tag[bank_index*TagW+:TagW]),
+          .m_park_full         (park_full[bank_index]),
           .m_alloc_valid       (alloc_valid[bank_index]),
           .m_alloc_page        (alloc_page[bank_index*PageW+:PageW]),
           .m_alloc_way         (alloc_way[bank_index*WayW+:WayW]),
@@ -311,12 +441,20 @@ module hic_mcache #(
           .m_wb_way            (wb_way[bank_index*WayW+:WayW]),
           .m_wb_payload        (wb_payload[bank_index*PayloadW+:PayloadW]),
           .m_wb_pinned         (wb_pinned[bank_index]),
+          .m_wb_command        (wb_command[bank_index]),
+          .m_wb_no_way         (wb_no_way[bank_index]),
+          .m_rewrite_valid     (rewrite_valid[bank_index]),
+          .m_rewrite_set       (rewrite_set[bank_index*SetW2+:SetW2]),
+          .m_rewrite_way       (rewrite_way[bank_index*WayW+:WayW]),
           .m_hit               (bank_hit[bank_index]),
           .m_miss              (bank_miss[bank_index]),
           .m_corr              (bank_corr[bank_index]),
           .m_uncorr            (bank_uncorr[bank_index]),
           .m_err_valid         (bank_err_valid[bank_index]),
           .m_err_rec           (bank_err_rec[bank_index*ErrW+:ErrW]),
+          .m_host_dispatch     (bank_host_dispatch[bank_index]),
+          .m_command_busy      (bank_command_busy[bank_index]),
+          .m_command_error     (bank_command_error[bank_index]),
           .m_busy              (bank_busy[bank_index]),
           .m_hit_ways          (bank_hit_ways[bank_index*`HIC_MC_WAYS+:`HIC_MC_WAYS]),
           .m_fill_in_s2        (bank_fill_in_s2[bank_index]),
@@ -329,15 +467,6 @@ module hic_mcache #(
   // --------------------------------------------------------------------------
   // Park buffer
   // --------------------------------------------------------------------------
-  reg [WakeW-1:0] wake_timer_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wake_timer_reg <= {WakeW{1'b0}};
-    end else begin
-      wake_timer_reg <= wake_timer_reg + 1'b1;
-    end
-  end
 
   // at most one fill reaches stage 3 in a cycle
   reg [HandlerW-1:0] released_handler;
@@ -349,10 +478,9 @@ module hic_mcache #(
     end
   end
 
-  // Retries also wake on a slow timer, so a request never waits on an event
-  // that was missed.
-  wire wake = wbuf_wake || (|release_valid) || error_release_valid ||
-      (wake_timer_reg == {WakeW{1'b1}});
+  // A retry waits on a fill, a failed fill or a write-back buffer entry, and
+  // each of them ends with one of these events.
+  assign wake = wbuf_wake || (|release_valid) || error_release_valid;
 
   hic_mcache_park #(
       .DEPTH(PARK_DEPTH)
@@ -365,6 +493,7 @@ module hic_mcache #(
       .s_park_handler         (park_handler),
       .s_park_line            (park_line),
       .s_park_tag             (park_tag),
+      .s_park_full            (park_full),
       .s_fill_release_valid   (|release_valid),
       .s_fill_release_handler (released_handler),
       .s_error_release_valid  (error_release_valid),
@@ -375,6 +504,7 @@ module hic_mcache #(
       .m_rp_line              (rp_line),
       .m_rp_tag               (rp_tag),
       .m_rp_kind              (rp_kind),
+      .m_rp_full              (rp_full),
       .s_rp_grant             (rp_grant),
       .m_count                (park_count),
       .m_occupied             (park_occupied),
@@ -441,7 +571,14 @@ module hic_mcache #(
       .s_alloc_way    (wb_way_selected),
       .s_alloc_payload(wb_payload_selected),
       .s_alloc_pinned (wb_pinned[wbuf_turn_reg]),
+      .s_alloc_command(wb_command[wbuf_turn_reg]),
+      .s_alloc_no_way (wb_no_way[wbuf_turn_reg]),
+      .s_rewrite_valid(rewrite_valid),
+      .s_rewrite_set  (rewrite_set),
+      .s_rewrite_way  (rewrite_way),
       .m_active       (wbuf_active),
+      .m_has_way      (wbuf_has_way),
+      .m_pinned       (wbuf_pinned),
       .m_page         (wbuf_page),
       .m_way          (wbuf_way),
       .mw_valid       (wbuf_mw_valid),
@@ -465,8 +602,86 @@ module hic_mcache #(
       .m_wb           (ev_meta_wb),
       .m_err_valid    (wbuf_err_valid),
       .m_err_rec      (wbuf_err_rec),
-      .m_busy         (wbuf_busy)
+      .m_busy         (wbuf_busy),
+      .m_command_busy (wbuf_command_busy),
+      .m_command_ok   (wbuf_command_ok),
+      .m_command_fail (wbuf_command_fail)
   );
+
+  // --------------------------------------------------------------------------
+  // Range commands
+  // --------------------------------------------------------------------------
+  hic_mcache_cmd u_cmd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mc_cmd_valid (mc_cmd_valid),
+      .mc_cmd_ready (mc_cmd_ready),
+      .mc_cmd_flush (mc_cmd_flush),
+      .mc_cmd_page  (mc_cmd_page),
+      .mc_cmd_count (mc_cmd_count),
+      .mc_cmd_done  (mc_cmd_done),
+      .mc_cmd_status(mc_cmd_status),
+      .mc_cmd_result(mc_cmd_result),
+      .m_step_valid (step_valid),
+      .m_step_code  (step_code),
+      .m_step_line  (step_line),
+      .m_step_way   (step_way),
+      .s_step_grant (step_grant),
+      .m_walk_set   (walk_set),
+      .s_walk_valid (walk_valid),
+      .s_walk_dirty (walk_dirty),
+      .s_walk_pinned(walk_pinned),
+      .s_bank_busy  (bank_command_busy),
+      .s_bank_error (bank_command_error),
+      .s_wbuf_busy  (wbuf_command_busy),
+      .s_wbuf_ok    (wbuf_command_ok),
+      .s_wbuf_fail  (wbuf_command_fail),
+      .m_busy       (command_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Fill events
+  // --------------------------------------------------------------------------
+  // A failed fill also ends the wait of the operations that joined it. Its
+  // event waits one cycle when a fill of the same bank is written, which
+  // never happens twice in a row because a fill leaves a bubble.
+  reg [Banks-1:0] failed_valid_reg;
+  reg [PageW-1:0] failed_page_reg[0:Banks-1];
+  wire [PageW-1:0] error_release_page = handler_page[error_release_handler*PageW+:PageW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      failed_valid_reg <= {Banks{1'b0}};
+    end else begin
+      for (lane = 0; lane < Banks; lane = lane + 1) begin
+        if (error_release_valid &&
+            (error_release_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0])) begin
+          failed_valid_reg[lane] <= 1'b1;
+        end else if (!bank_fe_valid[lane]) begin
+          failed_valid_reg[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < Banks; lane = lane + 1) begin
+      if (error_release_valid &&
+          (error_release_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0])) begin
+        failed_page_reg[lane] <= error_release_page;
+      end
+    end
+  end
+
+  genvar event_lane;
+  generate
+    for (event_lane = 0; event_lane < Banks; event_lane = event_lane + 1) begin : g_event
+      assign fe_valid[event_lane] = (bank_fe_valid[event_lane] || failed_valid_reg[event_lane]) &&
+          rst_n;
+      assign fe_page[event_lane*PageW+:PageW] = bank_fe_valid[event_lane] ?
+          bank_fe_page[event_lane*PageW+:PageW] : failed_page_reg[event_lane];
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Error records
@@ -597,6 +812,7 @@ module hic_mcache #(
   // Idle
   // --------------------------------------------------------------------------
   assign mc_idle = (inside_reg == {CountW{1'b0}}) && !mshr_busy && !wbuf_busy &&
-      !(|bank_busy) && (park_count == {ParkCountW{1'b0}});
+      !(|bank_busy) && (park_count == {ParkCountW{1'b0}}) && !command_busy &&
+      !(|failed_valid_reg);
 
 endmodule

@@ -14,6 +14,7 @@ module hic_mcache_bank #(
     input  wire [              3:0] s_lq_valid,
     input  wire [4*`HIC_LINE_W-1:0] s_lq_line,
     input  wire [ 4*`HIC_TAG_W-1:0] s_lq_tag,
+    input  wire [              3:0] s_lq_full,
     output wire [              3:0] s_lq_grant,
 
     // replay from the park buffer
@@ -21,7 +22,42 @@ module hic_mcache_bank #(
     input  wire [`HIC_LINE_W-1:0] s_rp_line,
     input  wire [ `HIC_TAG_W-1:0] s_rp_tag,
     input  wire [  `HIC_LK_W-1:0] s_rp_kind,
+    input  wire                   s_rp_full,
     output wire                   s_rp_grant,
+
+    // replay of a held request from the lock table
+    input  wire                   s_lr_valid,
+    input  wire [`HIC_LINE_W-1:0] s_lr_line,
+    input  wire [ `HIC_TAG_W-1:0] s_lr_tag,
+    input  wire                   s_lr_full,
+    output wire                   s_lr_grant,
+
+    // migration operation
+    input  wire                      s_mo_valid,
+    input  wire [     `HIC_OP_W-1:0] s_mo_code,
+    input  wire [   `HIC_PAGE_W-1:0] s_mo_page,
+    input  wire [    `HIC_CTX_W-1:0] s_mo_ctx,
+    input  wire [     `HIC_MK_W-1:0] s_mo_kind,
+    input  wire [`HIC_PAYLOAD_W-1:0] s_mo_entry,
+    output wire                      s_mo_grant,
+
+    // heat update
+    input  wire                   s_ho_valid,
+    input  wire [`HIC_PAGE_W-1:0] s_ho_page,
+    output wire                   s_ho_grant,
+
+    // range command step
+    input  wire                     s_cmd_valid,
+    input  wire [    `HIC_OP_W-1:0] s_cmd_code,
+    input  wire [  `HIC_LINE_W-1:0] s_cmd_line,
+    input  wire [`HIC_MC_WAY_W-1:0] s_cmd_way,
+    output wire                     s_cmd_grant,
+
+    // way state rows for the flush walker
+    input  wire [`HIC_MC_SET_W-1:0] s_walk_set,
+    output wire [ `HIC_MC_WAYS-1:0] m_walk_valid,
+    output wire [ `HIC_MC_WAYS-1:0] m_walk_dirty,
+    output wire [ `HIC_MC_WAYS-1:0] m_walk_pinned,
 
     // fill from a miss handler
     input  wire                      s_fill_valid,
@@ -53,9 +89,18 @@ module hic_mcache_bank #(
 
     // write-back buffer table
     input wire [              `HIC_MC_WBUF-1:0] s_wbuf_active,
+    input wire [              `HIC_MC_WBUF-1:0] s_wbuf_has_way,
+    input wire [              `HIC_MC_WBUF-1:0] s_wbuf_pinned,
     input wire [  `HIC_MC_WBUF*`HIC_PAGE_W-1:0] s_wbuf_page,
     input wire [`HIC_MC_WBUF*`HIC_MC_WAY_W-1:0] s_wbuf_way,
     input wire                                  s_wbuf_free_valid,
+
+    // operation retry wake-up
+    input wire s_wake,
+
+    // lock compare stage
+    output wire                   cq_valid,
+    output wire [`HIC_PAGE_W-1:0] cq_page,
 
     // dispatch lane
     output wire                      dp_valid,
@@ -63,7 +108,21 @@ module hic_mcache_bank #(
     output wire [   `HIC_LINE_W-1:0] dp_line,
     output wire [     `HIC_LK_W-1:0] dp_kind,
     output wire [`HIC_PAYLOAD_W-1:0] dp_entry,
+    output wire [     `HIC_OP_W-1:0] dp_op,
+    output wire [    `HIC_CTX_W-1:0] dp_ctx,
+    output wire [     `HIC_MK_W-1:0] dp_mkind,
+    output wire [`HIC_PAYLOAD_W-1:0] dp_new,
+    output wire                      dp_miss,
+    output wire                      dp_full,
     input  wire                      dp_ready,
+
+    // entry write of the last dispatch
+    input wire                      dw_valid,
+    input wire [`HIC_PAYLOAD_W-1:0] dw_entry,
+
+    // fill written
+    output wire                   m_fe_valid,
+    output wire [`HIC_PAGE_W-1:0] m_fe_page,
 
     // park request
     output wire                      m_park_valid,
@@ -71,6 +130,7 @@ module hic_mcache_bank #(
     output wire [`HIC_MC_MSHR_W-1:0] m_park_handler,
     output wire [   `HIC_LINE_W-1:0] m_park_line,
     output wire [    `HIC_TAG_W-1:0] m_park_tag,
+    output wire                      m_park_full,
 
     // miss handler allocation and release
     output wire                      m_alloc_valid,
@@ -79,12 +139,17 @@ module hic_mcache_bank #(
     output wire                      m_release_valid,
     output wire [`HIC_MC_MSHR_W-1:0] m_release_handler,
 
-    // write-back buffer allocation
+    // write-back buffer allocation and rewrites
     output wire                      m_wb_valid,
     output wire [   `HIC_PAGE_W-1:0] m_wb_page,
     output wire [ `HIC_MC_WAY_W-1:0] m_wb_way,
     output wire [`HIC_PAYLOAD_W-1:0] m_wb_payload,
     output wire                      m_wb_pinned,
+    output wire                      m_wb_command,
+    output wire                      m_wb_no_way,
+    output wire                      m_rewrite_valid,
+    output wire [ `HIC_MC_SET_W-1:0] m_rewrite_set,
+    output wire [ `HIC_MC_WAY_W-1:0] m_rewrite_way,
 
     // events
     output wire                  m_hit,
@@ -93,6 +158,9 @@ module hic_mcache_bank #(
     output wire                  m_uncorr,
     output wire                  m_err_valid,
     output wire [`HIC_ERR_W-1:0] m_err_rec,
+    output wire                  m_host_dispatch,
+    output wire                  m_command_busy,
+    output wire                  m_command_error,
 
     // observation
     output wire                    m_busy,
@@ -117,106 +185,226 @@ module hic_mcache_bank #(
   localparam integer Handlers = `HIC_MC_MSHRS;
   localparam integer HandlerW = `HIC_MC_MSHR_W;
   localparam integer Buffers = `HIC_MC_WBUF;
+  localparam integer CodeW = `HIC_OP_W;
+  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer KindW = `HIC_MK_W;
   localparam integer RowW = Ways * TagW;
+  localparam integer Sources = 7;
 
   // line address fields
   localparam integer LineSetLsb = `HIC_LINE_IN_PAGE_W + 2;
   localparam integer LineTagLsb = `HIC_LINE_IN_PAGE_W + 9;
 
-  localparam [1:0] OpNone = 2'd0;
-  localparam [1:0] OpLookup = 2'd1;
-  localparam [1:0] OpFill = 2'd2;
-  localparam [1:0] OpWrite = 2'd3;
+  // slot owners
+  localparam [2:0] OpNone = 3'd0;
+  localparam [2:0] OpLookup = 3'd1;
+  localparam [2:0] OpFill = 3'd2;
+  localparam [2:0] OpWrite = 3'd3;
+  localparam [2:0] OpData = 3'd4;
+
+  // request codes beyond the HIC_OP_* set, never dispatched
+  localparam [CodeW-1:0] CodeHost = `HIC_OP_HOST;
+  localparam [CodeW-1:0] CodeAcquire = `HIC_OP_ACQUIRE;
+  localparam [CodeW-1:0] CodeCommit = `HIC_OP_COMMIT;
+  localparam [CodeW-1:0] CodeRelease = `HIC_OP_RELEASE;
+  localparam [CodeW-1:0] CodeHeat = `HIC_OP_HEAT;
+  localparam [CodeW-1:0] CodeInit = 3'd5;
+  localparam [CodeW-1:0] CodeFlush = 3'd6;
 
   localparam [1:0] ParkWait = 2'd0;
   localparam [1:0] ParkRetry = 2'd1;
   localparam [1:0] ParkReady = 2'd2;
 
+  // miss outcomes
+  localparam [2:0] MissJoin = 3'd0;
+  localparam [2:0] MissPinned = 3'd1;
+  localparam [2:0] MissWait = 3'd2;
+  localparam [2:0] MissAgain = 3'd3;
+  localparam [2:0] MissWriteBack = 3'd4;
+  localparam [2:0] MissMark = 3'd5;
+  localparam [2:0] MissFill = 3'd6;
+  localparam [2:0] MissBroken = 3'd7;
+
   localparam [`HIC_MC_BANK_W-1:0] BankId = BANK[`HIC_MC_BANK_W-1:0];
   localparam [`HIC_STATE_W-1:0] ErrorState = `HIC_ST_ERROR;
 
-  integer                  stream;
-  integer                  way_number;
-  integer                  handler;
-  integer                  buffer;
+  integer stream;
+  integer way_number;
+  integer handler;
+  integer buffer;
 
   // --------------------------------------------------------------------------
   // Way state flops
   // --------------------------------------------------------------------------
-  reg     [ Sets*Ways-1:0] valid_reg;
-  reg     [ Sets*Ways-1:0] dirty_reg;
-  reg     [ Sets*Ways-1:0] pinned_reg;
-  reg     [ Sets*Ways-1:0] recent_reg;
+  reg [Sets*Ways-1:0] valid_reg;
+  reg [Sets*Ways-1:0] dirty_reg;
+  reg [Sets*Ways-1:0] pinned_reg;
+  reg [Sets*Ways-1:0] recent_reg;
 
   // write queue
-  wire                     wq_room;
-  wire                     wq_head_valid;
-  wire    [      SetW-1:0] wq_head_set;
-  wire    [      WayW-1:0] wq_head_way;
-  wire    [    EntryW-1:0] wq_codeword;
-  wire                     fwd_hit;
-  wire    [  PayloadW-1:0] fwd_payload;
-  wire                     wq_busy;
+  wire wq_room;
+  wire wq_head_valid;
+  wire [SetW-1:0] wq_head_set;
+  wire [WayW-1:0] wq_head_way;
+  wire [EntryW-1:0] wq_codeword;
+  wire wq_fwd_hit;
+  wire [PayloadW-1:0] wq_fwd_payload;
+  wire wq_busy;
+
+  // target of the last dispatch, written by dw_*
+  reg [SetW-1:0] target_set_reg;
+  reg [WayW-1:0] target_way_reg;
+  reg [PayloadW-1:0] data_payload_reg;
+
+  // operation retry slot
+  reg retry_valid_reg;
+  reg retry_ready_reg;
+  reg [CodeW-1:0] retry_code_reg;
+  reg [LineW-1:0] retry_line_reg;
+  reg [CtxW-1:0] retry_ctx_reg;
+  reg [KindW-1:0] retry_kind_reg;
+  reg [PayloadW-1:0] retry_new_reg;
+  reg [WayW-1:0] retry_way_reg;
 
   // --------------------------------------------------------------------------
   // Stage 1 : arbitration and tag read
   // --------------------------------------------------------------------------
-  reg                      bubble_reg;
+  reg bubble_reg;
 
-  reg     [           1:0] s2_op_reg;
-  reg     [     LineW-1:0] s2_line_reg;
-  reg     [`HIC_TAG_W-1:0] s2_tag_reg;
-  reg     [ `HIC_LK_W-1:0] s2_kind_reg;
-  reg                      s2_first_reg;
-  reg     [      WayW-1:0] s2_way_reg;
-  reg                      s2_dirty_reg;
-  reg     [  HandlerW-1:0] s2_handler_reg;
+  reg [2:0] s2_op_reg;
+  reg [CodeW-1:0] s2_code_reg;
+  reg [LineW-1:0] s2_line_reg;
+  reg [`HIC_TAG_W-1:0] s2_tag_reg;
+  reg [`HIC_LK_W-1:0] s2_kind_reg;
+  reg s2_full_reg;
+  reg s2_first_reg;
+  reg [WayW-1:0] s2_way_reg;
+  reg s2_dirty_reg;
+  reg [HandlerW-1:0] s2_handler_reg;
+  reg [CtxW-1:0] s2_ctx_reg;
+  reg [KindW-1:0] s2_mkind_reg;
+  reg [PayloadW-1:0] s2_new_reg;
 
-  wire                     wq_issue = wq_head_valid && !bubble_reg;
-  wire                     fill_go = s_fill_valid && !bubble_reg && !wq_issue;
-  wire                     lookup_slot = !bubble_reg && !wq_issue && !s_fill_valid && dp_ready;
+  reg [2:0] s3_op_reg;
+  reg [CodeW-1:0] s3_code_reg;
 
-  wire    [           4:0] arb_request = {s_lq_valid, s_rp_valid};
-  wire    [           4:0] arb_grant;
+  // Operations that may wait in the retry slot enter one at a time, so the
+  // slot never needs a second entry.
+  wire s2_slotted = (s2_op_reg == OpLookup) && slotted(s2_code_reg);
+  wire s3_slotted = (s3_op_reg == OpLookup) && slotted(s3_code_reg);
+  wire op_busy = retry_valid_reg || s2_slotted || s3_slotted;
+
+  // A data write owns the stage 2 data port of the next cycle, so nothing
+  // else enters in the cycle it arrives.
+  wire free_slot = !bubble_reg && !dw_valid;
+  wire wq_issue = wq_head_valid && free_slot;
+  wire fill_go = s_fill_valid && free_slot && !wq_issue;
+  wire request_slot = free_slot && !wq_issue && !s_fill_valid && dp_ready;
+  wire retry_go = request_slot && retry_valid_reg && retry_ready_reg;
+  wire replay_go = request_slot && !retry_go && s_lr_valid;
+  wire shared_slot = request_slot && !retry_go && !s_lr_valid;
+
+  wire [Sources-1:0] arb_request = {
+    s_cmd_valid && !op_busy, s_mo_valid && !op_busy, s_lq_valid, s_rp_valid
+  };
+  wire [Sources-1:0] arb_grant;
 
   hic_rr_arb #(
-      .N(5)
+      .N(Sources)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (arb_request),
-      .advance(lookup_slot),
+      .advance(shared_slot),
       .grant  (arb_grant)
   );
 
-  wire [4:0] lookup_grant = arb_grant & {5{lookup_slot}};
+  wire [Sources-1:0] shared_grant = arb_grant & {Sources{shared_slot}};
+  wire heat_go = shared_slot && !(|arb_request) && s_ho_valid;
 
-  assign s_rp_grant   = lookup_grant[0];
-  assign s_lq_grant   = lookup_grant[4:1];
+  assign s_rp_grant   = shared_grant[0];
+  assign s_lq_grant   = shared_grant[4:1];
+  assign s_mo_grant   = shared_grant[5];
+  assign s_cmd_grant  = shared_grant[6];
+  assign s_lr_grant   = replay_go;
+  assign s_ho_grant   = heat_go;
   assign s_fill_grant = fill_go;
 
+  reg [     CodeW-1:0] s1_code;
   reg [     LineW-1:0] s1_line;
   reg [`HIC_TAG_W-1:0] s1_tag;
   reg [ `HIC_LK_W-1:0] s1_kind;
+  reg                  s1_full;
   reg                  s1_first;
+  reg [      CtxW-1:0] s1_ctx;
+  reg [     KindW-1:0] s1_mkind;
+  reg [  PayloadW-1:0] s1_new;
+  reg [      WayW-1:0] s1_way;
 
-  // selected lookup
+  // selected request
   always @(*) begin
+    s1_code  = CodeHost;
     s1_line  = s_rp_line;
     s1_tag   = s_rp_tag;
     s1_kind  = s_rp_kind;
+    s1_full  = s_rp_full;
     s1_first = 1'b0;
+    s1_ctx   = s_mo_ctx;
+    s1_mkind = s_mo_kind;
+    s1_new   = s_mo_entry;
+    s1_way   = s_cmd_way;
     for (stream = 0; stream < 4; stream = stream + 1) begin
-      if (lookup_grant[stream+1]) begin
+      if (shared_grant[stream+1]) begin
         s1_line  = s_lq_line[stream*LineW+:LineW];
         s1_tag   = s_lq_tag[stream*`HIC_TAG_W+:`HIC_TAG_W];
         s1_kind  = `HIC_LK_OK;
+        s1_full  = s_lq_full[stream];
         s1_first = 1'b1;
       end
     end
+    if (shared_grant[5]) begin
+      s1_code = s_mo_code;
+      s1_line = {s_mo_page, {`HIC_LINE_IN_PAGE_W{1'b0}}};
+      s1_tag  = {`HIC_TAG_W{1'b0}};
+      s1_kind = `HIC_LK_OK;
+      s1_full = 1'b0;
+    end
+    if (shared_grant[6]) begin
+      s1_code = s_cmd_code;
+      s1_line = s_cmd_line;
+      s1_tag  = {`HIC_TAG_W{1'b0}};
+      s1_kind = `HIC_LK_OK;
+      s1_full = 1'b0;
+    end
+    if (heat_go) begin
+      s1_code = CodeHeat;
+      s1_line = {s_ho_page, {`HIC_LINE_IN_PAGE_W{1'b0}}};
+      s1_tag  = {`HIC_TAG_W{1'b0}};
+      s1_kind = `HIC_LK_OK;
+      s1_full = 1'b0;
+    end
+    if (replay_go) begin
+      s1_line = s_lr_line;
+      s1_tag  = s_lr_tag;
+      s1_kind = `HIC_LK_OK;
+      s1_full = s_lr_full;
+    end
+    if (retry_go) begin
+      s1_code  = retry_code_reg;
+      s1_line  = retry_line_reg;
+      s1_tag   = {`HIC_TAG_W{1'b0}};
+      s1_kind  = `HIC_LK_OK;
+      s1_full  = 1'b0;
+      s1_ctx   = retry_ctx_reg;
+      s1_mkind = retry_kind_reg;
+      s1_new   = retry_new_reg;
+      s1_way   = retry_way_reg;
+    end
   end
 
-  wire [1:0] s1_op = wq_issue ? OpWrite : fill_go ? OpFill : (|lookup_grant) ? OpLookup : OpNone;
+  wire s1_request = retry_go || replay_go || (|shared_grant) || heat_go;
+  wire [2:0] s1_op = dw_valid ? OpData : wq_issue ? OpWrite : fill_go ? OpFill :
+      s1_request ? OpLookup : OpNone;
 
   wire [LineW-1:0] s1_fill_line = {s_fill_page, {`HIC_LINE_IN_PAGE_W{1'b0}}};
   wire [SetW-1:0] s1_set = fill_go ? s_fill_page[8:2] : s1_line[LineSetLsb+:SetW];
@@ -250,27 +438,46 @@ module hic_mcache_bank #(
     if (!rst_n) begin
       bubble_reg     <= 1'b0;
       s2_op_reg      <= OpNone;
+      s2_code_reg    <= CodeHost;
       s2_line_reg    <= {LineW{1'b0}};
       s2_tag_reg     <= {`HIC_TAG_W{1'b0}};
       s2_kind_reg    <= `HIC_LK_OK;
+      s2_full_reg    <= 1'b0;
       s2_first_reg   <= 1'b0;
       s2_way_reg     <= {WayW{1'b0}};
       s2_dirty_reg   <= 1'b0;
       s2_handler_reg <= {HandlerW{1'b0}};
+      s2_ctx_reg     <= {CtxW{1'b0}};
+      s2_mkind_reg   <= {KindW{1'b0}};
     end else begin
-      bubble_reg   <= fill_go;
-      s2_op_reg    <= s1_op;
-      s2_line_reg  <= fill_go ? s1_fill_line : s1_line;
-      s2_tag_reg   <= s1_tag;
-      s2_kind_reg  <= s1_kind;
-      s2_first_reg <= s1_first && (s1_op == OpLookup);
-      s2_way_reg   <= wq_issue ? wq_head_way : s_fill_way;
-      s2_dirty_reg <= s_fill_dirty;
+      bubble_reg     <= fill_go;
+      s2_op_reg      <= s1_op;
+      s2_code_reg    <= s1_code;
+      s2_line_reg    <= fill_go ? s1_fill_line : s1_line;
+      s2_tag_reg     <= s1_tag;
+      s2_kind_reg    <= s1_kind;
+      s2_full_reg    <= s1_full;
+      s2_first_reg   <= s1_first && (s1_op == OpLookup);
+      s2_way_reg     <= (s1_op == OpLookup) ? s1_way : s_fill_way;
+      s2_dirty_reg   <= s_fill_dirty;
       s2_handler_reg <= s_fill_handler;
+      s2_ctx_reg     <= s1_ctx;
+      s2_mkind_reg   <= s1_mkind;
       if (wq_issue) begin
         s2_line_reg <= {{(LineW - SetW - LineSetLsb) {1'b0}}, wq_head_set, {LineSetLsb{1'b0}}};
+        s2_way_reg  <= wq_head_way;
+      end
+      if (dw_valid) begin
+        s2_line_reg <= {{(LineW - SetW - LineSetLsb) {1'b0}}, target_set_reg, {LineSetLsb{1'b0}}};
+        s2_way_reg  <= target_way_reg;
       end
     end
+  end
+
+  // entry of a commit, no reset needed
+  always @(posedge clk) begin
+    s2_new_reg <= s1_new;
+    if (dw_valid) data_payload_reg <= dw_entry;
   end
 
   // --------------------------------------------------------------------------
@@ -306,19 +513,23 @@ module hic_mcache_bank #(
   wire [WayW-1:0] s2_hit_way = way_index(s2_hit_ways);
   wire [Ways-1:0] s2_candidates = ~s2_pinned & ~s2_pending;
   wire [WayW-1:0] s2_victim = choose_victim(s2_candidates, s2_valid, s2_dirty, s2_recent);
+  wire            s2_fixed_way = (s2_op_reg != OpLookup) || (s2_code_reg == CodeFlush);
+  wire [WayW-1:0] s2_data_way = s2_fixed_way ? s2_way_reg : s2_hit ? s2_hit_way : s2_victim;
 
-  reg  [WayW-1:0] s2_data_way;
+  assign cq_valid = rst_n && (s2_op_reg == OpLookup) && (s2_code_reg <= CodeHeat);
+  assign cq_page  = s2_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
 
-  always @(*) begin
-    case (s2_op_reg)
-      OpFill:  s2_data_way = s2_way_reg;
-      OpWrite: s2_data_way = s2_way_reg;
-      default: s2_data_way = s2_hit ? s2_hit_way : s2_victim;
-    endcase
-  end
+  wire [EntryW-1:0] data_codeword;
+
+  hic_entry_enc u_data_enc (
+      .payload(data_payload_reg),
+      .entry  (data_codeword)
+  );
 
   wire data_enable = (s2_op_reg != OpNone);
-  wire data_write = (s2_op_reg == OpFill) || (s2_op_reg == OpWrite);
+  wire data_write = (s2_op_reg == OpFill) || (s2_op_reg == OpWrite) || (s2_op_reg == OpData);
+  wire [EntryW-1:0] data_wdata = (s2_op_reg == OpFill) ? s_fill_data :
+      (s2_op_reg == OpWrite) ? wq_codeword : data_codeword;
   wire [EntryW-1:0] data_rdata;
 
   hic_ram_sp #(
@@ -329,44 +540,59 @@ module hic_mcache_bank #(
       .en   (data_enable),
       .we   (data_write),
       .addr ({s2_set, s2_data_way}),
-      .wdata((s2_op_reg == OpFill) ? s_fill_data : wq_codeword),
+      .wdata(data_wdata),
       .rdata(data_rdata)
   );
 
   wire                  wq_pop = (s2_op_reg == OpWrite);
 
-  reg  [           1:0] s3_op_reg;
   reg  [     LineW-1:0] s3_line_reg;
   reg  [`HIC_TAG_W-1:0] s3_tag_reg;
   reg  [ `HIC_LK_W-1:0] s3_kind_reg;
+  reg                   s3_full_reg;
   reg                   s3_first_reg;
   reg                   s3_hit_reg;
   reg  [      WayW-1:0] s3_way_reg;
   reg                   s3_dirty_reg;
   reg  [  HandlerW-1:0] s3_handler_reg;
+  reg  [      CtxW-1:0] s3_ctx_reg;
+  reg  [     KindW-1:0] s3_mkind_reg;
+  reg  [  PayloadW-1:0] s3_new_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_op_reg      <= OpNone;
+      s3_code_reg    <= CodeHost;
       s3_line_reg    <= {LineW{1'b0}};
       s3_tag_reg     <= {`HIC_TAG_W{1'b0}};
       s3_kind_reg    <= `HIC_LK_OK;
+      s3_full_reg    <= 1'b0;
       s3_first_reg   <= 1'b0;
       s3_hit_reg     <= 1'b0;
       s3_way_reg     <= {WayW{1'b0}};
       s3_dirty_reg   <= 1'b0;
       s3_handler_reg <= {HandlerW{1'b0}};
+      s3_ctx_reg     <= {CtxW{1'b0}};
+      s3_mkind_reg   <= {KindW{1'b0}};
     end else begin
       s3_op_reg      <= s2_op_reg;
+      s3_code_reg    <= s2_code_reg;
       s3_line_reg    <= s2_line_reg;
       s3_tag_reg     <= s2_tag_reg;
       s3_kind_reg    <= s2_kind_reg;
+      s3_full_reg    <= s2_full_reg;
       s3_first_reg   <= s2_first_reg;
       s3_hit_reg     <= s2_hit;
       s3_way_reg     <= s2_data_way;
       s3_dirty_reg   <= s2_dirty_reg;
       s3_handler_reg <= s2_handler_reg;
+      s3_ctx_reg     <= s2_ctx_reg;
+      s3_mkind_reg   <= s2_mkind_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    s3_new_reg <= s2_new_reg;
   end
 
   // --------------------------------------------------------------------------
@@ -384,24 +610,28 @@ module hic_mcache_bank #(
     end
   end
 
-
   // --------------------------------------------------------------------------
   // Stage 3 : check, state decode and dispatch
   // --------------------------------------------------------------------------
-  wire [    SetW-1:0] s3_set = s3_line_reg[LineSetLsb+:SetW];
-  wire [   PageW-1:0] s3_victim_page = {s3_victim_tag_reg, s3_set, BankId};
-  wire [   PageW-1:0] s3_page = s3_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
-  wire [    Ways-1:0] s3_valid = valid_reg[s3_set*Ways+:Ways];
-  wire [    Ways-1:0] s3_dirty = dirty_reg[s3_set*Ways+:Ways];
-  wire [    Ways-1:0] s3_pinned = pinned_reg[s3_set*Ways+:Ways];
-  wire [    Ways-1:0] s3_recent = recent_reg[s3_set*Ways+:Ways];
-  wire [    WayW-1:0] way = s3_way_reg;
+  wire [SetW-1:0] s3_set = s3_line_reg[LineSetLsb+:SetW];
+  wire [PageW-1:0] s3_victim_page = {s3_victim_tag_reg, s3_set, BankId};
+  wire [PageW-1:0] s3_page = s3_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
+  wire [Ways-1:0] s3_valid = valid_reg[s3_set*Ways+:Ways];
+  wire [Ways-1:0] s3_pinned = pinned_reg[s3_set*Ways+:Ways];
+  wire [Ways-1:0] s3_recent = recent_reg[s3_set*Ways+:Ways];
+  wire [WayW-1:0] way = s3_way_reg;
+
+  // A way written by dw_* in this cycle is dirty already for the victim
+  // choice, so its new entry is written back instead of dropped.
+  wire target_set_match = dw_valid && (target_set_reg == s3_set);
+  wire [    Ways-1:0] s3_dirty = dirty_reg[s3_set*Ways+:Ways] |
+      ({{(Ways - 1) {1'b0}}, target_set_match} << target_way_reg);
 
   wire [PayloadW-1:0] s3_payload;
   wire [PayloadW-1:0] s3_raw_payload;
-  wire                s3_any_error;
-  wire                s3_single_error;
-  wire                s3_double_error;
+  wire s3_any_error;
+  wire s3_single_error;
+  wire s3_double_error;
 
   hic_entry_dec u_dec (
       .entry       (data_rdata),
@@ -412,11 +642,20 @@ module hic_mcache_bank #(
       .double_error(s3_double_error)
   );
 
+  // entry writes newer than the RAM read, youngest first
+  wire dw_match = target_set_match && (target_way_reg == way);
+  wire data_match = (s2_op_reg == OpData) && (s2_set == s3_set) && (s2_way_reg == way);
+  wire fwd_hit = dw_match || data_match || wq_fwd_hit;
+  wire [PayloadW-1:0] fwd_payload = dw_match ? dw_entry : data_match ? data_payload_reg :
+      wq_fwd_payload;
+
   // handler and write-back views of this set
-  reg [    Ways-1:0] s3_pending;
-  reg [    Ways-1:0] s3_in_buffer;
-  reg                merge_hit;
+  reg [Ways-1:0] s3_pending;
+  reg [Ways-1:0] s3_in_buffer;
+  reg merge_hit;
   reg [HandlerW-1:0] merge_handler;
+  reg buffer_page_hit;
+  reg buffer_own_pinned;
 
   always @(*) begin
     s3_pending    = {Ways{1'b0}};
@@ -436,19 +675,38 @@ module hic_mcache_bank #(
   end
 
   always @(*) begin
-    s3_in_buffer = {Ways{1'b0}};
+    s3_in_buffer      = {Ways{1'b0}};
+    buffer_page_hit   = 1'b0;
+    buffer_own_pinned = 1'b0;
     for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
-      if (s_wbuf_active[buffer] &&
+      if (s_wbuf_active[buffer] && s_wbuf_has_way[buffer] &&
           (s_wbuf_page[buffer*PageW+:`HIC_MC_BANK_W] == BankId) &&
           (s_wbuf_page[buffer*PageW+2+:SetW] == s3_set)) begin
         s3_in_buffer[s_wbuf_way[buffer*WayW+:WayW]] = 1'b1;
       end
+      // Both entries of a table line share one DRAM line, so a fill waits for
+      // either one, except for a pinned neighbour that may never complete.
+      if (s_wbuf_active[buffer] &&
+          (s_wbuf_page[buffer*PageW+1+:PageW-1] == s3_page[PageW-1:1]) &&
+          (!s_wbuf_pinned[buffer] || (s_wbuf_page[buffer*PageW] == s3_page[0]))) begin
+        buffer_page_hit = 1'b1;
+      end
+      if (s_wbuf_active[buffer] && s_wbuf_pinned[buffer] &&
+          (s_wbuf_page[buffer*PageW+:PageW] == s3_page)) begin
+        buffer_own_pinned = 1'b1;
+      end
     end
   end
 
-  wire is_lookup = (s3_op_reg == OpLookup);
+  wire is_request = (s3_op_reg == OpLookup);
   wire is_fill = (s3_op_reg == OpFill);
-  wire normal = is_lookup && (s3_kind_reg == `HIC_LK_OK);
+  wire is_host = is_request && (s3_code_reg == CodeHost);
+  wire is_migration = is_request && ((s3_code_reg == CodeAcquire) || (s3_code_reg == CodeCommit));
+  wire is_release = is_request && (s3_code_reg == CodeRelease);
+  wire is_heat = is_request && (s3_code_reg == CodeHeat);
+  wire is_init = is_request && (s3_code_reg == CodeInit);
+  wire is_flush = is_request && (s3_code_reg == CodeFlush);
+  wire normal = is_host && (s3_kind_reg == `HIC_LK_OK);
   wire hit_now = s3_hit_reg && s3_valid[way];
   wire clean_data = fwd_hit || !s3_any_error;
   wire [PayloadW-1:0] good_payload = fwd_hit ? fwd_payload : s3_payload;
@@ -460,15 +718,49 @@ module hic_mcache_bank #(
   wire victim_legal = s3_candidates[way] && !s3_in_buffer[way];
   wire can_mark = !s3_pinned[way] && !s3_in_buffer[way] && wq_room && s_wbuf_free_valid;
 
+  // miss outcome shared by lookups and operations
+  reg [2:0] miss_outcome;
+
+  always @(*) begin
+    if (merge_hit) begin
+      miss_outcome = MissJoin;
+    end else if (buffer_own_pinned) begin
+      miss_outcome = MissBroken;
+    end else if (&s3_pinned) begin
+      miss_outcome = MissPinned;
+    end else if (buffer_page_hit || (s3_candidates == {Ways{1'b0}})) begin
+      miss_outcome = MissWait;
+    end else if (!victim_legal) begin
+      miss_outcome = s3_in_buffer[way] ? MissWait : MissAgain;
+    end else if (s3_valid[way] && s3_dirty[way]) begin
+      // Only pinned or buffered ways have a wake-up event, and the victim is
+      // neither, so a missing write queue or buffer slot is retried at once.
+      if (broken) begin
+        miss_outcome = can_mark ? MissMark : MissAgain;
+      end else begin
+        miss_outcome = s_wbuf_free_valid ? MissWriteBack : MissAgain;
+      end
+    end else if (s_handler_free_valid) begin
+      miss_outcome = MissFill;
+    end else begin
+      miss_outcome = MissWait;
+    end
+  end
+
   // stage 3 outcome
   reg out_dispatch;
   reg [`HIC_LK_W-1:0] out_kind;
+  reg out_miss;
   reg out_park;
   reg [1:0] out_park_mode;
   reg [HandlerW-1:0] out_park_handler;
+  reg out_retry;
+  reg out_retry_ready;
   reg out_alloc;
   reg out_wb;
   reg out_wb_pinned;
+  reg out_wb_command;
+  reg out_wb_own;
   reg [PayloadW-1:0] out_wb_payload;
   reg out_wq_push;
   reg [PayloadW-1:0] out_wq_payload;
@@ -479,28 +771,50 @@ module hic_mcache_bank #(
   reg out_uncorr;
   reg out_err;
   reg [7:0] out_err_code;
+  reg out_command_error;
+
+  // marks a dirty broken entry as a pinned error entry
+  task automatic mark_error;
+    begin
+      out_wq_push    = 1'b1;
+      out_wq_payload = raw_error_payload;
+      out_wb         = 1'b1;
+      out_wb_pinned  = 1'b1;
+      out_wb_payload = raw_error_payload;
+      out_pin        = 1'b1;
+      out_uncorr     = 1'b1;
+      out_err        = 1'b1;
+    end
+  endtask
 
   always @(*) begin
-    out_dispatch     = 1'b0;
-    out_kind         = `HIC_LK_OK;
-    out_park         = 1'b0;
-    out_park_mode    = ParkReady;
-    out_park_handler = merge_handler;
-    out_alloc        = 1'b0;
-    out_wb           = 1'b0;
-    out_wb_pinned    = 1'b0;
-    out_wb_payload   = good_payload;
-    out_wq_push      = 1'b0;
-    out_wq_payload   = good_payload;
-    out_invalidate   = 1'b0;
-    out_pin          = 1'b0;
-    out_touch        = 1'b0;
-    out_corr         = 1'b0;
-    out_uncorr       = 1'b0;
-    out_err          = 1'b0;
-    out_err_code     = `HIC_EC_META_UNC;
+    out_dispatch      = 1'b0;
+    out_kind          = `HIC_LK_OK;
+    out_miss          = 1'b0;
+    out_park          = 1'b0;
+    out_park_mode     = ParkReady;
+    out_park_handler  = merge_handler;
+    out_retry         = 1'b0;
+    out_retry_ready   = 1'b0;
+    out_alloc         = 1'b0;
+    out_wb            = 1'b0;
+    out_wb_pinned     = 1'b0;
+    out_wb_command    = 1'b0;
+    out_wb_own        = 1'b0;
+    out_wb_payload    = good_payload;
+    out_wq_push       = 1'b0;
+    out_wq_payload    = good_payload;
+    out_invalidate    = 1'b0;
+    out_pin           = 1'b0;
+    out_touch         = 1'b0;
+    out_corr          = 1'b0;
+    out_uncorr        = 1'b0;
+    out_err           = 1'b0;
+    out_err_code      = `HIC_EC_META_UNC;
+    out_command_error = 1'b0;
 
-    if (is_lookup && !normal) begin
+    // host lookups and replays
+    if (is_host && !normal) begin
       // replay of a failed fill
       out_dispatch = 1'b1;
       out_kind     = s3_kind_reg;
@@ -524,62 +838,143 @@ module hic_mcache_bank #(
         // and the entry turns into a pinned error entry when room allows.
         out_dispatch = 1'b1;
         out_kind     = `HIC_LK_UNCORR;
-        if (can_mark) begin
-          out_wq_push    = 1'b1;
-          out_wq_payload = raw_error_payload;
-          out_wb         = 1'b1;
-          out_wb_pinned  = 1'b1;
-          out_wb_payload = raw_error_payload;
-          out_pin        = 1'b1;
-          out_uncorr     = 1'b1;
-          out_err        = 1'b1;
-        end
+        if (can_mark) mark_error();
       end
     end else if (normal) begin
-      if (merge_hit) begin
-        out_park      = 1'b1;
-        out_park_mode = ParkWait;
-      end else if (&s3_pinned) begin
-        out_dispatch = 1'b1;
-        out_kind     = `HIC_LK_PINNED;
-        out_err      = 1'b1;
-        out_err_code = `HIC_EC_PINNED;
-      end else if (s3_candidates == {Ways{1'b0}}) begin
-        out_park      = 1'b1;
-        out_park_mode = ParkRetry;
-      end else if (!victim_legal) begin
-        out_park = 1'b1;
-        out_park_mode = s3_in_buffer[way] ? ParkRetry : ParkReady;
-      end else if (s3_valid[way] && s3_dirty[way]) begin
-        // write the dirty victim back before it can be replaced
-        out_park      = 1'b1;
-        out_park_mode = ParkRetry;
-        if (broken) begin
-          if (can_mark) begin
-            out_park_mode  = ParkReady;
-            out_wq_push    = 1'b1;
-            out_wq_payload = raw_error_payload;
-            out_wb         = 1'b1;
-            out_wb_pinned  = 1'b1;
-            out_wb_payload = raw_error_payload;
-            out_pin        = 1'b1;
-            out_uncorr     = 1'b1;
-            out_err        = 1'b1;
-          end
-        end else if (s_wbuf_free_valid) begin
-          out_wb = 1'b1;
-        end else begin
-          out_park_mode = ParkReady;
+      out_park      = 1'b1;
+      out_park_mode = ParkRetry;
+      case (miss_outcome)
+        MissJoin:      out_park_mode = ParkWait;
+        MissPinned: begin
+          out_park     = 1'b0;
+          out_dispatch = 1'b1;
+          out_kind     = `HIC_LK_PINNED;
+          out_err      = 1'b1;
+          out_err_code = `HIC_EC_PINNED;
         end
-      end else if (s_handler_free_valid) begin
-        out_park         = 1'b1;
-        out_park_mode    = ParkWait;
-        out_park_handler = s_handler_free;
-        out_alloc        = 1'b1;
-        out_invalidate   = 1'b1;
+        MissAgain:     out_park_mode = ParkReady;
+        MissWriteBack: out_wb = 1'b1;
+        MissBroken: begin
+          // a pinned entry that lives only in the write-back buffer
+          out_park     = 1'b0;
+          out_dispatch = 1'b1;
+        end
+        MissMark: begin
+          out_park_mode = ParkReady;
+          mark_error();
+        end
+        MissFill: begin
+          out_park_mode    = ParkWait;
+          out_park_handler = s_handler_free;
+          out_alloc        = 1'b1;
+          out_invalidate   = 1'b1;
+        end
+        default:       out_park_mode = ParkRetry;
+      endcase
+    end
+
+    // lock acquisitions and commits
+    if (is_migration && hit_now) begin
+      if (clean_data || repairable) begin
+        out_dispatch = 1'b1;
+        out_touch    = 1'b1;
+        if (repairable && wq_room) begin
+          out_wq_push = 1'b1;
+          out_corr    = 1'b1;
+        end
+      end else if (!s3_dirty[way]) begin
+        out_invalidate  = 1'b1;
+        out_uncorr      = 1'b1;
+        out_retry       = 1'b1;
+        out_retry_ready = 1'b1;
       end else begin
-        out_park      = 1'b1;
-        out_park_mode = ParkRetry;
+        out_dispatch = 1'b1;
+        out_kind     = `HIC_LK_UNCORR;
+        if (can_mark) mark_error();
+      end
+    end else if (is_migration) begin
+      out_retry = 1'b1;
+      case (miss_outcome)
+        MissJoin: begin
+          out_retry    = 1'b0;
+          out_dispatch = 1'b1;
+          out_miss     = 1'b1;
+        end
+        MissPinned: begin
+          out_retry    = 1'b0;
+          out_dispatch = 1'b1;
+          out_kind     = `HIC_LK_PINNED;
+        end
+        MissAgain:     out_retry_ready = 1'b1;
+        MissWriteBack: out_wb = 1'b1;
+        MissBroken: begin
+          out_retry    = 1'b0;
+          out_dispatch = 1'b1;
+        end
+        MissMark: begin
+          out_retry_ready = 1'b1;
+          mark_error();
+        end
+        MissFill: begin
+          out_retry      = 1'b0;
+          out_dispatch   = 1'b1;
+          out_miss       = 1'b1;
+          out_alloc      = 1'b1;
+          out_invalidate = 1'b1;
+        end
+        default:       out_retry_ready = 1'b0;
+      endcase
+    end
+
+    // releases never need the entry
+    if (is_release) begin
+      out_dispatch = 1'b1;
+    end
+
+    // heat updates are dropped unless the entry is here and readable
+    if (is_heat && hit_now && (clean_data || repairable)) begin
+      out_dispatch = 1'b1;
+      if (repairable && wq_room) begin
+        out_wq_push = 1'b1;
+        out_corr    = 1'b1;
+      end
+    end
+
+    // INIT of one page: drop the cached copy, write zeros behind older copies
+    if (is_init) begin
+      if ((hit_now && s3_pinned[way]) || buffer_own_pinned) begin
+        out_command_error = 1'b1;
+      end else if (merge_hit || buffer_page_hit) begin
+        out_retry = 1'b1;
+      end else if (!s_wbuf_free_valid) begin
+        out_retry       = 1'b1;
+        out_retry_ready = 1'b1;
+      end else begin
+        out_wb         = 1'b1;
+        out_wb_command = 1'b1;
+        out_wb_own     = 1'b1;
+        out_wb_payload = {PayloadW{1'b0}};
+        out_invalidate = hit_now;
+      end
+    end
+
+    // FLUSH of one way, which stays cached
+    if (is_flush && s3_valid[way] && s3_dirty[way] && !s3_in_buffer[way]) begin
+      if (s3_pinned[way]) begin
+        out_command_error = 1'b1;
+      end else if (broken) begin
+        out_command_error = 1'b1;
+        if (can_mark) begin
+          mark_error();
+        end else begin
+          out_retry = 1'b1;
+        end
+      end else if (s_wbuf_free_valid) begin
+        out_wb         = 1'b1;
+        out_wb_command = 1'b1;
+      end else begin
+        out_retry       = 1'b1;
+        out_retry_ready = 1'b1;
       end
     end
   end
@@ -588,13 +983,22 @@ module hic_mcache_bank #(
   assign dp_tag = s3_tag_reg;
   assign dp_line = s3_line_reg;
   assign dp_kind = out_kind;
-  assign dp_entry = fwd_hit ? fwd_payload : s3_raw_payload;
+  // Host requests take the raw entry for timing, operations the corrected one.
+  assign dp_entry = (!hit_now && buffer_own_pinned) ? raw_error_payload : fwd_hit ? fwd_payload :
+      is_host ? s3_raw_payload : s3_payload;
+  assign dp_op = is_host ? CodeHost : s3_code_reg;
+  assign dp_ctx = s3_ctx_reg;
+  assign dp_mkind = s3_mkind_reg;
+  assign dp_new = s3_new_reg;
+  assign dp_miss = out_miss;
+  assign dp_full = s3_full_reg;
 
   assign m_park_valid = out_park;
   assign m_park_mode = out_park_mode;
   assign m_park_handler = out_park_handler;
   assign m_park_line = s3_line_reg;
   assign m_park_tag = s3_tag_reg;
+  assign m_park_full = s3_full_reg;
 
   assign m_alloc_valid = out_alloc;
   assign m_alloc_page = s3_page;
@@ -602,11 +1006,20 @@ module hic_mcache_bank #(
   assign m_release_valid = is_fill;
   assign m_release_handler = s3_handler_reg;
 
+  assign m_fe_valid = is_fill;
+  assign m_fe_page = s3_page;
+
   assign m_wb_valid = out_wb;
-  assign m_wb_page = s3_victim_page;
+  assign m_wb_page = out_wb_own ? s3_page : s3_victim_page;
   assign m_wb_way = way;
   assign m_wb_payload = out_wb_payload;
   assign m_wb_pinned = out_wb_pinned;
+  assign m_wb_command = out_wb_command;
+  assign m_wb_no_way = out_wb_own;
+
+  assign m_rewrite_valid = dw_valid;
+  assign m_rewrite_set = target_set_reg;
+  assign m_rewrite_way = target_way_reg;
 
   assign m_hit = s3_first_reg && normal && hit_now;
   assign m_miss = s3_first_reg && normal && !hit_now;
@@ -624,41 +1037,99 @@ module hic_mcache_bank #(
     23'd0,
     out_err_code == `HIC_EC_META_UNC
   };
+  assign m_host_dispatch = out_dispatch && is_host;
+  assign m_command_error = out_command_error;
+  assign m_command_busy = (retry_valid_reg && command_code(
+      retry_code_reg
+  )) || ((s2_op_reg == OpLookup) && command_code(
+      s2_code_reg
+  )) || (is_request && command_code(
+      s3_code_reg
+  ));
+
+  // --------------------------------------------------------------------------
+  // Dispatch target and retry slot
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      target_set_reg <= {SetW{1'b0}};
+      target_way_reg <= {WayW{1'b0}};
+    end else if (out_dispatch) begin
+      target_set_reg <= s3_set;
+      target_way_reg <= way;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retry_valid_reg <= 1'b0;
+      retry_ready_reg <= 1'b0;
+      retry_code_reg  <= CodeHost;
+      retry_line_reg  <= {LineW{1'b0}};
+      retry_ctx_reg   <= {CtxW{1'b0}};
+      retry_kind_reg  <= {KindW{1'b0}};
+      retry_way_reg   <= {WayW{1'b0}};
+    end else begin
+      if (retry_go) begin
+        retry_valid_reg <= 1'b0;
+      end else if (retry_valid_reg && s_wake) begin
+        retry_ready_reg <= 1'b1;
+      end
+      if (out_retry) begin
+        retry_valid_reg <= 1'b1;
+        retry_ready_reg <= out_retry_ready || s_wake;
+        retry_code_reg  <= s3_code_reg;
+        retry_line_reg  <= s3_line_reg;
+        retry_ctx_reg   <= s3_ctx_reg;
+        retry_kind_reg  <= s3_mkind_reg;
+        retry_way_reg   <= way;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_retry) retry_new_reg <= s3_new_reg;
+  end
 
   // --------------------------------------------------------------------------
   // Write queue
   // --------------------------------------------------------------------------
   hic_mcache_wq u_wq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_push_valid   (out_wq_push),
-      .s_push_set     (s3_set),
-      .s_push_way     (way),
-      .s_push_payload (out_wq_payload),
-      .s_pin_valid    (s_pin_valid),
-      .s_pin_set      (s_pin_set),
-      .s_pin_way      (s_pin_way),
-      .s_pin_payload  (s_pin_payload),
-      .s_pin_ready    (s_pin_ready),
-      .m_room         (wq_room),
-      .m_head_valid   (wq_head_valid),
-      .m_head_set     (wq_head_set),
-      .m_head_way     (wq_head_way),
-      .m_head_codeword(wq_codeword),
-      .s_issue        (wq_issue),
-      .s_pop          (wq_pop),
-      .s_lookup_set   (s3_set),
-      .s_lookup_way   (way),
-      .m_fwd_hit      (fwd_hit),
-      .m_fwd_payload  (fwd_payload),
-      .m_busy         (wq_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_push_valid    (out_wq_push),
+      .s_push_set      (s3_set),
+      .s_push_way      (way),
+      .s_push_payload  (out_wq_payload),
+      .s_pin_valid     (s_pin_valid),
+      .s_pin_set       (s_pin_set),
+      .s_pin_way       (s_pin_way),
+      .s_pin_payload   (s_pin_payload),
+      .s_pin_ready     (s_pin_ready),
+      .s_update_valid  (dw_valid),
+      .s_update_set    (target_set_reg),
+      .s_update_way    (target_way_reg),
+      .s_update_payload(dw_entry),
+      .m_room          (wq_room),
+      .m_head_valid    (wq_head_valid),
+      .m_head_set      (wq_head_set),
+      .m_head_way      (wq_head_way),
+      .m_head_codeword (wq_codeword),
+      .s_issue         (wq_issue),
+      .s_pop           (wq_pop),
+      .s_lookup_set    (s3_set),
+      .s_lookup_way    (way),
+      .m_fwd_hit       (wq_fwd_hit),
+      .m_fwd_payload   (wq_fwd_payload),
+      .m_busy          (wq_busy)
   );
 
   // --------------------------------------------------------------------------
   // Way state update
   // --------------------------------------------------------------------------
   // A completed write-back is applied before the stage 3 update, so a pin
-  // made by stage 3 in the same cycle wins.
+  // made by stage 3 in the same cycle wins, and an entry write of the same
+  // cycle leaves the way dirty.
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg  <= {(Sets * Ways) {1'b0}};
@@ -669,6 +1140,9 @@ module hic_mcache_bank #(
       if (s_clean_valid) begin
         dirty_reg[{s_clean_set, s_clean_way}]  <= 1'b0;
         pinned_reg[{s_clean_set, s_clean_way}] <= 1'b0;
+      end
+      if (dw_valid) begin
+        dirty_reg[{target_set_reg, target_way_reg}] <= 1'b1;
       end
       if (s_pin_ready) begin
         pinned_reg[{s_pin_set, s_pin_way}] <= 1'b1;
@@ -693,15 +1167,34 @@ module hic_mcache_bank #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
-  assign m_busy           = (s2_op_reg != OpNone) || (s3_op_reg != OpNone) || wq_busy;
-  assign m_hit_ways       = (s2_op_reg == OpLookup) ? s2_hit_ways : {Ways{1'b0}};
-  assign m_fill_in_s2     = tag_write;
-  assign m_lookup_admit   = (s1_op == OpLookup);
+  assign m_walk_valid = valid_reg[s_walk_set*Ways+:Ways];
+  assign m_walk_dirty = dirty_reg[s_walk_set*Ways+:Ways];
+  assign m_walk_pinned = pinned_reg[s_walk_set*Ways+:Ways];
+
+  assign m_busy = (s2_op_reg != OpNone) || (s3_op_reg != OpNone) || wq_busy || retry_valid_reg;
+  assign m_hit_ways = (s2_op_reg == OpLookup) ? s2_hit_ways : {Ways{1'b0}};
+  assign m_fill_in_s2 = tag_write;
+  assign m_lookup_admit = (s1_op == OpLookup);
   assign m_fill_overwrite = is_fill && s3_valid[way];
 
   // --------------------------------------------------------------------------
   // Functions
   // --------------------------------------------------------------------------
+  function automatic slotted;
+    input [CodeW-1:0] code;
+    begin
+      slotted = (code == CodeAcquire) || (code == CodeCommit) || (code == CodeInit) ||
+          (code == CodeFlush);
+    end
+  endfunction
+
+  function automatic command_code;
+    input [CodeW-1:0] code;
+    begin
+      command_code = (code == CodeInit) || (code == CodeFlush);
+    end
+  endfunction
+
   function automatic [WayW-1:0] way_index;
     input [Ways-1:0] ways;
     integer position;

@@ -19,6 +19,7 @@ module hic_mcache_park #(
     input wire [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] s_park_handler,
     input wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] s_park_line,
     input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] s_park_tag,
+    input wire [               `HIC_MC_BANKS-1:0] s_park_full,
 
     // handler released by a fill
     input wire                      s_fill_release_valid,
@@ -37,6 +38,7 @@ module hic_mcache_park #(
     output reg  [`HIC_MC_BANKS*`HIC_LINE_W-1:0] m_rp_line,
     output reg  [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] m_rp_tag,
     output reg  [  `HIC_MC_BANKS*`HIC_LK_W-1:0] m_rp_kind,
+    output reg  [            `HIC_MC_BANKS-1:0] m_rp_full,
     input  wire [            `HIC_MC_BANKS-1:0] s_rp_grant,
 
     // status
@@ -72,6 +74,7 @@ module hic_mcache_park #(
   reg [`HIC_LK_W-1:0] kind_reg[0:DEPTH-1];
   reg [LineW-1:0] line_reg[0:DEPTH-1];
   reg [TagW-1:0] tag_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] full_reg;
 
   // --------------------------------------------------------------------------
   // Free slot assignment
@@ -113,6 +116,7 @@ module hic_mcache_park #(
       m_rp_line[bank*LineW+:LineW] = line_reg[replay_slot[bank]];
       m_rp_tag[bank*TagW+:TagW] = tag_reg[replay_slot[bank]];
       m_rp_kind[bank*`HIC_LK_W+:`HIC_LK_W] = kind_reg[replay_slot[bank]];
+      m_rp_full[bank] = full_reg[replay_slot[bank]];
     end
   end
 
@@ -183,6 +187,7 @@ module hic_mcache_park #(
       if (s_park_valid[bank]) begin
         line_reg[assigned[bank]] <= s_park_line[bank*LineW+:LineW];
         tag_reg[assigned[bank]]  <= s_park_tag[bank*TagW+:TagW];
+        full_reg[assigned[bank]] <= s_park_full[bank];
       end
     end
   end
@@ -197,7 +202,7 @@ module hic_mcache_park #(
     count = {CountW{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       count = count + {{(CountW - 1) {1'b0}}, valid_reg[slot]};
-      waiting[slot] = valid_reg[slot] && (mode_reg[slot] == ParkWait);
+      waiting[slot] = valid_reg[slot] && (mode_reg[slot] != ParkReady);
     end
   end
 

@@ -19,9 +19,18 @@ module hic_mcache_wbuf #(
     input  wire [ `HIC_MC_WAY_W-1:0] s_alloc_way,
     input  wire [`HIC_PAYLOAD_W-1:0] s_alloc_payload,
     input  wire                      s_alloc_pinned,
+    input  wire                      s_alloc_command,
+    input  wire                      s_alloc_no_way,
+
+    // ways rewritten while their write-back may be in flight
+    input wire [              `HIC_MC_BANKS-1:0] s_rewrite_valid,
+    input wire [`HIC_MC_BANKS*`HIC_MC_SET_W-1:0] s_rewrite_set,
+    input wire [`HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_rewrite_way,
 
     // buffer table
     output wire [              `HIC_MC_WBUF-1:0] m_active,
+    output wire [              `HIC_MC_WBUF-1:0] m_has_way,
+    output wire [              `HIC_MC_WBUF-1:0] m_pinned,
     output wire [  `HIC_MC_WBUF*`HIC_PAGE_W-1:0] m_page,
     output wire [`HIC_MC_WBUF*`HIC_MC_WAY_W-1:0] m_way,
 
@@ -53,7 +62,12 @@ module hic_mcache_wbuf #(
     output wire                  m_wb,
     output wire                  m_err_valid,
     output wire [`HIC_ERR_W-1:0] m_err_rec,
-    output wire                  m_busy
+    output wire                  m_busy,
+
+    // range command writes
+    output wire m_command_busy,
+    output wire m_command_ok,
+    output wire m_command_fail
 );
 
   // --------------------------------------------------------------------------
@@ -88,6 +102,9 @@ module hic_mcache_wbuf #(
   reg [Buffers-1:0] pinned_reg;
   reg [Buffers-1:0] error_reg;
   reg [Buffers-1:0] logged_reg;
+  reg [Buffers-1:0] has_way_reg;
+  reg [Buffers-1:0] command_reg;
+  reg [Buffers-1:0] stale_reg;
 
   reg [Buffers-1:0] active;
   reg [Buffers-1:0] send_ready;
@@ -109,7 +126,9 @@ module hic_mcache_wbuf #(
     end
   end
 
-  assign m_active = active;
+  assign m_active  = active;
+  assign m_has_way = has_way_reg;
+  assign m_pinned  = pinned_reg;
 
   reg [BufferW-1:0] free_pick;
   reg [BufferW-1:0] send_pick;
@@ -222,7 +241,9 @@ module hic_mcache_wbuf #(
   wire response_hit = mbr_valid && (mbr_src[`HIC_DSRC_W-1:BufferW] == `HIC_MSRC_WBUF);
   wire [BufferW-1:0] response_index = mbr_src[BufferW-1:0];
   wire response_ok = !mbr_resp[1];
-  wire clean_done = response_hit && response_ok;
+  wire response_done = response_hit && response_ok;
+  // A way rewritten after its payload was taken stays dirty.
+  wire clean_done = response_done && has_way_reg[response_index] && !stale_reg[response_index];
   wire [PageW-1:0] done_page = page_reg[response_index];
   wire retry_failed = response_hit && !response_ok && retried_reg[response_index];
 
@@ -270,6 +291,24 @@ module hic_mcache_wbuf #(
   assign m_clean_set   = done_page[2+:SetW];
   assign m_clean_way   = way_reg[response_index];
 
+  // rewrites of ways in the buffer
+  reg [Buffers-1:0] rewritten;
+  integer bank;
+
+  always @(*) begin
+    rewritten = {Buffers{1'b0}};
+    for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
+      for (bank = 0; bank < Banks; bank = bank + 1) begin
+        if (s_rewrite_valid[bank] && active[buffer] && has_way_reg[buffer] &&
+            (page_reg[buffer][`HIC_MC_BANK_W-1:0] == bank[`HIC_MC_BANK_W-1:0]) &&
+            (page_reg[buffer][2+:SetW] == s_rewrite_set[bank*SetW+:SetW]) &&
+            (way_reg[buffer] == s_rewrite_way[bank*WayW+:WayW])) begin
+          rewritten[buffer] = 1'b1;
+        end
+      end
+    end
+  end
+
   // retry tick
   reg [TimerW-1:0] timer_reg;
   wire tick = (timer_reg == {TimerW{1'b1}});
@@ -291,12 +330,16 @@ module hic_mcache_wbuf #(
       pinned_reg  <= {Buffers{1'b0}};
       error_reg   <= {Buffers{1'b0}};
       logged_reg  <= {Buffers{1'b0}};
+      has_way_reg <= {Buffers{1'b0}};
+      command_reg <= {Buffers{1'b0}};
+      stale_reg   <= {Buffers{1'b0}};
       for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
         state_reg[buffer] <= StateIdle;
         page_reg[buffer]  <= {PageW{1'b0}};
         way_reg[buffer]   <= {WayW{1'b0}};
       end
     end else begin
+      stale_reg <= stale_reg | rewritten;
       for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
         if ((state_reg[buffer] == StateHold) && tick) begin
           state_reg[buffer] <= StateSend;
@@ -310,6 +353,9 @@ module hic_mcache_wbuf #(
         pinned_reg[free_pick]  <= s_alloc_pinned;
         error_reg[free_pick]   <= 1'b0;
         logged_reg[free_pick]  <= 1'b0;
+        has_way_reg[free_pick] <= !s_alloc_no_way;
+        command_reg[free_pick] <= s_alloc_command;
+        stale_reg[free_pick]   <= 1'b0;
       end
       if (read_send) begin
         state_reg[send_pick] <= StateWait;
@@ -318,7 +364,8 @@ module hic_mcache_wbuf #(
         state_reg[pin_index_reg] <= StateHold;
       end
       if (retry_failed) begin
-        logged_reg[response_index] <= 1'b1;
+        logged_reg[response_index]  <= 1'b1;
+        command_reg[response_index] <= 1'b0;
       end
       if (response_hit) begin
         if (response_ok) begin
@@ -326,6 +373,12 @@ module hic_mcache_wbuf #(
         end else if (!retried_reg[response_index]) begin
           state_reg[response_index]   <= StateSend;
           retried_reg[response_index] <= 1'b1;
+        end else if (!has_way_reg[response_index]) begin
+          // An entry with no cached way has nothing to pin in its bank, so it
+          // stays here in the error state and keeps its periodic retry.
+          state_reg[response_index]  <= StateHold;
+          pinned_reg[response_index] <= 1'b1;
+          error_reg[response_index]  <= 1'b1;
         end else if (!pinned_reg[response_index]) begin
           // The DRAM copy is stale from now on, so the cached entry becomes
           // an error entry and stays pinned until a later write succeeds.
@@ -344,7 +397,7 @@ module hic_mcache_wbuf #(
   // --------------------------------------------------------------------------
   // Only the failure of the first retry is logged, to avoid a record every
   // retry period while DRAM keeps failing.
-  assign m_wake = clean_done || pin_taken;
+  assign m_wake = response_done || pin_taken;
   assign m_err_valid = retry_failed && !logged_reg[response_index];
   // A write-back has no host request, so the host fields and info stay zero.
   assign m_err_rec = {
@@ -359,5 +412,9 @@ module hic_mcache_wbuf #(
   };
 
   assign m_busy = (|active) || mw_valid_reg || pin_valid_reg || read_valid_reg;
+
+  assign m_command_busy = |(active & command_reg);
+  assign m_command_ok = response_done && command_reg[response_index];
+  assign m_command_fail = retry_failed && command_reg[response_index];
 
 endmodule

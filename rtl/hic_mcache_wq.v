@@ -21,6 +21,12 @@ module hic_mcache_wq (
     input  wire [`HIC_PAYLOAD_W-1:0] s_pin_payload,
     output wire                      s_pin_ready,
 
+    // entry rewritten by the lock table, replaces a queued older write
+    input wire                      s_update_valid,
+    input wire [ `HIC_MC_SET_W-1:0] s_update_set,
+    input wire [ `HIC_MC_WAY_W-1:0] s_update_way,
+    input wire [`HIC_PAYLOAD_W-1:0] s_update_payload,
+
     // head, issued into the pipeline and popped at its data write
     output wire                     m_room,
     output wire                     m_head_valid,
@@ -108,6 +114,15 @@ module hic_mcache_wq (
     end
   end
 
+  // A queued write of a way that the lock table rewrites would land after
+  // the rewrite, so it takes the new payload instead.
+  wire [1:0] update_hit;
+
+  assign update_hit[0] = s_update_valid && valid_reg[0] && (set_reg[0] == s_update_set) &&
+      (way_reg[0] == s_update_way);
+  assign update_hit[1] = s_update_valid && valid_reg[1] && (set_reg[1] == s_update_set) &&
+      (way_reg[1] == s_update_way);
+
   // storage
   always @(posedge clk) begin
     if (push_to_head) begin
@@ -117,12 +132,16 @@ module hic_mcache_wq (
     end else if (s_pop) begin
       set_reg[0]     <= set_reg[1];
       way_reg[0]     <= way_reg[1];
-      payload_reg[0] <= payload_reg[1];
+      payload_reg[0] <= update_hit[1] ? s_update_payload : payload_reg[1];
+    end else if (update_hit[0]) begin
+      payload_reg[0] <= s_update_payload;
     end
     if (push_to_tail) begin
       set_reg[1]     <= push_set;
       way_reg[1]     <= push_way;
       payload_reg[1] <= push_payload;
+    end else if (update_hit[1]) begin
+      payload_reg[1] <= s_update_payload;
     end
   end
 

@@ -19,7 +19,40 @@ module hic_mcache_chk #(
 
     input logic [            `HIC_MC_BANKS-1:0] dp_valid,
     input logic [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
+    input logic [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] dp_tag,
+    input logic [  `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
+    input logic [  `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    input logic [            `HIC_MC_BANKS-1:0] dp_miss,
+    input logic [            `HIC_MC_BANKS-1:0] dp_full,
     input logic [            `HIC_MC_BANKS-1:0] dp_ready,
+    input logic [            `HIC_MC_BANKS-1:0] dw_valid,
+
+    // operation, replay and heat lanes
+    input logic [               `HIC_MC_BANKS-1:0] lr_valid,
+    input logic [               `HIC_MC_BANKS-1:0] lr_ready,
+    input logic [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] lr_line,
+    input logic [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] lr_tag,
+    input logic [               `HIC_MC_BANKS-1:0] mo_valid,
+    input logic [               `HIC_MC_BANKS-1:0] mo_ready,
+    input logic [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
+    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
+    input logic [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
+    input logic [               `HIC_MC_BANKS-1:0] ho_valid,
+    input logic [               `HIC_MC_BANKS-1:0] ho_ready,
+    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] ho_page,
+    input logic [               `HIC_MC_BANKS-1:0] cq_valid,
+    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
+    input logic [               `HIC_MC_BANKS-1:0] fe_valid,
+    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+
+    // range commands
+    input logic                   mc_cmd_valid,
+    input logic                   mc_cmd_ready,
+    input logic                   mc_cmd_flush,
+    input logic [`HIC_PAGE_W-1:0] mc_cmd_page,
+    input logic [`HIC_PAGE_W-1:0] mc_cmd_count,
+    input logic                   mc_cmd_done,
+    input logic                   command_busy,
 
     input logic                   mr_valid,
     input logic                   mr_ready,
@@ -41,6 +74,8 @@ module hic_mcache_chk #(
     input logic [$clog2(PARK_DEPTH+1)-1:0] inside_reg,
     input logic [$clog2(PARK_DEPTH+1)-1:0] park_count,
     input logic [          PARK_DEPTH-1:0] park_occupied,
+    input logic [          PARK_DEPTH-1:0] park_waiting,
+    input logic [       `HIC_MC_BANKS-1:0] retry_waiting,
     input logic [       `HIC_MC_BANKS-1:0] park_valid,
     input logic [       `HIC_MC_BANKS-1:0] park_slot_valid,
 
@@ -74,6 +109,9 @@ module hic_mcache_chk #(
   localparam integer HandlerW = `HIC_MC_MSHR_W;
   localparam integer Ways = `HIC_MC_WAYS;
 
+  localparam integer CodeW = `HIC_OP_W;
+  localparam integer PayloadW = `HIC_PAYLOAD_W;
+
   // only the bank bits of each dispatched line are checked
   wire unused_line = ^dp_line;
 
@@ -95,6 +133,93 @@ module hic_mcache_chk #(
       ));
     end
   endgenerate
+
+  for (genvar lane = 0; lane < Banks; lane = lane + 1) begin : g_lane_hold
+    a_lr_hold :
+    assert property (lr_valid[lane] && !lr_ready[lane] |=> lr_valid[lane] && $stable(
+        lr_line[lane*LineW+:LineW]
+    ) && $stable(
+        lr_tag[lane*TagW+:TagW]
+    ));
+
+    a_mo_hold :
+    assert property (mo_valid[lane] && !mo_ready[lane] |=> mo_valid[lane] && $stable(
+        mo_code[lane*CodeW+:CodeW]
+    ) && $stable(
+        mo_page[lane*PageW+:PageW]
+    ) && $stable(
+        mo_entry[lane*PayloadW+:PayloadW]
+    ));
+
+    a_ho_hold :
+    assert property (ho_valid[lane] && !ho_ready[lane] |=> ho_valid[lane] && $stable(
+        ho_page[lane*PageW+:PageW]
+    ));
+
+    // every lane carries the pages of its own bank
+    a_mo_lane_bank :
+    assert property (mo_valid[lane] |-> mo_page[lane*PageW+:`HIC_MC_BANK_W] == lane);
+
+    a_ho_lane_bank :
+    assert property (ho_valid[lane] |-> ho_page[lane*PageW+:`HIC_MC_BANK_W] == lane);
+
+    a_lr_lane_bank :
+    assert property (lr_valid[lane] |->
+                     lr_line[lane*LineW+`HIC_LINE_IN_PAGE_W+:`HIC_MC_BANK_W] == lane);
+
+    a_cq_lane_bank :
+    assert property (cq_valid[lane] |-> cq_page[lane*PageW+:`HIC_MC_BANK_W] == lane);
+
+    a_fe_lane_bank :
+    assert property (fe_valid[lane] |-> fe_page[lane*PageW+:`HIC_MC_BANK_W] == lane);
+
+    // one request a cycle leaves stage 1 of a bank
+    a_one_admission :
+    assert property ($onehot0({lr_ready[lane], mo_ready[lane], ho_ready[lane]}));
+
+    a_ready_needs_valid :
+    assert property ((lr_ready[lane] -> lr_valid[lane]) && (mo_ready[lane] -> mo_valid[lane]) &&
+                     (ho_ready[lane] -> ho_valid[lane]));
+
+    // dispatched codes and flags
+    a_dp_op_legal :
+    assert property (dp_valid[lane] |-> dp_op[lane*CodeW+:CodeW] <= `HIC_OP_HEAT);
+
+    a_dp_miss_op :
+    assert property (dp_valid[lane] && dp_miss[lane] |->
+                     (dp_op[lane*CodeW+:CodeW] == `HIC_OP_ACQUIRE) ||
+                     (dp_op[lane*CodeW+:CodeW] == `HIC_OP_COMMIT));
+
+    a_dp_full_write :
+    assert property (dp_valid[lane] && dp_full[lane] |->
+                     (dp_op[lane*CodeW+:CodeW] == `HIC_OP_HOST) &&
+                     dp_tag[lane*TagW+`HIC_TAG_WRITE]);
+
+    // an entry write names the way of a dispatch that found its entry
+    a_dw_after_hit :
+    assert property (dw_valid[lane] |-> $past(
+        dp_valid[lane] && !dp_miss[lane] && (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] == `HIC_LK_OK) &&
+            (dp_op[lane*CodeW+:CodeW] != `HIC_OP_RELEASE)
+    ));
+  end
+
+  a_cmd_hold :
+  assert property (mc_cmd_valid && !mc_cmd_ready |=> mc_cmd_valid && $stable(
+      mc_cmd_flush
+  ) && $stable(
+      mc_cmd_page
+  ) && $stable(
+      mc_cmd_count
+  ));
+
+  a_cmd_done_once :
+  assert property (mc_cmd_done |=> !mc_cmd_done);
+
+  a_cmd_done_busy :
+  assert property (mc_cmd_done |-> command_busy && !mc_cmd_ready);
+
+  a_cmd_start_busy :
+  assert property (mc_cmd_valid && mc_cmd_ready |=> command_busy);
 
   a_mr_hold :
   assert property (mr_valid && !mr_ready |=> mr_valid && $stable(mr_addr) && $stable(mr_src));
@@ -125,7 +250,9 @@ module hic_mcache_chk #(
   // --------------------------------------------------------------------------
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
-                   !rst_n |-> !(|lq_ready) && !(|dp_valid) && !mr_valid && !mw_valid && !err_valid);
+                   !rst_n |-> !(|lq_ready) && !(|dp_valid) && !mr_valid && !mw_valid && !err_valid &&
+                   !(|lr_ready) && !(|mo_ready) && !(|ho_ready) && !(|cq_valid) && !(|fe_valid) &&
+                   !mc_cmd_ready && !mc_cmd_done);
 
   // --------------------------------------------------------------------------
   // Responses match an owner
@@ -208,6 +335,11 @@ module hic_mcache_chk #(
   // --------------------------------------------------------------------------
   // Park buffer
   // --------------------------------------------------------------------------
+  // Every request waiting for a wake-up has a fill or a write-back in flight
+  // whose end will wake it.
+  a_wait_has_event :
+  assert property ((|park_waiting) || (|retry_waiting) |-> (|handler_active) || (|wbuf_active));
+
   a_park_within_inside :
   assert property (park_count <= inside_reg);
 
@@ -246,7 +378,36 @@ bind hic_mcache hic_mcache_chk #(
     .lq_tag             (lq_tag),
     .dp_valid           (dp_valid),
     .dp_line            (dp_line),
+    .dp_tag             (dp_tag),
+    .dp_kind            (dp_kind),
+    .dp_op              (dp_op),
+    .dp_miss            (dp_miss),
+    .dp_full            (dp_full),
     .dp_ready           (dp_ready),
+    .dw_valid           (dw_valid),
+    .lr_valid           (lr_valid),
+    .lr_ready           (lr_ready),
+    .lr_line            (lr_line),
+    .lr_tag             (lr_tag),
+    .mo_valid           (mo_valid),
+    .mo_ready           (mo_ready),
+    .mo_code            (mo_code),
+    .mo_page            (mo_page),
+    .mo_entry           (mo_entry),
+    .ho_valid           (ho_valid),
+    .ho_ready           (ho_ready),
+    .ho_page            (ho_page),
+    .cq_valid           (cq_valid),
+    .cq_page            (cq_page),
+    .fe_valid           (fe_valid),
+    .fe_page            (fe_page),
+    .mc_cmd_valid       (mc_cmd_valid),
+    .mc_cmd_ready       (mc_cmd_ready),
+    .mc_cmd_flush       (mc_cmd_flush),
+    .mc_cmd_page        (mc_cmd_page),
+    .mc_cmd_count       (mc_cmd_count),
+    .mc_cmd_done        (mc_cmd_done),
+    .command_busy       (command_busy),
     .mr_valid           (mr_valid),
     .mr_ready           (mr_ready),
     .mr_addr            (mr_addr),
@@ -265,6 +426,13 @@ bind hic_mcache hic_mcache_chk #(
     .inside_reg         (inside_reg),
     .park_count         (park_count),
     .park_occupied      (park_occupied),
+    .park_waiting       (park_waiting),
+    .retry_waiting      ({
+      g_bank[3].u_bank.retry_valid_reg && !g_bank[3].u_bank.retry_ready_reg,
+      g_bank[2].u_bank.retry_valid_reg && !g_bank[2].u_bank.retry_ready_reg,
+      g_bank[1].u_bank.retry_valid_reg && !g_bank[1].u_bank.retry_ready_reg,
+      g_bank[0].u_bank.retry_valid_reg && !g_bank[0].u_bank.retry_ready_reg
+    }),
     .park_valid         (park_valid),
     .park_slot_valid    (park_slot_valid),
     .handler_active     (handler_active),

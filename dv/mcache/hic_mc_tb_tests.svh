@@ -787,6 +787,491 @@ task automatic test_exokay();
 endtask
 
 // ----------------------------------------------------------------------------
+// Operation helpers
+// ----------------------------------------------------------------------------
+task automatic wait_op(int id, int limit = 5000);
+  int waited;
+  waited = 0;
+  while (!op_done(id) && waited < limit && !test_done) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!op_done(id)) fail($sformatf("operation %0d not finished after %0d cycles", id, limit));
+endtask
+
+function automatic payload_t new_entry(int page);
+  payload_t entry;
+  entry = random_payload();
+  entry[2:0] = 3'($urandom_range(0, 3));
+  return entry;
+endfunction
+
+// Compares the DRAM copy of every page with the reference
+function automatic void check_dram(int pages[$], string what);
+  foreach (pages[i]) begin
+    if (dram_entry(pages[i]) != entry_encode(ref_payload[pages[i]]))
+      fail($sformatf("%s: DRAM copy of page %07x is not its last entry", what, pages[i]));
+  end
+endfunction
+
+function automatic int dirty_pages_now();
+  int count;
+  count = 0;
+  foreach (dirty[page]) if (dirty[page] && !(pinned.exists(page) && pinned[page])) count++;
+  return count;
+endfunction
+
+// Pins the entry of a page by failing both write-backs of its eviction
+task automatic pin_page(int page, int first_way, output int next_way);
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  int waited;
+  inject_error(page, 1);
+  lookup_once(0, page, kind, reads, latency);
+  fail_page_always[page] = 1'b1;
+  evict_until_written(page, 2, first_way, next_way);
+  waited = 0;
+  while (!error_state_now(page) && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (!error_state_now(page)) fail($sformatf("page %07x was not pinned", page));
+  wait_cycles(ERROR_SETTLE);
+endtask
+
+// ----------------------------------------------------------------------------
+// mc_bank_forward: back-to-back operations on one page
+// ----------------------------------------------------------------------------
+task automatic test_mc_bank_forward();
+  int touched[$];
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  int rounds_done;
+  quiet_knobs(20);
+  hold_enable = 1'b1;
+  rounds_done = 0;
+  for (int round = 0; round < 24 && !test_done; round++) begin
+    int page;
+    int bank;
+    int acquire;
+    int commit;
+    int release_id_local;
+    int follow;
+    int stream;
+    payload_t entry;
+    bank = round % LANES;
+    page = make_page(bank, $urandom_range(0, 127), round);
+    touched.push_back(page);
+    lookup_once(bank, page, kind, reads, latency);
+
+    // lookup behind a lock install, held and replayed after the release
+    stream = $urandom_range(0, 3);
+    follow = next_id;
+    acquire = issue_op_then(OP_ACQUIRE, page, '0, stream, host_line(page, $urandom_range(0, 63)),
+                            1'b0, 1'b0);
+    wait_op(acquire);
+    wait_cycles(4);
+    expect_equal("acquire result", op_result[acquire], OR_OK);
+    expect_equal("lookup behind the acquire entered one cycle later",
+                 handshake_of.exists(follow) ? handshake_of[follow] - op_accept_cycle[acquire] : -1,
+                 1);
+    expect_equal("lookup behind the lock install is held", held.exists(page) ?
+                 held[page].size() : 0, 1);
+    release_id_local = issue_op(OP_RELEASE, page);
+    wait_op(release_id_local);
+    drain();
+    expect_equal("held lookup completed after its replay", result_done.exists(follow), 1);
+
+    // heat update behind a commit
+    acquire = issue_op(OP_ACQUIRE, page, 5'(round), 4'd2);
+    wait_op(acquire);
+    entry = new_entry(page);
+    commit = issue_op_then(OP_COMMIT, page, entry, -1, '0, 1'b0, 1'b1);
+    wait_op(commit);
+    wait_cycles(6);
+    expect_equal("commit result", op_result[commit], OR_OK);
+    if (ref_payload[page] != heat_bumped(entry))
+      fail($sformatf("page %07x: heat update behind a commit did not build on the new entry",
+                     page));
+
+    // write behind a demote commit
+    acquire = issue_op(OP_ACQUIRE, page, 5'(round), 4'd2);
+    wait_op(acquire);
+    entry = new_entry(page);
+    follow = next_id;
+    commit = issue_op_then(OP_COMMIT, page, entry, 2 * $urandom_range(0, 1) + 1,
+                           host_line(page, $urandom_range(0, 63)), 1'b1, 1'b0);
+    wait_op(commit);
+    drain();
+    expect_equal("write behind the commit entered one cycle later",
+                 handshake_of.exists(follow) ? handshake_of[follow] - op_accept_cycle[commit] : -1,
+                 1);
+    if (!(result_done.exists(follow) && result_payload[follow] == entry))
+      fail($sformatf("page %07x: write behind a commit did not see the committed entry", page));
+    rounds_done++;
+  end
+
+  // Random operations and lookups on a few pages, at every distance
+  for (int i = 0; i < 3000 && !test_done; i++) begin
+    int page;
+    int choice;
+    page = touched[$urandom_range(0, 7)];
+    choice = $urandom_range(0, 9);
+    while (pending_requests() > 12 && !test_done) @(negedge clk);
+    if (choice < 4) begin
+      void'(issue($urandom_range(0, 3), host_line(page, $urandom_range(0, 63))));
+    end else if (choice < 6) begin
+      void'(issue_op(OP_HEAT, page));
+    end else if (choice < 8) begin
+      if (!lock_ctx.exists(page)) void'(issue_op(OP_ACQUIRE, page, 5'(i), 4'd0));
+    end else if (choice == 8) begin
+      void'(issue_op(OP_COMMIT, page, new_entry(page)));
+    end else begin
+      void'(issue_op(OP_RELEASE, page));
+    end
+    if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 4));
+  end
+  foreach (touched[i]) void'(issue_op(OP_RELEASE, touched[i]));
+  wait_cycles(50);
+  drain();
+  wait_idle();
+
+  // every rewrite reaches DRAM through a FLUSH
+  begin
+    bit [1:0] status;
+    int result;
+    int cycles;
+    run_command(1'b1, 0, 0, status, result, cycles);
+    expect_equal("FLUSH status after forwarding rounds", status, 0);
+    wait_idle();
+    check_dram(touched, "after forwarding and FLUSH");
+  end
+  $display("MEASURE mcache forward %0d rounds, %0d operations dispatched, %0d replays",
+           rounds_done, ops_dispatched, replays_accepted);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// op_miss: operations on entries that are not cached
+// ----------------------------------------------------------------------------
+task automatic test_op_miss();
+  int ids[$];
+  int touched[$];
+  quiet_knobs(40);
+  for (int bank = 0; bank < LANES; bank++) begin
+    int acquire;
+    int commit;
+    int heat;
+    int release_op;
+    int joined;
+    int lookup;
+    int page;
+    payload_t entry;
+
+    // ACQUIRE misses, joins nothing, and succeeds after the fill event
+    page = make_page(bank, $urandom_range(0, 127), 1);
+    acquire = issue_op(OP_ACQUIRE, page, 5'(bank), 4'd2);
+    wait_op(acquire);
+    expect_equal("acquire after a miss", op_result[acquire], OR_OK);
+    expect_equal("dispatches of a missing acquire", op_dispatch_count[acquire], 2);
+    expect_equal("fill events of the acquired page", fe_count.exists(page) ? fe_count[page] : 0,
+                 1);
+    expect_equal("metadata reads of the acquired page", reads_of_page(page), 1);
+    release_op = issue_op(OP_RELEASE, page);
+    wait_op(release_op);
+
+    // COMMIT misses, fills first, then writes
+    page = make_page(bank, $urandom_range(0, 127), 2);
+    touched.push_back(page);
+    entry = new_entry(page);
+    commit = issue_op(OP_COMMIT, page, '0, '0, entry);
+    wait_op(commit);
+    expect_equal("commit after a miss", op_result[commit], OR_OK);
+    expect_equal("dispatches of a missing commit", op_dispatch_count[commit], 2);
+    wait_cycles(4);
+    if (ref_payload[page] != entry) fail("commit after a miss did not write its entry");
+
+    // HEAT that misses is dropped and fills nothing
+    page = make_page(bank, $urandom_range(0, 127), 3);
+    heat = issue_op(OP_HEAT, page);
+    wait_op(heat);
+    expect_equal("heat update of an uncached page", op_result[heat], OR_DROPPED);
+    expect_equal("metadata reads of a dropped heat update", reads_of_page(page), 0);
+
+    // RELEASE never needs the entry
+    page = make_page(bank, $urandom_range(0, 127), 4);
+    release_op = issue_op(OP_RELEASE, page);
+    wait_op(release_op);
+    expect_equal("release of an uncached page", op_result[release_op], OR_OK);
+    expect_equal("metadata reads of a release", reads_of_page(page), 0);
+
+    // an ACQUIRE behind a lookup joins its fill
+    page = make_page(bank, $urandom_range(0, 127), 5);
+    lookup = issue(bank, host_line(page, 0));
+    wait_cycles(6);
+    joined = issue_op(OP_ACQUIRE, page, 5'(bank + 4), 4'd0);
+    wait_op(joined);
+    drain();
+    expect_equal("acquire that joined a fill", op_result[joined], OR_OK);
+    expect_equal("metadata reads of a joined fill", reads_of_page(page), 1);
+    release_op = issue_op(OP_RELEASE, page);
+    wait_op(release_op);
+  end
+
+  // More missing operations than miss handlers, with slow fills
+  read_latency_min = 200;
+  read_latency_max = 400;
+  reorder = 1'b1;
+  for (int i = 0; i < 40; i++) begin
+    int page;
+    page = make_page(i, i / 4, 20);
+    touched.push_back(page);
+    ids.push_back(issue_op(OP_COMMIT, page, '0, '0, new_entry(page)));
+  end
+  foreach (ids[i]) wait_op(ids[i], 20000);
+  foreach (ids[i]) expect_equal("commit with the miss handlers full", op_result[ids[i]], OR_OK);
+  wait_idle();
+  begin
+    bit [1:0] status;
+    int result;
+    int cycles;
+    run_command(1'b1, 0, 0, status, result, cycles);
+    expect_equal("FLUSH status", status, 0);
+    expect_equal("entries written back by FLUSH", result, touched.size());
+  end
+  wait_idle();
+  check_dram(touched, "commits after misses");
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// init: INIT of a page range with an older dirty copy and a pinned entry
+// ----------------------------------------------------------------------------
+localparam int INIT_PAGES = 64;
+
+task automatic test_init();
+  int first;
+  int older;
+  int pinned_page;
+  int way;
+  int range[$];
+  int id;
+  bit [1:0] status;
+  int result;
+  int cycles;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(30);
+  write_latency_min = 20;
+  write_latency_max = 120;
+  reorder = 1'b1;
+  first = make_page(0, $urandom_range(0, 100), 0);
+  for (int i = 0; i < INIT_PAGES; i++) range.push_back(first + i);
+
+  // cached, rewritten and pinned pages in the range
+  for (int i = 0; i < INIT_PAGES; i += 3) lookup_once(i % LANES, first + i, kind, reads, latency);
+  for (int i = 1; i < INIT_PAGES; i += 7) begin
+    id = issue_op(OP_COMMIT, first + i, '0, '0, new_entry(first + i));
+    wait_op(id);
+  end
+  pinned_page = first + 13;
+  pin_page(pinned_page, 1, way);
+
+  // an older dirty copy still in the write-back buffer, its write slow
+  older = first + 22;
+  inject_error(older, 1);
+  lookup_once(2, older, kind, reads, latency);
+  write_latency_min = 600;
+  write_latency_max = 600;
+  evict_until_written(older, 1, way, way);
+  write_latency_min = 20;
+  write_latency_max = 120;
+  drain();
+
+  foreach (range[i]) begin
+    if (range[i] == pinned_page) continue;
+    versions[range[i]].push_back(ref_payload[range[i]]);
+    ref_payload[range[i]] = '0;
+    dirty[range[i]] = 1'b0;
+  end
+  run_command(1'b0, first, INIT_PAGES, status, result, cycles);
+  if (cycles < 300) fail($sformatf("INIT finished in %0d cycles before the older write", cycles));
+  $display("MEASURE mcache INIT of %0d pages: %0d cycles, status %0d, %0d entries written",
+           INIT_PAGES, cycles, status, result);
+  expect_equal("INIT status with a pinned entry in the range", status, 2);
+  expect_equal("INIT entries written", result, INIT_PAGES - 1);
+  foreach (range[i])
+    if (range[i] != pinned_page && dram_entry(range[i]) != entry_encode('0))
+      fail($sformatf("page %07x is not zero in DRAM after INIT", range[i]));
+  // The neighbour of the pinned page shares its table line, whose DRAM copy
+  // still holds the single error, so it is left out of the event count.
+  foreach (range[i]) begin
+    if (range[i] == pinned_page || range[i] == (pinned_page ^ 1)) continue;
+    lookup_once(i % LANES, range[i], kind, reads, latency);
+    expect_kind("lookup after INIT", kind, KIND_OK);
+  end
+
+  // INIT with nothing pinned finishes OK
+  fail_page_always[pinned_page] = 1'b0;
+  wait_idle(6000);
+  range.delete();
+  first = first + INIT_PAGES;
+  for (int i = 0; i < 16; i++) begin
+    range.push_back(first + i);
+    lookup_once(i % LANES, first + i, kind, reads, latency);
+    versions[first+i].push_back(ref_payload[first+i]);
+    ref_payload[first+i] = '0;
+    dirty[first+i] = 1'b0;
+  end
+  run_command(1'b0, first, 16, status, result, cycles);
+  expect_equal("INIT status", status, 0);
+  expect_equal("INIT entries written", result, 16);
+  wait_idle();
+  check_dram(range, "second INIT");
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// flush: FLUSH with dirty entries everywhere and one pinned entry
+// ----------------------------------------------------------------------------
+task automatic test_flush();
+  int touched[$];
+  int pinned_page;
+  int way;
+  int expected;
+  bit [1:0] status;
+  int result;
+  int cycles;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(30);
+  write_latency_min = 10;
+  write_latency_max = 150;
+  reorder = 1'b1;
+  for (int i = 0; i < 96; i++) begin
+    int page;
+    page = make_page(i, $urandom_range(0, 127), 2 + i / 64);
+    touched.push_back(page);
+    if (i % 3 == 0) begin
+      inject_error(page, 1);
+      lookup_once(i % LANES, page, kind, reads, latency);
+    end else begin
+      int id;
+      id = issue_op(OP_COMMIT, page, '0, '0, new_entry(page));
+      wait_op(id);
+    end
+  end
+  pinned_page = make_page(1, $urandom_range(0, 127), 40);
+  pin_page(pinned_page, 41, way);
+  drain();
+  wait_cycles(300);
+  expected = dirty_pages_now();
+  run_command(1'b1, 0, 0, status, result, cycles);
+  $display("MEASURE mcache FLUSH of %0d dirty entries: %0d cycles", expected, cycles);
+  expect_equal("FLUSH status with a pinned entry", status, 2);
+  expect_equal("entries written back by FLUSH", result, expected);
+  drain();
+  wait_cycles(20);
+  check_dram(touched, "after FLUSH");
+  expect_equal("dirty entries left after FLUSH", dirty_pages_now(), 0);
+
+  fail_page_always[pinned_page] = 1'b0;
+  wait_idle(6000);
+  run_command(1'b1, 0, 0, status, result, cycles);
+  expect_equal("FLUSH status once unpinned", status, 0);
+  expect_equal("entries written back by a second FLUSH", result, 0);
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// replay: held requests replay ahead of new lookups
+// ----------------------------------------------------------------------------
+task automatic test_replay();
+  int pages[LANES];
+  int held_ids[$];
+  int others[$];
+  int acquire;
+  int release_op;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+  hold_enable = 1'b1;
+  for (int round = 0; round < 8 && !test_done; round++) begin
+    int bank;
+    bank = round % LANES;
+    pages[bank] = make_page(bank, $urandom_range(0, 127), 60 + round);
+    lookup_once(bank, pages[bank], kind, reads, latency);
+    for (int i = 0; i < 6; i++) others.push_back(make_page(bank, $urandom_range(0, 127), 70 + i));
+    foreach (others[i]) lookup_once(0, others[i], kind, reads, latency);
+    acquire = issue_op(OP_ACQUIRE, pages[bank], 5'(round), 4'd6);
+    wait_op(acquire);
+    held_ids.delete();
+    for (int i = 0; i < 8; i++)
+      held_ids.push_back(issue(i % LANES, host_line(pages[bank], $urandom_range(0, 63))));
+    wait_cycles(20);
+    expect_equal("requests held by the lock", held[pages[bank]].size(), 8);
+
+    // new lookups to the bank while the held requests replay
+    for (int i = 0; i < 64; i++)
+      void'(issue(i % LANES, host_line(others[$urandom_range(0, others.size() - 1)],
+                                      $urandom_range(0, 63))));
+    wait_cycles(2);
+    release_op = issue_op(OP_RELEASE, pages[bank]);
+    drain();
+    foreach (held_ids[i])
+      expect_equal("held request completed", result_done.exists(held_ids[i]), 1);
+    others.delete();
+  end
+  wait_idle();
+  $display("MEASURE mcache replay %0d held requests replayed, %0d bypassed by new lookups",
+           replays_accepted, replay_bypassed);
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// dirty_victim: miss latency when the victim way is dirty
+// ----------------------------------------------------------------------------
+task automatic test_dirty_victim();
+  int bank;
+  int set;
+  int total;
+  int count;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(40);
+  bank = $urandom_range(0, 3);
+  set = $urandom_range(0, 127);
+  for (int way = 0; way < `HIC_MC_WAYS; way++) begin
+    inject_error(make_page(bank, set, way), 1);
+    lookup_once(way % LANES, make_page(bank, set, way), kind, reads, latency);
+  end
+  wait_cycles(50);
+  total = 0;
+  count = 0;
+  for (int i = 0; i < 8; i++) begin
+    int page;
+    page = make_page(bank, set, `HIC_MC_WAYS + i);
+    inject_error(page, 1);
+    lookup_once(i % LANES, page, kind, reads, latency);
+    expect_kind("miss with a dirty victim", kind, KIND_OK);
+    total += latency;
+    count++;
+    wait_cycles(100);
+  end
+  $display("MEASURE mcache miss with a dirty victim: %0d cycles from lq handshake to dp_valid (mean of %0d, DRAM latency 40)",
+           total / count, count);
+  wait_idle();
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -806,6 +1291,12 @@ task automatic run_test(string name);
     "exokay":     test_exokay();
     "random":     test_random();
     "reset":      test_reset();
+    "mc_bank_forward": test_mc_bank_forward();
+    "op_miss":    test_op_miss();
+    "init":       test_init();
+    "flush":      test_flush();
+    "replay":     test_replay();
+    "dirty_victim": test_dirty_victim();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

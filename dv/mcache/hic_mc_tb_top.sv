@@ -64,6 +64,47 @@ module hic_mc_tb_top;
   wire                        ev_ecc_uncorr;
   wire                        mc_idle;
 
+  // operation, replay, heat and command lanes
+  localparam int CODE_W = 3;
+  localparam int CTX_W = 5;
+  localparam int MK_W = 4;
+  logic [          LANES-1:0] lq_full = '0;
+  logic [          LANES-1:0] lr_valid = '0;
+  wire  [          LANES-1:0] lr_ready;
+  logic [   LANES*LINE_W-1:0] lr_line = '0;
+  logic [    LANES*TAG_W-1:0] lr_tag = '0;
+  logic [          LANES-1:0] lr_full = '0;
+  logic [          LANES-1:0] mo_valid = '0;
+  wire  [          LANES-1:0] mo_ready;
+  logic [   LANES*CODE_W-1:0] mo_code = '0;
+  logic [   LANES*PAGE_W-1:0] mo_page = '0;
+  logic [    LANES*CTX_W-1:0] mo_ctx = '0;
+  logic [     LANES*MK_W-1:0] mo_kind = '0;
+  logic [LANES*PAYLOAD_W-1:0] mo_entry = '0;
+  logic [          LANES-1:0] ho_valid = '0;
+  wire  [          LANES-1:0] ho_ready;
+  logic [   LANES*PAGE_W-1:0] ho_page = '0;
+  wire  [          LANES-1:0] cq_valid;
+  wire  [   LANES*PAGE_W-1:0] cq_page;
+  wire  [   LANES*CODE_W-1:0] dp_op;
+  wire  [    LANES*CTX_W-1:0] dp_ctx;
+  wire  [     LANES*MK_W-1:0] dp_mkind;
+  wire  [LANES*PAYLOAD_W-1:0] dp_new;
+  wire  [          LANES-1:0] dp_miss;
+  wire  [          LANES-1:0] dp_full;
+  logic [          LANES-1:0] dw_valid = '0;
+  logic [LANES*PAYLOAD_W-1:0] dw_entry = '0;
+  wire  [          LANES-1:0] fe_valid;
+  wire  [   LANES*PAGE_W-1:0] fe_page;
+  logic                       mc_cmd_valid = 1'b0;
+  wire                        mc_cmd_ready;
+  logic                       mc_cmd_flush = 1'b0;
+  logic [         PAGE_W-1:0] mc_cmd_page = '0;
+  logic [         PAGE_W-1:0] mc_cmd_count = '0;
+  wire                        mc_cmd_done;
+  wire  [                1:0] mc_cmd_status;
+  wire  [         PAGE_W-1:0] mc_cmd_result;
+
   hic_mcache u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -71,12 +112,48 @@ module hic_mc_tb_top;
       .lq_ready     (lq_ready),
       .lq_line      (lq_line),
       .lq_tag       (lq_tag),
+      .lq_full      (lq_full),
+      .lr_valid     (lr_valid),
+      .lr_ready     (lr_ready),
+      .lr_line      (lr_line),
+      .lr_tag       (lr_tag),
+      .lr_full      (lr_full),
+      .mo_valid     (mo_valid),
+      .mo_ready     (mo_ready),
+      .mo_code      (mo_code),
+      .mo_page      (mo_page),
+      .mo_ctx       (mo_ctx),
+      .mo_kind      (mo_kind),
+      .mo_entry     (mo_entry),
+      .ho_valid     (ho_valid),
+      .ho_ready     (ho_ready),
+      .ho_page      (ho_page),
+      .cq_valid     (cq_valid),
+      .cq_page      (cq_page),
       .dp_valid     (dp_valid),
       .dp_tag       (dp_tag),
       .dp_line      (dp_line),
       .dp_kind      (dp_kind),
       .dp_entry     (dp_entry),
+      .dp_op        (dp_op),
+      .dp_ctx       (dp_ctx),
+      .dp_mkind     (dp_mkind),
+      .dp_new       (dp_new),
+      .dp_miss      (dp_miss),
+      .dp_full      (dp_full),
       .dp_ready     (dp_ready),
+      .dw_valid     (dw_valid),
+      .dw_entry     (dw_entry),
+      .fe_valid     (fe_valid),
+      .fe_page      (fe_page),
+      .mc_cmd_valid (mc_cmd_valid),
+      .mc_cmd_ready (mc_cmd_ready),
+      .mc_cmd_flush (mc_cmd_flush),
+      .mc_cmd_page  (mc_cmd_page),
+      .mc_cmd_count (mc_cmd_count),
+      .mc_cmd_done  (mc_cmd_done),
+      .mc_cmd_status(mc_cmd_status),
+      .mc_cmd_result(mc_cmd_result),
       .mr_valid     (mr_valid),
       .mr_ready     (mr_ready),
       .mr_addr      (mr_addr),
@@ -127,6 +204,7 @@ module hic_mc_tb_top;
   int fail_read_next            [bit [LINE_W-1:0]];
   int fail_write_next           [bit [LINE_W-1:0]];
   bit fail_write_always         [bit [LINE_W-1:0]];
+  bit fail_page_always          [int];
 
   // --------------------------------------------------------------------------
   // Testbench state
@@ -134,6 +212,7 @@ module hic_mc_tb_top;
   typedef struct {
     bit [LINE_W-1:0] line;
     int              id;
+    bit              full;
   } request_t;
 
   typedef struct {
@@ -172,6 +251,8 @@ module hic_mc_tb_top;
   bit          [ TAG_W-1:0] present_tag                [LANES];
   bit                       tag_busy                   [  256];
   bit                       sb_valid                   [  256];
+  bit                       sb_held                    [  256];
+  bit                       sb_full                    [  256];
   bit          [LINE_W-1:0] sb_line                    [  256];
   int                       sb_id                      [  256];
   longint                   sb_handshake               [  256];
@@ -389,6 +470,9 @@ module hic_mc_tb_top;
     end
     if (sb_line[tag] != line)
       fail($sformatf("lane %0d tag %02x line %09x, expected %09x", lane, tag, line, sb_line[tag]));
+    if (dp_full[lane] != sb_full[tag])
+      fail($sformatf("lane %0d tag %02x dp_full %0d, expected %0d", lane, tag, dp_full[lane],
+                     sb_full[tag]));
     page  = page_of_host_line(sb_line[tag]);
     since = sb_handshake[tag];
     if ((page & 3) != lane) fail($sformatf("page %07x dispatched on lane %0d", page, lane));
@@ -440,6 +524,8 @@ module hic_mc_tb_top;
       end
     endcase
     kind_count[kind]++;
+    dispatched++;
+    if (kind == KIND_OK && hold_host(page, tag, line, dp_full[lane])) return;
     result_done[sb_id[tag]] = 1'b1;
     result_kind[sb_id[tag]] = kind;
     result_payload[sb_id[tag]] = payload;
@@ -447,7 +533,6 @@ module hic_mc_tb_top;
     sb_valid[tag] = 1'b0;
     tag_busy[tag] = 1'b0;
     outstanding--;
-    dispatched++;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -477,7 +562,8 @@ module hic_mc_tb_top;
     if (error_state_now(page)) begin
       if (payload[2:0] != STATE_ERROR)
         fail($sformatf("write-back of page %07x in ERROR carries state %0d", page, payload[2:0]));
-    end else if (data[(page&1)*ENTRY_W+:ENTRY_W] != entry_encode(ref_payload[page])) begin
+    end else if (data[(page&1)*ENTRY_W+:ENTRY_W] != entry_encode(ref_payload[page]) &&
+                 !is_version(page, data[(page&1)*ENTRY_W+:ENTRY_W])) begin
       fail($sformatf("write-back of page %07x differs from the corrected entry", page));
     end
     if (!(dirty.exists(page) && dirty[page]) && !error_state_now(page)) clean_writebacks++;
@@ -518,7 +604,9 @@ module hic_mc_tb_top;
       if (reset_cycles_left == 0) dp_ready <= '1;
     end else begin
       monitor_lookups();
+      monitor_lanes();
       monitor_dispatch();
+      remember_compare();
       monitor_metadata();
       monitor_events();
       check_idle();
@@ -528,6 +616,7 @@ module hic_mc_tb_top;
       end else begin
         for (int s = 0; s < LANES; s++) try_present(s, 1'b0);
         drive_requests(1'b1);
+        drive_lanes(1'b1);
         drive_responses();
       end
       if ((outstanding > 0 || pending_requests() > 0) &&
@@ -569,6 +658,7 @@ module hic_mc_tb_top;
     end
     mr_stall = 1'b0;
     mw_stall = 1'b0;
+    reset_lanes();
     foreach (error_since[page])
     if (!(dram_error.exists(page) && dram_error[page])) error_since[page] = -1;
     foreach (pinned[page]) leave_pinned(page);
@@ -597,6 +687,10 @@ module hic_mc_tb_top;
 
   function automatic void drive_idle();
     lq_valid  <= '0;
+    mo_valid  <= '0;
+    ho_valid  <= '0;
+    lr_valid  <= '0;
+    dw_valid  <= '0;
     mrr_valid <= 1'b0;
     mbr_valid <= 1'b0;
     mr_ready  <= 1'b0;
@@ -606,6 +700,7 @@ module hic_mc_tb_top;
 
   // Lookup handshakes
   function automatic void monitor_lookups();
+    for (int b = 0; b < LANES; b++) lq_granted_bank[b] = 1'b0;
     for (int s = 0; s < LANES; s++) begin
       if (lq_valid[s] !== present_valid[s]) fail($sformatf("stream %0d valid out of step", s));
       if (lq_valid[s] && !lq_ready[s]) lq_stall_cycles++;
@@ -616,7 +711,10 @@ module hic_mc_tb_top;
         page = page_of_host_line(present_request[s].line);
         if (!dp_ready[page&3])
           fail($sformatf("stream %0d admitted to bank %0d while its dp_ready is low", s, page & 3));
+        lq_granted_bank[page&3] = 1'b1;
         sb_valid[tag] = 1'b1;
+        sb_held[tag] = 1'b0;
+        sb_full[tag] = present_request[s].full && s[0];
         sb_line[tag] = present_request[s].line;
         sb_id[tag] = present_request[s].id;
         sb_handshake[tag] = cycle;
@@ -631,8 +729,20 @@ module hic_mc_tb_top;
 
   // Dispatch lanes and the admission bound
   function automatic void monitor_dispatch();
+    logic [LANES-1:0] write_valid;
+    logic [LANES*PAYLOAD_W-1:0] write_entry;
+    write_valid = '0;
+    write_entry = dw_entry;
     for (int b = 0; b < LANES; b++) begin
-      if (dp_valid[b]) begin
+      if (dp_valid[b]) check_compare(b);
+      if (dp_valid[b] && dp_op[b*CODE_W+:CODE_W] != OP_HOST) begin
+        bit write;
+        payload_t written;
+        check_operation(b, write, written);
+        write_valid[b] = write;
+        if (write) write_entry[b*PAYLOAD_W+:PAYLOAD_W] = written;
+        last_progress = cycle;
+      end else if (dp_valid[b]) begin
         check_dispatch(b, dp_tag[b*TAG_W+:TAG_W], dp_line[b*LINE_W+:LINE_W], dp_kind[b*2+:2],
                        dp_entry[b*PAYLOAD_W+:PAYLOAD_W]);
         last_progress = cycle;
@@ -646,6 +756,8 @@ module hic_mc_tb_top;
         fail($sformatf(
              "lane %0d dispatched %0d times while dp_ready was low", b, low_run_dispatches[b]));
     end
+    dw_valid <= write_valid;
+    dw_entry <= write_entry;
   endfunction
 
   // Metadata requests
@@ -708,6 +820,9 @@ module hic_mc_tb_top;
       write.data = mw_data;
       write.strb = mw_strb;
       write.due = cycle + $urandom_range(write_latency_min, write_latency_max);
+      foreach (writes_in_flight[i])
+      if (writes_in_flight[i].line == mw_addr && writes_in_flight[i].strb == mw_strb)
+        fail($sformatf("two writes of one entry of line %09x in flight", mw_addr));
       writes_in_flight.push_back(write);
       if (!write_count.exists(mw_addr)) write_count[mw_addr] = 0;
       write_count[mw_addr]++;
@@ -748,7 +863,7 @@ module hic_mc_tb_top;
              mw_valid
              ));
       for (int t = 0; t < 256; t++)
-      if (sb_valid[t] && cycle - sb_handshake[t] > 8) begin
+      if (sb_valid[t] && !sb_held[t] && cycle - sb_handshake[t] > 8) begin
         fail($sformatf("mc_idle while tag %02x has waited %0d cycles", t, cycle - sb_handshake[t]));
         break;
       end
@@ -783,13 +898,16 @@ module hic_mc_tb_top;
     logic [LANES*LINE_W-1:0] lines;
     logic [LANES*TAG_W-1:0] tags;
     logic [LANES-1:0] ready;
+    logic [LANES-1:0] fulls;
     lines = lq_line;
     tags  = lq_tag;
     for (int s = 0; s < LANES; s++) begin
       valid[s] = present_valid[s];
+      fulls[s] = 1'b0;
       if (present_valid[s]) begin
         lines[s*LINE_W+:LINE_W] = present_request[s].line;
         tags[s*TAG_W+:TAG_W] = present_tag[s];
+        fulls[s] = present_request[s].full && s[0];
       end else begin
         lines[s*LINE_W+:LINE_W] = LINE_W'({$urandom, $urandom});
         tags[s*TAG_W+:TAG_W] = TAG_W'($urandom);
@@ -799,6 +917,7 @@ module hic_mc_tb_top;
     lq_valid <= valid;
     lq_line  <= lines;
     lq_tag   <= tags;
+    lq_full  <= fulls;
     dp_ready <= ready;
   endfunction
 
@@ -856,6 +975,7 @@ module hic_mc_tb_top;
       write_src_busy[write.src] = 1'b0;
       page = page_of_write(write.line, write.strb);
       if (fail_write_always.exists(write.line) && fail_write_always[write.line]) failed = 1'b1;
+      else if (fail_page_always.exists(page) && fail_page_always[page]) failed = 1'b1;
       else if (fail_write_next.exists(write.line) && fail_write_next[write.line] > 0) begin
         fail_write_next[write.line]--;
         failed = 1'b1;
@@ -956,6 +1076,7 @@ module hic_mc_tb_top;
     request_t request;
     request.line = line;
     request.id   = next_id++;
+    request.full = 1'((request.id >> 1) & 1);
     stream_q[stream].push_back(request);
     ensure_page(page_of_host_line(line));
     return request.id;
@@ -1040,7 +1161,8 @@ module hic_mc_tb_top;
   function automatic void final_checks();
     longint total_records;
     longint total_expected;
-    expect_equal("hit plus miss events against lookups", total_hit + total_miss, accepted);
+    expect_equal("hit plus miss events against lookups", total_hit + total_miss,
+                 accepted - replays_accepted);
     expect_equal("accepted against dispatched lookups", accepted, dispatched);
     expect_equal("ev_ecc_corr events", total_corr, expect_corr);
     expect_equal("ev_ecc_uncorr events", total_uncorr, expect_uncorr);
@@ -1084,6 +1206,7 @@ module hic_mc_tb_top;
     $finish;
   endfunction
 
+  `include "hic_mc_tb_lock.svh"
   `include "hic_mc_tb_tests.svh"
 
   // --------------------------------------------------------------------------

@@ -9,6 +9,7 @@ MC_DIR        := dv/mcache
 MC_BUILD      := $(BUILD_DIR)/mcache_tb
 MC_VERILATOR  ?= verilator
 MC_JOBS       ?= 8
+MC_BUILD_JOBS ?= 0
 MC_TIMEOUT    ?= 300
 
 UNIT_TESTS    += test-mcache
@@ -16,7 +17,8 @@ UNIT_TESTS    += test-mcache
 # Every run is a test name and its fixed seed
 MC_RUNS := hit_fill:1 miss_merge:1 mshr_full:1 evict:1 ecc_single:1 ecc_double:1 exokay:1 \
            fill_err:1 wb_retry:1 wb_error:1 pinned:1 wbuf:1 random:1 random:2 \
-           random:3 reset:1 reset:2
+           random:3 reset:1 reset:2 mc_bank_forward:1 mc_bank_forward:2 op_miss:1 init:1 \
+           flush:1 replay:1 dirty_victim:1
 
 MC_COMMON   := hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo \
                hic_rr_arb hic_ram_sp hic_ram_1r1w
@@ -24,7 +26,7 @@ MC_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(MC_COMMON))) \
                $(wildcard $(RTL_DIR)/hic_mcache*.v)
 MC_CHECKERS := dv/chk/hic_mcache_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 MC_SOURCES  := $(MC_DIR)/hic_mc_tb_pkg.sv $(MC_DIR)/hic_mc_tb_top.sv
-MC_DEPS     := $(MC_SOURCES) $(MC_DIR)/hic_mc_tb_tests.svh $(MC_RTL) $(RTL_DIR)/hic_defs.vh \
+MC_DEPS     := $(MC_SOURCES) $(MC_DIR)/hic_mc_tb_tests.svh $(MC_DIR)/hic_mc_tb_lock.svh $(MC_RTL) $(RTL_DIR)/hic_defs.vh \
                $(RTL_DIR)/macro.f $(MC_CHECKERS) $(wildcard $(RTL_DIR)/macro/*.v)
 
 # Warnings waived for the testbench build:
@@ -33,7 +35,7 @@ MC_DEPS     := $(MC_SOURCES) $(MC_DIR)/hic_mc_tb_tests.svh $(MC_RTL) $(RTL_DIR)/
 #                            written with blocking assignments in clocked blocks
 MC_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 
-MC_VFLAGS := --binary --timing --assert -j 0 --timescale 1ps/1ps \
+MC_VFLAGS := --binary --timing --assert -j $(MC_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_mc_tb_top +incdir+$(RTL_DIR) -I$(MC_DIR) \
              $(MC_WAIVERS) -CFLAGS -O1
