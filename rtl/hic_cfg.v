@@ -1,5 +1,5 @@
 // ============================================================================
-// hic_cfg.v : APB registers, error log and event counters
+// hic_cfg.v : APB registers, queues, interrupts and error log
 // ============================================================================
 
 `include "hic_defs.vh"
@@ -34,6 +34,31 @@ module hic_cfg #(
     output wire [ `HIC_IDX_W-1:0] cfg_pool_limit,
     output wire [`HIC_PAGE_W-1:0] cfg_far_base,
     output wire [ `HIC_IDX_W-1:0] cfg_far_frames,
+    output wire [           31:0] cfg_alloc_timeout,
+    output wire                   cfg_far_online,
+
+    // policy and epochs
+    output wire [ 7:0] pol_promote_th,
+    output wire [ 7:0] pol_demote_th,
+    output wire [ 3:0] pol_sample_rate,
+    output wire [15:0] pol_demote_budget,
+    output wire [27:0] pol_frame_low_wm,
+    output wire [27:0] pol_frame_high_wm,
+    output wire [ 3:0] pol_en,
+    output wire [31:0] epoch,
+    output wire        epoch_tick,
+
+    // command and completion queues
+    output wire                      cmd_valid,
+    input  wire                      cmd_ready,
+    output wire [`HIC_CMD_REC_W-1:0] cmd_rec,
+    input  wire                      cpl_valid,
+    output wire                      cpl_ready,
+    input  wire [`HIC_CPL_REC_W-1:0] cpl_rec,
+    input  wire                      st_busy,
+    input  wire [    `HIC_IDX_W-1:0] st_pool_limit,
+    input  wire                      st_gap,
+    input  wire [               1:0] st_far,
 
     // error lanes
     input wire                  port_err_valid,
@@ -45,6 +70,12 @@ module hic_cfg #(
     input wire                  lk_err_valid,
     input wire [`HIC_ERR_W-1:0] lk_err_rec,
     input wire [ERR_DROP_W-1:0] lk_err_drop,
+    input wire                  mig_err_valid,
+    input wire [`HIC_ERR_W-1:0] mig_err_rec,
+    input wire [ERR_DROP_W-1:0] mig_err_drop,
+    input wire                  far_err_valid,
+    input wire [`HIC_ERR_W-1:0] far_err_rec,
+    input wire [ERR_DROP_W-1:0] far_err_drop,
 
     // event increments
     input wire [             1:0] ev_rd_lines,
@@ -58,20 +89,33 @@ module hic_cfg #(
     input wire [`HIC_MC_BANK_W:0] ev_zero_rd,
     input wire [`HIC_MC_BANK_W:0] ev_err_page,
 
-    // idle
-    input wire port_idle,
-    input wire mc_idle
+    // idle and interrupt
+    input  wire port_idle,
+    input  wire mc_idle,
+    input  wire mig_idle,
+    output wire irq
 );
 
   localparam integer DataW = `HIC_APB_DATA_W;
   localparam integer GeomW = `HIC_PAGE_W;
-  localparam integer Lanes = 3;
+  localparam integer Lanes = 5;
   localparam integer ElogDepth = 16;
   localparam integer CycleW = 32;
   localparam integer RecordW = `HIC_ERR_W + CycleW;
   localparam integer ElogCountW = $clog2(ElogDepth + 1);
   localparam integer DroppedW = 16;
-  localparam integer DropSumW = 5;
+  localparam integer DropSumW = 6;
+  localparam integer CmdDepth = 8;
+  localparam integer CplDepth = 8;
+  localparam integer QueueCountW = $clog2(CmdDepth + 1);
+  localparam integer Arg2W = `HIC_CMD_REC_W - 2 * DataW - 16;
+  localparam integer CodeLsb = `HIC_ERR_W - 8;
+  localparam integer IrqW = 4;
+  localparam integer IrqCmdDone = 0;
+  localparam integer IrqError = 1;
+  localparam integer IrqElogOvf = 2;
+  localparam integer IrqPolicy = 3;
+  localparam [31:0] AllocTimeoutReset = 32'h0000_0800;
   localparam integer Counters = `HIC_CNTS;
   localparam integer CounterW = 32;
   localparam integer IncrementW = `HIC_MC_BANK_W + 1;
@@ -110,6 +154,20 @@ module hic_cfg #(
   wire sel_elog_pop = (reg_addr == `HIC_REG_ELOG_POP);
   wire sel_elog_status = (reg_addr == `HIC_REG_ELOG_STATUS);
   wire sel_cnt_ctrl = (reg_addr == `HIC_REG_CNT_CTRL);
+  wire sel_alloc_timeout = (reg_addr == `HIC_REG_ALLOC_TIMEOUT);
+  wire sel_cmd_data0 = (reg_addr == `HIC_REG_CMD_DATA0);
+  wire sel_cmd_data1 = (reg_addr == `HIC_REG_CMD_DATA1);
+  wire sel_cmd_data2 = (reg_addr == `HIC_REG_CMD_DATA2);
+  wire sel_cmd_data3 = (reg_addr == `HIC_REG_CMD_DATA3);
+  wire sel_cmd_push = (reg_addr == `HIC_REG_CMD_PUSH);
+  wire sel_cpl_pop = (reg_addr == `HIC_REG_CPL_POP);
+  wire sel_irq_status = (reg_addr == `HIC_REG_IRQ_STATUS);
+  wire sel_irq_enable = (reg_addr == `HIC_REG_IRQ_ENABLE);
+
+  wire [DataW-1:0] strobe_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  wire any_strobe = |s_apb_pstrb;
 
   wire                       sel_geometry = sel_host_pages || sel_tt_base || sel_cbmp_base ||
       sel_fbmp_base || sel_mgd_base || sel_mgd_chunks || sel_pool_limit || sel_far_base ||
@@ -135,15 +193,30 @@ module hic_cfg #(
   };
   wire [GeomW-1:0] geometry_data = s_apb_pwdata[GeomW-1:0] & geometry_mask;
 
+  reg far_online_reg;
+
+  wire enable_write = write_commit && sel_ctrl && s_apb_pstrb[0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       enable_reg        <= 1'b0;
       geometry_lock_reg <= 1'b0;
-    end else if (write_commit && sel_ctrl && s_apb_pstrb[0]) begin
+    end else if (enable_write) begin
       enable_reg <= s_apb_pwdata[0];
       if (s_apb_pwdata[0]) begin
         geometry_lock_reg <= 1'b1;
       end
+    end
+  end
+
+  // In variant F the far tier comes online with the first enable that finds
+  // far frames programmed.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_online_reg <= 1'b0;
+    end else begin
+      far_online_reg <= (FAR_EN != 0) && enable_write && s_apb_pwdata[0] && !geometry_lock_reg &&
+          (far_frames_reg != {GeomW{1'b0}});
     end
   end
 
@@ -201,6 +274,133 @@ module hic_cfg #(
   assign cfg_pool_limit = pool_limit_reg;
   assign cfg_far_base   = far_base_reg;
   assign cfg_far_frames = far_frames_reg;
+  assign cfg_far_online = far_online_reg;
+
+  reg [31:0] alloc_timeout_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_timeout_reg <= AllocTimeoutReset;
+    end else if (write_commit && sel_alloc_timeout) begin
+      alloc_timeout_reg <= (alloc_timeout_reg & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+    end
+  end
+
+  assign cfg_alloc_timeout = alloc_timeout_reg;
+
+  // ----------------------------------------------------------------------------
+  // Policy set and epochs
+  // ----------------------------------------------------------------------------
+  wire [DataW-1:0] policy_read_data;
+  wire policy_read_hit;
+  wire policy_copied;
+
+  hic_cfg_pol u_pol (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_commit     (write_commit),
+      .reg_addr         (reg_addr),
+      .write_data       (s_apb_pwdata),
+      .write_strb       (s_apb_pstrb),
+      .read_data        (policy_read_data),
+      .read_hit         (policy_read_hit),
+      .pol_promote_th   (pol_promote_th),
+      .pol_demote_th    (pol_demote_th),
+      .pol_sample_rate  (pol_sample_rate),
+      .pol_demote_budget(pol_demote_budget),
+      .pol_frame_low_wm (pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
+      .pol_en           (pol_en),
+      .epoch            (epoch),
+      .epoch_tick       (epoch_tick),
+      .policy_copied    (policy_copied)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Command and completion queues
+  // ----------------------------------------------------------------------------
+  reg [15:0] cmd_data0_reg;
+  reg [DataW-1:0] cmd_data1_reg;
+  reg [DataW-1:0] cmd_data2_reg;
+  reg [DataW-1:0] cmd_data3_reg;
+
+  wire cmd_full;
+  wire cmd_empty;
+  wire [QueueCountW-1:0] cmd_count;
+  wire cpl_full;
+  wire cpl_empty;
+  wire [QueueCountW-1:0] cpl_count;
+  wire [`HIC_CPL_REC_W-1:0] cpl_head;
+
+  // Only bit 0 of argument 2 has a meaning, so the record keeps its low 24
+  // bits and fits the 104-bit command lane.
+  wire [`HIC_CMD_REC_W-1:0] cmd_push_data = {
+    cmd_data3_reg[Arg2W-1:0], cmd_data2_reg, cmd_data1_reg, cmd_data0_reg
+  };
+
+  // A push is refused in the setup phase when the queue is full. Only this
+  // block pushes, so a queue with room at setup still has room at access.
+  wire cmd_push = write_commit && sel_cmd_push && any_strobe;
+  wire cpl_pop = write_commit && sel_cpl_pop && any_strobe && !cpl_empty;
+  wire cpl_push = cpl_valid && !cpl_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_data0_reg <= 16'd0;
+      cmd_data1_reg <= {DataW{1'b0}};
+      cmd_data2_reg <= {DataW{1'b0}};
+      cmd_data3_reg <= {DataW{1'b0}};
+    end else if (write_commit) begin
+      if (sel_cmd_data0) begin
+        cmd_data0_reg <= (cmd_data0_reg & ~strobe_mask[15:0]) | (s_apb_pwdata[15:0] & strobe_mask[15:0]);
+      end
+      if (sel_cmd_data1) begin
+        cmd_data1_reg <= (cmd_data1_reg & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+      end
+      if (sel_cmd_data2) begin
+        cmd_data2_reg <= (cmd_data2_reg & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+      end
+      if (sel_cmd_data3) begin
+        cmd_data3_reg <= (cmd_data3_reg & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+      end
+    end
+  end
+
+  hic_fifo #(
+      .WIDTH(`HIC_CMD_REC_W),
+      .DEPTH(CmdDepth)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cmd_push),
+      .push_data(cmd_push_data),
+      .full     (cmd_full),
+      .pop      (cmd_valid && cmd_ready),
+      .pop_data (cmd_rec),
+      .empty    (cmd_empty),
+      .count    (cmd_count)
+  );
+
+  hic_fifo #(
+      .WIDTH(`HIC_CPL_REC_W),
+      .DEPTH(CplDepth)
+  ) u_cpl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cpl_push),
+      .push_data(cpl_rec),
+      .full     (cpl_full),
+      .pop      (cpl_pop),
+      .pop_data (cpl_head),
+      .empty    (cpl_empty),
+      .count    (cpl_count)
+  );
+
+  assign cmd_valid = !cmd_empty;
+  assign cpl_ready = !cpl_full;
+
+  // A command waiting in the queue keeps the block busy.
+  wire block_idle = port_idle && mc_idle && mig_idle && cmd_empty;
 
   // ----------------------------------------------------------------------------
   // Error log capture
@@ -215,8 +415,16 @@ module hic_cfg #(
     end
   end
 
-  wire [Lanes-1:0] lane_valid = {lk_err_valid, mc_err_valid, port_err_valid};
-  wire [Lanes*`HIC_ERR_W-1:0] lane_rec = {lk_err_rec, mc_err_rec, port_err_rec};
+  wire [Lanes-1:0] lane_valid = {
+    far_err_valid, mig_err_valid, lk_err_valid, mc_err_valid, port_err_valid
+  };
+  wire [Lanes*`HIC_ERR_W-1:0] lane_rec = {
+    far_err_rec, mig_err_rec, lk_err_rec, mc_err_rec, port_err_rec
+  };
+  wire [Lanes*ERR_DROP_W-1:0] lane_drop = {
+    far_err_drop, mig_err_drop, lk_err_drop, mc_err_drop, port_err_drop
+  };
+  wire [Lanes-1:0] lane_irq;
 
   reg [Lanes-1:0] hold_valid_reg;
   reg [RecordW-1:0] hold_rec_reg[0:Lanes-1];
@@ -249,7 +457,14 @@ module hic_cfg #(
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_hold
       wire room = !hold_valid_reg[lane] || grant[lane];
 
+      wire [7:0] code = lane_rec[lane*`HIC_ERR_W+CodeLsb+:8];
+
       assign arrival_drop[lane] = lane_valid[lane] && !room;
+
+      // interrupt causes, decoded before the record can be dropped
+      assign lane_irq[lane] = lane_valid[lane] && ((code == `HIC_EC_META_UNC) ||
+          (code == `HIC_EC_META_FILL) || (code == `HIC_EC_META_WB) ||
+          (code == `HIC_EC_MALFORMED) || (code == `HIC_EC_FAR));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -300,11 +515,9 @@ module hic_cfg #(
   always @(*) begin
     drop_sum = {{(DropSumW - 1) {1'b0}}, grant_drop};
     for (drop_index = 0; drop_index < Lanes; drop_index = drop_index + 1) begin
-      drop_sum = drop_sum + {{(DropSumW - 1) {1'b0}}, arrival_drop[drop_index]};
+      drop_sum = drop_sum + {{(DropSumW - 1) {1'b0}}, arrival_drop[drop_index]} +
+          {{(DropSumW - ERR_DROP_W) {1'b0}}, lane_drop[drop_index*ERR_DROP_W+:ERR_DROP_W]};
     end
-    drop_sum = drop_sum + {{(DropSumW - ERR_DROP_W) {1'b0}}, port_err_drop} +
-        {{(DropSumW - ERR_DROP_W) {1'b0}}, mc_err_drop} +
-        {{(DropSumW - ERR_DROP_W) {1'b0}}, lk_err_drop};
   end
 
   reg overflow_reg;
@@ -325,6 +538,39 @@ module hic_cfg #(
       dropped_reg  <= dropped_sum[DroppedW] ? {DroppedW{1'b1}} : dropped_sum[DroppedW-1:0];
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Interrupts
+  // ----------------------------------------------------------------------------
+  reg [IrqW-1:0] irq_status_reg;
+  reg [IrqW-1:0] irq_enable_reg;
+  reg [IrqW-1:0] irq_set;
+
+  wire [IrqW-1:0] irq_clear = (write_commit && sel_irq_status && s_apb_pstrb[0]) ?
+      s_apb_pwdata[IrqW-1:0] : {IrqW{1'b0}};
+
+  always @(*) begin
+    irq_set             = {IrqW{1'b0}};
+    irq_set[IrqCmdDone] = cpl_push;
+    irq_set[IrqError]   = |lane_irq;
+    irq_set[IrqElogOvf] = (drop_sum != {DropSumW{1'b0}});
+    irq_set[IrqPolicy]  = policy_copied;
+  end
+
+  // An event in the cycle of its clear leaves the bit set.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {IrqW{1'b0}};
+      irq_enable_reg <= {IrqW{1'b0}};
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (write_commit && sel_irq_enable && s_apb_pstrb[0]) begin
+        irq_enable_reg <= s_apb_pwdata[IrqW-1:0];
+      end
+    end
+  end
+
+  assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
 
   // ----------------------------------------------------------------------------
   // Event counters
@@ -393,16 +639,30 @@ module hic_cfg #(
       `HIC_REG_ID: read_data = `HIC_ID_VALUE;
       `HIC_REG_VERSION: read_data = {15'd0, (FAR_EN != 0), `HIC_VERSION_MAJOR, `HIC_VERSION_MINOR};
       `HIC_REG_CTRL: read_data = {31'd0, enable_reg};
-      `HIC_REG_STATUS: read_data = {29'd0, port_idle && mc_idle, geometry_lock_reg, enable_reg};
+      `HIC_REG_STATUS:
+      read_data = {25'd0, st_gap, st_far, st_busy, block_idle, geometry_lock_reg, enable_reg};
       `HIC_REG_HOST_PAGES: read_data = {4'd0, host_pages_reg};
       `HIC_REG_TT_BASE: read_data = {4'd0, tt_base_reg};
       `HIC_REG_CBMP_BASE: read_data = {4'd0, cbmp_base_reg};
       `HIC_REG_FBMP_BASE: read_data = {4'd0, fbmp_base_reg};
       `HIC_REG_MGD_BASE: read_data = {4'd0, mgd_base_reg};
       `HIC_REG_MGD_CHUNKS: read_data = {4'd0, mgd_chunks_reg};
-      `HIC_REG_POOL_LIMIT: read_data = {4'd0, pool_limit_reg};
+      `HIC_REG_POOL_LIMIT: read_data = {4'd0, geometry_lock_reg ? st_pool_limit : pool_limit_reg};
       `HIC_REG_FAR_BASE: read_data = {4'd0, far_base_reg};
       `HIC_REG_FAR_FRAMES: read_data = {4'd0, far_frames_reg};
+      `HIC_REG_ALLOC_TIMEOUT: read_data = alloc_timeout_reg;
+      `HIC_REG_CMD_DATA0: read_data = {16'd0, cmd_data0_reg};
+      `HIC_REG_CMD_DATA1: read_data = cmd_data1_reg;
+      `HIC_REG_CMD_DATA2: read_data = cmd_data2_reg;
+      `HIC_REG_CMD_DATA3: read_data = cmd_data3_reg;
+      `HIC_REG_CMD_PUSH: read_data = {DataW{1'b0}};
+      `HIC_REG_CMD_STATUS: read_data = {23'd0, st_busy, {(8 - QueueCountW) {1'b0}}, cmd_count};
+      `HIC_REG_CPL_DATA0: if (!cpl_empty) read_data = cpl_head[DataW-1:0];
+      `HIC_REG_CPL_DATA1: if (!cpl_empty) read_data = cpl_head[2*DataW-1:DataW];
+      `HIC_REG_CPL_POP: read_data = {DataW{1'b0}};
+      `HIC_REG_CPL_STATUS: read_data = {{(DataW - QueueCountW) {1'b0}}, cpl_count};
+      `HIC_REG_IRQ_STATUS: read_data = {{(DataW - IrqW) {1'b0}}, irq_status_reg};
+      `HIC_REG_IRQ_ENABLE: read_data = {{(DataW - IrqW) {1'b0}}, irq_enable_reg};
       `HIC_REG_ELOG_DATA0:
       if (!elog_empty) begin
         read_data = {
@@ -426,6 +686,8 @@ module hic_cfg #(
       default: begin
         if (sel_counter) begin
           read_data = counter_reg[counter_index];
+        end else if (policy_read_hit) begin
+          read_data = policy_read_data;
         end else begin
           mapped = 1'b0;
         end
@@ -433,7 +695,8 @@ module hic_cfg #(
     endcase
   end
 
-  wire apb_error = !mapped || (s_apb_pwrite && sel_geometry && geometry_lock_reg);
+  wire apb_error = !mapped || (s_apb_pwrite && sel_geometry && geometry_lock_reg) ||
+      (s_apb_pwrite && sel_cmd_push && any_strobe && cmd_full);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -131,6 +131,7 @@
 #define HIC_POLICY_EN_FAR_PROMOTE 0x00000008u
 
 #define HIC_POLICY_COMMIT_GO      0x00000001u
+#define HIC_POLICY_COMMIT_PENDING 0x00000001u
 
 /* Reset values of the policy set */
 #define HIC_PROMOTE_TH_RESET      0u
@@ -159,12 +160,14 @@
 #define HIC_CMD_FAR_ONLINE        0x07u
 #define HIC_CMD_FLUSH             0x08u
 
-/* INIT argument 2 */
+/* INIT argument 2, of which bits [23:0] reach the command */
 #define HIC_INIT_CLEAR_BITMAPS    0x00000001u
+#define HIC_CMD_ARG2_MASK         0x00FFFFFFu
 
 #define HIC_CMD_DEPTH             8u
 #define HIC_CMD_STATUS_COUNT_MASK 0x0000000Fu
 #define HIC_CMD_STATUS_BUSY_MASK  0x00000100u
+#define HIC_CMD_DATA0_MASK        0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Completion record

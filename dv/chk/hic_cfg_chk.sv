@@ -1,5 +1,5 @@
 // ============================================================================
-// hic_cfg_chk.sv : APB protocol, error log and geometry checks
+// hic_cfg_chk.sv : APB, queue, interrupt, error log and geometry checks
 // ============================================================================
 
 `include "hic_defs.vh"
@@ -32,10 +32,10 @@ module hic_cfg_chk #(
     input wire [ `HIC_IDX_W-1:0] cfg_far_frames,
 
     // log internals
-    input wire [2:0] lane_valid,
-    input wire [2:0] hold_valid,
-    input wire [2:0] grant,
-    input wire [2:0] arrival_drop,
+    input wire [4:0] lane_valid,
+    input wire [4:0] hold_valid,
+    input wire [4:0] grant,
+    input wire [4:0] arrival_drop,
     input wire       grant_drop,
     input wire       elog_push,
     input wire       elog_pop,
@@ -43,8 +43,31 @@ module hic_cfg_chk #(
     input wire       elog_empty,
     input wire [4:0] elog_count,
     input wire       overflow,
-    input wire [4:0] drop_sum,
-    input wire       geometry_lock
+    input wire [5:0] drop_sum,
+    input wire       geometry_lock,
+
+    // command and completion queues
+    input wire                      cmd_valid,
+    input wire                      cmd_ready,
+    input wire [`HIC_CMD_REC_W-1:0] cmd_rec,
+    input wire                      cpl_valid,
+    input wire                      cpl_ready,
+    input wire [`HIC_CPL_REC_W-1:0] cpl_rec,
+    input wire                      cmd_push,
+    input wire                      cmd_full,
+    input wire [               3:0] cmd_count,
+    input wire                      cpl_pop,
+    input wire [               3:0] cpl_count,
+
+    // interrupts and epochs
+    input wire [ 3:0] irq_set,
+    input wire [ 3:0] irq_status,
+    input wire [ 3:0] irq_enable,
+    input wire        irq,
+    input wire        epoch_tick,
+    input wire [31:0] epoch,
+    input wire        policy_copied,
+    input wire        cfg_far_online
 );
 
   localparam int ElogDepth = 16;
@@ -134,6 +157,61 @@ module hic_cfg_chk #(
   assert property ($past(drop_sum) != '0 |-> overflow);
 
   // ----------------------------------------------------------------------------
+  // Command lane to the command block
+  // ----------------------------------------------------------------------------
+  localparam int QueueDepth = 8;
+
+  cmd_held :
+  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_rec));
+  cmd_from_queue :
+  assert property (cmd_valid == (cmd_count != 0));
+  cmd_count_bounded :
+  assert property (32'(cmd_count) <= QueueDepth);
+  cmd_push_room :
+  assert property (cmd_push |-> !cmd_full);
+  cmd_count_step :
+  assert property (cmd_push && !(cmd_valid && cmd_ready) |=> cmd_count == $past(cmd_count) + 1'b1);
+  cmd_count_drop :
+  assert property (!cmd_push && cmd_valid && cmd_ready |=> cmd_count == $past(cmd_count) - 1'b1);
+
+  // ----------------------------------------------------------------------------
+  // Completion lane from the command block
+  // ----------------------------------------------------------------------------
+  // The command block holds a completion until the queue takes it.
+  cpl_held :
+  assert property (cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_rec));
+  cpl_ready_room :
+  assert property (cpl_ready == (32'(cpl_count) < QueueDepth));
+  cpl_count_step :
+  assert property (cpl_valid && cpl_ready && !cpl_pop |=> cpl_count == $past(cpl_count) + 1'b1);
+  cpl_pop_not_empty :
+  assert property (cpl_pop |-> cpl_count != 0);
+  cpl_status_defined :
+  assert property (cpl_valid |-> cpl_rec[19:16] <= `HIC_CPL_BAD_COMMAND);
+
+  // ----------------------------------------------------------------------------
+  // Interrupts, epochs and the far enable pulse
+  // ----------------------------------------------------------------------------
+  irq_done_on_push :
+  assert property (cpl_valid && cpl_ready |-> irq_set[0]);
+  irq_set_wins :
+  assert property (irq_set != '0 |=> (irq_status & $past(irq_set)) == $past(irq_set));
+  irq_level :
+  assert property (irq == ((irq_status & irq_enable) != '0));
+  irq_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !irq);
+  epoch_advances_on_tick :
+  assert property (running && $past(rst_n) && epoch_tick |-> epoch == $past(epoch) + 1);
+  epoch_stable_between_ticks :
+  assert property (running && $past(rst_n) && !epoch_tick |-> epoch == $past(epoch));
+  tick_spacing :
+  assert property (epoch_tick |=> !epoch_tick);
+  copy_at_tick :
+  assert property (policy_copied |-> epoch_tick);
+  far_online_once :
+  assert property (cfg_far_online |-> FAR_EN != 0 && geometry_lock && !$past(geometry_lock));
+
+  // ----------------------------------------------------------------------------
   // Geometry
   // ----------------------------------------------------------------------------
   lock_on_enable :
@@ -199,5 +277,24 @@ bind hic_cfg hic_cfg_chk #(
     .elog_count    (elog_count),
     .overflow      (overflow_reg),
     .drop_sum      (drop_sum),
-    .geometry_lock (geometry_lock_reg)
+    .geometry_lock (geometry_lock_reg),
+    .cmd_valid     (cmd_valid),
+    .cmd_ready     (cmd_ready),
+    .cmd_rec       (cmd_rec),
+    .cpl_valid     (cpl_valid),
+    .cpl_ready     (cpl_ready),
+    .cpl_rec       (cpl_rec),
+    .cmd_push      (cmd_push),
+    .cmd_full      (cmd_full),
+    .cmd_count     (cmd_count),
+    .cpl_pop       (cpl_pop),
+    .cpl_count     (cpl_count),
+    .irq_set       (irq_set),
+    .irq_status    (irq_status_reg),
+    .irq_enable    (irq_enable_reg),
+    .irq           (irq),
+    .epoch_tick    (epoch_tick),
+    .epoch         (epoch),
+    .policy_copied (policy_copied),
+    .cfg_far_online(cfg_far_online)
 );

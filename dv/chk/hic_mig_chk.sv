@@ -1,0 +1,402 @@
+// ============================================================================
+// hic_mig_chk.sv : migration handshakes, slots, contexts and frees
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_mig_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [               `HIC_MC_BANKS-1:0] mo_valid,
+    input wire [               `HIC_MC_BANKS-1:0] mo_ready,
+    input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
+    input wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    input wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
+    input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
+    input wire [               `HIC_MC_BANKS-1:0] mres_valid,
+    input wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
+    input wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
+
+    input wire                  ps_valid,
+    input wire [`HIC_CTX_W-1:0] ps_ctx,
+
+    input wire                   gr_valid,
+    input wire                   gr_ready,
+    input wire [`HIC_LINE_W-1:0] gr_addr,
+    input wire [`HIC_SLOT_W-1:0] gr_slot,
+    input wire                   grr_valid,
+    input wire [`HIC_SLOT_W-1:0] grr_slot,
+    input wire                   gw_valid,
+    input wire                   gw_ready,
+    input wire [`HIC_LINE_W-1:0] gw_addr,
+    input wire [`HIC_SLOT_W-1:0] gw_slot,
+    input wire                   gbr_valid,
+    input wire [`HIC_SLOT_W-1:0] gbr_slot,
+    input wire                   fq_valid,
+    input wire                   fq_ready,
+    input wire                   fq_write,
+    input wire [`HIC_SLOT_W-1:0] fq_slot,
+    input wire                   fqr_valid,
+    input wire                   fqr_ready,
+    input wire [`HIC_SLOT_W-1:0] fqr_slot,
+    input wire                   fqb_valid,
+    input wire [`HIC_SLOT_W-1:0] fqb_slot,
+
+    input wire                           lc_valid,
+    input wire                           lc_ready,
+    input wire [         `HIC_CTX_W-1:0] lc_ctx,
+    input wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
+    input wire                           lcr_valid,
+    input wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    input wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
+
+    input wire                   aq_valid,
+    input wire                   aq_ready,
+    input wire [`HIC_POOL_W-1:0] aq_pool,
+    input wire                   ar_valid,
+    input wire [`HIC_POOL_W-1:0] ar_pool,
+    input wire                   ar_ok,
+    input wire [ `HIC_IDX_W-1:0] ar_index,
+    input wire                   af_valid,
+    input wire                   af_ready,
+    input wire [`HIC_POOL_W-1:0] af_pool,
+    input wire [ `HIC_IDX_W-1:0] af_index,
+
+    input wire                  fr_valid,
+    input wire                  fr_ready,
+    input wire [`HIC_TAG_W-1:0] fr_tag,
+    input wire [           1:0] fr_resp,
+    input wire                  xj_valid,
+    input wire                  xj_ready,
+    input wire [`HIC_JOB_W-1:0] xj_job,
+    input wire                  xi_valid,
+    input wire                  xi_ready,
+    input wire [`HIC_JOB_W-1:0] xi_job,
+    input wire                  cj_valid,
+    input wire                  cj_ready,
+    input wire [`HIC_CTX_W-1:0] cj_ctx,
+    input wire                  ci_valid,
+    input wire                  ci_ready,
+    input wire [`HIC_CTX_W-1:0] ci_ctx,
+    input wire                  hc_demote_valid,
+    input wire                  hc_demote_ready,
+    input wire                  md_valid,
+    input wire                  md_end,
+    input wire                  md_requeue,
+    input wire [ `HIC_MK_W-1:0] md_kind,
+    input wire                  ini_valid,
+    input wire                  st_busy,
+    input wire                  mig_idle
+);
+
+  localparam int Lanes = `HIC_MC_BANKS;
+  localparam int Ctxs = `HIC_LK_ENTRIES;
+  localparam int Slots = 64;
+  localparam int AllocDepth = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ----------------------------------------------------------------------------
+  // Handshakes: a request stays up with its payload until taken
+  // ----------------------------------------------------------------------------
+  genvar lane;
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_mo
+      mo_hold :
+      assert property (mo_valid[lane] && !mo_ready[lane] |=> mo_valid[lane] && $stable(
+          mo_code[lane*`HIC_OP_W+:`HIC_OP_W]
+      ) && $stable(
+          mo_ctx[lane*`HIC_CTX_W+:`HIC_CTX_W]
+      ) && $stable(
+          mo_page[lane*`HIC_PAGE_W+:`HIC_PAGE_W]
+      ) && $stable(
+          mo_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]
+      ));
+      mo_bank :
+      assert property (mo_valid[lane] |-> mo_page[lane*`HIC_PAGE_W+:2] == lane[1:0]);
+    end
+  endgenerate
+
+  gr_hold :
+  assert property (gr_valid && !gr_ready |=> gr_valid && $stable(gr_addr) && $stable(gr_slot));
+  gw_hold :
+  assert property (gw_valid && !gw_ready |=> gw_valid && $stable(gw_addr) && $stable(gw_slot));
+  fq_hold :
+  assert property (fq_valid && !fq_ready |=> fq_valid && $stable(fq_write) && $stable(fq_slot));
+  lc_hold :
+  assert property (lc_valid && !lc_ready |=> lc_valid && $stable(lc_ctx) && $stable(lc_line));
+  aq_hold :
+  assert property (aq_valid && !aq_ready |=> aq_valid && $stable(aq_pool));
+  af_hold :
+  assert property (af_valid && !af_ready |=> af_valid && $stable(af_pool) && $stable(af_index));
+  fr_hold :
+  assert property (fr_valid && !fr_ready |=> fr_valid && $stable(fr_tag) && $stable(fr_resp));
+  xj_hold :
+  assert property (xj_valid && !xj_ready |=> xj_valid && $stable(xj_job));
+  xi_hold :
+  assert property (xi_valid && !xi_ready |=> xi_valid && $stable(xi_job));
+  cj_hold :
+  assert property (cj_valid && !cj_ready |=> cj_valid && $stable(cj_ctx));
+  ci_hold :
+  assert property (ci_valid && !ci_ready |=> ci_valid && $stable(ci_ctx));
+  one_op_lane :
+  assert property ($onehot0(mo_valid));
+
+  // ----------------------------------------------------------------------------
+  // One transaction in flight per migration slot
+  // ----------------------------------------------------------------------------
+  logic [Slots-1:0] slot_out;
+  wire rd_issue = gr_valid && gr_ready;
+  wire wr_issue = gw_valid && gw_ready;
+  wire far_issue = fq_valid && fq_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_out <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if ((rd_issue && gr_slot == s) || (wr_issue && gw_slot == s) ||
+            (far_issue && fq_slot == s)) begin
+          slot_out[s] <= 1'b1;
+        end
+        if ((grr_valid && grr_slot == s) || (gbr_valid && gbr_slot == s) ||
+            (fqr_valid && fqr_ready && fqr_slot == s) || (fqb_valid && fqb_slot == s)) begin
+          slot_out[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  slot_read_free :
+  assert property (rd_issue |-> !slot_out[gr_slot]);
+  slot_write_free :
+  assert property (wr_issue |-> !slot_out[gw_slot]);
+  slot_far_free :
+  assert property (far_issue |-> !slot_out[fq_slot]);
+  slot_one_issue :
+  assert property (!(rd_issue && wr_issue && gr_slot == gw_slot));
+  slot_read_return :
+  assert property (grr_valid |-> slot_out[grr_slot]);
+  slot_write_return :
+  assert property (gbr_valid |-> slot_out[gbr_slot]);
+
+  // ----------------------------------------------------------------------------
+  // Contexts: every lock taken ends in a commit or a release
+  // ----------------------------------------------------------------------------
+  logic [Ctxs-1:0] locked;
+  logic [Ctxs-1:0] acquiring;
+  logic [Ctxs-1:0] lock_set;
+  logic [Ctxs-1:0] lock_clear;
+
+  always_comb begin
+    lock_set   = '0;
+    lock_clear = '0;
+    if (ps_valid) begin
+      lock_set[ps_ctx] = 1'b1;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      if (mres_valid[l]) begin
+        automatic logic [`HIC_CTX_W-1:0] ctx = mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W];
+        automatic logic [ `HIC_OP_W-1:0] code = mres_code[l*`HIC_OP_W+:`HIC_OP_W];
+        automatic logic [ `HIC_OS_W-1:0] status = mres_status[l*`HIC_OS_W+:`HIC_OS_W];
+        if (code == `HIC_OP_ACQUIRE && status == `HIC_OS_OK) begin
+          lock_set[ctx] = 1'b1;
+        end
+        if ((code == `HIC_OP_COMMIT && (status == `HIC_OS_OK || status == `HIC_OS_ABORT)) ||
+            (code == `HIC_OP_RELEASE && status == `HIC_OS_OK)) begin
+          lock_clear[ctx] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked    <= '0;
+      acquiring <= '0;
+    end else begin
+      locked <= (locked & ~lock_clear) | lock_set;
+      for (int l = 0; l < Lanes; l++) begin
+        if (mo_valid[l] && mo_ready[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+          acquiring[mo_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b1;
+        end
+        if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+          acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  promote_free_ctx :
+  assert property (ps_valid |-> !locked[ps_ctx] && !acquiring[ps_ctx]);
+  no_double_lock :
+  assert property ((lock_set & locked) == '0);
+  no_stray_release :
+  assert property ((lock_clear & ~locked) == '0);
+  idle_no_lock :
+  assert property (mig_idle |-> locked == '0);
+
+  // ----------------------------------------------------------------------------
+  // Walker move events and the INIT range
+  // ----------------------------------------------------------------------------
+  md_has_meaning :
+  assert property (md_valid |-> md_end || md_requeue);
+  md_report_is_compact :
+  assert property (md_valid && md_requeue && !md_end |-> md_kind == `HIC_MK_FRAME_COMPACT);
+  ini_in_command :
+  assert property (ini_valid |-> st_busy);
+
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_op
+      wire [ `HIC_OP_W-1:0] code = mo_code[lane*`HIC_OP_W+:`HIC_OP_W];
+      wire [`HIC_CTX_W-1:0] ctx = mo_ctx[lane*`HIC_CTX_W+:`HIC_CTX_W];
+      op_code_legal :
+      assert property (mo_valid[lane] |-> code == `HIC_OP_ACQUIRE ||
+                       code == `HIC_OP_COMMIT || code == `HIC_OP_RELEASE);
+      acquire_unlocked :
+      assert property (mo_valid[lane] && code == `HIC_OP_ACQUIRE |-> !locked[ctx]);
+      commit_locked :
+      assert property (mo_valid[lane] && code != `HIC_OP_ACQUIRE |-> locked[ctx]);
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Claims are answered in claim order
+  // ----------------------------------------------------------------------------
+  logic [`HIC_CTX_W+`HIC_LINE_IN_PAGE_W-1:0] claim_q[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_q.delete();
+    end else begin
+      if (lcr_valid) begin
+        claim_order : assert (claim_q.size() != 0 && claim_q[0] == {lcr_ctx, lcr_line});
+        if (claim_q.size() != 0) begin
+          void'(claim_q.pop_front());
+        end
+      end
+      if (lc_valid && lc_ready) begin
+        claim_q.push_back({lc_ctx, lc_line});
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Allocator: answers match requests, no index freed twice
+  // ----------------------------------------------------------------------------
+  logic [`HIC_POOL_W-1:0] pool_q[$];
+  bit freed[logic [`HIC_POOL_W+`HIC_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_q.delete();
+      freed.delete();
+    end else begin
+      if (ar_valid) begin
+        alloc_answer : assert (pool_q.size() != 0 && pool_q[0] == ar_pool);
+        if (pool_q.size() != 0) begin
+          void'(pool_q.pop_front());
+        end
+        if (ar_ok) begin
+          freed.delete({ar_pool, ar_index});
+        end
+      end
+      if (aq_valid && aq_ready) begin
+        pool_q.push_back(aq_pool);
+      end
+      if (af_valid && af_ready) begin
+        free_once : assert (!freed.exists({af_pool, af_index}));
+        freed[{af_pool, af_index}] = 1'b1;
+      end
+    end
+  end
+
+  alloc_depth :
+  assert property (pool_q.size() <= AllocDepth);
+
+endmodule
+
+bind hic_mig hic_mig_chk u_hic_mig_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mo_valid       (mo_valid),
+    .mo_ready       (mo_ready),
+    .mo_code        (mo_code),
+    .mo_ctx         (mo_ctx),
+    .mo_page        (mo_page),
+    .mo_entry       (mo_entry),
+    .mres_valid     (mres_valid),
+    .mres_ctx       (mres_ctx),
+    .mres_code      (mres_code),
+    .mres_status    (mres_status),
+    .ps_valid       (ps_valid),
+    .ps_ctx         (ps_ctx),
+    .gr_valid       (gr_valid),
+    .gr_ready       (gr_ready),
+    .gr_addr        (gr_addr),
+    .gr_slot        (gr_slot),
+    .grr_valid      (grr_valid),
+    .grr_slot       (grr_slot),
+    .gw_valid       (gw_valid),
+    .gw_ready       (gw_ready),
+    .gw_addr        (gw_addr),
+    .gw_slot        (gw_slot),
+    .gbr_valid      (gbr_valid),
+    .gbr_slot       (gbr_slot),
+    .fq_valid       (fq_valid),
+    .fq_ready       (fq_ready),
+    .fq_write       (fq_write),
+    .fq_slot        (fq_slot),
+    .fqr_valid      (fqr_valid),
+    .fqr_ready      (fqr_ready),
+    .fqr_slot       (fqr_slot),
+    .fqb_valid      (fqb_valid),
+    .fqb_slot       (fqb_slot),
+    .lc_valid       (lc_valid),
+    .lc_ready       (lc_ready),
+    .lc_ctx         (lc_ctx),
+    .lc_line        (lc_line),
+    .lcr_valid      (lcr_valid),
+    .lcr_ctx        (lcr_ctx),
+    .lcr_line       (lcr_line),
+    .aq_valid       (aq_valid),
+    .aq_ready       (aq_ready),
+    .aq_pool        (aq_pool),
+    .ar_valid       (ar_valid),
+    .ar_pool        (ar_pool),
+    .ar_ok          (ar_ok),
+    .ar_index       (ar_index),
+    .af_valid       (af_valid),
+    .af_ready       (af_ready),
+    .af_pool        (af_pool),
+    .af_index       (af_index),
+    .fr_valid       (fr_valid),
+    .fr_ready       (fr_ready),
+    .fr_tag         (fr_tag),
+    .fr_resp        (fr_resp),
+    .xj_valid       (xj_valid),
+    .xj_ready       (xj_ready),
+    .xj_job         (xj_job),
+    .xi_valid       (xi_valid),
+    .xi_ready       (xi_ready),
+    .xi_job         (xi_job),
+    .cj_valid       (cj_valid),
+    .cj_ready       (cj_ready),
+    .cj_ctx         (cj_ctx),
+    .ci_valid       (ci_valid),
+    .ci_ready       (ci_ready),
+    .ci_ctx         (ci_ctx),
+    .hc_demote_valid(hc_demote_valid),
+    .hc_demote_ready(hc_demote_ready),
+    .md_valid       (md_valid),
+    .md_end         (md_end),
+    .md_requeue     (md_requeue),
+    .md_kind        (md_kind),
+    .ini_valid      (ini_valid),
+    .st_busy        (st_busy),
+    .mig_idle       (mig_idle)
+);

@@ -1,0 +1,1246 @@
+// ============================================================================
+// hic_mig_ctx.v : migration contexts, bank operations and frees
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_mig_ctx #(
+    parameter integer FAR_EN = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // bank operations and results
+    output wire [               `HIC_MC_BANKS-1:0] mo_valid,
+    input  wire [               `HIC_MC_BANKS-1:0] mo_ready,
+    output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
+    output wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
+    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    output wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
+    output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
+    input  wire [               `HIC_MC_BANKS-1:0] mres_valid,
+    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
+    input  wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
+    input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
+    input  wire [               `HIC_MC_BANKS-1:0] fe_valid,
+    input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+
+    // demand promote starts
+    input wire                           ps_valid,
+    input wire [         `HIC_CTX_W-1:0] ps_ctx,
+    input wire [          `HIC_MK_W-1:0] ps_kind,
+    input wire [        `HIC_PAGE_W-1:0] ps_page,
+    input wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
+    input wire [         `HIC_IDX_W-1:0] ps_frame,
+    input wire                           ps_trig,
+    input wire [         `HIC_TAG_W-1:0] ps_tag,
+    input wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
+
+    // walker starts
+    input  wire                     ms_valid,
+    output wire                     ms_ready,
+    input  wire [    `HIC_MK_W-1:0] ms_kind,
+    input  wire [  `HIC_PAGE_W-1:0] ms_page,
+    output reg                      md_valid,
+    output reg  [  `HIC_PAGE_W-1:0] md_page,
+    output reg  [    `HIC_MD_W-1:0] md_status,
+    output reg                      md_end,
+    output reg                      md_requeue,
+    output reg  [    `HIC_MK_W-1:0] md_kind,
+    output wire [             31:0] ctx_busy,
+    output wire [             31:0] ctx_far,
+    input  wire [              3:0] dis_valid,
+    input  wire [4*`HIC_PAGE_W-1:0] dis_first,
+    input  wire [4*`HIC_PAGE_W-1:0] dis_count,
+    input  wire [   `HIC_IDX_W-1:0] bnd_chunk,
+    input  wire [   `HIC_IDX_W-1:0] bnd_frame,
+    input  wire [              1:0] far_state,
+    input  wire                     ini_valid,
+    input  wire [  `HIC_PAGE_W-1:0] ini_first,
+    input  wire [  `HIC_PAGE_W-1:0] ini_count,
+
+    // demote candidates and policy
+    input  wire                   hc_demote_valid,
+    output wire                   hc_demote_ready,
+    input  wire [`HIC_PAGE_W-1:0] hc_demote_page,
+    input  wire [           15:0] pol_demote_budget,
+    input  wire [ `HIC_IDX_W-1:0] pol_frame_high_wm,
+    input  wire [            3:0] pol_en,
+    input  wire                   epoch_tick,
+    input  wire [ `HIC_IDX_W-1:0] al_frames,
+
+    // grace periods
+    output wire       gp_req,
+    input  wire [3:0] gp_count,
+
+    // allocator
+    output reg                    aq_valid,
+    input  wire                   aq_ready,
+    output reg  [`HIC_POOL_W-1:0] aq_pool,
+    output reg                    aq_walker,
+    input  wire                   ar_valid,
+    input  wire [`HIC_POOL_W-1:0] ar_pool,
+    input  wire                   ar_ok,
+    input  wire [ `HIC_IDX_W-1:0] ar_index,
+    output wire                   af_valid,
+    input  wire                   af_ready,
+    output wire [`HIC_POOL_W-1:0] af_pool,
+    output wire [ `HIC_IDX_W-1:0] af_index,
+
+    // copier tasks
+    output reg                                ts_valid,
+    output reg  [             `HIC_JOB_W-1:0] ts_task,
+    output reg  [                        2:0] ts_mode,
+    output reg  [                        6:0] ts_lines,
+    output reg  [       `HIC_BLOCK_LEN_W-1:0] ts_length,
+    output reg  [`HIC_E_SLOTS*`HIC_IDX_W-1:0] ts_src,
+    output reg  [`HIC_E_SLOTS*`HIC_IDX_W-1:0] ts_dst,
+    output reg  [            `HIC_PAGE_W-1:0] ts_page,
+    output reg                                ts_src_chunks,
+    output reg                                ts_dst_chunks,
+    output reg                                ts_src_far,
+    output reg                                ts_dst_far,
+    output reg                                ts_redo,
+    output reg                                ts_hold,
+    output reg                                ts_trig,
+    output reg  [             `HIC_TAG_W-1:0] ts_tag,
+    output reg  [    `HIC_LINE_IN_PAGE_W-1:0] ts_line,
+    input  wire                               td_valid,
+    input  wire [             `HIC_CTX_W-1:0] td_ctx,
+    input  wire [                        2:0] td_status,
+    input  wire                               td_redirect,
+    input  wire [              `HIC_CS_W-1:0] td_cs_status,
+    input  wire [       `HIC_BLOCK_LEN_W-1:0] td_cs_length,
+    input  wire                               ca_valid,
+    output wire                               ca_ready,
+    input  wire [             `HIC_CTX_W-1:0] ca_task,
+    output reg                                cn_valid,
+    output reg                                cn_ok,
+    output reg  [             `HIC_IDX_W-1:0] cn_index,
+
+    output wire ctx_idle
+);
+
+  // ----------------------------------------------------------------------------
+  // Sizes and codes
+  // ----------------------------------------------------------------------------
+  localparam integer Ctxs = `HIC_LK_ENTRIES;
+  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer IdxW = `HIC_IDX_W;
+  localparam integer PageW = `HIC_PAGE_W;
+  localparam integer EntryW = `HIC_PAYLOAD_W;
+  localparam integer ListW = `HIC_E_SLOTS * `HIC_IDX_W;
+  localparam integer Lanes = `HIC_MC_BANKS;
+  localparam integer WalkerHoldLimit = 4;
+
+  localparam [3:0] PhIdle = 4'd0;
+  localparam [3:0] PhAcquire = 4'd1;
+  localparam [3:0] PhAcqWait = 4'd2;
+  localparam [3:0] PhGrace = 4'd3;
+  localparam [3:0] PhAlloc = 4'd4;
+  localparam [3:0] PhAllocWait = 4'd5;
+  localparam [3:0] PhStart = 4'd6;
+  localparam [3:0] PhRun = 4'd7;
+  localparam [3:0] PhCommit = 4'd8;
+  localparam [3:0] PhOpWait = 4'd9;
+  localparam [3:0] PhFillWait = 4'd10;
+  localparam [3:0] PhLockWait = 4'd11;
+
+  // ACQUIRE found the page locked by another context
+  localparam [`HIC_OS_W-1:0] OsLocked = 3'd6;
+
+  localparam [2:0] ModePromote = 3'd0;
+  localparam [2:0] ModeZero = 3'd1;
+  localparam [2:0] ModeDemote = 3'd2;
+  localparam [2:0] ModeCopy = 3'd3;
+  localparam [2:0] ModeMove = 3'd4;
+
+  localparam [2:0] StatusOk = 3'd0;
+  localparam [2:0] StatusNoSpace = 3'd4;
+
+  // free record: {grace, pool, count, list}
+  localparam integer RecW = 1 + `HIC_POOL_W + 3 + ListW;
+  localparam integer GraceW = 4;
+
+  // service actions
+  localparam [1:0] ActAcquire = 2'd0;
+  localparam [1:0] ActAlloc = 2'd1;
+  localparam [1:0] ActStart = 2'd2;
+  localparam [1:0] ActCommit = 2'd3;
+
+
+  // ----------------------------------------------------------------------------
+  // Context registers
+  // ----------------------------------------------------------------------------
+  reg  [                    3:0] phase         [0:Ctxs-1];
+  reg  [          `HIC_MK_W-1:0] kind          [0:Ctxs-1];
+  reg  [              PageW-1:0] page          [0:Ctxs-1];
+  reg  [                    1:0] pass          [0:Ctxs-1];
+  reg  [                    2:0] need          [0:Ctxs-1];
+  reg  [                    2:0] have          [0:Ctxs-1];
+  reg  [             GraceW-1:0] grace_stamp   [0:Ctxs-1];
+  reg  [                    2:0] status        [0:Ctxs-1];
+  reg  [          `HIC_CS_W-1:0] cs_result     [0:Ctxs-1];
+  reg  [   `HIC_BLOCK_LEN_W-1:0] cs_len        [0:Ctxs-1];
+  reg  [         `HIC_TAG_W-1:0] trig_tag      [0:Ctxs-1];
+  reg  [`HIC_LINE_IN_PAGE_W-1:0] trig_line     [0:Ctxs-1];
+  reg  [               Ctxs-1:0] walker;
+  reg  [               Ctxs-1:0] demand;
+  reg  [               Ctxs-1:0] trig;
+  reg  [               Ctxs-1:0] redirect;
+  reg  [               Ctxs-1:0] far_route;
+  reg  [               Ctxs-1:0] skip;
+  reg  [               Ctxs-1:0] fill_commit;
+  reg  [               Ctxs-1:0] sent_release;
+  reg  [               Ctxs-1:0] force_release;
+  reg  [               Ctxs-1:0] free_pend;
+  reg  [               Ctxs-1:0] free_abort;
+  reg  [               Ctxs-1:0] md_pend;
+  reg  [          `HIC_MD_W-1:0] md_result     [0:Ctxs-1];
+  reg  [          `HIC_MD_W-1:0] md_plan       [0:Ctxs-1];
+  reg  [              PageW-1:0] md_pg         [0:Ctxs-1];
+  reg  [               Ctxs-1:0] md_ends;
+  reg  [               Ctxs-1:0] md_again;
+  reg  [          `HIC_MK_W-1:0] md_knd        [0:Ctxs-1];
+  reg  [               Ctxs-1:0] fenced;
+  reg                            acq_busy_reg;
+
+  wire [               Ctxs-1:0] idle_vec;
+  genvar gi;
+  generate
+    for (gi = 0; gi < Ctxs; gi = gi + 1) begin : g_vec
+      assign idle_vec[gi] = (phase[gi] == PhIdle) && !md_pend[gi];
+      assign ctx_busy[gi] = (phase[gi] != PhIdle);
+      assign ctx_far[gi]  = (phase[gi] != PhIdle) &&
+          ((kind[gi] == `HIC_MK_PROMOTE_FAR) || far_route[gi]);
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Result lanes, per context
+  // ----------------------------------------------------------------------------
+  reg [Ctxs-1:0] res_hit;
+  reg [`HIC_OS_W-1:0] res_status[0:Ctxs-1];
+  reg [Ctxs-1:0] fill_hit;
+
+  always @(*) begin : b_res_hit
+    integer c;
+    integer l;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      res_hit[c]    = 1'b0;
+      res_status[c] = `HIC_OS_OK;
+      fill_hit[c]   = 1'b0;
+      for (l = 0; l < Lanes; l = l + 1) begin
+        if (mres_valid[l] && (mres_ctx[l*CtxW+:CtxW] == c[CtxW-1:0])) begin
+          res_hit[c]    = 1'b1;
+          res_status[c] = mres_status[l*`HIC_OS_W+:`HIC_OS_W];
+        end
+        if (fe_valid[l] && (fe_page[l*PageW+:PageW] == page[c])) begin
+          fill_hit[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the one ACQUIRE in flight returns its entry on one lane
+  reg              acq_res_valid;
+  reg [EntryW-1:0] acq_res_entry;
+  always @(*) begin : b_acq_res_valid
+    integer l;
+    acq_res_valid = 1'b0;
+    acq_res_entry = {EntryW{1'b0}};
+    for (l = 0; l < Lanes; l = l + 1) begin
+      if (mres_valid[l] && (mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) &&
+          (mres_status[l*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_OK)) begin
+        acq_res_valid = 1'b1;
+        acq_res_entry = mres_entry[l*EntryW+:EntryW];
+      end
+    end
+  end
+
+  reg acq_res_any;
+  always @(*) begin : b_acq_any
+    integer lane;
+    acq_res_any = 1'b0;
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      if (mres_valid[lane] && (mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE)) begin
+        acq_res_any = 1'b1;
+      end
+    end
+  end
+
+  // A walker move that found its page locked issues again after a lock in
+  // the same bank is released, or at the next epoch tick.
+  reg [Lanes-1:0] lane_release;
+  always @(*) begin : b_lane_release
+    integer lane;
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      lane_release[lane] = mres_valid[lane] &&
+          ((mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_COMMIT) ||
+           (mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_RELEASE)) &&
+          ((mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_OK) ||
+           (mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_ABORT));
+    end
+  end
+
+  wire [11:0] acq_len = acq_res_entry[`HIC_E_LENGTH];
+  wire [2:0] acq_chunks = acq_len[11:9] + {2'b00, (acq_len[8:0] != 9'd0)};
+  wire acq_incomp = acq_res_entry[`HIC_E_INCOMP];
+  wire far_demote_ok = (FAR_EN != 0) && (far_state == `HIC_FAR_ONLINE) && pol_en[2];
+
+  // ----------------------------------------------------------------------------
+  // Entry RAM: {destination frame of a demand promote, entry}
+  // ----------------------------------------------------------------------------
+  reg hold_valid_reg;
+  reg [CtxW-1:0] hold_ctx_reg;
+  reg [EntryW-1:0] hold_entry_reg;
+  wire svc_fire;
+  wire [CtxW-1:0] svc_ctx;
+  wire [IdxW+EntryW-1:0] entry_rdata;
+
+  wire entry_wen = ps_valid || hold_valid_reg;
+  wire [CtxW-1:0] entry_waddr = ps_valid ? ps_ctx : hold_ctx_reg;
+  wire [IdxW+EntryW-1:0] entry_wdata = ps_valid ? {ps_frame, ps_entry} :
+      {{IdxW{1'b0}}, hold_entry_reg};
+
+  hic_ram_1r1w #(
+      .WIDTH(IdxW + EntryW),
+      .DEPTH(Ctxs)
+  ) u_entry_ram (
+      .clk  (clk),
+      .wen  (entry_wen),
+      .waddr(entry_waddr),
+      .wdata(entry_wdata),
+      .ren  (svc_fire),
+      .raddr(svc_ctx),
+      .rdata(entry_rdata)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Destination RAMs, one per slot
+  // ----------------------------------------------------------------------------
+  localparam integer RouteW = CtxW + 3 + 1;
+  wire              route_empty;
+  wire              route_full;
+  wire [RouteW-1:0] route_head;
+  wire [       3:0] route_count;
+  wire [  CtxW-1:0] route_ctx = route_head[RouteW-1-:CtxW];
+  wire [       2:0] route_slot = route_head[3:1];
+  wire              route_copy = route_head[0];
+  wire [ ListW-1:0] dst_rdata;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < `HIC_E_SLOTS; gs = gs + 1) begin : g_dst
+      hic_ram_1r1w #(
+          .WIDTH(IdxW),
+          .DEPTH(Ctxs)
+      ) u_dst_ram (
+          .clk  (clk),
+          .wen  (ar_valid && ar_ok && (route_slot == gs)),
+          .waddr(route_ctx),
+          .wdata(ar_index),
+          .ren  (svc_fire),
+          .raddr(svc_ctx),
+          .rdata(dst_rdata[gs*IdxW+:IdxW])
+      );
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Service pipeline, stage 0
+  // ----------------------------------------------------------------------------
+  reg             s1_valid_reg;
+  reg  [CtxW-1:0] s1_ctx_reg;
+  reg  [     1:0] s1_act_reg;
+  reg             mo_busy_reg;
+  wire            aq_free = !aq_valid;
+  wire            copy_alloc = ca_valid && aq_free;
+
+  reg  [Ctxs-1:0] svc_want;
+  always @(*) begin : b_svc_want
+    integer c;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      case (phase[c])
+        PhAcquire: svc_want[c] = !mo_busy_reg && !acq_busy_reg;
+        PhAlloc:   svc_want[c] = aq_free && !ca_valid;
+        PhStart:   svc_want[c] = !(hold_valid_reg && (hold_ctx_reg == c[CtxW-1:0]));
+        PhCommit:  svc_want[c] = !mo_busy_reg && !free_pend[c] && !md_pend[c];
+        default:   svc_want[c] = 1'b0;
+      endcase
+    end
+  end
+
+  wire [Ctxs-1:0] svc_grant;
+  reg  [CtxW-1:0] svc_pick;
+  always @(*) begin : b_svc_pick
+    integer c;
+    svc_pick = {CtxW{1'b0}};
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      if (svc_grant[c]) begin
+        svc_pick = c[CtxW-1:0];
+      end
+    end
+  end
+
+  assign svc_fire = (|svc_want) && !s1_valid_reg;
+  assign svc_ctx  = svc_pick;
+
+  hic_rr_arb #(
+      .N(Ctxs)
+  ) u_svc_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (svc_want),
+      .advance(svc_fire),
+      .grant  (svc_grant)
+  );
+
+  wire [1:0] svc_act = (phase[svc_pick] == PhAcquire) ? ActAcquire :
+      (phase[svc_pick] == PhAlloc) ? ActAlloc :
+      (phase[svc_pick] == PhStart) ? ActStart : ActCommit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_ctx_reg   <= {CtxW{1'b0}};
+      s1_act_reg   <= ActAcquire;
+    end else begin
+      s1_valid_reg <= svc_fire;
+      if (svc_fire) begin
+        s1_ctx_reg <= svc_pick;
+        s1_act_reg <= svc_act;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Service pipeline, stage 1: decode the context
+  // ----------------------------------------------------------------------------
+  wire [     CtxW-1:0] x = s1_ctx_reg;
+  wire [   EntryW-1:0] e = entry_rdata[EntryW-1:0];
+  wire [     IdxW-1:0] ps_dst = entry_rdata[IdxW+EntryW-1:EntryW];
+  wire [`HIC_MK_W-1:0] xk = kind[x];
+  wire                 x_demand = demand[x];
+  wire [     IdxW-1:0] d0 = x_demand ? ps_dst : dst_rdata[IdxW-1:0];
+  wire [    ListW-1:0] dlist = {dst_rdata[ListW-1:IdxW], d0};
+  wire [    ListW-1:0] slist = e[`HIC_E_SLOT_LSB+:ListW];
+  wire [     IdxW-1:0] s0 = e[`HIC_E_SLOT0];
+  wire [         11:0] e_len = e[`HIC_E_LENGTH];
+  wire [          2:0] e_chunks = e_len[11:9] + {2'b00, (e_len[8:0] != 9'd0)};
+  wire [          6:0] e_lines = {1'b0, e_len[11:6]} + {6'd0, (e_len[5:0] != 6'd0)};
+  wire [         15:0] keep = e[31:16];
+  wire [          2:0] x_status = status[x];
+  wire                 x_failed = (x_status != StatusOk);
+  wire [          2:0] n_dst = have[x];
+
+  // destination masks by slot count
+  reg  [    ListW-1:0] dmask;
+  reg  [    ListW-1:0] smask;
+  reg                  dst_chunk_out;
+  always @(*) begin : b_dst_chunk_out
+    integer c;
+    dst_chunk_out = 1'b0;
+    for (c = 0; c < `HIC_E_SLOTS; c = c + 1) begin
+      dmask[c*IdxW+:IdxW] = (c[2:0] < n_dst) ? {IdxW{1'b1}} : {IdxW{1'b0}};
+      smask[c*IdxW+:IdxW] = (c[2:0] < e_chunks) ? {IdxW{1'b1}} : {IdxW{1'b0}};
+      if ((c[2:0] < n_dst) && (dlist[c*IdxW+:IdxW] >= bnd_chunk)) begin
+        dst_chunk_out = 1'b1;
+      end
+    end
+  end
+
+  wire dst_frame_out = ({d0, 3'b000} < {3'b000, bnd_frame});
+
+  // A demote whose chunk allocation failed still ends with the compressor's
+  // status, and an incompressible page is then flagged as usual.
+  wire demote_failed = x_failed &&
+      !((x_status == StatusNoSpace) && (cs_result[x] == `HIC_CS_INCOMP));
+
+  // A promote that holds a redirected write commits even into fenced frames,
+  // so the command block is told to move the page before the space is handed
+  // over.
+  wire commit_fenced = !skip[x] && !force_release[x] &&
+      ((xk == `HIC_MK_PROMOTE) || (xk == `HIC_MK_PROMOTE_ZERO)) && redirect[x] && dst_frame_out;
+
+  // disabled ranges
+  reg in_disabled;
+  always @(*) begin : b_in_disabled
+    integer c;
+    in_disabled = 1'b0;
+    for (c = 0; c < 4; c = c + 1) begin
+      if (dis_valid[c] && (page[x] >= dis_first[c*PageW+:PageW]) &&
+          ({1'b0, page[x]} < {1'b0, dis_first[c*PageW+:PageW]} + {1'b0, dis_count[c*PageW+:PageW]})) begin
+        in_disabled = 1'b1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 1: commit or release
+  // ----------------------------------------------------------------------------
+  wire                 kind_promote = (xk == `HIC_MK_PROMOTE) || (xk == `HIC_MK_PROMOTE_ZERO);
+  wire                 kind_copy = (xk == `HIC_MK_PROMOTE_FAR) || (xk == `HIC_MK_FRAME_COMPACT);
+  wire                 kind_move = (xk == `HIC_MK_EVACUATE) || (xk == `HIC_MK_CHUNK_COMPACT);
+  wire                 kind_demote = (xk == `HIC_MK_DEMOTE) || (xk == `HIC_MK_DEMOTE_FAR);
+
+  reg                  op_release;
+  reg  [   EntryW-1:0] op_entry;
+  reg  [     RecW-1:0] rec_ok;
+  reg  [     RecW-1:0] rec_abort;
+  reg  [`HIC_MD_W-1:0] op_md;
+
+  localparam [RecW-1:0] RecNone = {RecW{1'b0}};
+
+  always @(*) begin
+    op_release      = 1'b1;
+    op_entry        = {EntryW{1'b0}};
+    rec_ok          = RecNone;
+    rec_abort       = RecNone;
+    op_md           = `HIC_MD_SKIPPED;
+    op_entry[31:16] = keep;
+    if (skip[x] || force_release[x]) begin
+      op_release = 1'b1;
+      op_md      = force_release[x] ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+      if (n_dst != 3'd0) begin
+        rec_ok = {
+          1'b0, kind_move || kind_demote ? `HIC_POOL_CHUNK : `HIC_POOL_FRAME, n_dst, dlist & dmask
+        };
+      end
+    end else if (kind_promote) begin
+      if (x_failed && redirect[x]) begin
+        op_release = 1'b0;
+        op_entry = {EntryW{1'b0}};
+        op_entry[`HIC_E_STATE] = `HIC_ST_ERROR;
+        op_entry[`HIC_E_SLOT0] = d0;
+        op_md = `HIC_MD_ERROR;
+        if (xk == `HIC_MK_PROMOTE) begin
+          rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
+        end
+      end else if (x_failed || (dst_frame_out && !redirect[x])) begin
+        op_release = 1'b1;
+        op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
+            `HIC_MD_SKIPPED;
+        rec_ok = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+      end else begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_NEAR;
+        op_entry[`HIC_E_SLOT0] = d0;
+        op_md = `HIC_MD_MOVED;
+        if (xk == `HIC_MK_PROMOTE) begin
+          rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
+        end
+      end
+    end else if (kind_copy) begin
+      if (x_failed || dst_frame_out) begin
+        op_release = 1'b1;
+        op_md = x_failed ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+        rec_ok = {1'b0, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+      end else begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_NEAR;
+        op_entry[`HIC_E_INCOMP] = e[`HIC_E_INCOMP];
+        op_entry[`HIC_E_SLOT0] = d0;
+        op_md = `HIC_MD_MOVED;
+        rec_ok = {
+          1'b1,
+          (xk == `HIC_MK_PROMOTE_FAR) ? `HIC_POOL_FAR : `HIC_POOL_FRAME,
+          3'd1,
+          {(ListW - IdxW) {1'b0}},
+          s0
+        };
+      end
+    end else if (kind_move) begin
+      if (x_failed || dst_chunk_out) begin
+        op_release = 1'b1;
+        op_md = x_failed ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+        rec_ok = {1'b0, `HIC_POOL_CHUNK, n_dst, dlist & dmask};
+      end else begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_COMP;
+        op_entry[`HIC_E_LENGTH] = e_len;
+        op_entry[`HIC_E_SLOT_LSB+:ListW] = dlist & dmask;
+        op_md = `HIC_MD_MOVED;
+        rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
+      end
+    end else if (far_route[x]) begin
+      rec_abort = {1'b0, `HIC_POOL_FAR, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+      if (x_failed || in_disabled || (far_state != `HIC_FAR_ONLINE)) begin
+        op_release = 1'b1;
+        rec_ok = rec_abort;
+      end else begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_FAR;
+        op_entry[`HIC_E_INCOMP] = 1'b1;
+        op_entry[`HIC_E_SLOT0] = d0;
+        rec_ok = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, s0};
+      end
+    end else begin
+      // demote to chunks, to zero, or kept near as incompressible
+      rec_abort = {1'b0, `HIC_POOL_CHUNK, n_dst, dlist & dmask};
+      if (demote_failed || in_disabled || ((cs_result[x] == `HIC_CS_BLOCK) && dst_chunk_out)) begin
+        op_release = 1'b1;
+        rec_ok = rec_abort;
+      end else if (cs_result[x] == `HIC_CS_BLOCK) begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_COMP;
+        op_entry[`HIC_E_LENGTH] = cs_len[x];
+        op_entry[`HIC_E_SLOT_LSB+:ListW] = dlist & dmask;
+        rec_ok = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, s0};
+      end else if (cs_result[x] == `HIC_CS_ZERO) begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_ZERO;
+        rec_ok = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, s0};
+      end else begin
+        op_release = 1'b0;
+        op_entry[`HIC_E_STATE] = `HIC_ST_NEAR;
+        op_entry[`HIC_E_INCOMP] = 1'b1;
+        op_entry[`HIC_E_SLOT0] = s0;
+        rec_ok = rec_abort;
+      end
+    end
+    if (op_release) begin
+      rec_abort = rec_ok;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Stage 1: operation register
+  // ----------------------------------------------------------------------------
+  reg  [`HIC_MC_BANK_W-1:0] mo_bank_reg;
+  reg  [     `HIC_OP_W-1:0] mo_code_reg;
+  reg  [         PageW-1:0] mo_page_reg;
+  reg  [          CtxW-1:0] mo_ctx_reg;
+  reg  [     `HIC_MK_W-1:0] mo_kind_reg;
+  reg  [        EntryW-1:0] mo_entry_reg;
+
+  wire                      s1_acquire = s1_valid_reg && (s1_act_reg == ActAcquire);
+  wire                      s1_commit = s1_valid_reg && (s1_act_reg == ActCommit);
+  wire                      s1_alloc = s1_valid_reg && (s1_act_reg == ActAlloc);
+  wire                      s1_start = s1_valid_reg && (s1_act_reg == ActStart);
+  wire                      mo_fire = mo_busy_reg && mo_ready[mo_bank_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mo_busy_reg  <= 1'b0;
+      mo_bank_reg  <= {`HIC_MC_BANK_W{1'b0}};
+      mo_code_reg  <= `HIC_OP_ACQUIRE;
+      mo_page_reg  <= {PageW{1'b0}};
+      mo_ctx_reg   <= {CtxW{1'b0}};
+      mo_kind_reg  <= `HIC_MK_PROMOTE;
+      mo_entry_reg <= {EntryW{1'b0}};
+    end else begin
+      if (s1_acquire || s1_commit) begin
+        mo_busy_reg <= 1'b1;
+        mo_bank_reg <= page[x][`HIC_PG_BANK];
+        mo_code_reg <= s1_acquire ? `HIC_OP_ACQUIRE : op_release ? `HIC_OP_RELEASE : `HIC_OP_COMMIT;
+        mo_page_reg <= page[x];
+        mo_ctx_reg <= x;
+        mo_kind_reg <= xk;
+        mo_entry_reg <= op_entry;
+      end else if (mo_fire) begin
+        mo_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  generate
+    for (gi = 0; gi < Lanes; gi = gi + 1) begin : g_mo
+      assign mo_valid[gi] = mo_busy_reg && (mo_bank_reg == gi);
+      assign mo_code[gi*`HIC_OP_W+:`HIC_OP_W] = mo_code_reg;
+      assign mo_page[gi*PageW+:PageW] = mo_page_reg;
+      assign mo_ctx[gi*CtxW+:CtxW] = mo_ctx_reg;
+      assign mo_kind[gi*`HIC_MK_W+:`HIC_MK_W] = mo_kind_reg;
+      assign mo_entry[gi*EntryW+:EntryW] = mo_entry_reg;
+    end
+  endgenerate
+
+  // free records written with the operation that publishes them
+  wire [2*RecW-1:0] rec_rdata;
+  wire              fp_fire;
+  wire [  CtxW-1:0] fp_ctx;
+
+  hic_ram_1r1w #(
+      .WIDTH(2 * RecW),
+      .DEPTH(Ctxs)
+  ) u_record_ram (
+      .clk  (clk),
+      .wen  (s1_commit),
+      .waddr(x),
+      .wdata({rec_abort, rec_ok}),
+      .ren  (fp_fire),
+      .raddr(fp_ctx),
+      .rdata(rec_rdata)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Stage 1: allocation and task start
+  // ----------------------------------------------------------------------------
+  wire [`HIC_POOL_W-1:0] alloc_pool = kind_move ? `HIC_POOL_CHUNK :
+      far_route[x] ? `HIC_POOL_FAR : `HIC_POOL_FRAME;
+
+  wire route_push = aq_valid && aq_ready;
+  reg [RouteW-1:0] aq_route_reg;
+
+  hic_fifo #(
+      .WIDTH(RouteW),
+      .DEPTH(8)
+  ) u_route (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (route_push),
+      .push_data(aq_route_reg),
+      .full     (route_full),
+      .pop      (ar_valid),
+      .pop_data (route_head),
+      .empty    (route_empty),
+      .count    (route_count)
+  );
+
+  reg [2:0] dchunks[0:Ctxs-1];
+  assign ca_ready = copy_alloc && !s1_alloc;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aq_valid     <= 1'b0;
+      aq_pool      <= `HIC_POOL_CHUNK;
+      aq_walker    <= 1'b0;
+      aq_route_reg <= {RouteW{1'b0}};
+      cn_valid     <= 1'b0;
+      cn_ok        <= 1'b0;
+      cn_index     <= {IdxW{1'b0}};
+    end else begin
+      if (s1_alloc) begin
+        aq_valid     <= 1'b1;
+        aq_pool      <= alloc_pool;
+        aq_walker    <= walker[x];
+        aq_route_reg <= {x, have[x], 1'b0};
+      end else if (ca_ready) begin
+        aq_valid     <= 1'b1;
+        aq_pool      <= `HIC_POOL_CHUNK;
+        aq_walker    <= 1'b0;
+        aq_route_reg <= {ca_task, dchunks[ca_task], 1'b1};
+      end else if (aq_ready) begin
+        aq_valid <= 1'b0;
+      end
+      cn_valid <= ar_valid && route_copy;
+      cn_ok    <= ar_ok;
+      cn_index <= ar_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ts_valid <= 1'b0;
+    end else begin
+      ts_valid <= s1_start;
+    end
+    if (s1_start) begin
+      ts_task <= {1'b0, x};
+      ts_page <= page[x];
+      ts_src <= kind_move || kind_promote ? slist : {{(ListW - IdxW) {1'b0}}, s0};
+      ts_dst <= dlist;
+      ts_length <= e_len;
+      ts_trig <= trig[x];
+      ts_tag <= trig_tag[x];
+      ts_line <= trig_line[x];
+      ts_redo <= (pass[x] != 2'd0);
+      ts_src_chunks <= kind_move || (xk == `HIC_MK_PROMOTE);
+      ts_dst_chunks <= kind_move;
+      ts_src_far <= (xk == `HIC_MK_PROMOTE_FAR);
+      ts_dst_far <= far_route[x];
+      ts_hold       <= demand[x] || kind_move || (walker[x] && (xk == `HIC_MK_PROMOTE)) ||
+          (xk == `HIC_MK_PROMOTE_FAR) || (pass[x] == 2'd2);
+      if (xk == `HIC_MK_PROMOTE) begin
+        ts_mode  <= ModePromote;
+        ts_lines <= e_lines;
+      end else if (xk == `HIC_MK_PROMOTE_ZERO) begin
+        ts_mode  <= ModeZero;
+        ts_lines <= 7'd64;
+      end else if (kind_copy) begin
+        ts_mode  <= ModeCopy;
+        ts_lines <= 7'd64;
+      end else if (kind_move) begin
+        ts_mode  <= ModeMove;
+        ts_lines <= e_lines;
+      end else if (far_route[x]) begin
+        ts_mode  <= ModeMove;
+        ts_lines <= 7'd64;
+      end else begin
+        ts_mode  <= ModeDemote;
+        ts_lines <= 7'd64;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Starts: walker moves and demote candidates
+  // ----------------------------------------------------------------------------
+  wire [Ctxs-1:0] idle_prefix;
+  hic_prefix_or #(
+      .N(Ctxs)
+  ) u_idle_prefix (
+      .in (idle_vec),
+      .out(idle_prefix)
+  );
+  wire [Ctxs-1:0] idle_onehot = idle_prefix & ~(idle_prefix << 1);
+  reg  [CtxW-1:0] new_ctx;
+  reg  [     5:0] idle_count;
+  reg  [     5:0] idle_count_reg;
+  reg  [     2:0] hold_count;
+  reg  [     2:0] hold_count_reg;
+
+  always @(*) begin : b_new_ctx
+    integer c;
+    new_ctx    = {CtxW{1'b0}};
+    idle_count = 6'd0;
+    hold_count = 3'd0;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      if (idle_onehot[c]) begin
+        new_ctx = c[CtxW-1:0];
+      end
+      idle_count = idle_count + {5'd0, idle_vec[c]};
+      if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
+        hold_count = hold_count + 3'd1;
+      end
+    end
+  end
+
+  // background starts keep eight lock entries for demand promotes, and one
+  // start a cycle keeps the registered counts exact enough
+  wire starts_open = (idle_count_reg > `HIC_LK_DEMAND_RESERVE) && !ps_valid;
+  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
+  assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
+  wire ms_fire = ms_valid && ms_ready;
+
+  // demote candidates in a disabled range or in the range of a running INIT
+  // are dropped before they take a context
+  reg  cand_drop;
+  always @(*) begin : b_cand_drop
+    integer r;
+    cand_drop = ini_valid && (hc_demote_page >= ini_first) &&
+        ({1'b0, hc_demote_page} < {1'b0, ini_first} + {1'b0, ini_count});
+    for (r = 0; r < 4; r = r + 1) begin
+      if (dis_valid[r] && (hc_demote_page >= dis_first[r*PageW+:PageW]) &&
+          ({1'b0, hc_demote_page} < {1'b0, dis_first[r*PageW+:PageW]} +
+           {1'b0, dis_count[r*PageW+:PageW]})) begin
+        cand_drop = 1'b1;
+      end
+    end
+  end
+
+  reg [15:0] budget_used_reg;
+  wire budget_free = (al_frames < pol_frame_high_wm) || (budget_used_reg < pol_demote_budget);
+  assign hc_demote_ready = (starts_open && !ms_valid && pol_en[0] && budget_free) || cand_drop;
+  wire hc_fire = hc_demote_valid && hc_demote_ready && !cand_drop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count_reg  <= 6'd0;
+      hold_count_reg  <= 3'd0;
+      budget_used_reg <= 16'd0;
+    end else begin
+      idle_count_reg <= idle_count - {5'd0, ms_fire || hc_fire};
+      hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding};
+      if (epoch_tick) begin
+        budget_used_reg <= 16'd0;
+      end else if (hc_fire && (budget_used_reg != 16'hFFFF)) begin
+        budget_used_reg <= budget_used_reg + 16'd1;
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Context state update
+  // ----------------------------------------------------------------------------
+  wire grace_wait_any;
+  reg [Ctxs-1:0] grace_wait;
+
+  always @(*) begin : b_grace_wait
+    integer c;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      grace_wait[c] = (phase[c] == PhGrace);
+    end
+  end
+  assign grace_wait_any = |grace_wait;
+
+  wire [Ctxs-1:0] md_grant;
+  wire            md_fire = |md_pend;
+  reg  [CtxW-1:0] md_pick;
+  always @(*) begin : b_md_pick
+    integer c;
+    md_pick = {CtxW{1'b0}};
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      if (md_grant[c]) begin
+        md_pick = c[CtxW-1:0];
+      end
+    end
+  end
+
+  hic_rr_arb #(
+      .N(Ctxs)
+  ) u_md_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (md_pend),
+      .advance(md_fire),
+      .grant  (md_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      md_valid   <= 1'b0;
+      md_page    <= {PageW{1'b0}};
+      md_status  <= `HIC_MD_MOVED;
+      md_end     <= 1'b0;
+      md_requeue <= 1'b0;
+      md_kind    <= `HIC_MK_FRAME_COMPACT;
+    end else begin
+      md_valid <= md_fire;
+      if (md_fire) begin
+        md_page    <= md_pg[md_pick];
+        md_status  <= md_result[md_pick];
+        md_end     <= md_ends[md_pick];
+        md_requeue <= md_again[md_pick];
+        md_kind    <= md_knd[md_pick];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_contexts
+    integer c;
+    if (!rst_n) begin
+      acq_busy_reg   <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      hold_ctx_reg   <= {CtxW{1'b0}};
+      walker         <= {Ctxs{1'b0}};
+      demand         <= {Ctxs{1'b0}};
+      trig           <= {Ctxs{1'b0}};
+      redirect       <= {Ctxs{1'b0}};
+      far_route      <= {Ctxs{1'b0}};
+      skip           <= {Ctxs{1'b0}};
+      fill_commit    <= {Ctxs{1'b0}};
+      sent_release   <= {Ctxs{1'b0}};
+      force_release  <= {Ctxs{1'b0}};
+      free_pend      <= {Ctxs{1'b0}};
+      free_abort     <= {Ctxs{1'b0}};
+      md_pend        <= {Ctxs{1'b0}};
+      md_ends        <= {Ctxs{1'b0}};
+      md_again       <= {Ctxs{1'b0}};
+      fenced         <= {Ctxs{1'b0}};
+      for (c = 0; c < Ctxs; c = c + 1) begin
+        phase[c]   <= PhIdle;
+        kind[c]    <= `HIC_MK_PROMOTE;
+        pass[c]    <= 2'd0;
+        need[c]    <= 3'd0;
+        have[c]    <= 3'd0;
+        status[c]  <= StatusOk;
+        dchunks[c] <= 3'd0;
+      end
+    end else begin
+      // the acquired entry waits one cycle when a promote start writes the RAM
+      if (acq_res_valid) begin
+        hold_valid_reg <= 1'b1;
+        hold_entry_reg <= acq_res_entry;
+      end else if (!ps_valid) begin
+        hold_valid_reg <= 1'b0;
+      end
+      if (s1_acquire) begin
+        acq_busy_reg <= 1'b1;
+        hold_ctx_reg <= x;
+      end else if (acq_res_any) begin
+        acq_busy_reg <= 1'b0;
+      end
+
+      if (md_fire) begin
+        md_pend[md_pick] <= 1'b0;
+      end
+      if (fp_fire) begin
+        free_pend[fp_ctx] <= 1'b0;
+      end
+
+      for (c = 0; c < Ctxs; c = c + 1) begin
+        // new lives; a demand promote that takes a context whose ACQUIRE is
+        // still in flight or waits for a lock wins, and the walker is told to
+        // start that move again
+        if (ps_valid && (ps_ctx == c[CtxW-1:0])) begin
+          if ((phase[c] != PhIdle) && walker[c]) begin
+            md_pend[c]   <= 1'b1;
+            md_result[c] <= `HIC_MD_SKIPPED;
+            md_pg[c]     <= page[c];
+            md_ends[c]   <= 1'b1;
+            md_again[c]  <= 1'b1;
+            md_knd[c]    <= kind[c];
+          end
+          phase[c]         <= PhStart;
+          kind[c]          <= ps_kind;
+          page[c]          <= ps_page;
+          walker[c]        <= 1'b0;
+          demand[c]        <= 1'b1;
+          trig[c]          <= ps_trig;
+          trig_tag[c]      <= ps_tag;
+          trig_line[c]     <= ps_line;
+          redirect[c]      <= 1'b0;
+          far_route[c]     <= 1'b0;
+          skip[c]          <= 1'b0;
+          force_release[c] <= 1'b0;
+          pass[c]          <= 2'd0;
+          need[c]          <= 3'd1;
+          have[c]          <= 3'd1;
+          status[c]        <= StatusOk;
+          dchunks[c]       <= 3'd0;
+        end else if ((ms_fire || hc_fire) && (new_ctx == c[CtxW-1:0])) begin
+          phase[c]         <= PhAcquire;
+          kind[c]          <= ms_fire ? ms_kind : `HIC_MK_DEMOTE;
+          page[c]          <= ms_fire ? ms_page : hc_demote_page;
+          walker[c]        <= ms_fire;
+          demand[c]        <= 1'b0;
+          trig[c]          <= 1'b0;
+          redirect[c]      <= 1'b0;
+          far_route[c]     <= 1'b0;
+          skip[c]          <= 1'b0;
+          force_release[c] <= 1'b0;
+          pass[c]          <= 2'd0;
+          need[c]          <= 3'd0;
+          have[c]          <= 3'd0;
+          status[c]        <= StatusOk;
+          dchunks[c]       <= 3'd0;
+        end else begin
+          // service actions
+          if (svc_fire && (svc_pick == c[CtxW-1:0])) begin
+            case (phase[c])
+              PhAcquire: phase[c] <= PhAcqWait;
+              PhAlloc:   phase[c] <= PhAllocWait;
+              PhStart:   phase[c] <= PhRun;
+              PhCommit:  phase[c] <= PhOpWait;
+              default:   phase[c] <= phase[c];
+            endcase
+          end
+          if (s1_commit && (x == c[CtxW-1:0])) begin
+            sent_release[c] <= op_release;
+            md_plan[c]      <= op_md;
+            fenced[c]       <= commit_fenced;
+          end
+
+          // operation results
+          if (res_hit[c] && (phase[c] == PhAcqWait)) begin
+            if (res_status[c] == `HIC_OS_OK) begin
+              if (kind[c] == `HIC_MK_DEMOTE) begin
+                if (acq_incomp && far_demote_ok) begin
+                  far_route[c]   <= 1'b1;
+                  need[c]        <= 3'd1;
+                  phase[c]       <= PhGrace;
+                  grace_stamp[c] <= gp_count;
+                end else if (acq_incomp) begin
+                  skip[c]  <= 1'b1;
+                  phase[c] <= PhCommit;
+                end else begin
+                  phase[c]       <= PhGrace;
+                  grace_stamp[c] <= gp_count;
+                end
+              end else if ((kind[c] == `HIC_MK_EVACUATE) ||
+                           (kind[c] == `HIC_MK_CHUNK_COMPACT)) begin
+                need[c]  <= acq_chunks;
+                phase[c] <= PhAlloc;
+              end else if (kind[c] == `HIC_MK_PROMOTE) begin
+                need[c]  <= 3'd1;
+                phase[c] <= PhAlloc;
+              end else begin
+                need[c]        <= 3'd1;
+                phase[c]       <= PhGrace;
+                grace_stamp[c] <= gp_count;
+              end
+            end else if ((res_status[c] == `HIC_OS_MISS) && walker[c]) begin
+              fill_commit[c] <= 1'b0;
+              phase[c]       <= PhFillWait;
+            end else if ((res_status[c] == OsLocked) && walker[c]) begin
+              phase[c] <= PhLockWait;
+            end else begin
+              phase[c] <= PhIdle;
+              if (walker[c]) begin
+                md_pend[c]   <= 1'b1;
+                md_result[c] <= `HIC_MD_SKIPPED;
+                md_pg[c]     <= page[c];
+                md_ends[c]   <= 1'b1;
+                md_again[c]  <= 1'b0;
+              end
+            end
+          end
+          if (res_hit[c] && (phase[c] == PhOpWait)) begin
+            case (res_status[c])
+              `HIC_OS_MISS: begin
+                fill_commit[c] <= 1'b1;
+                phase[c]       <= PhFillWait;
+              end
+              `HIC_OS_CANCEL: begin
+                pass[c]        <= (pass[c] == 2'd2) ? 2'd2 : pass[c] + 2'd1;
+                phase[c]       <= PhGrace;
+                grace_stamp[c] <= gp_count;
+              end
+              `HIC_OS_OK, `HIC_OS_ABORT: begin
+                phase[c]      <= PhIdle;
+                free_pend[c]  <= 1'b1;
+                free_abort[c] <= (res_status[c] == `HIC_OS_ABORT);
+                if (walker[c] || (fenced[c] && (res_status[c] == `HIC_OS_OK))) begin
+                  md_pend[c]   <= 1'b1;
+                  md_result[c] <= (res_status[c] == `HIC_OS_ABORT) ? `HIC_MD_SKIPPED : md_plan[c];
+                  md_pg[c]     <= page[c];
+                  md_ends[c]   <= walker[c];
+                  md_again[c]  <= fenced[c] && (res_status[c] == `HIC_OS_OK);
+                  md_knd[c]    <= `HIC_MK_FRAME_COMPACT;
+                end
+              end
+              default: begin
+                // a pinned or changed commit falls back to a release
+                force_release[c] <= 1'b1;
+                phase[c]         <= sent_release[c] ? PhIdle : PhCommit;
+                if (sent_release[c]) begin
+                  free_pend[c]  <= 1'b1;
+                  free_abort[c] <= 1'b0;
+                  if (walker[c]) begin
+                    md_pend[c]   <= 1'b1;
+                    md_result[c] <= `HIC_MD_ERROR;
+                    md_pg[c]     <= page[c];
+                    md_ends[c]   <= 1'b1;
+                    md_again[c]  <= 1'b0;
+                  end
+                end
+              end
+            endcase
+          end
+          if (fill_hit[c] && (phase[c] == PhFillWait)) begin
+            phase[c] <= fill_commit[c] ? PhCommit : PhAcquire;
+          end
+          if ((phase[c] == PhLockWait) && (lane_release[page[c][`HIC_PG_BANK]] || epoch_tick)) begin
+            phase[c] <= PhAcquire;
+          end
+
+          // grace wait, then allocate or start
+          if ((phase[c] == PhGrace) && ((gp_count - grace_stamp[c]) >= 4'd2)) begin
+            phase[c] <= (have[c] < need[c]) ? PhAlloc : PhStart;
+          end
+
+          // allocation answers, one request at a time per context
+          if (ar_valid && !route_copy && (route_ctx == c[CtxW-1:0])) begin
+            if (ar_ok) begin
+              have[c]  <= have[c] + 3'd1;
+              phase[c] <= (have[c] + 3'd1 < need[c]) ? PhAlloc : PhStart;
+            end else begin
+              status[c] <= StatusNoSpace;
+              phase[c]  <= PhCommit;
+            end
+          end
+          if (ar_valid && route_copy && ar_ok && (route_ctx == c[CtxW-1:0])) begin
+            dchunks[c] <= dchunks[c] + 3'd1;
+            have[c]    <= dchunks[c] + 3'd1;
+          end
+
+          // task end
+          if (td_valid && (td_ctx == c[CtxW-1:0]) && (phase[c] == PhRun)) begin
+            status[c]    <= td_status;
+            redirect[c]  <= redirect[c] || td_redirect;
+            cs_result[c] <= td_cs_status;
+            cs_len[c]    <= td_cs_length;
+            phase[c]     <= PhCommit;
+          end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Free records: push after the result, wait for grace, return
+  // ----------------------------------------------------------------------------
+  wire [       Ctxs-1:0] fp_grant;
+  reg  [       CtxW-1:0] fp_pick;
+  reg                    fp_valid_reg;
+  reg                    fp_abort_reg;
+  wire                   ff_full;
+  wire                   ff_empty;
+  wire [            3:0] ff_count;
+  wire [RecW+GraceW-1:0] ff_head;
+  wire                   ff_pop;
+
+  always @(*) begin : b_fp_pick
+    integer c;
+    fp_pick = {CtxW{1'b0}};
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      if (fp_grant[c]) begin
+        fp_pick = c[CtxW-1:0];
+      end
+    end
+  end
+
+  assign fp_fire = (|free_pend) && !fp_valid_reg && (ff_count < 4'd7);
+  assign fp_ctx  = fp_pick;
+
+  hic_rr_arb #(
+      .N(Ctxs)
+  ) u_free_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (free_pend),
+      .advance(fp_fire),
+      .grant  (fp_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fp_valid_reg <= 1'b0;
+      fp_abort_reg <= 1'b0;
+    end else begin
+      fp_valid_reg <= fp_fire;
+      if (fp_fire) begin
+        fp_abort_reg <= free_abort[fp_pick];
+      end
+    end
+  end
+
+  wire [RecW-1:0] fp_rec = fp_abort_reg ? rec_rdata[2*RecW-1:RecW] : rec_rdata[RecW-1:0];
+  wire [     2:0] fp_count = fp_rec[ListW+:3];
+
+  hic_fifo #(
+      .WIDTH(RecW + GraceW),
+      .DEPTH(8)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fp_valid_reg && (fp_count != 3'd0)),
+      .push_data({fp_rec, gp_count}),
+      .full     (ff_full),
+      .pop      (ff_pop),
+      .pop_data (ff_head),
+      .empty    (ff_empty),
+      .count    (ff_count)
+  );
+
+  wire [     GraceW-1:0] ff_stamp = ff_head[GraceW-1:0];
+  wire [       RecW-1:0] ff_rec = ff_head[RecW+GraceW-1:GraceW];
+  wire                   ff_grace = ff_rec[RecW-1];
+  wire [`HIC_POOL_W-1:0] ff_pool = ff_rec[ListW+3+:`HIC_POOL_W];
+  wire [            2:0] ff_total = ff_rec[ListW+:3];
+  wire                   ff_ripe = !ff_grace || ((gp_count - ff_stamp) >= 4'd2);
+  reg  [            2:0] ff_index_reg;
+
+  assign af_valid = !ff_empty && ff_ripe;
+  assign af_pool  = ff_pool;
+  assign af_index = ff_rec[ff_index_reg*IdxW+:IdxW];
+  assign ff_pop   = af_valid && af_ready && (ff_index_reg + 3'd1 == ff_total);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ff_index_reg <= 3'd0;
+    end else if (ff_pop) begin
+      ff_index_reg <= 3'd0;
+    end else if (af_valid && af_ready) begin
+      ff_index_reg <= ff_index_reg + 3'd1;
+    end
+  end
+
+  assign gp_req = grace_wait_any || (!ff_empty && !ff_ripe);
+
+  assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
+      !mo_busy_reg && !s1_valid_reg && !ts_valid;
+
+endmodule

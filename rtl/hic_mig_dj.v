@@ -1,0 +1,360 @@
+// ============================================================================
+// hic_mig_dj.v : decompress-only read jobs
+// ============================================================================
+
+`include "hic_defs.vh"
+
+module hic_mig_dj (
+    input wire clk,
+    input wire rst_n,
+
+    // requests from the lock table
+    input  wire                           dj_valid,
+    output wire                           dj_ready,
+    input  wire [        `HIC_PAGE_W-1:0] dj_page,
+    input  wire [     `HIC_PAYLOAD_W-1:0] dj_entry,
+    input  wire [         `HIC_TAG_W-1:0] dj_tag,
+    input  wire [`HIC_LINE_IN_PAGE_W-1:0] dj_line,
+
+    // copier read tasks
+    output reg                                ts_valid,
+    input  wire                               ts_ready,
+    output reg  [             `HIC_JOB_W-1:0] ts_task,
+    output wire [                        6:0] ts_lines,
+    output wire [       `HIC_BLOCK_LEN_W-1:0] ts_length,
+    output wire [`HIC_E_SLOTS*`HIC_IDX_W-1:0] ts_src,
+    output wire [            `HIC_PAGE_W-1:0] ts_page,
+    input  wire                               td_valid,
+    input  wire [             `HIC_CTX_W-1:0] td_job,
+    input  wire [                       31:0] job_bad,
+
+    // decompressor output of these jobs
+    input  wire                           xo_valid,
+    output wire                           xo_ready,
+    input  wire [         `HIC_CTX_W-1:0] xo_job,
+    input  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
+    input  wire [        `HIC_DATA_W-1:0] xo_data,
+
+    // forwarded lines
+    output wire                   fv_valid,
+    input  wire                   fv_ready,
+    output wire [ `HIC_TAG_W-1:0] fv_tag,
+    output wire [`HIC_DATA_W-1:0] fv_data,
+    output wire [            1:0] fv_resp,
+
+    output wire dj_idle
+);
+
+  localparam integer Jobs = 32;
+  localparam integer JobW = `HIC_CTX_W;
+  localparam integer Reqs = 4;
+  localparam integer LineW = `HIC_LINE_IN_PAGE_W;
+  localparam integer PageW = `HIC_PAGE_W;
+  localparam integer EntryW = `HIC_PAYLOAD_W;
+  localparam integer ListW = `HIC_E_SLOTS * `HIC_IDX_W;
+  localparam integer DataW = `HIC_DATA_W;
+  localparam integer IdxW = `HIC_IDX_W;
+  localparam integer NextW = LineW + 1;
+
+  localparam [1:0] JobFree = 2'd0;
+  localparam [1:0] JobStart = 2'd1;
+  localparam [1:0] JobRun = 2'd2;
+  localparam [1:0] JobDrain = 2'd3;
+
+
+  reg  [           1:0] job_state                         [0:Jobs-1];
+  reg  [     PageW-1:0] job_page                          [0:Jobs-1];
+  reg  [      IdxW-1:0] job_chunk                         [0:Jobs-1];
+  reg  [     NextW-1:0] job_next                          [0:Jobs-1];
+  reg  [      Reqs-1:0] req_valid                         [0:Jobs-1];
+  reg  [`HIC_TAG_W-1:0] req_tag                           [0:Jobs-1] [0:Reqs-1];
+  reg  [     LineW-1:0] req_line                          [0:Jobs-1] [0:Reqs-1];
+
+  // ----------------------------------------------------------------------------
+  // Merge into a queued job, or a running one that has not yet passed the
+  // line, or open a new one
+  // ----------------------------------------------------------------------------
+  // A job is matched by its first chunk, which names the page and the block,
+  // because a chunk is not reused while a job that reads it is in flight. A
+  // running job takes only a line after the next one it will produce, so a
+  // line leaving the decompressor in the same cycle is never missed.
+  wire [      IdxW-1:0] dj_chunk = dj_entry[`HIC_E_SLOT0];
+  reg  [      Jobs-1:0] merge_hit;
+  reg  [      Jobs-1:0] free_vec;
+  always @(*) begin : b_merge_hit
+    integer j;
+    for (j = 0; j < Jobs; j = j + 1) begin
+      merge_hit[j] = (job_chunk[j] == dj_chunk) && !(&req_valid[j]) &&
+          ((job_state[j] == JobStart) ||
+           ((job_state[j] == JobRun) && ({1'b0, dj_line} > job_next[j])));
+      free_vec[j] = (job_state[j] == JobFree);
+    end
+  end
+
+  wire [Jobs-1:0] merge_prefix;
+  wire [Jobs-1:0] free_prefix;
+  hic_prefix_or #(
+      .N(Jobs)
+  ) u_merge_prefix (
+      .in (merge_hit),
+      .out(merge_prefix)
+  );
+  hic_prefix_or #(
+      .N(Jobs)
+  ) u_free_prefix (
+      .in (free_vec),
+      .out(free_prefix)
+  );
+  wire [Jobs-1:0] merge_onehot = merge_prefix & ~(merge_prefix << 1);
+  wire [Jobs-1:0] free_onehot = free_prefix & ~(free_prefix << 1);
+
+  reg  [JobW-1:0] merge_job;
+  reg  [JobW-1:0] new_job;
+  always @(*) begin : b_merge_job
+    integer j;
+    merge_job = {JobW{1'b0}};
+    new_job   = {JobW{1'b0}};
+    for (j = 0; j < Jobs; j = j + 1) begin
+      if (merge_onehot[j]) begin
+        merge_job = j[JobW-1:0];
+      end
+      if (free_onehot[j]) begin
+        new_job = j[JobW-1:0];
+      end
+    end
+  end
+
+  wire do_merge = dj_valid && (|merge_hit);
+  wire do_open = dj_valid && !(|merge_hit) && (|free_vec);
+  assign dj_ready = (|merge_hit) || (|free_vec);
+
+  // first free request slot of the merged job
+  reg [1:0] merge_slot;
+  always @(*) begin : b_merge_slot
+    integer r;
+    merge_slot = 2'd0;
+    for (r = Reqs - 1; r >= 0; r = r - 1) begin
+      if (!req_valid[merge_job][r]) begin
+        merge_slot = r[1:0];
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Entry RAM and task start
+  // ----------------------------------------------------------------------------
+  reg  [  Jobs-1:0] start_want;
+  wire [  Jobs-1:0] start_grant;
+  reg  [  JobW-1:0] start_pick;
+  reg               start_read_reg;
+  wire [EntryW-1:0] entry;
+
+  always @(*) begin : b_start_pick
+    integer j;
+    start_pick = {JobW{1'b0}};
+    for (j = 0; j < Jobs; j = j + 1) begin
+      start_want[j] = (job_state[j] == JobStart);
+      if (start_grant[j]) begin
+        start_pick = j[JobW-1:0];
+      end
+    end
+  end
+
+  wire start_fire = (|start_want) && !ts_valid && !start_read_reg;
+
+  hic_rr_arb #(
+      .N(Jobs)
+  ) u_start_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (start_want),
+      .advance(start_fire),
+      .grant  (start_grant)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH(EntryW),
+      .DEPTH(Jobs)
+  ) u_entry_ram (
+      .clk  (clk),
+      .wen  (do_open),
+      .waddr(new_job),
+      .wdata(dj_entry),
+      .ren  (start_fire),
+      .raddr(start_pick),
+      .rdata(entry)
+  );
+
+  wire [11:0] length = entry[`HIC_E_LENGTH];
+  assign ts_lines  = {1'b0, length[11:6]} + {6'd0, (length[5:0] != 6'd0)};
+  assign ts_length = length;
+  assign ts_src    = entry[`HIC_E_SLOT_LSB+:ListW];
+  assign ts_page   = job_page[ts_task[JobW-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ts_valid       <= 1'b0;
+      ts_task        <= {`HIC_JOB_W{1'b0}};
+      start_read_reg <= 1'b0;
+    end else begin
+      start_read_reg <= start_fire;
+      if (start_read_reg) begin
+        ts_valid <= 1'b1;
+      end else if (ts_ready) begin
+        ts_valid <= 1'b0;
+      end
+      if (start_fire) begin
+        ts_task <= {1'b1, start_pick};
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Output lines: forward each requested line, one request a cycle
+  // ----------------------------------------------------------------------------
+  reg [Reqs-1:0] line_match;
+  always @(*) begin : b_line_match
+    integer r;
+    for (r = 0; r < Reqs; r = r + 1) begin
+      line_match[r] = req_valid[xo_job][r] && (req_line[xo_job][r] == xo_line);
+    end
+  end
+
+  reg [1:0] match_slot;
+  reg [2:0] match_count;
+  always @(*) begin : b_match_slot
+    integer r;
+    match_slot  = 2'd0;
+    match_count = 3'd0;
+    for (r = Reqs - 1; r >= 0; r = r - 1) begin
+      if (line_match[r]) begin
+        match_slot = r[1:0];
+      end
+    end
+    for (r = 0; r < Reqs; r = r + 1) begin
+      match_count = match_count + {2'd0, line_match[r]};
+    end
+  end
+
+  // drain answers the requests left after the job ended
+  reg [Jobs-1:0] drain_want;
+  wire [Jobs-1:0] drain_grant;
+  reg [JobW-1:0] drain_pick;
+  reg [1:0] drain_slot;
+  always @(*) begin : b_drain_pick
+    integer j;
+    integer r;
+    drain_pick = {JobW{1'b0}};
+    for (j = 0; j < Jobs; j = j + 1) begin
+      drain_want[j] = (job_state[j] == JobDrain);
+      if (drain_grant[j]) begin
+        drain_pick = j[JobW-1:0];
+      end
+    end
+    drain_slot = 2'd0;
+    for (r = Reqs - 1; r >= 0; r = r - 1) begin
+      if (req_valid[drain_pick][r]) begin
+        drain_slot = r[1:0];
+      end
+    end
+  end
+
+  localparam integer ForwardW = `HIC_TAG_W + 2 + DataW;
+  wire fq_full;
+  wire fq_empty;
+  wire [1:0] fq_count;
+  wire [ForwardW-1:0] fq_head;
+
+  wire xo_live = (job_state[xo_job] == JobRun);
+  wire xo_send = xo_valid && xo_live && !job_bad[xo_job] && (match_count != 3'd0) && !fq_full;
+  assign xo_ready = !xo_live || job_bad[xo_job] || (match_count == 3'd0) ||
+      ((match_count == 3'd1) && !fq_full);
+
+  wire drain_any = |drain_want;
+  wire drain_send = drain_any && !xo_send && !fq_full && (|req_valid[drain_pick]);
+  wire drain_close = drain_any && !(|req_valid[drain_pick]);
+
+  hic_rr_arb #(
+      .N(Jobs)
+  ) u_drain_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (drain_want),
+      .advance(drain_close),
+      .grant  (drain_grant)
+  );
+
+  hic_fifo #(
+      .WIDTH(ForwardW),
+      .DEPTH(2)
+  ) u_forward (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(xo_send || drain_send),
+      .push_data(xo_send ? {req_tag[xo_job][match_slot], `HIC_RESP_OKAY, xo_data} :
+                 {req_tag[drain_pick][drain_slot], `HIC_RESP_SLVERR, {DataW{1'b0}}}),
+      .full(fq_full),
+      .pop(fv_valid && fv_ready),
+      .pop_data(fq_head),
+      .empty(fq_empty),
+      .count(fq_count)
+  );
+
+  assign fv_valid = !fq_empty;
+  assign fv_tag   = fq_head[ForwardW-1-:`HIC_TAG_W];
+  assign fv_resp  = fq_head[DataW+:2];
+  assign fv_data  = fq_head[DataW-1:0];
+
+  // ----------------------------------------------------------------------------
+  // Job state
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin : b_jobs
+    integer j;
+    if (!rst_n) begin
+      for (j = 0; j < Jobs; j = j + 1) begin
+        job_state[j] <= JobFree;
+        req_valid[j] <= {Reqs{1'b0}};
+      end
+    end else begin
+      for (j = 0; j < Jobs; j = j + 1) begin
+        if (do_open && (new_job == j[JobW-1:0])) begin
+          job_state[j]   <= JobStart;
+          job_page[j]    <= dj_page;
+          job_chunk[j]   <= dj_chunk;
+          job_next[j]    <= {NextW{1'b0}};
+          req_valid[j]   <= {{(Reqs - 1) {1'b0}}, 1'b1};
+          req_tag[j][0]  <= dj_tag;
+          req_line[j][0] <= dj_line;
+        end else begin
+          if (do_merge && (merge_job == j[JobW-1:0])) begin
+            req_valid[j][merge_slot] <= 1'b1;
+            req_tag[j][merge_slot]   <= dj_tag;
+            req_line[j][merge_slot]  <= dj_line;
+          end
+          if (start_fire && (start_pick == j[JobW-1:0])) begin
+            job_state[j] <= JobRun;
+          end
+          if (xo_send && (xo_job == j[JobW-1:0])) begin
+            req_valid[j][match_slot] <= 1'b0;
+          end
+          if (xo_valid && xo_ready && xo_live && (xo_job == j[JobW-1:0]) &&
+              ({1'b0, xo_line} >= job_next[j])) begin
+            job_next[j] <= {1'b0, xo_line} + 1'b1;
+          end
+          if (td_valid && (td_job == j[JobW-1:0])) begin
+            job_state[j] <= JobDrain;
+          end
+          if (drain_send && (drain_pick == j[JobW-1:0])) begin
+            req_valid[j][drain_slot] <= 1'b0;
+          end
+          if (drain_close && (drain_pick == j[JobW-1:0])) begin
+            job_state[j] <= JobFree;
+          end
+        end
+      end
+    end
+  end
+
+  assign dj_idle = (&free_vec) && fq_empty && !ts_valid && !start_read_reg;
+
+endmodule
