@@ -94,6 +94,7 @@ module hic_port #(
     input  wire [            4-1:0] lq_ready,
     output wire [4*`HIC_LINE_W-1:0] lq_line,
     output wire [ 4*`HIC_TAG_W-1:0] lq_tag,
+    output wire [            4-1:0] lq_full,
 
     // completions without a DRAM access
     input wire [           4-1:0] pc_valid,
@@ -110,6 +111,13 @@ module hic_port #(
     input wire [2*`HIC_WSLOT_W-1:0] br_slot,
     input wire [           2*2-1:0] br_resp,
 
+    // forwarded read lines
+    input  wire                   fr_valid,
+    output wire                   fr_ready,
+    input  wire [ `HIC_TAG_W-1:0] fr_tag,
+    input  wire [`HIC_DATA_W-1:0] fr_data,
+    input  wire [            1:0] fr_resp,
+
     // write data fetch
     input  wire [             2-1:0] wd_req,
     input  wire [2*`HIC_WSLOT_W-1:0] wd_slot,
@@ -119,6 +127,11 @@ module hic_port #(
     // configuration
     input wire                   cfg_enable,
     input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
+
+    // records of hic_mcache and hic_lock, tag resolved to AXI ID
+    input  wire [           2-1:0] ir_valid,
+    input  wire [2*`HIC_ERR_W-1:0] ir_rec,
+    output wire [2*`HIC_ERR_W-1:0] ir_res,
 
     // errors, events and status
     output wire                  err_valid,
@@ -135,6 +148,7 @@ module hic_port #(
   localparam integer RdEntries = 2 * `HIC_RD_SLOTS;
   localparam integer WrEntries = 2 * `HIC_WR_SLOTS;
   localparam integer BacklogW = 8;
+  localparam integer Lookups = 2;
 
   // Write lines wait from their B to the counter lane. The backlog stays below
   // the W beats of every write burst the two ports can hold (2 x 32 x 256).
@@ -164,6 +178,9 @@ module hic_port #(
   wire unused_attributes = ^{s0_awlock, s0_awcache, s0_awprot, s0_awqos, s0_wlast, s0_arlock,
                              s0_arcache, s0_arprot, s0_arqos, s1_awlock, s1_awcache, s1_awprot,
                              s1_awqos, s1_wlast, s1_arlock, s1_arcache, s1_arprot, s1_arqos};
+
+  // Only bit 1 of a forwarded response matters, as for a downstream return.
+  wire unused_forward_resp = fr_resp[0];
 
   // ----------------------------------------------------------------------------
   // Hazard table
@@ -233,29 +250,51 @@ module hic_port #(
   );
 
   // ----------------------------------------------------------------------------
+  // Forwarded lines and tag lookups
+  // ----------------------------------------------------------------------------
+  wire [1:0] fr_port_valid;
+  wire [1:0] fr_port_ready;
+  wire fr_port = fr_tag[`HIC_TAG_PORT];
+
+  // A forwarded line is always a read, so its tag has the write bit clear.
+  wire fr_read = fr_valid && !fr_tag[`HIC_TAG_WRITE] && rst_n;
+
+  assign fr_port_valid[0] = fr_read && !fr_port;
+  assign fr_port_valid[1] = fr_read && fr_port;
+  assign fr_ready = rst_n && fr_port_ready[fr_port];
+
+  wire [ Lookups*`HIC_SLOT_W-1:0] lookup_slot;
+  wire [Lookups*`HIC_WSLOT_W-1:0] lookup_wslot;
+  wire [   Lookups*`HIC_ID_W-1:0] rd0_lookup_id;
+  wire [   Lookups*`HIC_ID_W-1:0] wr0_lookup_id;
+  wire [   Lookups*`HIC_ID_W-1:0] rd1_lookup_id;
+  wire [   Lookups*`HIC_ID_W-1:0] wr1_lookup_id;
+
+  // ----------------------------------------------------------------------------
   // Host port 0
   // ----------------------------------------------------------------------------
-  wire                  rd0_err_valid;
-  wire [`HIC_ERR_W-1:0] rd0_err_rec;
-  wire                  rd0_err_taken;
-  wire                  rd0_line_err_valid;
-  wire [`HIC_ERR_W-1:0] rd0_line_err_rec;
-  wire                  rd0_ev_line;
-  wire                  rd0_ev_error;
-  wire                  rd0_idle;
-  wire                  wr0_err_valid;
-  wire [`HIC_ERR_W-1:0] wr0_err_rec;
-  wire                  wr0_err_taken;
-  wire                  wr0_line_err_valid;
-  wire [`HIC_ERR_W-1:0] wr0_line_err_rec;
-  wire [  `HIC_LEN_W:0] wr0_ev_lines;
-  wire                  wr0_ev_error;
-  wire                  wr0_idle;
+  wire                            rd0_err_valid;
+  wire [          `HIC_ERR_W-1:0] rd0_err_rec;
+  wire                            rd0_err_taken;
+  wire                            rd0_line_err_valid;
+  wire [          `HIC_ERR_W-1:0] rd0_line_err_rec;
+  wire                            rd0_ev_line;
+  wire                            rd0_ev_error;
+  wire                            rd0_idle;
+  wire                            wr0_err_valid;
+  wire [          `HIC_ERR_W-1:0] wr0_err_rec;
+  wire                            wr0_err_taken;
+  wire                            wr0_line_err_valid;
+  wire [          `HIC_ERR_W-1:0] wr0_line_err_rec;
+  wire [            `HIC_LEN_W:0] wr0_ev_lines;
+  wire                            wr0_ev_error;
+  wire                            wr0_idle;
 
   hic_port_rd #(
       .PORT      (0),
       .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth)
+      .PEND_DEPTH(PendDepth),
+      .LOOKUPS   (Lookups)
   ) u_rd0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -294,6 +333,13 @@ module hic_port #(
       .rr_slot       (rr_slot[0*`HIC_SLOT_W+:`HIC_SLOT_W]),
       .rr_data       (rr_data[0*`HIC_DATA_W+:`HIC_DATA_W]),
       .rr_resp       (rr_resp[0*2+:2]),
+      .fr_valid      (fr_port_valid[0]),
+      .fr_ready      (fr_port_ready[0]),
+      .fr_slot       (fr_tag[`HIC_TAG_SLOT]),
+      .fr_data       (fr_data),
+      .fr_failed     (fr_resp[1]),
+      .id_slot       (lookup_slot),
+      .id_value      (rd0_lookup_id),
       .err_valid     (rd0_err_valid),
       .err_rec       (rd0_err_rec),
       .err_taken     (rd0_err_taken),
@@ -307,7 +353,8 @@ module hic_port #(
   hic_port_wr #(
       .PORT      (0),
       .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth)
+      .PEND_DEPTH(PendDepth),
+      .LOOKUPS   (Lookups)
   ) u_wr0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -342,6 +389,7 @@ module hic_port #(
       .lq_ready      (lq_ready[1]),
       .lq_line       (lq_line[1*`HIC_LINE_W+:`HIC_LINE_W]),
       .lq_tag        (lq_tag[1*`HIC_TAG_W+:`HIC_TAG_W]),
+      .lq_full       (lq_full[1]),
       .pc_valid      (pc_valid),
       .pc_tag        (pc_tag),
       .pc_resp       (pc_resp),
@@ -352,6 +400,8 @@ module hic_port #(
       .wd_slot       (wd_slot[0*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .wd_data       (wd_data[0*`HIC_DATA_W+:`HIC_DATA_W]),
       .wd_strb       (wd_strb[0*`HIC_STRB_W+:`HIC_STRB_W]),
+      .id_slot       (lookup_wslot),
+      .id_value      (wr0_lookup_id),
       .err_valid     (wr0_err_valid),
       .err_rec       (wr0_err_rec),
       .err_taken     (wr0_err_taken),
@@ -385,7 +435,8 @@ module hic_port #(
   hic_port_rd #(
       .PORT      (1),
       .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth)
+      .PEND_DEPTH(PendDepth),
+      .LOOKUPS   (Lookups)
   ) u_rd1 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -424,6 +475,13 @@ module hic_port #(
       .rr_slot       (rr_slot[1*`HIC_SLOT_W+:`HIC_SLOT_W]),
       .rr_data       (rr_data[1*`HIC_DATA_W+:`HIC_DATA_W]),
       .rr_resp       (rr_resp[1*2+:2]),
+      .fr_valid      (fr_port_valid[1]),
+      .fr_ready      (fr_port_ready[1]),
+      .fr_slot       (fr_tag[`HIC_TAG_SLOT]),
+      .fr_data       (fr_data),
+      .fr_failed     (fr_resp[1]),
+      .id_slot       (lookup_slot),
+      .id_value      (rd1_lookup_id),
       .err_valid     (rd1_err_valid),
       .err_rec       (rd1_err_rec),
       .err_taken     (rd1_err_taken),
@@ -437,7 +495,8 @@ module hic_port #(
   hic_port_wr #(
       .PORT      (1),
       .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth)
+      .PEND_DEPTH(PendDepth),
+      .LOOKUPS   (Lookups)
   ) u_wr1 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -472,6 +531,7 @@ module hic_port #(
       .lq_ready      (lq_ready[3]),
       .lq_line       (lq_line[3*`HIC_LINE_W+:`HIC_LINE_W]),
       .lq_tag        (lq_tag[3*`HIC_TAG_W+:`HIC_TAG_W]),
+      .lq_full       (lq_full[3]),
       .pc_valid      (pc_valid),
       .pc_tag        (pc_tag),
       .pc_resp       (pc_resp),
@@ -482,6 +542,8 @@ module hic_port #(
       .wd_slot       (wd_slot[1*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .wd_data       (wd_data[1*`HIC_DATA_W+:`HIC_DATA_W]),
       .wd_strb       (wd_strb[1*`HIC_STRB_W+:`HIC_STRB_W]),
+      .id_slot       (lookup_wslot),
+      .id_value      (wr1_lookup_id),
       .err_valid     (wr1_err_valid),
       .err_rec       (wr1_err_rec),
       .err_taken     (wr1_err_taken),
@@ -491,6 +553,50 @@ module hic_port #(
       .ev_error      (wr1_ev_error),
       .idle          (wr1_idle)
   );
+
+  // Read streams carry no strobes.
+  assign lq_full[0] = 1'b0;
+  assign lq_full[2] = 1'b0;
+
+  // ----------------------------------------------------------------------------
+  // Record ID resolution
+  // ----------------------------------------------------------------------------
+  // Records of a failed host line leave hic_mcache and hic_lock with the line's
+  // tag in the ID field. The tag is looked up in the cycle the record is
+  // presented, which is no later than the cycle after the line's completion,
+  // so the slot still names its burst.
+  genvar lookup;
+  generate
+    for (lookup = 0; lookup < Lookups; lookup = lookup + 1) begin : g_resolve
+      wire [`HIC_ERR_W-1:0] record = ir_rec[lookup*`HIC_ERR_W+:`HIC_ERR_W];
+      wire [7:0] code = record[`HIC_ERR_CODE];
+      wire [`HIC_TAG_W-1:0] tag = record[`HIC_ERR_ID];
+      wire host_line = (code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
+          (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]);
+      reg [`HIC_ID_W-1:0] id;
+      reg [`HIC_ERR_W-1:0] resolved;
+
+      assign lookup_slot[lookup*`HIC_SLOT_W+:`HIC_SLOT_W] = tag[`HIC_TAG_SLOT];
+      assign lookup_wslot[lookup*`HIC_WSLOT_W+:`HIC_WSLOT_W] = tag[`HIC_WSLOT_W-1:0];
+
+      always @* begin
+        case ({
+          tag[`HIC_TAG_PORT], tag[`HIC_TAG_WRITE]
+        })
+          2'b00:   id = rd0_lookup_id[lookup*`HIC_ID_W+:`HIC_ID_W];
+          2'b01:   id = wr0_lookup_id[lookup*`HIC_ID_W+:`HIC_ID_W];
+          2'b10:   id = rd1_lookup_id[lookup*`HIC_ID_W+:`HIC_ID_W];
+          default: id = wr1_lookup_id[lookup*`HIC_ID_W+:`HIC_ID_W];
+        endcase
+        resolved = record;
+        if (ir_valid[lookup] && host_line) begin
+          resolved[`HIC_ERR_ID] = id;
+        end
+      end
+
+      assign ir_res[lookup*`HIC_ERR_W+:`HIC_ERR_W] = resolved;
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Error queue

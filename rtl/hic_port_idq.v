@@ -8,69 +8,75 @@ module hic_port_idq #(
     parameter integer ENTRIES = 64,
     parameter integer INDEX_W = 6
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 alloc_valid,
-    input  wire [  INDEX_W-1:0] alloc_index,
-    input  wire [`HIC_ID_W-1:0] alloc_id,
-    input  wire                 free_valid,
-    input  wire [  INDEX_W-1:0] free_index,
-    input  wire [`HIC_ID_W-1:0] free_id,
-    output wire [  ENTRIES-1:0] head
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [ENTRIES*`HIC_ID_W-1:0] entry_id,
+    input  wire                         alloc_valid,
+    input  wire [          INDEX_W-1:0] alloc_index,
+    input  wire [        `HIC_ID_W-1:0] alloc_id,
+    input  wire                         free_valid,
+    input  wire [          INDEX_W-1:0] free_index,
+    output wire [          ENTRIES-1:0] head
 );
-
-  localparam integer Ids = 1 << `HIC_ID_W;
 
   // ----------------------------------------------------------------------------
   // List state
   // ----------------------------------------------------------------------------
-  reg [INDEX_W-1:0] tail_index_reg[0:Ids-1];
-  reg [Ids-1:0] tail_valid_reg;
-  reg [INDEX_W-1:0] next_index_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] next_valid_reg;
-  reg [ENTRIES-1:0] head_reg;
+  // tail_reg marks the youngest live entry of each ID, so the list tail of a
+  // new entry is found by comparing IDs rather than from a table per ID.
+  reg  [INDEX_W-1:0] next_index_reg [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] next_valid_reg;
+  reg  [ENTRIES-1:0] head_reg;
+  reg  [ENTRIES-1:0] tail_reg;
 
-  wire [INDEX_W-1:0] previous_index = tail_index_reg[alloc_id];
-  wire previous_leaving = free_valid && (free_index == previous_index);
-  wire previous_live = tail_valid_reg[alloc_id] && !previous_leaving;
-  wire free_is_tail = tail_valid_reg[free_id] && (tail_index_reg[free_id] == free_index);
+  // ----------------------------------------------------------------------------
+  // Tail of the new entry
+  // ----------------------------------------------------------------------------
+  wire [ENTRIES-1:0] previous_match;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
+      assign previous_match[entry] = tail_reg[entry] &&
+          (entry_id[entry*`HIC_ID_W+:`HIC_ID_W] == alloc_id);
+    end
+  endgenerate
+
+  wire previous_found = |previous_match;
+  wire previous_leaving = free_valid && previous_match[free_index];
+  wire previous_live = previous_found && !previous_leaving;
   wire [INDEX_W-1:0] successor_index = next_index_reg[free_index];
   wire successor_valid = next_valid_reg[free_index];
 
   // ----------------------------------------------------------------------------
   // Link and unlink
   // ----------------------------------------------------------------------------
+  wire [ENTRIES-1:0] entry_one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+  wire [ENTRIES-1:0] free_bit = free_valid ? entry_one << free_index : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] alloc_bit = alloc_valid ? entry_one << alloc_index : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] successor_bit = (free_valid && successor_valid) ?
+      entry_one << successor_index : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] linked = (alloc_valid && previous_live) ? previous_match : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] replaced = alloc_valid ? previous_match : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] first = previous_live ? {ENTRIES{1'b0}} : alloc_bit;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      tail_valid_reg <= {Ids{1'b0}};
       next_valid_reg <= {ENTRIES{1'b0}};
       head_reg       <= {ENTRIES{1'b0}};
+      tail_reg       <= {ENTRIES{1'b0}};
     end else begin
-      if (free_valid) begin
-        head_reg[free_index]       <= 1'b0;
-        next_valid_reg[free_index] <= 1'b0;
-        if (successor_valid) begin
-          head_reg[successor_index] <= 1'b1;
-        end
-        if (free_is_tail) begin
-          tail_valid_reg[free_id] <= 1'b0;
-        end
-      end
-      if (alloc_valid) begin
-        tail_valid_reg[alloc_id] <= 1'b1;
-        head_reg[alloc_index]    <= !previous_live;
-        if (previous_live) begin
-          next_valid_reg[previous_index] <= 1'b1;
-        end
-      end
+      next_valid_reg <= (next_valid_reg & ~free_bit) | linked;
+      head_reg       <= (head_reg & ~free_bit & ~alloc_bit) | successor_bit | first;
+      tail_reg       <= (tail_reg & ~free_bit & ~replaced) | alloc_bit;
     end
   end
 
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      tail_index_reg[alloc_id] <= alloc_index;
-      if (previous_live) begin
-        next_index_reg[previous_index] <= alloc_index;
+  always @(posedge clk) begin : link_update
+    integer index;
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      if (alloc_valid && previous_match[index]) begin
+        next_index_reg[index] <= alloc_index;
       end
     end
   end

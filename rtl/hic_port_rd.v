@@ -7,7 +7,8 @@
 module hic_port_rd #(
     parameter integer PORT       = 0,
     parameter integer KEY_W      = 12,
-    parameter integer PEND_DEPTH = 8
+    parameter integer PEND_DEPTH = 8,
+    parameter integer LOOKUPS    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,6 +58,17 @@ module hic_port_rd #(
     input wire [ `HIC_DATA_W-1:0] rr_data,
     input wire [             1:0] rr_resp,
 
+    // forwarded line, taken when no downstream return lands
+    input  wire                   fr_valid,
+    output wire                   fr_ready,
+    input  wire [`HIC_SLOT_W-1:0] fr_slot,
+    input  wire [`HIC_DATA_W-1:0] fr_data,
+    input  wire                   fr_failed,
+
+    // tag to ID lookup
+    input  wire [LOOKUPS*`HIC_SLOT_W-1:0] id_slot,
+    output wire [  LOOKUPS*`HIC_ID_W-1:0] id_value,
+
     // errors, events and status
     output wire                  err_valid,
     output wire [`HIC_ERR_W-1:0] err_rec,
@@ -78,35 +90,6 @@ module hic_port_rd #(
   localparam integer Lanes = 5;
   localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
   localparam [0:0] PortBit = PORT[0:0];
-
-  // ----------------------------------------------------------------------------
-  // Helpers
-  // ----------------------------------------------------------------------------
-  function automatic [SlotW-1:0] lowest_set;
-    input [Slots-1:0] bits;
-    integer index;
-    begin
-      lowest_set = {SlotW{1'b0}};
-      for (index = Slots - 1; index >= 0; index = index - 1) begin
-        if (bits[index]) begin
-          lowest_set = index[SlotW-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [SlotW-1:0] one_hot_index;
-    input [Slots-1:0] bits;
-    integer index;
-    begin
-      one_hot_index = {SlotW{1'b0}};
-      for (index = 0; index < Slots; index = index + 1) begin
-        if (bits[index]) begin
-          one_hot_index = one_hot_index | index[SlotW-1:0];
-        end
-      end
-    end
-  endfunction
 
   // ----------------------------------------------------------------------------
   // State
@@ -212,8 +195,18 @@ module hic_port_rd #(
   // AR acceptance
   // ----------------------------------------------------------------------------
   wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
-  wire txn_available = |txn_allocatable;
-  wire [TxnW-1:0] new_txn = lowest_set(txn_allocatable);
+  wire txn_available;
+  wire [TxnW-1:0] new_txn;
+
+  hic_prio_enc #(
+      .N(Txns),
+      .W(TxnW)
+  ) u_new_txn (
+      .in   (txn_allocatable),
+      .found(txn_available),
+      .index(new_txn)
+  );
+
   wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
 
   // A port-answered burst holds its record here until the error queue takes
@@ -245,8 +238,18 @@ module hic_port_rd #(
   wire head_clear = head_from_input ? ~|haz_wait_wr : ~|pend_wait_reg[pend_head_reg];
   wire [LineW-1:0] head_beat = head_from_input ? {LineW{1'b0}} : split_beat_reg;
 
-  wire slot_available = |slot_free_reg;
-  wire [SlotW-1:0] issue_slot = lowest_set(slot_free_reg);
+  wire slot_available;
+  wire [SlotW-1:0] issue_slot;
+
+  hic_prio_enc #(
+      .N(Slots),
+      .W(SlotW)
+  ) u_issue_slot (
+      .in   (slot_free_reg),
+      .found(slot_available),
+      .index(issue_slot)
+  );
+
   wire lq_free = !lq_valid_reg || lq_ready;
   wire issue = head_valid && head_clear && slot_available && lq_free;
   wire issue_last = (head_beat == head_len);
@@ -320,29 +323,38 @@ module hic_port_rd #(
   // ----------------------------------------------------------------------------
   // Completions
   // ----------------------------------------------------------------------------
-  // Any downstream error reaches the host as SLVERR and EXOKAY as OKAY.
-  wire             rr_failed = rr_resp[1];
-  wire [      1:0] rr_host_resp = rr_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  // A forwarded line uses the return lane whenever no downstream return
+  // lands, so the read buffer keeps one write port.
+  wire rr_failed = rr_resp[1];
+  wire ret_valid = rr_valid || fr_valid;
+  wire [SlotW-1:0] ret_slot = rr_valid ? rr_slot : fr_slot;
+  wire [`HIC_DATA_W-1:0] ret_data = rr_valid ? rr_data : fr_data;
+  wire ret_failed = rr_valid ? rr_failed : fr_failed;
+
+  assign fr_ready = !rr_valid;
+
+  // Any error reaches the host as SLVERR and EXOKAY as OKAY.
+  wire [      1:0] ret_host_resp = ret_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
   reg  [Lanes-1:0] lane_hit;
-  reg  [SlotW-1:0] lane_slot                                                    [0:Lanes-1];
-  reg  [      1:0] lane_resp                                                    [0:Lanes-1];
+  reg  [SlotW-1:0] lane_slot                                                      [0:Lanes-1];
+  reg  [      1:0] lane_resp                                                      [0:Lanes-1];
   reg  [Lanes-1:0] lane_zero;
-  reg  [ TxnW-1:0] lane_txn                                                     [0:Lanes-1];
+  reg  [ TxnW-1:0] lane_txn                                                       [0:Lanes-1];
   reg  [Lanes-1:0] lane_first;
   reg  [ Txns-1:0] txn_done_any;
-  reg  [  LineW:0] txn_done_count                                               [ 0:Txns-1];
+  reg  [  LineW:0] txn_done_count                                                 [ 0:Txns-1];
   reg  [ Txns-1:0] txn_first_done;
   reg  [Slots-1:0] slot_done;
-  reg  [      1:0] slot_done_resp                                               [0:Slots-1];
+  reg  [      1:0] slot_done_resp                                                 [0:Slots-1];
   reg  [Slots-1:0] slot_done_zero;
 
   always @* begin : completion_decode
     integer entry;
     integer lane;
-    lane_hit[0]  = rr_valid;
-    lane_slot[0] = rr_slot;
-    lane_resp[0] = rr_host_resp;
+    lane_hit[0]  = ret_valid;
+    lane_slot[0] = ret_slot;
+    lane_resp[0] = ret_host_resp;
     lane_zero[0] = 1'b0;
     for (lane = 1; lane < Lanes; lane = lane + 1) begin
       lane_hit[lane] = pc_valid[lane-1] &&
@@ -390,26 +402,36 @@ module hic_port_rd #(
   wire [Txns-1:0] eligible = txn_valid_reg & head_of_id &
       (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
   wire [Txns-1:0] pick_grant;
-  wire pick_any = |eligible;
-  wire [TxnW-1:0] pick_txn = one_hot_index(pick_grant);
+  wire pick_any;
+  wire [TxnW-1:0] pick_txn;
+
+  hic_prio_enc #(
+      .N      (Txns),
+      .W      (TxnW),
+      .ONE_HOT(1)
+  ) u_pick_index (
+      .in   (pick_grant),
+      .found(pick_any),
+      .index(pick_txn)
+  );
 
   // A line that returns while nothing is waiting starts its burst from the
   // return lane, which saves the read buffer round trip on an idle port.
-  wire [TxnW-1:0] return_txn = slot_txn_reg[rr_slot];
-  wire return_start = rr_valid && slot_first_reg[rr_slot] && txn_valid_reg[return_txn] &&
+  wire [TxnW-1:0] return_txn = slot_txn_reg[ret_slot];
+  wire return_start = ret_valid && slot_first_reg[ret_slot] && txn_valid_reg[return_txn] &&
       head_of_id[return_txn] && txn_split_reg[return_txn] && !txn_error_reg[return_txn];
 
   wire src_pick = !cur_active_reg && pick_any;
   wire src_valid = cur_active_reg || pick_any || return_start;
   wire [TxnW-1:0] src_txn = cur_active_reg ? cur_txn_reg : src_pick ? pick_txn : return_txn;
   wire [SlotW-1:0] src_slot = cur_active_reg ? cur_slot_reg : src_pick ?
-      txn_first_slot_reg[pick_txn] : rr_slot;
+      txn_first_slot_reg[pick_txn] : ret_slot;
   wire src_error = cur_active_reg ? cur_error_reg : src_pick && txn_error_reg[pick_txn];
   wire [1:0] src_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[src_txn];
   wire [`HIC_ID_W-1:0] src_id = cur_active_reg ? cur_id_reg : txn_id_reg[src_txn];
   wire [`HIC_LEN_W-1:0] src_left = cur_active_reg ? cur_left_reg : txn_len_reg[src_txn];
   wire src_ready = slot_ready_reg[src_slot];
-  wire src_bypass = rr_valid && (rr_slot == src_slot) && !src_ready;
+  wire src_bypass = ret_valid && (ret_slot == src_slot) && !src_ready;
   wire src_last = (src_left == {`HIC_LEN_W{1'b0}});
 
   // output occupancy after this cycle's pop
@@ -423,8 +445,8 @@ module hic_port_rd #(
   wire fire_direct = src_valid && (src_error || src_bypass) && room_direct;
   wire fire = fire_buffer || fire_direct;
   wire fire_slot = fire && !src_error;
-  wire [`HIC_DATA_W-1:0] direct_data = src_error ? {`HIC_DATA_W{1'b0}} : rr_data;
-  wire [1:0] direct_resp = src_error ? src_error_resp : rr_host_resp;
+  wire [`HIC_DATA_W-1:0] direct_data = src_error ? {`HIC_DATA_W{1'b0}} : ret_data;
+  wire [1:0] direct_resp = src_error ? src_error_resp : ret_host_resp;
 
   hic_rr_arb #(
       .N(Txns)
@@ -436,18 +458,28 @@ module hic_port_rd #(
       .grant  (pick_grant)
   );
 
+  // IDs of the live transactions, for the list tails
+  wire [Txns*`HIC_ID_W-1:0] txn_ids;
+
+  genvar txn;
+  generate
+    for (txn = 0; txn < Txns; txn = txn + 1) begin : g_txn_id
+      assign txn_ids[txn*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[txn];
+    end
+  endgenerate
+
   hic_port_idq #(
       .ENTRIES(Txns),
       .INDEX_W(TxnW)
   ) u_order (
       .clk        (clk),
       .rst_n      (rst_n),
+      .entry_id   (txn_ids),
       .alloc_valid(ar_accept),
       .alloc_index(new_txn),
       .alloc_id   (s_arid),
       .free_valid (fire && src_last),
       .free_index (src_txn),
-      .free_id    (src_id),
       .head       (head_of_id)
   );
 
@@ -547,6 +579,15 @@ module hic_port_rd #(
 
   assign haz_release = release_reg;
 
+  // tag to ID lookup
+  genvar lookup;
+  generate
+    for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
+      wire [SlotW-1:0] slot = id_slot[lookup*SlotW+:SlotW];
+      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
+    end
+  endgenerate
+
   // ----------------------------------------------------------------------------
   // Read buffer
   // ----------------------------------------------------------------------------
@@ -557,9 +598,9 @@ module hic_port_rd #(
       .DEPTH(Slots)
   ) u_buffer (
       .clk  (clk),
-      .wen  (rr_valid),
-      .waddr(rr_slot),
-      .wdata(rr_data),
+      .wen  (ret_valid),
+      .waddr(ret_slot),
+      .wdata(ret_data),
       .ren  (fire_buffer),
       .raddr(src_slot),
       .rdata(buffer_data)

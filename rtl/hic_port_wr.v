@@ -7,7 +7,8 @@
 module hic_port_wr #(
     parameter integer PORT       = 0,
     parameter integer KEY_W      = 12,
-    parameter integer PEND_DEPTH = 8
+    parameter integer PEND_DEPTH = 8,
+    parameter integer LOOKUPS    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,6 +51,7 @@ module hic_port_wr #(
     input  wire                   lq_ready,
     output wire [`HIC_LINE_W-1:0] lq_line,
     output wire [ `HIC_TAG_W-1:0] lq_tag,
+    output wire                   lq_full,
 
     // completions
     input wire [           4-1:0] pc_valid,
@@ -64,6 +66,10 @@ module hic_port_wr #(
     input  wire [`HIC_WSLOT_W-1:0] wd_slot,
     output wire [ `HIC_DATA_W-1:0] wd_data,
     output wire [ `HIC_STRB_W-1:0] wd_strb,
+
+    // tag to ID lookup
+    input  wire [LOOKUPS*`HIC_WSLOT_W-1:0] id_slot,
+    output wire [   LOOKUPS*`HIC_ID_W-1:0] id_value,
 
     // errors, events and status
     output wire                  err_valid,
@@ -86,39 +92,10 @@ module hic_port_wr #(
   localparam integer PendW = $clog2(PEND_DEPTH);
   localparam integer Lanes = 5;
   localparam integer OrderW = TxnW + 1 + `HIC_LINE_W + LineW + `HIC_LEN_W;
-  localparam integer LineQueueW = SlotW + `HIC_LINE_W + 1;
+  localparam integer LineQueueW = SlotW + `HIC_LINE_W + 2;
   localparam integer BufferW = `HIC_STRB_W + `HIC_DATA_W;
   localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
   localparam [0:0] PortBit = PORT[0:0];
-
-  // ----------------------------------------------------------------------------
-  // Helpers
-  // ----------------------------------------------------------------------------
-  function automatic [SlotW-1:0] lowest_set;
-    input [Slots-1:0] bits;
-    integer index;
-    begin
-      lowest_set = {SlotW{1'b0}};
-      for (index = Slots - 1; index >= 0; index = index - 1) begin
-        if (bits[index]) begin
-          lowest_set = index[SlotW-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [SlotW-1:0] one_hot_index;
-    input [Slots-1:0] bits;
-    integer index;
-    begin
-      one_hot_index = {SlotW{1'b0}};
-      for (index = 0; index < Slots; index = index + 1) begin
-        if (bits[index]) begin
-          one_hot_index = one_hot_index | index[SlotW-1:0];
-        end
-      end
-    end
-  endfunction
 
   // ----------------------------------------------------------------------------
   // State
@@ -153,6 +130,7 @@ module hic_port_wr #(
   reg                    lq_valid_reg;
   reg  [`HIC_LINE_W-1:0] lq_line_reg;
   reg  [      SlotW-1:0] lq_slot_reg;
+  reg                    lq_full_reg;
 
   // B register
   reg                    b_valid_reg;
@@ -197,8 +175,18 @@ module hic_port_wr #(
   // AW acceptance
   // ----------------------------------------------------------------------------
   wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
-  wire txn_available = |txn_allocatable;
-  wire [TxnW-1:0] new_txn = lowest_set(txn_allocatable);
+  wire txn_available;
+  wire [TxnW-1:0] new_txn;
+
+  hic_prio_enc #(
+      .N(Txns),
+      .W(TxnW)
+  ) u_new_txn (
+      .in   (txn_allocatable),
+      .found(txn_available),
+      .index(new_txn)
+  );
+
   wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
   wire order_full;
 
@@ -235,13 +223,24 @@ module hic_port_wr #(
 
   assign {order_txn, order_error, order_line, order_mask, order_len} = order_head;
 
-  wire slot_available = |slot_free_reg;
-  wire [SlotW-1:0] w_slot = lowest_set(slot_free_reg);
+  wire slot_available;
+  wire [SlotW-1:0] w_slot;
+
+  hic_prio_enc #(
+      .N(Slots),
+      .W(SlotW)
+  ) u_w_slot (
+      .in   (slot_free_reg),
+      .found(slot_available),
+      .index(w_slot)
+  );
+
   assign s_wready = rst_n && !order_empty && (order_error || slot_available);
 
   wire w_accept = s_wvalid && s_wready;
   wire w_last = (beat_reg == order_len);
   wire w_real = w_accept && !order_error;
+  wire w_full = &s_wstrb;
   wire [LineW-1:0] w_sum = order_line[LineW-1:0] + beat_reg[LineW-1:0];
   wire [LineW-1:0] w_offset = (w_sum & order_mask) | (order_line[LineW-1:0] & ~order_mask);
 
@@ -293,9 +292,10 @@ module hic_port_wr #(
   wire [LineQueueW-1:0] line_head;
   wire [SlotW-1:0] line_slot;
   wire [`HIC_LINE_W-1:0] line_address;
+  wire line_full_strobes;
   wire line_last;
 
-  assign {line_slot, line_address, line_last} = line_head;
+  assign {line_slot, line_address, line_full_strobes, line_last} = line_head;
 
   wire lq_free = !lq_valid_reg || lq_ready;
   wire head_clear = ~|pend_wait_wr_reg[pend_head_reg] && ~|pend_wait_rd_reg[pend_head_reg];
@@ -310,7 +310,7 @@ module hic_port_wr #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (w_real),
-      .push_data({w_slot, order_line[`HIC_LINE_W-1:LineW], w_offset, w_last}),
+      .push_data({w_slot, order_line[`HIC_LINE_W-1:LineW], w_offset, w_full, w_last}),
       .full     (line_full),
       .pop      (issue),
       .pop_data (line_head),
@@ -362,12 +362,14 @@ module hic_port_wr #(
     if (issue) begin
       lq_line_reg <= line_address;
       lq_slot_reg <= line_slot;
+      lq_full_reg <= line_full_strobes;
     end
   end
 
   assign lq_valid = lq_valid_reg && rst_n;
   assign lq_line  = lq_line_reg;
   assign lq_tag   = {PortBit, 1'b1, 1'b0, lq_slot_reg};
+  assign lq_full  = lq_full_reg;
 
   // ----------------------------------------------------------------------------
   // Completions
@@ -444,8 +446,20 @@ module hic_port_wr #(
 
   wire [Txns-1:0] eligible = txn_valid_reg & head_of_id & complete;
   wire b_open = !b_valid_reg || s_bready;
-  wire b_load = b_open && (|eligible);
-  wire [TxnW-1:0] pick_txn = one_hot_index(pick_grant);
+  wire pick_any;
+  wire b_load = b_open && pick_any;
+  wire [TxnW-1:0] pick_txn;
+
+  hic_prio_enc #(
+      .N      (Txns),
+      .W      (TxnW),
+      .ONE_HOT(1)
+  ) u_pick_index (
+      .in   (pick_grant),
+      .found(pick_any),
+      .index(pick_txn)
+  );
+
   wire [1:0] pick_resp = txn_error_reg[pick_txn] ? txn_resp_reg[pick_txn] :
       txn_slverr_reg[pick_txn] ? `HIC_RESP_SLVERR :
       txn_decerr_reg[pick_txn] ? `HIC_RESP_DECERR : `HIC_RESP_OKAY;
@@ -461,18 +475,28 @@ module hic_port_wr #(
       .grant  (pick_grant)
   );
 
+  // IDs of the live transactions, for the list tails
+  wire [Txns*`HIC_ID_W-1:0] txn_ids;
+
+  genvar txn;
+  generate
+    for (txn = 0; txn < Txns; txn = txn + 1) begin : g_txn_id
+      assign txn_ids[txn*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[txn];
+    end
+  endgenerate
+
   hic_port_idq #(
       .ENTRIES(Txns),
       .INDEX_W(TxnW)
   ) u_order (
       .clk        (clk),
       .rst_n      (rst_n),
+      .entry_id   (txn_ids),
       .alloc_valid(aw_accept),
       .alloc_index(new_txn),
       .alloc_id   (s_awid),
       .free_valid (b_load),
       .free_index (pick_txn),
-      .free_id    (txn_id_reg[pick_txn]),
       .head       (head_of_id)
   );
 
@@ -551,6 +575,15 @@ module hic_port_wr #(
   end
 
   assign haz_release = release_reg;
+
+  // tag to ID lookup
+  genvar lookup;
+  generate
+    for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
+      wire [SlotW-1:0] slot = id_slot[lookup*SlotW+:SlotW];
+      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Port-answered record

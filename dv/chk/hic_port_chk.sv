@@ -76,6 +76,7 @@ module hic_port_chk #(
     input wire [             4-1:0] lq_ready,
     input wire [ 4*`HIC_LINE_W-1:0] lq_line,
     input wire [  4*`HIC_TAG_W-1:0] lq_tag,
+    input wire [             4-1:0] lq_full,
     input wire [             4-1:0] pc_valid,
     input wire [  4*`HIC_TAG_W-1:0] pc_tag,
     input wire [             2-1:0] rr_valid,
@@ -84,6 +85,14 @@ module hic_port_chk #(
     input wire [2*`HIC_WSLOT_W-1:0] br_slot,
     input wire [             2-1:0] wd_req,
     input wire [2*`HIC_WSLOT_W-1:0] wd_slot,
+    input wire                      fr_valid,
+    input wire                      fr_ready,
+    input wire [    `HIC_TAG_W-1:0] fr_tag,
+    input wire [   `HIC_DATA_W-1:0] fr_data,
+    input wire [               1:0] fr_resp,
+    input wire [             2-1:0] ir_valid,
+    input wire [  2*`HIC_ERR_W-1:0] ir_rec,
+    input wire [  2*`HIC_ERR_W-1:0] ir_res,
     input wire                      err_valid,
     input wire [    `HIC_ERR_W-1:0] err_rec,
     input wire [    ERR_DROP_W-1:0] err_drop,
@@ -106,6 +115,10 @@ module hic_port_chk #(
     input wire [  `HIC_WR_SLOTS-1:0] wr1_id_head,
     input wire                       wr0_buffered,
     input wire                       wr1_buffered,
+    input wire                       rd0_real,
+    input wire                       rd1_real,
+    input wire                       wr0_real,
+    input wire                       wr1_real,
     input wire [2*`HIC_RD_SLOTS-1:0] haz_rd_valid,
     input wire [2*`HIC_WR_SLOTS-1:0] haz_wr_valid,
     input wire [2*`HIC_RD_SLOTS-1:0] release_rd,
@@ -266,6 +279,10 @@ module hic_port_chk #(
   // A slot is busy from its lookup handshake until its completion arrives.
   bit [`HIC_RD_SLOTS-1:0] rd_busy[2];
   bit [`HIC_WR_SLOTS-1:0] wr_busy[2];
+  // busy in the previous cycle, so a record in the cycle after its line's
+  // completion still finds the slot
+  bit [`HIC_RD_SLOTS-1:0] rd_busy_last[2];
+  bit [`HIC_WR_SLOTS-1:0] wr_busy_last[2];
   bit [`HIC_LINE_W-1:0] tag_line[1 << `HIC_TAG_W];
   int unsigned line_reads[bit [`HIC_LINE_W-1:0]];
   int unsigned line_writes[bit [`HIC_LINE_W-1:0]];
@@ -276,6 +293,7 @@ module hic_port_chk #(
   bit [1:0] rr_known;
   bit [1:0] br_known;
   bit [1:0] wd_known;
+  bit fr_known;
   bit [1:0] wr_buffered_ok;
   int unsigned wr_buffered[2];
   int unsigned wr_presented[2];
@@ -312,6 +330,7 @@ module hic_port_chk #(
       wd_known[p] = wr_busy[p][wd_slot[p*`HIC_WSLOT_W+:`HIC_WSLOT_W]];
       wr_buffered_ok[p] = wr_presented[p] < wr_buffered[p];
     end
+    fr_known = !fr_tag[`HIC_TAG_WRITE] && tag_busy(fr_tag);
   end
 
   task automatic line_done(input bit [`HIC_TAG_W-1:0] tag);
@@ -336,14 +355,19 @@ module hic_port_chk #(
     if (!rst_n) begin
       rd_busy = '{default: '0};
       wr_busy = '{default: '0};
+      rd_busy_last = '{default: '0};
+      wr_busy_last = '{default: '0};
       line_reads.delete();
       line_writes.delete();
       wr_buffered  = '{default: 0};
       wr_presented = '{default: 0};
     end else begin
+      rd_busy_last = rd_busy;
+      wr_busy_last = wr_busy;
       for (int k = 0; k < 4; k++) begin
         if (pc_valid[k] && pc_known[k]) line_done(lane_tag(pc_tag, k));
       end
+      if (fr_valid && fr_ready && fr_known) line_done(fr_tag);
       for (int p = 0; p < 2; p++) begin
         if (rr_valid[p] && rr_known[p]) begin
           line_done({p[0], 1'b0, rr_slot[p*`HIC_SLOT_W+:`HIC_SLOT_W]});
@@ -402,6 +426,45 @@ module hic_port_chk #(
     assert property (lq_valid[2*p+1] |-> wr_buffered_ok[p]);
   end
 
+  // ----------------------------------------------------------------------------
+  // Forwarded lines and full-strobe flags
+  // ----------------------------------------------------------------------------
+  fr_hold :
+  assert property (fr_valid && !fr_ready |=> fr_valid && $stable({fr_tag, fr_data, fr_resp}));
+  fr_slot_busy :
+  assert property (fr_valid |-> fr_known);
+  // A forwarded line waits only for a downstream return to the same port.
+  fr_merge :
+  assert property (fr_ready == !rr_valid[fr_tag[`HIC_TAG_PORT]]);
+  fr_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !fr_ready);
+
+  // The strobes of every buffered write line, in the order lines are presented
+  bit full_expected[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_expected[0].delete();
+      full_expected[1].delete();
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (lq_fire[2*p+1] && full_expected[p].size() != 0) void'(full_expected[p].pop_front());
+      end
+      if (wr0_buffered) full_expected[0].push_back(&s0_wstrb);
+      if (wr1_buffered) full_expected[1].push_back(&s1_wstrb);
+    end
+  end
+
+  lq_full_reads_low :
+  assert property (!lq_full[0] && !lq_full[2]);
+  for (genvar p = 0; p < 2; p++) begin : g_full
+    lq_full_hold :
+    assert property (lq_valid[2*p+1] && !lq_ready[2*p+1] |=> $stable(lq_full[2*p+1]));
+    lq_full_strobes :
+    assert property (lq_valid[2*p+1] && full_expected[p].size() != 0 |->
+                     lq_full[2*p+1] == full_expected[p][0]);
+  end
+
   pc_lanes_distinct :
   assert property (
       !(pc_valid[0] && pc_valid[1] && pc_tag[7:0] == pc_tag[15:8]) &&
@@ -410,6 +473,69 @@ module hic_port_chk #(
       !(pc_valid[1] && pc_valid[2] && pc_tag[15:8] == pc_tag[23:16]) &&
       !(pc_valid[1] && pc_valid[3] && pc_tag[15:8] == pc_tag[31:24]) &&
       !(pc_valid[2] && pc_valid[3] && pc_tag[23:16] == pc_tag[31:24]));
+
+  // ----------------------------------------------------------------------------
+  // Record ID resolution
+  // ----------------------------------------------------------------------------
+  // Lines of one channel are presented burst by burst in acceptance order, so
+  // the AXI ID of each tag is known from the host handshakes alone.
+  typedef struct {
+    bit [`HIC_ID_W-1:0] id;
+    int unsigned lines;
+  } burst_t;
+  burst_t stream_bursts[4][$];
+  bit [`HIC_ID_W-1:0] tag_id[1 << `HIC_TAG_W];
+  wire [3:0] burst_real = {wr1_real, rd1_real, wr0_real, rd0_real};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 4; s++) stream_bursts[s].delete();
+    end else begin
+      for (int s = 0; s < 4; s++) begin
+        if (lq_fire[s] && stream_bursts[s].size() != 0) begin
+          tag_id[lane_tag(lq_tag, s)] = stream_bursts[s][0].id;
+          stream_bursts[s][0].lines--;
+          if (stream_bursts[s][0].lines == 0) void'(stream_bursts[s].pop_front());
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (burst_real[2*p]) stream_bursts[2*p].push_back('{ar_id[p], int'(ar_len[p]) + 1});
+        if (burst_real[2*p+1]) stream_bursts[2*p+1].push_back('{aw_id[p], int'(aw_len[p]) + 1});
+      end
+    end
+  end
+
+  function automatic bit record_names_line(input bit [`HIC_ERR_W-1:0] record);
+    bit [7:0] code;
+    code = record[`HIC_ERR_CODE];
+    return (code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
+        (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]);
+  endfunction
+
+  function automatic bit tag_live(input bit [`HIC_TAG_W-1:0] tag);
+    if (tag[`HIC_TAG_WRITE]) begin
+      return wr_busy[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]] ||
+          wr_busy_last[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]];
+    end
+    return rd_busy[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]] ||
+        rd_busy_last[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]];
+  endfunction
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_resolve
+    wire [`HIC_ERR_W-1:0] record = ir_rec[lane*`HIC_ERR_W+:`HIC_ERR_W];
+    wire [`HIC_ERR_W-1:0] result = ir_res[lane*`HIC_ERR_W+:`HIC_ERR_W];
+    wire [`HIC_TAG_W-1:0] tag = record[`HIC_ERR_ID];
+    wire names_line = ir_valid[lane] && record_names_line(record);
+    ir_fields_kept :
+    assert property ({result[`HIC_ERR_CODE], result[`HIC_ERR_PORT:0]} ==
+                     {record[`HIC_ERR_CODE], record[`HIC_ERR_PORT:0]});
+    ir_other_id_kept :
+    assert property (!names_line |-> result[`HIC_ERR_ID] == record[`HIC_ERR_ID]);
+    ir_tag_live :
+    assert property (names_line |-> tag_live(tag));
+    ir_id_resolved :
+    assert property (names_line |-> result[`HIC_ERR_ID] == tag_id[tag]);
+  end
 
   // ----------------------------------------------------------------------------
   // Line counters
@@ -590,6 +716,7 @@ bind hic_port hic_port_chk #(
     .lq_ready(lq_ready),
     .lq_line(lq_line),
     .lq_tag(lq_tag),
+    .lq_full(lq_full),
     .pc_valid(pc_valid),
     .pc_tag(pc_tag),
     .rr_valid(rr_valid),
@@ -598,6 +725,14 @@ bind hic_port hic_port_chk #(
     .br_slot(br_slot),
     .wd_req(wd_req),
     .wd_slot(wd_slot),
+    .fr_valid(fr_valid),
+    .fr_ready(fr_ready),
+    .fr_tag(fr_tag),
+    .fr_data(fr_data),
+    .fr_resp(fr_resp),
+    .ir_valid(ir_valid),
+    .ir_rec(ir_rec),
+    .ir_res(ir_res),
     .err_valid(err_valid),
     .err_rec(err_rec),
     .err_drop(err_drop),
@@ -618,6 +753,10 @@ bind hic_port hic_port_chk #(
     .wr1_id_head(u_wr1.head_of_id),
     .wr0_buffered(u_wr0.w_real),
     .wr1_buffered(u_wr1.w_real),
+    .rd0_real(u_rd0.ar_real),
+    .rd1_real(u_rd1.ar_real),
+    .wr0_real(u_wr0.aw_real),
+    .wr1_real(u_wr1.aw_real),
     .haz_rd_valid(u_haz.rd_valid_reg),
     .haz_wr_valid(u_haz.wr_valid_reg),
     .release_rd(release_rd),
