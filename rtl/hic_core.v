@@ -248,6 +248,7 @@ module hic_core #(
   wire [Streams-1:0] lq_ready;
   wire [Streams*`HIC_LINE_W-1:0] lq_line;
   wire [Streams*`HIC_TAG_W-1:0] lq_tag;
+  wire [Streams-1:0] lq_full;
 
   // dispatch
   wire [Banks-1:0] dp_valid;
@@ -329,6 +330,300 @@ module hic_core #(
   wire port_idle;
   wire mc_idle;
 
+  // policy and epochs
+  wire [31:0] cfg_alloc_timeout;
+  wire cfg_far_online;
+  wire [7:0] pol_promote_th;
+  wire [7:0] pol_demote_th;
+  wire [3:0] pol_sample_rate;
+  wire [15:0] pol_demote_budget;
+  wire [`HIC_IDX_W-1:0] pol_frame_low_wm;
+  wire [`HIC_IDX_W-1:0] pol_frame_high_wm;
+  wire [3:0] pol_en;
+  wire [31:0] epoch;
+  wire epoch_tick;
+
+  // commands and status
+  wire cmd_valid;
+  wire cmd_ready;
+  wire [`HIC_CMD_REC_W-1:0] cmd_rec;
+  wire cpl_valid;
+  wire cpl_ready;
+  wire [`HIC_CPL_REC_W-1:0] cpl_rec;
+  wire st_busy;
+  wire [`HIC_IDX_W-1:0] st_pool_limit;
+  wire st_gap;
+  wire [1:0] st_far;
+  wire mig_idle;
+  wire mig_err_valid;
+  wire [`HIC_ERR_W-1:0] mig_err_rec;
+  wire [DropW-1:0] mig_err_drop;
+  wire far_err_valid;
+  wire [`HIC_ERR_W-1:0] far_err_rec;
+  wire [DropW-1:0] far_err_drop;
+
+  // compare stage and dispatch of operations
+  wire [Banks-1:0] cq_valid;
+  wire [Banks*`HIC_PAGE_W-1:0] cq_page;
+  wire [Banks*`HIC_OP_W-1:0] dp_op;
+  wire [Banks*`HIC_CTX_W-1:0] dp_ctx;
+  wire [Banks*`HIC_MK_W-1:0] dp_mkind;
+  wire [Banks*`HIC_PAYLOAD_W-1:0] dp_new;
+  wire [Banks-1:0] dp_miss;
+  wire [Banks-1:0] dp_full;
+  wire [Banks-1:0] dw_valid;
+  wire [Banks*`HIC_PAYLOAD_W-1:0] dw_entry;
+
+  // replays of held requests
+  wire [Banks-1:0] lr_valid;
+  wire [Banks-1:0] lr_ready;
+  wire [Banks*`HIC_LINE_W-1:0] lr_line;
+  wire [Banks*`HIC_TAG_W-1:0] lr_tag;
+  wire [Banks-1:0] lr_full;
+
+  // migration operations and results
+  wire [Banks-1:0] mo_valid;
+  wire [Banks-1:0] mo_ready;
+  wire [Banks*`HIC_OP_W-1:0] mo_code;
+  wire [Banks*`HIC_PAGE_W-1:0] mo_page;
+  wire [Banks*`HIC_CTX_W-1:0] mo_ctx;
+  wire [Banks*`HIC_MK_W-1:0] mo_kind;
+  wire [Banks*`HIC_PAYLOAD_W-1:0] mo_entry;
+  wire [Banks-1:0] mres_valid;
+  wire [Banks*`HIC_CTX_W-1:0] mres_ctx;
+  wire [Banks*`HIC_OP_W-1:0] mres_code;
+  wire [Banks*`HIC_OS_W-1:0] mres_status;
+  wire [Banks*`HIC_PAYLOAD_W-1:0] mres_entry;
+  wire [Banks-1:0] fe_valid;
+  wire [Banks*`HIC_PAGE_W-1:0] fe_page;
+
+  // heat samples, updates and candidates
+  wire [Banks-1:0] hs_valid;
+  wire [Banks*`HIC_PAGE_W-1:0] hs_page;
+  wire [Banks-1:0] ho_valid;
+  wire [Banks-1:0] ho_ready;
+  wire [Banks*`HIC_PAGE_W-1:0] ho_page;
+  wire hc_demote_valid;
+  wire hc_demote_ready;
+  wire [`HIC_PAGE_W-1:0] hc_demote_page;
+  wire hc_promote_valid;
+  wire [`HIC_PAGE_W-1:0] hc_promote_page;
+
+  // range commands of the cache
+  wire mc_cmd_valid;
+  wire mc_cmd_ready;
+  wire mc_cmd_flush;
+  wire [`HIC_PAGE_W-1:0] mc_cmd_page;
+  wire [`HIC_PAGE_W-1:0] mc_cmd_count;
+  wire mc_cmd_done;
+  wire [1:0] mc_cmd_status;
+  wire [`HIC_PAGE_W-1:0] mc_cmd_result;
+
+  // demand promotes and decompress-only reads
+  wire fd_valid;
+  wire [`HIC_IDX_W-1:0] fd_frame;
+  wire fd_pop;
+  wire fd_want;
+  wire ps_valid;
+  wire [`HIC_CTX_W-1:0] ps_ctx;
+  wire [`HIC_MK_W-1:0] ps_kind;
+  wire [`HIC_PAGE_W-1:0] ps_page;
+  wire [`HIC_PAYLOAD_W-1:0] ps_entry;
+  wire [`HIC_IDX_W-1:0] ps_frame;
+  wire ps_trig;
+  wire [`HIC_TAG_W-1:0] ps_tag;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line;
+  wire dj_valid;
+  wire dj_ready;
+  wire [`HIC_PAGE_W-1:0] dj_page;
+  wire [`HIC_PAYLOAD_W-1:0] dj_entry;
+  wire [`HIC_TAG_W-1:0] dj_tag;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] dj_line;
+
+  // forwarded lines
+  wire mig_fr_valid;
+  wire mig_fr_ready;
+  wire [`HIC_TAG_W-1:0] mig_fr_tag;
+  wire [`HIC_DATA_W-1:0] mig_fr_data;
+  wire [1:0] mig_fr_resp;
+  wire fr_valid;
+  wire fr_ready;
+  wire [`HIC_TAG_W-1:0] fr_tag;
+  wire [`HIC_DATA_W-1:0] fr_data;
+  wire [1:0] fr_resp;
+
+  // copy lines and grace periods
+  wire lc_valid;
+  wire lc_ready;
+  wire [`HIC_CTX_W-1:0] lc_ctx;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line;
+  wire lc_redo;
+  wire lcr_valid;
+  wire [`HIC_CTX_W-1:0] lcr_ctx;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line;
+  wire lcr_go;
+  wire ld_valid;
+  wire [`HIC_CTX_W-1:0] ld_ctx;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line;
+  wire ld_ok;
+  wire lw_valid;
+  wire [`HIC_CTX_W-1:0] lw_ctx;
+  wire gp_req;
+  wire [3:0] gp_count;
+
+  // disabled ranges and the running INIT
+  wire ini_valid;
+  wire [`HIC_PAGE_W-1:0] ini_first;
+  wire [`HIC_PAGE_W-1:0] ini_count;
+  wire [3:0] dis_valid;
+  wire [4*`HIC_PAGE_W-1:0] dis_first;
+  wire [4*`HIC_PAGE_W-1:0] dis_count;
+
+  // migration data
+  wire gr_valid;
+  wire gr_ready;
+  wire [`HIC_LINE_W-1:0] gr_addr;
+  wire [`HIC_SLOT_W-1:0] gr_slot;
+  wire grr_valid;
+  wire [`HIC_SLOT_W-1:0] grr_slot;
+  wire [`HIC_DATA_W-1:0] grr_data;
+  wire [1:0] grr_resp;
+  wire gw_valid;
+  wire gw_ready;
+  wire [`HIC_LINE_W-1:0] gw_addr;
+  wire [`HIC_SLOT_W-1:0] gw_slot;
+  wire [`HIC_DATA_W-1:0] gw_data;
+  wire [`HIC_STRB_W-1:0] gw_strb;
+  wire gbr_valid;
+  wire [`HIC_SLOT_W-1:0] gbr_slot;
+  wire [1:0] gbr_resp;
+
+  // compressor
+  wire cj_valid;
+  wire cj_ready;
+  wire [`HIC_CTX_W-1:0] cj_ctx;
+  wire ci_valid;
+  wire ci_ready;
+  wire [`HIC_CTX_W-1:0] ci_ctx;
+  wire [`HIC_DATA_W-1:0] ci_data;
+  wire co_valid;
+  wire co_ready;
+  wire [`HIC_CTX_W-1:0] co_ctx;
+  wire [5:0] co_index;
+  wire [`HIC_DATA_W-1:0] co_data;
+  wire cs_valid;
+  wire [`HIC_CTX_W-1:0] cs_ctx;
+  wire [`HIC_CS_W-1:0] cs_status;
+  wire [`HIC_BLOCK_LEN_W-1:0] cs_length;
+  wire cx_valid;
+  wire [`HIC_CTX_W-1:0] cx_ctx;
+
+  // decompressor
+  wire xj_valid;
+  wire xj_ready;
+  wire [`HIC_JOB_W-1:0] xj_job;
+  wire [`HIC_BLOCK_LEN_W-1:0] xj_length;
+  wire xj_demand;
+  wire xi_valid;
+  wire xi_ready;
+  wire [`HIC_JOB_W-1:0] xi_job;
+  wire [`HIC_DATA_W-1:0] xi_data;
+  wire xo_valid;
+  wire xo_ready;
+  wire [`HIC_JOB_W-1:0] xo_job;
+  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line;
+  wire [`HIC_DATA_W-1:0] xo_data;
+  wire xs_valid;
+  wire [`HIC_JOB_W-1:0] xs_job;
+  wire xs_ok;
+  wire [`HIC_MAL_W-1:0] xs_reason;
+
+  // allocator
+  wire aq_valid;
+  wire aq_ready;
+  wire [`HIC_POOL_W-1:0] aq_pool;
+  wire aq_walker;
+  wire ar_valid;
+  wire [`HIC_POOL_W-1:0] ar_pool;
+  wire ar_ok;
+  wire [`HIC_IDX_W-1:0] ar_index;
+  wire af_valid;
+  wire af_ready;
+  wire [`HIC_POOL_W-1:0] af_pool;
+  wire [`HIC_IDX_W-1:0] af_index;
+  wire ab_valid;
+  wire ab_ready;
+  wire [`HIC_POOL_W-1:0] ab_pool;
+  wire [`HIC_IDX_W-1:0] ab_bound;
+  wire ax_valid;
+  wire [`HIC_IDX_W-1:0] ax_first;
+  wire [`HIC_IDX_W-1:0] ax_count;
+  wire [1:0] al_op;
+  wire al_busy;
+  wire [`HIC_IDX_W-1:0] al_frames;
+  wire [`HIC_IDX_W-1:0] al_reserve;
+
+  // metadata requesters ahead of the multiplexer
+  wire cache_mr_valid;
+  wire cache_mr_ready;
+  wire [`HIC_LINE_W-1:0] cache_mr_addr;
+  wire [`HIC_DSRC_W-1:0] cache_mr_src;
+  wire cache_mw_valid;
+  wire cache_mw_ready;
+  wire [`HIC_LINE_W-1:0] cache_mw_addr;
+  wire [`HIC_DSRC_W-1:0] cache_mw_src;
+  wire [`HIC_DATA_W-1:0] cache_mw_data;
+  wire [`HIC_STRB_W-1:0] cache_mw_strb;
+  wire cache_mrr_valid;
+  wire cache_mbr_valid;
+  wire alloc_mr_valid;
+  wire alloc_mr_ready;
+  wire [`HIC_LINE_W-1:0] alloc_mr_addr;
+  wire [`HIC_DSRC_W-1:0] alloc_mr_src;
+  wire alloc_mw_valid;
+  wire alloc_mw_ready;
+  wire [`HIC_LINE_W-1:0] alloc_mw_addr;
+  wire [`HIC_DSRC_W-1:0] alloc_mw_src;
+  wire [`HIC_DATA_W-1:0] alloc_mw_data;
+  wire [`HIC_STRB_W-1:0] alloc_mw_strb;
+  wire alloc_mrr_valid;
+  wire alloc_mbr_valid;
+  wire wm_valid;
+  wire wm_ready;
+  wire [`HIC_LINE_W-1:0] wm_addr;
+  wire [`HIC_DSRC_W-1:0] wm_src;
+  wire wmr_valid;
+  wire sw_valid;
+  wire sw_ready;
+  wire [`HIC_LINE_W-1:0] sw_addr;
+  wire [`HIC_DSRC_W-1:0] sw_src;
+  wire swr_valid;
+  wire [`HIC_DSRC_W-1:0] meta_mrr_src;
+  wire [`HIC_DATA_W-1:0] meta_mrr_data;
+  wire [1:0] meta_mrr_resp;
+  wire [`HIC_DSRC_W-1:0] meta_mbr_src;
+  wire [1:0] meta_mbr_resp;
+
+  // write data fetch of the arbiter
+  wire [Ports-1:0] arb_wd_req;
+  wire [Ports*`HIC_WSLOT_W-1:0] arb_wd_slot;
+
+  // far-tier migration lines
+  wire fq_valid;
+  wire fq_ready;
+  wire fq_write;
+  wire [`HIC_LINE_W-1:0] fq_addr;
+  wire [`HIC_SLOT_W-1:0] fq_slot;
+  wire [`HIC_DATA_W-1:0] fq_data;
+  wire fqr_valid;
+  wire fqr_ready;
+  wire [`HIC_SLOT_W-1:0] fqr_slot;
+  wire [`HIC_DATA_W-1:0] fqr_data;
+  wire [1:0] fqr_resp;
+  wire fqb_valid;
+  wire [`HIC_SLOT_W-1:0] fqb_slot;
+  wire [1:0] fqb_resp;
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -337,49 +632,78 @@ module hic_core #(
       .FAR_EN    (FAR_EN),
       .ERR_DROP_W(DropW)
   ) u_cfg (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_apb_psel    (s_apb_psel),
-      .s_apb_penable (s_apb_penable),
-      .s_apb_pwrite  (s_apb_pwrite),
-      .s_apb_paddr   (s_apb_paddr),
-      .s_apb_pwdata  (s_apb_pwdata),
-      .s_apb_pstrb   (s_apb_pstrb),
-      .s_apb_pprot   (s_apb_pprot),
-      .s_apb_pready  (s_apb_pready),
-      .s_apb_prdata  (s_apb_prdata),
-      .s_apb_pslverr (s_apb_pslverr),
-      .cfg_enable    (cfg_enable),
-      .cfg_host_pages(cfg_host_pages),
-      .cfg_tt_base   (cfg_tt_base),
-      .cfg_cbmp_base (cfg_cbmp_base),
-      .cfg_fbmp_base (cfg_fbmp_base),
-      .cfg_mgd_base  (cfg_mgd_base),
-      .cfg_mgd_chunks(cfg_mgd_chunks),
-      .cfg_pool_limit(cfg_pool_limit),
-      .cfg_far_base  (cfg_far_base),
-      .cfg_far_frames(cfg_far_frames),
-      .port_err_valid(port_err_valid),
-      .port_err_rec  (port_err_rec),
-      .port_err_drop (port_err_drop),
-      .mc_err_valid  (mc_err_valid),
-      .mc_err_rec    (mc_err_rec),
-      .mc_err_drop   ({{(DropW - 1) {1'b0}}, mc_err_drop}),
-      .lk_err_valid  (lk_err_valid),
-      .lk_err_rec    (lk_err_rec),
-      .lk_err_drop   (lk_err_drop),
-      .ev_rd_lines   (ev_rd_lines),
-      .ev_wr_lines   (ev_wr_lines),
-      .ev_host_err   (ev_host_err),
-      .ev_meta_hit   (ev_meta_hit),
-      .ev_meta_miss  (ev_meta_miss),
-      .ev_meta_wb    (ev_meta_wb),
-      .ev_ecc_corr   (ev_ecc_corr),
-      .ev_ecc_uncorr (ev_ecc_uncorr),
-      .ev_zero_rd    (ev_zero_rd),
-      .ev_err_page   (ev_err_page),
-      .port_idle     (port_idle),
-      .mc_idle       (mc_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .cfg_enable       (cfg_enable),
+      .cfg_host_pages   (cfg_host_pages),
+      .cfg_tt_base      (cfg_tt_base),
+      .cfg_cbmp_base    (cfg_cbmp_base),
+      .cfg_fbmp_base    (cfg_fbmp_base),
+      .cfg_mgd_base     (cfg_mgd_base),
+      .cfg_mgd_chunks   (cfg_mgd_chunks),
+      .cfg_pool_limit   (cfg_pool_limit),
+      .cfg_far_base     (cfg_far_base),
+      .cfg_far_frames   (cfg_far_frames),
+      .cfg_alloc_timeout(cfg_alloc_timeout),
+      .cfg_far_online   (cfg_far_online),
+      .pol_promote_th   (pol_promote_th),
+      .pol_demote_th    (pol_demote_th),
+      .pol_sample_rate  (pol_sample_rate),
+      .pol_demote_budget(pol_demote_budget),
+      .pol_frame_low_wm (pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
+      .pol_en           (pol_en),
+      .epoch            (epoch),
+      .epoch_tick       (epoch_tick),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd_rec          (cmd_rec),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_rec          (cpl_rec),
+      .st_busy          (st_busy),
+      .st_pool_limit    (st_pool_limit),
+      .st_gap           (st_gap),
+      .st_far           (st_far),
+      .port_err_valid   (port_err_valid),
+      .port_err_rec     (port_err_rec),
+      .port_err_drop    (port_err_drop),
+      .mc_err_valid     (mc_err_valid),
+      .mc_err_rec       (mc_err_rec),
+      .mc_err_drop      ({{(DropW - 1) {1'b0}}, mc_err_drop}),
+      .lk_err_valid     (lk_err_valid),
+      .lk_err_rec       (lk_err_rec),
+      .lk_err_drop      (lk_err_drop),
+      .mig_err_valid    (mig_err_valid),
+      .mig_err_rec      (mig_err_rec),
+      .mig_err_drop     (mig_err_drop),
+      .far_err_valid    (far_err_valid),
+      .far_err_rec      (far_err_rec),
+      .far_err_drop     (far_err_drop),
+      .ev_rd_lines      (ev_rd_lines),
+      .ev_wr_lines      (ev_wr_lines),
+      .ev_host_err      (ev_host_err),
+      .ev_meta_hit      (ev_meta_hit),
+      .ev_meta_miss     (ev_meta_miss),
+      .ev_meta_wb       (ev_meta_wb),
+      .ev_ecc_corr      (ev_ecc_corr),
+      .ev_ecc_uncorr    (ev_ecc_uncorr),
+      .ev_zero_rd       (ev_zero_rd),
+      .ev_err_page      (ev_err_page),
+      .port_idle        (port_idle),
+      .mc_idle          (mc_idle),
+      .mig_idle         (mig_idle),
+      .irq              (irq)
   );
 
   // ==========================================================================
@@ -469,6 +793,7 @@ module hic_core #(
       .lq_ready      (lq_ready),
       .lq_line       (lq_line),
       .lq_tag        (lq_tag),
+      .lq_full       (lq_full),
       .pc_valid      (pc_valid),
       .pc_tag        (pc_tag),
       .pc_resp       (pc_resp),
@@ -480,12 +805,20 @@ module hic_core #(
       .br_valid      (br_valid),
       .br_slot       (br_slot),
       .br_resp       (br_resp),
+      .fr_valid      (fr_valid),
+      .fr_ready      (fr_ready),
+      .fr_tag        (fr_tag),
+      .fr_data       (fr_data),
+      .fr_resp       (fr_resp),
       .wd_req        (wd_req),
       .wd_slot       (wd_slot),
       .wd_data       (wd_data),
       .wd_strb       (wd_strb),
       .cfg_enable    (cfg_enable),
       .cfg_host_pages(cfg_host_pages),
+      .ir_valid      (2'b00),
+      .ir_rec        ({(2 * `HIC_ERR_W) {1'b0}}),
+      .ir_res        (),
       .err_valid     (port_err_valid),
       .err_rec       (port_err_rec),
       .err_drop      (port_err_drop),
@@ -506,29 +839,65 @@ module hic_core #(
       .lq_ready     (lq_ready),
       .lq_line      (lq_line),
       .lq_tag       (lq_tag),
+      .lq_full      (lq_full),
+      .lr_valid     (lr_valid),
+      .lr_ready     (lr_ready),
+      .lr_line      (lr_line),
+      .lr_tag       (lr_tag),
+      .lr_full      (lr_full),
+      .mo_valid     (mo_valid),
+      .mo_ready     (mo_ready),
+      .mo_code      (mo_code),
+      .mo_page      (mo_page),
+      .mo_ctx       (mo_ctx),
+      .mo_kind      (mo_kind),
+      .mo_entry     (mo_entry),
+      .ho_valid     (ho_valid),
+      .ho_ready     (ho_ready),
+      .ho_page      (ho_page),
+      .cq_valid     (cq_valid),
+      .cq_page      (cq_page),
       .dp_valid     (dp_valid),
       .dp_tag       (dp_tag),
       .dp_line      (dp_line),
       .dp_kind      (dp_kind),
       .dp_entry     (dp_entry),
+      .dp_op        (dp_op),
+      .dp_ctx       (dp_ctx),
+      .dp_mkind     (dp_mkind),
+      .dp_new       (dp_new),
+      .dp_miss      (dp_miss),
+      .dp_full      (dp_full),
       .dp_ready     (dp_ready),
-      .mr_valid     (mr_valid),
-      .mr_ready     (mr_ready),
-      .mr_addr      (mr_addr),
-      .mr_src       (mr_src),
-      .mw_valid     (mw_valid),
-      .mw_ready     (mw_ready),
-      .mw_addr      (mw_addr),
-      .mw_src       (mw_src),
-      .mw_data      (mw_data),
-      .mw_strb      (mw_strb),
-      .mrr_valid    (mrr_valid),
-      .mrr_src      (mrr_src),
-      .mrr_data     (mrr_data),
-      .mrr_resp     (mrr_resp),
-      .mbr_valid    (mbr_valid),
-      .mbr_src      (mbr_src),
-      .mbr_resp     (mbr_resp),
+      .dw_valid     (dw_valid),
+      .dw_entry     (dw_entry),
+      .fe_valid     (fe_valid),
+      .fe_page      (fe_page),
+      .mc_cmd_valid (mc_cmd_valid),
+      .mc_cmd_ready (mc_cmd_ready),
+      .mc_cmd_flush (mc_cmd_flush),
+      .mc_cmd_page  (mc_cmd_page),
+      .mc_cmd_count (mc_cmd_count),
+      .mc_cmd_done  (mc_cmd_done),
+      .mc_cmd_status(mc_cmd_status),
+      .mc_cmd_result(mc_cmd_result),
+      .mr_valid     (cache_mr_valid),
+      .mr_ready     (cache_mr_ready),
+      .mr_addr      (cache_mr_addr),
+      .mr_src       (cache_mr_src),
+      .mw_valid     (cache_mw_valid),
+      .mw_ready     (cache_mw_ready),
+      .mw_addr      (cache_mw_addr),
+      .mw_src       (cache_mw_src),
+      .mw_data      (cache_mw_data),
+      .mw_strb      (cache_mw_strb),
+      .mrr_valid    (cache_mrr_valid),
+      .mrr_src      (meta_mrr_src),
+      .mrr_data     (meta_mrr_data),
+      .mrr_resp     (meta_mrr_resp),
+      .mbr_valid    (cache_mbr_valid),
+      .mbr_src      (meta_mbr_src),
+      .mbr_resp     (meta_mbr_resp),
       .cfg_tt_base  (cfg_tt_base),
       .err_valid    (mc_err_valid),
       .err_rec      (mc_err_rec),
@@ -545,32 +914,116 @@ module hic_core #(
   // Dispatch
   // ==========================================================================
 
+  // Promotes and decompress-only reads stay off, because the promote tests
+  // hang in the integrated block. Compressed pages and writes to zero pages
+  // answer as the interim rules of the specification say, and background
+  // demotion is held off with them, because a page it compressed could not
+  // be read back.
+  localparam [0:0] MigEnable = 1'b0;
+
   hic_lock #(
-      .ERR_DROP_W(DropW)
+      .ERR_DROP_W(DropW),
+      .MIG_EN    (MigEnable),
+      .FAR_EN    (FAR_EN)
   ) u_lock (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dp_valid    (dp_valid),
-      .dp_tag      (dp_tag),
-      .dp_line     (dp_line),
-      .dp_kind     (dp_kind),
-      .dp_entry    (dp_entry),
-      .dp_ready    (dp_ready),
-      .dq_valid    (dq_valid),
-      .dq_write    (dq_write),
-      .dq_addr     (dq_addr),
-      .dq_tag      (dq_tag),
-      .dq_ready    (dq_ready),
-      .pc_valid    (pc_valid),
-      .pc_tag      (pc_tag),
-      .pc_resp     (pc_resp),
-      .pc_zero     (pc_zero),
-      .cfg_mgd_base(cfg_mgd_base),
-      .err_valid   (lk_err_valid),
-      .err_rec     (lk_err_rec),
-      .err_drop    (lk_err_drop),
-      .ev_zero_rd  (ev_zero_rd),
-      .ev_err_page (ev_err_page)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cq_valid         (cq_valid),
+      .cq_page          (cq_page),
+      .dp_valid         (dp_valid),
+      .dp_tag           (dp_tag),
+      .dp_line          (dp_line),
+      .dp_kind          (dp_kind),
+      .dp_entry         (dp_entry),
+      .dp_op            (dp_op),
+      .dp_ctx           (dp_ctx),
+      .dp_mkind         (dp_mkind),
+      .dp_new           (dp_new),
+      .dp_miss          (dp_miss),
+      .dp_full          (dp_full),
+      .dp_ready         (dp_ready),
+      .dw_valid         (dw_valid),
+      .dw_entry         (dw_entry),
+      .lr_valid         (lr_valid),
+      .lr_ready         (lr_ready),
+      .lr_line          (lr_line),
+      .lr_tag           (lr_tag),
+      .lr_full          (lr_full),
+      .mres_valid       (mres_valid),
+      .mres_ctx         (mres_ctx),
+      .mres_code        (mres_code),
+      .mres_status      (mres_status),
+      .mres_entry       (mres_entry),
+      .fd_valid         (fd_valid),
+      .fd_frame         (fd_frame),
+      .fd_pop           (fd_pop),
+      .fd_want          (fd_want),
+      .ps_valid         (ps_valid),
+      .ps_ctx           (ps_ctx),
+      .ps_kind          (ps_kind),
+      .ps_page          (ps_page),
+      .ps_entry         (ps_entry),
+      .ps_frame         (ps_frame),
+      .ps_trig          (ps_trig),
+      .ps_tag           (ps_tag),
+      .ps_line          (ps_line),
+      .dj_valid         (dj_valid),
+      .dj_ready         (dj_ready),
+      .dj_page          (dj_page),
+      .dj_entry         (dj_entry),
+      .dj_tag           (dj_tag),
+      .dj_line          (dj_line),
+      .lc_valid         (lc_valid),
+      .lc_ready         (lc_ready),
+      .lc_ctx           (lc_ctx),
+      .lc_line          (lc_line),
+      .lc_redo          (lc_redo),
+      .lcr_valid        (lcr_valid),
+      .lcr_ctx          (lcr_ctx),
+      .lcr_line         (lcr_line),
+      .lcr_go           (lcr_go),
+      .ld_valid         (ld_valid),
+      .ld_ctx           (ld_ctx),
+      .ld_line          (ld_line),
+      .ld_ok            (ld_ok),
+      .lw_valid         (lw_valid),
+      .lw_ctx           (lw_ctx),
+      .gp_req           (gp_req),
+      .gp_count         (gp_count),
+      .hs_valid         (hs_valid),
+      .hs_page          (hs_page),
+      .fr_valid         (fr_valid),
+      .fr_ready         (fr_ready),
+      .fr_tag           (fr_tag),
+      .rr_valid         (rr_valid),
+      .rr_slot          (rr_slot),
+      .br_valid         (br_valid),
+      .br_slot          (br_slot),
+      .dq_valid         (dq_valid),
+      .dq_write         (dq_write),
+      .dq_addr          (dq_addr),
+      .dq_tag           (dq_tag),
+      .dq_ready         (dq_ready),
+      .pc_valid         (pc_valid),
+      .pc_tag           (pc_tag),
+      .pc_resp          (pc_resp),
+      .pc_zero          (pc_zero),
+      .pol_en           (pol_en),
+      .pol_promote_th   (pol_promote_th),
+      .epoch            (epoch),
+      .cfg_alloc_timeout(cfg_alloc_timeout),
+      .dis_valid        (dis_valid),
+      .dis_first        (dis_first),
+      .dis_count        (dis_count),
+      .ini_valid        (ini_valid),
+      .ini_first        (ini_first),
+      .ini_count        (ini_count),
+      .cfg_mgd_base     (cfg_mgd_base),
+      .err_valid        (lk_err_valid),
+      .err_rec          (lk_err_rec),
+      .err_drop         (lk_err_drop),
+      .ev_zero_rd       (ev_zero_rd),
+      .ev_err_page      (ev_err_page)
   );
 
   // ==========================================================================
@@ -602,6 +1055,23 @@ module hic_core #(
       .mbr_valid (mbr_valid),
       .mbr_src   (mbr_src),
       .mbr_resp  (mbr_resp),
+      .gr_valid  (gr_valid),
+      .gr_ready  (gr_ready),
+      .gr_addr   (gr_addr),
+      .gr_slot   (gr_slot),
+      .gw_valid  (gw_valid),
+      .gw_ready  (gw_ready),
+      .gw_addr   (gw_addr),
+      .gw_slot   (gw_slot),
+      .gw_data   (gw_data),
+      .gw_strb   (gw_strb),
+      .grr_valid (grr_valid),
+      .grr_slot  (grr_slot),
+      .grr_data  (grr_data),
+      .grr_resp  (grr_resp),
+      .gbr_valid (gbr_valid),
+      .gbr_slot  (gbr_slot),
+      .gbr_resp  (gbr_resp),
       .rr_valid  (rr_valid),
       .rr_slot   (rr_slot),
       .rr_data   (rr_data),
@@ -609,8 +1079,8 @@ module hic_core #(
       .br_valid  (br_valid),
       .br_slot   (br_slot),
       .br_resp   (br_resp),
-      .wd_req    (wd_req),
-      .wd_slot   (wd_slot),
+      .wd_req    (arb_wd_req),
+      .wd_slot   (arb_wd_slot),
       .wd_data   (wd_data),
       .wd_strb   (wd_strb),
       .m0_awid   (m0_awid),
@@ -690,37 +1160,723 @@ module hic_core #(
   );
 
   // ==========================================================================
-  // Far port and interrupt
+  // Table line guard
   // ==========================================================================
 
-  // The far tier and the interrupt sources are not built yet, so the far
-  // port stays idle and irq stays low in both variants.
-  assign m_far_awid = {`HIC_ID_W{1'b0}};
-  assign m_far_awaddr = {`HIC_ADDR_W{1'b0}};
-  assign m_far_awlen = 8'd1;
-  assign m_far_awsize = 3'd5;
-  assign m_far_awburst = `HIC_BURST_INCR;
-  assign m_far_awlock = 1'b0;
-  assign m_far_awcache = 4'b0011;
-  assign m_far_awprot = 3'd0;
-  assign m_far_awqos = 4'd0;
-  assign m_far_awvalid = 1'b0;
-  assign m_far_wdata = {`HIC_FAR_DATA_W{1'b0}};
-  assign m_far_wstrb = {`HIC_FAR_STRB_W{1'b0}};
-  assign m_far_wlast = 1'b0;
-  assign m_far_wvalid = 1'b0;
-  assign m_far_bready = 1'b0;
-  assign m_far_arid = {`HIC_ID_W{1'b0}};
-  assign m_far_araddr = {`HIC_ADDR_W{1'b0}};
-  assign m_far_arlen = 8'd1;
-  assign m_far_arsize = 3'd5;
-  assign m_far_arburst = `HIC_BURST_INCR;
-  assign m_far_arlock = 1'b0;
-  assign m_far_arcache = 4'b0011;
-  assign m_far_arprot = 3'd0;
-  assign m_far_arqos = 4'd0;
-  assign m_far_arvalid = 1'b0;
-  assign m_far_rready = 1'b0;
-  assign irq = 1'b0;
+  // The walker and the heat sweep read table lines that the cache may be
+  // writing back. A read waits while a write-back of its line is presented or
+  // in flight, and a write-back waits while a read of its line is in flight or
+  // was presented earlier. A write-back also waits for an earlier write-back
+  // of the other half of its line. No two accesses to one line are then in
+  // flight with one of them a write, and a presented request is never
+  // withdrawn.
+  localparam integer WriteSources = 32;
+  localparam integer ScanSources = 16;
+
+  reg [WriteSources-1:0] guard_write_busy_reg;
+  reg [`HIC_LINE_W-1:0] guard_write_line_reg[0:WriteSources-1];
+  reg [ScanSources-1:0] guard_read_busy_reg;
+  reg [`HIC_LINE_W-1:0] guard_read_line_reg[0:ScanSources-1];
+  reg wm_waiting_reg;
+  reg sw_waiting_reg;
+
+  reg wm_hit_write;
+  reg sw_hit_write;
+  reg cache_hit_read;
+  reg cache_hit_write;
+
+  always @(*) begin : b_guard_compare
+    integer index;
+    wm_hit_write   = 1'b0;
+    sw_hit_write   = 1'b0;
+    cache_hit_read = 1'b0;
+    cache_hit_write = 1'b0;
+    for (index = 0; index < WriteSources; index = index + 1) begin
+      if (guard_write_busy_reg[index] && (guard_write_line_reg[index] == cache_mw_addr)) begin
+        cache_hit_write = 1'b1;
+      end
+      if (guard_write_busy_reg[index] && (guard_write_line_reg[index] == wm_addr)) begin
+        wm_hit_write = 1'b1;
+      end
+      if (guard_write_busy_reg[index] && (guard_write_line_reg[index] == sw_addr)) begin
+        sw_hit_write = 1'b1;
+      end
+    end
+    for (index = 0; index < ScanSources; index = index + 1) begin
+      if (guard_read_busy_reg[index] && (guard_read_line_reg[index] == cache_mw_addr)) begin
+        cache_hit_read = 1'b1;
+      end
+    end
+  end
+
+  wire wm_blocked = !wm_waiting_reg &&
+      (wm_hit_write || (cache_mw_valid && (cache_mw_addr == wm_addr)));
+  wire sw_blocked = !sw_waiting_reg &&
+      (sw_hit_write || (cache_mw_valid && (cache_mw_addr == sw_addr)));
+  wire cache_blocked = cache_hit_read || cache_hit_write ||
+      (wm_valid && wm_waiting_reg && (wm_addr == cache_mw_addr)) ||
+      (sw_valid && sw_waiting_reg && (sw_addr == cache_mw_addr));
+
+  wire wm_go = wm_valid && !wm_blocked;
+  wire sw_go = sw_valid && !sw_blocked;
+  wire cache_mw_go = cache_mw_valid && !cache_blocked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_write_busy_reg <= {WriteSources{1'b0}};
+      guard_read_busy_reg  <= {ScanSources{1'b0}};
+      wm_waiting_reg       <= 1'b0;
+      sw_waiting_reg       <= 1'b0;
+    end else begin
+      wm_waiting_reg <= wm_go && !wm_ready;
+      sw_waiting_reg <= sw_go && !sw_ready;
+      if (cache_mbr_valid) begin
+        guard_write_busy_reg[meta_mbr_src[4:0]] <= 1'b0;
+      end
+      if (cache_mw_go && cache_mw_ready) begin
+        guard_write_busy_reg[cache_mw_src[4:0]] <= 1'b1;
+      end
+      if (wmr_valid || swr_valid) begin
+        guard_read_busy_reg[meta_mrr_src[3:0]] <= 1'b0;
+      end
+      if (wm_go && wm_ready) begin
+        guard_read_busy_reg[wm_src[3:0]] <= 1'b1;
+      end
+      if (sw_go && sw_ready) begin
+        guard_read_busy_reg[sw_src[3:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cache_mw_go && cache_mw_ready) begin
+      guard_write_line_reg[cache_mw_src[4:0]] <= cache_mw_addr;
+    end
+    if (wm_go && wm_ready) begin
+      guard_read_line_reg[wm_src[3:0]] <= wm_addr;
+    end
+    if (sw_go && sw_ready) begin
+      guard_read_line_reg[sw_src[3:0]] <= sw_addr;
+    end
+  end
+
+  // ==========================================================================
+  // Metadata multiplexer
+  // ==========================================================================
+
+  hic_meta_mux u_meta_mux (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cache_mr_valid (cache_mr_valid),
+      .cache_mr_ready (cache_mr_ready),
+      .cache_mr_addr  (cache_mr_addr),
+      .cache_mr_src   (cache_mr_src),
+      .cache_mw_valid (cache_mw_go),
+      .cache_mw_ready (cache_mw_ready),
+      .cache_mw_addr  (cache_mw_addr),
+      .cache_mw_src   (cache_mw_src),
+      .cache_mw_data  (cache_mw_data),
+      .cache_mw_strb  (cache_mw_strb),
+      .cache_mrr_valid(cache_mrr_valid),
+      .cache_mbr_valid(cache_mbr_valid),
+      .alloc_mr_valid (alloc_mr_valid),
+      .alloc_mr_ready (alloc_mr_ready),
+      .alloc_mr_addr  (alloc_mr_addr),
+      .alloc_mr_src   (alloc_mr_src),
+      .alloc_mw_valid (alloc_mw_valid),
+      .alloc_mw_ready (alloc_mw_ready),
+      .alloc_mw_addr  (alloc_mw_addr),
+      .alloc_mw_src   (alloc_mw_src),
+      .alloc_mw_data  (alloc_mw_data),
+      .alloc_mw_strb  (alloc_mw_strb),
+      .alloc_mrr_valid(alloc_mrr_valid),
+      .alloc_mbr_valid(alloc_mbr_valid),
+      .walk_mr_valid  (wm_go),
+      .walk_mr_ready  (wm_ready),
+      .walk_mr_addr   (wm_addr),
+      .walk_mr_src    (wm_src),
+      .walk_mw_valid  (1'b0),
+      .walk_mw_ready  (),
+      .walk_mw_addr   ({`HIC_LINE_W{1'b0}}),
+      .walk_mw_src    ({`HIC_DSRC_W{1'b0}}),
+      .walk_mw_data   ({`HIC_DATA_W{1'b0}}),
+      .walk_mw_strb   ({`HIC_STRB_W{1'b0}}),
+      .walk_mrr_valid (wmr_valid),
+      .walk_mbr_valid (),
+      .heat_mr_valid  (sw_go),
+      .heat_mr_ready  (sw_ready),
+      .heat_mr_addr   (sw_addr),
+      .heat_mr_src    (sw_src),
+      .heat_mw_valid  (1'b0),
+      .heat_mw_ready  (),
+      .heat_mw_addr   ({`HIC_LINE_W{1'b0}}),
+      .heat_mw_src    ({`HIC_DSRC_W{1'b0}}),
+      .heat_mw_data   ({`HIC_DATA_W{1'b0}}),
+      .heat_mw_strb   ({`HIC_STRB_W{1'b0}}),
+      .heat_mrr_valid (swr_valid),
+      .heat_mbr_valid (),
+      .s_mrr_src      (meta_mrr_src),
+      .s_mrr_data     (meta_mrr_data),
+      .s_mrr_resp     (meta_mrr_resp),
+      .s_mbr_src      (meta_mbr_src),
+      .s_mbr_resp     (meta_mbr_resp),
+      .m_mr_valid     (mr_valid),
+      .m_mr_ready     (mr_ready),
+      .m_mr_addr      (mr_addr),
+      .m_mr_src       (mr_src),
+      .m_mw_valid     (mw_valid),
+      .m_mw_ready     (mw_ready),
+      .m_mw_addr      (mw_addr),
+      .m_mw_src       (mw_src),
+      .m_mw_data      (mw_data),
+      .m_mw_strb      (mw_strb),
+      .m_mrr_valid    (mrr_valid),
+      .m_mrr_src      (mrr_src),
+      .m_mrr_data     (mrr_data),
+      .m_mrr_resp     (mrr_resp),
+      .m_mbr_valid    (mbr_valid),
+      .m_mbr_src      (mbr_src),
+      .m_mbr_resp     (mbr_resp)
+  );
+
+  // ==========================================================================
+  // Migration engine
+  // ==========================================================================
+
+  hic_mig #(
+      .FAR_EN    (FAR_EN),
+      .ERR_DROP_W(DropW)
+  ) u_mig (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mo_valid         (mo_valid),
+      .mo_ready         (mo_ready),
+      .mo_code          (mo_code),
+      .mo_page          (mo_page),
+      .mo_ctx           (mo_ctx),
+      .mo_kind          (mo_kind),
+      .mo_entry         (mo_entry),
+      .mres_valid       (mres_valid),
+      .mres_ctx         (mres_ctx),
+      .mres_code        (mres_code),
+      .mres_status      (mres_status),
+      .mres_entry       (mres_entry),
+      .fe_valid         (fe_valid),
+      .fe_page          (fe_page),
+      .ps_valid         (ps_valid),
+      .ps_ctx           (ps_ctx),
+      .ps_kind          (ps_kind),
+      .ps_page          (ps_page),
+      .ps_entry         (ps_entry),
+      .ps_frame         (ps_frame),
+      .ps_trig          (ps_trig),
+      .ps_tag           (ps_tag),
+      .ps_line          (ps_line),
+      .dj_valid         (dj_valid),
+      .dj_ready         (dj_ready),
+      .dj_page          (dj_page),
+      .dj_entry         (dj_entry),
+      .dj_tag           (dj_tag),
+      .dj_line          (dj_line),
+      .fr_valid         (mig_fr_valid),
+      .fr_ready         (mig_fr_ready),
+      .fr_tag           (mig_fr_tag),
+      .fr_data          (mig_fr_data),
+      .fr_resp          (mig_fr_resp),
+      .lc_valid         (lc_valid),
+      .lc_ready         (lc_ready),
+      .lc_ctx           (lc_ctx),
+      .lc_line          (lc_line),
+      .lc_redo          (lc_redo),
+      .lcr_valid        (lcr_valid),
+      .lcr_ctx          (lcr_ctx),
+      .lcr_line         (lcr_line),
+      .lcr_go           (lcr_go),
+      .ld_valid         (ld_valid),
+      .ld_ctx           (ld_ctx),
+      .ld_line          (ld_line),
+      .ld_ok            (ld_ok),
+      .lw_valid         (lw_valid),
+      .lw_ctx           (lw_ctx),
+      .gp_req           (gp_req),
+      .gp_count         (gp_count),
+      .gr_valid         (gr_valid),
+      .gr_ready         (gr_ready),
+      .gr_addr          (gr_addr),
+      .gr_slot          (gr_slot),
+      .grr_valid        (grr_valid),
+      .grr_slot         (grr_slot),
+      .grr_data         (grr_data),
+      .grr_resp         (grr_resp),
+      .gw_valid         (gw_valid),
+      .gw_ready         (gw_ready),
+      .gw_addr          (gw_addr),
+      .gw_slot          (gw_slot),
+      .gw_data          (gw_data),
+      .gw_strb          (gw_strb),
+      .gbr_valid        (gbr_valid),
+      .gbr_slot         (gbr_slot),
+      .gbr_resp         (gbr_resp),
+      .cj_valid         (cj_valid),
+      .cj_ready         (cj_ready),
+      .cj_ctx           (cj_ctx),
+      .ci_valid         (ci_valid),
+      .ci_ready         (ci_ready),
+      .ci_ctx           (ci_ctx),
+      .ci_data          (ci_data),
+      .co_valid         (co_valid),
+      .co_ready         (co_ready),
+      .co_ctx           (co_ctx),
+      .co_index         (co_index),
+      .co_data          (co_data),
+      .cs_valid         (cs_valid),
+      .cs_ctx           (cs_ctx),
+      .cs_status        (cs_status),
+      .cs_length        (cs_length),
+      .cx_valid         (cx_valid),
+      .cx_ctx           (cx_ctx),
+      .xj_valid         (xj_valid),
+      .xj_ready         (xj_ready),
+      .xj_job           (xj_job),
+      .xj_length        (xj_length),
+      .xj_demand        (xj_demand),
+      .xi_valid         (xi_valid),
+      .xi_ready         (xi_ready),
+      .xi_job           (xi_job),
+      .xi_data          (xi_data),
+      .xo_valid         (xo_valid),
+      .xo_ready         (xo_ready),
+      .xo_job           (xo_job),
+      .xo_line          (xo_line),
+      .xo_data          (xo_data),
+      .xs_valid         (xs_valid),
+      .xs_job           (xs_job),
+      .xs_ok            (xs_ok),
+      .xs_reason        (xs_reason),
+      .aq_valid         (aq_valid),
+      .aq_ready         (aq_ready),
+      .aq_pool          (aq_pool),
+      .aq_walker        (aq_walker),
+      .ar_valid         (ar_valid),
+      .ar_pool          (ar_pool),
+      .ar_ok            (ar_ok),
+      .ar_index         (ar_index),
+      .af_valid         (af_valid),
+      .af_ready         (af_ready),
+      .af_pool          (af_pool),
+      .af_index         (af_index),
+      .ab_valid         (ab_valid),
+      .ab_ready         (ab_ready),
+      .ab_pool          (ab_pool),
+      .ab_bound         (ab_bound),
+      .ax_valid         (ax_valid),
+      .ax_first         (ax_first),
+      .ax_count         (ax_count),
+      .al_op            (al_op),
+      .al_busy          (al_busy),
+      .al_frames        (al_frames),
+      .al_reserve       (al_reserve),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd_rec          (cmd_rec),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_rec          (cpl_rec),
+      .st_busy          (st_busy),
+      .st_pool_limit    (st_pool_limit),
+      .st_gap           (st_gap),
+      .st_far           (st_far),
+      .mig_idle         (mig_idle),
+      .dis_valid        (dis_valid),
+      .dis_first        (dis_first),
+      .dis_count        (dis_count),
+      .ini_valid        (ini_valid),
+      .ini_first        (ini_first),
+      .ini_count        (ini_count),
+      .mc_cmd_valid     (mc_cmd_valid),
+      .mc_cmd_ready     (mc_cmd_ready),
+      .mc_cmd_flush     (mc_cmd_flush),
+      .mc_cmd_page      (mc_cmd_page),
+      .mc_cmd_count     (mc_cmd_count),
+      .mc_cmd_done      (mc_cmd_done),
+      .mc_cmd_status    (mc_cmd_status),
+      .mc_cmd_result    (mc_cmd_result),
+      .wm_valid         (wm_valid),
+      .wm_ready         (wm_ready),
+      .wm_addr          (wm_addr),
+      .wm_src           (wm_src),
+      .wmr_valid        (wmr_valid),
+      .wmr_src          (meta_mrr_src),
+      .wmr_data         (meta_mrr_data),
+      .wmr_resp         (meta_mrr_resp),
+      .hc_demote_valid  (hc_demote_valid && MigEnable),
+      .hc_demote_ready  (hc_demote_ready),
+      .hc_demote_page   (hc_demote_page),
+      .pol_demote_budget(pol_demote_budget),
+      .pol_frame_low_wm (pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
+      .pol_en           (pol_en),
+      .epoch_tick       (epoch_tick),
+      .cfg_host_pages   (cfg_host_pages),
+      .cfg_tt_base      (cfg_tt_base),
+      .cfg_mgd_base     (cfg_mgd_base),
+      .cfg_mgd_chunks   (cfg_mgd_chunks),
+      .cfg_pool_limit   (cfg_pool_limit),
+      .cfg_far_frames   (cfg_far_frames),
+      .cfg_far_online   (cfg_far_online),
+      .fq_valid         (fq_valid),
+      .fq_ready         (fq_ready),
+      .fq_write         (fq_write),
+      .fq_addr          (fq_addr),
+      .fq_slot          (fq_slot),
+      .fq_data          (fq_data),
+      .fqr_valid        (fqr_valid),
+      .fqr_ready        (fqr_ready),
+      .fqr_slot         (fqr_slot),
+      .fqr_data         (fqr_data),
+      .fqr_resp         (fqr_resp),
+      .fqb_valid        (fqb_valid),
+      .fqb_slot         (fqb_slot),
+      .fqb_resp         (fqb_resp),
+      .err_valid        (mig_err_valid),
+      .err_rec          (mig_err_rec),
+      .err_drop         (mig_err_drop)
+  );
+
+  // ==========================================================================
+  // Engines
+  // ==========================================================================
+
+  hic_comp u_comp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cj_valid (cj_valid),
+      .cj_ready (cj_ready),
+      .cj_ctx   (cj_ctx),
+      .ci_valid (ci_valid),
+      .ci_ready (ci_ready),
+      .ci_ctx   (ci_ctx),
+      .ci_data  (ci_data),
+      .co_valid (co_valid),
+      .co_ready (co_ready),
+      .co_ctx   (co_ctx),
+      .co_index (co_index),
+      .co_data  (co_data),
+      .cs_valid (cs_valid),
+      .cs_ctx   (cs_ctx),
+      .cs_status(cs_status),
+      .cs_length(cs_length),
+      .cx_valid (cx_valid),
+      .cx_ctx   (cx_ctx)
+  );
+
+  hic_decomp u_decomp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .xj_valid (xj_valid),
+      .xj_ready (xj_ready),
+      .xj_job   (xj_job),
+      .xj_length(xj_length),
+      .xj_demand(xj_demand),
+      .xi_valid (xi_valid),
+      .xi_ready (xi_ready),
+      .xi_job   (xi_job),
+      .xi_data  (xi_data),
+      .xo_valid (xo_valid),
+      .xo_ready (xo_ready),
+      .xo_job   (xo_job),
+      .xo_line  (xo_line),
+      .xo_data  (xo_data),
+      .xs_valid (xs_valid),
+      .xs_job   (xs_job),
+      .xs_ok    (xs_ok),
+      .xs_reason(xs_reason)
+  );
+
+  // ==========================================================================
+  // Allocator
+  // ==========================================================================
+
+  hic_alloc #(
+      .FAR_EN(FAR_EN)
+  ) u_alloc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_cbmp_base (cfg_cbmp_base),
+      .cfg_fbmp_base (cfg_fbmp_base),
+      .cfg_mgd_chunks(cfg_mgd_chunks),
+      .cfg_pool_limit(cfg_pool_limit),
+      .cfg_far_frames(cfg_far_frames),
+      .aq_valid      (aq_valid),
+      .aq_ready      (aq_ready),
+      .aq_pool       (aq_pool),
+      .aq_walker     (aq_walker),
+      .ar_valid      (ar_valid),
+      .ar_pool       (ar_pool),
+      .ar_ok         (ar_ok),
+      .ar_index      (ar_index),
+      .af_valid      (af_valid),
+      .af_ready      (af_ready),
+      .af_pool       (af_pool),
+      .af_index      (af_index),
+      .ab_valid      (ab_valid),
+      .ab_ready      (ab_ready),
+      .ab_pool       (ab_pool),
+      .ab_bound      (ab_bound),
+      .ax_valid      (ax_valid),
+      .ax_first      (ax_first),
+      .ax_count      (ax_count),
+      .al_op         (al_op),
+      .al_busy       (al_busy),
+      .al_frames     (al_frames),
+      .al_reserve    (al_reserve),
+      .fd_valid      (fd_valid),
+      .fd_frame      (fd_frame),
+      .fd_pop        (fd_pop),
+      .fd_want       (fd_want),
+      .mr_valid      (alloc_mr_valid),
+      .mr_ready      (alloc_mr_ready),
+      .mr_addr       (alloc_mr_addr),
+      .mr_src        (alloc_mr_src),
+      .mw_valid      (alloc_mw_valid),
+      .mw_ready      (alloc_mw_ready),
+      .mw_addr       (alloc_mw_addr),
+      .mw_src        (alloc_mw_src),
+      .mw_data       (alloc_mw_data),
+      .mw_strb       (alloc_mw_strb),
+      .mrr_valid     (alloc_mrr_valid),
+      .mrr_src       (meta_mrr_src),
+      .mrr_data      (meta_mrr_data),
+      .mrr_resp      (meta_mrr_resp),
+      .mbr_valid     (alloc_mbr_valid),
+      .mbr_src       (meta_mbr_src),
+      .mbr_resp      (meta_mbr_resp)
+  );
+
+  // ==========================================================================
+  // Access tracking
+  // ==========================================================================
+
+  // The bank pipelines take valid/ready requests that stay until accepted,
+  // so a heat update is never withdrawn here.
+  hic_heat #(
+      .FAR_EN     (FAR_EN),
+      .HOLD_CYCLES(0)
+  ) u_heat (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hs_valid        (hs_valid),
+      .hs_page         (hs_page),
+      .ho_valid        (ho_valid),
+      .ho_ready        (ho_ready),
+      .ho_page         (ho_page),
+      .sw_valid        (sw_valid),
+      .sw_ready        (sw_ready),
+      .sw_addr         (sw_addr),
+      .sw_src          (sw_src),
+      .swr_valid       (swr_valid),
+      .swr_src         (meta_mrr_src),
+      .swr_data        (meta_mrr_data),
+      .swr_resp        (meta_mrr_resp),
+      .hc_demote_valid (hc_demote_valid),
+      .hc_demote_ready (hc_demote_ready && MigEnable),
+      .hc_demote_page  (hc_demote_page),
+      .hc_promote_valid(hc_promote_valid),
+      .hc_promote_ready(1'b0),
+      .hc_promote_page (hc_promote_page),
+      .pol_promote_th  (pol_promote_th),
+      .pol_demote_th   (pol_demote_th),
+      .pol_sample_rate (pol_sample_rate),
+      .pol_en          (pol_en),
+      .epoch           (epoch),
+      .epoch_tick      (epoch_tick),
+      .cfg_enable      (cfg_enable),
+      .cfg_tt_base     (cfg_tt_base),
+      .cfg_host_pages  (cfg_host_pages)
+  );
+
+  // ==========================================================================
+  // Far port
+  // ==========================================================================
+
+  generate
+    if (FAR_EN != 0) begin : g_far
+      wire far_fr_valid;
+      wire far_fr_ready;
+      wire [`HIC_TAG_W-1:0] far_fr_tag;
+      wire [`HIC_DATA_W-1:0] far_fr_data;
+      wire [1:0] far_fr_resp;
+      wire far_wd_req;
+      wire far_wd_port;
+      wire [`HIC_WSLOT_W-1:0] far_wd_slot;
+      wire [1:0] far_wd_busy;
+
+      // Demand far accesses are not dispatched by the lock table yet, so the
+      // demand request lane is idle and only migrations use the port.
+      hic_far #(
+          .ERR_DROP_W(DropW)
+      ) u_far (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .fh_valid     (1'b0),
+          .fh_ready     (),
+          .fh_write     (1'b0),
+          .fh_addr      ({`HIC_LINE_W{1'b0}}),
+          .fh_line      ({`HIC_LINE_W{1'b0}}),
+          .fh_tag       ({`HIC_TAG_W{1'b0}}),
+          .fw_req       (far_wd_req),
+          .fw_port      (far_wd_port),
+          .fw_slot      (far_wd_slot),
+          .fw_busy      (far_wd_busy),
+          .wd_data      (wd_data),
+          .wd_strb      (wd_strb),
+          .fr_valid     (far_fr_valid),
+          .fr_ready     (far_fr_ready),
+          .fr_tag       (far_fr_tag),
+          .fr_data      (far_fr_data),
+          .fr_resp      (far_fr_resp),
+          .fb_valid     (),
+          .fb_ready     (1'b1),
+          .fb_tag       (),
+          .fb_resp      (),
+          .fq_valid     (fq_valid),
+          .fq_ready     (fq_ready),
+          .fq_write     (fq_write),
+          .fq_addr      (fq_addr),
+          .fq_slot      (fq_slot),
+          .fq_data      (fq_data),
+          .fqr_valid    (fqr_valid),
+          .fqr_ready    (fqr_ready),
+          .fqr_slot     (fqr_slot),
+          .fqr_data     (fqr_data),
+          .fqr_resp     (fqr_resp),
+          .fqb_valid    (fqb_valid),
+          .fqb_ready    (!gbr_valid),
+          .fqb_slot     (fqb_slot),
+          .fqb_resp     (fqb_resp),
+          .cfg_far_base (cfg_far_base),
+          .far_idle     (),
+          .err_valid    (far_err_valid),
+          .err_rec      (far_err_rec),
+          .err_drop     (far_err_drop),
+          .m_far_awid   (m_far_awid),
+          .m_far_awaddr (m_far_awaddr),
+          .m_far_awlen  (m_far_awlen),
+          .m_far_awsize (m_far_awsize),
+          .m_far_awburst(m_far_awburst),
+          .m_far_awlock (m_far_awlock),
+          .m_far_awcache(m_far_awcache),
+          .m_far_awprot (m_far_awprot),
+          .m_far_awqos  (m_far_awqos),
+          .m_far_awvalid(m_far_awvalid),
+          .m_far_awready(m_far_awready),
+          .m_far_wdata  (m_far_wdata),
+          .m_far_wstrb  (m_far_wstrb),
+          .m_far_wlast  (m_far_wlast),
+          .m_far_wvalid (m_far_wvalid),
+          .m_far_wready (m_far_wready),
+          .m_far_bid    (m_far_bid),
+          .m_far_bresp  (m_far_bresp),
+          .m_far_bvalid (m_far_bvalid),
+          .m_far_bready (m_far_bready),
+          .m_far_arid   (m_far_arid),
+          .m_far_araddr (m_far_araddr),
+          .m_far_arlen  (m_far_arlen),
+          .m_far_arsize (m_far_arsize),
+          .m_far_arburst(m_far_arburst),
+          .m_far_arlock (m_far_arlock),
+          .m_far_arcache(m_far_arcache),
+          .m_far_arprot (m_far_arprot),
+          .m_far_arqos  (m_far_arqos),
+          .m_far_arvalid(m_far_arvalid),
+          .m_far_arready(m_far_arready),
+          .m_far_rid    (m_far_rid),
+          .m_far_rdata  (m_far_rdata),
+          .m_far_rresp  (m_far_rresp),
+          .m_far_rlast  (m_far_rlast),
+          .m_far_rvalid (m_far_rvalid),
+          .m_far_rready (m_far_rready)
+      );
+
+      hic_far_fr u_far_fr (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .mig_fr_valid(mig_fr_valid),
+          .mig_fr_ready(mig_fr_ready),
+          .mig_fr_tag  (mig_fr_tag),
+          .mig_fr_data (mig_fr_data),
+          .mig_fr_resp (mig_fr_resp),
+          .far_fr_valid(far_fr_valid),
+          .far_fr_ready(far_fr_ready),
+          .far_fr_tag  (far_fr_tag),
+          .far_fr_data (far_fr_data),
+          .far_fr_resp (far_fr_resp),
+          .fr_valid    (fr_valid),
+          .fr_ready    (fr_ready),
+          .fr_tag      (fr_tag),
+          .fr_data     (fr_data),
+          .fr_resp     (fr_resp)
+      );
+
+      hic_far_wd u_far_wd (
+          .arb_wd_req (arb_wd_req),
+          .arb_wd_slot(arb_wd_slot),
+          .far_wd_req (far_wd_req),
+          .far_wd_port(far_wd_port),
+          .far_wd_slot(far_wd_slot),
+          .far_wd_busy(far_wd_busy),
+          .wd_req     (wd_req),
+          .wd_slot    (wd_slot)
+      );
+    end else begin : g_near
+      // forwarded lines come from the migration engine alone
+      assign fr_valid = mig_fr_valid;
+      assign mig_fr_ready = fr_ready;
+      assign fr_tag = mig_fr_tag;
+      assign fr_data = mig_fr_data;
+      assign fr_resp = mig_fr_resp;
+      assign wd_req = arb_wd_req;
+      assign wd_slot = arb_wd_slot;
+
+      // no far tier
+      assign fq_ready = 1'b0;
+      assign fqr_valid = 1'b0;
+      assign fqr_slot = {`HIC_SLOT_W{1'b0}};
+      assign fqr_data = {`HIC_DATA_W{1'b0}};
+      assign fqr_resp = 2'b00;
+      assign fqb_valid = 1'b0;
+      assign fqb_slot = {`HIC_SLOT_W{1'b0}};
+      assign fqb_resp = 2'b00;
+      assign far_err_valid = 1'b0;
+      assign far_err_rec = {`HIC_ERR_W{1'b0}};
+      assign far_err_drop = {DropW{1'b0}};
+      assign m_far_awid = {`HIC_ID_W{1'b0}};
+      assign m_far_awaddr = {`HIC_ADDR_W{1'b0}};
+      assign m_far_awlen = 8'd1;
+      assign m_far_awsize = 3'd5;
+      assign m_far_awburst = `HIC_BURST_INCR;
+      assign m_far_awlock = 1'b0;
+      assign m_far_awcache = 4'b0011;
+      assign m_far_awprot = 3'd0;
+      assign m_far_awqos = 4'd0;
+      assign m_far_awvalid = 1'b0;
+      assign m_far_wdata = {`HIC_FAR_DATA_W{1'b0}};
+      assign m_far_wstrb = {`HIC_FAR_STRB_W{1'b0}};
+      assign m_far_wlast = 1'b0;
+      assign m_far_wvalid = 1'b0;
+      assign m_far_bready = 1'b0;
+      assign m_far_arid = {`HIC_ID_W{1'b0}};
+      assign m_far_araddr = {`HIC_ADDR_W{1'b0}};
+      assign m_far_arlen = 8'd1;
+      assign m_far_arsize = 3'd5;
+      assign m_far_arburst = `HIC_BURST_INCR;
+      assign m_far_arlock = 1'b0;
+      assign m_far_arcache = 4'b0011;
+      assign m_far_arprot = 3'd0;
+      assign m_far_arqos = 4'd0;
+      assign m_far_arvalid = 1'b0;
+      assign m_far_rready = 1'b0;
+    end
+  endgenerate
 
 endmodule
