@@ -7,6 +7,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include <lz4.h>
+
 #include "hic_ref.h"
 
 // ----------------------------------------------------------------------------
@@ -40,6 +42,11 @@
 #define EC_META_FILL    0x07
 #define EC_META_WB      0x08
 #define EC_PINNED       0x09
+#define EC_MIG_RD       0x0A
+#define EC_MIG_WR       0x0B
+#define EC_MALFORMED    0x0C
+#define EC_ALLOC_TO     0x0D
+#define EC_FAR          0x0E
 #define EC_NOT_IMPL     0x0F
 
 #define FILL_SLACK      32
@@ -146,7 +153,14 @@ typedef struct {
   uint8_t wb_fail_run;
   uint8_t wb_error_state;
   uint8_t pinned;
+  uint8_t src;
+  uint8_t written;
+  uint32_t src_frame;
+  uint8_t *bytes;
 } page_t;
+
+// Source of a page's initial content
+enum { SRC_ZERO = 0, SRC_FRAME = 1, SRC_BYTES = 2 };
 
 enum { K_DATA = 0, K_ZERO = 1, K_ERR = 2 };
 
@@ -200,6 +214,8 @@ typedef struct {
   uint8_t check_host;
   uint8_t mandatory;
   uint8_t matched;
+  uint8_t any_addr;
+  uint8_t sets_irq;
 } erec_t;
 
 #define MAX_WINDOWS 4096
@@ -231,8 +247,17 @@ static struct {
   erec_t erec[MAX_ERECS];
   uint32_t nerec;
 
-  // counters
+  // counters, exact where the model knows the outcome and otherwise
+  // bounded by cnt_hi
   uint64_t cnt[16];
+  uint64_t cnt_hi[16];
+
+  // host writes waiting for their downstream write
+  uint64_t *pend_hline;
+  uint32_t *pend_ver;
+  uint32_t npend;
+  uint32_t pend_cap;
+  uint32_t loose_read_errors;
 
   // statistics
   uint64_t read_lines_checked;
@@ -342,6 +367,15 @@ static uint64_t near_dram_line(uint32_t frame, uint64_t hline) {
   return ((uint64_t)(geo(GEO_MGD_BASE) + frame) << 6) | (hline & 63);
 }
 
+static void page_base(const page_t *pg, uint64_t hline, uint8_t *out) {
+  if (pg && pg->src == SRC_FRAME)
+    ref_pattern_line(near_dram_line(pg->src_frame, hline), out);
+  else if (pg && pg->src == SRC_BYTES)
+    memcpy(out, pg->bytes + (hline & 63) * LINE_BYTES, LINE_BYTES);
+  else
+    memset(out, 0, LINE_BYTES);
+}
+
 static line_t *line_get(uint64_t hline, int create) {
   line_t *l = (line_t *)hmap_get(&M.lines, hline);
   if (!l && create) {
@@ -368,13 +402,10 @@ static int line_value(uint64_t hline, line_t *l, uint32_t upto, uint8_t *out,
   *defined = ~0ull;
   uint32_t page = (uint32_t)(hline >> 6);
   page_t *pg = page_get(page);
-  if (l && l->has_base) {
+  if (l && l->has_base)
     memcpy(out, l->base, LINE_BYTES);
-  } else if (pg && pg->state == ST_NEAR) {
-    ref_pattern_line(near_dram_line(pg->frame, hline), out);
-  } else {
-    memset(out, 0, LINE_BYTES);
-  }
+  else
+    page_base(pg, hline, out);
   if (!l) return 0;
   for (uint32_t i = 0; i < upto && i < l->count; i++) {
     version_t *v = &l->list[i];
@@ -419,6 +450,9 @@ static int window_match(uint32_t page, uint64_t accept_cycle) {
   return 0;
 }
 
+static void irq_event(uint8_t code, int mandatory);
+static void ctl_reset(void);
+
 static erec_t *erec_add(uint8_t code, const burst_t *b, uint64_t addr, uint8_t resp,
                         uint64_t cycle, int mandatory) {
   static erec_t spare;
@@ -434,6 +468,7 @@ static erec_t *erec_add(uint8_t code, const burst_t *b, uint64_t addr, uint8_t r
   e->cycle = cycle;
   e->mandatory = (uint8_t)mandatory;
   e->check_host = b != NULL;
+  irq_event(code, mandatory);
   return e;
 }
 
@@ -488,6 +523,33 @@ static uint64_t burst_line(uint64_t addr, uint32_t len, uint32_t burst, uint32_t
 
 static int wrap_len_ok(uint32_t len) {
   return len == 1 || len == 3 || len == 7 || len == 15;
+}
+
+static int interim_tmp01 = 1;
+static int interim_tmp02 = 1;
+static int variant_f;
+static page_t *page_touch(uint32_t page);
+
+static void pend_add(uint64_t hline, uint32_t ver) {
+  if (M.npend == M.pend_cap) {
+    M.pend_cap = M.pend_cap ? 2 * M.pend_cap : 256;
+    M.pend_hline = realloc(M.pend_hline, M.pend_cap * sizeof(uint64_t));
+    M.pend_ver = realloc(M.pend_ver, M.pend_cap * sizeof(uint32_t));
+  }
+  M.pend_hline[M.npend] = hline;
+  M.pend_ver[M.npend] = ver;
+  M.npend++;
+}
+
+static void pend_remove(uint64_t hline, uint32_t ver) {
+  for (uint32_t i = 0; i < M.npend; i++) {
+    if (M.pend_hline[i] == hline && M.pend_ver[i] == ver) {
+      memmove(&M.pend_hline[i], &M.pend_hline[i + 1], (M.npend - i - 1) * sizeof(uint64_t));
+      memmove(&M.pend_ver[i], &M.pend_ver[i + 1], (M.npend - i - 1) * sizeof(uint32_t));
+      M.npend--;
+      return;
+    }
+  }
 }
 
 static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t len,
@@ -556,12 +618,15 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
       continue;
     }
     if (pg && pg->wb_error_state) state = ST_ERROR;
+    if (!interim_tmp01 && !variant_f && state == ST_FAR) state = ST_ERROR;
     if (state >= ST_ERROR) {
       rl->kind = K_ERR;
       rl->resp = RESP_SLVERR;
       M.cnt[HIC_REF_CNT_ERR_PAGE]++;
-    } else if (state == ST_NEAR) {
+      M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
+    } else if (state == ST_NEAR || !interim_tmp01) {
       rl->kind = K_DATA;
+      if (write) page_touch(rl->page)->written = 1;
     } else if (state == ST_ZERO && !write) {
       rl->kind = K_ZERO;
     } else {
@@ -597,6 +662,7 @@ int ref_aw(int port, int id, uint64_t addr, int len, int size, int burst, uint64
     v->page = rl->page;
     v->state = rl->kind == K_DATA ? V_PEND : V_FAIL;
     rl->ver = rl->line->count - 1;
+    if (v->state == V_PEND) pend_add(rl->hline, rl->ver);
   }
   bq_push(&M.bq[port][id], b);
   b->next_w = NULL;
@@ -711,9 +777,13 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
     if (resp == RESP_SLVERR && rl->line->read_err_tokens) {
       rl->line->read_err_tokens--;
       allowed = 1;
+    } else if (resp == RESP_SLVERR && M.loose_read_errors) {
+      M.loose_read_errors--;
+      allowed = 1;
     } else if (resp == RESP_SLVERR) {
       int window = window_match(rl->page, b->accept_cycle);
       allowed = window != 0;
+      if (allowed && !interim_tmp01) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
       // a miss answered because its set is pinned leaves one record
       if (window == 2) {
         erec_t *e = erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 0);
@@ -730,6 +800,7 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
     if (rl->kind == K_ZERO) {
       memset(expect, 0, LINE_BYTES);
       M.cnt[HIC_REF_CNT_ZERO_RD]++;
+      M.cnt_hi[HIC_REF_CNT_ZERO_RD]++;
     } else if (line_value(rl->hline, rl->line, rl->ver, expect, &defined) < 0) {
       fail("port %d id %02x line %09llx: read returned before an older write's data arrived",
            port, id, (unsigned long long)rl->hline);
@@ -743,6 +814,14 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
            port, id, (unsigned long long)b->addr, beat, (unsigned long long)rl->hline, rl->ver,
            rl->line->count, first, ((const uint8_t *)data)[first], expect[first]);
     }
+  }
+  // Any page may have been demoted to zero unless it has stayed zero since
+  // it was loaded or initialised.
+  if (rl->kind == K_DATA && resp == RESP_OKAY && !interim_tmp01) {
+    page_t *pg = page_get(rl->page);
+    if (!pg || (pg->state == ST_ZERO && pg->src == SRC_ZERO && !pg->written))
+      M.cnt[HIC_REF_CNT_ZERO_RD]++;
+    M.cnt_hi[HIC_REF_CNT_ZERO_RD]++;
   }
   M.read_lines_checked++;
   M.cnt[HIC_REF_CNT_RD_LINES]++;
@@ -783,6 +862,8 @@ int ref_b(int port, int id, int resp, uint64_t cycle) {
       } else if (!v->down_seen) {
         if (resp == RESP_SLVERR && window_match(rl->page, b->accept_cycle)) {
           v->state = V_FAIL;
+          pend_remove(rl->hline, rl->ver);
+          if (!interim_tmp01) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
           fuzzy = 1;
         } else {
           fail("port %d id %02x addr %010llx line %09llx: B at cycle %llu before the line's "
@@ -803,6 +884,741 @@ int ref_b(int port, int id, int resp, uint64_t cycle) {
   burst_free(b);
   M.outstanding--;
   return (int)(M.errors - before);
+}
+
+// ----------------------------------------------------------------------------
+// Testbench memories, exported by the testbench package
+// ----------------------------------------------------------------------------
+extern void tb_dram_peek_line(uint64_t line, svBitVecVal *data);
+extern void tb_dram_poke_line(uint64_t line, const svBitVecVal *data);
+extern void tb_far_peek_half(uint64_t unit, svBitVecVal *data);
+extern void tb_far_poke_half(uint64_t unit, const svBitVecVal *data);
+
+static void dram_peek(uint64_t line, uint8_t *out) { tb_dram_peek_line(line, (svBitVecVal *)out); }
+
+static void dram_poke(uint64_t line, const uint8_t *in) {
+  tb_dram_poke_line(line, (const svBitVecVal *)in);
+}
+
+static void far_peek_line(uint64_t line, uint8_t *out) {
+  tb_far_peek_half(2 * line, (svBitVecVal *)out);
+  tb_far_peek_half(2 * line + 1, (svBitVecVal *)(out + 32));
+}
+
+static void far_poke_line(uint64_t line, const uint8_t *in) {
+  tb_far_poke_half(2 * line, (const svBitVecVal *)in);
+  tb_far_poke_half(2 * line + 1, (const svBitVecVal *)(in + 32));
+}
+
+void ref_set_rules(int tmp01, int tmp02) {
+  interim_tmp01 = tmp01;
+  interim_tmp02 = tmp02;
+}
+
+static page_t *page_touch(uint32_t page) {
+  page_t *pg = page_get(page);
+  if (!pg) {
+    pg = calloc(1, sizeof(page_t));
+    hmap_put(&M.pages, page, pg);
+  }
+  return pg;
+}
+
+// ----------------------------------------------------------------------------
+// Entry decoding
+// ----------------------------------------------------------------------------
+// Returns 0 for a clean word, 1 for a corrected single error and 2 for a
+// double error.
+static int secded_decode(uint64_t cw, uint64_t *data) {
+  int syndrome = 0;
+  for (int pos = 1; pos < 64; pos++) {
+    if ((cw >> pos) & 1) syndrome ^= pos;
+  }
+  int parity = __builtin_popcountll(cw) & 1;
+  int status = 0;
+  if (parity) {
+    cw ^= 1ull << syndrome;
+    status = 1;
+  } else if (syndrome) {
+    return 2;
+  }
+  uint64_t d = 0;
+  int k = 0;
+  for (int pos = 3; pos < 64; pos++) {
+    if (is_pow2(pos)) continue;
+    if ((cw >> pos) & 1) d |= 1ull << k;
+    k++;
+  }
+  *data = d;
+  return status;
+}
+
+static uint64_t payload_get(const uint64_t *payload, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int p = lsb + i;
+    if ((payload[p / CW_DATA_BITS] >> (p % CW_DATA_BITS)) & 1) value |= 1ull << i;
+  }
+  return value;
+}
+
+typedef struct {
+  uint8_t state;
+  uint8_t incompressible;
+  uint32_t length;
+  uint32_t slot[7];
+  int ecc;
+} entry_t;
+
+static void entry_unpack(const uint64_t *words, entry_t *e) {
+  uint64_t payload[ENTRY_WORDS];
+  e->ecc = 0;
+  for (int w = 0; w < ENTRY_WORDS; w++) {
+    int status = secded_decode(words[w], &payload[w]);
+    if (status > e->ecc) e->ecc = status;
+  }
+  e->state = (uint8_t)payload_get(payload, 0, 3);
+  e->incompressible = (uint8_t)payload_get(payload, 3, 1);
+  e->length = (uint32_t)payload_get(payload, 4, 12);
+  for (int k = 0; k < 7; k++) e->slot[k] = (uint32_t)payload_get(payload, 32 + 28 * k, 28);
+}
+
+static void entry_pack(const entry_t *e, uint64_t *words) {
+  uint64_t payload[ENTRY_WORDS] = {0, 0, 0, 0};
+  payload_set(payload, 0, 3, e->state);
+  payload_set(payload, 3, 1, e->incompressible);
+  payload_set(payload, 4, 12, e->length);
+  for (int k = 0; k < 7; k++) payload_set(payload, 32 + 28 * k, 28, e->slot[k]);
+  for (int w = 0; w < ENTRY_WORDS; w++) words[w] = ref_secded_encode(payload[w]);
+}
+
+static uint32_t chunks_of(uint32_t length) { return (length + 511) / 512; }
+
+// Pool bounds the table is checked against, moved by RESIZE completions
+static uint32_t pool_limit(void) { return geo(GEO_POOL_LIMIT); }
+
+// Field rules of a translation entry. Returns a description of the first
+// broken rule, or NULL.
+static const char *entry_rule(const entry_t *e) {
+  static char why[160];
+  uint32_t frames = geo(GEO_MGD_CHUNKS) / 8;
+  int far_ok = variant_f;
+  switch (e->state) {
+    case ST_ZERO:
+      if (e->length) return "ZERO entry with a nonzero length";
+      for (int k = 0; k < 7; k++)
+        if (e->slot[k]) return "ZERO entry with a nonzero slot";
+      return NULL;
+    case ST_NEAR:
+      if (e->slot[0] >= frames || 8ull * e->slot[0] < pool_limit()) {
+        snprintf(why, sizeof(why), "NEAR entry names frame %u outside the frame pool", e->slot[0]);
+        return why;
+      }
+      if (e->length) return "NEAR entry with a nonzero length";
+      for (int k = 1; k < 7; k++)
+        if (e->slot[k]) return "NEAR entry with a nonzero slot above slot 0";
+      return NULL;
+    case ST_COMP:
+      if (e->length < 1 || e->length > 3584) {
+        snprintf(why, sizeof(why), "COMP entry with length %u", e->length);
+        return why;
+      }
+      for (uint32_t k = 0; k < 7; k++) {
+        if (k < chunks_of(e->length) && e->slot[k] >= pool_limit()) {
+          snprintf(why, sizeof(why), "COMP entry slot %u names chunk %u at or above the limit %u",
+                   k, e->slot[k], pool_limit());
+          return why;
+        }
+        if (k >= chunks_of(e->length) && e->slot[k]) return "COMP entry with a slot past its chunks";
+      }
+      return NULL;
+    case ST_FAR:
+      if (!far_ok) return NULL;
+      if (e->slot[0] >= geo(GEO_FAR_FRAMES)) {
+        snprintf(why, sizeof(why), "FAR entry names far frame %u past FAR_FRAMES", e->slot[0]);
+        return why;
+      }
+      if (e->length) return "FAR entry with a nonzero length";
+      for (int k = 1; k < 7; k++)
+        if (e->slot[k]) return "FAR entry with a nonzero slot above slot 0";
+      return NULL;
+    default:
+      return NULL;
+  }
+}
+
+static void entry_read(uint32_t page, uint64_t *words) {
+  uint8_t line[LINE_BYTES];
+  dram_peek(((uint64_t)geo(GEO_TT_BASE) << 6) + page / 2, line);
+  memcpy(words, line + 32 * (page & 1), 32);
+}
+
+static void entry_write(uint32_t page, const uint64_t *words) {
+  uint8_t line[LINE_BYTES];
+  uint64_t addr = ((uint64_t)geo(GEO_TT_BASE) << 6) + page / 2;
+  dram_peek(addr, line);
+  memcpy(line + 32 * (page & 1), words, 32);
+  dram_poke(addr, line);
+}
+
+// ----------------------------------------------------------------------------
+// Page content
+// ----------------------------------------------------------------------------
+enum { CONTENT_ZERO = 0, CONTENT_CHUNKS = 1, CONTENT_RANDOM = 2, CONTENT_EXACT = 3 };
+
+static uint8_t lz4_block[LZ4_COMPRESSBOUND(4096)];
+
+static int lz4_length(const uint8_t *page) {
+  return LZ4_compress_default((const char *)page, (char *)lz4_block, 4096,
+                              (int)sizeof(lz4_block));
+}
+
+// Random bytes up to a cut, then a short repeated motif. The block length
+// grows by about one byte for each byte of the cut.
+static void fill_cut(uint8_t *page, uint32_t cut, uint64_t seed) {
+  for (uint32_t i = 0; i < 4096; i += 8) {
+    uint64_t v = mix64(seed * 4096 + i);
+    memcpy(page + i, &v, 8);
+  }
+  for (uint32_t i = cut; i < 4096; i++) page[i] = (uint8_t)(0x41 + (i % 13));
+}
+
+// Fills a page and returns its liblz4 block length, or -1 when no content
+// with the requested length was found.
+static int make_content(uint8_t *page, int kind, int param, uint64_t seed) {
+  switch (kind) {
+    case CONTENT_ZERO:
+      memset(page, 0, 4096);
+      return 0;
+    case CONTENT_RANDOM:
+      fill_cut(page, 4096, seed);
+      return lz4_length(page);
+    case CONTENT_CHUNKS: {
+      uint32_t lo = 512 * (uint32_t)(param - 1) + 1;
+      uint32_t hi = 512 * (uint32_t)param;
+      uint32_t cut = (lo + hi) / 2 > 40 ? (lo + hi) / 2 - 40 : 16;
+      for (int attempt = 0; attempt < 64; attempt++) {
+        fill_cut(page, cut, seed);
+        int length = lz4_length(page);
+        if ((uint32_t)length >= lo && (uint32_t)length <= hi) return length;
+        cut = (uint32_t)length > hi ? cut - 16 : cut + 16;
+      }
+      return -1;
+    }
+    case CONTENT_EXACT:
+      for (uint32_t cut = (uint32_t)param - 80; cut < (uint32_t)param + 8; cut++) {
+        for (uint64_t variant = 0; variant < 4; variant++) {
+          fill_cut(page, cut, seed + (variant << 40));
+          if (lz4_length(page) == param) return param;
+        }
+      }
+      return -1;
+    default:
+      return -1;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Loading pages into DRAM (HIC-CMD-05)
+// ----------------------------------------------------------------------------
+static uint32_t *chunk_used;
+static uint32_t *frame_used;
+static uint32_t *far_used;
+static uint32_t used_chunks_cap;
+static uint32_t used_frames_cap;
+static uint32_t used_far_cap;
+
+static void used_reset(void) {
+  free(chunk_used);
+  free(frame_used);
+  free(far_used);
+  used_chunks_cap = geo(GEO_MGD_CHUNKS);
+  used_frames_cap = used_chunks_cap / 8;
+  used_far_cap = variant_f ? geo(GEO_FAR_FRAMES) : 0;
+  chunk_used = calloc(used_chunks_cap + 1, sizeof(uint32_t));
+  frame_used = calloc(used_frames_cap + 1, sizeof(uint32_t));
+  far_used = calloc(used_far_cap + 1, sizeof(uint32_t));
+}
+
+static void used_mark_entry(uint32_t page, const page_t *pg);
+
+// Starts the loader's record of used locations from the pages the model
+// already holds.
+static void used_ensure(void) {
+  if (chunk_used && used_chunks_cap == geo(GEO_MGD_CHUNKS)) return;
+  used_reset();
+  for (uint32_t i = 0; i < M.pages.cap; i++) {
+    if (M.pages.used[i]) used_mark_entry((uint32_t)M.pages.keys[i], (page_t *)M.pages.vals[i]);
+  }
+}
+
+static uint64_t load_seed = 1;
+
+static uint32_t pick_free(uint32_t *used, uint32_t lo, uint32_t hi) {
+  if (hi <= lo) return 0xFFFFFFFFu;
+  uint32_t span = hi - lo;
+  uint32_t start = (uint32_t)(mix64(load_seed++) % span);
+  for (uint32_t i = 0; i < span; i++) {
+    uint32_t index = lo + (start + i) % span;
+    if (!used[index]) return index;
+  }
+  return 0xFFFFFFFFu;
+}
+
+static void page_set_bytes(page_t *pg, const uint8_t *bytes) {
+  if (!pg->bytes) pg->bytes = malloc(4096);
+  memcpy(pg->bytes, bytes, 4096);
+  pg->src = SRC_BYTES;
+}
+
+// Forgets every write to a page, so its content is the loaded one.
+static void page_forget_lines(uint32_t page) {
+  for (int n = 0; n < PAGE_LINES; n++) {
+    line_t *l = line_get(((uint64_t)page << 6) | (uint64_t)n, 0);
+    if (l) {
+      l->count = 0;
+      l->has_base = 0;
+      l->read_err_tokens = 0;
+    }
+  }
+}
+
+// Loads one page in the given tier. The frame argument of a near page is
+// used when it is not negative, otherwise a free frame is picked. Returns
+// the block length of a compressed page, 0 otherwise, or -1 on failure.
+int ref_load_page(int page, int tier, int kind, int param, int frame) {
+  uint8_t bytes[4096];
+  entry_t e;
+  uint64_t words[ENTRY_WORDS];
+  int length = 0;
+  used_ensure();
+  page_t *pg = page_touch((uint32_t)page);
+  if (pg->state == ST_NEAR && pg->frame < used_frames_cap && frame_used[pg->frame] == (uint32_t)page + 1)
+    frame_used[pg->frame] = 0;
+  memset(&e, 0, sizeof(e));
+  memset(pg->payload, 0, sizeof(pg->payload));
+  memset(pg->flip, 0, sizeof(pg->flip));
+  page_forget_lines((uint32_t)page);
+  pg->written = 0;
+  pg->wb_fail_run = 0;
+  pg->wb_error_state = 0;
+  e.state = (uint8_t)tier;
+  if (tier == ST_NEAR) {
+    uint32_t f = frame >= 0 ? (uint32_t)frame
+                            : pick_free(frame_used, pool_limit() / 8, used_frames_cap);
+    if (f == 0xFFFFFFFFu) {
+      fail("loader: no free frame for page %d", page);
+      return -1;
+    }
+    frame_used[f] = (uint32_t)page + 1;
+    e.slot[0] = f;
+    pg->frame = f;
+    uint32_t *slot = (uint32_t *)hmap_get(&M.frames, f);
+    if (!slot) {
+      slot = malloc(sizeof(uint32_t));
+      hmap_put(&M.frames, f, slot);
+    }
+    *slot = (uint32_t)page;
+    if (kind < 0) {
+      pg->src = SRC_FRAME;
+      pg->src_frame = f;
+    } else {
+      if (make_content(bytes, kind, param, mix64((uint64_t)page + 77)) < 0) {
+        fail("loader: no content of kind %d and size %d for page %d", kind, param, page);
+        return -1;
+      }
+      page_set_bytes(pg, bytes);
+      for (int n = 0; n < PAGE_LINES; n++)
+        dram_poke(((uint64_t)(geo(GEO_MGD_BASE) + f) << 6) + (uint64_t)n, bytes + 64 * n);
+    }
+  } else if (tier == ST_COMP) {
+    length = make_content(bytes, kind, param, mix64((uint64_t)page + 77));
+    if (length < 1 || length > 3584) {
+      fail("loader: page %d content of kind %d gives a block of %d bytes, not a compressed page",
+           page, kind, length);
+      return -1;
+    }
+    page_set_bytes(pg, bytes);
+    e.length = (uint32_t)length;
+    for (uint32_t k = 0; k < chunks_of((uint32_t)length); k++) {
+      uint32_t c = pick_free(chunk_used, 0, pool_limit());
+      if (c == 0xFFFFFFFFu) {
+        fail("loader: no free chunk for page %d", page);
+        return -1;
+      }
+      chunk_used[c] = (uint32_t)page + 1;
+      e.slot[k] = c;
+      for (int n = 0; n < 8; n++) {
+        uint8_t line[LINE_BYTES];
+        memset(line, 0xA5, LINE_BYTES);
+        uint32_t b = 512 * k + 64 * (uint32_t)n;
+        if (b < (uint32_t)length)
+          memcpy(line, lz4_block + b, (uint32_t)length - b < 64 ? (uint32_t)length - b : 64);
+        dram_poke(((uint64_t)geo(GEO_MGD_BASE) << 6) + 8ull * c + (uint64_t)n, line);
+      }
+    }
+  } else if (tier == ST_FAR) {
+    if (make_content(bytes, kind < 0 ? CONTENT_RANDOM : kind, param,
+                     mix64((uint64_t)page + 77)) < 0) {
+      fail("loader: no content for far page %d", page);
+      return -1;
+    }
+    page_set_bytes(pg, bytes);
+    if (variant_f) {
+      uint32_t k = frame >= 0 ? (uint32_t)frame : pick_free(far_used, 0, used_far_cap);
+      if (k == 0xFFFFFFFFu || k >= used_far_cap) {
+        fail("loader: no free far frame for page %d", page);
+        return -1;
+      }
+      far_used[k] = (uint32_t)page + 1;
+      e.slot[0] = k;
+      for (int n = 0; n < PAGE_LINES; n++)
+        far_poke_line(((uint64_t)(geo(GEO_FAR_BASE) + k) << 6) + (uint64_t)n, bytes + 64 * n);
+    } else {
+      e.slot[0] = frame >= 0 ? (uint32_t)frame : 3;
+    }
+  } else if (tier == ST_ERROR && frame >= 0) {
+    e.slot[0] = (uint32_t)frame;
+    if ((uint32_t)frame < used_frames_cap) frame_used[frame] = (uint32_t)page + 1;
+  } else {
+    pg->src = SRC_ZERO;
+  }
+  if (tier != ST_NEAR && tier != ST_COMP && tier != ST_FAR) pg->src = SRC_ZERO;
+  if (tier == ST_ZERO) pg->src = SRC_ZERO;
+  pg->state = (uint8_t)tier;
+  entry_pack(&e, words);
+  for (int w = 0; w < ENTRY_WORDS; w++) secded_decode(words[w], &pg->payload[w]);
+  entry_write((uint32_t)page, words);
+  return length;
+}
+
+// Marks a location of a page loaded through ref_set_entry, so that the
+// bitmaps written by ref_load_bitmaps hold it.
+static void used_mark_entry(uint32_t page, const page_t *pg) {
+  if (pg->state == ST_NEAR && pg->frame < used_frames_cap) frame_used[pg->frame] = page + 1;
+  if (pg->state == ST_FAR && variant_f && pg->frame < used_far_cap) far_used[pg->frame] = page + 1;
+}
+
+// Writes both bitmaps from the pages the model holds.
+void ref_load_bitmaps(void) {
+  used_ensure();
+  for (uint32_t i = 0; i < M.pages.cap; i++) {
+    if (M.pages.used[i]) used_mark_entry((uint32_t)M.pages.keys[i], (page_t *)M.pages.vals[i]);
+  }
+  uint32_t chunk_bits = used_chunks_cap;
+  uint32_t frame_bits = used_frames_cap + used_far_cap;
+  uint8_t line[LINE_BYTES];
+  for (uint32_t base = 0; base < chunk_bits; base += 512) {
+    memset(line, 0, LINE_BYTES);
+    for (uint32_t b = 0; b < 512 && base + b < chunk_bits; b++)
+      if (chunk_used[base + b]) line[b / 8] |= (uint8_t)(1u << (b % 8));
+    dram_poke(((uint64_t)geo(GEO_CBMP_BASE) << 6) + base / 512, line);
+  }
+  for (uint32_t base = 0; base < frame_bits; base += 512) {
+    memset(line, 0, LINE_BYTES);
+    for (uint32_t b = 0; b < 512 && base + b < frame_bits; b++) {
+      uint32_t index = base + b;
+      int used = index < used_frames_cap ? frame_used[index] != 0
+                                         : far_used[index - used_frames_cap] != 0;
+      if (used) line[b / 8] |= (uint8_t)(1u << (b % 8));
+    }
+    dram_poke(((uint64_t)geo(GEO_FBMP_BASE) << 6) + base / 512, line);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Tier expectations
+// ----------------------------------------------------------------------------
+#define MAX_TIER_RULES 64
+
+static struct {
+  uint32_t first;
+  uint32_t count;
+  uint32_t states;
+} tier_rule[MAX_TIER_RULES];
+static uint32_t tier_rules;
+
+// The pages of a range must be found in one of the states of the mask at
+// every later table check.
+void ref_expect_tiers(int first, int count, int states) {
+  for (uint32_t i = 0; i < tier_rules; i++) {
+    if (tier_rule[i].first == (uint32_t)first && tier_rule[i].count == (uint32_t)count) {
+      tier_rule[i].states = (uint32_t)states;
+      return;
+    }
+  }
+  if (tier_rules == MAX_TIER_RULES) {
+    fail("model: tier rule table full");
+    return;
+  }
+  tier_rule[tier_rules].first = (uint32_t)first;
+  tier_rule[tier_rules].count = (uint32_t)count;
+  tier_rule[tier_rules].states = (uint32_t)states;
+  tier_rules++;
+}
+
+static int tier_seen[8];
+static uint32_t chunk_rule_lo;
+static uint32_t chunk_rule_hi;
+
+// Returns the state found in the DRAM table for a page.
+int ref_table_state(int page) {
+  uint64_t words[ENTRY_WORDS];
+  entry_t e;
+  entry_read((uint32_t)page, words);
+  entry_unpack(words, &e);
+  return e.ecc == 2 ? -1 : e.state;
+}
+
+// ----------------------------------------------------------------------------
+// Table, bitmap and data check at a quiescent point
+// ----------------------------------------------------------------------------
+static int page_expected(uint32_t page, uint8_t *out, uint64_t *defined) {
+  page_t *pg = page_get(page);
+  for (int n = 0; n < PAGE_LINES; n++) {
+    uint64_t hline = ((uint64_t)page << 6) | (uint64_t)n;
+    line_t *l = line_get(hline, 0);
+    if (line_value(hline, l, l ? l->count : 0, out + 64 * n, &defined[n]) < 0) return -1;
+  }
+  (void)pg;
+  return 0;
+}
+
+static int page_compare(uint32_t page, const char *where, const uint8_t *got) {
+  uint8_t expect[4096];
+  uint64_t defined[PAGE_LINES];
+  if (page_expected(page, expect, defined) < 0) {
+    fail("table check: page %u has a write without data", page);
+    return 1;
+  }
+  for (int b = 0; b < 4096; b++) {
+    if (((defined[b / 64] >> (b % 64)) & 1) && expect[b] != got[b]) {
+      fail("table check: page %u %s byte %d is %02x, model %02x", page, where, b, got[b], expect[b]);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int bit_get(uint64_t base_line, uint32_t index) {
+  uint8_t line[LINE_BYTES];
+  dram_peek(base_line + index / 512, line);
+  return (line[(index % 512) / 8] >> (index % 8)) & 1;
+}
+
+// flushed: a FLUSH completed on an idle block, so DRAM must be exact.
+int ref_check_tables(int flushed) {
+  uint64_t before = M.errors;
+  uint32_t host_pages = geo(GEO_HOST_PAGES);
+  uint32_t chunks = geo(GEO_MGD_CHUNKS);
+  uint32_t frames = chunks / 8;
+  uint32_t far_frames = variant_f ? geo(GEO_FAR_FRAMES) : 0;
+  uint32_t limit = pool_limit();
+  uint32_t *chunk_owner = calloc(chunks + 1, sizeof(uint32_t));
+  uint32_t *frame_owner = calloc(frames + 1, sizeof(uint32_t));
+  uint32_t *far_owner = calloc(far_frames + 1, sizeof(uint32_t));
+  uint8_t *held = calloc(chunks + frames + far_frames + 3, 1);
+  uint8_t page_bytes[4096];
+  uint8_t block[4096];
+  int lz4_checked = 0;
+  memset(tier_seen, 0, sizeof(tier_seen));
+
+  for (uint32_t page = 0; page < host_pages; page++) {
+    uint64_t words[ENTRY_WORDS];
+    entry_t e;
+    const char *why;
+    entry_read(page, words);
+    entry_unpack(words, &e);
+    if (e.ecc == 2) {
+      if (flushed) fail("table check: entry of page %u has an uncorrectable error", page);
+      continue;
+    }
+    if (e.ecc == 1 && flushed) fail("table check: entry of page %u has a single-bit error", page);
+    tier_seen[e.state & 7]++;
+    for (uint32_t i = 0; i < tier_rules; i++) {
+      if (page >= tier_rule[i].first && page - tier_rule[i].first < tier_rule[i].count &&
+          !((tier_rule[i].states >> e.state) & 1))
+        fail("table check: page %u is in state %u, expected one of mask %02x", page, e.state,
+             tier_rule[i].states);
+    }
+    why = entry_rule(&e);
+    if (why) {
+      fail("table check: page %u: %s", page, why);
+      continue;
+    }
+    page_t *pg = page_get(page);
+    int known = pg != NULL || line_get((uint64_t)page << 6, 0) != NULL;
+    switch (e.state) {
+      case ST_ZERO:
+        if (known) {
+          memset(page_bytes, 0, sizeof(page_bytes));
+          page_compare(page, "as a zero page", page_bytes);
+        }
+        break;
+      case ST_NEAR:
+        if (frame_owner[e.slot[0]])
+          fail("table check: frame %u named by pages %u and %u", e.slot[0],
+               frame_owner[e.slot[0]] - 1, page);
+        frame_owner[e.slot[0]] = page + 1;
+        for (int n = 0; n < PAGE_LINES; n++)
+          dram_peek(((uint64_t)(geo(GEO_MGD_BASE) + e.slot[0]) << 6) + (uint64_t)n,
+                    page_bytes + 64 * n);
+        if (known || flushed) page_compare(page, "in its frame", page_bytes);
+        break;
+      case ST_COMP: {
+        for (uint32_t k = 0; k < chunks_of(e.length); k++) {
+          if (chunk_owner[e.slot[k]])
+            fail("table check: chunk %u named by pages %u and %u", e.slot[k],
+                 chunk_owner[e.slot[k]] - 1, page);
+          chunk_owner[e.slot[k]] = page + 1;
+          if (e.slot[k] >= chunk_rule_lo && e.slot[k] < chunk_rule_hi)
+            fail("table check: page %u holds chunk %u inside the range %u to %u that must be empty",
+                 page, e.slot[k], chunk_rule_lo, chunk_rule_hi - 1);
+          for (int n = 0; n < 8 && 512 * k + 64 * (uint32_t)n < e.length; n++)
+            dram_peek(((uint64_t)geo(GEO_MGD_BASE) << 6) + 8ull * e.slot[k] + (uint64_t)n,
+                      block + 512 * k + 64 * n);
+        }
+        int out = LZ4_decompress_safe((const char *)block, (char *)page_bytes, (int)e.length, 4096);
+        lz4_checked++;
+        if (out != 4096)
+          fail("table check: page %u block of %u bytes decodes to %d bytes with liblz4", page,
+               e.length, out);
+        else
+          page_compare(page, "decoded by liblz4", page_bytes);
+        break;
+      }
+      case ST_FAR:
+        if (!variant_f) break;
+        if (far_owner[e.slot[0]])
+          fail("table check: far frame %u named by pages %u and %u", e.slot[0],
+               far_owner[e.slot[0]] - 1, page);
+        far_owner[e.slot[0]] = page + 1;
+        for (int n = 0; n < PAGE_LINES; n++)
+          far_peek_line(((uint64_t)(geo(GEO_FAR_BASE) + e.slot[0]) << 6) + (uint64_t)n,
+                        page_bytes + 64 * n);
+        page_compare(page, "in its far frame", page_bytes);
+        break;
+      default:
+        // An error entry keeps naming what the page held (HIC-MD-08).
+        for (uint32_t k = 0; k < 7 && k < chunks_of(e.length); k++)
+          if (e.slot[k] < chunks) held[e.slot[k]] = 1;
+        if (e.slot[0] < frames) held[chunks + e.slot[0]] = 1;
+        if (e.slot[0] < far_frames) held[chunks + frames + e.slot[0]] = 1;
+        break;
+    }
+  }
+
+  // bitmaps, exact only after a FLUSH (HIC-MEM-05, HIC-MEM-06)
+  uint64_t cbmp = (uint64_t)geo(GEO_CBMP_BASE) << 6;
+  uint64_t fbmp = (uint64_t)geo(GEO_FBMP_BASE) << 6;
+  int bad = 0;
+  for (uint32_t c = 0; c < chunks && bad < 8; c++) {
+    int bit = bit_get(cbmp, c);
+    int owned = chunk_owner[c] != 0;
+    if (owned && !bit) {
+      fail("table check: chunk %u of page %u is free in the chunk bitmap", c, chunk_owner[c] - 1);
+      bad++;
+    } else if (bit && !owned && !held[c] && (flushed || c >= limit)) {
+      fail("table check: chunk %u is used in the chunk bitmap but named by no page%s", c,
+           c >= limit ? " (above the pool limit)" : "");
+      bad++;
+    }
+  }
+  for (uint32_t f = 0; f < frames + far_frames && bad < 16; f++) {
+    int bit = bit_get(fbmp, f);
+    uint32_t owner = f < frames ? frame_owner[f] : far_owner[f - frames];
+    if (owner && !bit) {
+      fail("table check: frame bitmap index %u of page %u is free", f, owner - 1);
+      bad++;
+    } else if (bit && !owner && !held[chunks + f] && (flushed || (f < frames && 8ull * f < limit))) {
+      fail("table check: frame bitmap index %u is used but named by no page%s", f,
+           (f < frames && 8ull * f < limit) ? " (below the pool limit)" : "");
+      bad++;
+    }
+  }
+  printf("INFO tables: zero=%d near=%d comp=%d far=%d error=%d, %d blocks decoded by liblz4, "
+         "%llu errors\n",
+         tier_seen[0], tier_seen[1], tier_seen[2], tier_seen[3],
+         tier_seen[4] + tier_seen[5] + tier_seen[6] + tier_seen[7], lz4_checked,
+         (unsigned long long)(M.errors - before));
+  free(chunk_owner);
+  free(frame_owner);
+  free(far_owner);
+  free(held);
+  return (int)(M.errors - before);
+}
+
+int ref_tier_count(int state) { return tier_seen[state & 7]; }
+
+// Frames of the frame pool the loader has not handed to a page.
+int ref_free_frames(void) {
+  used_ensure();
+  int count = 0;
+  for (uint32_t f = pool_limit() / 8; f < used_frames_cap; f++) count += !frame_used[f];
+  return count;
+}
+
+// ----------------------------------------------------------------------------
+// Test expectations
+// ----------------------------------------------------------------------------
+// A record a directed test expects. Records written after the lookup carry
+// no AXI ID, and migration and far records carry no host fields at all.
+void ref_expect_elog(int code, uint64_t addr, int write, int resp, int mandatory) {
+  erec_t *e = erec_add((uint8_t)code, NULL, addr, (uint8_t)resp, 0, mandatory);
+  e->write = (uint8_t)write;
+  e->check_host = 0;
+  if (code == EC_ALLOC_TO) {
+    e->check_host = 1;
+    e->id = 0;
+  }
+}
+
+// No compressed page may hold a chunk in [lo, hi) at later table checks.
+void ref_expect_no_chunks(int lo, int hi) {
+  chunk_rule_lo = (uint32_t)lo;
+  chunk_rule_hi = (uint32_t)hi;
+}
+
+// Counts the compressed pages of the DRAM table with a chunk in [lo, hi).
+int ref_pages_with_chunks(int lo, int hi) {
+  int count = 0;
+  for (uint32_t page = 0; page < geo(GEO_HOST_PAGES); page++) {
+    uint64_t words[ENTRY_WORDS];
+    entry_t e;
+    entry_read(page, words);
+    entry_unpack(words, &e);
+    if (e.ecc == 2 || e.state != ST_COMP || e.length < 1 || e.length > 3584) continue;
+    for (uint32_t k = 0; k < chunks_of(e.length); k++) {
+      if (e.slot[k] >= (uint32_t)lo && e.slot[k] < (uint32_t)hi) {
+        count++;
+        break;
+      }
+    }
+  }
+  return count;
+}
+
+// Counts the pages of a range found in a state in the DRAM table.
+int ref_pages_in_state(int first, int count, int state) {
+  int n = 0;
+  for (int page = first; page < first + count; page++)
+    if (ref_table_state(page) == state) n++;
+  return n;
+}
+
+// Returns slot k of a page's entry in the DRAM table.
+int ref_table_slot(int page, int k) {
+  uint64_t words[ENTRY_WORDS];
+  entry_t e;
+  entry_read((uint32_t)page, words);
+  entry_unpack(words, &e);
+  return (int)e.slot[k % 7];
+}
+
+// Lets reads of a page answer SLVERR from now on, for pages that may enter
+// the error state.
+void ref_allow_errors(int page) {
+  window_add((uint32_t)page, 0, ~0ull, 0);
 }
 
 // ----------------------------------------------------------------------------
@@ -829,18 +1645,194 @@ static int near_line(uint64_t dline, uint64_t *hline) {
   return 1;
 }
 
-int ref_dram_rd(int mport, uint64_t dline, int resp, uint64_t cycle) {
+static int bmp_region(uint64_t dline) {
+  uint64_t chunk_lines = ((uint64_t)geo(GEO_MGD_CHUNKS) + 511) / 512;
+  uint64_t frame_lines =
+      ((uint64_t)geo(GEO_MGD_CHUNKS) / 8 + (variant_f ? geo(GEO_FAR_FRAMES) : 0) + 511) / 512;
+  uint64_t cbmp = (uint64_t)geo(GEO_CBMP_BASE) << 6;
+  uint64_t fbmp = (uint64_t)geo(GEO_FBMP_BASE) << 6;
+  return (dline >= cbmp && dline < cbmp + chunk_lines) ||
+         (dline >= fbmp && dline < fbmp + frame_lines);
+}
+
+static int mgd_region(uint64_t dline) {
+  uint64_t first = (uint64_t)geo(GEO_MGD_BASE) << 6;
+  return dline >= first && dline < first + (uint64_t)geo(GEO_MGD_CHUNKS) * 8;
+}
+
+static const char *class_name(int id) {
+  static const char *names[4] = {"demand", "demand", "metadata", "migration"};
+  return names[(id >> 6) & 3];
+}
+
+// Downstream traffic with migrations: a demand write is matched to the
+// oldest waiting host write of the same line offset with the same strobes
+// and strobed bytes, because the frame a page occupies is not known here.
+static int dram_rd_full(int id, uint64_t dline, int resp, uint64_t cycle) {
+  uint64_t before = M.errors;
+  int cls = (id >> 6) & 3;
+  if (bmp_region(dline)) {
+    if (cls != 2)
+      fail("%s read of bitmap line %09llx (id %02x)", class_name(id), (unsigned long long)dline, id);
+  } else if (mgd_region(dline)) {
+    if (cls == 2) {
+      fail("metadata read of managed line %09llx (id %02x)", (unsigned long long)dline, id);
+    } else if (cls < 2 && resp != RESP_OKAY) {
+      M.loose_read_errors++;
+      erec_t *e = erec_add(EC_DEM_RD, NULL, 0, RESP_SLVERR, cycle, 1);
+      e->info = (uint32_t)resp;
+      e->check_info = 1;
+      e->any_addr = 1;
+    } else if (cls == 3 && resp != RESP_OKAY) {
+      erec_t *e = erec_add(EC_MIG_RD, NULL, 0, 0, cycle, 0);
+      e->any_addr = 1;
+      e->sets_irq = 0;
+    }
+  } else {
+    fail("downstream read of line %09llx (%s, id %02x) at cycle %llu outside the table, the "
+         "bitmaps and the managed region",
+         (unsigned long long)dline, class_name(id), id, (unsigned long long)cycle);
+  }
+  return (int)(M.errors - before);
+}
+
+static version_t *pend_match(uint64_t dline, uint64_t mask, const uint8_t *bytes,
+                             uint64_t *hline_out) {
+  for (uint32_t i = 0; i < M.npend; i++) {
+    uint64_t hline = M.pend_hline[i];
+    if ((hline & 63) != (dline & 63)) continue;
+    line_t *l = line_get(hline, 0);
+    if (!l || M.pend_ver[i] >= l->count) continue;
+    version_t *v = &l->list[M.pend_ver[i]];
+    if (v->state != V_PEND || v->down_seen || !v->have_data || v->strb != mask) continue;
+    int same = 1;
+    for (int b = 0; b < LINE_BYTES && same; b++)
+      if (((mask >> b) & 1) && bytes[b] != v->data[b]) same = 0;
+    if (!same) continue;
+    // an older version of the line that still waits goes first
+    int older = 0;
+    for (uint32_t k = 0; k < M.pend_ver[i]; k++)
+      if (l->list[k].state == V_PEND && !l->list[k].down_seen) older = 1;
+    if (older) continue;
+    *hline_out = hline;
+    pend_remove(hline, M.pend_ver[i]);
+    return v;
+  }
+  return NULL;
+}
+
+static int demand_write_seen(uint64_t dline, uint64_t mask, const uint8_t *bytes, int resp,
+                             uint64_t cycle, int far) {
+  uint64_t hline;
+  version_t *v = pend_match(dline, mask, bytes, &hline);
+  if (!v) {
+    fail("%s demand write of line %09llx at cycle %llu (strobes %016llx) matches no waiting "
+         "host write of line offset %llu",
+         far ? "far" : "DRAM", (unsigned long long)dline, (unsigned long long)cycle,
+         (unsigned long long)mask, (unsigned long long)(dline & 63));
+    return 1;
+  }
+  v->down_seen = 1;
+  if (resp != RESP_OKAY) {
+    v->state = V_FAIL;
+    v->down_err = 1;
+    erec_t *e = erec_add(EC_DEM_WR, NULL, hline << 6, RESP_SLVERR, cycle, 1);
+    e->write = 1;
+    e->info = (uint32_t)resp | (far ? 4u : 0u);
+    e->check_info = 1;
+  } else {
+    v->state = V_OK;
+  }
+  return 0;
+}
+
+static int dram_wr_full(int id, uint64_t dline, const uint8_t *bytes, uint64_t mask, int resp,
+                        uint64_t cycle) {
+  uint64_t before = M.errors;
+  int cls = (id >> 6) & 3;
+  if (bmp_region(dline)) {
+    if (cls != 2)
+      fail("%s write of bitmap line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
+           id);
+  } else if (mgd_region(dline)) {
+    if (cls == 2)
+      fail("metadata write of managed line %09llx (id %02x)", (unsigned long long)dline, id);
+    else if (cls < 2)
+      demand_write_seen(dline, mask, bytes, resp, cycle, 0);
+    else if (resp != RESP_OKAY) {
+      erec_t *e = erec_add(EC_MIG_WR, NULL, 0, 0, cycle, 0);
+      e->any_addr = 1;
+    }
+  } else {
+    fail("downstream write of line %09llx (%s, id %02x) at cycle %llu outside the table, the "
+         "bitmaps and the managed region",
+         (unsigned long long)dline, class_name(id), id, (unsigned long long)cycle);
+  }
+  return (int)(M.errors - before);
+}
+
+static int far_region(uint64_t fline) {
+  uint64_t first = (uint64_t)geo(GEO_FAR_BASE) << 6;
+  return fline >= first && fline < first + (uint64_t)geo(GEO_FAR_FRAMES) * 64;
+}
+
+int ref_far_rd(int id, uint64_t fline, int resp, uint64_t cycle) {
+  uint64_t before = M.errors;
+  int cls = (id >> 6) & 3;
+  if (interim_tmp01) {
+    fail("far read of line %09llx while far pages are not served", (unsigned long long)fline);
+  } else if (!far_region(fline)) {
+    fail("far read of line %09llx outside the far region", (unsigned long long)fline);
+  } else if (resp != RESP_OKAY) {
+    if (cls < 2) {
+      M.loose_read_errors++;
+      erec_t *e = erec_add(EC_DEM_RD, NULL, 0, RESP_SLVERR, cycle, 1);
+      e->info = (uint32_t)resp | 4u;
+      e->check_info = 1;
+      e->any_addr = 1;
+    } else {
+      erec_t *e = erec_add(EC_FAR, NULL, 0, 0, cycle, 0);
+      e->any_addr = 1;
+    }
+  }
+  return (int)(M.errors - before);
+}
+
+int ref_far_wr(int id, uint64_t fline, const svBitVecVal *data, const svBitVecVal *strb, int resp,
+               uint64_t cycle) {
+  uint64_t before = M.errors;
+  int cls = (id >> 6) & 3;
+  uint64_t mask = (uint64_t)strb[0] | ((uint64_t)strb[1] << 32);
+  if (interim_tmp01) {
+    fail("far write of line %09llx while far pages are not served", (unsigned long long)fline);
+  } else if (!far_region(fline)) {
+    fail("far write of line %09llx outside the far region", (unsigned long long)fline);
+  } else if (cls < 2) {
+    demand_write_seen(fline, mask, (const uint8_t *)data, resp, cycle, 1);
+  } else if (resp != RESP_OKAY) {
+    erec_t *e = erec_add(EC_FAR, NULL, 0, 0, cycle, 0);
+    e->any_addr = 1;
+  }
+  return (int)(M.errors - before);
+}
+
+int ref_dram_rd(int mport, int id, uint64_t dline, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   uint32_t page0;
   uint64_t hline;
   (void)mport;
   if (tt_region(dline, &page0)) {
+    if (!interim_tmp01 && ((id >> 6) & 3) != 2)
+      fail("%s read of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
+           id);
     if (resp != RESP_OKAY) {
       window_add(page0, 0, cycle + FILL_SLACK, 1);
       window_add(page0 + 1, 0, cycle + FILL_SLACK, 0);
       erec_add(EC_META_FILL, NULL, (uint64_t)page0 << 12, RESP_SLVERR, cycle, 1);
     }
     M.cnt[HIC_REF_CNT_META_FILLS]++;
+  } else if (!interim_tmp01) {
+    return dram_rd_full(id, dline, resp, cycle);
   } else if (near_line(dline, &hline)) {
     if (resp != RESP_OKAY) {
       line_t *l = line_get(hline, 1);
@@ -856,8 +1848,8 @@ int ref_dram_rd(int mport, uint64_t dline, int resp, uint64_t cycle) {
   return (int)(M.errors - before);
 }
 
-int ref_dram_wr(int mport, uint64_t dline, const svBitVecVal *data, const svBitVecVal *strb,
-                int resp, uint64_t cycle) {
+int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
+                const svBitVecVal *strb, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   uint32_t page0;
   uint64_t hline;
@@ -886,7 +1878,25 @@ int ref_dram_wr(int mport, uint64_t dline, const svBitVecVal *data, const svBitV
     page_t expect = *pg;
     if (pg->wb_fail_run >= 2) payload_set(expect.payload, 0, 3, ST_ERROR);
     entry_image(&expect, 0, words);
-    if (memcmp(words, bytes + 32 * half, 32) != 0) {
+    if (!interim_tmp01) {
+      entry_t seen;
+      const char *why;
+      uint64_t got[ENTRY_WORDS];
+      memcpy(got, bytes + 32 * half, 32);
+      entry_unpack(got, &seen);
+      why = entry_rule(&seen);
+      if (((id >> 6) & 3) != 2)
+        fail("%s write of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
+             id);
+      if (seen.ecc)
+        fail("write-back of page %u entry is not a clean codeword (word0 %016llx)", page,
+             (unsigned long long)got[0]);
+      else if (why)
+        fail("write-back of page %u entry: %s", page, why);
+      else if (pg->wb_fail_run >= 2 && seen.state != ST_ERROR)
+        fail("write-back of page %u entry after a failed retry holds state %u, expected ERROR",
+             page, seen.state);
+    } else if (memcmp(words, bytes + 32 * half, 32) != 0) {
       uint64_t got[ENTRY_WORDS];
       memcpy(got, bytes + 32 * half, 32);
       fail("write-back of page %u entry: word0 %016llx expected %016llx (clean encoding%s)", page,
@@ -914,6 +1924,9 @@ int ref_dram_wr(int mport, uint64_t dline, const svBitVecVal *data, const svBitV
       pg->pinned = 0;
     }
     M.cnt[HIC_REF_CNT_META_WBS]++;
+  } else if (!interim_tmp01) {
+    uint64_t wmask = (uint64_t)strb[0] | ((uint64_t)strb[1] << 32);
+    return dram_wr_full(id, dline, bytes, wmask, resp, cycle);
   } else if (near_line(dline, &hline)) {
     line_t *l = line_get(hline, 0);
     version_t *v = NULL;
@@ -980,11 +1993,21 @@ void ref_reset(void) {
       if (M.lines.used[i]) free(((line_t *)M.lines.vals[i])->list);
     }
     hmap_free(&M.lines, 1);
+    for (uint32_t i = 0; i < M.pages.cap; i++) {
+      if (M.pages.used[i]) free(((page_t *)M.pages.vals[i])->bytes);
+    }
     hmap_free(&M.pages, 1);
     hmap_free(&M.frames, 1);
   }
   uint64_t errors = M.errors;
+  free(M.pend_hline);
+  free(M.pend_ver);
   memset(&M, 0, sizeof(M));
+  ctl_reset();
+  tier_rules = 0;
+  chunk_rule_lo = chunk_rule_hi = 0;
+  free(chunk_used);
+  chunk_used = NULL;
   early_count[0] = early_count[1] = 0;
   pinned_total = 0;
   M.errors = errors;
@@ -1012,6 +2035,9 @@ void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBit
   pg->pinned = 0;
   payload_set(pg->payload, 0, 3, (uint64_t)state);
   payload_set(pg->payload, 32, 28, (uint64_t)frame);
+  pg->src = state == ST_NEAR ? SRC_FRAME : SRC_ZERO;
+  pg->src_frame = (uint32_t)frame;
+  pg->written = 0;
   if (state == ST_NEAR) {
     uint32_t *slot = (uint32_t *)hmap_get(&M.frames, (uint32_t)frame);
     if (!slot) {
@@ -1063,8 +2089,6 @@ static int reg_mapped(int addr) {
   return 0;
 }
 
-static int variant_f;
-
 void ref_set_variant(int far) { variant_f = far; }
 
 static uint32_t lane_merge(uint32_t old, uint32_t data, int strb) {
@@ -1073,6 +2097,391 @@ static uint32_t lane_merge(uint32_t old, uint32_t data, int strb) {
     if ((strb >> i) & 1) mask |= 0xFFu << (8 * i);
   }
   return (old & ~mask) | (data & mask);
+}
+
+// ----------------------------------------------------------------------------
+// Policy set, epochs, commands and interrupts
+// ----------------------------------------------------------------------------
+#define POLICY_REGS     8
+#define EPOCH_SLACK     8
+#define CMD_RING        256
+#define IRQ_CMD_DONE    1u
+#define IRQ_ERROR       2u
+#define IRQ_ELOG_OVF    4u
+#define IRQ_POLICY      8u
+
+static const uint32_t policy_reset[POLICY_REGS] = {0, 0, 6, 64, 64, 256, 1000000, 2};
+static const uint32_t policy_mask[POLICY_REGS] = {0xFF,       0xFF,       0xF,        0xFFFF,
+                                                  0x0FFFFFFF, 0x0FFFFFFF, 0xFFFFFFFF, 0xF};
+
+typedef struct {
+  uint8_t op;
+  uint8_t tag;
+  uint32_t arg[3];
+  uint32_t status_mask;
+  uint32_t count_lo;
+  uint32_t count_hi;
+} cmd_t;
+
+static struct {
+  uint32_t shadow[POLICY_REGS];
+  uint32_t active[POLICY_REGS];
+  int commit_pending;
+  uint64_t commit_cycle;
+  int epoch_steady;
+  uint64_t release_cycle;
+  uint32_t epoch_last;
+  uint32_t alloc_timeout;
+  uint32_t cmd_data[4];
+  cmd_t cmd[CMD_RING];
+  uint32_t cmd_head;
+  uint32_t cmd_tail;
+  int have_expect;
+  uint32_t expect_mask;
+  uint32_t expect_lo;
+  uint32_t expect_hi;
+  uint32_t ranges[4][2];
+  int nranges;
+  uint32_t irq_must;
+  uint32_t irq_may;
+  uint32_t irq_enable;
+  int far_state;
+  int gap;
+  int enabled_once;
+} X;
+
+static void ctl_reset(void) {
+  memset(&X, 0, sizeof(X));
+  memcpy(X.shadow, policy_reset, sizeof(X.shadow));
+  memcpy(X.active, policy_reset, sizeof(X.active));
+  X.epoch_steady = 1;
+  X.alloc_timeout = 0x800;
+}
+
+void ref_mark_release(uint64_t cycle) { X.release_cycle = cycle; }
+
+static uint32_t epoch_length(void) { return X.active[6] < 64 ? 64 : X.active[6]; }
+
+// A commit is copied at the first tick after it, so it is certain once a
+// whole epoch and the slack have passed.
+static void policy_settle(uint64_t cycle) {
+  if (X.commit_pending && cycle > X.commit_cycle + epoch_length() + EPOCH_SLACK) {
+    if (X.shadow[6] != X.active[6]) X.epoch_steady = 0;
+    memcpy(X.active, X.shadow, sizeof(X.active));
+    X.commit_pending = 0;
+    X.irq_must |= IRQ_POLICY;
+  }
+}
+
+static void irq_event(uint8_t code, int mandatory) {
+  if (code == EC_META_UNC || code == EC_META_FILL || code == EC_META_WB || code == EC_MALFORMED ||
+      code == EC_FAR) {
+    X.irq_may |= IRQ_ERROR;
+    if (mandatory) X.irq_must |= IRQ_ERROR;
+  }
+  X.irq_may |= IRQ_ELOG_OVF;
+}
+
+// Expected outcome of the next pushed command, unless it is invalid.
+void ref_cmd_expect(int status_mask, int count_lo, int count_hi) {
+  X.have_expect = 1;
+  X.expect_mask = (uint32_t)status_mask;
+  X.expect_lo = (uint32_t)count_lo;
+  X.expect_hi = (uint32_t)count_hi;
+}
+
+static int range_bad(uint32_t first, uint32_t count) {
+  return count == 0 || (uint64_t)first + count > geo(GEO_HOST_PAGES);
+}
+
+static void cmd_evaluate(cmd_t *c) {
+  int bad = 0;
+  c->status_mask = 1u << HIC_REF_CPL_OK;
+  c->count_lo = 0;
+  c->count_hi = 0xFFFFFFFFu;
+  switch (c->op) {
+    case 0x01:
+      bad = range_bad(c->arg[0], c->arg[1]) ||
+            ((c->arg[2] & 1) && !(c->arg[0] == 0 && c->arg[1] == geo(GEO_HOST_PAGES)));
+      c->count_lo = c->count_hi = c->arg[1];
+      break;
+    case 0x02:
+      bad = (c->arg[0] % 4096) != 0 || c->arg[0] > geo(GEO_MGD_CHUNKS);
+      break;
+    case 0x03:
+      bad = range_bad(c->arg[0], c->arg[1]) || X.nranges == 4;
+      if (!bad) {
+        X.ranges[X.nranges][0] = c->arg[0];
+        X.ranges[X.nranges][1] = c->arg[1];
+        X.nranges++;
+      }
+      break;
+    case 0x04: {
+      int found = -1;
+      bad = range_bad(c->arg[0], c->arg[1]);
+      for (int i = 0; i < X.nranges && !bad; i++)
+        if (X.ranges[i][0] == c->arg[0] && X.ranges[i][1] == c->arg[1]) found = i;
+      if (found < 0) bad = 1;
+      else {
+        X.ranges[found][0] = X.ranges[X.nranges - 1][0];
+        X.ranges[found][1] = X.ranges[X.nranges - 1][1];
+        X.nranges--;
+      }
+      c->count_lo = c->count_hi = 0;
+      break;
+    }
+    case 0x05:
+      bad = (uint64_t)c->arg[0] + c->arg[1] > pool_limit();
+      break;
+    case 0x06:
+      bad = !variant_f;
+      if (!bad && X.far_state == 0) c->count_lo = c->count_hi = 0;
+      break;
+    case 0x07:
+      bad = !variant_f;
+      c->count_lo = c->count_hi = 0;
+      break;
+    case 0x08:
+      break;
+    default:
+      bad = 1;
+      break;
+  }
+  if (bad) {
+    c->status_mask = 1u << HIC_REF_CPL_BAD_COMMAND;
+    c->count_lo = c->count_hi = 0;
+  } else if (X.have_expect) {
+    c->status_mask = X.expect_mask;
+    if (X.expect_lo > c->count_lo) c->count_lo = X.expect_lo;
+    if (X.expect_hi < c->count_hi) c->count_hi = X.expect_hi;
+  }
+  X.have_expect = 0;
+}
+
+static uint32_t cmd_outstanding(void) { return X.cmd_tail - X.cmd_head; }
+
+int ref_cmd_outstanding(void) { return (int)cmd_outstanding(); }
+
+static void cmd_apply(const cmd_t *c, uint32_t status) {
+  switch (c->op) {
+    case 0x01:
+      if (status != HIC_REF_CPL_OK) break;
+      for (uint32_t p = c->arg[0]; p < c->arg[0] + c->arg[1]; p++) {
+        page_t *pg = page_get(p);
+        if (pg) {
+          pg->state = ST_ZERO;
+          pg->src = SRC_ZERO;
+          pg->written = 0;
+          pg->wb_error_state = 0;
+          memset(pg->payload, 0, sizeof(pg->payload));
+          memset(pg->flip, 0, sizeof(pg->flip));
+        }
+        page_forget_lines(p);
+      }
+      break;
+    case 0x02:
+      if (status == HIC_REF_CPL_OK) {
+        M.geo[GEO_POOL_LIMIT] = c->arg[0];
+        X.gap = 0;
+      } else if (status != HIC_REF_CPL_BAD_COMMAND) {
+        X.gap = 1;
+      }
+      break;
+    case 0x06:
+      if (status == HIC_REF_CPL_OK) X.far_state = 0;
+      else if (status == HIC_REF_CPL_ERROR) X.far_state = 1;
+      else if (status == HIC_REF_CPL_NO_SPACE) X.far_state = -1;
+      break;
+    case 0x07:
+      if (status == HIC_REF_CPL_OK) X.far_state = 1;
+      break;
+    default:
+      break;
+  }
+}
+
+// Checks the head completion against the oldest command not yet completed.
+int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
+  uint64_t before = M.errors;
+  (void)cycle;
+  if (!cmd_outstanding()) {
+    fail("completion opcode %02x tag %02x status %u with no command pushed", d0 & 0xFF,
+         (d0 >> 8) & 0xFF, (d0 >> 16) & 0xF);
+    return 1;
+  }
+  cmd_t *c = &X.cmd[X.cmd_head % CMD_RING];
+  uint32_t status = (d0 >> 16) & 0xF;
+  if ((d0 & 0xFF) != c->op || ((d0 >> 8) & 0xFF) != c->tag)
+    fail("completion opcode %02x tag %02x, expected opcode %02x tag %02x (push order)", d0 & 0xFF,
+         (d0 >> 8) & 0xFF, c->op, c->tag);
+  else if (!((c->status_mask >> status) & 1))
+    fail("completion of opcode %02x tag %02x: status %u, expected one of mask %x", c->op, c->tag,
+         status, c->status_mask);
+  else if (d1 < c->count_lo || d1 > c->count_hi)
+    fail("completion of opcode %02x tag %02x: count %u, expected %u to %u", c->op, c->tag, d1,
+         c->count_lo, c->count_hi);
+  if (d0 & 0xFFF00000u) fail("completion word 0 %08x has reserved bits set", d0);
+  cmd_apply(c, status);
+  X.cmd_head++;
+  X.irq_must |= IRQ_CMD_DONE;
+  return (int)(M.errors - before);
+}
+
+int ref_cpl_status(void) {
+  if (!cmd_outstanding()) return -1;
+  cmd_t *c = &X.cmd[X.cmd_head % CMD_RING];
+  return (int)c->status_mask;
+}
+
+int ref_irq_must(void) { return (int)X.irq_must; }
+
+int ref_irq_enable(void) { return (int)X.irq_enable; }
+
+static int reg_mapped_full(int addr) {
+  if (addr <= 0x034) return 1;
+  if (addr >= 0x040 && addr <= 0x060) return 1;
+  if (addr >= 0x080 && addr <= 0x0A0) return 1;
+  if (addr >= 0x100 && addr <= 0x114) return 1;
+  if (addr >= 0x120 && addr <= 0x12C) return 1;
+  if (addr == 0x140 || addr == 0x144) return 1;
+  return 0;
+}
+
+// Full register map of Section 9, for the offsets HIC-TMP-02 leaves
+// unmapped. Returns 1 when the offset was handled here.
+static int apb_wr_full(int addr, uint32_t data, int strb, int slverr, uint64_t cycle) {
+  uint32_t value;
+  policy_settle(cycle);
+  if (addr == 0x034) {
+    X.alloc_timeout = lane_merge(X.alloc_timeout, data, strb);
+  } else if (addr >= 0x040 && addr <= 0x05C) {
+    int i = (addr - 0x040) / 4;
+    X.shadow[i] = lane_merge(X.shadow[i], data, strb) & policy_mask[i];
+  } else if (addr == 0x060) {
+    if ((strb & 1) && (data & 1) && !X.commit_pending) {
+      X.commit_pending = 1;
+      X.commit_cycle = cycle;
+      X.irq_may |= IRQ_POLICY;
+    }
+  } else if (addr >= 0x100 && addr <= 0x10C) {
+    int i = (addr - 0x100) / 4;
+    X.cmd_data[i] = lane_merge(X.cmd_data[i], data, strb);
+  } else if (addr == 0x110) {
+    if (strb) {
+      uint32_t out = cmd_outstanding();
+      if (slverr && out < 8)
+        fail("CMD_PUSH answered PSLVERR with %u commands outstanding", out);
+      else if (!slverr && out >= 17)
+        fail("CMD_PUSH accepted with %u commands outstanding, more than both queues hold", out);
+      if (!slverr) {
+        cmd_t *c = &X.cmd[X.cmd_tail % CMD_RING];
+        c->op = (uint8_t)(X.cmd_data[0] & 0xFF);
+        c->tag = (uint8_t)((X.cmd_data[0] >> 8) & 0xFF);
+        c->arg[0] = X.cmd_data[1];
+        c->arg[1] = X.cmd_data[2];
+        c->arg[2] = X.cmd_data[3];
+        cmd_evaluate(c);
+        X.cmd_tail++;
+        X.irq_may |= IRQ_CMD_DONE;
+      } else {
+        X.have_expect = 0;
+      }
+    } else if (slverr) {
+      fail("CMD_PUSH with no strobe answered PSLVERR");
+    }
+    return 1;
+  } else if (addr == 0x128) {
+    // popped by the testbench after ref_cpl_check
+  } else if (addr == 0x140) {
+    value = lane_merge(0, data, strb) & 0xF;
+    X.irq_must &= ~value;
+  } else if (addr == 0x144) {
+    X.irq_enable = lane_merge(X.irq_enable, data, strb) & 0xF;
+  } else if (!reg_mapped_full(addr)) {
+    return 0;
+  }
+  if (slverr) fail("APB write %03x = %08x: PSLVERR, expected none", addr, data);
+  return 1;
+}
+
+static int apb_rd_full(int addr, uint32_t data, int slverr, uint64_t cycle) {
+  uint32_t expect = 0;
+  uint32_t mask = 0xFFFFFFFFu;
+  policy_settle(cycle);
+  if (addr == 0x034) {
+    expect = X.alloc_timeout;
+  } else if (addr >= 0x040 && addr <= 0x05C) {
+    expect = X.shadow[(addr - 0x040) / 4];
+    if (!variant_f && addr == 0x05C) mask = 0x3;
+  } else if (addr == 0x060) {
+    // a commit reads 1 until its copy, and a copy seen here is certain
+    if (X.commit_pending) {
+      mask = 0;
+      if (!(data & 1)) {
+        X.commit_cycle = 0;
+        X.commit_pending = 1;
+        if (X.shadow[6] != X.active[6]) X.epoch_steady = 0;
+        memcpy(X.active, X.shadow, sizeof(X.active));
+        X.commit_pending = 0;
+        X.irq_must |= IRQ_POLICY;
+      } else if (cycle > X.commit_cycle + epoch_length() + 4 * EPOCH_SLACK) {
+        fail("POLICY_COMMIT still reads 1 %llu cycles after the commit, epoch %u cycles",
+             (unsigned long long)(cycle - X.commit_cycle), epoch_length());
+      }
+    }
+  } else if (addr >= 0x080 && addr <= 0x09C) {
+    int i = (addr - 0x080) / 4;
+    expect = X.active[i];
+    if (X.commit_pending && X.shadow[i] != X.active[i]) {
+      mask = 0;
+      if (data != X.active[i] && data != X.shadow[i])
+        fail("APB read %03x: %08x, expected the active %08x or the committed %08x", addr, data,
+             X.active[i], X.shadow[i]);
+    }
+    if (!variant_f && addr == 0x09C) mask &= 0x3;
+  } else if (addr == 0x0A0) {
+    mask = 0;
+    if (data < X.epoch_last)
+      fail("EPOCH %u read after %u, it went back", data, X.epoch_last);
+    if (X.epoch_steady && !X.commit_pending) {
+      uint64_t since = cycle - X.release_cycle;
+      uint64_t lo = since > EPOCH_SLACK ? (since - EPOCH_SLACK) / epoch_length() : 0;
+      uint64_t hi = (since + EPOCH_SLACK) / epoch_length();
+      if (data < (uint32_t)lo || data > (uint32_t)hi)
+        fail("EPOCH %u at %llu cycles after reset with EPOCH_CYCLES %u, expected %llu to %llu",
+             data, (unsigned long long)since, epoch_length(), (unsigned long long)lo,
+             (unsigned long long)hi);
+    }
+    X.epoch_last = data;
+  } else if (addr >= 0x100 && addr <= 0x10C) {
+    expect = X.cmd_data[(addr - 0x100) / 4];
+    if (addr == 0x100) mask = 0xFFFF;
+  } else if (addr == 0x110 || addr == 0x128) {
+    expect = 0;
+  } else if (addr == 0x114) {
+    mask = ~0x10Fu;
+    if ((data & 0xF) + ((data >> 8) & 1) > cmd_outstanding())
+      fail("CMD_STATUS %08x with only %u commands outstanding", data, cmd_outstanding());
+  } else if (addr == 0x120 || addr == 0x124) {
+    if (cmd_outstanding()) mask = 0;
+  } else if (addr == 0x12C) {
+    mask = ~0xFu;
+    if ((data & 0xF) > cmd_outstanding() || (data & 0xF) > 8)
+      fail("CPL_STATUS %08x with %u commands outstanding", data, cmd_outstanding());
+  } else if (addr == 0x140) {
+    mask = ~0xFu;
+    if ((data & X.irq_must) != X.irq_must || (data & 0xF & ~(X.irq_may | X.irq_must)))
+      fail("IRQ_STATUS %x, bits %x must be set and only bits %x may be", data & 0xF, X.irq_must,
+           X.irq_may | X.irq_must);
+  } else if (addr == 0x144) {
+    expect = X.irq_enable;
+  } else if (!reg_mapped_full(addr)) {
+    return 0;
+  }
+  if (slverr) fail("APB read %03x: PSLVERR, expected none", addr);
+  if ((data & mask) != (expect & mask))
+    fail("APB read %03x: %08x, expected %08x (mask %08x)", addr, data, expect, mask);
+  return 1;
 }
 
 int ref_apb_wr(int addr, uint32_t data, int slverr, uint64_t cycle) {
@@ -1084,7 +2493,10 @@ int ref_apb_wr_strb(int addr, uint32_t data, int strb, int slverr, uint64_t cycl
   addr &= ~3;
   int expect_err = 0;
   int g = geo_index(addr);
-  (void)cycle;
+  if (!interim_tmp02 && !reg_mapped(addr) && apb_wr_full(addr, data, strb, slverr, cycle))
+    return (int)(M.errors - before);
+  if (!interim_tmp02 && addr == 0x034 && apb_wr_full(addr, data, strb, slverr, cycle))
+    return (int)(M.errors - before);
   if (!reg_mapped(addr) || addr == 0x000 || addr == 0x004) {
     expect_err = !reg_mapped(addr);
   } else if (g >= 0) {
@@ -1094,10 +2506,14 @@ int ref_apb_wr_strb(int addr, uint32_t data, int strb, int slverr, uint64_t cycl
       M.geo[g] = lane_merge(M.geo[g], data, strb) & 0x0FFFFFFFu;
   } else if (addr == 0x008) {
     M.ctrl = lane_merge(M.ctrl, data, strb) & 1;
-    if (M.ctrl & 1) M.locked = 1;
+    if (M.ctrl & 1) {
+      if (!X.enabled_once && variant_f && geo(GEO_FAR_FRAMES)) X.far_state = 1;
+      X.enabled_once = 1;
+      M.locked = 1;
+    }
   } else if (addr == 0x2FC) {
     if ((strb & 1) && (data & 1)) {
-      for (int i = 0; i < HIC_REF_CNTS; i++) M.cnt[i] = 0;
+      for (int i = 0; i < HIC_REF_CNTS; i++) M.cnt[i] = M.cnt_hi[i] = 0;
       M.cnt[HIC_REF_CNT_META_WBS] = 0;
       M.cnt[HIC_REF_CNT_DEMAND] = 0;
     }
@@ -1116,7 +2532,8 @@ int ref_apb_rd(int addr, uint32_t data, int slverr, uint64_t cycle) {
   uint32_t expect = 0;
   uint32_t mask = 0xFFFFFFFFu;
   int g = geo_index(addr);
-  (void)cycle;
+  if (!interim_tmp02 && (expect_err || addr == 0x034) && apb_rd_full(addr, data, slverr, cycle))
+    return (int)(M.errors - before);
   if (expect_err) {
     expect = 0;
   } else if (addr == 0x000) {
@@ -1129,11 +2546,30 @@ int ref_apb_rd(int addr, uint32_t data, int slverr, uint64_t cycle) {
     // reads are made on an idle block
     expect = (M.ctrl & 1) | (M.locked ? 2u : 0u) | 4u;
     if (variant_f) mask = ~0x30u;
+    if (!interim_tmp01) {
+      // migrations and commands may run in the background
+      mask = ~0x3Cu;
+      if (!cmd_outstanding()) {
+        expect |= (uint32_t)X.gap << 6;
+        mask |= 0x40u;
+        if (variant_f && X.far_state >= 0) {
+          expect |= (uint32_t)X.far_state << 4;
+          mask |= 0x30u;
+        }
+      }
+    }
   } else if (g >= 0) {
     expect = M.geo[g];
+    if (g == GEO_POOL_LIMIT && !interim_tmp02 && cmd_outstanding()) mask = 0;
   } else if (addr >= 0x200 && addr < 0x200 + 4 * HIC_REF_CNTS) {
     int idx = (addr - 0x200) / 4;
-    if (idx == HIC_REF_CNT_RD_LINES || idx == HIC_REF_CNT_WR_LINES ||
+    if ((idx == HIC_REF_CNT_ZERO_RD || idx == HIC_REF_CNT_ERR_PAGE) &&
+        M.cnt_hi[idx] > M.cnt[idx]) {
+      mask = 0;
+      if (data < (uint32_t)M.cnt[idx] || data > (uint32_t)M.cnt_hi[idx])
+        fail("APB read %03x (counter %d): %u, expected %llu to %llu", addr, idx, data,
+             (unsigned long long)M.cnt[idx], (unsigned long long)M.cnt_hi[idx]);
+    } else if (idx == HIC_REF_CNT_RD_LINES || idx == HIC_REF_CNT_WR_LINES ||
         idx == HIC_REF_CNT_HOST_ERR || idx == HIC_REF_CNT_ZERO_RD ||
         idx == HIC_REF_CNT_ERR_PAGE) {
       expect = (uint32_t)M.cnt[idx];
@@ -1175,6 +2611,14 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
       continue;
     if (e->check_info && e->info != info) continue;
     int addr_ok;
+    if (e->any_addr) {
+      addr_ok = (code == EC_DEM_RD || code == EC_DEM_WR)
+                    ? (addr & 63) == 0 && resp == RESP_SLVERR && id == 0
+                    : (addr & 0xFFF) == 0 && id == 0 && port == 0 && write == 0 && resp == 0;
+      if (!addr_ok) continue;
+      e->matched = 1;
+      return 0;
+    }
     switch (code) {
       case EC_META_FILL:
         addr_ok = (addr & 0xFFF) == 0 && ((addr >> 12) & ~1ull) == (e->addr >> 12);
@@ -1204,6 +2648,7 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
 // against what was read, given the overflow state, and forgets them.
 int ref_elog_done(int count_read, int overflow, int dropped) {
   uint64_t before = M.errors;
+  if (overflow) X.irq_must |= IRQ_ELOG_OVF;
   uint32_t mandatory = 0, unmatched = 0;
   for (uint32_t i = 0; i < M.nerec; i++) {
     if (M.erec[i].mandatory) mandatory++;

@@ -28,6 +28,12 @@
 #define HIC_REF_CNT_META_WBS    13
 #define HIC_REF_CNT_DEMAND      14
 
+// Completion status codes
+#define HIC_REF_CPL_OK          0
+#define HIC_REF_CPL_NO_SPACE    1
+#define HIC_REF_CPL_ERROR       2
+#define HIC_REF_CPL_BAD_COMMAND 3
+
 uint64_t ref_secded_encode(uint64_t data);
 void ref_pattern_line(uint64_t line, uint8_t *out);
 int ref_apb_wr_strb(int addr, uint32_t data, int strb, int slverr, uint64_t cycle);

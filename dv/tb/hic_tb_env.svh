@@ -4,6 +4,8 @@
 
 class hic_tb_env;
 
+  `include "hic_tb_tiers.svh"
+
   task wait_cycles(int count);
     repeat (count) @(tick);
   endtask
@@ -109,6 +111,8 @@ class hic_tb_env;
     end
   endtask
 
+  // Once commands are carried out the tables are flushed first, so the DRAM
+  // copy must be exact. Until then only what DRAM already holds is checked.
   task finish_checks();
     int count;
     bit overflow;
@@ -116,6 +120,8 @@ class hic_tb_env;
     wait_idle();
     check_counters();
     check_elog(count, overflow, dropped);
+    if (!interim_tmp03) flush_tables();
+    else void'(ref_check_tables(0));
     void'(ref_end_check());
   endtask
 
@@ -171,6 +177,7 @@ class hic_tb_env;
     tb_rst_n = 1'b1;
     last_progress = cycle;
     @(tick);
+    ref_mark_release(reset_release_cycle);
   endtask
 
   task program_geometry();
@@ -193,8 +200,9 @@ class hic_tb_env;
     for (int i = 0; i < 4; i++) set_entry(PG_ERROR + i, ST_ERROR, int'(near_frame(PG_ERROR + i)));
     for (int i = 0; i < 3; i++)
       set_entry(PG_RESERVED + i, 5 + i, int'(near_frame(PG_RESERVED + i)));
-    set_entry(PG_COMP, ST_COMP, 12);
-    set_entry(PG_FAR, ST_FAR, 3);
+    void'(ref_load_page(PG_COMP, ST_COMP, CONTENT_CHUNKS, 2, -1));
+    void'(ref_load_page(PG_FAR, ST_FAR, CONTENT_RANDOM, 0, 3));
+    ref_load_bitmaps();
   endtask
 
   task bringup();
@@ -550,7 +558,7 @@ class hic_tb_env;
     for (int k = 0; k < 16; k += 4) begin
       page = conflict_page(base, k);
       ref_entry_clean(page, clean);
-      if (dram_entry(page) !== clean)
+      if (!entry_matches(page, clean))
         tb_fail($sformatf("page %0d entry in DRAM not corrected after eviction", page));
     end
     read_counter(`HIC_CNT_ECC_CORR, value);
@@ -625,7 +633,7 @@ class hic_tb_env;
     stale = 0;
     for (int i = 0; i < 20; i++) begin
       ref_entry_clean(pages[i], clean);
-      if (dram_entry(pages[i]) !== clean) begin
+      if (!entry_matches(pages[i], clean)) begin
         stale++;
         tb_fail($sformatf(
                 "page %0d (flip %0d) entry in DRAM not corrected after 60 misses in its set",
@@ -731,7 +739,7 @@ class hic_tb_env;
     wait_idle();
     wait_cycles(2500);
     ref_entry_clean(page, clean);
-    if (dram_entry(page) !== clean)
+    if (!entry_matches(page, clean))
       tb_fail("entry in DRAM does not hold the ERROR state after the periodic write-back");
     push_read(1, 4, longint'(page) * 4096, 0);
     finish_checks();
@@ -765,7 +773,7 @@ class hic_tb_env;
     for (int k = 0; k < 8; k++) begin
       page = base + 512 * k;
       ref_entry_clean(page, clean);
-      if (dram_entry(page) !== clean)
+      if (!entry_matches(page, clean))
         tb_fail($sformatf("page %0d entry in DRAM does not hold the ERROR state", page));
     end
     push_read(1, 21, longint'(base + 512 * 15) * 4096, 0);
@@ -1317,6 +1325,7 @@ class hic_tb_env;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
+    ref_set_rules(int'(interim_tmp01), int'(interim_tmp02));
     reset_block(10);
     case (test_name)
       "smoke":          test_smoke();
@@ -1346,7 +1355,7 @@ class hic_tb_env;
       "cross_4k":       test_cross_4k();
       "w_early":        test_w_early();
       "apb_strobes":    test_apb_strobes();
-      default:          tb_fail($sformatf("unknown test %s", test_name));
+      default:          run_pending(test_name);
     endcase
     end_test();
   endtask

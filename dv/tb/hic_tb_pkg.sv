@@ -67,12 +67,14 @@ package hic_tb_pkg;
   );
   import "DPI-C" function int ref_dram_rd(
     input int mport,
+    input int id,
     input longint unsigned line,
     input int resp,
     input longint unsigned cycle
   );
   import "DPI-C" function int ref_dram_wr(
     input int mport,
+    input int id,
     input longint unsigned line,
     input bit [511:0] data,
     input bit [63:0] strb,
@@ -121,6 +123,86 @@ package hic_tb_pkg;
     input longint unsigned lo,
     input longint unsigned hi
   );
+  import "DPI-C" function void ref_set_rules(
+    input int tmp01,
+    input int tmp02
+  );
+  import "DPI-C" function void ref_mark_release(input longint unsigned cycle);
+  import "DPI-C" context function int ref_load_page(
+    input int page,
+    input int tier,
+    input int kind,
+    input int param,
+    input int frame
+  );
+  import "DPI-C" context function void ref_load_bitmaps();
+  import "DPI-C" context function int ref_check_tables(input int flushed);
+  import "DPI-C" context function int ref_table_state(input int page);
+  import "DPI-C" function void ref_expect_tiers(
+    input int first,
+    input int count,
+    input int states
+  );
+  import "DPI-C" function int ref_tier_count(input int state);
+  import "DPI-C" function int ref_far_rd(
+    input int id,
+    input longint unsigned line,
+    input int resp,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_far_wr(
+    input int id,
+    input longint unsigned line,
+    input bit [511:0] data,
+    input bit [63:0] strb,
+    input int resp,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function void ref_cmd_expect(
+    input int status_mask,
+    input int count_lo,
+    input int count_hi
+  );
+  import "DPI-C" function int ref_cpl_check(
+    input int unsigned d0,
+    input int unsigned d1,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_cmd_outstanding();
+  import "DPI-C" function int ref_irq_must();
+  import "DPI-C" function int ref_irq_enable();
+  import "DPI-C" function void ref_expect_elog(
+    input int code,
+    input longint unsigned addr,
+    input int write,
+    input int resp,
+    input int mandatory
+  );
+  import "DPI-C" function void ref_expect_no_chunks(
+    input int lo,
+    input int hi
+  );
+  import "DPI-C" context function int ref_pages_with_chunks(
+    input int lo,
+    input int hi
+  );
+  import "DPI-C" context function int ref_pages_in_state(
+    input int first,
+    input int count,
+    input int state
+  );
+  import "DPI-C" function void ref_allow_errors(input int page);
+  import "DPI-C" context function int ref_free_frames();
+  import "DPI-C" context function int ref_table_slot(
+    input int page,
+    input int k
+  );
+
+  // Memories the model reads and loads through these
+  export "DPI-C" function tb_dram_peek_line;
+  export "DPI-C" function tb_dram_poke_line;
+  export "DPI-C" function tb_far_peek_half;
+  export "DPI-C" function tb_far_poke_half;
 
   // --------------------------------------------------------------------------
   // Codes
@@ -138,6 +220,19 @@ package hic_tb_pkg;
   localparam int ST_FAR = 3;
   localparam int ST_ERROR = 4;
 
+  // Page content kinds of the loader
+  localparam int CONTENT_PATTERN = -1;
+  localparam int CONTENT_ZERO = 0;
+  localparam int CONTENT_CHUNKS = 1;
+  localparam int CONTENT_RANDOM = 2;
+  localparam int CONTENT_EXACT = 3;
+
+  // Completion status codes
+  localparam int CPL_OK = 0;
+  localparam int CPL_NO_SPACE = 1;
+  localparam int CPL_ERROR = 2;
+  localparam int CPL_BAD_COMMAND = 3;
+
   // Model-only tally of demand lines
   localparam int REF_CNT_DEMAND = 14;
 
@@ -151,7 +246,8 @@ package hic_tb_pkg;
   localparam int MGD_BASE = 'h1000;
   localparam int MGD_FRAMES = 16384;
   localparam int MGD_CHUNKS = MGD_FRAMES * 8;
-  localparam int POOL_LIMIT = 0;
+  localparam int POOL_LIMIT = 4096;
+  localparam int POOL_FRAMES = POOL_LIMIT / 8;
   localparam int FAR_BASE = 'h8000;
   localparam int FAR_FRAMES = 1024;
   localparam int NEAR_PAGES = 8192;
@@ -228,6 +324,11 @@ package hic_tb_pkg;
   } inject_t;
 
   bit [511:0] dram_mem[longint unsigned];
+  bit [255:0] far_mem[longint unsigned];
+  inject_t far_inject_rules[$];
+  int far_lat_min = 40;
+  int far_lat_max = 40;
+  int far_ready_pct = 100;
   longint unsigned pattern_floor;
   inject_t inject_rules[$];
   int dram_lat_min = 20;
@@ -272,6 +373,12 @@ package hic_tb_pkg;
   longint unsigned max_cycles = 2000000;
   int tb_errors;
   bit check_constants;
+
+  // Interim rules of the current landing in force (plusargs set by top.mk)
+  bit interim_tmp01;
+  bit interim_tmp02;
+  bit interim_tmp03;
+  logic irq_pin;
   string test_name = "smoke";
   string variant_name;
   int seed = 1;
@@ -281,6 +388,21 @@ package hic_tb_pkg;
   longint unsigned ar_cycle_by_id[2][256];
   longint unsigned r_done_by_id[2][256];
   longint unsigned max_read_wait;
+  longint unsigned max_write_wait;
+  longint unsigned max_burst_read_wait;
+  bit wait_measure;
+
+  // Migration traffic seen on a watched DRAM or far line range
+  longint unsigned watch_lo = 1;
+  longint unsigned watch_hi = 0;
+  bit watch_far;
+  bit watch_write;
+  bit watch_hit;
+  longint unsigned watch_cycle;
+  longint unsigned mig_reads;
+  longint unsigned mig_writes;
+  longint unsigned far_reads;
+  longint unsigned far_writes;
 
   function automatic void tb_fail(string msg);
     tb_errors++;
@@ -289,7 +411,7 @@ package hic_tb_pkg;
 
   function automatic void end_test();
     int errors;
-    if (far_active_cycles != 0)
+    if (interim_tmp01 && far_active_cycles != 0)
       tb_fail($sformatf("far port active in %0d cycles", far_active_cycles));
     errors = tb_errors + ref_errors();
     $display("INFO %s %s lines=%0d dram_reads=%0d dram_writes=%0d max_read_wait=%0d", variant_name,
@@ -311,6 +433,22 @@ package hic_tb_pkg;
       return data;
     end
     return '0;
+  endfunction
+
+  function automatic void tb_dram_peek_line(input longint unsigned line, output bit [511:0] data);
+    data = dram_peek(line);
+  endfunction
+
+  function automatic void tb_dram_poke_line(input longint unsigned line, input bit [511:0] data);
+    dram_mem[line] = data;
+  endfunction
+
+  function automatic void tb_far_peek_half(input longint unsigned unit, output bit [255:0] data);
+    data = far_mem.exists(unit) ? far_mem[unit] : '0;
+  endfunction
+
+  function automatic void tb_far_poke_half(input longint unsigned unit, input bit [255:0] data);
+    far_mem[unit] = data;
   endfunction
 
   function automatic void dram_poke(longint unsigned line, bit [511:0] data, bit [63:0] strb);
@@ -340,8 +478,9 @@ package hic_tb_pkg;
     return (longint'(TT_BASE) << 6) + longint'(page / 2);
   endfunction
 
+  // Near frames of the standard map lie above the chunk pool.
   function automatic longint unsigned near_frame(int page);
-    return longint'((page * 4099 + 77) % MGD_FRAMES);
+    return longint'(POOL_FRAMES + (page * 4099 + 77) % (MGD_FRAMES - POOL_FRAMES));
   endfunction
 
   function automatic longint unsigned data_line(int page, int line_in_page);
@@ -364,6 +503,35 @@ package hic_tb_pkg;
     bit [511:0] line;
     line = dram_peek(tt_line(page));
     return page[0] ? line[511:256] : line[255:0];
+  endfunction
+
+  // Heat and stamp are hints (HIC-POL-03): a sampled access may rewrite them
+  // at any time, so an entry matches when every other payload bit is equal
+  // and each word is a clean codeword.
+  function automatic bit entry_matches(int page, bit [255:0] expected);
+    bit [255:0] seen;
+    bit [ 56:0] seen_data;
+    bit [ 56:0] expected_data;
+    bit [  5:0] syndrome;
+    int         bit_index;
+    seen = dram_entry(page);
+    for (int word = 0; word < 4; word++) begin
+      syndrome = 6'd0;
+      for (int pos = 1; pos < 64; pos++) if (seen[64*word+pos]) syndrome ^= pos[5:0];
+      if (syndrome != 6'd0 || ^seen[64*word+:64]) return 1'b0;
+    end
+    if (seen[255:64] !== expected[255:64]) return 1'b0;
+    bit_index = 0;
+    for (int pos = 1; pos < 64; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        seen_data[bit_index] = seen[pos];
+        expected_data[bit_index] = expected[pos];
+        bit_index++;
+      end
+    end
+    seen_data[31:16] = 16'd0;
+    expected_data[31:16] = 16'd0;
+    return seen_data == expected_data;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -456,6 +456,8 @@ module hic_tb_top;
       .rst_n(rst_n),
       .awid(far_awid),
       .awaddr(far_awaddr),
+      .awlen(far_awlen),
+      .awsize(far_awsize),
       .awvalid(far_awvalid),
       .awready(far_awready),
       .wdata(far_wdata),
@@ -470,6 +472,7 @@ module hic_tb_top;
       .arid(far_arid),
       .araddr(far_araddr),
       .arlen(far_arlen),
+      .arsize(far_arsize),
       .arvalid(far_arvalid),
       .arready(far_arready),
       .rid(far_rid),
@@ -520,9 +523,27 @@ module hic_tb_top;
         longint'(line) < (longint'(TT_BASE) << 6) + HOST_PAGES / 2;
   endfunction
 
+  // Write bursts in AW order, for the write wait
+  bit [7:0] aw_order_id[2][$];
+  int aw_order_left[2][$];
+  longint unsigned aw_order_cycle[2][$];
+  longint unsigned wr_ready_q[2][256][$];
+  longint unsigned rd_ar_q[2][256][$];
+
   always @(posedge clk) begin
     int errors;
     bit [39:0] page_seen[$];
+    if (!rst_n) begin
+      for (int port = 0; port < 2; port++) begin
+        aw_order_id[port].delete();
+        aw_order_left[port].delete();
+        aw_order_cycle[port].delete();
+        for (int id = 0; id < 256; id++) begin
+          wr_ready_q[port][id].delete();
+          rd_ar_q[port][id].delete();
+        end
+      end
+    end
     if (rst_n) begin
       errors = 0;
       page_seen.delete();
@@ -539,12 +560,14 @@ module hic_tb_top;
         if (m_rvalid[mp] && m_rready[mp]) begin
           last_progress = cycle;
           if (is_tt_line(dram_r_line[mp])) meta_rd_inflight--;
-          errors += ref_dram_rd(mp, longint'(dram_r_line[mp]), int'(m_rresp[mp]), cycle);
+          errors += ref_dram_rd(mp, int'(m_rid[mp]), longint'(dram_r_line[mp]), int'(m_rresp[mp]),
+                                cycle);
         end
         if (m_bvalid[mp] && m_bready[mp]) begin
           last_progress = cycle;
           errors += ref_dram_wr(
               mp,
+              int'(m_bid[mp]),
               longint'(dram_b_line[mp]),
               dram_b_data[mp],
               dram_b_strb[mp],
@@ -554,6 +577,22 @@ module hic_tb_top;
         end
         if ((m_awvalid[mp] && m_awready[mp]) || (m_wvalid[mp] && m_wready[mp]))
           last_progress = cycle;
+        if (m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11) begin
+          mig_reads++;
+          if (!watch_far && !watch_write && m_araddr[mp][39:6] >= watch_lo &&
+              m_araddr[mp][39:6] <= watch_hi && !watch_hit) begin
+            watch_hit   = 1'b1;
+            watch_cycle = cycle;
+          end
+        end
+        if (m_awvalid[mp] && m_awready[mp] && m_awid[mp][7:6] == 2'b11) begin
+          mig_writes++;
+          if (!watch_far && watch_write && m_awaddr[mp][39:6] >= watch_lo &&
+              m_awaddr[mp][39:6] <= watch_hi && !watch_hit) begin
+            watch_hit   = 1'b1;
+            watch_cycle = cycle;
+          end
+        end
         if (m_arvalid[mp] && m_arready[mp] && forbidden_lines.exists(longint'(m_araddr[mp][39:6])))
           tb_fail(
               $sformatf(
@@ -565,6 +604,25 @@ module hic_tb_top;
               "m%0d write of line %09x, which only crossing bursts address", mp, m_awaddr[mp][39:6]
               ));
       end
+
+`ifdef HIC_VARIANT_F
+      if (far_arvalid && far_arready) begin
+        far_reads++;
+        if (watch_far && !watch_write && far_araddr[39:6] >= watch_lo &&
+            far_araddr[39:6] <= watch_hi && !watch_hit) begin
+          watch_hit   = 1'b1;
+          watch_cycle = cycle;
+        end
+      end
+      if (far_awvalid && far_awready) begin
+        far_writes++;
+        if (watch_far && watch_write && far_awaddr[39:6] >= watch_lo &&
+            far_awaddr[39:6] <= watch_hi && !watch_hit) begin
+          watch_hit   = 1'b1;
+          watch_cycle = cycle;
+        end
+      end
+`endif
 
       // host acceptance
       for (int port = 0; port < 2; port++) begin
@@ -578,6 +636,20 @@ module hic_tb_top;
           w_beats[port]++;
           if (w_beats[port] > aw_beats[port])
             tb_fail($sformatf("s%0d W beat %0d taken before its AW", port, w_beats[port]));
+        end
+        if (s_awvalid[port] && s_awready[port]) begin
+          aw_order_id[port].push_back(s_awid[port]);
+          aw_order_left[port].push_back(int'(s_awlen[port]) + 1);
+          aw_order_cycle[port].push_back(cycle);
+        end
+        if (s_wvalid[port] && s_wready[port] && aw_order_left[port].size() > 0) begin
+          aw_order_left[port][0]--;
+          if (aw_order_left[port][0] == 0) begin
+            wr_ready_q[port][aw_order_id[port][0]].push_back(cycle);
+            void'(aw_order_id[port].pop_front());
+            void'(aw_order_left[port].pop_front());
+            void'(aw_order_cycle[port].pop_front());
+          end
         end
         if (s_awvalid[port] && s_awready[port]) begin
           last_progress = cycle;
@@ -606,6 +678,7 @@ module hic_tb_top;
           last_ar_cycle[port] = cycle;
           rvalid_seen[port] = 1'b0;
           ar_cycle_by_id[port][s_arid[port]] = cycle;
+          rd_ar_q[port][s_arid[port]].push_back(cycle);
           errors += ref_ar(
               port,
               int'(s_arid[port]),
@@ -641,12 +714,23 @@ module hic_tb_top;
               int'(s_rlast[port]),
               cycle
           );
+          if (s_rlast[port] && rd_ar_q[port][s_rid[port]].size() > 0) begin
+            if (wait_measure && cycle - rd_ar_q[port][s_rid[port]][0] > max_burst_read_wait)
+              max_burst_read_wait = cycle - rd_ar_q[port][s_rid[port]][0];
+            void'(rd_ar_q[port][s_rid[port]].pop_front());
+          end
           if (s_rlast[port]) begin
             rd_out[port]--;
             r_done_by_id[port][s_rid[port]] = cycle;
             if (cycle - ar_cycle_by_id[port][s_rid[port]] > max_read_wait)
               max_read_wait = cycle - ar_cycle_by_id[port][s_rid[port]];
           end
+        end
+        if (s_bvalid[port] && s_bready[port] && wr_ready_q[port][s_bid[port]].size() > 0) begin
+          // a write waits from the later of its AW and last W to its B
+          if (wait_measure && cycle - wr_ready_q[port][s_bid[port]][0] > max_write_wait)
+            max_write_wait = cycle - wr_ready_q[port][s_bid[port]][0];
+          void'(wr_ready_q[port][s_bid[port]].pop_front());
         end
         if (s_bvalid[port] && s_bready[port]) begin
           last_progress = cycle;
@@ -674,6 +758,13 @@ module hic_tb_top;
   logic m_w_stall[2];
   logic constant_reported[2] = '{1'b0, 1'b0};
   logic far_constant_reported = 1'b0;
+
+  always @(irq) irq_pin = irq;
+
+  // AxQOS of each downstream class (HIC-DN-05)
+  function automatic logic [3:0] class_qos(logic [7:0] id);
+    return !id[7] ? 4'd8 : (id[6] ? 4'd4 : 4'd12);
+  endfunction
 
   always @(posedge clk) begin
     rst_n_q <= rst_n;
@@ -733,15 +824,17 @@ module hic_tb_top;
         m_aw_hold[i]  <= {m_awid[i], m_awaddr[i], 1'b0};
         m_w_hold[i]   <= {m_wdata[i], m_wstrb[i], m_wlast[i]};
       end
-      if (irq !== 1'b0) tb_fail("irq asserted although no interrupt source is built");
+      if (interim_tmp02 && irq !== 1'b0)
+        tb_fail("irq asserted although no interrupt source is built");
+      if (!interim_tmp02 && $isunknown(irq)) tb_fail("irq unknown");
       for (int i = 0; i < 2; i++) begin
         if (check_constants && !constant_reported[i] && (m_awlen[i] !== 8'd0 || m_awsize[i] !== 3'd6 || m_awburst[i] !== 2'd1 ||
             m_awlock[i] !== 1'b0 || m_awcache[i] !== 4'b0011 || m_awprot[i] !== 3'd0 ||
             m_wlast[i] !== 1'b1 || m_arlen[i] !== 8'd0 ||
             m_arsize[i] !== 3'd6 || m_arburst[i] !== 2'd1 || m_arlock[i] !== 1'b0 ||
             m_arcache[i] !== 4'b0011 || m_arprot[i] !== 3'd0 ||
-            (m_awvalid[i] && m_awqos[i] !== (m_awid[i][7] ? 4'd12 : 4'd8)) ||
-            (m_arvalid[i] && m_arqos[i] !== (m_arid[i][7] ? 4'd12 : 4'd8)))) begin
+            (m_awvalid[i] && m_awqos[i] !== class_qos(m_awid[i])) ||
+            (m_arvalid[i] && m_arqos[i] !== class_qos(m_arid[i])))) begin
           constant_reported[i] <= 1'b1;
           tb_fail($sformatf(
                   {
@@ -774,7 +867,7 @@ module hic_tb_top;
           far_arlen !== 8'd1 || far_arsize !== 3'd5 || far_awburst !== 2'd1 ||
           far_arburst !== 2'd1 || far_awcache !== 4'b0011 || far_arcache !== 4'b0011 ||
           far_awlock !== 1'b0 || far_arlock !== 1'b0 || far_awprot !== 3'd0 ||
-          far_arprot !== 3'd0 || far_awqos !== 4'd0 || far_arqos !== 4'd0)) begin
+          far_arprot !== 3'd0)) begin
         far_constant_reported <= 1'b1;
         tb_fail($sformatf(
                 {
@@ -847,6 +940,9 @@ module hic_tb_top;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    interim_tmp01 = $test$plusargs("interim_tmp01");
+    interim_tmp02 = $test$plusargs("interim_tmp02");
+    interim_tmp03 = $test$plusargs("interim_tmp03");
     void'($urandom(seed));
     env = new();
     env.run();

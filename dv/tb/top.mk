@@ -9,6 +9,7 @@ TB_DIR        := dv/tb
 TB_REF_DIR    := dv/ref
 TB_SEED       ?= 1
 TB_JOBS       ?= 8
+TB_BUILD_JOBS ?= 0
 TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
@@ -18,6 +19,21 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states \
              ecc_double dram_err meta_fill_err meta_wb_err pinned mshr starvation \
              latency throughput apb_regs port_constants cross_4k w_early apb_strobes
 
+# Tests of features not yet in the RTL. They run against today's design
+# with the full rules and fail until their features land (test-top-pending).
+TOP_TESTS_PENDING := promote_read promote_write promote_err demote demote_3584 demote_3585 \
+             alloc_timeout resize_shrink resize_grow resize_fail range_disable compact \
+             init_flush commands meta_evict_mig pinned_command policy irq far_access \
+             far_drain reconfig_bound write_mid_compress shrink_mid_alloc \
+             meta_evict_mid_mig far_err_drain random_mig reset_mid_mig reset_mid_drain \
+             lock_burst_comp_promote lock_write_behind_commit lock_write_behind_demote \
+             lock_heat_behind_commit lock_fill_match lock_fill_waiter_evicted \
+             lock_write_before_demote lock_write_before_copy lock_write_before_lock \
+             lock_read_before_free lock_recopy_bound lock_promote_partial_write \
+             lock_promote_err_after_write lock_promote_err_no_write lock_grow_redirected \
+             lock_grow_early_promote lock_shrink_decomp_read lock_resize_error_page \
+             lock_meta_wb_reuse lock_drain_demote_far lock_drain_error_page
+
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
               $(TB_DIR)/hic_tb_dram.sv \
@@ -25,7 +41,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_apb.sv \
               $(TB_DIR)/hic_tb_top.sv
 
-TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_REF_DIR)/hic_ref.c \
+TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
 # Warnings waived for the testbench build:
@@ -36,7 +52,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_REF_DIR)/hic_ref.c \
 #   BLKSEQ                   the same, inside clocked testbench blocks
 TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 
-TB_VFLAGS := --binary --timing --assert -j 0 --timescale 1ps/1ps \
+TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) \
              $(TB_WAIVERS) -CFLAGS -O1
@@ -45,11 +61,21 @@ TB_VFLAGS := --binary --timing --assert -j 0 --timescale 1ps/1ps \
 # raised so that the run ends with its own result, and any %Error in the log
 # still fails the test.
 TB_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
-               +verilator+error+limit+1000
+               +verilator+error+limit+1000 $(TB_INTERIM)
+
+# Interim rules of the current landing (Hualpen-IMC Interface Specification,
+# Section 14) that the tests of TOP_TESTS expect. Each is removed from this
+# list when the landing that replaces it is merged.
+TB_INTERIM := +interim_tmp01 \
+              +interim_tmp03
 
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
+# The model goes after the Verilated archive, which is named once more behind
+# it so that the DPI exports the model calls are pulled in, then liblz4.
+tb_link = $(abspath build/tb_$(1)/hic_ref.o) Vhic_tb_top__ALL.a -llz4
+
 build/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h
 	@mkdir -p $(@D)
 	$(TB_CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(TB_VLT_ROOT)/include/vltstd \
@@ -60,14 +86,14 @@ build/tb_n/Vhic_tb_top: $(TB_DEPS) build/tb_n/hic_ref.o
 	  { echo "FAIL build tb_n: rtl/hic_n.f or rtl/macro.f missing"; exit 1; }
 	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_n -o Vhic_tb_top \
 	  -f rtl/hic_n.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
-	  $(TB_SOURCES) $(abspath build/tb_n/hic_ref.o)
+	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,n)"
 
 build/tb_f/Vhic_tb_top: $(TB_DEPS) build/tb_f/hic_ref.o
 	@test -f rtl/hic_f.f && test -f rtl/macro.f || \
 	  { echo "FAIL build tb_f: rtl/hic_f.f or rtl/macro.f missing"; exit 1; }
 	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_f -o Vhic_tb_top +define+HIC_VARIANT_F \
 	  -f rtl/hic_f.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
-	  $(TB_SOURCES) $(abspath build/tb_f/hic_ref.o)
+	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,f)"
 
 .PHONY: tb-build
 tb-build: build/tb_n/Vhic_tb_top build/tb_f/Vhic_tb_top
@@ -81,7 +107,7 @@ tb-build: build/tb_n/Vhic_tb_top build/tb_f/Vhic_tb_top
 define tb_run
 	@mkdir -p build/tb_$(1)/log
 	@log=build/tb_$(1)/log/$(2).log; \
-	timeout 600 build/tb_$(1)/Vhic_tb_top +test=$(2) $(TB_RUN_FLAGS) > $$$$log 2>&1; \
+	timeout 600 build/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
 	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
 	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
 	asserts=$$$$(grep -c "%Error" $$$$log); \
@@ -97,8 +123,14 @@ define tb_run
 endef
 
 $(foreach t,$(TOP_TESTS),$(eval .PHONY: test-top-n-$(t) test-top-f-$(t)))
-$(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t))))
-$(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t))))
+$(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
+$(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
+
+# Pending tests run with the full rules, so no interim plusarg
+TB_PENDING_FLAGS = $(filter-out $(TB_INTERIM),$(TB_RUN_FLAGS))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending-f-$(t)))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_PENDING_FLAGS))))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_PENDING_FLAGS))))
 
 .PHONY: test-top
 test-top:
@@ -111,4 +143,17 @@ test-top:
 	grep -E "^MEASURE " build/tb_summary.txt | sort; \
 	echo "top-level: $$(grep -c '^PASS ' build/tb_summary.txt) passed," \
 	  "$$(grep -c '^FAIL ' build/tb_summary.txt) failed"; \
+	exit $$status
+
+.PHONY: test-top-pending
+test-top-pending:
+	@$(MAKE) --no-print-directory -j2 tb-build
+	@rm -f build/tb_pending_summary.txt
+	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
+	  $(foreach t,$(TOP_TESTS_PENDING),test-pending-n-$(t) test-pending-f-$(t)) \
+	  > build/tb_pending_summary.txt 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL) " build/tb_pending_summary.txt | sort -k2,2 -k3,3; \
+	grep -E "^MEASURE " build/tb_pending_summary.txt | sort; \
+	echo "top-level pending: $$(grep -c '^PASS ' build/tb_pending_summary.txt) passed," \
+	  "$$(grep -c '^FAIL ' build/tb_pending_summary.txt) failed"; \
 	exit $$status

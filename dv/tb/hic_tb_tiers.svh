@@ -1,0 +1,1742 @@
+// ============================================================================
+// hic_tb_tiers.svh : tests of migrations, commands, policy and interrupts
+// ============================================================================
+
+  localparam int CmdLimit = 400000;
+  localparam int BoundCycles = 4000;
+  localparam int PrfHostPages = 8192;
+  localparam int PrfChunks = 65536;
+  localparam int PrfLimit = 16384;
+  localparam int PrfFarFrames = 2048;
+  localparam int CompFirst = 9000;
+  localparam int CompCount = 256;
+  localparam int FarFirst = 9400;
+  localparam int FarCount = 64;
+
+  // State masks for tier expectations
+  localparam int M_ZERO = 1 << ST_ZERO;
+  localparam int M_NEAR = 1 << ST_NEAR;
+  localparam int M_COMP = 1 << ST_COMP;
+  localparam int M_FAR = 1 << ST_FAR;
+  localparam int M_ERROR = 1 << ST_ERROR;
+
+  // Traffic thread knobs
+  bit traffic_on;
+  bit traffic_started;
+  int traffic_hot_lo;
+  int traffic_hot_count;
+  int traffic_all_pages;
+  int traffic_write_pct = 50;
+  int layout_pages = HOST_PAGES;
+  int epoch_now = 1000000;
+  int policy_en_now = 2;
+
+  // A test stops before its next long wait once it has failed, so that it
+  // ends soon while its feature is missing.
+  task checkpoint(string step);
+    if (tb_errors + ref_errors() > 0) begin
+      $display("INFO stopped before %s after the failures above", step);
+      end_test();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Commands
+  // --------------------------------------------------------------------------
+  task cmd_push(int op, int tag, int arg0 = 0, int arg1 = 0, int arg2 = 0, int status_mask = 1,
+                int count_lo = 0, int count_hi = -1);
+    checkpoint($sformatf("command %02x", op));
+    apb_write(`HIC_REG_CMD_DATA0, {16'h0, 8'(tag), 8'(op)});
+    apb_write(`HIC_REG_CMD_DATA1, arg0);
+    apb_write(`HIC_REG_CMD_DATA2, arg1);
+    apb_write(`HIC_REG_CMD_DATA3, arg2);
+    ref_cmd_expect(status_mask, count_lo, count_hi);
+    apb_write(`HIC_REG_CMD_PUSH, 32'h1);
+  endtask
+
+  // Waits for the head completion and checks it against the model. A
+  // command queue that is not in service ends the test at once.
+  task wait_cpl(string what, int limit, output int status, output int count);
+    bit [31:0] value;
+    bit [31:0] d0;
+    bit [31:0] d1;
+    bit slverr;
+    longint unsigned start;
+    start  = cycle;
+    status = -1;
+    count  = 0;
+    forever begin
+      apb_read_raw(`HIC_REG_CPL_STATUS, value, slverr);
+      if (slverr) begin
+        tb_fail($sformatf("%s: CPL_STATUS answered PSLVERR, the completion queue is not in service",
+                          what));
+        end_test();
+      end
+      if (value[3:0] != 0) break;
+      if (cycle - start > limit) begin
+        apb_read_raw(`HIC_REG_CMD_STATUS, d0, slverr);
+        tb_fail($sformatf("%s: no completion within %0d cycles (CPL_STATUS %08x, CMD_STATUS %08x)",
+                          what, limit, value, d0));
+        end_test();
+      end
+      wait_cycles(32);
+    end
+    apb_read(`HIC_REG_CPL_STATUS, value);
+    apb_read_raw(`HIC_REG_CPL_DATA0, d0, slverr);
+    apb_read_raw(`HIC_REG_CPL_DATA1, d1, slverr);
+    $display("INFO %s: completion opcode %02x tag %02x status %0d count %0d at cycle %0d", what,
+             d0[7:0], d0[15:8], d0[19:16], d1, cycle);
+    if (ref_cpl_check(d0, d1, cycle) != 0) tb_fail($sformatf("%s: completion differs", what));
+    apb_write(`HIC_REG_CPL_POP, 32'h1);
+    status = int'(d0[19:16]);
+    count  = int'(d1);
+  endtask
+
+  task run_cmd(string what, int op, int arg0, int arg1, int arg2, int status_mask,
+               int count_lo = 0, int count_hi = -1, int limit = CmdLimit);
+    int status;
+    int count;
+    cmd_push(op, $urandom_range(255), arg0, arg1, arg2, status_mask, count_lo, count_hi);
+    wait_cpl(what, limit, status, count);
+  endtask
+
+  task run_cmd_status(string what, int op, int arg0, int arg1, int arg2, int status_mask,
+                      output int status, output int count);
+    cmd_push(op, $urandom_range(255), arg0, arg1, arg2, status_mask);
+    wait_cpl(what, CmdLimit, status, count);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Policy set
+  // --------------------------------------------------------------------------
+  // Writes the shadow set, commits it and waits until the copy is certain.
+  task policy_set(int promote_th, int demote_th, int sample_rate, int budget, int low_wm,
+                  int high_wm, int epoch, int enables);
+    bit [31:0] value;
+    bit slverr;
+    longint unsigned start;
+    checkpoint("a policy commit");
+    apb_write(`HIC_REG_PROMOTE_TH, promote_th);
+    apb_write(`HIC_REG_DEMOTE_TH, demote_th);
+    apb_write(`HIC_REG_SAMPLE_RATE, sample_rate);
+    apb_write(`HIC_REG_DEMOTE_BUDGET, budget);
+    apb_write(`HIC_REG_FRAME_LOW_WM, low_wm);
+    apb_write(`HIC_REG_FRAME_HIGH_WM, high_wm);
+    apb_write(`HIC_REG_EPOCH_CYCLES, epoch);
+    apb_write(`HIC_REG_POLICY_EN, enables);
+    apb_write(`HIC_REG_POLICY_COMMIT, 32'h1);
+    start = cycle;
+    forever begin
+      apb_read_raw(`HIC_REG_POLICY_COMMIT, value, slverr);
+      if (slverr) begin
+        tb_fail("POLICY_COMMIT answered PSLVERR, the policy set is not in service");
+        end_test();
+      end
+      if (!value[0]) break;
+      if (cycle - start > longint'(epoch_now) + 1000) begin
+        tb_fail($sformatf("policy commit still pending %0d cycles after it, epoch %0d cycles",
+                          cycle - start, epoch_now));
+        end_test();
+      end
+      wait_cycles(epoch_now > 20000 ? 1024 : 16);
+    end
+    wait_cycles((epoch_now < 64 ? 64 : epoch_now) + 16);
+    for (int i = 0; i < 8; i++) apb_read(12'(`HIC_REG_ACTIVE_BASE + 4 * i), value);
+    epoch_now = epoch;
+    policy_en_now = enables;
+  endtask
+
+  // Stops background demotion and promotion before a quiescent check.
+  task policy_quiet();
+    if (policy_en_now != 0) policy_set(0, 0, 6, 64, 64, 256, epoch_now < 4000 ? epoch_now : 4000,
+                                       0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Quiescent checks
+  // --------------------------------------------------------------------------
+  task wait_status_idle(int limit = 200000);
+    bit [31:0] value;
+    bit slverr;
+    longint unsigned start;
+    checkpoint("waiting for STATUS.IDLE");
+    start = cycle;
+    forever begin
+      apb_read_raw(`HIC_REG_STATUS, value, slverr);
+      if (value[2]) break;
+      if (cycle - start > limit) begin
+        tb_fail($sformatf("STATUS %08x not idle %0d cycles after traffic stopped", value, limit));
+        return;
+      end
+      wait_cycles(64);
+    end
+  endtask
+
+  // FLUSH on an idle block, then the table, bitmaps and every page's data.
+  task flush_tables();
+    wait_idle();
+    wait_status_idle();
+    run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+    wait_status_idle();
+    void'(ref_check_tables(1));
+  endtask
+
+  task check_irq();
+    bit [31:0] status;
+    bit [31:0] enable;
+    bit slverr;
+    apb_read(`HIC_REG_IRQ_STATUS, status);
+    apb_read(`HIC_REG_IRQ_ENABLE, enable);
+    if (irq_pin !== |(status[3:0] & enable[3:0]))
+      tb_fail($sformatf("irq %b with IRQ_STATUS %x and IRQ_ENABLE %x", irq_pin, status[3:0],
+                        enable[3:0]));
+  endtask
+
+  task finish_full();
+    int count;
+    bit overflow;
+    int dropped;
+    traffic_on = 1'b0;
+    wait_idle();
+    policy_quiet();
+    wait_idle();
+    check_counters();
+    check_elog(count, overflow, dropped);
+    check_irq();
+    flush_tables();
+    void'(ref_end_check());
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Layouts
+  // --------------------------------------------------------------------------
+  task program_geometry_with(int host_pages, int chunks, int limit, int far_frames);
+    apb_write(`HIC_REG_HOST_PAGES, host_pages);
+    apb_write(`HIC_REG_TT_BASE, TT_BASE);
+    apb_write(`HIC_REG_CBMP_BASE, CBMP_BASE);
+    apb_write(`HIC_REG_FBMP_BASE, FBMP_BASE);
+    apb_write(`HIC_REG_MGD_BASE, MGD_BASE);
+    apb_write(`HIC_REG_MGD_CHUNKS, chunks);
+    apb_write(`HIC_REG_POOL_LIMIT, limit);
+    if (variant_name == "hic_top_f") begin
+      apb_write(`HIC_REG_FAR_BASE, FAR_BASE);
+      apb_write(`HIC_REG_FAR_FRAMES, far_frames);
+    end
+  endtask
+
+  function bit is_f();
+    return variant_name == "hic_top_f";
+  endfunction
+
+  // The standard map plus compressed pages and, in variant F, far pages.
+  task bringup_tiers(int chunks_max = 3, bit enable = 1'b1);
+    program_geometry();
+    preload_standard();
+    for (int i = 0; i < CompCount; i++)
+      void'(ref_load_page(CompFirst + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % chunks_max), -1));
+    if (is_f())
+      for (int i = 0; i < FarCount; i++)
+        void'(ref_load_page(FarFirst + i, ST_FAR, CONTENT_CHUNKS, 1 + (i % 3), -1));
+    ref_load_bitmaps();
+    layout_pages = HOST_PAGES;
+    if (enable) apb_write(`HIC_REG_CTRL, 32'h1);
+  endtask
+
+  // A few near pages of the given content, so that background demotion can
+  // pick no other page.
+  task bringup_small(int near_count, int near_kind, int near_param, int comp_count,
+                     int far_count = 0, bit enable = 1'b1);
+    program_geometry_with(4096, MGD_CHUNKS, 16384, FAR_FRAMES);
+    for (int i = 0; i < near_count; i++)
+      void'(ref_load_page(i, ST_NEAR, near_kind, near_param, -1));
+    for (int i = 0; i < comp_count; i++)
+      void'(ref_load_page(1000 + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % 3), -1));
+    if (is_f())
+      for (int i = 0; i < far_count; i++)
+        void'(ref_load_page(2000 + i, ST_FAR, CONTENT_CHUNKS, 2, -1));
+    ref_load_bitmaps();
+    layout_pages = 4096;
+    if (enable) apb_write(`HIC_REG_CTRL, 32'h1);
+  endtask
+
+  // The configuration of the Interface Specification, HIC-PRF-04.
+  // An error page may be placed first, holding a given frame.
+  task bringup_prf04(int error_page = -1, int error_frame = -1);
+    int kind;
+    program_geometry_with(PrfHostPages, PrfChunks, PrfLimit, PrfFarFrames);
+    if (error_page >= 0) void'(ref_load_page(error_page, ST_ERROR, 0, 0, error_frame));
+    for (int page = 0; page < 2048; page++)
+      void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+    for (int page = 2048; page < PrfHostPages; page++) begin
+      kind = is_f() ? page % 4 : page % 3;
+      if (page == error_page) continue;
+      case (kind)
+        1: void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+        2: void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 1 + $urandom_range(2), -1));
+        3: void'(ref_load_page(page, ST_FAR, CONTENT_CHUNKS, 1 + $urandom_range(6), -1));
+        default: ;
+      endcase
+    end
+    ref_load_bitmaps();
+    layout_pages = PrfHostPages;
+    apb_write(`HIC_REG_CTRL, 32'h1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Traffic
+  // --------------------------------------------------------------------------
+  // Both ports keep AR and AW offered, single-beat accesses to the hot pages
+  // and one in 128 to any page.
+  task traffic_thread();
+    int page;
+    forever begin
+      @(tick);
+      if (!traffic_on) continue;
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 4) begin
+          page = ($urandom_range(127) == 0) ? $urandom_range(traffic_all_pages - 1) :
+              traffic_hot_lo + $urandom_range(traffic_hot_count - 1);
+          push_read(port, $urandom_range(255), longint'(page) * 4096 + 64 * $urandom_range(63), 0);
+        end
+        while ((port == 0 ? aw_q0.size() : aw_q1.size()) < 4) begin
+          page = ($urandom_range(127) == 0) ? $urandom_range(traffic_all_pages - 1) :
+              traffic_hot_lo + $urandom_range(traffic_hot_count - 1);
+          push_write(port, $urandom_range(255), longint'(page) * 4096 + 64 * $urandom_range(63), 0,
+                     BURST_INCR, 6, 0, 0);
+        end
+      end
+    end
+  endtask
+
+  task traffic_start(int hot_lo, int hot_count, int all_pages);
+    traffic_hot_lo = hot_lo;
+    traffic_hot_count = hot_count;
+    traffic_all_pages = all_pages;
+    traffic_on = 1'b1;
+    if (!traffic_started) begin
+      traffic_started = 1'b1;
+      fork
+        traffic_thread();
+      join_none
+    end
+  endtask
+
+  task traffic_stop();
+    traffic_on = 1'b0;
+    wait_idle();
+  endtask
+
+  // Random bursts over a page range, any tier, reads and writes.
+  task mixed_bursts(int count, int first, int pages, int write_pct = 50);
+    int page;
+    for (int i = 0; i < count; i++) begin
+      wait_queue_room(8);
+      page = first + $urandom_range(pages - 1);
+      random_burst($urandom_range(1), $urandom_range(99) < write_pct, page, 31, 8);
+    end
+  endtask
+
+  task read_pages(int first, int count, int len = 0);
+    for (int i = 0; i < count; i++) begin
+      wait_queue_room(8);
+      push_read(i % 2, $urandom_range(255), longint'(first + i) * 4096 + 64 * $urandom_range(
+                63 - len), len);
+    end
+  endtask
+
+  task watch_lines(longint unsigned lo, longint unsigned hi, bit on_far_port, bit write);
+    watch_lo = lo;
+    watch_hi = hi;
+    watch_far = on_far_port;
+    watch_write = write;
+    watch_hit = 1'b0;
+  endtask
+
+  task wait_watch(string what, int limit, output bit hit);
+    longint unsigned start;
+    checkpoint(what);
+    start = cycle;
+    while (!watch_hit && cycle - start < limit) @(tick);
+    hit = watch_hit;
+    if (!hit)
+      tb_fail($sformatf("%s: no migration traffic on lines %09x to %09x within %0d cycles", what,
+                        watch_lo, watch_hi, limit));
+  endtask
+
+  function longint unsigned frame_line(int frame);
+    return (longint'(MGD_BASE) + longint'(frame)) << 6;
+  endfunction
+
+  function longint unsigned chunk_line(int chunk);
+    return (longint'(MGD_BASE) << 6) + 8 * longint'(chunk);
+  endfunction
+
+  function longint unsigned far_frame_line(int frame);
+    return (longint'(FAR_BASE) + longint'(frame)) << 6;
+  endfunction
+
+  task expect_tiers(int first, int count, int states);
+    ref_expect_tiers(first, count, states);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Promotes
+  // --------------------------------------------------------------------------
+  task test_promote_read();
+    bringup_tiers();
+    set_backpressure(90, 85, 10, 60);
+
+    // single lines, then bursts and WRAPs, with PROMOTE set and a zero threshold
+    for (int i = 0; i < 32; i++) push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 64), 0);
+    wait_idle();
+    for (int i = 32; i < 64; i++)
+      push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 48), 1 + (i % 15));
+    for (int i = 64; i < 80; i++)
+      push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 64), 15, BURST_WRAP);
+    wait_idle();
+    expect_tiers(CompFirst, 80, M_NEAR);
+    read_pages(CompFirst, 80, 63);
+    wait_idle();
+
+    // decompress-only reads leave the page compressed
+    policy_set(0, 0, 6, 64, 64, 256, 2000, 0);
+    for (int i = 80; i < 120; i++) push_read(i % 2, i, longint'(CompFirst + i) * 4096, 63);
+    wait_idle();
+    policy_set(255, 0, 6, 64, 64, 256, 2000, 2);
+    for (int i = 120; i < 160; i++) push_read(i % 2, i, longint'(CompFirst + i) * 4096, 3);
+    wait_idle();
+    expect_tiers(CompFirst + 80, 80, M_COMP);
+    finish_full();
+  endtask
+
+  task test_promote_write();
+    int page;
+    bringup_tiers();
+    set_backpressure(90, 85, 10, 60);
+
+    // full-line, partial and empty strobes to compressed and zero pages
+    for (int i = 0; i < 60; i++) begin
+      page = (i % 3 == 2) ? 12000 + i : CompFirst + i;
+      push_write(i % 2, i, longint'(page) * 4096 + 64 * (i % 64), i % 4, BURST_INCR, 6, 0, i % 3);
+      if (i % 5 == 0) push_read((i + 1) % 2, i, longint'(page) * 4096, 63);
+    end
+    wait_idle();
+
+    // a read starts the promote, writes follow it at growing delays
+    for (int i = 60; i < 100; i++) begin
+      push_read(0, i, longint'(CompFirst + i) * 4096, 7);
+      wait_cycles(i - 60);
+      push_write(1, i, longint'(CompFirst + i) * 4096 + 64 * (i % 8), 0, BURST_INCR, 6, 0, i % 2);
+      push_write(1, i, longint'(CompFirst + i) * 4096 + 64 * 40, 0, BURST_INCR, 6, 0, 1);
+    end
+    wait_idle();
+    read_pages(CompFirst, 100, 63);
+    wait_idle();
+    expect_tiers(CompFirst, 100, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_promote_err();
+    int page;
+    int chunk;
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+
+    // both reads of a chunk fail with no host write: the page stays compressed
+    page  = CompFirst + 3;
+    chunk = ref_table_slot(page, 0);
+    add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+    ref_allow(page, cycle, cycle + 20000);
+    ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+    push_read(0, 1, longint'(page) * 4096, 0);
+    wait_idle();
+    inject_rules.delete();
+    expect_tiers(page, 1, M_COMP);
+
+    // the same after a full-line write was redirected: the page enters ERROR
+    page  = CompFirst + 4;
+    chunk = ref_table_slot(page, 0);
+    add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+    ref_allow_errors(page);
+    ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+    push_write(0, 2, longint'(page) * 4096 + 64 * 5, 0, BURST_INCR, 6, 0, 0);
+    push_read(1, 3, longint'(page) * 4096, 0);
+    wait_idle();
+    inject_rules.delete();
+    push_read(1, 4, longint'(page) * 4096, 0);
+    wait_idle();
+    expect_tiers(page, 1, M_ERROR);
+
+    // a frame write that fails twice
+    page = CompFirst + 5;
+    add_inject(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, DIR_WRITE, 2, 100);
+    ref_allow(page, cycle, cycle + 20000);
+    ref_expect_elog(`HIC_EC_MIG_WR, longint'(page) * 4096, 0, 0, 1);
+    push_read(0, 5, longint'(page) * 4096, 0);
+    wait_idle();
+    inject_rules.delete();
+    expect_tiers(page, 1, M_COMP);
+
+    // a malformed block: zero offset in the first sequence
+    page  = CompFirst + 6;
+    chunk = ref_table_slot(page, 0);
+    begin
+      bit [511:0] line;
+      line = dram_peek(chunk_line(chunk));
+      line[7:0]   = 8'h10;
+      line[15:8]  = 8'h41;
+      line[31:16] = 16'h0000;
+      dram_mem[chunk_line(chunk)] = line;
+    end
+    ref_allow_errors(page);
+    ref_expect_elog(`HIC_EC_MALFORMED, longint'(page) * 4096, 0, 0, 1);
+    push_read(0, 6, longint'(page) * 4096, 0);
+    wait_idle();
+    expect_tiers(page, 1, M_COMP);
+    check_irq();
+    run_cmd("INIT of the malformed and error pages", `HIC_CMD_INIT, page, 1, 0, 1 << CPL_OK, 1, 1);
+    run_cmd("INIT", `HIC_CMD_INIT, CompFirst + 4, 1, 0, 1 << CPL_OK, 1, 1);
+    expect_tiers(page, 1, M_ZERO | M_NEAR);
+    expect_tiers(CompFirst + 4, 1, M_ZERO | M_NEAR);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Demotes
+  // --------------------------------------------------------------------------
+  task test_demote();
+    int near_before;
+    bringup_small(48, CONTENT_CHUNKS, 2, 16, 0, 1'b0);
+    for (int i = 0; i < 16; i++) void'(ref_load_page(48 + i, ST_NEAR, CONTENT_ZERO, 0, -1));
+    for (int i = 0; i < 16; i++) void'(ref_load_page(64 + i, ST_NEAR, CONTENT_RANDOM, 0, -1));
+    ref_load_bitmaps();
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    set_backpressure(95, 90, 10, 50);
+    near_before = ref_pages_in_state(0, 80, ST_NEAR);
+    policy_set(0, 255, 0, 16, 4, 8, 3000, 1);
+    for (int round = 0; round < 12; round++) begin
+      mixed_bursts(40, 0, 80, 30);
+      wait_cycles(1500);
+    end
+    wait_idle();
+    policy_quiet();
+    flush_tables();
+    $display("INFO near pages before %0d, after %0d", near_before, ref_pages_in_state(0, 80, ST_NEAR));
+    if (ref_pages_in_state(0, 48, ST_COMP) == 0)
+      tb_fail("no compressible page was demoted to the compressed tier");
+    if (ref_pages_in_state(48, 16, ST_ZERO) == 0) tb_fail("no all-zero page was demoted to zero");
+    expect_tiers(0, 48, M_NEAR | M_COMP);
+    expect_tiers(48, 16, M_NEAR | M_ZERO);
+    expect_tiers(64, 16, is_f() ? M_NEAR | M_FAR : M_NEAR);
+    finish_full();
+  endtask
+
+  // The outcome of a page whose block is 3,584 or 3,585 bytes depends on the
+  // compressor's own parse, which the specification does not state yet.
+  task test_demote_edge(int length);
+    int state;
+    bringup_small(4, CONTENT_EXACT, length, 0);
+    policy_set(0, 255, 0, 16, 4, 8, 3000, 1);
+    wait_cycles(20000);
+    policy_quiet();
+    flush_tables();
+    state = ref_table_state(0);
+    tb_fail($sformatf({"page with a %0d-byte liblz4 block ended in state %0d, which cannot be ",
+                       "checked: the compressor's parse is not specified (Section 12)"}, length,
+                      state));
+    finish_full();
+  endtask
+
+  task test_write_mid_compress();
+    bit hit;
+    int frame;
+    bringup_small(8, CONTENT_CHUNKS, 2, 0);
+    set_backpressure(100, 100, 30, 60);
+    policy_set(0, 255, 0, 8, 4, 8, 2000, 1);
+    for (int i = 0; i < 8; i++) begin
+      frame = ref_table_slot(i, 0);
+      watch_lines(frame_line(frame), frame_line(frame) + 63, 1'b0, 1'b0);
+      wait_watch($sformatf("demote of page %0d", i), 200000, hit);
+      if (!hit) break;
+      wait_cycles(4 * i);
+      push_write(0, i, longint'(i) * 4096 + 64 * (5 * i), 0, BURST_INCR, 6, 0, i % 2);
+      push_read(1, i, longint'(i) * 4096 + 64 * (5 * i), 0);
+    end
+    wait_idle();
+    policy_quiet();
+    expect_tiers(0, 8, M_NEAR);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Allocation time-out
+  // --------------------------------------------------------------------------
+  task test_alloc_timeout();
+    longint unsigned start;
+    int free_frames;
+    bringup_tiers(3, 1'b0);
+    free_frames = 0;
+    for (int page = NEAR_PAGES; page < HOST_PAGES && ref_free_frames() > 0; page++) begin
+      if (page >= CompFirst && page < CompFirst + CompCount) continue;
+      if (page >= FarFirst && page < FarFirst + FarCount) continue;
+      if (ref_load_page(page, ST_NEAR, page < NEAR_PAGES + 16 ? CONTENT_ZERO : CONTENT_PATTERN, 0,
+                        -1) < 0)
+        break;
+      free_frames++;
+    end
+    ref_load_bitmaps();
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    $display("INFO %0d more near pages fill every frame", free_frames);
+    apb_write(`HIC_REG_ALLOC_TIMEOUT, 500);
+
+    // no frame: held, then SLVERR
+    ref_allow(CompFirst, cycle, cycle + 5000);
+    ref_expect_elog(`HIC_EC_ALLOC_TO, longint'(CompFirst) * 4096 + 64, 1, 2, 1);
+    start = cycle;
+    push_write(0, 1, longint'(CompFirst) * 4096 + 64, 0, BURST_INCR, 6, 0, 0);
+    wait_idle();
+    if (cycle - start < 500)
+      tb_fail($sformatf("write with no free frame answered after %0d cycles, ALLOC_TIMEOUT 500",
+                        cycle - start));
+    expect_tiers(CompFirst, 1, M_COMP);
+
+    // served once a zero page's frame is freed by demotion in time
+    apb_write(`HIC_REG_ALLOC_TIMEOUT, 200000);
+    push_write(1, 2, longint'(CompFirst + 1) * 4096 + 64, 0, BURST_INCR, 6, 0, 0);
+    policy_set(0, 255, 0, 64, 0, 0, 2000, 1);
+    wait_idle();
+    expect_tiers(CompFirst + 1, 1, M_NEAR);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Resize
+  // --------------------------------------------------------------------------
+  task check_pool_limit(int expected);
+    bit [31:0] value;
+    apb_read(`HIC_REG_POOL_LIMIT, value);
+    if (value != expected) tb_fail($sformatf("POOL_LIMIT %0d, expected %0d", value, expected));
+  endtask
+
+  task test_resize_shrink();
+    bringup_prf04();
+    set_backpressure(90, 88, 30, 90);
+    traffic_start(0, 2048, PrfHostPages);
+    mixed_bursts(100, 2048, 2048);
+    run_cmd("RESIZE to 12288", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
+    check_pool_limit(12288);
+    read_pages(2048, 300);
+    run_cmd("RESIZE to 8192", `HIC_CMD_RESIZE, 8192, 0, 0, 1 << CPL_OK);
+    check_pool_limit(8192);
+    traffic_stop();
+    ref_expect_no_chunks(8192, PrfChunks);
+    finish_full();
+  endtask
+
+  task test_resize_grow();
+    bringup_prf04();
+    set_backpressure(90, 88, 30, 90);
+    traffic_start(0, 2048, PrfHostPages);
+    for (int i = 0; i < 16; i++) begin
+      push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 7);
+      push_write((i + 1) % 2, i, longint'(2048 + 3 * i + 2) * 4096 + 64 * 9, 0, BURST_INCR, 6, 0, 0);
+    end
+    run_cmd("RESIZE to 20480", `HIC_CMD_RESIZE, 20480, 0, 0, 1 << CPL_OK);
+    check_pool_limit(20480);
+    run_cmd("RESIZE to 24576", `HIC_CMD_RESIZE, 24576, 0, 0, 1 << CPL_OK);
+    check_pool_limit(24576);
+    traffic_stop();
+    finish_full();
+  endtask
+
+  task test_resize_fail();
+    int page;
+    int chunk;
+    int status;
+    int count;
+    bit [31:0] value;
+    bringup_prf04();
+    set_backpressure(100, 100, 20, 40);
+
+    // an evacuate whose reads fail twice
+    page = -1;
+    for (int p = 2048; p < PrfHostPages && page < 0; p++)
+      if (ref_table_state(p) == ST_COMP && ref_table_slot(p, 0) >= 12288) page = p;
+    chunk = ref_table_slot(page, 0);
+    add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, -1, 100);
+    ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+    run_cmd("RESIZE to 12288 with a failing evacuate", `HIC_CMD_RESIZE, 12288, 0, 0,
+            1 << CPL_ERROR);
+    check_pool_limit(PrfLimit);
+    apb_read(`HIC_REG_STATUS, value);
+    if (!value[6]) tb_fail("STATUS.GAP clear after a failed RESIZE");
+    inject_rules.delete();
+    run_cmd("RESIZE to 12288 again", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
+    check_pool_limit(12288);
+    apb_read(`HIC_REG_STATUS, value);
+
+    // no room below the new limit
+    run_cmd_status("RESIZE to 4096 with no room", `HIC_CMD_RESIZE, 4096, 0, 0, 1 << CPL_NO_SPACE,
+                   status, count);
+    check_pool_limit(12288);
+    apb_read(`HIC_REG_STATUS, value);
+    run_cmd("RESIZE back to 16384", `HIC_CMD_RESIZE, 16384, 0, 0, 1 << CPL_OK);
+    check_pool_limit(16384);
+    apb_read(`HIC_REG_STATUS, value);
+
+    // invalid limits
+    run_cmd("RESIZE to 5000", `HIC_CMD_RESIZE, 5000, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("RESIZE past MGD_CHUNKS", `HIC_CMD_RESIZE, PrfChunks + 4096, 0, 0,
+            1 << CPL_BAD_COMMAND, 0, 0);
+    finish_full();
+  endtask
+
+  task test_shrink_mid_alloc();
+    bringup_small(400, CONTENT_CHUNKS, 1, 64);
+    set_backpressure(95, 90, 10, 60);
+    policy_set(0, 255, 0, 400, 4, 8, 2000, 1);
+    mixed_bursts(100, 0, 400);
+    run_cmd("RESIZE to 12288 during demotion", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
+    run_cmd("RESIZE to 8192 during demotion", `HIC_CMD_RESIZE, 8192, 0, 0, 1 << CPL_OK);
+    ref_expect_no_chunks(8192, MGD_CHUNKS);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Range disable and compact
+  // --------------------------------------------------------------------------
+  task test_range_disable();
+    int comp;
+    int status;
+    int count;
+    bringup_tiers();
+    set_backpressure(90, 88, 10, 60);
+    comp = ref_pages_in_state(CompFirst, 64, ST_COMP);
+    traffic_start(300, 512, HOST_PAGES);
+    run_cmd("RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, CompFirst, 64, 0, 1 << CPL_OK, comp, comp);
+    traffic_stop();
+    expect_tiers(CompFirst, 64, M_NEAR | M_ZERO);
+
+    // a demote into the range aborts, reads there do not promote others
+    policy_set(0, 255, 0, 64, 4, 8, 2000, 3);
+    read_pages(CompFirst, 64, 7);
+    wait_cycles(10000);
+
+    // four ranges at most, ENABLE needs an exact match
+    run_cmd("RANGE_DISABLE 2", `HIC_CMD_RANGE_DISABLE, 100, 4, 0, 1 << CPL_OK);
+    run_cmd("RANGE_DISABLE 3", `HIC_CMD_RANGE_DISABLE, 200, 4, 0, 1 << CPL_OK);
+    run_cmd("RANGE_DISABLE 4", `HIC_CMD_RANGE_DISABLE, 300, 4, 0, 1 << CPL_OK);
+    run_cmd("RANGE_DISABLE 5", `HIC_CMD_RANGE_DISABLE, 400, 4, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("RANGE_ENABLE no match", `HIC_CMD_RANGE_ENABLE, 100, 5, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 100, 4, 0, 1 << CPL_OK, 0, 0);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 200, 4, 0, 1 << CPL_OK, 0, 0);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 300, 4, 0, 1 << CPL_OK, 0, 0);
+    run_cmd("RANGE_DISABLE past HOST_PAGES", `HIC_CMD_RANGE_DISABLE, HOST_PAGES - 2, 4, 0,
+            1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("RANGE_DISABLE of no page", `HIC_CMD_RANGE_DISABLE, 10, 0, 0, 1 << CPL_BAD_COMMAND, 0,
+            0);
+
+    // the frame reserve: no frame may be taken, so the walker gives up
+    policy_set(0, 0, 6, 64, 1 << 27, 1 << 27, 500, 0);
+    run_cmd_status("RANGE_DISABLE under the reserve", `HIC_CMD_RANGE_DISABLE, CompFirst + 64, 64, 0,
+                   1 << CPL_NO_SPACE, status, count);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, CompFirst + 64, 64, 0, 1 << CPL_OK, 0, 0);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, CompFirst, 64, 0, 1 << CPL_OK, 0, 0);
+    finish_full();
+  endtask
+
+  task test_compact();
+    int moved;
+    bringup_prf04();
+    set_backpressure(90, 88, 10, 60);
+    wait_status_idle();
+    moved = ref_pages_with_chunks(0, 4096);
+    traffic_start(0, 2048, PrfHostPages);
+    run_cmd("COMPACT of chunks 0 to 4095", `HIC_CMD_COMPACT, 0, 4096, 0, 1 << CPL_OK, moved, moved);
+    ref_expect_no_chunks(0, 4096);
+    run_cmd("COMPACT of the whole pool", `HIC_CMD_COMPACT, 0, PrfLimit, 0, 1 << CPL_NO_SPACE);
+    run_cmd("COMPACT past the limit", `HIC_CMD_COMPACT, PrfLimit - 8, 16, 0, 1 << CPL_BAD_COMMAND,
+            0, 0);
+    traffic_stop();
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // INIT, FLUSH and the queues
+  // --------------------------------------------------------------------------
+  task test_init_flush();
+    bringup_tiers();
+    set_backpressure(100, 100, 10, 40);
+    mixed_bursts(200, 300, 16, 70);
+    wait_idle();
+    run_cmd("INIT of 16 near pages", `HIC_CMD_INIT, 300, 16, 0, 1 << CPL_OK, 16, 16);
+    run_cmd("INIT of compressed pages", `HIC_CMD_INIT, CompFirst, 8, 0, 1 << CPL_OK, 8, 8);
+    run_cmd("INIT of an error page", `HIC_CMD_INIT, PG_ERROR, 1, 0, 1 << CPL_OK, 1, 1);
+    expect_tiers(300, 16, M_ZERO);
+    expect_tiers(CompFirst, 8, M_ZERO);
+    read_pages(300, 16, 63);
+    read_pages(CompFirst, 8, 63);
+    push_read(0, 1, longint'(PG_ERROR) * 4096, 0);
+    wait_idle();
+    run_cmd("INIT of no page", `HIC_CMD_INIT, 5, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("INIT past HOST_PAGES", `HIC_CMD_INIT, HOST_PAGES - 1, 2, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("INIT clearing the bitmaps over part", `HIC_CMD_INIT, 0, 16, 1, 1 << CPL_BAD_COMMAND, 0,
+            0);
+    flush_tables();
+
+    // everything zero, both bitmaps clear
+    run_cmd("INIT of every page with the clear", `HIC_CMD_INIT, 0, HOST_PAGES, 1, 1 << CPL_OK,
+            HOST_PAGES, HOST_PAGES);
+    expect_tiers(0, HOST_PAGES, M_ZERO);
+    read_pages(0, 64, 3);
+    finish_full();
+  endtask
+
+  task test_commands();
+    bit [31:0] value;
+    int status;
+    int count;
+    bringup_tiers();
+
+    // CMD_DATA keeps its values, a push with no strobe does nothing
+    apb_write(`HIC_REG_CMD_DATA0, 32'h0000_5A08);
+    apb_write(`HIC_REG_CMD_DATA1, 32'h1234_5678);
+    apb_write_strb(`HIC_REG_CMD_PUSH, 32'h1, 4'h0);
+    for (int i = 0; i < 4; i++) apb_read(12'(`HIC_REG_CMD_DATA0 + 4 * i), value);
+    apb_read(`HIC_REG_CMD_STATUS, value);
+    apb_read(`HIC_REG_CPL_STATUS, value);
+
+    // invalid opcodes and arguments
+    run_cmd("opcode 0", 8'h00, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("opcode 9", 8'h09, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("opcode FF", 8'hFF, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    run_cmd("FAR_ONLINE", `HIC_CMD_FAR_ONLINE, 0, 0, 0, is_f() ? 1 << CPL_OK : 1 << CPL_BAD_COMMAND,
+            0, 0);
+    run_cmd("RANGE_ENABLE of no range", `HIC_CMD_RANGE_ENABLE, 7, 7, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+
+    // a full completion queue holds the next command back, then the command
+    // queue fills and drops the push
+    for (int i = 0; i < 20; i++) begin
+      apb_write(`HIC_REG_CMD_DATA0, {16'h0, 8'(i), 8'h08});
+      ref_cmd_expect(1 << CPL_OK, 0, -1);
+      apb_write(`HIC_REG_CMD_PUSH, 32'h1);
+    end
+    wait_cycles(20000);
+    apb_read(`HIC_REG_CPL_STATUS, value);
+    if (value[3:0] != 8) tb_fail($sformatf("CPL_STATUS %08x with 20 FLUSH pushed, expected 8", value));
+    apb_read(`HIC_REG_CMD_STATUS, value);
+    if (value[3:0] != 8) tb_fail($sformatf("CMD_STATUS %08x with 20 FLUSH pushed, expected 8 waiting",
+                                           value));
+    check_irq();
+    for (int i = 0; i < 17; i++) wait_cpl("queued FLUSH", 50000, status, count);
+    apb_read(`HIC_REG_CPL_STATUS, value);
+    apb_read(`HIC_REG_CPL_DATA0, value);
+    apb_write(`HIC_REG_CPL_POP, 32'h1);
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h1);
+    check_irq();
+    finish_full();
+  endtask
+
+  task test_pinned_command();
+    int base;
+    int page;
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+    base = 1300;
+    for (int k = 0; k < 8; k++) begin
+      page = base + 512 * k;
+      set_entry(page, ST_NEAR, int'(near_frame(page)), 9 + k);
+      add_inject(tt_line(page), tt_line(page), DIR_WRITE, -1, 100);
+      push_read(k % 2, k, longint'(page) * 4096, 0);
+    end
+    wait_idle();
+    wait_cycles(3000);
+    run_cmd("INIT in a pinned set", `HIC_CMD_INIT, base + 512 * 9, 1, 0, 1 << CPL_ERROR, 0, 1);
+    run_cmd("RANGE_DISABLE over a pinned set", `HIC_CMD_RANGE_DISABLE, base + 512 * 10, 1, 0,
+            1 << CPL_ERROR);
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, base + 512 * 10, 1, 0, 1 << CPL_OK, 0, 0);
+    run_cmd("FLUSH with pinned ways", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_ERROR);
+    inject_rules.delete();
+    wait_cycles(3000);
+    for (int k = 0; k < 8; k++)
+      run_cmd("INIT of a pinned page", `HIC_CMD_INIT, base + 512 * k, 1, 0, 1 << CPL_OK, 1, 1);
+    push_read(0, 1, longint'(base + 512 * 9) * 4096, 0);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Metadata evictions during migrations
+  // --------------------------------------------------------------------------
+  task test_meta_evict_mig();
+    int page;
+    int other;
+    bringup_tiers();
+    set_backpressure(100, 100, 30, 60);
+
+    // promote while the set is flooded with misses
+    for (int i = 0; i < 8; i++) begin
+      page = CompFirst + i;
+      push_read(0, i, longint'(page) * 4096, 3);
+      for (int k = 1; k <= 12; k++)
+        push_read(1, 16 + k, longint'((page + 512 * k) % NEAR_PAGES) * 4096, 0);
+    end
+    wait_idle();
+    expect_tiers(CompFirst, 8, M_NEAR);
+
+    // two failed write-backs of a page just promoted, then its chunks reused
+    page = CompFirst + 20;
+    add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
+    ref_allow_errors(page);
+    push_write(0, 40, longint'(page) * 4096 + 64, 0, BURST_INCR, 6, 0, 0);
+    wait_idle();
+    for (int k = 1; k <= 10; k++) push_read(k % 2, k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
+    wait_idle();
+    wait_cycles(3000);
+    push_read(0, 41, longint'(page) * 4096, 0);
+    other = CompFirst + 21;
+    push_write(1, 42, longint'(other) * 4096, 3, BURST_INCR, 6, 0, 0);
+    wait_idle();
+    read_pages(other, 1, 63);
+    wait_idle();
+    expect_tiers(page, 1, M_ERROR);
+    run_cmd("INIT of the pinned page", `HIC_CMD_INIT, page, 1, 0, 1 << CPL_OK, 1, 1);
+    finish_full();
+  endtask
+
+  task test_meta_evict_mid_mig();
+    bit hit;
+    int page;
+    int chunk;
+    bringup_tiers();
+    set_backpressure(100, 100, 60, 120);
+    for (int i = 0; i < 8; i++) begin
+      page  = CompFirst + 30 + i;
+      chunk = ref_table_slot(page, 0);
+      watch_lines(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b1);
+      push_read(0, i, longint'(page) * 4096, 0);
+      wait_watch("promote copy", 20000, hit);
+      for (int k = 1; k <= 12; k++)
+        push_read(k % 2, 16 + k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
+      push_write(1, 60 + i, longint'(page) * 4096 + 64 * 33, 0, BURST_INCR, 6, 0, 1);
+      wait_idle();
+    end
+    expect_tiers(CompFirst + 30, 8, M_NEAR);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Policy and interrupts
+  // --------------------------------------------------------------------------
+  task test_policy();
+    bit [31:0] value;
+    bit [31:0] epoch_a;
+    bringup_tiers();
+
+    // shadow writes with no commit change nothing active
+    apb_write(`HIC_REG_PROMOTE_TH, 32'hFFFF_FF12);
+    apb_write(`HIC_REG_SAMPLE_RATE, 32'hFFFF_FFF3);
+    apb_write(`HIC_REG_EPOCH_CYCLES, 10);
+    for (int i = 0; i < 8; i++) apb_read(12'(`HIC_REG_PROMOTE_TH + 4 * i), value);
+    for (int i = 0; i < 8; i++) apb_read(12'(`HIC_REG_ACTIVE_BASE + 4 * i), value);
+    apb_read(`HIC_REG_EPOCH, epoch_a);
+
+    // commit: the copy happens at the next tick, EPOCH_CYCLES below 64 acts as 64
+    policy_set(0, 0, 0, 64, 64, 256, 10, 2);
+    apb_read(`HIC_REG_EPOCH, epoch_a);
+    wait_cycles(640);
+    apb_read(`HIC_REG_EPOCH, value);
+    if (value - epoch_a < 9 || value - epoch_a > 11)
+      tb_fail($sformatf("EPOCH went from %0d to %0d in 640 cycles at 64 a tick", epoch_a, value));
+    check_irq();
+
+    // PROMOTE off, then a threshold no page reaches, then PROMOTE on
+    policy_set(0, 0, 0, 64, 64, 256, 200, 0);
+    read_pages(CompFirst, 16, 7);
+    wait_idle();
+    expect_tiers(CompFirst, 16, M_COMP);
+    policy_set(255, 0, 0, 64, 64, 256, 200, 2);
+    read_pages(CompFirst + 16, 16, 7);
+    wait_idle();
+    expect_tiers(CompFirst + 16, 16, M_COMP);
+    policy_set(0, 0, 0, 64, 64, 256, 200, 2);
+    read_pages(CompFirst + 32, 16, 7);
+    wait_idle();
+    expect_tiers(CompFirst + 32, 16, M_NEAR);
+
+    // DEMOTE: cold near pages leave the near tier
+    policy_set(0, 255, 0, 64, 64, 256, 500, 1);
+    wait_cycles(20000);
+    policy_quiet();
+    flush_tables();
+    if (ref_pages_in_state(0, NEAR_PAGES, ST_NEAR) >= NEAR_PAGES - 20)
+      tb_fail("DEMOTE set with a threshold of 255 and no near page left the near tier");
+    if (is_f()) begin
+      policy_set(0, 0, 0, 64, 64, 256, 500, 8);
+      wait_cycles(20000);
+      policy_quiet();
+      flush_tables();
+      if (ref_pages_in_state(FarFirst, FarCount, ST_FAR) == FarCount)
+        tb_fail("FAR_PROMOTE set with a threshold of 0 and no far page was promoted");
+    end
+    finish_full();
+  endtask
+
+  task test_irq();
+    bit [31:0] value;
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'hF);
+    check_irq();
+
+    // CMD_DONE
+    run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+    check_irq();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h1);
+    check_irq();
+
+    // ERROR from a failed fill
+    add_inject(tt_line(2000), tt_line(2000), DIR_READ, 1, 100);
+    push_read(0, 1, longint'(2000) * 4096, 0);
+    wait_idle();
+    check_irq();
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h0);
+    check_irq();
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
+    check_irq();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h2);
+    check_irq();
+
+    // ELOG_OVF
+    for (int i = 0; i < 20; i++) begin
+      push_read(0, i, longint'(HOST_PAGES + i) * 4096, 0);
+      wait_idle();
+    end
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h4);
+    begin
+      int count;
+      bit overflow;
+      int dropped;
+      check_elog(count, overflow, dropped);
+    end
+    check_irq();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h4);
+    check_irq();
+
+    // POLICY
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h8);
+    policy_set(0, 0, 6, 64, 64, 256, 1000, 2);
+    check_irq();
+    apb_write_strb(`HIC_REG_IRQ_STATUS, 32'h8, 4'h0);
+    check_irq();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    check_irq();
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Far tier
+  // --------------------------------------------------------------------------
+  task test_far_access();
+    int page;
+    bringup_tiers();
+    set_backpressure(90, 90, 10, 60);
+    far_lat_min = 20;
+    far_lat_max = 120;
+    far_ready_pct = 80;
+    if (!is_f()) begin
+      // variant N answers a far entry as an error page (HIC-MEM-10)
+      for (int i = 0; i < 4; i++) begin
+        push_read(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 1);
+        push_write(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+      end
+      finish_full();
+      return;
+    end
+    for (int i = 0; i < 300; i++) begin
+      wait_queue_room(8);
+      page = FarFirst + $urandom_range(15);
+      random_burst($urandom_range(1), $urandom_range(1), page, 31, 8);
+    end
+    wait_idle();
+
+    // far error responses on demand reads and writes
+    page = FarFirst + 20;
+    far_inject_rules.delete();
+    begin
+      inject_t rule;
+      rule.lo = far_frame_line(ref_table_slot(page, 0));
+      rule.hi = rule.lo + 63;
+      rule.dir = DIR_BOTH;
+      rule.count = 6;
+      rule.pct = 50;
+      far_inject_rules.push_back(rule);
+    end
+    for (int i = 0; i < 30; i++) random_burst($urandom_range(1), $urandom_range(1), page, 31, 4);
+    wait_idle();
+    far_inject_rules.delete();
+    read_pages(FarFirst, 32, 63);
+    expect_tiers(FarFirst, 16, M_FAR);
+    finish_full();
+  endtask
+
+  task test_far_drain();
+    bit [31:0] value;
+    int far_before;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_tiers(3, 1'b0);
+    for (int i = 0; i < 8; i++) void'(ref_load_page(8000 + i, ST_NEAR, CONTENT_RANDOM, 0, -1));
+    ref_load_bitmaps();
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    set_backpressure(90, 90, 10, 60);
+    apb_read(`HIC_REG_STATUS, value);
+
+    // incompressible cold pages are being demoted to far as the drain starts
+    policy_set(0, 255, 0, 64, 4, 8, 1000, 5);
+    far_before = ref_pages_in_state(0, HOST_PAGES, ST_FAR);
+    traffic_start(300, 256, HOST_PAGES);
+    run_cmd("FAR_DRAIN", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK, far_before, HOST_PAGES);
+    apb_read(`HIC_REG_STATUS, value);
+    traffic_stop();
+    expect_tiers(0, HOST_PAGES, M_ZERO | M_NEAR | M_COMP | M_ERROR);
+    run_cmd("FAR_DRAIN of an offline tier", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK, 0, 0);
+    read_pages(FarFirst, 16, 63);
+    wait_idle();
+    policy_quiet();
+    flush_tables();
+    run_cmd("FAR_ONLINE", `HIC_CMD_FAR_ONLINE, 0, 0, 0, 1 << CPL_OK, 0, 0);
+    apb_read(`HIC_REG_STATUS, value);
+    run_cmd("FAR_ONLINE when online", `HIC_CMD_FAR_ONLINE, 0, 0, 0, 1 << CPL_OK, 0, 0);
+    finish_full();
+  endtask
+
+  task test_far_err_drain();
+    bit [31:0] value;
+    int page;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_tiers();
+    set_backpressure(90, 90, 10, 60);
+    page = FarFirst + 7;
+    begin
+      inject_t rule;
+      rule.lo = far_frame_line(ref_table_slot(page, 0));
+      rule.hi = rule.lo + 63;
+      rule.dir = DIR_READ;
+      rule.count = -1;
+      rule.pct = 100;
+      far_inject_rules.push_back(rule);
+    end
+    ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 1);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
+    run_cmd("FAR_DRAIN with a failing far page", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_ERROR);
+    apb_read(`HIC_REG_STATUS, value);
+    if (value[5:4] != 1) tb_fail($sformatf("STATUS.FAR %0d after a failed drain, expected online",
+                                           value[5:4]));
+    check_irq();
+    far_inject_rules.delete();
+    expect_tiers(page, 1, M_FAR);
+    read_pages(page, 1, 63);
+    wait_idle();
+    run_cmd("FAR_DRAIN again", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reconfiguration bound (HIC-PRF-04)
+  // --------------------------------------------------------------------------
+  task bound_run(string what, int op, int arg0, int arg1);
+    max_burst_read_wait = 0;
+    max_write_wait = 0;
+    wait_measure = 1'b1;
+    run_cmd(what, op, arg0, arg1, 0, 1 << CPL_OK);
+    wait_measure = 1'b0;
+    $display("INFO %s: largest read wait %0d, write wait %0d cycles", what, max_burst_read_wait,
+             max_write_wait);
+  endtask
+
+  task test_reconfig_bound();
+    longint unsigned worst;
+    bringup_prf04();
+    set_backpressure(100, 88, 30, 90);
+    traffic_start(0, 2048, PrfHostPages);
+    wait_cycles(2000);
+    worst = 0;
+    bound_run("RESIZE 16384 to 12288", `HIC_CMD_RESIZE, 12288, 0);
+    worst = max_burst_read_wait > max_write_wait ? max_burst_read_wait : max_write_wait;
+    bound_run("RANGE_DISABLE 2048 to 3071", `HIC_CMD_RANGE_DISABLE, 2048, 1024);
+    if (max_burst_read_wait > worst) worst = max_burst_read_wait;
+    if (max_write_wait > worst) worst = max_write_wait;
+    if (is_f()) begin
+      bound_run("FAR_DRAIN", `HIC_CMD_FAR_DRAIN, 0, 0);
+      if (max_burst_read_wait > worst) worst = max_burst_read_wait;
+      if (max_write_wait > worst) worst = max_write_wait;
+    end
+    $display("MEASURE max_wait=%0d", worst);
+    if (worst > BoundCycles)
+      tb_fail($sformatf("a host request waited %0d cycles during reconfiguration, bound %0d", worst,
+                        BoundCycles));
+    traffic_stop();
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random mixes and resets
+  // --------------------------------------------------------------------------
+  task random_commands(int rounds);
+    int choice;
+    int status;
+    int count;
+    int limit;
+    limit = PrfLimit;
+    for (int round = 0; round < rounds; round++) begin
+      mixed_bursts(150, 0, PrfHostPages, 40);
+      choice = $urandom_range(4);
+      case (choice)
+        0: begin
+          limit = (limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
+          run_cmd_status("random RESIZE", `HIC_CMD_RESIZE, limit, 0, 0,
+                         (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
+          if (status != CPL_OK) limit = PrfLimit + 1;
+        end
+        1: begin
+          run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + 64 * round, 64, 0,
+                  (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+          run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + 64 * round, 64, 0,
+                  1 << CPL_OK, 0, 0);
+        end
+        2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, 4096, 0,
+                   (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+        default: run_cmd("random FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+      endcase
+      if (limit > PrfLimit) break;
+    end
+  endtask
+
+  task test_random_mig();
+    bit hit;
+    bringup_prf04();
+    set_backpressure(85, 85, 5, 120);
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+    random_commands(6);
+
+    // reset while a migration is copying, an access in the first cycle after
+    watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
+    mixed_bursts(100, 2048, 2048, 50);
+    wait_watch("background migration", 200000, hit);
+    reset_block(5 + $urandom_range(10), 1'b1);
+    wait_idle();
+    epoch_now = 1000000;
+    policy_en_now = 2;
+    bringup_prf04();
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+    random_commands(4);
+    finish_full();
+  endtask
+
+  task test_reset_mid_mig();
+    bit hit;
+    bringup_tiers();
+    set_backpressure(90, 90, 20, 80);
+    for (int round = 0; round < 2; round++) begin
+      watch_lines(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b1);
+      read_pages(CompFirst + 40 * round, 40, 15);
+      wait_watch("promote copy", 50000, hit);
+      reset_block(5 + $urandom_range(10), 1'b1);
+      wait_idle();
+      bringup_tiers();
+    end
+    read_pages(CompFirst, 80, 63);
+    finish_full();
+  endtask
+
+  task test_reset_mid_drain();
+    bit hit;
+    bringup_prf04();
+    set_backpressure(90, 90, 20, 80);
+    traffic_start(0, 2048, PrfHostPages);
+    if (is_f()) begin
+      watch_lines(far_frame_line(0), far_frame_line(PrfFarFrames) - 1, 1'b1, 1'b0);
+      cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK);
+    end else begin
+      watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
+      cmd_push(`HIC_CMD_RANGE_DISABLE, 1, 2048, 2048, 0, 1 << CPL_OK);
+    end
+    wait_watch("drain or walk", 100000, hit);
+    wait_cycles(200);
+    traffic_on = 1'b0;
+    reset_block(5 + $urandom_range(10), 1'b1);
+    wait_idle();
+    epoch_now = 1000000;
+    policy_en_now = 2;
+    bringup_prf04();
+    mixed_bursts(300, 0, PrfHostPages, 40);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Protocol model counterexamples (Hualpen-IMC Protocol Models, Section 10)
+  // --------------------------------------------------------------------------
+  task test_lock_burst_comp_promote();
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+    for (int i = 0; i < 32; i++) begin
+      push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 60), 1);
+      push_read((i + 1) % 2, 64 + i, longint'(CompFirst + i) * 4096 + 64 * 62, 1);
+    end
+    wait_idle();
+    expect_tiers(CompFirst, 32, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_lock_write_behind_commit();
+    bringup_tiers();
+    set_backpressure(100, 100, 40, 40);
+    for (int d = 0; d < 48; d++) begin
+      push_read(0, d, longint'(CompFirst + d) * 4096, 0);
+      wait_cycles(20 + 4 * d);
+      push_write(1, d, longint'(CompFirst + d) * 4096 + 64 * (d % 64), 0, BURST_INCR, 6, 0, d % 2);
+    end
+    wait_idle();
+    read_pages(CompFirst, 48, 63);
+    expect_tiers(CompFirst, 48, M_NEAR);
+    finish_full();
+  endtask
+
+  // Writes land at growing delays after the first migration write of a
+  // demote, so some fall just behind its commit.
+  task demote_sweep(string what, int pages, bit read_too, int spacing);
+    bit hit;
+    int frame;
+    for (int i = 0; i < pages; i++) begin
+      frame = ref_table_slot(i, 0);
+      watch_lines(frame_line(frame), frame_line(frame) + 63, 1'b0, 1'b0);
+      wait_watch($sformatf("%s of page %0d", what, i), 200000, hit);
+      if (!hit) return;
+      wait_cycles(spacing * i);
+      push_write(0, i, longint'(i) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6, 0, 0);
+      if (read_too) push_read(1, i, longint'(i) * 4096 + 64 * ((i + 1) % 64), 0);
+    end
+    wait_idle();
+  endtask
+
+  task test_lock_write_behind_demote();
+    bringup_small(16, CONTENT_CHUNKS, 1, 0);
+    set_backpressure(100, 100, 30, 30);
+    policy_set(0, 255, 0, 16, 4, 8, 2000, 1);
+    demote_sweep("demote", 16, 1'b0, 6);
+    policy_quiet();
+    finish_full();
+  endtask
+
+  task test_lock_heat_behind_commit();
+    bringup_tiers();
+    set_backpressure(100, 100, 30, 30);
+    policy_set(0, 0, 0, 64, 64, 256, 1000, 2);
+    for (int d = 0; d < 32; d++) begin
+      push_read(0, d, longint'(CompFirst + d) * 4096, 0);
+      wait_cycles(30 + 3 * d);
+      push_read(1, d, longint'(CompFirst + d) * 4096 + 64, 0);
+    end
+    wait_idle();
+    expect_tiers(CompFirst, 32, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_lock_fill_match();
+    bringup_tiers();
+    set_backpressure(100, 100, 40, 40);
+    for (int d = 0; d < 64; d++) begin
+      push_read(0, d, longint'(400 + 2 * d) * 4096, 0);
+      wait_cycles(30 + d / 2);
+      if (d % 2) push_write(1, d, longint'(400 + 2 * d) * 4096 + 64, 0);
+      else push_read(1, d, longint'(400 + 2 * d + 1) * 4096, 0);
+      wait_idle();
+    end
+    finish_full();
+  endtask
+
+  task test_lock_fill_waiter_evicted();
+    int page;
+    bringup_tiers();
+    set_backpressure(100, 100, 60, 60);
+    for (int i = 0; i < 16; i++) begin
+      page = 700 + i;
+      push_read(0, i, longint'(page) * 4096, 3);
+      push_write(0, 32 + i, longint'(page) * 4096 + 64 * 8, 0);
+      for (int k = 1; k <= 14; k++) push_read(1, k, longint'(page + 512 * k) * 4096, 0);
+      push_read(0, 48 + i, longint'(page) * 4096 + 64 * 8, 0);
+      wait_idle();
+    end
+    finish_full();
+  endtask
+
+  task test_lock_write_before_demote();
+    bringup_small(20, CONTENT_CHUNKS, 1, 0);
+    set_backpressure(100, 100, 30, 30);
+    policy_set(0, 255, 0, 20, 4, 8, 2000, 1);
+    demote_sweep("demote", 20, 1'b1, 1);
+    policy_quiet();
+    finish_full();
+  endtask
+
+  // Near pages in the frames a pool grow hands over are frame compacted,
+  // the copy migration of variant N. Writes hit them while they are copied.
+  task compact_copy_writes(int pages, int spacing, int rounds);
+    program_geometry_with(4096, MGD_CHUNKS, 16384, FAR_FRAMES);
+    for (int i = 0; i < pages; i++) void'(ref_load_page(i, ST_NEAR, CONTENT_CHUNKS, 2, 2048 + i));
+    ref_load_bitmaps();
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    set_backpressure(100, 100, 30, 30);
+    cmd_push(`HIC_CMD_RESIZE, 1, 20480, 0, 0, 1 << CPL_OK);
+    for (int i = 0; i < rounds; i++) begin
+      wait_queue_room(2);
+      push_write(i % 2, i % 16, longint'(i % pages) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6, 0,
+                 i % 2);
+      wait_cycles(spacing);
+    end
+    begin
+      int status;
+      int count;
+      wait_cpl("RESIZE with frame compacts", CmdLimit, status, count);
+    end
+    expect_tiers(0, pages, M_NEAR);
+  endtask
+
+  task test_lock_write_before_copy();
+    bit hit;
+    if (!is_f()) begin
+      compact_copy_writes(8, 1, 3000);
+      finish_full();
+      return;
+    end
+    bringup_small(10, CONTENT_RANDOM, 0, 0, 10);
+    set_backpressure(100, 100, 30, 30);
+    far_lat_min = 30;
+    far_lat_max = 30;
+    policy_set(0, 255, 0, 10, 4, 8, 2000, 5);
+    for (int i = 0; i < 10; i++) begin
+      watch_lines(far_frame_line(0), far_frame_line(FAR_FRAMES) - 1, 1'b1, 1'b1);
+      wait_watch("demote to far", 200000, hit);
+      if (!hit) break;
+      wait_cycles(i);
+      for (int p = 0; p < 10; p++) push_write(p % 2, p, longint'(p) * 4096 + 64 * i, 0);
+    end
+    wait_idle();
+    policy_set(0, 0, 0, 64, 4, 8, 2000, 8);
+    for (int i = 0; i < 10; i++) begin
+      watch_lines(far_frame_line(0), far_frame_line(FAR_FRAMES) - 1, 1'b1, 1'b0);
+      wait_watch("promote from far", 200000, hit);
+      if (!hit) break;
+      wait_cycles(i);
+      for (int p = 0; p < 10; p++) push_write(p % 2, p, longint'(2000 + p) * 4096 + 64 * i, 0);
+    end
+    wait_idle();
+    finish_full();
+  endtask
+
+  task test_lock_write_before_lock();
+    bringup_small(16, CONTENT_CHUNKS, 1, 0);
+    set_backpressure(100, 100, 200, 300);
+    policy_set(0, 255, 0, 16, 4, 8, 1000, 1);
+    for (int i = 0; i < 400; i++) begin
+      wait_queue_room(4);
+      push_write(i % 2, i % 16, longint'(i % 16) * 4096 + 64 * (i % 64), 0);
+      wait_cycles(5);
+    end
+    wait_idle();
+    policy_quiet();
+    finish_full();
+  endtask
+
+  task test_lock_read_before_free();
+    bringup_small(16, CONTENT_CHUNKS, 1, 0);
+    set_backpressure(100, 100, 150, 350);
+    policy_set(0, 255, 0, 16, 4, 8, 1000, 1);
+    for (int i = 0; i < 400; i++) begin
+      wait_queue_room(6);
+      push_read(i % 2, i % 32, longint'(i % 16) * 4096 + 64 * (i % 64), 0);
+      if (i % 7 == 0) push_write((i + 1) % 2, i % 32, longint'(16 + i % 8) * 4096, 0);
+      wait_cycles(3);
+    end
+    wait_idle();
+    policy_quiet();
+    finish_full();
+  endtask
+
+  task test_lock_recopy_bound();
+    bit hit;
+    longint unsigned start;
+    if (!is_f()) begin
+      compact_copy_writes(1, 0, 20000);
+      finish_full();
+      return;
+    end
+    bringup_small(0, CONTENT_CHUNKS, 0, 0, 1);
+    set_backpressure(100, 100, 10, 10);
+    policy_set(0, 0, 0, 64, 4, 8, 1000, 8);
+    watch_lines(far_frame_line(0), far_frame_line(FAR_FRAMES) - 1, 1'b1, 1'b0);
+    start = cycle;
+    for (int i = 0; i < 20000 && ref_table_state(2000) == ST_FAR; i++) begin
+      wait_queue_room(2);
+      push_write(i % 2, i % 8, longint'(2000) * 4096 + 64 * 17, 0, BURST_INCR, 6, 0, 0);
+      @(tick);
+    end
+    wait_idle();
+    policy_quiet();
+    flush_tables();
+    $display("INFO page 2000 in state %0d after %0d cycles of writes", ref_table_state(2000),
+             cycle - start);
+    expect_tiers(2000, 1, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_lock_promote_partial_write();
+    bringup_tiers();
+    set_backpressure(100, 100, 60, 60);
+    for (int i = 0; i < 32; i++) begin
+      push_read(0, i, longint'(CompFirst + i) * 4096, 0);
+      wait_cycles(i);
+      begin
+        host_req_t r;
+        host_beat_t b;
+        r.id = 8'(64 + i);
+        r.addr = 40'(longint'(CompFirst + i) * 4096 + 64 * (40 + i % 20));
+        r.len = 0;
+        r.size = 3'd6;
+        r.burst = BURST_INCR;
+        r.lock = 1'b0;
+        r.gap = 0;
+        aw_q1.push_back(r);
+        b.data = random_line();
+        b.strb = (i % 2) ? 64'h0000_0000_FFFF_FFFF : 64'hFFFF_FFFF_0000_0000;
+        b.last = 1'b1;
+        w_q1.push_back(b);
+      end
+    end
+    wait_idle();
+    read_pages(CompFirst, 32, 63);
+    expect_tiers(CompFirst, 32, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_lock_promote_err_after_write();
+    int page;
+    int chunk;
+    bringup_tiers();
+    set_backpressure(100, 100, 40, 40);
+    for (int i = 0; i < 4; i++) begin
+      page  = CompFirst + 50 + i;
+      chunk = ref_table_slot(page, ref_table_state(page) == ST_COMP ? 0 : 0);
+      add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+      ref_allow_errors(page);
+      ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+      push_write(0, i, longint'(page) * 4096 + 64 * 3, 0, BURST_INCR, 6, 0, 0);
+      push_read(1, i, longint'(page) * 4096, 0);
+      wait_idle();
+      inject_rules.delete();
+      push_read(0, 8 + i, longint'(page) * 4096 + 64 * 3, 0);
+      wait_idle();
+    end
+    expect_tiers(CompFirst + 50, 4, M_ERROR);
+    finish_full();
+  endtask
+
+  task test_lock_promote_err_no_write();
+    int page;
+    int chunk;
+    bringup_tiers();
+    set_backpressure(100, 100, 40, 40);
+    for (int i = 0; i < 4; i++) begin
+      page  = CompFirst + 60 + i;
+      chunk = ref_table_slot(page, 0);
+      add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+      ref_allow(page, cycle, cycle + 20000);
+      ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+      push_read(0, i, longint'(page) * 4096, 15);
+      push_read(1, i, longint'(page) * 4096 + 64 * 40, 3);
+      wait_idle();
+      inject_rules.delete();
+      push_read(0, 16 + i, longint'(page + 10) * 4096, 63);
+      wait_idle();
+    end
+    expect_tiers(CompFirst + 60, 4, M_COMP);
+    expect_tiers(CompFirst + 70, 4, M_NEAR);
+    finish_full();
+  endtask
+
+  task test_lock_grow_redirected();
+    bringup_prf04();
+    set_backpressure(100, 100, 60, 60);
+    for (int i = 0; i < 24; i++) begin
+      push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 0);
+      push_write((i + 1) % 2, i, longint'(2048 + 3 * i + 2) * 4096 + 64 * 30, 0, BURST_INCR, 6, 0, 0);
+    end
+    run_cmd("RESIZE grow under promotes", `HIC_CMD_RESIZE, PrfLimit + 4096, 0, 0, 1 << CPL_OK);
+    read_pages(2048 + 2, 1, 63);
+    finish_full();
+  endtask
+
+  task test_lock_grow_early_promote();
+    bringup_prf04();
+    set_backpressure(100, 100, 150, 250);
+    for (int i = 0; i < 24; i++) push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 63);
+    wait_cycles(50);
+    run_cmd("RESIZE grow while promotes copy", `HIC_CMD_RESIZE, PrfLimit + 8192, 0, 0, 1 << CPL_OK);
+    finish_full();
+  endtask
+
+  task test_lock_shrink_decomp_read();
+    int page;
+    bringup_prf04();
+    set_backpressure(100, 100, 250, 350);
+    policy_set(0, 0, 6, 64, 64, 256, 2000, 0);
+    page = -1;
+    for (int p = 2048; p < PrfHostPages && page < 0; p++)
+      if (ref_table_state(p) == ST_COMP && ref_table_slot(p, 0) >= 12288) page = p;
+    for (int i = 0; i < 8; i++) push_read(i % 2, i, longint'(page) * 4096 + 64 * 8 * i, 7);
+    wait_cycles(20);
+    run_cmd("RESIZE shrink under a decompress-only read", `HIC_CMD_RESIZE, 12288, 0, 0,
+            1 << CPL_OK);
+    read_pages(page, 1, 63);
+    finish_full();
+  endtask
+
+  task test_lock_resize_error_page();
+    bit [31:0] value;
+    bringup_prf04(2049, PrfLimit / 8 + 2);
+    run_cmd("RESIZE grow over an error page's frame", `HIC_CMD_RESIZE, PrfLimit + 4096, 0, 0,
+            1 << CPL_ERROR);
+    apb_read(`HIC_REG_STATUS, value);
+    check_pool_limit(PrfLimit);
+    finish_full();
+  endtask
+
+  task test_lock_meta_wb_reuse();
+    int page;
+    bringup_prf04();
+    set_backpressure(100, 100, 20, 40);
+    page = -1;
+    for (int p = 2048; p < PrfHostPages && page < 0; p++)
+      if (ref_table_state(p) == ST_COMP && ref_table_slot(p, 0) >= 12288) page = p;
+    add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
+    ref_allow_errors(page);
+    run_cmd("RESIZE evacuating the page", `HIC_CMD_RESIZE, 12288, 0, 0,
+            (1 << CPL_OK) | (1 << CPL_ERROR));
+    for (int k = 1; k <= 10; k++)
+      push_read(k % 2, k, longint'((page + 512 * k) % PrfHostPages) * 4096, 0);
+    wait_idle();
+    wait_cycles(3000);
+    push_read(0, 20, longint'(page) * 4096, 0);
+    mixed_bursts(200, 2048, 2048, 60);
+    wait_idle();
+    expect_tiers(page, 1, M_ERROR);
+    finish_full();
+  endtask
+
+  task test_lock_drain_demote_far();
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_small(12, CONTENT_RANDOM, 0, 0, 4);
+    policy_set(0, 255, 0, 12, 4, 8, 500, 5);
+    wait_cycles(600);
+    run_cmd("FAR_DRAIN during demotes to far", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    expect_tiers(0, 4096, M_ZERO | M_NEAR | M_COMP | M_ERROR);
+    finish_full();
+  endtask
+
+  task test_lock_drain_error_page();
+    int page;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+    page = FarFirst + 3;
+    add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
+    ref_allow_errors(page);
+    push_write(0, 1, longint'(page) * 4096, 0);
+    wait_idle();
+    for (int k = 1; k <= 10; k++) push_read(k % 2, k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
+    wait_idle();
+    wait_cycles(2000);
+    run_cmd("FAR_DRAIN with a pinned far page", `HIC_CMD_FAR_DRAIN, 0, 0, 0,
+            (1 << CPL_OK) | (1 << CPL_ERROR));
+    expect_tiers(page, 1, M_ERROR);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Runner
+  // --------------------------------------------------------------------------
+  task run_pending(string name);
+    if (max_cycles == 2000000) max_cycles = 8000000;
+    case (name)
+      "promote_read":                 test_promote_read();
+      "promote_write":                test_promote_write();
+      "promote_err":                  test_promote_err();
+      "demote":                       test_demote();
+      "demote_3584":                  test_demote_edge(3584);
+      "demote_3585":                  test_demote_edge(3585);
+      "alloc_timeout":                test_alloc_timeout();
+      "resize_shrink":                test_resize_shrink();
+      "resize_grow":                  test_resize_grow();
+      "resize_fail":                  test_resize_fail();
+      "range_disable":                test_range_disable();
+      "compact":                      test_compact();
+      "init_flush":                   test_init_flush();
+      "commands":                     test_commands();
+      "meta_evict_mig":               test_meta_evict_mig();
+      "pinned_command":               test_pinned_command();
+      "policy":                       test_policy();
+      "irq":                          test_irq();
+      "far_access":                   test_far_access();
+      "far_drain":                    test_far_drain();
+      "reconfig_bound":               test_reconfig_bound();
+      "write_mid_compress":           test_write_mid_compress();
+      "shrink_mid_alloc":             test_shrink_mid_alloc();
+      "meta_evict_mid_mig":           test_meta_evict_mid_mig();
+      "far_err_drain":                test_far_err_drain();
+      "random_mig":                   test_random_mig();
+      "reset_mid_mig":                test_reset_mid_mig();
+      "reset_mid_drain":              test_reset_mid_drain();
+      "lock_burst_comp_promote":      test_lock_burst_comp_promote();
+      "lock_write_behind_commit":     test_lock_write_behind_commit();
+      "lock_write_behind_demote":     test_lock_write_behind_demote();
+      "lock_heat_behind_commit":      test_lock_heat_behind_commit();
+      "lock_fill_match":              test_lock_fill_match();
+      "lock_fill_waiter_evicted":     test_lock_fill_waiter_evicted();
+      "lock_write_before_demote":     test_lock_write_before_demote();
+      "lock_write_before_copy":       test_lock_write_before_copy();
+      "lock_write_before_lock":       test_lock_write_before_lock();
+      "lock_read_before_free":        test_lock_read_before_free();
+      "lock_recopy_bound":            test_lock_recopy_bound();
+      "lock_promote_partial_write":   test_lock_promote_partial_write();
+      "lock_promote_err_after_write": test_lock_promote_err_after_write();
+      "lock_promote_err_no_write":    test_lock_promote_err_no_write();
+      "lock_grow_redirected":         test_lock_grow_redirected();
+      "lock_grow_early_promote":      test_lock_grow_early_promote();
+      "lock_shrink_decomp_read":      test_lock_shrink_decomp_read();
+      "lock_resize_error_page":       test_lock_resize_error_page();
+      "lock_meta_wb_reuse":           test_lock_meta_wb_reuse();
+      "lock_drain_demote_far":        test_lock_drain_demote_far();
+      "lock_drain_error_page":        test_lock_drain_error_page();
+      default:                        tb_fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
