@@ -240,3 +240,144 @@ metadata cache fits the fakeram macros (Hualpen-IMC Microarchitecture,
 Section 4.1), and the hash tables fit 1R1W fakeregfile macros. Whether bank-conflict drops in the compressor's hash table keep the
 compressed size within 115% can only be settled on the corpus
 (``comp_unit`` TC-HIC-54).
+
+3 Review of the migration contract
+==================================
+
+The contract between the lock table, the cache's bank operations, the
+migration engine, the engines, the allocator and the commands
+(Hualpen-IMC Microarchitecture, Sections 7 and 8, and the new rules of the
+interface specification, Sections 6, 10 and 12) changed the architecture, so
+it was reviewed in the same way by a reviewer who had no part in it and read
+only the requirements and the plan. The following table gives the faults that
+were shown with a failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-19
+     - A grow RESIZE fences frames while a demote holds page Z in one of
+       them. The walker's move of Z finds the page locked and skips it, a host
+       write aborts the demote, Z stays in the fenced frame, and step 4 hands
+       the frame to the chunk pool. The same gap exists in a far drain, a
+       shrink and a range disable.
+     - critical
+     - ``hic_lock`` answers a new result ``HIC_OS_LOCKED`` for a page locked by
+       another context. A walker move that gets it waits for a release and asks
+       again, and a walk ends only when no such move is waiting (HIC-CMD-14).
+     - ``cmd requeue`` and ``mig walker_locked`` unit tests (built); ``lock_*``
+       top-level tests planned
+   * - DR-20
+     - The walker reads the table from DRAM after a write-back. A promote
+       whose frame was taken by the demand head in the cycle before the fence
+       commits after the write-back, so the walker sees the page as
+       compressed and step 4 hands its frame over.
+     - critical
+     - The order is fence, a settle of the hand-out paths, the wait for
+       contexts busy after it, the write-back, then the walk. A commit into
+       fenced space is reported to the command block, which moves the page
+       before the space is handed over (HIC-CMD-06, HIC-CMD-15).
+     - ``cmd settle`` and ``cmd fenced_error`` unit tests (built);
+       ``resize_grow`` planned
+   * - DR-21
+     - A copy kind claims a line and issues its copy read. A host write to
+       that line is served at the source and marks it dirty, then the copy
+       write's completion marks the line copied, the commit sees no dirty
+       line and the host write is lost.
+     - critical
+     - Dirty is a bit of its own per line, set by a host write to the source
+       and cleared only by a re-copy claim, never by the completion of a copy
+       write. A claim that meets a host write in the same cycle is skipped.
+     - ``lock`` unit test ``copy_dirty`` and the unbounded lock proof task
+       ``dirty`` (``make formal-lock``), both built
+   * - DR-22
+     - A write held for lack of a frame counts toward every grace period that
+       begins after its dispatch, so no freed frame returns until the write
+       times out with SLVERR.
+     - major
+     - None needed. An access counts from the dispatch that sends it
+       downstream, redirects it or starts its promote, and a held request
+       leaves the count while parked. Assertions in the lock checker state it.
+     - ``lock`` unit test ``grace_held`` (built)
+   * - DR-23
+     - Demand promotes go first in the migration class. Under a stream of
+       compressed-page reads they take the whole migration share, and
+       background demotes and frame compacts starve for far longer than the
+       bound of HIC-MIG-14.
+     - major
+     - Not fixed. The priority group needs a cap on its share of the migration
+       grants, and HIC-MIG-14 a pass time computed from that share. Listed in
+       the known issues.
+     - ``reconfig_bound`` (planned)
+   * - DR-24
+     - The bound of HIC-MIG-14 leaves out decompress-only jobs in the
+       migration class, writes held in a final pass, and the compressor's
+       time per page.
+     - major
+     - Not fixed. HIC-MIG-14 has to add decompress-only jobs to the migration
+       requesters and a compressor time per page. Listed in the known issues.
+     - ``reconfig_bound`` (planned)
+   * - DR-25
+     - Port 0 gets a downstream return every cycle, so a forwarded line,
+       which is merged only in a cycle without one, is never accepted and
+       blocks the decompressor output.
+     - major
+     - Not fixed. A forwarded line needs an age limit after which it takes the
+       read buffer port. Forwarded lines do not occur in this landing, because
+       promotes and far demand accesses are not enabled. Listed in the known
+       issues.
+     - ``promote_read`` (planned)
+   * - DR-26
+     - A page of random bytes is demoted with three chunks free. The fourth
+       chunk allocation fails before the compressor reports INCOMP, so the
+       demote aborts, the incompressible flag is never set and the page is
+       compressed again at every sweep.
+     - major
+     - A demote that runs out of chunks keeps taking the compressor output
+       without writing it and acts on the final status. INCOMP sets the flag
+       and BLOCK aborts.
+     - ``mig demote_incomp_nospace`` unit test (built)
+   * - DR-27
+     - INIT with the bitmap clear runs while a demote holds a page of its
+       range. The demote commits after the clear, so the page names chunks
+       that the bitmap calls free.
+     - major
+     - INIT waits for every busy context first, and while it runs ``hic_lock``
+       starts no promote and ``hic_mig`` no demote in its range.
+     - ``cmd init_fence`` unit test (built); ``init_flush`` planned
+   * - DR-28
+     - With every context busy or no frame free, 128 single-line reads of
+       compressed pages each become a decompress-only job of a whole page, the
+       job queue fills and admission of near-page requests stops.
+     - major
+     - A decompress-only request joins a queued or running job of its page that
+       has not passed its line.
+     - ``mig dj_merge`` unit test (built)
+   * - DR-29
+     - The heat sweep queues demotes of pages in a disabled range, which are
+       compressed and then aborted at commit.
+     - minor
+     - A demote candidate in a disabled range is dropped before it takes a
+       lock, and the commit check stays.
+     - none yet
+   * - DR-30
+     - A copy migration has claimed a line and its copy read is in flight.
+       A host write to that line is served at the source, so a read and a
+       write to one DRAM line are in flight together, against HIC-DN-02.
+       The data stays correct, because the line is dirty and copied again.
+     - minor
+     - Not fixed. Such a write should wait for the copy of its line, which
+       changes the row of Section 6.2 for copy kinds. Found while the lock
+       table was reworked, and listed in the known issues.
+     - none yet
+
+Where the table says "unit test", the run is part of ``make test`` through
+the unit testbench named. The fixes were made in the RTL of the units and
+checked in their unit testbenches only, because the promote path of the
+integrated block does not pass its tests yet.

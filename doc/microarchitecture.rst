@@ -152,16 +152,35 @@ its ``lq`` handshake.
 =====  =============================================================
 Cycle  Stage
 =====  =============================================================
-1      arbitration between the lookup streams and replays, tag read
-2      tag compare, victim choice, data read
+1      arbitration of the stage 1 slot, tag read
+2      tag compare, victim choice, data read, lock compare (``cq_*``)
 3      SECDED check and dispatch
 =====  =============================================================
 
+Stage 1 gives its slot to one owner a cycle, in the order of the following
+table. Owners 5 to 7 are taken only while ``dp_ready`` is high, and a lookup
+and a replay of ``lr_*`` only while the admission limit of Section 4.2 allows.
+
+=====  ==========================  ==================================================
+Order  Owner                       Notes
+=====  ==========================  ==================================================
+1      entry write of ``dw_*``     the data RAM of the next cycle is the write's
+2      write queue                 corrected and error entries
+3      fill                        takes this slot and the next one (Section 4.2)
+4      operation retry slot        an operation that could not finish, once woken
+5      ``lr_*`` replay             held requests go ahead of new lookups
+6      round robin                 park buffer replay, the four lookup streams,
+                                   ``mo_*`` and the steps of a range command
+7      ``ho_*`` heat update        only when no other owner wants the slot
+=====  ==========================  ==================================================
+
 In the dispatch stage ``hic_mcache`` presents the entry read from its data
 SRAM together with the result of the syndrome check, and ``hic_lock`` routes
-the request in the same cycle. The payload is taken from the raw codeword
-without correction. A nonzero syndrome drops ``dp_valid``, and the cache
-corrects the entry, writes it back and replays the request itself.
+the request in the same cycle. The payload of a host request is taken from
+the raw codeword without correction. A nonzero syndrome drops ``dp_valid``,
+and the cache corrects the entry, writes it back and replays the request
+itself. An operation is given the corrected payload instead, because
+``hic_lock`` forms no address from it.
 
 The tag row of a set holds eight 19-bit tags (152 bits). The tags of a bank
 are placed in three fakeram7_128x64 macros and the entries in four
@@ -170,11 +189,15 @@ fakeram7_256x256 macros.
 4.2 Misses and fills
 --------------------
 
-A miss is parked in a 32-slot park buffer shared by the banks, and it joins
-the fill of its table line or starts one in a free miss handler. New lookups
-stop 8 slots below full, so every bank finds a free park slot in any cycle.
-The victim way is chosen and reserved when the miss starts its fill, and the
-replacement order prefers an invalid way, then a clean way not recently used.
+A missing host request is parked in a 32-slot park buffer shared by the
+banks, and it joins the fill of its table line or starts one in a free miss
+handler. Lookups and ``lr_*`` replays stop 8 slots below full, so every bank
+finds a free park slot in any cycle. The victim way is chosen and reserved
+when the miss starts its fill, and the replacement order prefers an invalid
+way, then a clean way not recently used. A miss also waits while the
+write-back buffer holds either entry of its table line, so no fill reads a
+DRAM line with a write-back in flight. A pinned neighbour entry is the
+exception, because its retries may never succeed.
 
 A fill takes two bank slots. The tag row is read in the first, and the whole
 row is written back with the new tag from stage 2 in the second, in which
@@ -182,15 +205,34 @@ stage 1 admits nothing. A tag read therefore never falls in the cycle of a tag
 write, and a request that compared its tags before the write misses and
 replays from the park buffer. Every request parked on a fill replays when the
 fill is written. If the entry has been evicted again by then, the request
-misses and waits for the next fill. Parked requests also wake on a slow timer,
-so a request never waits for a fill event that it missed.
+misses and waits for the next fill.
+
+A parked request waits for a wake-up only when an event will end its wait.
+The following table gives the waits and their events. A request that finds
+no write queue or buffer slot for its victim has no such event, so it
+replays at once instead of waiting.
+
+=======================================================  ==========================================
+Wait                                                     Event that wakes it
+=======================================================  ==========================================
+fill of its own page in flight                           that fill written, or failed
+no free miss handler                                     any fill written or failed
+no replaceable way (all pinned or reserved)              any fill, or any write-back response
+victim way, or its table line, in the write-back buffer  any write-back response, or a pin
+=======================================================  ==========================================
 
 4.3 Write-back buffer
 ---------------------
 
 The write-back buffer holds up to 16 entries, pinned ones included. An entry
 whose write-back retry has failed stays in the buffer as a pinned entry, and
-its write-back is retried every 1,024 cycles until it succeeds.
+its write-back is retried every 1,024 cycles until it succeeds. An entry
+written by ``dw_*`` while its write-back is in flight keeps its dirty flag
+when that write-back completes, because the buffer holds the older payload.
+An INIT entry has no cached way, so its completion changes no way state.
+When its retry fails, it stays in the buffer, pinned and in the error state,
+and a lookup or operation of its page is dispatched with an entry whose state
+is ERROR instead of waiting for it.
 
 4.4 Dispatch interface
 ----------------------
@@ -246,6 +288,64 @@ Signal              Width    Meaning
 ``pc_resp``         4x2      AXI response of the line
 ``pc_zero``         4        read data is all zeros
 ==================  =======  ==============================================================
+
+4.6 Bank operations
+-------------------
+
+The operations of Section 7.2 enter stage 1 from ``mo_*`` and ``ho_*`` and
+reach ``hic_lock`` on the dispatch lane with ``dp_op``, ``dp_ctx``,
+``dp_mkind`` and ``dp_new``. The cache decides them as in the following
+table, and ``hic_lock`` decides everything else.
+
+===============  =============================================  ==============================================
+Operation        Entry cached                                   Entry not cached
+===============  =============================================  ==============================================
+``ACQUIRE``,     dispatched with the entry                      fill started or joined, dispatched with
+``COMMIT``                                                      ``dp_miss``, ``fe_*`` names the page later
+``RELEASE``      dispatched                                     dispatched, no fill
+``HEAT``         dispatched with the entry                      dropped, no fill, no dispatch
+===============  =============================================  ==============================================
+
+A miss in a set with every way pinned dispatches with ``dp_kind`` PINNED. An
+``ACQUIRE`` or ``COMMIT`` that can start no fill yet (no handler, or its
+victim must first be written back) waits in a one-entry retry slot of its
+bank and enters again when woken, as a parked request does. While the slot or
+the pipeline holds such an operation, the bank takes no other ``mo_*``
+operation and no command step, so one slot is enough. ``fe_valid`` is also
+raised for a fill that failed, so that the operations that joined it issue
+again.
+
+``dw_valid`` arrives in the cycle after the dispatch that it follows. It
+takes the stage 1 slot of that cycle, so its data RAM write falls in the next
+cycle, when no read is under way. The way is marked dirty at once. Until the
+write reaches the RAM, ``dw_entry`` replaces the read data of any operation
+in stage 3 of the same set and way, first from the lane itself and one cycle
+later from its holding register, and an older queued write of that way
+takes the new payload. A victim written in the same cycle counts as dirty.
+An entry write costs one stage 1 slot and no pipeline stage, so a hit still
+dispatches two cycles after its handshake. Entry writes follow operations
+only, and the near-page traffic of the latency and throughput targets makes
+none.
+
+4.7 Range commands
+------------------
+
+``mc_cmd_*`` of Section 7.2 starts one command at a time. INIT sends one step
+a cycle, page by page, into the bank of each page. A step drops the cached
+copy of its page and places an all-zero entry without a way in the
+write-back buffer. A step waits while the buffer holds an older copy of the
+page or a fill of it is in flight, so the zero entry is always the last write
+of the page. A pinned copy is left as it is and ends the command with status
+ERROR. FLUSH walks the 128 sets of every bank at once, using the valid, dirty
+and pinned flags of each set, and sends one step for each dirty way. A step
+places the entry in the write-back buffer and leaves it cached. A dirty
+pinned entry ends the command with status ERROR. Each bank carries at most
+one step at a time.
+
+The command reports ``mc_cmd_done`` once every step has left the pipeline and
+every buffer entry that it made has its response. ``mc_cmd_result`` counts the
+entries whose write succeeded. A command entry whose retry fails ends the
+command with status ERROR and stays pinned in the buffer.
 
 5 Downstream
 ============
@@ -367,8 +467,8 @@ Signal               Width  Meaning
 ``cfg_mgd_base``     28     managed region base, ``addr[39:12]``
 ===================  =====  =============================================================
 
-Each of ``hic_port``, ``hic_mcache`` and ``hic_lock`` reports errors on one
-lane, ``err_valid`` and ``err_rec`` (``HIC_ERR_W`` bits, fields ``HIC_ERR_*``),
+Each of ``hic_port``, ``hic_mcache``, ``hic_lock``, ``hic_mig`` and
+``hic_far`` reports errors on one lane, ``err_valid`` and ``err_rec`` (``HIC_ERR_W`` bits, fields ``HIC_ERR_*``),
 *no ready*, at most one record a cycle. A unit with more than one error in a
 cycle reports one and counts the rest on ``err_drop``. At ``hic_cfg``,
 ``err_drop`` is the number of records dropped in that cycle, 3 bits wide
@@ -399,9 +499,11 @@ Signal                     Width  Source              Counts
 ``ev_err_page``            3      ``hic_lock``        accesses to pages in the error state
 =========================  =====  ==================  ========================================
 
-``hic_port`` drives ``port_idle`` (no accepted request outstanding) and
+``hic_port`` drives ``port_idle`` (no accepted request outstanding),
 ``hic_mcache`` drives ``mc_idle`` (no miss handler or write-back busy, and no
-pinned entry waiting for its retry). ``STATUS.IDLE`` is the AND of the two.
+pinned entry waiting for its retry) and ``hic_mig`` drives ``mig_idle`` (no
+migration, job or command outstanding). ``STATUS.IDLE`` is the AND of the
+three and an empty command queue.
 
 7 Lock table and migrations
 ===========================
@@ -415,9 +517,22 @@ forwarded to the operation one stage behind, in the compare stage, so two
 operations on one page never both act on the old state.
 
 A heat update or a demote lock acquisition that misses, or that finds the page
-changed, is dropped. A commit that misses starts the fill of its entry and is
+changed or locked, is dropped. A commit that misses starts the fill of its entry and is
 issued again when the fill is written, so a commit whose entry was evicted
 fills it first.
+
+A walker move whose ACQUIRE finds the page locked by another context
+(``HIC_OS_LOCKED``) keeps its context and issues the ACQUIRE again after the
+next lock release reported on the lane of its bank, or at the next epoch tick,
+whichever comes first. It ends only when it has moved the page or found it
+changed, so a page that leaves its lock still in the space being handed over
+is always moved. A demand promote may take the context of a walker move that
+holds no lock. The move is then sent back to the walker (``md_requeue``),
+which starts it again.
+
+Demote candidates are dropped before they take a context when their page lies
+in a disabled range or in the range of a running INIT. The commit keeps its
+own check of the disabled ranges.
 
 A location is returned to its pool only after a grace period that began after
 the event that unpublished it (a commit, or the abort of a promote whose frame
@@ -440,16 +555,16 @@ operations of the following table. They take a stage-1 slot like a lookup and
 resolve in the dispatch stage, where ``hic_lock`` decides them against the
 entry and the lock table and reports the result to ``hic_mig``.
 
-=================  ====  ============================================================
-Operation          Code  Dispatch
-=================  ====  ============================================================
-``HIC_OP_HOST``    0     host line lookup or replay (internal to the cache and lock)
-``HIC_OP_ACQUIRE`` 1     install lock ``ctx`` of kind ``mo_kind`` if the page is
-                         unlocked, not pinned and its state is a source of that kind
-``HIC_OP_COMMIT``  2     conditional commit of ``mo_entry``, releases ``ctx``
-``HIC_OP_RELEASE`` 3     releases ``ctx`` and leaves the entry unchanged (abort)
-``HIC_OP_HEAT``    4     heat update (``hic_heat`` only), dropped on a miss or a lock
-=================  ====  ============================================================
+==================  ====  ============================================================
+Operation           Code  Dispatch
+==================  ====  ============================================================
+``HIC_OP_HOST``     0     host line lookup or replay (internal to the cache and lock)
+``HIC_OP_ACQUIRE``  1     install lock ``ctx`` of kind ``mo_kind`` if the page is
+                          unlocked, not pinned and its state is a source of that kind
+``HIC_OP_COMMIT``   2     conditional commit of ``mo_entry``, releases ``ctx``
+``HIC_OP_RELEASE``  3     releases ``ctx`` and leaves the entry unchanged (abort)
+``HIC_OP_HEAT``     4     heat update (``hic_heat`` only), dropped on a miss or a lock
+==================  ====  ============================================================
 
 The following table gives the migration operation interface (``hic_mig`` to
 ``hic_mcache``), one lane per bank, valid/ready. The bank of an operation is
@@ -488,12 +603,13 @@ Status                Code  Meaning
 ``HIC_OS_OK``         0     done (ACQUIRE: lock installed, COMMIT: entry written, lock released)
 ``HIC_OS_MISS``       1     entry not cached, its fill has been started, issue again after
                             ``fe_valid`` names the page
-``HIC_OS_CHANGED``    2     ACQUIRE found the page locked, in the error state or not a source
-                            of the kind, nothing done
+``HIC_OS_CHANGED``    2     ACQUIRE found the page in the error state or not a source of the
+                            kind, nothing done
 ``HIC_OS_CANCEL``     3     COMMIT found a dirty line or a source write in flight, lock kept
 ``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, lock released, entry
                             unchanged
 ``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, nothing done
+``HIC_OS_LOCKED``     6     ACQUIRE found the page locked by another context, nothing done
 ====================  ====  ====================================================================
 
 The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
@@ -553,6 +669,9 @@ Signal              Width    Meaning
 ``fd_valid``        1        a frame is available to a demand promote
 ``fd_frame``        28       the frame
 ``fd_pop``          1        taken (from ``hic_lock``)
+``fd_want``         1        a demand promote wants a frame (from ``hic_lock``,
+                             registered), for a line that would start one and while a
+                             write is parked for a frame or lock entry
 ``ps_valid``        1        promote started, lock installed
 ``ps_ctx``          5        context
 ``ps_kind``         4        ``HIC_MK_PROMOTE`` or ``HIC_MK_PROMOTE_ZERO``
@@ -568,6 +687,13 @@ A read of a compressed page that cannot start a promote becomes a
 decompress-only job. The following table gives its request (``hic_lock`` to
 ``hic_mig``), valid/ready. ``hic_lock`` queues jobs it cannot hand over and
 lowers ``dp_ready`` before its queue overflows.
+
+``hic_mig`` serves every queued line of a block with one job. A request joins a
+job whose first chunk equals slot 0 of ``dj_entry`` and that has a free
+request slot (four per job), when that job is queued or is running and has not
+yet produced the line after the next one it will produce. Otherwise it opens a
+new job. A chunk is not reused while a job that reads it is counted in the
+grace period, so the first chunk names both the page and the block.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -599,9 +725,13 @@ Signal              Width    Meaning
 
 The copier claims each line before it writes the line to the destination,
 and reports each line written. ``hic_lock`` keeps the per-line state of every
-context (not copied, copy in flight, copied, redirected, dirty), so the claim
-and a host write to that line are ordered in one place. The following table
-gives the interface (``hic_mig`` to ``hic_lock``).
+context (not copied, copy in flight, copied, redirected) and, beside it, a
+dirty bit per line, so the claim and a host write to that line are ordered in
+one place. A host write served at the source of a copy sets the dirty bit.
+Only a re-copy claim that goes clears it, and a line write (``ld_*``) never
+does, so a write that lands while its line is in flight still cancels the
+commit. A claim in the cycle of a host write to its line answers skip. The
+following table gives the interface (``hic_mig`` to ``hic_lock``).
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -633,9 +763,12 @@ Signal              Width    Meaning
 ``gp_count``        4        grace periods completed, wraps (``hic_lock``)
 ==================  =======  ==============================================================
 
-``hic_lock`` counts every demand access from its dispatch to its last
-completion. It observes the downstream returns ``rr_*`` and ``br_*``, its own
-completions ``pc_*`` and the forwarded lines ``fr_*`` for this.
+``hic_lock`` counts a demand access from the dispatch that sends it
+downstream, redirects it, starts its promote or hands it to a decompress-only
+job, until its last completion. A request parked in the dispatch stage is not
+counted while it is held, and it is counted again from the dispatch of its
+replay. ``hic_lock`` observes the downstream returns ``rr_*`` and ``br_*``
+and the forwarded lines ``fr_*`` for this.
 
 7.5 Cache and lock table
 ------------------------
@@ -716,6 +849,12 @@ output is the LZ4 block in 64-byte lines, line ``k`` holding block bytes
 ``64k`` to ``64k+63``. ``hic_mig`` writes output line ``k`` to chunk slot
 ``k/8``, and allocates the chunk when line ``8j`` of slot ``j`` arrives. The
 job ends with one status. A job id is the context.
+
+When a chunk allocation fails, ``hic_mig`` keeps accepting the job's output
+lines without writing them and acts on the final status, because only that
+status tells an incompressible page from a block. ``HIC_CS_INCOMP`` then sets
+the incompressible flag as usual, and ``HIC_CS_BLOCK`` or ``HIC_CS_ZERO`` aborts
+the demote. ``hic_mig`` therefore never raises ``cx_valid``.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -823,7 +962,8 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``cmd_valid``       1        head of the command queue
 ``cmd_ready``       1        taken, the command runs
-``cmd_rec``         104      ``{arg2, arg1, arg0, tag[7:0], opcode[7:0]}``
+``cmd_rec``         104      ``{arg2[23:0], arg1, arg0, tag[7:0], opcode[7:0]}``, only bit 0
+                             of argument 2 has a meaning
 ``cpl_valid``       1        completion
 ``cpl_ready``       1        the completion queue has room
 ``cpl_rec``         64       ``{count[31:0], 12'b0, status[3:0], tag[7:0], opcode[7:0]}``
@@ -842,6 +982,15 @@ moves in the context block (``hic_mig_ctx``) through the interface of the
 following table. ``ms_ready`` stays low while four walker migrations that hold
 host requests are in flight, or while no context may be taken (Section 7.1).
 
+An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
+walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
+is set. Both are set for a walker move whose context a demand promote took.
+Only ``md_requeue`` is set for a promote that committed with its frame below
+``bnd_frame`` (allowed once a host write was redirected to it). The walker
+moves such a page as a frame compact before the space is handed over, and
+one that committed in the error state (``md_status`` = ``HIC_MD_ERROR``) ends
+the command with status ERROR.
+
 ==================  =======  ==============================================================
 Signal              Width    Meaning
 ==================  =======  ==============================================================
@@ -849,10 +998,13 @@ Signal              Width    Meaning
 ``ms_ready``        1        accepted, the context acquires the lock itself
 ``ms_kind``         4        ``HIC_MK_*``
 ``ms_page``         28       page, from the walker's hint
-``md_valid``        1        the move ended, *no ready*
+``md_valid``        1        move event, *no ready*
 ``md_page``         28       page
 ``md_status``       2        ``HIC_MD_MOVED``, ``HIC_MD_SKIPPED`` (changed or not a source),
                              ``HIC_MD_ERROR``, ``HIC_MD_NO_SPACE``
+``md_end``          1        the event ends a walker move
+``md_requeue``      1        the walker must start a move of ``md_page``
+``md_kind``         4        ``HIC_MK_*`` of that move
 ``ctx_busy``        32       contexts holding a lock or an allocation
 ``ctx_far``         32       busy contexts whose source or destination is far
 ``dis_valid``       4        disabled ranges, from ``hic_mig_cmd``
@@ -861,7 +1013,14 @@ Signal              Width    Meaning
 ``bnd_chunk``       28       chunk pool bound ``C`` for the commit check
 ``bnd_frame``       28       frame pool bound ``F`` for the commit check
 ``far_state``       2        ``STATUS.FAR`` encoding
+``ini_valid``       1        an INIT runs, also a ``hic_mig`` output to ``hic_lock``
+``ini_first``       28       its first page
+``ini_count``       28       its page count
 ==================  =======  ==============================================================
+
+``hic_lock`` must start no demand promote of a page in the ``ini_*`` range
+while ``ini_valid`` is high. A read there is served as a decompress-only job,
+and a write is held as when no frame is free.
 
 8.7 Policy and epochs
 ---------------------
@@ -895,7 +1054,7 @@ lanes before any drop.
 ``clk`` and ``rst_n``: ``cmd_*``, ``cpl_*`` and ``st_*`` of Section 8.5;
 ``mc_cmd_*`` of Section 7.2; ``ab_*``, ``ax_*``, ``al_op``, ``al_busy`` and
 ``al_frames`` of Section 8.4; ``ms_*``, ``md_*``, ``ctx_busy``, ``ctx_far``,
-``dis_*``, ``bnd_*`` and ``far_state`` of Section 8.6; ``gp_req`` (named
+``dis_*``, ``bnd_*``, ``far_state`` and ``ini_*`` of Section 8.6; ``gp_req`` (named
 ``cmd_gp_req`` at the ``hic_mig`` level, where it is ORed with the contexts'
 request) and ``gp_count`` of Section 7.4; ``pol_frame_low_wm`` and
 ``epoch_tick`` of Section 8.7; the geometry ``cfg_host_pages``,
@@ -915,3 +1074,138 @@ Signal              Width    Meaning
 ``wmr_data``        512      two entries, the even page in bytes 0 to 31
 ``wmr_resp``        2        AXI response
 ==================  =======  ==============================================================
+
+8.9 Far master and heat sweep
+-----------------------------
+
+``hic_far`` (variant F) turns far line requests into two-beat INCR bursts on
+``m_far_``, lower half first. Demand requests come from ``hic_lock`` and
+migration requests from ``hic_mig``, and the two are granted alternately
+when both wait. Each granted request holds one entry of a 16-entry in-flight
+table from its grant to its response handshake, so at most 16 far
+transactions are in flight, reads and writes together. A request whose line
+matches an entry is not granted while either of the two is a write. The
+downstream ID and ``AxQOS`` follow the classes of HIC-DN-05, and responses
+may return in any order and with read beats of different IDs interleaved.
+
+Far line addresses on both request ports are ``far frame * 64 + line``, and
+``hic_far`` adds ``cfg_far_base``. Write data of a demand write is fetched
+from the write buffer of ``hic_port`` in the grant cycle through
+``hic_far_wd``, which gives the fetch lane of a host port to ``hic_arb``
+whenever it asks and to ``hic_far`` otherwise. A demand error response
+answers SLVERR and writes a ``HIC_EC_DEM_RD`` or ``HIC_EC_DEM_WR`` record
+with info bit 2 set on the error lane of Section 8.7. The record carries the
+host line of ``fh_line`` and AXI ID 0. A read record and a write record of
+the same cycle are both kept, one of them a cycle later, and ``err_drop``
+counts a third. A migration response is passed to ``hic_mig`` unchanged.
+``hic_far_fr`` merges the demand read returns with the ``fr_`` lane of
+``hic_mig`` into the single ``fr_`` lane of Section 7.3, alternating when
+both wait.
+
+The following table gives the ports of ``hic_far`` besides ``clk``,
+``rst_n`` and ``m_far_`` of the Interface Specification, Section 2.4.
+Requests and returns are valid/ready, and the fetch and error lanes have no
+ready.
+
+==================  =======  ==============================================================
+Signal              Width    Meaning
+==================  =======  ==============================================================
+``fh_valid``        1        demand far line access (``hic_lock``)
+``fh_ready``        1        accepted
+``fh_write``        1        write
+``fh_addr``         34       far line address
+``fh_line``         34       host line address, for the error record
+``fh_tag``          8        request tag, becomes the downstream ID
+``fw_req``          1        fetch write data of ``fh_tag`` now (``hic_far_wd``)
+``fw_port``         1        host port of the fetch
+``fw_slot``         5        write slot
+``fw_busy``         2        the lane of that port is taken by ``hic_arb`` this cycle
+``wd_data``         2x512    write buffer data, one cycle after ``fw_req``
+``wd_strb``         2x64     write buffer strobes, one cycle after ``fw_req``
+``fr_valid``        1        demand read line returns, to ``hic_far_fr``
+``fr_ready``        1        accepted
+``fr_tag``          8        host tag
+``fr_data``         512      line data
+``fr_resp``         2        OKAY or SLVERR
+``fb_valid``        1        demand write line completes, to ``hic_port``
+``fb_ready``        1        accepted
+``fb_tag``          8        host tag
+``fb_resp``         2        OKAY or SLVERR
+``fq_valid``        1        migration far line access (``hic_mig``)
+``fq_ready``        1        accepted
+``fq_write``        1        write, all 64 bytes
+``fq_addr``         34       far line address
+``fq_slot``         6        migration slot
+``fq_data``         512      write data
+``fqr_valid``       1        migration read line returns
+``fqr_ready``       1        accepted
+``fqr_slot``        6        slot
+``fqr_data``        512      line data
+``fqr_resp``        2        downstream response, the first error of the two beats
+``fqb_valid``       1        migration write completes
+``fqb_ready``       1        accepted
+``fqb_slot``        6        slot
+``fqb_resp``        2        downstream response
+``cfg_far_base``    28       ``FAR_BASE``
+``far_idle``        1        no far request is queued or in flight
+``err_valid``       1        error record, *no ready*
+``err_rec``         84       record
+``err_drop``        3        records dropped this cycle
+==================  =======  ==============================================================
+
+``hic_mig`` takes a write completion only in a cycle without a ``gbr_*``
+return, so ``fqb_ready`` is connected to ``!gbr_valid``.
+
+``hic_heat`` samples the ``hs_*`` lanes of Section 7.2 with one LFSR per
+lane. A sampled line loads the ``ho_*`` register of its lane, which waits at
+most four cycles for ``ho_ready`` and is then withdrawn untaken, so
+``ho_valid`` may fall without a handshake. A new sample replaces a waiting
+update only in the cycle that update is taken or withdrawn.
+
+While ``cfg_enable`` is 1 the sweep reads one translation table line every
+16 cycles, from page 0 to ``HOST_PAGES-1`` and round again, with up to eight
+reads outstanding. The decayed heat of each entry is the heat halved once for
+each epoch between the stamp and the low 8 bits of ``EPOCH``, and 0 after
+eight or more. The following table gives the candidates. An entry with a
+double error, a read with an error response and a line that finds its queue
+full are dropped, because the next pass finds the page again. The sweep reads
+the DRAM copy of the table, which may be older than the cached entry, so a
+candidate is only a hint and ``hic_mig`` decides on the entry it finds when
+it takes the lock. Both queues
+hold eight table lines and are emptied while ``cfg_enable`` is 0.
+
+================  ==========================================================================
+Queue             Entry
+================  ==========================================================================
+demote            NEAR, decayed heat at or below ``DEMOTE_TH``, ``POLICY_EN.DEMOTE``, and
+                  the incompressible flag clear (or, in variant F, ``POLICY_EN.FAR_DEMOTE``)
+promote (F)       FAR, decayed heat at or above ``PROMOTE_TH``, ``POLICY_EN.FAR_PROMOTE``
+================  ==========================================================================
+
+The following table gives the ports of ``hic_heat`` besides ``clk``,
+``rst_n``, ``hs_*`` and ``ho_*`` of Section 7.2 and ``pol_promote_th``,
+``pol_demote_th``, ``pol_sample_rate``, ``pol_en``, ``epoch`` and
+``epoch_tick`` of Section 8.7. The sweep port has the form of ``wm_*`` in
+Section 8.8 and connects to the heat group of ``hic_meta_mux``.
+
+======================  =======  ==========================================================
+Signal                  Width    Meaning
+======================  =======  ==========================================================
+``sw_valid``            1        translation table line read, valid/ready
+``sw_ready``            1        accepted
+``sw_addr``             34       DRAM line address
+``sw_src``              6        source, 56 to 63
+``swr_valid``           1        response, *no ready*
+``swr_src``             6        source
+``swr_data``            512      two entries, the even page in bytes 0 to 31
+``swr_resp``            2        AXI response
+``hc_demote_valid``     1        demote candidate, valid/ready (``hic_mig``)
+``hc_demote_ready``     1        accepted
+``hc_demote_page``      28       page
+``hc_promote_valid``    1        far promote candidate, valid/ready, variant F
+``hc_promote_ready``    1        accepted
+``hc_promote_page``     28       page
+``cfg_enable``          1        ``CTRL.ENABLE``
+``cfg_tt_base``         28       ``TT_BASE``
+``cfg_host_pages``      28       ``HOST_PAGES``
+======================  =======  ==========================================================

@@ -27,8 +27,14 @@ repeated as a test at the ports. Proofs of the allocator and the lock table at s
 SymbiYosys are planned.
 
 Features that are not built in the current landing have their tests listed as
-planned. Until then the interim rules HIC-TMP-01 to HIC-TMP-03 of the
-specification are tested instead.
+planned. Until then the interim rules of the specification (Section 14) are
+tested instead. Each interim rule that a built test depends on is named by a
+plusarg (``+interim_tmp01``, ``+interim_tmp03``) that ``dv/tb/top.mk`` passes
+to every built test, and the model and tests switch to the full rule when the
+plusarg is removed from that list. The planned top-level tests are already in
+the testbench, in ``TOP_TESTS_PENDING`` of ``dv/tb/top.mk``. They run with the
+full rules through ``make test-top-pending``, which is not part of
+``make test``, and they fail until their features are in the RTL.
 
 2 Test configuration
 ====================
@@ -46,9 +52,10 @@ Memory side        one DRAM image behind ``m0_`` and ``m1_``, latency drawn per 
                    from a range set by the test, random ready, error injection by address
                    range, direction, count and rate, and a far model on ``m_far_`` in F
 Registers          APB master model
-Reference model    C model over DPI (``dv/ref``), and liblz4 over DPI once pages are compressed
+Reference model    C model over DPI (``dv/ref``), and liblz4 over DPI for compressed pages
 Start-up           geometry programmed over APB, translation table, bitmaps and page data
-                   loaded into the DRAM model directly (HIC-CMD-05), then ``CTRL.ENABLE`` set
+                   loaded into the DRAM and far models directly (HIC-CMD-05), compressed
+                   pages as blocks of ``LZ4_compress_default``, then ``CTRL.ENABLE`` set
 Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
                    flop starts from a random value
 Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run
@@ -58,7 +65,14 @@ Result             each test prints one ``PASS`` or ``FAIL`` line, targets print
 
 Every test ends with the same final checks: the block is idle, every request
 has its response, the error log and the counters match the model, and the
-bound checkers have reported no failure.
+bound checkers have reported no failure. The tables are then checked in the
+DRAM model, after a FLUSH on an idle block once commands are carried out:
+every entry is a clean codeword with the fields of HIC-MEM-09, every page has
+exactly one location, no chunk or frame is named twice or named and free in
+its bitmap (HIC-MEM-05), every near and far page holds the model's bytes, and
+liblz4 (``LZ4_decompress_safe``) decodes every compressed page to the model's
+bytes. Tests that move pages also state which tiers each page may be found in
+afterwards.
 
 3 Test cases
 ============
@@ -230,7 +244,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - Reset values, geometry read and write, unmapped offsets, the lock,
        counters and their clear, error log count, overflow and drops.
      - HIC-REG-01 to HIC-REG-04, HIC-REG-07, HIC-REG-08, HIC-ERR-05 to
-       HIC-ERR-07, HIC-IF-02, HIC-TMP-02
+       HIC-ERR-07, HIC-IF-02, HIC-REG-06, HIC-POL-01
    * - ``port_constants``
      - TC-HIC-24
      - built
@@ -470,8 +484,8 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``reconfig_bound``
      - TC-HIC-52
      - planned
-     - The three reconfigurations of HIC-PRF-04 under full traffic, largest
-       host wait and decompressor queue depth reported.
+     - The three reconfigurations of HIC-PRF-04 under full traffic, one after
+       the other, largest host wait reported as ``MEASURE max_wait``.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
@@ -605,6 +619,64 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - FAR_DRAIN with a far page whose entry write-back failed twice.
      - HIC-CMD-11, HIC-MD-08
+   * - ``demote_3584``
+     - TC-HIC-91
+     - planned
+     - Demotion of near pages whose liblz4 block is exactly 3,584 bytes. The
+       expected tier needs the compressor's parse of Section 12, and the test
+       fails until the model predicts the block with it.
+     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-10
+   * - ``demote_3585``
+     - TC-HIC-92
+     - planned
+     - The same with a 3,585-byte liblz4 block.
+     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-10
+   * - ``write_mid_compress``
+     - TC-HIC-93
+     - planned
+     - Host writes to a page issued as soon as the migration reads of its
+       demote are seen on the master port, so they land during the
+       compression. The page ends near with the written data.
+     - HIC-MIG-05, HIC-ORD-01
+   * - ``shrink_mid_alloc``
+     - TC-HIC-94
+     - planned
+     - Pool shrinks by two steps while background demotion allocates chunks,
+       no chunk left at or above the final limit.
+     - HIC-MEM-03, HIC-CMD-06
+   * - ``meta_evict_mid_mig``
+     - TC-HIC-95
+     - planned
+     - Misses that evict the entry of a page whose promote is copying, seen
+       from its first frame write, and a write to the page at the same time.
+     - HIC-MD-07, HIC-MIG-07
+   * - ``far_err_drain``
+     - TC-HIC-96
+     - planned
+     - Variant F: a far page that answers SLVERR on every read during
+       FAR_DRAIN. Status ERROR, the page stays far, the tier stays online,
+       ``HIC_EC_FAR`` and the ERROR interrupt.
+     - HIC-CMD-11, HIC-MIG-08, HIC-REG-09
+   * - ``random_mig``
+     - TC-HIC-97
+     - planned
+     - Demand traffic over every tier with background demotion and promotion
+       and random RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and FLUSH
+       commands, and a reset while a migration copies.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
+   * - ``reset_mid_mig``
+     - TC-HIC-98
+     - planned
+     - Reset while promotes copy, with an access in the first cycle after it,
+       twice, then traffic.
+     - HIC-RST-01 to HIC-RST-03, HIC-RST-05
+   * - ``reset_mid_drain``
+     - TC-HIC-99
+     - planned
+     - Reset in mid FAR_DRAIN (variant F) or in the walk of a range disable
+       (variant N) under full traffic, with an access in the first cycle
+       after it.
+     - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -699,7 +771,7 @@ test cases.
    * - HIC-MEM-02
      - none, a rule for software
    * - HIC-MEM-03
-     - TC-HIC-39, TC-HIC-63
+     - TC-HIC-39, TC-HIC-63, TC-HIC-94
    * - HIC-MEM-04 to HIC-MEM-06
      - TC-HIC-39, TC-HIC-46, TC-HIC-63
    * - HIC-MEM-07
@@ -711,7 +783,7 @@ test cases.
    * - HIC-MEM-11
      - TC-HIC-35, TC-HIC-54
    * - HIC-MEM-12
-     - TC-HIC-35
+     - TC-HIC-35, TC-HIC-91, TC-HIC-92
    * - HIC-DN-01 to HIC-DN-05
      - TC-HIC-02, TC-HIC-03, TC-HIC-24, TC-HIC-44, and the DRAM model's
        checks in every test
@@ -738,7 +810,7 @@ test cases.
    * - HIC-MIG-04
      - TC-HIC-33, TC-HIC-61, TC-HIC-81
    * - HIC-MIG-05
-     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80
+     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93
    * - HIC-MIG-06
      - TC-HIC-32, TC-HIC-62, TC-HIC-64, TC-HIC-71
    * - HIC-MIG-07
@@ -765,7 +837,7 @@ test cases.
    * - HIC-MD-06
      - TC-HIC-18, TC-MC-10, TC-HIC-51
    * - HIC-MD-07
-     - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74
+     - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74, TC-HIC-95
    * - HIC-MD-08
      - TC-HIC-34, TC-HIC-46, TC-HIC-87, TC-HIC-90
    * - HIC-ERR-01 to HIC-ERR-04
@@ -809,11 +881,11 @@ test cases.
    * - HIC-CMD-10
      - TC-HIC-43
    * - HIC-CMD-11, HIC-CMD-12
-     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90
+     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47
    * - HIC-RST-01, HIC-RST-02
-     - TC-HIC-10, TC-HIC-11, TC-MC-13
+     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99
    * - HIC-RST-03
      - TC-HIC-10, TC-HIC-11
    * - HIC-RST-04
@@ -838,8 +910,6 @@ test cases.
      - TC-HIC-65
    * - HIC-TMP-01
      - TC-HIC-03, TC-HIC-07
-   * - HIC-TMP-02
-     - TC-HIC-23
    * - HIC-TMP-03
      - every built test (start-up)
 

@@ -52,6 +52,9 @@ in the Hualpen-IMC Interface Specification.
 
 ## Features
 
+The following are in the RTL and pass their tests at the top level of both
+variants.
+
 - Two AXI4 512-bit host ports, INCR and WRAP bursts of 64-byte beats, 64
   read and 32 write lines outstanding per port, ID-ordered responses and
   same-line hazard checking across both ports.
@@ -59,12 +62,33 @@ in the Hualpen-IMC Interface Specification.
   handlers and SECDED on the SRAM copy and on entries in DRAM.
 - Near pages pass through with one metadata lookup, and zero pages are read
   without a DRAM access.
-- Two AXI4 512-bit master ports carrying demand and metadata traffic.
-- APB registers for geometry, enable, status, an error log of 16 records and
-  ten event counters.
+- Two AXI4 512-bit master ports carrying demand, metadata and migration
+  traffic in three classes with reserved credits.
+- APB registers for geometry, enable, status, the shadow and active policy
+  sets, the epoch, the command and completion queues, interrupts, an error
+  log of 16 records and ten event counters.
 
-Only the features above are in the RTL of this landing. The known-issues list
-below names the specified features that are not built yet.
+The following units are in the RTL, wired into the core and pass their own
+unit testbenches, but the paths through them are not yet enabled or not yet
+passing at the top level (see the known issues).
+
+- `hic_lock`: 32-entry page lock table with per-line copy state, holding and
+  replay of all 192 host line slots, two-epoch grace periods and
+  `ALLOC_TIMEOUT`. Its table, dirty-line and hold logic are proved without a
+  depth bound by `make formal-lock`.
+- `hic_mig`: 32 migration contexts, the line copier on the migration class,
+  decompress-only jobs, and the command block with the table walker (INIT,
+  RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT, FLUSH, FAR_DRAIN, FAR_ONLINE).
+- `hic_comp`: four LZ4 block compressors, 8 bytes a cycle each, with the
+  parse stated in the interface specification and predicted byte for byte by
+  the reference model.
+- `hic_decomp`: four LZ4 block decompressors, up to 16 output bytes a cycle,
+  with malformed-block detection.
+- `hic_alloc`: chunk, frame and far-frame pools with free caches refilled
+  from the bitmaps, bounds checked at hand-out. `make formal-alloc` proves no
+  double hand-out and no hand-out outside a bound to a depth of 10.
+- `hic_heat` (sampling, sweep, candidate queues) and, in variant F, `hic_far`
+  (the `m_far_` master).
 
 ## Build and test
 
@@ -75,15 +99,21 @@ make lint test elab
 `lint` runs Verilator `-Wall` and slang on both variants, `test` runs the
 self-checking unit and top-level tests and ends with a line of the form
 "N passed, N failed", and `elab` reads the design into Yosys and checks for
-latches, combinational loops and undriven or multiply driven nets. CI
-(`.ci/run`) runs the same three targets and then `make mutants`, which applies
-each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs
-the test named for it. The tools are Verilator 5.052, slang and Yosys with
-`read_slang`, which the machine image provides.
+latches, combinational loops and undriven or multiply driven nets. The unit
+testbenches are in `dv/<unit>/`, each a make fragment that adds its target to
+`test`. `test-corpus` builds the page corpus at test time from the installed
+files listed in `dv/tests/cases/corpus.list` and fails if one is missing.
+CI (`.ci/run`) runs the same three targets and then `make mutants`, which
+applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL
+and runs the test named for it. The tools are Verilator 5.052, slang and
+Yosys with `read_slang`, which the machine image provides, and liblz4 (Debian
+package `liblz4-dev`), which `.ci/run` installs.
 
-Outside CI, `make model` checks the Murphi protocol models with rumur (Debian
-package `rumur`), and `make synth UNIT=<module>` synthesizes one unit with
-Yosys and times it with OpenSTA on ASAP7 (about 20 minutes a unit).
+Outside CI, `make test-top-pending` runs the top-level tests of the features
+that do not pass yet, `make formal-alloc` and `make formal-lock` run the
+SymbiYosys proofs, `make model` checks the Murphi protocol models with rumur
+(Debian package `rumur`), and `make synth UNIT=<module>` synthesizes one unit
+with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 
 ## Measured results
 
@@ -93,64 +123,92 @@ measured in this landing, with the make target that measured each.
 | Target | Required | Measured | Target that measured it |
 |---|---|---|---|
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
-| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.50 (variant N), 2.51 (variant F) | `make test-top`, test `throughput` |
-| compressed size against liblz4's default compressor | within 115% | not measured, compressor not built | |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, migration not built | |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_port` +122 ps, `hic_mcache` +39 ps | `make synth UNIT=hic_port`, `make synth UNIT=hic_mcache` |
+| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | THROUGHPUT | `make test-top`, test `throughput` |
+| compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, the migration path does not pass its tests yet | `make test-top-pending`, test `reconfig_bound` |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized meets it, `hic_lock` not finished | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
-port completed in 114 cycles (`make test-top`, test `starvation`). The
-synthesis figures and worst paths are in the Hualpen-IMC Timing document.
+port completed in 114 cycles (`make test-top`, test `starvation`). Each
+compressor engine takes 519 to 1,083 cycles a page alone, and the four
+together 17.6 bytes a cycle over the corpus (`make test-comp`, test
+`throughput`, and `make test-corpus`). Each decompressor engine stays within
+the bound of HIC-ENG-02 on every page class, and the four together give 18.1
+bytes a cycle (`make test-decomp`, test `throughput`).
 
 ## Known issues
 
-The following features are specified but not built in this landing.
+Features specified but not working in this landing:
 
-- Migration engine (promote, demote, compact, evacuate) and the table walker.
-- LZ4 compression and decompression.
-- Chunk, frame and far-frame allocator.
-- Heat tracking and candidate queues.
-- Far port (`m_far_` in variant F) and far-tier page handling. The far port
-  stays idle in variant F.
-- Lock table entries. The lock unit dispatches requests but holds no page
-  locks.
-- Grace-period counters. Nothing requests a grace period before the migration
-  engine exists.
-- Commands (INIT, RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT, FAR_DRAIN,
-  FAR_ONLINE, FLUSH) and the command and completion queues. Tests load the
-  translation table into the DRAM model directly.
-- Policy shadow and active sets, the epoch sequencer and `ALLOC_TIMEOUT`.
-  Their registers read 0 and answer PSLVERR.
-- Interrupts. `IRQ_STATUS` and `IRQ_ENABLE` read 0 and answer PSLVERR, and
-  `irq` stays low.
-- A write to a zero or compressed page, a read of a compressed page and any
-  access to a far page answer SLVERR with error log code `HIC_EC_NOT_IMPL`,
-  because the units that serve them are not built.
+- Promotes and decompress-only reads are built but not enabled
+  (`MigEnable` in `hic_core`), because the promote tests hang in the
+  integrated block (`promote_write` ends on the testbench watchdog with 30
+  requests pending, `promote_read` does not finish). Reads of compressed
+  pages and writes to zero or compressed pages therefore answer as HIC-TMP-01
+  of the specification says, and background demotion is held off with them.
+- Demand accesses to far pages: `hic_lock` has no path to `hic_far`, and
+  `hic_port` has no input for far write completions. Far pages answer
+  HIC-TMP-01. Far-page promotion candidates of `hic_heat` have no consumer.
+- Commands run but do not pass their top-level tests: a FLUSH queued behind
+  other commands does not complete (`commands`), INIT leaves chunk bitmap bits
+  set that no page names (`init_flush`), RESIZE without room completes OK
+  instead of NO_SPACE (`resize_fail`), and a shrink under traffic gives write
+  responses before the downstream write (`resize_shrink`). The end-of-test
+  table check reads DRAM without a FLUSH (HIC-TMP-03).
+- Every test of `make test-top-pending` fails or runs out of time: the
+  promote, demote, allocation time-out, resize, range, compact, command,
+  policy, interrupt, far and reconfiguration-bound tests, and the
+  protocol-model counterexample tests. `demote_3584` and `demote_3585` fail
+  in the testbench's page loader, which finds no page of those block lengths.
+- Error records from `hic_lock` and `hic_mcache` carry the request's tag in
+  the ID field, not the AXI ID: `hic_port` has the tag-to-ID lookup (ports
+  `ir_*`), but it is not wired. Far demand error records carry ID 0.
 
-The following checks and weaknesses are open.
+Review findings and weaknesses that are open (Hualpen-IMC Design Review,
+Section 3):
 
-- Coverage, the formal proofs, `make pnr` and the gate-level test have not
-  been run. Synthesis was run unit by unit before placement only.
-- A CI run (`.ci/run` on a clean clone, 8 cores) takes about 23 minutes, over
-  the 10-minute aim. The mutant runs take about 17 of them, because every
-  mutant rebuilds the top-level testbench.
-- Before placement the worst hold slack of `hic_port` is -35 ps, on host
-  write data into the write buffer macros against the 50 ps minimum input
-  delay, with an ideal clock. The layout flow's hold repair has not been run
-  to confirm it closes.
-- 14 of the 30 mutants are drawn, for the units built so far. Mutant M09 (the
-  reset value of `pc_tag` in `hic_lock`) is waived by argument, not by an
-  equivalence proof.
+- DR-23 and DR-24: the priority group of the migration class has no cap on
+  its share, and the bound of HIC-MIG-14 leaves out decompress-only jobs and
+  the compressor's time.
+- DR-25: a forwarded line can wait forever behind downstream returns of its
+  port.
+- DR-30: a host write to a line whose copy read is in flight is served at the
+  source, so a read and a write of one DRAM line are in flight together.
+- A line whose frame write fails stays in flight, so its held requests wait
+  for the commit or release. Completions without memory access are not
+  counted in grace periods.
+- `hic_alloc`'s free-frame count is exact only after an INIT that clears the
+  bitmaps, so with tables loaded directly walker frame requests can be
+  refused at the reserve.
+
+Figures and checks that are missed or not run:
+
+- Area: `hic_port` is 225,839 cells and `hic_mcache` 290,885 cells before
+  placement, against the aim of 120,000 each. `hic_decomp` (280,960),
+  `hic_mig` (247,762) and `hic_comp` (210,303, with 208 register-file macros
+  for three history copies and the hash tables of each engine) are also far
+  larger than a production block would carry. One area attempt was made on
+  `hic_port` (34,000 cells saved), none on the others.
+- Whole-design synthesis of each variant has not been run, and the
+  synthesis of `hic_lock` did not finish. Hold slack before placement is
+  -35 ps on host write data into the `hic_port` buffer macros and -14 ps on
+  the `hic_alloc` geometry inputs; the layout flow's hold repair has not been
+  run.
+- Coverage, `make pnr` and the gate-level test have not been run. The
+  formal proofs are not part of CI. The allocator proof is bounded at depth
+  10 and does not prove progress.
+- Review finding on the cache: a miss whose victim is dirty still waits for
+  the victim's write-back before its fill (105 cycles from lookup to dispatch
+  with a 40-cycle DRAM, `make test-mcache`, test `dirty_victim`). Moving the
+  victim out at once would drop the way that a failed write-back must pin
+  (HIC-MD-05, HIC-MD-07), so the rule needs a change first.
+- The common priority encoder `hic_prio_enc` serves `hic_port`, but the cache
+  bank keeps its own `way_index`.
 - Errors in the metadata SRAM copy cannot be injected from any testbench, so
   their correction, refetch and pinning paths are untested.
-- The planned tests of the verification plan, including every protocol-model
-  counterexample test, wait for the lock table and migration engine.
-- `hic_mcache` wakes requests that wait for a retry every 64 cycles in
-  addition to the event that should wake them. No test has shown the event
-  alone to be insufficient, and the extra wake-up has not been removed.
-- A fill occupies two bank pipeline slots, and a miss whose victim is dirty
-  waits for the write-back before its fill.
-- `hic_arb` keeps write data staging in flops (about 18,000 flops), and
-  `hic_port` has about 43,000 flops, mostly per-ID order tables, the hazard
-  table and wait vectors.
+- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
+  `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are past the 600-line split
+  guideline.
+- A CI run takes longer than the 10-minute aim, because the top-level
+  testbench takes about nine minutes to build per variant.
