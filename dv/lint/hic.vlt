@@ -11,24 +11,11 @@
 // Variant N has no far port, so its top leaves the far outputs of the core open
 lint_off -rule PINCONNECTEMPTY -file "*/hic_top_n.v" -match "*'m_far_*"
 
-// The far master (hic_far) is not built in this landing, so no unit reads the far port inputs
+// Variant N builds no far master, so no unit reads the far port inputs
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'m_far_*"
 
-// ----------------------------------------------------------------------------
-// Geometry of units not built in this landing
-// ----------------------------------------------------------------------------
-
-// Bitmap bases belong to the allocator (hic_alloc), which is not built in this landing
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_cbmp_base'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_fbmp_base'"
-
-// Pool size and limit belong to the allocator and migration engine, not built in this landing
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_mgd_chunks'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_pool_limit'"
-
-// Far region geometry belongs to the far master and allocator, not built in this landing
+// Variant N builds no far master, so the far region base is not read
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_far_base'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_far_frames'"
 
 // ----------------------------------------------------------------------------
 // Host and register ports
@@ -80,13 +67,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_lookup_admit'*
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_fill_overwrite'*"
 
 // ----------------------------------------------------------------------------
-// Entry fields not used in this landing
-// ----------------------------------------------------------------------------
-
-// Dispatch decodes the state and frame of an entry, and the other fields serve later units
-lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'entry'*"
-
-// ----------------------------------------------------------------------------
 // Response codes
 // ----------------------------------------------------------------------------
 
@@ -110,3 +90,122 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'out_full'*"
 // FIFO status read only by the bound FIFO checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'seq_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'out_full'*"
+
+// ----------------------------------------------------------------------------
+// Core pins of units not yet wired together
+// ----------------------------------------------------------------------------
+
+// No unit sends records for tag resolution yet (ir_valid is tied low), so the result is left open
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'ir_res'"
+
+// The walker and the heat unit only read metadata, so their write channels are tied idle
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'walk_mw_ready'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'walk_mbr_valid'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'heat_mw_ready'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'heat_mbr_valid'"
+
+// The lock table does not dispatch demand far accesses yet, so the far master's demand lane is idle
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fh_ready'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_valid'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_tag'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_resp'"
+
+// The far master's idle flag is not yet part of the core idle status
+lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'far_idle'"
+
+// Promotes are held off (hc_promote_ready is tied low), so no unit takes a promote candidate
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'hc_promote_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'hc_promote_page'"
+
+// Variant N builds no far master, so nothing reads the migration engine's far line port
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_write'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_addr'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_slot'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_data'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fqr_ready'"
+
+// Variant N builds no far master, so the copy engine's far branch and its fq_ready are not built
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fq_ready'"
+
+// The core passes its one-bit migration enable, and the lock table only compares it with zero
+lint_off -rule WIDTHEXPAND -file "*/hic_lock.v" -match "*'MIG_EN'*"
+
+// ----------------------------------------------------------------------------
+// Shared record fields read elsewhere
+// ----------------------------------------------------------------------------
+
+// Each policy enable is read by its own unit, and the lock table reads only the promote enable
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'pol_en'*"
+
+// The migration context reads only the demote and far demote enables
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'pol_en'*"
+
+// An entry stamp holds only the low byte of the epoch
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'epoch'*"
+
+// Every operation writes back a state of its own choosing, so the old state field of an entry is not read
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'e'*"
+
+// A page move needs only the length and slots of an entry, not its state, heat or stamp
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'entry'*"
+
+// The walker reads only the state, length and slots of the two decoded entries
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'even_payload'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'odd_payload'*"
+
+// The walker checks only for double errors, and the corrected payload is all it reads
+lint_off -rule PINCONNECTEMPTY -file "*/hic_mig_cmd_walk.v" -match "*'raw_payload'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_mig_cmd_walk.v" -match "*'any_error'"
+lint_off -rule PINCONNECTEMPTY -file "*/hic_mig_cmd_walk.v" -match "*'single_error'"
+
+// The walker's read sources fit in the low bits of the source field
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'wmr_src'*"
+
+// A bitmap line is named by the high bits of a bit index, so the bit within the line is not read
+lint_off -rule UNUSEDSIGNAL -file "*/hic_alloc.v" -match "*'bit_index'*"
+
+// Allocation answers return in request order through the route queue, which names the context, so the pool is not read
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'ar_pool'"
+
+// The far frame count is a contract port of the command block, for the far tier checks of a later feature
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd.v" -match "*'cfg_far_frames'"
+
+// EXOKAY counts as OKAY, so only bit 1 of a metadata response is read
+lint_off -rule UNUSEDSIGNAL -file "*/hic_alloc_engine.v" -match "*'mrr_resp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_alloc_engine.v" -match "*'mbr_resp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'wmr_resp'*"
+
+// ----------------------------------------------------------------------------
+// Migration and lock queues
+// ----------------------------------------------------------------------------
+
+// Queue status the unit does not need, checked by the FIFO checker bound to every hic_fifo
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock_dj.v" -match "*'full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'mig_rd_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'mig_wr_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'ff_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wr_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wr_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'dq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'cq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'yq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'kq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'co_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'go_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'mq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'ws_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'xs_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'cs_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'pf_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'fq_count'"
+
+// Walker queue full flags, checked by the command block checker
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'even_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'odd_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'fix_full'"
