@@ -361,10 +361,11 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-05, HIC-MEM-08
    * - ``mc_bank_forward``
      - TC-HIC-31
-     - planned
-     - Metadata cache unit testbench: back-to-back operations on one page in
-       the bank pipeline (lookup behind a lock install, heat update behind a
-       commit, write behind a demote commit).
+     - built
+     - Metadata cache unit testbench (``make test-mcache``, seeds 1 and 2):
+       back-to-back operations on one page in the bank pipeline (lookup
+       behind a lock install, heat update behind a commit, write behind a
+       demote commit), answered by a behavioural stand-in for the lock table.
      - HIC-MIG-07
    * - ``promote_read``
      - TC-HIC-32
@@ -489,16 +490,21 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
-     - planned
-     - Decompressor unit testbench: every offset from 1 to 64 with match
-       lengths across the 16-byte boundary, each malformed reason, cycles
-       per page for each corpus class.
+     - built
+     - Decompressor unit testbench (``make test-decomp``): blocks of
+       ``LZ4_compress_default`` and the HC levels, every offset from 1 to 64
+       with match lengths across the 16-byte boundary, each malformed reason,
+       back-to-back jobs on four engines, cycles per page for generated page
+       classes.
      - HIC-ENG-02, HIC-ENG-03
    * - ``comp_unit``
      - TC-HIC-54
-     - planned
-     - Compressor unit testbench: the page corpus, total chunks against
-       ``LZ4_compress_default``, cycles per page for each corpus class.
+     - built
+     - Compressor unit testbench (``make test-comp`` and ``make
+       test-corpus``): every block decoded by ``LZ4_decompress_safe`` and
+       predicted byte for byte by the reference model of the parse, pages of
+       3,583, 3,584 and 3,585 bytes, the page corpus with total chunks against
+       ``LZ4_compress_default``, cycles per page.
      - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
