@@ -342,7 +342,7 @@ module hic_lock_lane #(
             end
           end
           `HIC_ST_FAR: begin
-            decided = (FAR_EN != 0) ? OutNotImpl : OutPageError;
+            decided = ((FAR_EN != 0) || (MIG_EN == 0)) ? OutNotImpl : OutPageError;
             sample  = (FAR_EN != 0);
           end
           default: decided = OutPageError;

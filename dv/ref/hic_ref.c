@@ -992,6 +992,23 @@ static void entry_pack(const entry_t *e, uint64_t *words) {
   for (int w = 0; w < ENTRY_WORDS; w++) words[w] = ref_secded_encode(payload[w]);
 }
 
+// Heat and stamp are hints that a sampled access may rewrite (HIC-POL-03), so
+// a written entry matches when it is a clean codeword and every other field
+// is equal.
+static int entry_same_but_heat(const uint64_t *expected, const uint8_t *bytes) {
+  uint64_t got[ENTRY_WORDS];
+  entry_t seen, want;
+  memcpy(got, bytes, sizeof(got));
+  entry_unpack(got, &seen);
+  entry_unpack(expected, &want);
+  if (seen.ecc || seen.state != want.state || seen.incompressible != want.incompressible ||
+      seen.length != want.length)
+    return 0;
+  for (int k = 0; k < 7; k++)
+    if (seen.slot[k] != want.slot[k]) return 0;
+  return 1;
+}
+
 static uint32_t chunks_of(uint32_t length) { return (length + 511) / 512; }
 
 // Pool bounds the table is checked against, moved by RESIZE completions
@@ -1896,7 +1913,7 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
       else if (pg->wb_fail_run >= 2 && seen.state != ST_ERROR)
         fail("write-back of page %u entry after a failed retry holds state %u, expected ERROR",
              page, seen.state);
-    } else if (memcmp(words, bytes + 32 * half, 32) != 0) {
+    } else if (!entry_same_but_heat(words, bytes + 32 * half)) {
       uint64_t got[ENTRY_WORDS];
       memcpy(got, bytes + 32 * half, 32);
       fail("write-back of page %u entry: word0 %016llx expected %016llx (clean encoding%s)", page,
