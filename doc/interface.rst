@@ -1533,7 +1533,9 @@ interleave. The status of a job follows its last output line. A cancel
 on and no status, and its ``cx_ctx`` may start a new job from the next cycle.
 A cancel in the cycle of the job's status, or later, has no effect. No input
 line of a cancelled job is sent after the cancel, and a line presented in the
-cancel cycle is withdrawn without a handshake.
+cancel cycle is withdrawn without a handshake. An engine is free for a new
+job within 8 cycles of the status of its previous job, except after every
+63rd job, when it first clears its hash table for 512 cycles.
 
 **HIC-ENG-12** ``hic_decomp`` holds four engines, and each runs one job at a
 time. A demand job (``xj_demand`` high) is accepted while an engine is free,

@@ -220,6 +220,62 @@ task automatic test_exclude();
   flush_and_check("all freed");
 endtask
 
+// free chunks in the model's pool, the exclusion applied
+function automatic int chunks_free_model();
+  int free_count = 0;
+  for (int index = 0; index < chunk_bound; index++) begin
+    if (inside_pool(Chunk, index, 1'b0) && !owned[Chunk].exists(index)) free_count++;
+  end
+  return free_count;
+endfunction
+
+// an exclusion that starts inside a bitmap line, with the pool emptied
+// around it, reopens every chunk of the range when it falls
+task automatic test_exclude_line();
+  int first = 1000;
+  int count = 2000;
+  int outside;
+  init_clear();
+  @(negedge clk);
+  ax_first = first;
+  ax_count = count;
+  ax_valid = 1'b1;
+  tick(4);
+
+  // every chunk outside the range, then a refusal
+  outside = chunks_free_model();
+  if (outside != StartLimit - count) fail($sformatf("model holds %0d chunks outside", outside));
+  request_many(Chunk, outside + 1);
+  if (handed[Chunk] != outside || refused[Chunk] != 1) begin
+    fail($sformatf("excluded pool gave %0d of %0d and refused %0d", handed[Chunk], outside,
+                   refused[Chunk]));
+  end
+  if (!ascending(Chunk, 0, first)) fail("chunks below the range are not lowest first");
+  for (int index = first; index < outside; index++) begin
+    if (last_index[Chunk][index] != count + index) begin
+      fail("chunks above the range are not lowest first");
+      break;
+    end
+  end
+
+  // reopened range, lowest first, then a refusal
+  @(negedge clk);
+  ax_valid = 1'b0;
+  tick(4);
+  if (chunks_free_model() != count)
+    fail($sformatf("model holds %0d free chunks after the reopen", chunks_free_model()));
+  last_index[Chunk].delete();
+  request_many(Chunk, count + 1);
+  if (handed[Chunk] != outside + count || refused[Chunk] != 2) begin
+    fail($sformatf("reopened range gave %0d of %0d and refused %0d", handed[Chunk] - outside,
+                   count, refused[Chunk] - 1));
+  end
+  if (!ascending(Chunk, first, count)) fail("reopened chunks are not lowest first");
+  flush_and_check("reopened range taken");
+  free_all();
+  flush_and_check("all freed");
+endtask
+
 // walker frame requests stop at the reserve, demand ones do not
 task automatic test_reserve();
   int frames = MgdChunks / 8 - StartLimit / 8;
@@ -417,6 +473,7 @@ task automatic run_test(input string name);
     "grow": test_grow();
     "far": test_far();
     "exclude": test_exclude();
+    "exclude_line": test_exclude_line();
     "reserve": test_reserve();
     "demand": test_demand();
     "ops": test_ops();

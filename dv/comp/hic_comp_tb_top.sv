@@ -16,6 +16,12 @@ module hic_comp_tb_top;
   localparam int PageLines = 64;
   localparam int IncompLines = BlockMax / 64;
 
+  // An engine is free again a few cycles after its job ends. The exception
+  // is the 512-cycle clear of its hash table, which follows at most one job
+  // end in every 63 on that engine.
+  localparam int RestartCycles = 8;
+  localparam int JobsPerClear = 63;
+
   localparam int KindZero = 0;
   localparam int KindRandom = 1;
   localparam int KindText = 2;
@@ -112,19 +118,19 @@ module hic_comp_tb_top;
   longint cycle;
 
   // pending pages, in order
-  page_t  pending_page     [       $];
-  int     pending_class    [       $];
+  page_t  pending_page      [       $];
+  int     pending_class     [       $];
 
   // jobs by context
-  page_t  job_page         [Contexts];
-  block_t job_block        [Contexts];
-  bit     job_busy         [Contexts];
-  bit     job_started      [Contexts];
-  bit     job_cancelled    [Contexts];
-  int     job_class        [Contexts];
-  int     job_lines_in     [Contexts];
-  int     job_lines_out    [Contexts];
-  longint job_start_cycle  [Contexts];
+  page_t  job_page          [Contexts];
+  block_t job_block         [Contexts];
+  bit     job_busy          [Contexts];
+  bit     job_started       [Contexts];
+  bit     job_cancelled     [Contexts];
+  int     job_class         [Contexts];
+  int     job_lines_in      [Contexts];
+  int     job_lines_out     [Contexts];
+  longint job_start_cycle   [Contexts];
 
   // knobs
   int     ready_percent;
@@ -137,14 +143,22 @@ module hic_comp_tb_top;
   int     jobs_cancelled;
   int     busy_now;
   int     busy_peak;
-  int     status_count     [       4];
-  longint class_cycles     [       5];
-  int     class_jobs       [       5];
+  int     status_count      [       4];
+  longint class_cycles      [       5];
+  int     class_jobs        [       5];
   longint design_chunks;
   longint liblz4_chunks;
   bit     measure_ratio;
   int     length_seen_3584;
   int     length_seen_3585;
+
+  // restarts of a full unit
+  bit     start_blocked;
+  bit     restart_armed;
+  longint restart_end_cycle;
+  int     restart_checks;
+  int     restart_slow;
+  longint restart_worst;
 
   function automatic int chunks_of(int length);
     if (length == 0) return 0;
@@ -319,8 +333,22 @@ module hic_comp_tb_top;
           job_busy[cs_ctx] = 1'b0;
           busy_now--;
           jobs_done++;
+          // a start waiting on a full unit is timed from this job end
+          if (start_blocked && !restart_armed) begin
+            restart_armed     = 1'b1;
+            restart_end_cycle = cycle;
+          end
         end
       end
+
+      // restart of a full unit
+      if (restart_armed && cj_valid && cj_ready) begin
+        restart_checks++;
+        if (cycle - restart_end_cycle > restart_worst) restart_worst = cycle - restart_end_cycle;
+        if (cycle - restart_end_cycle > RestartCycles) restart_slow++;
+        restart_armed = 1'b0;
+      end
+      start_blocked = cj_valid && !cj_ready;
 
       // a cancel that meets the status of its job has no effect
       if (cx_valid && job_busy[cx_ctx]) begin
@@ -389,6 +417,9 @@ module hic_comp_tb_top;
       end
 
       co_ready <= (($urandom % 100) < ready_percent);
+    end else begin
+      restart_armed = 1'b0;
+      start_blocked = 1'b0;
     end
   end
 
@@ -499,6 +530,26 @@ module hic_comp_tb_top;
     $display("corpus: %0d pages", count);
   endtask
 
+  // Starts that waited on a full unit and came late, one allowed for every 63
+  // ended jobs because only a hash table clear may delay them
+  task automatic check_restarts();
+    int allowed = (jobs_done + jobs_cancelled) / JobsPerClear;
+    if (restart_checks != 0)
+      $display(
+          "restart: %0d checked, %0d late, worst %0d cycles",
+          restart_checks,
+          restart_slow,
+          restart_worst
+      );
+    if (restart_slow > allowed)
+      fail($sformatf(
+           "%0d starts on a full unit came over %0d cycles after a job end, %0d allowed",
+           restart_slow,
+           RestartCycles,
+           allowed
+           ));
+  endtask
+
   string class_names[5] = '{"text", "binary", "zero_heavy", "random", "zero"};
   string kind_names [5] = '{"zero", "random", "text", "zero_heavy", "one_byte"};
 
@@ -514,6 +565,11 @@ module hic_comp_tb_top;
     max_jobs        = 0;
     measure_ratio   = 1'b0;
     next_input_ctx  = 0;
+    restart_armed   = 1'b0;
+    start_blocked   = 1'b0;
+    restart_checks  = 0;
+    restart_slow    = 0;
+    restart_worst   = 0;
     for (int i = 0; i < Contexts; i++) job_busy[i] = 1'b0;
 
     reset_unit(8);
@@ -566,6 +622,7 @@ module hic_comp_tb_top;
         for (int i = 0; i < 48; i++) add_page(i % 5, seed * 1000 + i);
         run_jobs(400000);
         if (busy_peak < 4) fail($sformatf("only %0d jobs ran at once", busy_peak));
+        if (restart_checks == 0) fail("no start waited on a full unit");
       end
       "cancel": begin
         cancel_permille = 6;
@@ -648,6 +705,7 @@ module hic_comp_tb_top;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    check_restarts();
     if (jobs_done == 0) fail("no job completed");
     if (errors == 0) $display("PASS comp %s seed=%0d jobs=%0d", test_name, seed, jobs_done);
     else $display("FAIL comp %s seed=%0d errors=%0d", test_name, seed, errors);

@@ -207,6 +207,44 @@ static int build_offset(job_slot *slot, int offset, int lead, int match) {
   return finish_valid(slot);
 }
 
+/* A literal run of run bytes after lead bytes of prefix. Variant 0 follows the
+ * run with a match and final literals, variant 1 ends the block with the run
+ * and variant 2 is the same page shape compressed by LZ4_compress_default. */
+static int build_long_run(job_slot *slot, int lead, int run, int variant) {
+  static uint8_t literals[PAGE_BYTES];
+  writer w = {slot->block, 0};
+  for (int i = 0; i < PAGE_BYTES; i++) literals[i] = (uint8_t)rng_next();
+  if (variant == 2) {
+    char bound[LZ4_COMPRESSBOUND(PAGE_BYTES)];
+    memset(slot->page, 0, PAGE_BYTES);
+    if (lead + run > PAGE_BYTES) return -1;
+    memcpy(slot->page + lead, literals, (size_t)run);
+    int length =
+        LZ4_compress_default((const char *)slot->page, bound, PAGE_BYTES, (int)sizeof bound);
+    if (length <= 0 || length > BLOCK_MAX) return -1;
+    memcpy(slot->block, bound, (size_t)length);
+    slot->length = length;
+    uint8_t check[PAGE_BYTES];
+    memcpy(check, slot->page, PAGE_BYTES);
+    if (finish_valid(slot) < 0 || memcmp(check, slot->page, PAGE_BYTES) != 0) return -1;
+    return length;
+  }
+  int used = lead;
+  if (lead > 0) put_sequence(&w, literals, 4, 1, lead - 4);
+  if (variant == 1) {
+    if (used + run != PAGE_BYTES) return -1;
+    put_sequence(&w, literals + 8, run, 0, -1);
+  } else {
+    int match = PAGE_BYTES - 12 - used - run;
+    if (match < 4) return -1;
+    put_sequence(&w, literals + 8, run, 1 + (int)rng_below(64), match);
+    put_sequence(&w, literals + 20, 12, 0, -1);
+  }
+  slot->length = w.at;
+  if (slot->length > BLOCK_MAX) return -1;
+  return finish_valid(slot);
+}
+
 /* Blocks with a valid prefix of 300 bytes, then one fault of the reason given.
  * Reason 0 instead ends the block with a match at exactly 4,096 bytes. */
 static int build_malformed(job_slot *slot, int reason, int variant) {
@@ -314,6 +352,11 @@ int dpi_prepare_offset(int slot_index, int offset, int lead, int match, int seed
 int dpi_prepare_malformed(int slot_index, int reason, int variant, int seed) {
   rng_seed((uint32_t)seed, (uint32_t)(reason * 16 + variant));
   return build_malformed(&slots[slot_index % SLOTS], reason, variant);
+}
+
+int dpi_prepare_long_run(int slot_index, int lead, int run, int variant, int seed) {
+  rng_seed((uint32_t)seed, (uint32_t)(lead * 8192 + run * 4 + variant));
+  return build_long_run(&slots[slot_index % SLOTS], lead, run, variant);
 }
 
 int dpi_block_byte(int slot_index, int index) {

@@ -21,7 +21,8 @@ module hic_decomp_tb;
   typedef enum int {
     KIND_PAGE,
     KIND_OFFSET,
-    KIND_MALFORMED
+    KIND_MALFORMED,
+    KIND_LONG_RUN
   } job_kind_e;
 
   typedef struct {
@@ -49,6 +50,13 @@ module hic_decomp_tb;
   import "DPI-C" function int dpi_prepare_malformed(
     int slot,
     int reason,
+    int variant,
+    int seed
+  );
+  import "DPI-C" function int dpi_prepare_long_run(
+    int slot,
+    int lead,
+    int run,
     int variant,
     int seed
   );
@@ -178,6 +186,7 @@ module hic_decomp_tb;
     case (spec.kind)
       KIND_PAGE: length = dpi_prepare_page(id, spec.a, spec.b, spec.seed);
       KIND_OFFSET: length = dpi_prepare_offset(id, spec.a, spec.b, spec.c, spec.seed);
+      KIND_LONG_RUN: length = dpi_prepare_long_run(id, spec.a, spec.b, spec.c, spec.seed);
       default: length = dpi_prepare_malformed(id, spec.a, spec.b, spec.seed);
     endcase
     if (length < 0) return length;

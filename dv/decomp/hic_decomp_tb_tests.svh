@@ -36,6 +36,35 @@ task automatic test_offsets();
 endtask
 
 // --------------------------------------------------------------------------
+// Literal runs long enough for eight length bytes of 255 in one scan
+// --------------------------------------------------------------------------
+task automatic test_long_literals();
+  // lead bytes, run length and block variant of each job
+  int shapes[12][3] = '{
+      '{0, 2310, 0},
+      '{0, 2311, 0},
+      '{8, 2564, 0},
+      '{300, 2600, 0},
+      '{1000, 3000, 0},
+      '{20, 4000, 0},
+      '{1786, 2310, 1},
+      '{96, 4000, 1},
+      '{1200, 2896, 1},
+      '{0, 2500, 2},
+      '{700, 3000, 2},
+      '{1786, 2310, 2}
+  };
+  foreach (shapes[s]) begin
+    pending.push_back(other_job(KIND_LONG_RUN, shapes[s][0], shapes[s][1], shapes[s][2],
+                                seed * 53 + s, $urandom_range(1)));
+  end
+  input_gap_pct = 10;
+  output_stall_pct = 20;
+  run_until_idle(400000);
+  if (jobs_done != 12) fail($sformatf("%0d of 12 jobs ended", jobs_done));
+endtask
+
+// --------------------------------------------------------------------------
 // Jobs back to back on all four engines
 // --------------------------------------------------------------------------
 task automatic test_back_to_back();
@@ -293,6 +322,7 @@ task automatic run_test(string name);
     "lz4_hc": test_pages(40, 3, 12, -1);
     "text": test_pages(24, 0, 12, 0);
     "offsets": test_offsets();
+    "long_literals": test_long_literals();
     "back_to_back": test_back_to_back();
     "backpressure": test_backpressure();
     "malformed": test_malformed();

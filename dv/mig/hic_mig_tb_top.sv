@@ -524,6 +524,7 @@ module hic_mig_tb_top;
   res_t resq[Lanes][$];
 
   int miss_left = 0;
+  int pin_left = 0;
   int commit_misses = 0;
   int locked_results = 0;
   localparam logic [2:0] OsLocked = 3'd6;
@@ -567,6 +568,10 @@ module hic_mig_tb_top;
           fill_due  = cycle + 30;
           fill_page = pg;
           commit_misses++;
+        end else if (r.code == `HIC_OP_COMMIT && pin_left > 0) begin
+          // pinned entry: nothing done and the lock is kept
+          pin_left--;
+          r.status = `HIC_OS_PINNED;
         end else if (r.code == `HIC_OP_COMMIT) begin
           tt[pg] = mo_entry[l*EntryW+:EntryW];
           locked.delete(pg);
@@ -594,6 +599,8 @@ module hic_mig_tb_top;
   int chunk_limit = 'h10000;
   int freed_chunks[$];
   int freed_frames[$];
+  int given_chunks[$];
+  int given_frames[$];
   logic [1:0] alloc_q[$];
 
   always @(posedge clk) begin
@@ -613,9 +620,11 @@ module hic_mig_tb_top;
         ar_ok <= !(alloc_q[0] == `HIC_POOL_CHUNK && chunks_next >= chunk_limit);
         if (alloc_q[0] == `HIC_POOL_CHUNK) begin
           ar_index <= chunks_next;
+          if (chunks_next < chunk_limit) given_chunks.push_back(chunks_next);
           chunks_next++;
         end else begin
           ar_index <= frames_next;
+          given_frames.push_back(frames_next);
           frames_next++;
         end
         void'(alloc_q.pop_front());
@@ -943,6 +952,28 @@ module hic_mig_tb_top;
     end
   endtask
 
+  // every index the allocator handed out comes back exactly once, and nothing else
+  task automatic check_returned(int pool_name, int given[$], int freed[$]);
+    foreach (given[i]) begin
+      int hits[$];
+      hits = freed.find_index() with (item == given[i]);
+      if (hits.size() != 1) begin
+        $display("FAIL mig %s seed=%0d %s %0h allocated and freed %0d times", test_name, seed,
+                 pool_name == 0 ? "chunk" : "frame", given[i], hits.size());
+        errors++;
+      end
+    end
+    foreach (freed[i]) begin
+      int hits[$];
+      hits = given.find_index() with (item == freed[i]);
+      if (hits.size() == 0) begin
+        $display("FAIL mig %s seed=%0d %s %0h freed but never allocated", test_name, seed,
+                 pool_name == 0 ? "chunk" : "frame", freed[i]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic place_block(int pseed, int length, int c0, int c1);
     for (int li = 0; li < (length + 63) / 64; li++) begin
       mem[chunk_line(li<8?c0 : c1, li%8)] = block_line(pseed, li);
@@ -1131,6 +1162,28 @@ module hic_mig_tb_top;
       check_entry(PagePromote, comp_entry(1000, 5, 9));
       check_frees(0, 1, 'h50);
       check_errors(8'h00, 0, 0);
+    end else if (test_name == "demote_pinned") begin
+      // the demote holds its chunks when its commit finds the entry pinned, so
+      // it falls back to a release and the chunks go back to the pool
+      pin_left = 1;
+      demote(PageDemote);
+      wait_idle(2, 0);
+      check_entry(PageDemote, near_entry('h952));
+      if (given_chunks.size() != 2 || given_frames.size() != 0) begin
+        $display("FAIL mig %s seed=%0d %0d chunks and %0d frames allocated, expected 2 and 0",
+                 test_name, seed, given_chunks.size(), given_frames.size());
+        errors++;
+      end
+      if (pin_left != 0) begin
+        $display("FAIL mig %s seed=%0d the commit was never issued", test_name, seed);
+        errors++;
+      end
+      check_returned(0, given_chunks, freed_chunks);
+      check_returned(1, given_frames, freed_frames);
+      if (locked.exists(PageDemote)) begin
+        $display("FAIL mig %s seed=%0d page still locked after the release", test_name, seed);
+        errors++;
+      end
     end else if (test_name == "demote_zero") begin
       // an all-zero page becomes a zero page and frees its frame
       for (int k = 0; k < 64; k++) mem[frame_line('h952, k)] = '0;

@@ -210,5 +210,9 @@ Figures and checks that are missed or not run:
 - `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
   `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are past the 600-line split
   guideline.
+- Mutants: three of the table's rows are waived as equivalent by argument
+  (M07, M24, M29, reasons in `dv/mutants/waived.tsv`), one more than the two
+  allowed. M07 was proved with a Yosys miter on the earlier version of
+  `hic_lock` only, and no equivalence proof has been run for M24 and M29.
 - A CI run takes longer than the 10-minute aim, because the top-level
   testbench takes about nine minutes to build per variant.
