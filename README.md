@@ -123,7 +123,7 @@ measured in this landing, with the make target that measured each.
 | Target | Required | Measured | Target that measured it |
 |---|---|---|---|
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
-| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | THROUGHPUT | `make test-top`, test `throughput` |
+| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.49 (both variants) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, the migration path does not pass its tests yet | `make test-top-pending`, test `reconfig_bound` |
 | setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized meets it, `hic_lock` not finished | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
