@@ -8,6 +8,7 @@
 TB_DIR        := dv/tb
 TB_REF_DIR    := dv/ref
 TB_SEED       ?= 1
+TB_BUILD      ?= $(BUILD_DIR)
 TB_JOBS       ?= 8
 TB_BUILD_JOBS ?= 0
 TB_VERILATOR  ?= verilator
@@ -74,29 +75,29 @@ TB_INTERIM := +interim_tmp01 \
 # ----------------------------------------------------------------------------
 # The model goes after the Verilated archive, which is named once more behind
 # it so that the DPI exports the model calls are pulled in, then liblz4.
-tb_link = $(abspath build/tb_$(1)/hic_ref.o) Vhic_tb_top__ALL.a -llz4
+tb_link = $(abspath $(TB_BUILD)/tb_$(1)/hic_ref.o) Vhic_tb_top__ALL.a -llz4
 
-build/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h
+$(TB_BUILD)/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h
 	@mkdir -p $(@D)
 	$(TB_CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(TB_VLT_ROOT)/include/vltstd \
 	  -c $< -o $@
 
-build/tb_n/Vhic_tb_top: $(TB_DEPS) build/tb_n/hic_ref.o
+$(TB_BUILD)/tb_n/Vhic_tb_top: $(TB_DEPS) $(TB_BUILD)/tb_n/hic_ref.o
 	@test -f rtl/hic_n.f && test -f rtl/macro.f || \
 	  { echo "FAIL build tb_n: rtl/hic_n.f or rtl/macro.f missing"; exit 1; }
-	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_n -o Vhic_tb_top \
+	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/tb_n -o Vhic_tb_top \
 	  -f rtl/hic_n.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
 	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,n)"
 
-build/tb_f/Vhic_tb_top: $(TB_DEPS) build/tb_f/hic_ref.o
+$(TB_BUILD)/tb_f/Vhic_tb_top: $(TB_DEPS) $(TB_BUILD)/tb_f/hic_ref.o
 	@test -f rtl/hic_f.f && test -f rtl/macro.f || \
 	  { echo "FAIL build tb_f: rtl/hic_f.f or rtl/macro.f missing"; exit 1; }
-	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir build/tb_f -o Vhic_tb_top +define+HIC_VARIANT_F \
+	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/tb_f -o Vhic_tb_top +define+HIC_VARIANT_F \
 	  -f rtl/hic_f.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
 	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,f)"
 
 .PHONY: tb-build
-tb-build: build/tb_n/Vhic_tb_top build/tb_f/Vhic_tb_top
+tb-build: $(TB_BUILD)/tb_n/Vhic_tb_top $(TB_BUILD)/tb_f/Vhic_tb_top
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -105,9 +106,9 @@ tb-build: build/tb_n/Vhic_tb_top build/tb_f/Vhic_tb_top
 # time-out, missing binary) fails, and so does a PASS in a log that holds a
 # failed assertion.
 define tb_run
-	@mkdir -p build/tb_$(1)/log
-	@log=build/tb_$(1)/log/$(2).log; \
-	timeout 600 build/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
+	@mkdir -p $(TB_BUILD)/tb_$(1)/log
+	@log=$(TB_BUILD)/tb_$(1)/log/$(2).log; \
+	timeout 600 $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
 	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
 	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
 	asserts=$$$$(grep -c "%Error" $$$$log); \
@@ -123,37 +124,37 @@ define tb_run
 endef
 
 $(foreach t,$(TOP_TESTS),$(eval .PHONY: test-top-n-$(t) test-top-f-$(t)))
-$(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
-$(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
+$(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
+$(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
 # Pending tests run with the full rules, so no interim plusarg
 TB_PENDING_FLAGS = $(filter-out $(TB_INTERIM),$(TB_RUN_FLAGS))
 $(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending-f-$(t)))
-$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): build/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_PENDING_FLAGS))))
-$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): build/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_PENDING_FLAGS))))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_PENDING_FLAGS))))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_PENDING_FLAGS))))
 
 .PHONY: test-top
 test-top:
 	@$(MAKE) --no-print-directory -j2 tb-build
-	@rm -f build/tb_summary.txt
+	@rm -f $(TB_BUILD)/tb_summary.txt
 	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
 	  $(foreach t,$(TOP_TESTS),test-top-n-$(t) test-top-f-$(t)) \
-	  > build/tb_summary.txt 2>&1; status=$$?; \
-	grep -E "^(PASS|FAIL) " build/tb_summary.txt | sort -k2,2 -k3,3; \
-	grep -E "^MEASURE " build/tb_summary.txt | sort; \
-	echo "top-level: $$(grep -c '^PASS ' build/tb_summary.txt) passed," \
-	  "$$(grep -c '^FAIL ' build/tb_summary.txt) failed"; \
+	  > $(TB_BUILD)/tb_summary.txt 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL) " $(TB_BUILD)/tb_summary.txt | sort -k2,2 -k3,3; \
+	grep -E "^MEASURE " $(TB_BUILD)/tb_summary.txt | sort; \
+	echo "top-level: $$(grep -c '^PASS ' $(TB_BUILD)/tb_summary.txt) passed," \
+	  "$$(grep -c '^FAIL ' $(TB_BUILD)/tb_summary.txt) failed"; \
 	exit $$status
 
 .PHONY: test-top-pending
 test-top-pending:
 	@$(MAKE) --no-print-directory -j2 tb-build
-	@rm -f build/tb_pending_summary.txt
+	@rm -f $(TB_BUILD)/tb_pending_summary.txt
 	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
 	  $(foreach t,$(TOP_TESTS_PENDING),test-pending-n-$(t) test-pending-f-$(t)) \
-	  > build/tb_pending_summary.txt 2>&1; status=$$?; \
-	grep -E "^(PASS|FAIL) " build/tb_pending_summary.txt | sort -k2,2 -k3,3; \
-	grep -E "^MEASURE " build/tb_pending_summary.txt | sort; \
-	echo "top-level pending: $$(grep -c '^PASS ' build/tb_pending_summary.txt) passed," \
-	  "$$(grep -c '^FAIL ' build/tb_pending_summary.txt) failed"; \
+	  > $(TB_BUILD)/tb_pending_summary.txt 2>&1; status=$$?; \
+	grep -E "^(PASS|FAIL) " $(TB_BUILD)/tb_pending_summary.txt | sort -k2,2 -k3,3; \
+	grep -E "^MEASURE " $(TB_BUILD)/tb_pending_summary.txt | sort; \
+	echo "top-level pending: $$(grep -c '^PASS ' $(TB_BUILD)/tb_pending_summary.txt) passed," \
+	  "$$(grep -c '^FAIL ' $(TB_BUILD)/tb_pending_summary.txt) failed"; \
 	exit $$status
