@@ -12,7 +12,7 @@ The RAM macros are blackboxes timed from their own Liberty models. The netlist
 is not placed, so the clock is ideal, wires carry no load and no net is
 buffered beyond what ABC inserts. Paths from ``rst_n`` are not timed before
 placement because the reset net is not buffered yet. Reports are written to
-``build/synth/<unit>/``.
+``build/synth/<unit>/``, or below ``BUILD_DIR`` when it is given.
 
 The following table gives the constraints. Times are in picoseconds, the unit
 of the ASAP7 libraries.
@@ -28,55 +28,155 @@ Input drive           BUFx2
 Output load           4 fF
 ====================  =========  =========
 
-2 Results
+2 Unit results
+==============
+
+Every unit was synthesized alone, with the file list of variant F, and no
+figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
+gives the reason. ``hic_arb`` was synthesized again after the migration class
+was added. The mapping of ``hic_lock`` did not finish (Section 4), so its row
+gives the generic flops and macros before mapping, and its two lock
+submodules that hold the failing logic were synthesized alone.
+
+The following table gives the size of each unit after mapping and the make
+target that measured it. Area counts the standard cells only, because the
+macro models carry no area.
+
+==================  ========================================  ========  ======  ==========================================  ==========
+Unit                Make target                               Cells     Flops   Macros                                      Area (um2)
+==================  ========================================  ========  ======  ==========================================  ==========
+``hic_port``        ``make synth UNIT=hic_port``              225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
+``hic_mcache``      ``make synth UNIT=hic_mcache``            290,885   35,389  16 fakeram7_256x256, 12 fakeram7_128x64     38,416
+``hic_lock``        ``make synth UNIT=hic_lock``              unmapped  27,381  8 fakeregfile_128x64                        unmapped
+``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
+``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
+``hic_cfg``         ``make synth UNIT=hic_cfg``               24,442    5,242   none
+``hic_comp``        ``make synth UNIT=hic_comp``              210,303   23,396  208 fakeregfile_128x64                      26,951
+``hic_decomp``      ``make synth UNIT=hic_decomp``            280,960   20,667  16 fakeregfile_128x64                       31,512
+``hic_alloc``       ``make synth UNIT=hic_alloc``             78,594    12,542  none                                        11,054
+``hic_heat``        ``make synth UNIT=hic_heat``              6,866     1,336   none
+``hic_arb``         ``make synth UNIT=hic_arb``               106,545   20,653  none                                        15,058
+``hic_far``         ``make synth UNIT=hic_far``               55,975    11,376  none
+``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        4,757     408     none                                        591
+==================  ========================================  ========  ======  ==========================================  ==========
+
+``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
+``hic_lock_grace`` and ``hic_lock_table``. The ``hic_lock`` flops are the
+generic flops that Yosys kept before technology mapping. The mapped units of
+variant N other than ``hic_lock`` add up to 1,472,196 cells.
+
+The following table gives the worst setup slack of each unit, its worst hold
+slack where the run recorded it, and the path that sets the setup slack. A
+negative slack misses the 3.0 ns clock.
+
+==================  =======  =====  ==================================================================
+Unit                Setup    Hold   Worst setup path
+==================  =======  =====  ==================================================================
+``hic_port``        167      -35    input into ``u_rd0.head_of_id``
+``hic_mcache``      40              park list occupancy into ``mc_idle`` (timed against a chip-port
+                                    output budget, Section 6)
+``hic_lock``                        not timed, mapping did not finish
+``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
+``hic_mig_cmd``     799             register to register
+``hic_cfg``         1,019           register to register
+``hic_comp``        241             history RAM, candidate compare and next-match choice back to the
+                                    history RAM address (the loop of design review finding DR-11)
+``hic_decomp``      901             parser ``remaining_reg``
+``hic_alloc``       140      -14    register to register
+``hic_heat``        746             register to register
+``hic_arb``         625      28     ``m1_rid`` input to ``rr_valid`` output
+``hic_far``         373             register to register
+``hic_lock_grace``  -7,424   37     ``fr_index`` input into ``count_reg[1]``, and -6,460 from
+                                    ``counted_reg`` into ``count_reg[1]``
+==================  =======  =====  ==================================================================
+
+The following table gives the worst path of each group for ``hic_arb``.
+
+=========  ======  ========================================  =========================================
+Group      Slack   Start                                     End
+=========  ======  ========================================  =========================================
+in2out     625     ``m1_rid[7]``                             ``rr_valid[0]``
+reg2out    1,261   ``u_port1.g_lane[1].u_wr_queue``          ``wd_slot[8]``
+                   read pointer
+in2reg     1,275   ``dq_addr[40]``                           ``u_port0.u_rd_credit.outstanding_reg``
+reg2reg    2,082   ``u_port0.g_lane[2].rd_count``            ``u_port0.u_rd_credit.outstanding_reg``
+=========  ======  ========================================  =========================================
+
+3 Whole variant
+===============
+
+There is no whole-variant result. ``make synth UNIT=hic_top_n`` was run once
+and did not finish. After 48 minutes it was still in the generic
+optimization of the flattened design (``opt -full``, before technology
+mapping), with 4.4 GB resident, when the host ran out of memory and the
+kernel stopped it. Its mapping would also have held the logic of
+``hic_lock``, whose mapping alone did not finish (Section 4), so it was not
+started again. Every figure in Section 2 therefore comes from a unit
+synthesized alone.
+
+4 ``hic_lock``
+==============
+
+The synthesis of ``hic_lock`` did not finish. Before mapping it has 323,131
+generic cells and 27,381 flops, and ABC receives it as 628,971 AND nodes with
+1,174 logic levels. Of the 27,599 outputs of that netlist, 18 lie 575 to 602
+two-input gates deep and 224 lie 125 to 150 gates deep, and every other
+output lies less than 125 deep. By their number and width, the 18 are the
+two 9-bit epoch counts of ``hic_lock_grace`` and the 224 are the 7-bit write
+counts of the 32 entries of ``hic_lock_table``. Both counts are built as long
+serial chains of conditional increments (Section 5).
+
+The mapping ran for 39 minutes without finishing, and then the host ran out
+of memory and the kernel stopped the run. ABC's SAT sweep (``&fraig -x``),
+the second step of its script, had not finished after five minutes when it
+was run alone on the same input. The likely cause is the depth of the two
+chains, but the unit has not been mapped with them removed. ``hic_lock_grace``
+alone has 4,757 cells and misses the clock by 7,424 ps on its chain.
+
+5 Failing paths and fixes
+=========================
+
+The following table lists each failing path, its slack and the change to the
+RTL that would remove it. Neither change has been made.
+
+=================================  =======  ==============================================================
+Path                               Slack    Change
+=================================  =======  ==============================================================
+``hic_lock_grace``, completions    -7,424   ``hic_lock_grace.v``, block ``b_counts``. ``leaving[0]`` and
+into ``count_reg``                          ``leaving[1]`` are counted by a loop of 192 conditional
+                                            increments over ``finished``. At most five tags finish in a
+                                            cycle (two read returns, two write responses and one
+                                            forwarded line), so the count should be taken from those five
+                                            events, reading ``counted_reg`` and ``epoch_of_reg`` at each
+                                            event's index and counting a tag that finishes twice only
+                                            once. A balanced adder tree over the two 192-bit masks gives
+                                            the same count with about eight adder levels.
+``hic_lock_table``, write          not      ``hic_lock_table.v``, block ``b_fields``. ``decrements`` of every
+completions into ``writes_reg``    timed    entry is counted by a loop of 64 conditional increments over
+                                            the write tags. At most two source writes complete in a cycle
+                                            (``br_valid[1:0]``, which select distinct tags), so
+                                            ``src_valid_reg`` and ``src_ctx_reg`` should be read once at
+                                            the two completing tags and each entry decremented by the
+                                            number of the two that name it.
+=================================  =======  ==============================================================
+
+6 Hold slack before placement
+=============================
+
+Before placement the worst hold slack of ``hic_port`` is -35 ps, on host
+write data that goes straight from the input ports into the write buffer
+macros against the 50 ps minimum input delay with an ideal clock. The worst
+hold slack of ``hic_alloc`` is -14 ps, from the ``cfg_cbmp_base`` input into
+a flop, of the same kind. Both are listed as measured. They have to be closed
+by the hold repair of the layout flow, which has not been run. The runs of
+the other units in Section 2 that give no hold figure did not record one.
+
+The closest ``hic_mcache`` path ends at ``mc_idle``, which is timed against
+the 900 ps output budget of a chip port. In the block it only feeds the
+``STATUS`` register in ``hic_cfg``, so the budget is pessimistic there.
+
+7 History
 =========
-
-Each unit was synthesized alone. A whole variant was not synthesized in this
-landing, and the synthesis of ``hic_lock`` did not finish (it had 27,338 flops
-and 393,077 generic cells before mapping when it was stopped). ``hic_arb`` was
-not synthesized again after the migration class was added. The following
-table gives the size of each unit after mapping. Area counts the standard
-cells only, because the macro models carry no area. Every figure was measured
-by ``make synth UNIT=<unit>`` with the unit's own file list.
-
-===============  =======  ======  ==========================================  ==========
-Unit             Cells    Flops   Macros                                      Area (um2)
-===============  =======  ======  ==========================================  ==========
-``hic_port``     225,839  36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
-``hic_mcache``   290,885  35,389  16 fakeram7_256x256, 12 fakeram7_128x64     38,416
-``hic_mig``      247,762  41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
-``hic_mig_cmd``  18,634   2,937   none
-``hic_cfg``      24,442   5,242   none
-``hic_comp``     210,303  23,396  208 fakeregfile_128x64                      26,951
-``hic_decomp``   280,960  20,667  16 fakeregfile_128x64                       31,512
-``hic_alloc``    78,594   12,542  none                                        11,054
-``hic_heat``     6,866    1,336   none
-``hic_far``      55,975   11,376  none
-===============  =======  ======  ==========================================  ==========
-
-The following table gives the worst setup slack in picoseconds and the path
-that sets it. A negative slack misses the 3.0 ns clock. Every unit meets the
-clock before placement.
-
-===============  ======  ==================================================================
-Unit             Slack   Worst path
-===============  ======  ==================================================================
-``hic_port``     167     input into ``u_rd0.head_of_id``
-``hic_mcache``   40      park list occupancy into ``mc_idle`` (timed against a chip-port
-                         output budget, Section 4)
-``hic_mig``      138     ``xo_job`` input to ``co_ready`` output
-``hic_mig_cmd``  799     register to register
-``hic_cfg``      1,019   register to register
-``hic_comp``     241     history RAM, candidate compare and next-match choice back to the
-                         history RAM address (the loop of design review finding DR-11)
-``hic_decomp``   901     parser ``remaining_reg``
-``hic_alloc``    140     register to register
-``hic_heat``     746     register to register
-``hic_far``      373     register to register
-===============  ======  ==================================================================
-
-3 Worst paths of the first landing
-==================================
 
 The following table lists, for the first synthesis of the first two units,
 the worst path in each group that had less than 600 ps of slack.
@@ -91,23 +191,11 @@ Unit            Start                        End                                
 ``hic_mcache``  ``u_park.occupied``          ``u_park.kind_reg``                 496    free entry search of the park list
 ==============  ===========================  ==================================  =====  ==============================================
 
-4 History and open items
-========================
-
 The first synthesis of ``hic_port`` missed 3.0 ns by 238 ps. About 1.2 ns of
 that path was a serial OR chain inside the round-robin pick of the next of 64
 read transactions, because the arbiter isolated the lowest request with a
 borrow chain. The arbiter now finds it with log-depth prefix ORs, and the
 same path has 219 ps of slack.
-
-Before placement the worst hold slack is -35 ps, on host write data that goes
-straight from the input ports into the write buffer macros against the 50 ps
-minimum input delay with an ideal clock. It has to be closed by the hold
-repair of the layout flow, which has not been run.
-
-The closest ``hic_mcache`` path ends at ``mc_idle``, which is timed against
-the 900 ps output budget of a chip port. In the block it only feeds the
-``STATUS`` register in ``hic_cfg``, so the budget is pessimistic there.
 
 The second landing re-timed ``hic_port`` after its priority encoders became
 one common module on ``hic_prefix_or``. That build first missed by 51 ps on a
@@ -119,7 +207,3 @@ now has a pipeline stage of its own, and the first ``hic_alloc`` build missed
 by 864 ps until its geometry inputs and two internal paths were registered.
 The first ``hic_mig_cmd`` build missed by 20 ps on an input-to-output path to
 ``wm_addr``, which is now registered.
-
-Before placement the worst hold slack of ``hic_alloc`` is -14 ps, from the
-``cfg_cbmp_base`` input into a flop, of the same kind as the ``hic_port``
-case above.
