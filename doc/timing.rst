@@ -35,8 +35,9 @@ Every unit was synthesized alone, with the file list of variant F, and no
 figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
 gives the reason. ``hic_arb`` was synthesized again after the migration class
 was added. The mapping of ``hic_lock`` did not finish (Section 4), so its row
-gives the generic flops and macros before mapping, and its two lock
-submodules that hold the failing logic were synthesized alone.
+gives the generic flops and macros before mapping. The two submodules that
+hold the failing logic were synthesized alone, and the mapping of
+``hic_lock_table`` did not finish either.
 
 The following table gives the size of each unit after mapping and the make
 target that measured it. Area counts the standard cells only, because the
@@ -58,11 +59,13 @@ Unit                Make target                               Cells     Flops   
 ``hic_arb``         ``make synth UNIT=hic_arb``               106,545   20,653  none                                        15,058
 ``hic_far``         ``make synth UNIT=hic_far``               55,975    11,376  none
 ``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        4,757     408     none                                        591
+``hic_lock_table``  ``make synth UNIT=hic_lock_table``        unmapped  8,941   none                                        unmapped
 ==================  ========================================  ========  ======  ==========================================  ==========
 
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
-``hic_lock_grace`` and ``hic_lock_table``. The ``hic_lock`` flops are the
-generic flops that Yosys kept before technology mapping. The mapped units of
+``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` and
+``hic_lock_table`` are the generic flops that Yosys kept before technology
+mapping. The mapped units of
 variant N other than ``hic_lock`` add up to 1,472,196 cells.
 
 The following table gives the worst setup slack of each unit, its worst hold
@@ -88,6 +91,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_far``         373             register to register
 ``hic_lock_grace``  -7,424   37     ``fr_index`` input into ``count_reg[1]``, and -6,460 from
                                     ``counted_reg`` into ``count_reg[1]``
+``hic_lock_table``                  not timed, mapping did not finish
 ==================  =======  =====  ==================================================================
 
 The following table gives the worst path of each group for ``hic_arb``.
@@ -127,11 +131,16 @@ counts of the 32 entries of ``hic_lock_table``. Both counts are built as long
 serial chains of conditional increments (Section 5).
 
 The mapping ran for 39 minutes without finishing, and then the host ran out
-of memory and the kernel stopped the run. ABC's SAT sweep (``&fraig -x``),
-the second step of its script, had not finished after five minutes when it
-was run alone on the same input. The likely cause is the depth of the two
+of memory and the kernel stopped Yosys. Its ABC process ran on for 68
+minutes, 37 of them on the CPU of the loaded host, and had not finished when
+it was stopped. ABC's SAT sweep (``&fraig -x``), the second step of its
+script, had not finished after five minutes when it was run alone on the
+same input. The likely cause is the depth of the two
 chains, but the unit has not been mapped with them removed. ``hic_lock_grace``
 alone has 4,757 cells and misses the clock by 7,424 ps on its chain.
+``hic_lock_table`` alone has 180,912 generic cells and 8,941 flops before
+mapping, and its ABC mapping had not finished after 22 minutes when it was
+stopped.
 
 5 Failing paths and fixes
 =========================
