@@ -82,7 +82,8 @@ elab-%:
 # Every test prints lines starting with PASS or FAIL, then its unit, name and
 # seed. A test with any FAIL line has failed. A test target that exits
 # non-zero without a FAIL line counts as one failed test, and a run that
-# reports no test at all fails.
+# reports no test at all fails. The unit and top-level targets run side by
+# side, and their logs are printed whole when both have ended.
 TEST_LOG      := $(BUILD_DIR)/test/test.log
 
 test-unit: $(UNIT_TESTS)
@@ -97,10 +98,16 @@ test:
 	  echo "FAIL test-top (no test-top target in $(TOP_MK))" | tee -a $(TEST_LOG); \
 	fi; \
 	for target in $$targets; do \
-	  $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD_DIR)/test/$$target.log; \
-	  status=$${PIPESTATUS[0]}; \
+	  rm -f $(BUILD_DIR)/test/$$target.status; \
+	  { $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/test/$$target.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/test/$$target.status; } & \
+	done; \
+	wait; \
+	for target in $$targets; do \
+	  cat $(BUILD_DIR)/test/$$target.log; \
+	  status=$$(cat $(BUILD_DIR)/test/$$target.status 2>/dev/null || echo lost); \
 	  grep -E '^(PASS|FAIL)\b' $(BUILD_DIR)/test/$$target.log >> $(TEST_LOG); \
-	  if [ $$status -ne 0 ] && \
+	  if [ "$$status" != 0 ] && \
 	     ! grep -qE '^FAIL\b' $(BUILD_DIR)/test/$$target.log; then \
 	    echo "FAIL $$target (exit status $$status)" | tee -a $(TEST_LOG); \
 	  fi; \
@@ -124,8 +131,14 @@ MUTANT_TIMEOUT ?= 900
 test-top-n: $(addprefix test-top-n-,$(TOP_TESTS))
 	@test -n "$(TOP_TESTS)" || { echo "FAIL test-top-n (no tests in $(TOP_MK))"; exit 1; }
 
+# Testbenches already built in BUILD_DIR by the test target are reused for
+# the unchanged RTL. MUTANT_IDS limits the run to some rows of the table.
+MUTANT_REUSE   ?= $(BUILD_DIR)
+MUTANT_IDS     ?=
+
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  MUTANT_REUSE=$(MUTANT_REUSE) MUTANT_IDS="$(MUTANT_IDS)" \
 	  bash dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD_DIR)/mutants
 
 # ----------------------------------------------------------------------------

@@ -10,6 +10,7 @@ out=$(realpath -m "$2")
 jobs=${MUTANT_JOBS:-8}
 test_jobs=${MUTANT_TEST_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-600}
+reuse=${MUTANT_REUSE:+$(realpath -m "$MUTANT_REUSE")}
 waivers=$(dirname "$table")/waived.tsv
 root=$(pwd)
 
@@ -18,7 +19,8 @@ root=$(pwd)
 # ----------------------------------------------------------------------------
 
 # The tree is copied once, so every run sees the same sources even while the
-# working tree changes.
+# working tree changes. Times are kept, so that make can compare them with
+# the testbenches that are reused.
 snapshot() {
   local entry
   rm -rf "$out/source"
@@ -26,7 +28,7 @@ snapshot() {
   for entry in "$root"/* "$root"/.[!.]*; do
     case $(basename "$entry") in
       build | .git) ;;
-      *) cp -r "$entry" "$out/source/" ;;
+      *) cp -rp "$entry" "$out/source/" ;;
     esac
   done
 }
@@ -37,7 +39,7 @@ make_tree() {
   local tree=$1 entry
   rm -rf "$tree"
   mkdir -p "$tree/build"
-  cp -r "$out/source/rtl" "$tree/rtl"
+  cp -rp "$out/source/rtl" "$tree/rtl"
   for entry in "$out/source"/* "$out/source"/.[!.]*; do
     case $(basename "$entry") in
       rtl) ;;
@@ -77,6 +79,27 @@ build_group() {
 passed_tests() {
   awk '{ test = $2 " " $3 " " $4 } $1 == "PASS" { passed[test] = 1 } $1 == "FAIL" { failed[test] = 1 }
     END { for (test in passed) if (!(test in failed)) print test }' "$1" | sort
+}
+
+# Build folders that a target of the baseline uses are copied from the
+# reused build folder with their times. Make then rebuilds a testbench only
+# if one of its sources is newer, so the baseline runs the testbenches that
+# the test target built from the same sources.
+seed_builds() {
+  local tree=$1 test=$2 folder
+  [ -n "$reuse" ] && [ -d "$reuse" ] || return 0
+  for folder in $(make -C "$tree" -n "$test" BUILD_DIR=build 2>/dev/null |
+    grep -oE '(^|[^[:alnum:]_/.])build/[[:alnum:]_]+' | sed 's#.*build/##' | sort -u); do
+    case $folder in
+      mutants | test) ;;
+      *)
+        if [ -d "$reuse/$folder" ] && [ ! -e "$tree/build/$folder" ]; then
+          cp -a "$reuse/$folder" "$tree/build/$folder"
+          echo "mutants: $test reuses $folder"
+        fi
+        ;;
+    esac
+  done
 }
 
 # ----------------------------------------------------------------------------
@@ -134,8 +157,20 @@ run_mutant() {
 
 mkdir -p "$out"
 snapshot
-export -f make_tree find_line run_test build_group passed_tests run_mutant
-export root out limit test_jobs
+
+# MUTANT_IDS limits the run to the rows it names
+rows=$out/rows.tsv
+if [ -n "${MUTANT_IDS:-}" ]; then
+  awk -F'\t' -v ids="$MUTANT_IDS" '
+    BEGIN { count = split(ids, list, /[ ,]+/); for (i = 1; i <= count; i++) if (list[i] != "") wanted[list[i]] = 1 }
+    NR > 1 && ($1 in wanted) { print; seen[$1] = 1 }
+    END { for (id in wanted) if (!(id in seen)) { print "mutants: " id " is not in the table" > "/dev/stderr"; missing = 1 }
+          exit missing }' "$table" >"$rows"
+else
+  tail -n +2 "$table" >"$rows"
+fi
+export -f make_tree find_line run_test build_group passed_tests run_mutant seed_builds
+export root out limit test_jobs reuse
 
 # A mutant is killed when a test that passes on the unchanged RTL fails or
 # goes missing. Tests that already fail there cannot judge a mutant. The
@@ -146,6 +181,7 @@ baseline_group() {
   shift
   make_tree "$tree"
   for test in "$@"; do
+    seed_builds "$tree" "$test"
     run_test "$tree" "$test" || true
     cp "$tree/test.log" "$out/baseline/$test.log"
     passed_tests "$out/baseline/$test.log" >"$out/baseline/$test.passed"
@@ -154,7 +190,7 @@ baseline_group() {
 export -f baseline_group
 
 mkdir -p "$out/baseline"
-tests=$(tail -n +2 "$table" | cut -f7 | sort -u)
+tests=$(cut -f7 "$rows" | sort -u)
 for group in $(for test in $tests; do build_group "$test"; done | sort -u); do
   printf '%s\037' "$group" $(for test in $tests; do
     [ "$(build_group "$test")" = "$group" ] && echo "$test"; done)
@@ -171,7 +207,7 @@ for test in $tests; do
 done
 
 printf 'id\tunit\ttest\tstatus\tseconds\tnote\n' > "$out/results.tsv"
-tail -n +2 "$table" | tr '\t' '\037' |
+tr '\t' '\037' <"$rows" |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<<"$1"; run_mutant "${f[@]:0:7}"' _ {} |
   sort >> "$out/results.tsv"
 cat "$out/results.tsv"
