@@ -32,7 +32,7 @@ proc read_copy {list name} {
   if {$memories eq "map"} {
     yosys memory_map
   } else {
-    yosys memory -nomap
+    yosys memory_collect
   }
   yosys opt_clean
   yosys rename $top $name
