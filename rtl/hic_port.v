@@ -118,6 +118,11 @@ module hic_port #(
     input  wire [`HIC_DATA_W-1:0] fr_data,
     input  wire [            1:0] fr_resp,
 
+    // far demand write completions, taken in every cycle as B returns are
+    input wire                  fb_valid,
+    input wire [`HIC_TAG_W-1:0] fb_tag,
+    input wire [           1:0] fb_resp,
+
     // write data fetch
     input  wire [             2-1:0] wd_req,
     input  wire [2*`HIC_WSLOT_W-1:0] wd_slot,
@@ -179,8 +184,9 @@ module hic_port #(
                              s0_arcache, s0_arprot, s0_arqos, s1_awlock, s1_awcache, s1_awprot,
                              s1_awqos, s1_wlast, s1_arlock, s1_arcache, s1_arprot, s1_arqos};
 
-  // Only bit 1 of a forwarded response matters, as for a downstream return.
-  wire unused_forward_resp = fr_resp[0];
+  // Only bit 1 of a forwarded or far write response matters, as for a
+  // downstream return, and a write slot needs five bits of the tag.
+  wire unused_forward_resp = ^{fr_resp[0], fb_resp[0], fb_tag[`HIC_WSLOT_W]};
 
   // ----------------------------------------------------------------------------
   // Hazard table
@@ -262,6 +268,13 @@ module hic_port #(
   assign fr_port_valid[0] = fr_read && !fr_port;
   assign fr_port_valid[1] = fr_read && fr_port;
   assign fr_ready = rst_n && fr_port_ready[fr_port];
+
+  wire [1:0] fb_port_valid;
+  wire fb_port = fb_tag[`HIC_TAG_PORT];
+  wire fb_write = fb_valid && fb_tag[`HIC_TAG_WRITE] && rst_n;
+
+  assign fb_port_valid[0] = fb_write && !fb_port;
+  assign fb_port_valid[1] = fb_write && fb_port;
 
   wire [ Lookups*`HIC_SLOT_W-1:0] lookup_slot;
   wire [Lookups*`HIC_WSLOT_W-1:0] lookup_wslot;
@@ -396,6 +409,9 @@ module hic_port #(
       .br_valid      (br_valid[0]),
       .br_slot       (br_slot[0*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .br_resp       (br_resp[0*2+:2]),
+      .fb_valid      (fb_port_valid[0]),
+      .fb_slot       (fb_tag[`HIC_WSLOT_W-1:0]),
+      .fb_failed     (fb_resp[1]),
       .wd_req        (wd_req[0]),
       .wd_slot       (wd_slot[0*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .wd_data       (wd_data[0*`HIC_DATA_W+:`HIC_DATA_W]),
@@ -538,6 +554,9 @@ module hic_port #(
       .br_valid      (br_valid[1]),
       .br_slot       (br_slot[1*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .br_resp       (br_resp[1*2+:2]),
+      .fb_valid      (fb_port_valid[1]),
+      .fb_slot       (fb_tag[`HIC_WSLOT_W-1:0]),
+      .fb_failed     (fb_resp[1]),
       .wd_req        (wd_req[1]),
       .wd_slot       (wd_slot[1*`HIC_WSLOT_W+:`HIC_WSLOT_W]),
       .wd_data       (wd_data[1*`HIC_DATA_W+:`HIC_DATA_W]),

@@ -91,6 +91,12 @@ module hic_port_rd #(
   localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
   localparam [0:0] PortBit = PORT[0:0];
 
+  // A forwarded line that has waited ForwardWait cycles behind downstream
+  // returns stops the issue of new lines, so the returns in flight drain and
+  // leave the read buffer port free for it.
+  localparam integer ForwardWait = 16;
+  localparam integer ForwardAgeW = $clog2(ForwardWait + 1);
+
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
@@ -251,7 +257,8 @@ module hic_port_rd #(
   );
 
   wire lq_free = !lq_valid_reg || lq_ready;
-  wire issue = head_valid && head_clear && slot_available && lq_free;
+  wire forward_starved;
+  wire issue = head_valid && head_clear && slot_available && lq_free && !forward_starved;
   wire issue_last = (head_beat == head_len);
   wire [LineW-1:0] issue_sum = head_line[LineW-1:0] + head_beat;
   wire [LineW-1:0] issue_offset = (issue_sum & head_mask) | (head_line[LineW-1:0] & ~head_mask);
@@ -332,6 +339,21 @@ module hic_port_rd #(
   wire ret_failed = rr_valid ? rr_failed : fr_failed;
 
   assign fr_ready = !rr_valid;
+
+  // forwarded line age
+  reg [ForwardAgeW-1:0] forward_age_reg;
+
+  assign forward_starved = (forward_age_reg == ForwardWait[ForwardAgeW-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forward_age_reg <= {ForwardAgeW{1'b0}};
+    end else if (!fr_valid || fr_ready) begin
+      forward_age_reg <= {ForwardAgeW{1'b0}};
+    end else if (!forward_starved) begin
+      forward_age_reg <= forward_age_reg + 1'b1;
+    end
+  end
 
   // Any error reaches the host as SLVERR and EXOKAY as OKAY.
   wire [      1:0] ret_host_resp = ret_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;

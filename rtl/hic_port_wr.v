@@ -60,6 +60,9 @@ module hic_port_wr #(
     input wire                    br_valid,
     input wire [`HIC_WSLOT_W-1:0] br_slot,
     input wire [             1:0] br_resp,
+    input wire                    fb_valid,
+    input wire [`HIC_WSLOT_W-1:0] fb_slot,
+    input wire                    fb_failed,
 
     // write data fetch
     input  wire                    wd_req,
@@ -90,7 +93,8 @@ module hic_port_wr #(
   localparam integer WaitWrW = 2 * `HIC_WR_SLOTS;
   localparam integer WaitRdW = 2 * `HIC_RD_SLOTS;
   localparam integer PendW = $clog2(PEND_DEPTH);
-  localparam integer Lanes = 5;
+  localparam integer Lanes = 6;
+  localparam integer FarLane = 5;
   localparam integer OrderW = TxnW + 1 + `HIC_LINE_W + LineW + `HIC_LEN_W;
   localparam integer LineQueueW = SlotW + `HIC_LINE_W + 2;
   localparam integer BufferW = `HIC_STRB_W + `HIC_DATA_W;
@@ -377,6 +381,7 @@ module hic_port_wr #(
   // Any downstream error reaches the host as SLVERR and EXOKAY as OKAY.
   wire             br_failed = br_resp[1];
   wire [      1:0] br_host_resp = br_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  wire [      1:0] fb_host_resp = fb_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
   reg  [Lanes-1:0] lane_hit;
   reg  [SlotW-1:0] lane_slot                                                    [0:Lanes-1];
@@ -394,13 +399,16 @@ module hic_port_wr #(
     lane_hit[0]  = br_valid;
     lane_slot[0] = br_slot;
     lane_resp[0] = br_host_resp;
-    for (lane = 1; lane < Lanes; lane = lane + 1) begin
+    for (lane = 1; lane < FarLane; lane = lane + 1) begin
       lane_hit[lane] = pc_valid[lane-1] &&
           (pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_PORT] == PortBit) &&
           pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_WRITE];
       lane_slot[lane] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
       lane_resp[lane] = pc_resp[(lane-1)*2+:2];
     end
+    lane_hit[FarLane]  = fb_valid;
+    lane_slot[FarLane] = fb_slot;
+    lane_resp[FarLane] = fb_host_resp;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
       lane_txn[lane] = slot_txn_reg[lane_slot[lane]];
     end
@@ -665,7 +673,8 @@ module hic_port_wr #(
   reg [ `HIC_ERR_INFO] line_info;
   reg [`HIC_ERR_W-1:0] line_rec;
 
-  // info bit 2 marks the far port, which never returns on this lane
+  // Far completions carry no record here, because hic_far writes its own with
+  // info bit 2 set.
   always @* begin
     line_info                = 0;
     line_info[1:0]           = line_err_resp_reg;

@@ -90,6 +90,8 @@ module hic_port_chk #(
     input wire [    `HIC_TAG_W-1:0] fr_tag,
     input wire [   `HIC_DATA_W-1:0] fr_data,
     input wire [               1:0] fr_resp,
+    input wire                      fb_valid,
+    input wire [    `HIC_TAG_W-1:0] fb_tag,
     input wire [             2-1:0] ir_valid,
     input wire [  2*`HIC_ERR_W-1:0] ir_rec,
     input wire [  2*`HIC_ERR_W-1:0] ir_res,
@@ -116,6 +118,10 @@ module hic_port_chk #(
     input wire                       wr0_buffered,
     input wire                       wr1_buffered,
     input wire                       rd0_real,
+    input wire                       rd0_issue,
+    input wire                       rd1_issue,
+    input wire                       rd0_forward_starved,
+    input wire                       rd1_forward_starved,
     input wire                       rd1_real,
     input wire                       wr0_real,
     input wire                       wr1_real,
@@ -294,6 +300,7 @@ module hic_port_chk #(
   bit [1:0] br_known;
   bit [1:0] wd_known;
   bit fr_known;
+  bit fb_known;
   bit [1:0] wr_buffered_ok;
   int unsigned wr_buffered[2];
   int unsigned wr_presented[2];
@@ -331,6 +338,7 @@ module hic_port_chk #(
       wr_buffered_ok[p] = wr_presented[p] < wr_buffered[p];
     end
     fr_known = !fr_tag[`HIC_TAG_WRITE] && tag_busy(fr_tag);
+    fb_known = fb_tag[`HIC_TAG_WRITE] && tag_busy(fb_tag);
   end
 
   task automatic line_done(input bit [`HIC_TAG_W-1:0] tag);
@@ -368,6 +376,7 @@ module hic_port_chk #(
         if (pc_valid[k] && pc_known[k]) line_done(lane_tag(pc_tag, k));
       end
       if (fr_valid && fr_ready && fr_known) line_done(fr_tag);
+      if (fb_valid && fb_known) line_done(fb_tag);
       for (int p = 0; p < 2; p++) begin
         if (rr_valid[p] && rr_known[p]) begin
           line_done({p[0], 1'b0, rr_slot[p*`HIC_SLOT_W+:`HIC_SLOT_W]});
@@ -438,6 +447,15 @@ module hic_port_chk #(
   assert property (fr_ready == !rr_valid[fr_tag[`HIC_TAG_PORT]]);
   fr_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !fr_ready);
+  // A forwarded line that waits too long stops the issue of read lines.
+  fr_starved_rd0 :
+  assert property (rd0_forward_starved |-> !rd0_issue);
+  fr_starved_rd1 :
+  assert property (rd1_forward_starved |-> !rd1_issue);
+
+  // far write completions
+  fb_slot_busy :
+  assert property (fb_valid |-> fb_known);
 
   // The strobes of every buffered write line, in the order lines are presented
   bit full_expected[2][$];
@@ -730,6 +748,8 @@ bind hic_port hic_port_chk #(
     .fr_tag(fr_tag),
     .fr_data(fr_data),
     .fr_resp(fr_resp),
+    .fb_valid(fb_valid),
+    .fb_tag(fb_tag),
     .ir_valid(ir_valid),
     .ir_rec(ir_rec),
     .ir_res(ir_res),
@@ -754,6 +774,10 @@ bind hic_port hic_port_chk #(
     .wr0_buffered(u_wr0.w_real),
     .wr1_buffered(u_wr1.w_real),
     .rd0_real(u_rd0.ar_real),
+    .rd0_issue(u_rd0.issue),
+    .rd1_issue(u_rd1.issue),
+    .rd0_forward_starved(u_rd0.forward_starved),
+    .rd1_forward_starved(u_rd1.forward_starved),
     .rd1_real(u_rd1.ar_real),
     .wr0_real(u_wr0.aw_real),
     .wr1_real(u_wr1.aw_real),
