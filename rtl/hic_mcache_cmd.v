@@ -90,10 +90,20 @@ module hic_mcache_cmd (
   reg [WayW-1:0] first_way[0:Banks-1];
   reg [Banks-1:0] set_finished;
 
+  // INIT reads the set row of its page, FLUSH the set each bank walks
+  wire [SetW-1:0] init_set = page_reg[`HIC_MC_BANK_W+:SetW];
+
+  // A page whose set has every way pinned cannot take its zero entry, so it
+  // is skipped and the command ends with ERROR.
+  wire [`HIC_MC_BANK_W-1:0] init_bank = page_reg[`HIC_MC_BANK_W-1:0];
+  wire [Ways-1:0] init_row_pinned = s_walk_pinned[init_bank*Ways+:Ways];
+  wire init_pinned = !flush_reg && (&init_row_pinned);
+  wire init_skip = walking && (left_reg != {PageW{1'b0}}) && init_pinned;
+
   genvar lane;
   generate
     for (lane = 0; lane < Banks; lane = lane + 1) begin : g_lane
-      assign m_walk_set[lane*SetW+:SetW] = set_reg[lane];
+      assign m_walk_set[lane*SetW+:SetW] = flush_reg ? set_reg[lane] : init_set;
       assign m_step_code[lane*CodeW+:CodeW] = flush_reg ? CodeFlush : CodeInit;
     end
   endgenerate
@@ -120,7 +130,7 @@ module hic_mcache_cmd (
           {`HIC_LINE_IN_PAGE_W{1'b0}}
         };
       end else begin
-        m_step_valid[bank] = walking && (left_reg != {PageW{1'b0}}) &&
+        m_step_valid[bank] = walking && (left_reg != {PageW{1'b0}}) && !init_pinned &&
             (page_reg[`HIC_MC_BANK_W-1:0] == bank[`HIC_MC_BANK_W-1:0]);
       end
     end
@@ -171,7 +181,7 @@ module hic_mcache_cmd (
       endcase
 
       if (walking) begin
-        if (!flush_reg && (|(m_step_valid & s_step_grant))) begin
+        if (!flush_reg && ((|(m_step_valid & s_step_grant)) || init_skip)) begin
           page_reg <= page_reg + 1'b1;
           left_reg <= left_reg - 1'b1;
         end
@@ -185,7 +195,7 @@ module hic_mcache_cmd (
             if (&set_reg[bank]) walked_reg[bank] <= 1'b1;
           end
         end
-        if ((|s_bank_error) || s_wbuf_fail || pinned_seen) error_reg <= 1'b1;
+        if ((|s_bank_error) || s_wbuf_fail || pinned_seen || init_skip) error_reg <= 1'b1;
         if (s_wbuf_ok) result_reg <= result_reg + 1'b1;
       end
     end
