@@ -535,7 +535,8 @@ module hic_mig_ctx #(
     end else if (kind_copy) begin
       if (x_failed || dst_frame_out) begin
         op_release = 1'b1;
-        op_md = x_failed ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+        op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
+            `HIC_MD_SKIPPED;
         rec_ok = {1'b0, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
       end else begin
         op_release = 1'b0;
@@ -554,7 +555,8 @@ module hic_mig_ctx #(
     end else if (kind_move) begin
       if (x_failed || dst_chunk_out) begin
         op_release = 1'b1;
-        op_md = x_failed ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+        op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
+            `HIC_MD_SKIPPED;
         rec_ok = {1'b0, `HIC_POOL_CHUNK, n_dst, dlist & dmask};
       end else begin
         op_release = 1'b0;
@@ -1059,11 +1061,11 @@ module hic_mig_ctx #(
             end else begin
               phase[c] <= PhIdle;
               if (walker[c]) begin
-                md_pend[c]   <= 1'b1;
-                md_result[c] <= `HIC_MD_SKIPPED;
-                md_pg[c]     <= page[c];
-                md_ends[c]   <= 1'b1;
-                md_again[c]  <= 1'b0;
+                md_pend[c] <= 1'b1;
+                md_result[c] <= (res_status[c] == `HIC_OS_PINNED) ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+                md_pg[c] <= page[c];
+                md_ends[c] <= 1'b1;
+                md_again[c] <= 1'b0;
               end
             end
           end
