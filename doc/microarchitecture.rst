@@ -199,6 +199,18 @@ write-back buffer holds either entry of its table line, so no fill reads a
 DRAM line with a write-back in flight. A pinned neighbour entry is the
 exception, because its retries may never succeed.
 
+A dirty victim goes to the write-back buffer in the cycle that its miss
+starts the fill, so the write of the old entry and the read of the new one
+are in DRAM together. The victim way is invalidated at once and stays
+reserved for the fill. The miss handler holds the fill data until the
+victim's write-back answers, and only then writes it into the way, so the
+old entry reaches DRAM before its way is reused (HIC-MD-07). If the retry of
+that write-back also fails, the victim returns to its way, pinned and in the
+error state, as any cached entry does after two failed write-backs
+(HIC-MD-05). The held fill is then dropped without being written, and the
+requests parked on it replay and choose another victim. A miss with a dirty
+victim therefore costs one DRAM round trip when its write-back succeeds.
+
 A fill takes two bank slots. The tag row is read in the first, and the whole
 row is written back with the new tag from stage 2 in the second, in which
 stage 1 admits nothing. A tag read therefore never falls in the cycle of a tag
@@ -307,8 +319,8 @@ Operation        Entry cached                                   Entry not cached
 ===============  =============================================  ==============================================
 
 A miss in a set with every way pinned dispatches with ``dp_kind`` PINNED. An
-``ACQUIRE`` or ``COMMIT`` that can start no fill yet (no handler, or its
-victim must first be written back) waits in a one-entry retry slot of its
+``ACQUIRE`` or ``COMMIT`` that can start no fill yet (no handler, or no
+buffer entry for its dirty victim) waits in a one-entry retry slot of its
 bank and enters again when woken, as a parked request does. While the slot or
 the pipeline holds such an operation, the bank takes no other ``mo_*``
 operation and no command step, so one slot is enough. ``fe_valid`` is also

@@ -181,6 +181,7 @@ module hic_mcache #(
   wire [PageW-1:0] fill_page;
   wire [WayW-1:0] fill_way;
   wire fill_dirty;
+  wire fill_cancel;
   wire [Banks-1:0] fill_grant;
   wire [EntryW-1:0] fill_data;
 
@@ -190,6 +191,7 @@ module hic_mcache #(
   wire [PayloadW-1:0] pin_payload;
   wire [Banks-1:0] pin_ready;
 
+  wire [Banks-1:0] victim_done_valid;
   wire [Banks-1:0] clean_valid;
   wire [SetW-1:0] clean_set;
   wire [WayW-1:0] clean_way;
@@ -222,6 +224,7 @@ module hic_mcache #(
   wire [Banks-1:0] alloc_valid;
   wire [Banks*PageW-1:0] alloc_page;
   wire [Banks*WayW-1:0] alloc_way;
+  wire [Banks-1:0] alloc_wait;
   wire [Banks-1:0] release_valid;
   wire [Banks*HandlerW-1:0] release_handler;
 
@@ -385,6 +388,7 @@ module hic_mcache #(
           .s_fill_page         (fill_page),
           .s_fill_way          (fill_way),
           .s_fill_dirty        (fill_dirty),
+          .s_fill_cancel       (fill_cancel),
           .s_fill_grant        (fill_grant[bank_index]),
           .s_fill_data         (fill_data),
           .s_pin_valid         (pin_valid[bank_index]),
@@ -434,6 +438,7 @@ module hic_mcache #(
           .m_alloc_valid       (alloc_valid[bank_index]),
           .m_alloc_page        (alloc_page[bank_index*PageW+:PageW]),
           .m_alloc_way         (alloc_way[bank_index*WayW+:WayW]),
+          .m_alloc_wait        (alloc_wait[bank_index]),
           .m_release_valid     (release_valid[bank_index]),
           .m_release_handler   (release_handler[bank_index*HandlerW+:HandlerW]),
           .m_wb_valid          (wb_valid[bank_index]),
@@ -524,6 +529,13 @@ module hic_mcache #(
       .s_alloc_valid          (alloc_valid),
       .s_alloc_page           (alloc_page),
       .s_alloc_way            (alloc_way),
+      .s_alloc_wait           (alloc_wait),
+      .s_victim_done_valid    (victim_done_valid),
+      .s_victim_done_set      (clean_set),
+      .s_victim_done_way      (clean_way),
+      .s_victim_pin_valid     (pin_valid & pin_ready),
+      .s_victim_pin_set       (pin_set),
+      .s_victim_pin_way       (pin_way),
       .s_release_valid        (release_valid),
       .s_release_handler      (release_handler),
       .m_active               (handler_active),
@@ -542,6 +554,7 @@ module hic_mcache #(
       .m_fill_page            (fill_page),
       .m_fill_way             (fill_way),
       .m_fill_dirty           (fill_dirty),
+      .m_fill_cancel          (fill_cancel),
       .s_fill_grant           (fill_grant),
       .m_fill_data            (fill_data),
       .m_error_release_valid  (error_release_valid),
@@ -595,6 +608,7 @@ module hic_mcache #(
       .m_pin_way      (pin_way),
       .m_pin_payload  (pin_payload),
       .s_pin_ready    (pin_ready),
+      .m_done_valid   (victim_done_valid),
       .m_clean_valid  (clean_valid),
       .m_clean_set    (clean_set),
       .m_clean_way    (clean_way),

@@ -65,6 +65,7 @@ module hic_mcache_bank #(
     input  wire [   `HIC_PAGE_W-1:0] s_fill_page,
     input  wire [ `HIC_MC_WAY_W-1:0] s_fill_way,
     input  wire                      s_fill_dirty,
+    input  wire                      s_fill_cancel,
     output wire                      s_fill_grant,
     input  wire [  `HIC_ENTRY_W-1:0] s_fill_data,
 
@@ -136,6 +137,7 @@ module hic_mcache_bank #(
     output wire                      m_alloc_valid,
     output wire [   `HIC_PAGE_W-1:0] m_alloc_page,
     output wire [ `HIC_MC_WAY_W-1:0] m_alloc_way,
+    output wire                      m_alloc_wait,
     output wire                      m_release_valid,
     output wire [`HIC_MC_MSHR_W-1:0] m_release_handler,
 
@@ -280,6 +282,7 @@ module hic_mcache_bank #(
   reg s2_first_reg;
   reg [WayW-1:0] s2_way_reg;
   reg s2_dirty_reg;
+  reg s2_cancel_reg;
   reg [HandlerW-1:0] s2_handler_reg;
   reg [CtxW-1:0] s2_ctx_reg;
   reg [KindW-1:0] s2_mkind_reg;
@@ -410,7 +413,7 @@ module hic_mcache_bank #(
   wire [SetW-1:0] s1_set = fill_go ? s_fill_page[8:2] : s1_line[LineSetLsb+:SetW];
 
   // tag RAM, read in stage 1 and written by a fill in stage 2
-  wire tag_write = (s2_op_reg == OpFill);
+  wire tag_write = (s2_op_reg == OpFill) && !s2_cancel_reg;
   wire tag_enable = tag_write || (s1_op == OpLookup) || (s1_op == OpFill);
   wire [SetW-1:0] s2_set = s2_line_reg[LineSetLsb+:SetW];
   wire [TagW-1:0] s2_page_tag = s2_line_reg[LineTagLsb+:TagW];
@@ -446,6 +449,7 @@ module hic_mcache_bank #(
       s2_first_reg   <= 1'b0;
       s2_way_reg     <= {WayW{1'b0}};
       s2_dirty_reg   <= 1'b0;
+      s2_cancel_reg  <= 1'b0;
       s2_handler_reg <= {HandlerW{1'b0}};
       s2_ctx_reg     <= {CtxW{1'b0}};
       s2_mkind_reg   <= {KindW{1'b0}};
@@ -460,6 +464,7 @@ module hic_mcache_bank #(
       s2_first_reg   <= s1_first && (s1_op == OpLookup);
       s2_way_reg     <= (s1_op == OpLookup) ? s1_way : s_fill_way;
       s2_dirty_reg   <= s_fill_dirty;
+      s2_cancel_reg  <= fill_go && s_fill_cancel;
       s2_handler_reg <= s_fill_handler;
       s2_ctx_reg     <= s1_ctx;
       s2_mkind_reg   <= s1_mkind;
@@ -509,10 +514,34 @@ module hic_mcache_bank #(
     end
   end
 
-  wire            s2_hit = |s2_hit_ways;
-  wire [WayW-1:0] s2_hit_way = way_index(s2_hit_ways);
+  wire            s2_hit;
+  wire [WayW-1:0] s2_hit_way;
   wire [Ways-1:0] s2_candidates = ~s2_pinned & ~s2_pending;
-  wire [WayW-1:0] s2_victim = choose_victim(s2_candidates, s2_valid, s2_dirty, s2_recent);
+  wire [Ways-1:0] s2_victim_ways = victim_ways(s2_candidates, s2_valid, s2_dirty, s2_recent);
+  wire            s2_victim_found;
+  wire [WayW-1:0] s2_victim;
+
+  // at most one way holds the page
+  hic_prio_enc #(
+      .N      (Ways),
+      .W      (WayW),
+      .ONE_HOT(1)
+  ) u_hit_way (
+      .in   (s2_hit_ways),
+      .found(s2_hit),
+      .index(s2_hit_way)
+  );
+
+  hic_prio_enc #(
+      .N(Ways),
+      .W(WayW)
+  ) u_victim_way (
+      .in   (s2_victim_ways),
+      .found(s2_victim_found),
+      .index(s2_victim)
+  );
+
+  wire            unused_victim_found = s2_victim_found;
   wire            s2_fixed_way = (s2_op_reg != OpLookup) || (s2_code_reg == CodeFlush);
   wire [WayW-1:0] s2_data_way = s2_fixed_way ? s2_way_reg : s2_hit ? s2_hit_way : s2_victim;
 
@@ -527,7 +556,7 @@ module hic_mcache_bank #(
   );
 
   wire data_enable = (s2_op_reg != OpNone);
-  wire data_write = (s2_op_reg == OpFill) || (s2_op_reg == OpWrite) || (s2_op_reg == OpData);
+  wire data_write = tag_write || (s2_op_reg == OpWrite) || (s2_op_reg == OpData);
   wire [EntryW-1:0] data_wdata = (s2_op_reg == OpFill) ? s_fill_data :
       (s2_op_reg == OpWrite) ? wq_codeword : data_codeword;
   wire [EntryW-1:0] data_rdata;
@@ -554,6 +583,7 @@ module hic_mcache_bank #(
   reg                   s3_hit_reg;
   reg  [      WayW-1:0] s3_way_reg;
   reg                   s3_dirty_reg;
+  reg                   s3_cancel_reg;
   reg  [  HandlerW-1:0] s3_handler_reg;
   reg  [      CtxW-1:0] s3_ctx_reg;
   reg  [     KindW-1:0] s3_mkind_reg;
@@ -571,6 +601,7 @@ module hic_mcache_bank #(
       s3_hit_reg     <= 1'b0;
       s3_way_reg     <= {WayW{1'b0}};
       s3_dirty_reg   <= 1'b0;
+      s3_cancel_reg  <= 1'b0;
       s3_handler_reg <= {HandlerW{1'b0}};
       s3_ctx_reg     <= {CtxW{1'b0}};
       s3_mkind_reg   <= {KindW{1'b0}};
@@ -585,6 +616,7 @@ module hic_mcache_bank #(
       s3_hit_reg     <= s2_hit;
       s3_way_reg     <= s2_data_way;
       s3_dirty_reg   <= s2_dirty_reg;
+      s3_cancel_reg  <= s2_cancel_reg;
       s3_handler_reg <= s2_handler_reg;
       s3_ctx_reg     <= s2_ctx_reg;
       s3_mkind_reg   <= s2_mkind_reg;
@@ -616,15 +648,20 @@ module hic_mcache_bank #(
   wire [SetW-1:0] s3_set = s3_line_reg[LineSetLsb+:SetW];
   wire [PageW-1:0] s3_victim_page = {s3_victim_tag_reg, s3_set, BankId};
   wire [PageW-1:0] s3_page = s3_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
-  wire [Ways-1:0] s3_valid = valid_reg[s3_set*Ways+:Ways];
-  wire [Ways-1:0] s3_pinned = pinned_reg[s3_set*Ways+:Ways];
-  wire [Ways-1:0] s3_recent = recent_reg[s3_set*Ways+:Ways];
+  // way state rows of stage 3, carried from stage 2 (see Way state update)
+  reg [Ways-1:0] s3_valid_row_reg;
+  reg [Ways-1:0] s3_pinned_row_reg;
+  reg [Ways-1:0] s3_recent_row_reg;
+  reg [Ways-1:0] s3_dirty_row_reg;
+  wire [Ways-1:0] s3_valid = s3_valid_row_reg;
+  wire [Ways-1:0] s3_pinned = s3_pinned_row_reg;
+  wire [Ways-1:0] s3_recent = s3_recent_row_reg;
   wire [WayW-1:0] way = s3_way_reg;
 
   // A way written by dw_* in this cycle is dirty already for the victim
   // choice, so its new entry is written back instead of dropped.
   wire target_set_match = dw_valid && (target_set_reg == s3_set);
-  wire [    Ways-1:0] s3_dirty = dirty_reg[s3_set*Ways+:Ways] |
+  wire [    Ways-1:0] s3_dirty = s3_dirty_row_reg |
       ({{(Ways - 1) {1'b0}}, target_set_match} << target_way_reg);
 
   wire [PayloadW-1:0] s3_payload;
@@ -700,6 +737,8 @@ module hic_mcache_bank #(
 
   wire is_request = (s3_op_reg == OpLookup);
   wire is_fill = (s3_op_reg == OpFill);
+  // A fill whose way was pinned by its victim's failed write-back is dropped.
+  wire install = is_fill && !s3_cancel_reg;
   wire is_host = is_request && (s3_code_reg == CodeHost);
   wire is_migration = is_request && ((s3_code_reg == CodeAcquire) || (s3_code_reg == CodeCommit));
   wire is_release = is_request && (s3_code_reg == CodeRelease);
@@ -737,8 +776,10 @@ module hic_mcache_bank #(
       // neither, so a missing write queue or buffer slot is retried at once.
       if (broken) begin
         miss_outcome = can_mark ? MissMark : MissAgain;
+      end else if (!s_wbuf_free_valid) begin
+        miss_outcome = MissAgain;
       end else begin
-        miss_outcome = s_wbuf_free_valid ? MissWriteBack : MissAgain;
+        miss_outcome = s_handler_free_valid ? MissWriteBack : MissWait;
       end
     end else if (s_handler_free_valid) begin
       miss_outcome = MissFill;
@@ -844,7 +885,7 @@ module hic_mcache_bank #(
       out_park      = 1'b1;
       out_park_mode = ParkRetry;
       case (miss_outcome)
-        MissJoin:      out_park_mode = ParkWait;
+        MissJoin:  out_park_mode = ParkWait;
         MissPinned: begin
           out_park     = 1'b0;
           out_dispatch = 1'b1;
@@ -852,8 +893,16 @@ module hic_mcache_bank #(
           out_err      = 1'b1;
           out_err_code = `HIC_EC_PINNED;
         end
-        MissAgain:     out_park_mode = ParkReady;
-        MissWriteBack: out_wb = 1'b1;
+        MissAgain: out_park_mode = ParkReady;
+        MissWriteBack: begin
+          // The fill starts with the victim's write-back and is written
+          // into the way once that write-back has answered.
+          out_park_mode    = ParkWait;
+          out_park_handler = s_handler_free;
+          out_alloc        = 1'b1;
+          out_invalidate   = 1'b1;
+          out_wb           = 1'b1;
+        end
         MissBroken: begin
           // a pinned entry that lives only in the write-back buffer
           out_park     = 1'b0;
@@ -869,7 +918,7 @@ module hic_mcache_bank #(
           out_alloc        = 1'b1;
           out_invalidate   = 1'b1;
         end
-        default:       out_park_mode = ParkRetry;
+        default:   out_park_mode = ParkRetry;
       endcase
     end
 
@@ -905,8 +954,15 @@ module hic_mcache_bank #(
           out_dispatch = 1'b1;
           out_kind     = `HIC_LK_PINNED;
         end
-        MissAgain:     out_retry_ready = 1'b1;
-        MissWriteBack: out_wb = 1'b1;
+        MissAgain: out_retry_ready = 1'b1;
+        MissWriteBack: begin
+          out_retry      = 1'b0;
+          out_dispatch   = 1'b1;
+          out_miss       = 1'b1;
+          out_alloc      = 1'b1;
+          out_invalidate = 1'b1;
+          out_wb         = 1'b1;
+        end
         MissBroken: begin
           out_retry    = 1'b0;
           out_dispatch = 1'b1;
@@ -922,7 +978,7 @@ module hic_mcache_bank #(
           out_alloc      = 1'b1;
           out_invalidate = 1'b1;
         end
-        default:       out_retry_ready = 1'b0;
+        default:   out_retry_ready = 1'b0;
       endcase
     end
 
@@ -1003,6 +1059,7 @@ module hic_mcache_bank #(
   assign m_alloc_valid = out_alloc;
   assign m_alloc_page = s3_page;
   assign m_alloc_way = way;
+  assign m_alloc_wait = out_alloc && out_wb;
   assign m_release_valid = is_fill;
   assign m_release_handler = s3_handler_reg;
 
@@ -1144,7 +1201,9 @@ module hic_mcache_bank #(
       if (dw_valid) begin
         dirty_reg[{target_set_reg, target_way_reg}] <= 1'b1;
       end
+      // A victim whose write-back failed twice is cached again, pinned.
       if (s_pin_ready) begin
+        valid_reg[{s_pin_set, s_pin_way}]  <= 1'b1;
         pinned_reg[{s_pin_set, s_pin_way}] <= 1'b1;
       end
       if (out_invalidate) begin
@@ -1153,14 +1212,69 @@ module hic_mcache_bank #(
       if (out_pin) begin
         pinned_reg[{s3_set, way}] <= 1'b1;
       end
-      if (is_fill) begin
+      if (install) begin
         valid_reg[{s3_set, way}]  <= 1'b1;
         dirty_reg[{s3_set, way}]  <= s3_dirty_reg;
         pinned_reg[{s3_set, way}] <= 1'b0;
       end
-      if (out_touch || is_fill) begin
+      if (out_touch || install) begin
         recent_reg[s3_set*Ways+:Ways] <= touch(s3_recent, way);
       end
+    end
+  end
+
+  // The stage 2 rows enter stage 3 with this cycle's updates of their set
+  // applied in the order above, so stage 3 needs no read port of its own.
+  reg [Ways-1:0] s2_valid_next;
+  reg [Ways-1:0] s2_dirty_next;
+  reg [Ways-1:0] s2_pinned_next;
+  reg [Ways-1:0] s2_recent_next;
+
+  always @(*) begin
+    s2_valid_next  = s2_valid;
+    s2_dirty_next  = s2_dirty;
+    s2_pinned_next = s2_pinned;
+    s2_recent_next = s2_recent;
+    if (s_clean_valid && (s_clean_set == s2_set)) begin
+      s2_dirty_next[s_clean_way]  = 1'b0;
+      s2_pinned_next[s_clean_way] = 1'b0;
+    end
+    if (dw_valid && (target_set_reg == s2_set)) begin
+      s2_dirty_next[target_way_reg] = 1'b1;
+    end
+    if (s_pin_ready && (s_pin_set == s2_set)) begin
+      s2_valid_next[s_pin_way]  = 1'b1;
+      s2_pinned_next[s_pin_way] = 1'b1;
+    end
+    if (s3_set == s2_set) begin
+      if (out_invalidate) begin
+        s2_valid_next[way] = 1'b0;
+      end
+      if (out_pin) begin
+        s2_pinned_next[way] = 1'b1;
+      end
+      if (install) begin
+        s2_valid_next[way]  = 1'b1;
+        s2_dirty_next[way]  = s3_dirty_reg;
+        s2_pinned_next[way] = 1'b0;
+      end
+      if (out_touch || install) begin
+        s2_recent_next = touch(s3_recent, way);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_row_reg  <= {Ways{1'b0}};
+      s3_dirty_row_reg  <= {Ways{1'b0}};
+      s3_pinned_row_reg <= {Ways{1'b0}};
+      s3_recent_row_reg <= {Ways{1'b0}};
+    end else begin
+      s3_valid_row_reg  <= s2_valid_next;
+      s3_dirty_row_reg  <= s2_dirty_next;
+      s3_pinned_row_reg <= s2_pinned_next;
+      s3_recent_row_reg <= s2_recent_next;
     end
   end
 
@@ -1175,7 +1289,7 @@ module hic_mcache_bank #(
   assign m_hit_ways = (s2_op_reg == OpLookup) ? s2_hit_ways : {Ways{1'b0}};
   assign m_fill_in_s2 = tag_write;
   assign m_lookup_admit = (s1_op == OpLookup);
-  assign m_fill_overwrite = is_fill && s3_valid[way];
+  assign m_fill_overwrite = install && s3_valid[way];
 
   // --------------------------------------------------------------------------
   // Functions
@@ -1195,20 +1309,9 @@ module hic_mcache_bank #(
     end
   endfunction
 
-  function automatic [WayW-1:0] way_index;
-    input [Ways-1:0] ways;
-    integer position;
-    begin
-      way_index = {WayW{1'b0}};
-      for (position = Ways - 1; position >= 0; position = position - 1) begin
-        if (ways[position]) way_index = position[WayW-1:0];
-      end
-    end
-  endfunction
-
   // An invalid way goes first, then a clean way not recently used, so a
   // replacement rarely waits for a write-back.
-  function automatic [WayW-1:0] choose_victim;
+  function automatic [Ways-1:0] victim_ways;
     input [Ways-1:0] candidates;
     input [Ways-1:0] valid;
     input [Ways-1:0] dirty;
@@ -1223,15 +1326,15 @@ module hic_mcache_bank #(
       clean_old = clean & ~recent;
       old       = candidates & ~recent;
       if (|empty) begin
-        choose_victim = way_index(empty);
+        victim_ways = empty;
       end else if (|clean_old) begin
-        choose_victim = way_index(clean_old);
+        victim_ways = clean_old;
       end else if (|clean) begin
-        choose_victim = way_index(clean);
+        victim_ways = clean;
       end else if (|old) begin
-        choose_victim = way_index(old);
+        victim_ways = old;
       end else begin
-        choose_victim = way_index(candidates);
+        victim_ways = candidates;
       end
     end
   endfunction

@@ -16,6 +16,15 @@ module hic_mcache_mshr (
     input  wire [               `HIC_MC_BANKS-1:0] s_alloc_valid,
     input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] s_alloc_page,
     input  wire [ `HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_alloc_way,
+    input  wire [               `HIC_MC_BANKS-1:0] s_alloc_wait,
+
+    // victim write-back answered, or its way pinned
+    input wire [`HIC_MC_BANKS-1:0] s_victim_done_valid,
+    input wire [`HIC_MC_SET_W-1:0] s_victim_done_set,
+    input wire [`HIC_MC_WAY_W-1:0] s_victim_done_way,
+    input wire [`HIC_MC_BANKS-1:0] s_victim_pin_valid,
+    input wire [`HIC_MC_SET_W-1:0] s_victim_pin_set,
+    input wire [`HIC_MC_WAY_W-1:0] s_victim_pin_way,
 
     // release after the fill reached its bank
     input wire [               `HIC_MC_BANKS-1:0] s_release_valid,
@@ -42,6 +51,7 @@ module hic_mcache_mshr (
     output wire [   `HIC_PAGE_W-1:0] m_fill_page,
     output wire [ `HIC_MC_WAY_W-1:0] m_fill_way,
     output wire                      m_fill_dirty,
+    output wire                      m_fill_cancel,
     input  wire [ `HIC_MC_BANKS-1:0] s_fill_grant,
     output wire [  `HIC_ENTRY_W-1:0] m_fill_data,
 
@@ -69,6 +79,7 @@ module hic_mcache_mshr (
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer LineW = `HIC_LINE_W;
+  localparam integer SetW = `HIC_MC_SET_W;
 
   localparam [2:0] StateIdle = 3'd0;
   localparam [2:0] StateRead = 3'd1;
@@ -86,6 +97,8 @@ module hic_mcache_mshr (
   reg [PageW-1:0] page_reg[0:Handlers-1];
   reg [WayW-1:0] way_reg[0:Handlers-1];
   reg [Handlers-1:0] dirty_reg;
+  reg [Handlers-1:0] victim_wait_reg;
+  reg [Handlers-1:0] cancel_reg;
 
   reg [Handlers-1:0] active;
   reg [Handlers-1:0] read_ready;
@@ -103,7 +116,7 @@ module hic_mcache_mshr (
     for (handler = 0; handler < Handlers; handler = handler + 1) begin
       active[handler]     = (state_reg[handler] != StateIdle);
       read_ready[handler] = (state_reg[handler] == StateRead);
-      fill_ready[handler] = (state_reg[handler] == StateFilled);
+      fill_ready[handler] = (state_reg[handler] == StateFilled) && !victim_wait_reg[handler];
     end
   end
 
@@ -257,16 +270,18 @@ module hic_mcache_mshr (
   wire fill_any = |fill_ready;
   wire fill_taken = |s_fill_grant;
 
+  // The RAM is declared twice as deep as needed so that the wrapper places it
+  // in regfile macros, which hold 32 words anyway. The upper half is unused.
   hic_ram_1r1w #(
       .WIDTH(EntryW),
-      .DEPTH(Handlers)
+      .DEPTH(2 * Handlers)
   ) u_fill_ram (
       .clk  (clk),
       .wen  (fill_good),
-      .waddr(r2_handler_reg),
+      .waddr({1'b0, r2_handler_reg}),
       .wdata(fill_codeword),
       .ren  (fill_taken),
-      .raddr(fill_pick),
+      .raddr({1'b0, fill_pick}),
       .rdata(m_fill_data)
   );
 
@@ -282,6 +297,55 @@ module hic_mcache_mshr (
   assign m_fill_page    = page_reg[fill_pick];
   assign m_fill_way     = way_reg[fill_pick];
   assign m_fill_dirty   = dirty_reg[fill_pick];
+  assign m_fill_cancel  = cancel_reg[fill_pick];
+
+  // --------------------------------------------------------------------------
+  // Victim write-back wait
+  // --------------------------------------------------------------------------
+  // A fill whose victim is being written back holds until that write-back
+  // answers. When it fails twice the victim is pinned in the way, and the
+  // fill is dropped so that its requests choose another victim.
+  reg [Handlers-1:0] victim_done;
+  reg [Handlers-1:0] victim_pinned;
+
+  always @(*) begin
+    for (handler = 0; handler < Handlers; handler = handler + 1) begin
+      victim_done[handler]   = 1'b0;
+      victim_pinned[handler] = 1'b0;
+      for (bank = 0; bank < Banks; bank = bank + 1) begin
+        if ((page_reg[handler][`HIC_MC_BANK_W-1:0] == bank[`HIC_MC_BANK_W-1:0]) &&
+            s_victim_done_valid[bank] && (page_reg[handler][2+:SetW] == s_victim_done_set) &&
+            (way_reg[handler] == s_victim_done_way)) begin
+          victim_done[handler] = 1'b1;
+        end
+        if ((page_reg[handler][`HIC_MC_BANK_W-1:0] == bank[`HIC_MC_BANK_W-1:0]) &&
+            s_victim_pin_valid[bank] && (page_reg[handler][2+:SetW] == s_victim_pin_set) &&
+            (way_reg[handler] == s_victim_pin_way)) begin
+          victim_pinned[handler] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_wait_reg <= {Handlers{1'b0}};
+      cancel_reg      <= {Handlers{1'b0}};
+    end else begin
+      for (handler = 0; handler < Handlers; handler = handler + 1) begin
+        if (victim_wait_reg[handler] && (victim_done[handler] || victim_pinned[handler])) begin
+          victim_wait_reg[handler] <= 1'b0;
+          cancel_reg[handler]      <= victim_pinned[handler];
+        end
+      end
+      for (bank = 0; bank < Banks; bank = bank + 1) begin
+        if (s_alloc_valid[bank]) begin
+          victim_wait_reg[m_free_handler[bank*HandlerW+:HandlerW]] <= s_alloc_wait[bank];
+          cancel_reg[m_free_handler[bank*HandlerW+:HandlerW]]      <= 1'b0;
+        end
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Handler state

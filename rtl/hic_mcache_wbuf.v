@@ -53,6 +53,7 @@ module hic_mcache_wbuf #(
     input  wire [ `HIC_MC_BANKS-1:0] s_pin_ready,
 
     // write-back done
+    output wire [`HIC_MC_BANKS-1:0] m_done_valid,
     output wire [`HIC_MC_BANKS-1:0] m_clean_valid,
     output wire [`HIC_MC_SET_W-1:0] m_clean_set,
     output wire [`HIC_MC_WAY_W-1:0] m_clean_way,
@@ -164,16 +165,18 @@ module hic_mcache_wbuf #(
   wire [BufferW-1:0] read_index = read_pin ? pin_pick : send_pick;
   wire [PayloadW-1:0] read_payload;
 
+  // The RAM is declared twice as deep as needed so that the wrapper places it
+  // in regfile macros, which hold 32 words anyway. The upper half is unused.
   hic_ram_1r1w #(
       .WIDTH(PayloadW),
-      .DEPTH(Buffers)
+      .DEPTH(2 * Buffers)
   ) u_payload_ram (
       .clk  (clk),
       .wen  (s_alloc_valid),
-      .waddr(free_pick),
+      .waddr({1'b0, free_pick}),
       .wdata(s_alloc_payload),
       .ren  (read_start),
-      .raddr(read_index),
+      .raddr({1'b0, read_index}),
       .rdata(read_payload)
   );
 
@@ -279,6 +282,8 @@ module hic_mcache_wbuf #(
     for (lane = 0; lane < Banks; lane = lane + 1) begin : g_lane
       assign m_pin_valid[lane] = pin_valid_reg &&
           (pin_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0]);
+      assign m_done_valid[lane] = response_done && has_way_reg[response_index] &&
+          (done_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0]);
       assign m_clean_valid[lane] = clean_done &&
           (done_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0]);
     end
