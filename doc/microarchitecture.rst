@@ -184,7 +184,12 @@ itself. An operation is given the corrected payload instead, because
 
 The tag row of a set holds eight 19-bit tags (152 bits). The tags of a bank
 are placed in three fakeram7_128x64 macros and the entries in four
-fakeram7_256x256 macros.
+fakeram7_256x256 macros. The valid, dirty, pinned and recently used flags of
+each way are flops. Stage 2 reads the flags of its set, and the row moves on
+to stage 3 with the updates of that cycle applied, so the flags have one
+read port for the pipeline and one for the flush walker. The fill data of
+the miss handlers and the payloads of the write-back buffer are held in
+fakeregfile_32x46 macros (six and five).
 
 4.2 Misses and fills
 --------------------
