@@ -34,7 +34,7 @@ AL_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 AL_VFLAGS := --binary --timing --assert -j 2 --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_alloc_tb_top +incdir+$(RTL_DIR) -I$(AL_DIR) \
-             $(AL_WAIVERS) -CFLAGS -O1
+             $(AL_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log

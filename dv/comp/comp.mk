@@ -41,7 +41,7 @@ COMP_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 COMP_VFLAGS := --binary --timing --assert -j $(COMP_BUILD_JOBS) --timescale 1ps/1ps \
                --x-assign unique --x-initial unique \
                --top-module hic_comp_tb_top +incdir+$(RTL_DIR) -I$(COMP_DIR) \
-               $(COMP_WAIVERS) -CFLAGS -O1
+               $(COMP_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log

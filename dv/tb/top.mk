@@ -56,7 +56,7 @@ TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) \
-             $(TB_WAIVERS) -CFLAGS -O1
+             $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log
