@@ -462,13 +462,15 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-48
      - planned
      - Shadow writes with and without commit, the copy at the tick, short
-       epochs, each ``POLICY_EN`` bit.
+       epochs, each ``POLICY_EN`` bit, promote thresholds of 0 and 255.
      - HIC-POL-01 to HIC-POL-04
    * - ``irq``
      - TC-HIC-49
      - planned
-     - Each interrupt cause with its enable set and clear, W1C.
-     - HIC-REG-09
+     - Each interrupt cause with its enable set and clear, W1C of one bit
+       leaving the others, a write with no strobe, no ERROR from decode
+       errors, and ERROR with ELOG_OVF for a failed fill whose record drops.
+     - HIC-REG-09, HIC-ERR-05
    * - ``meta_evict_mig``
      - TC-HIC-50
      - planned
@@ -486,7 +488,9 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-52
      - planned
      - The three reconfigurations of HIC-PRF-04 under full traffic, one after
-       the other, largest host wait reported as ``MEASURE max_wait``.
+       the other. Each fails on its own when a host request waits more than
+       4,000 cycles, and reports ``MEASURE max_wait_<operation>``, with the
+       largest of all as ``MEASURE max_wait``.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
@@ -628,15 +632,45 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``demote_3584``
      - TC-HIC-91
      - planned
-     - Demotion of near pages whose liblz4 block is exactly 3,584 bytes. The
-       expected tier needs the compressor's parse of Section 12, and the test
-       fails until the model predicts the block with it.
-     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-10
+     - Demotion of near pages built by the model's parse (Interface
+       Specification, Section 12) to give a block of exactly 3,584 bytes.
+       Each must become a compressed page of seven chunks that holds the
+       model's block byte for byte.
+     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-05 to HIC-ENG-10
    * - ``demote_3585``
      - TC-HIC-92
      - planned
-     - The same with a 3,585-byte liblz4 block.
-     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-10
+     - The same with a 3,585-byte block. Each page must stay near with its
+       incompressible flag set.
+     - HIC-MEM-12, HIC-MIG-02, HIC-ENG-05 to HIC-ENG-10
+   * - ``heat_promote``
+     - TC-HIC-100
+     - planned
+     - With ``PROMOTE_TH`` 8 and every line sampled, a compressed page read
+       seven times in one epoch stays compressed and one read twelve times
+       is promoted.
+     - HIC-PG-04, HIC-POL-03
+   * - ``heat_decay``
+     - TC-HIC-101
+     - planned
+     - Heat of 7 left for three epochs decays to 0, so seven more reads
+       stay below ``PROMOTE_TH`` 8. Left for one epoch it decays to 3, and
+       seven more reads promote.
+     - HIC-PG-04, HIC-POL-03
+   * - ``heat_demote``
+     - TC-HIC-102
+     - planned
+     - Sixteen near pages are made hot, then eight are kept hot and eight
+       left alone with ``DEMOTE_TH`` 2. Only the cold ones are demoted.
+     - HIC-POL-03, HIC-POL-04, HIC-MIG-02
+   * - ``policy_tick``
+     - TC-HIC-103
+     - planned
+     - ``PROMOTE_TH`` moved from 255 to 0 under traffic, with one read of a
+       compressed page every 64 cycles. Reads accepted from the tick on
+       (taken from ``irq`` with only POLICY enabled) promote, and reads
+       accepted 100 cycles or more before it do not.
+     - HIC-POL-01, HIC-POL-02, HIC-PG-04, HIC-REG-09
    * - ``write_mid_compress``
      - TC-HIC-93
      - planned
@@ -802,7 +836,7 @@ test cases.
    * - HIC-PG-02, HIC-PG-03
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
-     - TC-HIC-32
+     - TC-HIC-32, TC-HIC-100, TC-HIC-101, TC-HIC-103
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -810,7 +844,7 @@ test cases.
    * - HIC-PG-07, HIC-MIG-01
      - TC-HIC-32, TC-HIC-64
    * - HIC-MIG-02
-     - TC-HIC-35
+     - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-102
    * - HIC-MIG-03
      - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86
    * - HIC-MIG-04
@@ -847,7 +881,9 @@ test cases.
    * - HIC-MD-08
      - TC-HIC-34, TC-HIC-46, TC-HIC-87, TC-HIC-90
    * - HIC-ERR-01 to HIC-ERR-04
-     - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18
+     - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18, and every test that
+       reads the error log, where the model compares the AXI ID, port,
+       direction and response of each record
    * - HIC-ERR-05
      - TC-HIC-23
    * - HIC-ERR-06
@@ -869,9 +905,9 @@ test cases.
    * - HIC-REG-10
      - TC-HIC-27
    * - HIC-REG-09
-     - TC-HIC-49
+     - TC-HIC-49, TC-HIC-103
    * - HIC-POL-01 to HIC-POL-04
-     - TC-HIC-35, TC-HIC-48, TC-HIC-73
+     - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13
@@ -904,6 +940,8 @@ test cases.
      - TC-HIC-53
    * - HIC-ENG-04
      - TC-HIC-32, TC-HIC-52
+   * - HIC-ENG-05 to HIC-ENG-10
+     - TC-HIC-54, TC-HIC-91, TC-HIC-92
    * - HIC-PRF-01
      - TC-HIC-21
    * - HIC-PRF-02
@@ -983,6 +1021,13 @@ drive it into its error path.
      - TC-HIC-47 (planned)
    * - Far error path
      - TC-HIC-44, TC-HIC-45 (planned)
+   * - Incompressible detector (block past 3,584 bytes)
+     - TC-HIC-92 (planned)
+   * - Interrupt cause gating (no ERROR for decode errors, ERROR on a dropped
+       record)
+     - TC-HIC-49 (planned)
+   * - Promote and demote thresholds (heat below, at and above, decayed)
+     - TC-HIC-100 to TC-HIC-103 (planned)
 
 6 Runs outside the tests
 ========================

@@ -11,6 +11,10 @@
 
 #include "hic_ref.h"
 
+// The testbench build compiles the model as one file, so the parse model is
+// taken in here.
+#include "hic_ref_lz4.c"
+
 // ----------------------------------------------------------------------------
 // Constants
 // ----------------------------------------------------------------------------
@@ -134,6 +138,8 @@ typedef struct {
   uint8_t down_err;
   uint64_t accept_cycle;
   uint32_t page;
+  uint8_t id;
+  uint8_t port;
 } version_t;
 
 typedef struct {
@@ -155,6 +161,7 @@ typedef struct {
   uint8_t pinned;
   uint8_t src;
   uint8_t written;
+  uint8_t fetched;
   uint32_t src_frame;
   uint8_t *bytes;
 } page_t;
@@ -216,6 +223,7 @@ typedef struct {
   uint8_t matched;
   uint8_t any_addr;
   uint8_t sets_irq;
+  uint8_t host_from_aw;
 } erec_t;
 
 #define MAX_WINDOWS 4096
@@ -472,6 +480,56 @@ static erec_t *erec_add(uint8_t code, const burst_t *b, uint64_t addr, uint8_t r
   return e;
 }
 
+// A record expected before its burst is issued takes the host fields of the
+// first burst that holds its line.
+static void erec_take_host(const burst_t *b) {
+  for (uint32_t i = 0; i < M.nerec; i++) {
+    erec_t *e = &M.erec[i];
+    if (!e->host_from_aw || e->write != b->write) continue;
+    for (uint32_t k = 0; k < b->beats; k++) {
+      if (b->lines && (e->addr >> 6) == b->lines[k].hline) {
+        e->id = b->id;
+        e->port = b->port;
+        e->host_from_aw = 0;
+        break;
+      }
+    }
+  }
+}
+
+// Host read lines answered SLVERR for a downstream error. A DEM_RD record
+// must name one of them, with its burst's ID and port.
+typedef struct {
+  uint64_t hline;
+  uint8_t id;
+  uint8_t port;
+  uint8_t used;
+} failed_read_t;
+
+#define MAX_FAILED_READS 4096
+static failed_read_t failed_read[MAX_FAILED_READS];
+static uint32_t nfailed_read;
+
+static void failed_read_add(const burst_t *b, uint64_t hline) {
+  if (nfailed_read == MAX_FAILED_READS) return;
+  failed_read_t *f = &failed_read[nfailed_read++];
+  f->hline = hline;
+  f->id = b->id;
+  f->port = b->port;
+  f->used = 0;
+}
+
+static int failed_read_take(uint64_t addr, uint8_t id, uint8_t port) {
+  for (uint32_t i = 0; i < nfailed_read; i++) {
+    failed_read_t *f = &failed_read[i];
+    if (!f->used && (f->hline << 6) == addr && f->id == id && f->port == port) {
+      f->used = 1;
+      return 1;
+    }
+  }
+  return 0;
+}
+
 // ----------------------------------------------------------------------------
 // Host bursts
 // ----------------------------------------------------------------------------
@@ -604,17 +662,16 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
       erec_t *e = erec_add(EC_META_UNC, b, (uint64_t)rl->page << 12, RESP_SLVERR, cycle, i == 0);
       e->info = 0;
       e->check_info = 1;
-      // whether a double error in a fetched entry counts as a failed fill,
-      // which carries the request's ID, is not settled, so either is taken
-      e->check_host = 0;
+      // found in a fetched entry, so the record names no host request
+      e->id = 0;
+      e->port = 0;
+      e->write = 0;
       continue;
     }
     if (!(pg && pg->pinned) && pinned_in_set(rl->page) >= 8) {
       rl->kind = K_ERR;
       rl->resp = RESP_SLVERR;
-      // records written after the lookup carry no AXI ID
-      erec_t *e = erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
-      e->id = 0;
+      erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
       continue;
     }
     if (pg && pg->wb_error_state) state = ST_ERROR;
@@ -633,7 +690,6 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
       rl->kind = K_ERR;
       rl->resp = RESP_SLVERR;
       erec_t *e = erec_add(EC_NOT_IMPL, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
-      e->id = 0;
       e->info = state;
       e->check_info = 1;
     }
@@ -646,6 +702,7 @@ static void drain_early(int port);
 int ref_ar(int port, int id, uint64_t addr, int len, int size, int burst, uint64_t cycle) {
   uint64_t before = M.errors;
   burst_t *b = burst_new(port, id, 0, addr, (uint32_t)len, (uint32_t)size, (uint32_t)burst, cycle);
+  erec_take_host(b);
   bq_push(&M.rq[port][id], b);
   M.outstanding++;
   return (int)(M.errors - before);
@@ -660,10 +717,13 @@ int ref_aw(int port, int id, uint64_t addr, int len, int size, int burst, uint64
     version_t *v = version_add(rl->line);
     v->accept_cycle = cycle;
     v->page = rl->page;
+    v->id = b->id;
+    v->port = b->port;
     v->state = rl->kind == K_DATA ? V_PEND : V_FAIL;
     rl->ver = rl->line->count - 1;
     if (v->state == V_PEND) pend_add(rl->hline, rl->ver);
   }
+  erec_take_host(b);
   bq_push(&M.bq[port][id], b);
   b->next_w = NULL;
   if (M.wq_tail[port])
@@ -776,9 +836,11 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
     int allowed = 0;
     if (resp == RESP_SLVERR && rl->line->read_err_tokens) {
       rl->line->read_err_tokens--;
+      failed_read_add(b, rl->hline);
       allowed = 1;
     } else if (resp == RESP_SLVERR && M.loose_read_errors) {
       M.loose_read_errors--;
+      failed_read_add(b, rl->hline);
       allowed = 1;
     } else if (resp == RESP_SLVERR) {
       int window = window_match(rl->page, b->accept_cycle);
@@ -786,8 +848,7 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
       if (allowed && !interim_tmp01) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
       // a miss answered because its set is pinned leaves one record
       if (window == 2) {
-        erec_t *e = erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 0);
-        e->id = 0;
+        erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 0);
       }
     }
     if (!allowed)
@@ -1122,14 +1183,11 @@ static int make_content(uint8_t *page, int kind, int param, uint64_t seed) {
       }
       return -1;
     }
+    // The length is that of the block the compressor gives (HIC-ENG-05 to
+    // HIC-ENG-10), which is not the liblz4 length.
     case CONTENT_EXACT:
-      for (uint32_t cut = (uint32_t)param - 80; cut < (uint32_t)param + 8; cut++) {
-        for (uint64_t variant = 0; variant < 4; variant++) {
-          fill_cut(page, cut, seed + (variant << 40));
-          if (lz4_length(page) == param) return param;
-        }
-      }
-      return -1;
+      if (hic_ref_lz4_find_page(param, (unsigned)seed, page) < 0) return -1;
+      return hic_ref_lz4_block(page, lz4_block, (int)sizeof(lz4_block));
     default:
       return -1;
   }
@@ -1446,11 +1504,32 @@ int ref_check_tables(int flushed) {
     const char *why;
     entry_read(page, words);
     entry_unpack(words, &e);
+    page_t *flipped = page_get(page);
+    int injected = flipped && (flipped->flip[0] | flipped->flip[1] | flipped->flip[2] |
+                               flipped->flip[3]) != 0;
+    // An entry with a double error is never installed, so FLUSH leaves it
+    // in DRAM. A corrected entry is installed dirty and FLUSH writes it back,
+    // so a single error stays only in an entry that was never fetched.
     if (e.ecc == 2) {
-      if (flushed) fail("table check: entry of page %u has an uncorrectable error", page);
+      if (flushed && !(injected && entry_double(flipped)))
+        fail("table check: entry of page %u has an uncorrectable error", page);
+      // what the entry named before the errors stays used in the bitmaps
+      if (injected && entry_double(flipped)) {
+        uint64_t clean_words[ENTRY_WORDS];
+        entry_t clean;
+        entry_image(flipped, 0, clean_words);
+        entry_unpack(clean_words, &clean);
+        for (uint32_t k = 0; k < 7 && clean.state == ST_COMP && k < chunks_of(clean.length); k++)
+          if (clean.slot[k] < chunks) held[clean.slot[k]] = 1;
+        if (clean.state == ST_NEAR && clean.slot[0] < frames) held[chunks + clean.slot[0]] = 1;
+        if (clean.state == ST_FAR && clean.slot[0] < far_frames)
+          held[chunks + frames + clean.slot[0]] = 1;
+      }
       continue;
     }
-    if (e.ecc == 1 && flushed) fail("table check: entry of page %u has a single-bit error", page);
+    if (e.ecc == 1 && flushed && !(injected && !flipped->fetched))
+      fail("table check: entry of page %u has a single-bit error%s", page,
+           injected ? " after it was fetched and corrected" : "");
     tier_seen[e.state & 7]++;
     for (uint32_t i = 0; i < tier_rules; i++) {
       if (page >= tier_rule[i].first && page - tier_rule[i].first < tier_rule[i].count &&
@@ -1578,16 +1657,15 @@ int ref_free_frames(void) {
 // ----------------------------------------------------------------------------
 // Test expectations
 // ----------------------------------------------------------------------------
-// A record a directed test expects. Records written after the lookup carry
-// no AXI ID, and migration and far records carry no host fields at all.
+// A record a directed test expects. Migration and far records carry no host
+// fields, and a record of a host line takes them from the burst that is
+// issued next for that line.
 void ref_expect_elog(int code, uint64_t addr, int write, int resp, int mandatory) {
   erec_t *e = erec_add((uint8_t)code, NULL, addr, (uint8_t)resp, 0, mandatory);
   e->write = (uint8_t)write;
-  e->check_host = 0;
-  if (code == EC_ALLOC_TO) {
-    e->check_host = 1;
-    e->id = 0;
-  }
+  e->check_host = 1;
+  e->host_from_aw = code == EC_ALLOC_TO || code == EC_DEM_RD || code == EC_DEM_WR ||
+                    code == EC_PINNED || code == EC_NOT_IMPL;
 }
 
 // No compressed page may hold a chunk in [lo, hi) at later table checks.
@@ -1621,6 +1699,62 @@ int ref_pages_in_state(int first, int count, int state) {
   for (int page = first; page < first + count; page++)
     if (ref_table_state(page) == state) n++;
   return n;
+}
+
+// Checks the outcome of a demote of a page against the parse the
+// specification gives (HIC-MIG-02, HIC-ENG-05 to HIC-ENG-10). A block of at
+// most 3,584 bytes must be stored byte for byte, and a longer one must leave
+// the page near with its incompressible flag set. Call after a FLUSH.
+int ref_check_parse(int page) {
+  uint64_t before = M.errors;
+  uint64_t words[ENTRY_WORDS];
+  uint64_t defined[PAGE_LINES];
+  uint8_t bytes[4096];
+  static uint8_t expect_block[4096 + 512];
+  uint8_t stored[4096];
+  entry_t e;
+  if (page_expected((uint32_t)page, bytes, defined) < 0) {
+    fail("parse check: page %d has a write without data", page);
+    return 1;
+  }
+  for (int n = 0; n < PAGE_LINES; n++) {
+    if (defined[n] != ~0ull) {
+      fail("parse check: page %d line %d is not fully known to the model", page, n);
+      return 1;
+    }
+  }
+  int length = hic_ref_lz4_block(bytes, expect_block, (int)sizeof(expect_block));
+  entry_read((uint32_t)page, words);
+  entry_unpack(words, &e);
+  if (e.ecc) {
+    fail("parse check: entry of page %d is not a clean codeword", page);
+  } else if (length == 0) {
+    if (e.state != ST_ZERO) fail("parse check: all-zero page %d is in state %u", page, e.state);
+  } else if (length > HIC_REF_BLOCK_MAX) {
+    if (e.state != ST_NEAR || !e.incompressible)
+      fail("parse check: page %d with a %d-byte block is in state %u with incompressible %u, "
+           "expected NEAR with the flag set",
+           page, length, e.state, e.incompressible);
+  } else if (e.state != ST_COMP || e.length != (uint32_t)length) {
+    fail("parse check: page %d with a %d-byte block is in state %u with length %u, expected "
+         "COMP of that length",
+         page, length, e.state, e.length);
+  } else {
+    for (uint32_t k = 0; k < chunks_of(e.length); k++)
+      for (uint32_t n = 0; n < 8 && 512 * k + 64 * n < e.length; n++)
+        dram_peek(((uint64_t)geo(GEO_MGD_BASE) << 6) + 8ull * e.slot[k] + n,
+                  stored + 512 * k + 64 * n);
+    for (int b = 0; b < length; b++) {
+      if (stored[b] != expect_block[b]) {
+        fail("parse check: page %d block byte %d is %02x, the parse gives %02x", page, b,
+             stored[b], expect_block[b]);
+        break;
+      }
+    }
+  }
+  printf("INFO parse check: page %d block %d bytes, entry state %u length %u incompressible %u\n",
+         page, length, e.state, e.length, e.incompressible);
+  return (int)(M.errors - before);
 }
 
 // Returns slot k of a page's entry in the DRAM table.
@@ -1755,6 +1889,9 @@ static int demand_write_seen(uint64_t dline, uint64_t mask, const uint8_t *bytes
     v->down_err = 1;
     erec_t *e = erec_add(EC_DEM_WR, NULL, hline << 6, RESP_SLVERR, cycle, 1);
     e->write = 1;
+    e->id = v->id;
+    e->port = v->port;
+    e->check_host = 1;
     e->info = (uint32_t)resp | (far ? 4u : 0u);
     e->check_info = 1;
   } else {
@@ -1842,10 +1979,16 @@ int ref_dram_rd(int mport, int id, uint64_t dline, int resp, uint64_t cycle) {
     if (!interim_tmp01 && ((id >> 6) & 3) != 2)
       fail("%s read of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
            id);
+    if (resp == RESP_OKAY) {
+      for (uint32_t half = 0; half < 2; half++) {
+        page_t *fetched = page_get(page0 + half);
+        if (fetched) fetched->fetched = 1;
+      }
+    }
     if (resp != RESP_OKAY) {
       window_add(page0, 0, cycle + FILL_SLACK, 1);
       window_add(page0 + 1, 0, cycle + FILL_SLACK, 0);
-      erec_add(EC_META_FILL, NULL, (uint64_t)page0 << 12, RESP_SLVERR, cycle, 1);
+      erec_add(EC_META_FILL, NULL, (uint64_t)page0 << 12, RESP_SLVERR, cycle, 1)->check_host = 1;
     }
     M.cnt[HIC_REF_CNT_META_FILLS]++;
   } else if (!interim_tmp01) {
@@ -1982,6 +2125,9 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
       v->down_err = 1;
       erec_t *e = erec_add(EC_DEM_WR, NULL, hline << 6, RESP_SLVERR, cycle, 1);
       e->write = 1;
+      e->id = v->id;
+      e->port = v->port;
+      e->check_host = 1;
       e->info = (uint32_t)resp;
       e->check_info = 1;
     } else {
@@ -2027,6 +2173,7 @@ void ref_reset(void) {
   chunk_used = NULL;
   early_count[0] = early_count[1] = 0;
   pinned_total = 0;
+  nfailed_read = 0;
   M.errors = errors;
   hmap_init(&M.lines, 1 << 16);
   hmap_init(&M.pages, 1 << 14);
@@ -2055,6 +2202,7 @@ void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBit
   pg->src = state == ST_NEAR ? SRC_FRAME : SRC_ZERO;
   pg->src_frame = (uint32_t)frame;
   pg->written = 0;
+  pg->fetched = 0;
   if (state == ST_NEAR) {
     uint32_t *slot = (uint32_t *)hmap_get(&M.frames, (uint32_t)frame);
     if (!slot) {
@@ -2629,9 +2777,12 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
     if (e->check_info && e->info != info) continue;
     int addr_ok;
     if (e->any_addr) {
-      addr_ok = (code == EC_DEM_RD || code == EC_DEM_WR)
-                    ? (addr & 63) == 0 && resp == RESP_SLVERR && id == 0
-                    : (addr & 0xFFF) == 0 && id == 0 && port == 0 && write == 0 && resp == 0;
+      // a demand read record names a line answered SLVERR, with that line's
+      // ID and port (HIC-ERR-03)
+      if (code == EC_DEM_RD)
+        addr_ok = resp == RESP_SLVERR && write == 0 && failed_read_take(addr, id, port);
+      else
+        addr_ok = (addr & 0xFFF) == 0 && id == 0 && port == 0 && write == 0 && resp == 0;
       if (!addr_ok) continue;
       e->matched = 1;
       return 0;
@@ -2644,6 +2795,9 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
         addr_ok = addr == e->addr && id == 0 && port == 0 && write == 0 && resp == 0;
         break;
       case EC_DEM_RD:
+        addr_ok = addr == e->addr && write == 0 && resp == RESP_SLVERR &&
+                  failed_read_take(addr, id, port);
+        break;
       case EC_DEM_WR:
         addr_ok = addr == e->addr && write == e->write && resp == RESP_SLVERR;
         break;
@@ -2681,6 +2835,7 @@ int ref_elog_done(int count_read, int overflow, int dropped) {
          mandatory);
   }
   M.nerec = 0;
+  nfailed_read = 0;
   return (int)(M.errors - before);
 }
 

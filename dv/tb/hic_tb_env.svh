@@ -137,6 +137,7 @@ class hic_tb_env;
     w_q1.delete();
     apb_q.delete();
     dram_mem.delete();
+    ar_cycle_by_page.delete();
     dram_rd_inflight.delete();
     dram_wr_inflight.delete();
     inject_rules.delete();

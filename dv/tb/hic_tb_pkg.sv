@@ -197,6 +197,7 @@ package hic_tb_pkg;
     input int page,
     input int k
   );
+  import "DPI-C" context function int ref_check_parse(input int page);
 
   // Memories the model reads and loads through these
   export "DPI-C" function tb_dram_peek_line;
@@ -386,6 +387,7 @@ package hic_tb_pkg;
   int unsigned meta_rd_inflight;
   int unsigned meta_rd_inflight_max;
   longint unsigned ar_cycle_by_id[2][256];
+  longint unsigned ar_cycle_by_page[int];
   longint unsigned r_done_by_id[2][256];
   longint unsigned max_read_wait;
   longint unsigned max_write_wait;

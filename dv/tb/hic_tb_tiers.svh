@@ -531,19 +531,18 @@
     finish_full();
   endtask
 
-  // The outcome of a page whose block is 3,584 or 3,585 bytes depends on the
-  // compressor's own parse, which the specification does not state yet.
+  // Pages whose block under the compressor's parse is exactly 3,584 or
+  // 3,585 bytes. The first is stored in seven chunks, the second stays near
+  // with its incompressible flag set (HIC-ENG-10, HIC-MIG-02).
   task test_demote_edge(int length);
-    int state;
     bringup_small(4, CONTENT_EXACT, length, 0);
     policy_set(0, 255, 0, 16, 4, 8, 3000, 1);
     wait_cycles(20000);
     policy_quiet();
     flush_tables();
-    state = ref_table_state(0);
-    tb_fail($sformatf({"page with a %0d-byte liblz4 block ended in state %0d, which cannot be ",
-                       "checked: the compressor's parse is not specified (Section 12)"}, length,
-                      state));
+    for (int page = 0; page < 4; page++)
+      if (ref_check_parse(page) != 0)
+        tb_fail($sformatf("page %0d with a %0d-byte block: wrong demote outcome", page, length));
     finish_full();
   endtask
 
@@ -1022,6 +1021,42 @@
     apb_write(`HIC_REG_IRQ_STATUS, 32'h4);
     check_irq();
 
+    // ERROR only from the events marked for it, and also when the record drops
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    push_read(1, 2, longint'(HOST_PAGES) * 4096, 0);
+    wait_idle();
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (value[1]) tb_fail("IRQ_STATUS.ERROR set by a decode error");
+    for (int i = 1; i < 16; i++) begin
+      push_read(1, i, longint'(HOST_PAGES + i) * 4096, 0);
+      wait_idle();
+    end
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (value[1]) tb_fail("IRQ_STATUS.ERROR set by decode errors");
+    add_inject(tt_line(2002), tt_line(2002), DIR_READ, 1, 100);
+    push_read(0, 3, longint'(2002) * 4096, 0);
+    wait_idle();
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (value[2:1] != 2'b11)
+      tb_fail($sformatf("IRQ_STATUS %x after a failed fill with a full log, expected %s",
+                        value[3:0], "ERROR and ELOG_OVF"));
+
+    // one bit cleared leaves the others
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h6);
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h2);
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (value[1] || !value[2])
+      tb_fail($sformatf("IRQ_STATUS %x after clearing ERROR alone", value[3:0]));
+    check_irq();
+    begin
+      int count;
+      bit overflow;
+      int dropped;
+      check_elog(count, overflow, dropped);
+    end
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h4);
+    check_irq();
+
     // POLICY
     apb_write(`HIC_REG_IRQ_ENABLE, 32'h8);
     policy_set(0, 0, 6, 64, 64, 256, 1000, 2);
@@ -1031,6 +1066,205 @@
     apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
     apb_read(`HIC_REG_IRQ_STATUS, value);
     check_irq();
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Heat
+  // --------------------------------------------------------------------------
+  // Waits until EPOCH has moved on by the given number of ticks.
+  task wait_epochs(int ticks, output bit [31:0] now);
+    bit [31:0] first;
+    longint unsigned start;
+    apb_read(`HIC_REG_EPOCH, first);
+    start = cycle;
+    now = first;
+    while (now - first < ticks) begin
+      if (cycle - start > longint'(ticks + 1) * (epoch_now < 64 ? 64 : epoch_now) + 1000) begin
+        tb_fail($sformatf("EPOCH moved from %0d to %0d in %0d cycles, epoch %0d cycles", first,
+                          now, cycle - start, epoch_now));
+        end_test();
+      end
+      wait_cycles(16);
+      apb_read(`HIC_REG_EPOCH, now);
+    end
+  endtask
+
+  // One single-line read at a time, so that every line is sampled and its
+  // heat update lands before the next lookup.
+  task read_line_times(int page, int times);
+    for (int i = 0; i < times; i++) begin
+      push_read(i % 2, $urandom_range(255), longint'(page) * 4096 + 64 * $urandom_range(63), 0);
+      wait_idle();
+    end
+  endtask
+
+  task expect_state(int page, int state, string why);
+    int seen;
+    seen = ref_table_state(page);
+    if (seen != state)
+      tb_fail($sformatf("page %0d is in state %0d, expected %0d: %s", page, seen, state, why));
+  endtask
+
+  // With SAMPLE_RATE 0 every line adds one to the heat, and a read promotes
+  // once the heat it finds is at or above PROMOTE_TH. Seven reads leave a
+  // heat of at most 7, and twelve reach 8 by the ninth.
+  task test_heat_promote();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    bringup_small(16, CONTENT_CHUNKS, 2, 8);
+    policy_set(8, 0, 0, 64, 4, 8, 40000, 2);
+    wait_epochs(1, epoch_a);
+    read_line_times(1000, 7);
+    read_line_times(1001, 12);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the reads, so their heat decayed");
+    policy_quiet();
+    flush_tables();
+    expect_state(1000, ST_COMP, "seven reads stay below PROMOTE_TH 8");
+    expect_state(1001, ST_NEAR, "twelve reads pass PROMOTE_TH 8");
+    expect_state(1002, ST_COMP, "never read");
+    finish_full();
+  endtask
+
+  // Heat halves once for every epoch since its stamp (HIC-POL-03). Page
+  // 1000 skips three epochs (7 >> 3 = 0) and stays below 8 after seven more
+  // reads, while page 1001 skips one (7 >> 1 = 3) and passes 8.
+  task test_heat_decay();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    bringup_small(16, CONTENT_CHUNKS, 2, 8);
+    policy_set(8, 0, 0, 64, 4, 8, 12000, 2);
+
+    wait_epochs(1, epoch_a);
+    read_line_times(1000, 7);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the first reads of page 1000");
+    wait_epochs(3, epoch_a);
+    read_line_times(1000, 7);
+
+    wait_epochs(1, epoch_a);
+    read_line_times(1001, 7);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the first reads of page 1001");
+    wait_epochs(1, epoch_a);
+    read_line_times(1001, 7);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the second reads of page 1001");
+
+    policy_quiet();
+    flush_tables();
+    expect_state(1000, ST_COMP, "heat 7 decayed over three epochs, then seven reads");
+    expect_state(1001, ST_NEAR, "heat 7 decayed over one epoch, then seven reads");
+    finish_full();
+  endtask
+
+  // Every page is made hot with DEMOTE off. Then pages 0 to 7 are kept hot
+  // while pages 8 to 15 are left alone, and only those go cold and leave
+  // the near tier. The sweep judges decayed heat, so an untouched page
+  // reaches DEMOTE_TH 2 from 16 after three epochs.
+  task test_heat_demote();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    bringup_small(16, CONTENT_CHUNKS, 2, 0);
+    policy_set(0, 2, 0, 64, 4, 8, 8000, 0);
+    wait_epochs(1, epoch_a);
+    for (int round = 0; round < 16; round++) begin
+      for (int page = 0; page < 16; page++)
+        push_read(page % 2, $urandom_range(255), longint'(page) * 4096 + 64 * round, 0);
+      wait_idle();
+    end
+    run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+
+    policy_set(0, 2, 0, 64, 4, 8, 8000, 1);
+    apb_read(`HIC_REG_EPOCH, epoch_a);
+    epoch_b = epoch_a;
+    while (epoch_b - epoch_a < 8) begin
+      for (int round = 0; round < 4; round++) begin
+        for (int page = 0; page < 8; page++)
+          push_read(page % 2, $urandom_range(255), longint'(page) * 4096 + 64 * $urandom_range(63),
+                    0);
+        wait_idle();
+      end
+      wait_cycles(400);
+      apb_read(`HIC_REG_EPOCH, epoch_b);
+    end
+    policy_quiet();
+    flush_tables();
+    for (int page = 0; page < 8; page++) expect_state(page, ST_NEAR, "kept hot");
+    for (int page = 8; page < 16; page++) expect_state(page, ST_COMP, "left cold for eight epochs");
+    finish_full();
+  endtask
+
+  // A threshold committed under traffic applies from the tick after the
+  // commit. The tick is taken from the rise of irq with only POLICY
+  // enabled. Reads accepted from that cycle on must promote, and reads
+  // accepted TickAllowance cycles or more before it must not, which allows
+  // for the lookup of a cached entry.
+  localparam int TickAllowance = 100;
+
+  task test_policy_tick();
+    bit [31:0] epoch_a;
+    int page;
+    int early;
+    int late;
+    longint unsigned tick_cycle;
+    bringup_tiers();
+    policy_set(255, 0, 0, 64, 64, 256, 5000, 2);
+    read_pages(CompFirst, 128, 0);
+    wait_idle();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h8);
+    traffic_write_pct = 50;
+    traffic_start(256, 768, 1);
+
+    // commit just after a tick, then one read every 64 cycles until irq
+    wait_epochs(1, epoch_a);
+    apb_write(`HIC_REG_PROMOTE_TH, 0);
+    apb_write(`HIC_REG_POLICY_COMMIT, 32'h1);
+    page = CompFirst;
+    tick_cycle = 0;
+    while (tick_cycle == 0 && page < CompFirst + 120) begin
+      push_read(page % 2, $urandom_range(255), longint'(page) * 4096, 0);
+      page++;
+      for (int i = 0; i < 64 && tick_cycle == 0; i++) begin
+        @(tick);
+        if (irq_pin === 1'b1) tick_cycle = cycle;
+      end
+    end
+    if (tick_cycle == 0) begin
+      tb_fail($sformatf("irq did not rise within %0d reads after the commit", page - CompFirst));
+      end_test();
+    end
+
+    // after the tick, reads spaced so that frames and lock entries are free
+    for (int i = 0; i < 6; i++) begin
+      push_read(page % 2, $urandom_range(255), longint'(page) * 4096, 0);
+      page++;
+      wait_cycles(600);
+    end
+    traffic_stop();
+    policy_set(0, 0, 6, 64, 64, 256, 5000, 0);
+    flush_tables();
+
+    early = 0;
+    late = 0;
+    for (int p = CompFirst; p < page; p++) begin
+      if (!ar_cycle_by_page.exists(p)) begin
+        tb_fail($sformatf("read of page %0d was never accepted", p));
+      end else if (ar_cycle_by_page[p] >= tick_cycle) begin
+        expect_state(p, ST_NEAR, $sformatf("read at cycle %0d, tick seen at %0d",
+                                           ar_cycle_by_page[p], tick_cycle));
+        late++;
+      end else if (ar_cycle_by_page[p] + TickAllowance <= tick_cycle) begin
+        expect_state(p, ST_COMP, $sformatf("read at cycle %0d, tick seen at %0d",
+                                           ar_cycle_by_page[p], tick_cycle));
+        early++;
+      end
+    end
+    $display("INFO tick at cycle %0d, %0d reads checked before it and %0d after", tick_cycle,
+             early, late);
+    if (early < 20 || late < 6) tb_fail("too few reads on either side of the tick");
     finish_full();
   endtask
 
@@ -1154,37 +1388,40 @@
   // --------------------------------------------------------------------------
   // Reconfiguration bound (HIC-PRF-04)
   // --------------------------------------------------------------------------
-  task bound_run(string what, int op, int arg0, int arg1);
+  // Each operation is judged on its own, after all have run.
+  task bound_run(string what, string label, int op, int arg0, int arg1, inout string over,
+                 inout longint unsigned overall);
+    longint unsigned worst;
     max_burst_read_wait = 0;
     max_write_wait = 0;
     wait_measure = 1'b1;
     run_cmd(what, op, arg0, arg1, 0, 1 << CPL_OK);
     wait_measure = 1'b0;
+    worst = max_burst_read_wait > max_write_wait ? max_burst_read_wait : max_write_wait;
     $display("INFO %s: largest read wait %0d, write wait %0d cycles", what, max_burst_read_wait,
              max_write_wait);
+    $display("MEASURE max_wait_%s=%0d", label, worst);
+    if (worst > overall) overall = worst;
+    if (worst > BoundCycles) over = $sformatf("%s %s waited %0d;", over, what, worst);
   endtask
 
   task test_reconfig_bound();
+    string over;
     longint unsigned worst;
+    over  = "";
+    worst = 0;
     bringup_prf04();
     set_backpressure(100, 88, 30, 90);
     traffic_start(0, 2048, PrfHostPages);
     wait_cycles(2000);
-    worst = 0;
-    bound_run("RESIZE 16384 to 12288", `HIC_CMD_RESIZE, 12288, 0);
-    worst = max_burst_read_wait > max_write_wait ? max_burst_read_wait : max_write_wait;
-    bound_run("RANGE_DISABLE 2048 to 3071", `HIC_CMD_RANGE_DISABLE, 2048, 1024);
-    if (max_burst_read_wait > worst) worst = max_burst_read_wait;
-    if (max_write_wait > worst) worst = max_write_wait;
-    if (is_f()) begin
-      bound_run("FAR_DRAIN", `HIC_CMD_FAR_DRAIN, 0, 0);
-      if (max_burst_read_wait > worst) worst = max_burst_read_wait;
-      if (max_write_wait > worst) worst = max_write_wait;
-    end
+    bound_run("RESIZE 16384 to 12288", "resize", `HIC_CMD_RESIZE, 12288, 0, over, worst);
+    bound_run("RANGE_DISABLE 2048 to 3071", "range_disable", `HIC_CMD_RANGE_DISABLE, 2048, 1024,
+              over, worst);
+    if (is_f()) bound_run("FAR_DRAIN", "far_drain", `HIC_CMD_FAR_DRAIN, 0, 0, over, worst);
     $display("MEASURE max_wait=%0d", worst);
-    if (worst > BoundCycles)
-      tb_fail($sformatf("a host request waited %0d cycles during reconfiguration, bound %0d", worst,
-                        BoundCycles));
+    if (over != "")
+      tb_fail($sformatf("host requests waited past the bound of %0d cycles:%s", BoundCycles,
+                        over));
     traffic_stop();
     finish_full();
   endtask
@@ -1709,6 +1946,10 @@
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
       "reconfig_bound":               test_reconfig_bound();
+      "heat_promote":                 test_heat_promote();
+      "heat_decay":                   test_heat_decay();
+      "heat_demote":                  test_heat_demote();
+      "policy_tick":                  test_policy_tick();
       "write_mid_compress":           test_write_mid_compress();
       "shrink_mid_alloc":             test_shrink_mid_alloc();
       "meta_evict_mid_mig":           test_meta_evict_mid_mig();

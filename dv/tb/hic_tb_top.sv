@@ -678,6 +678,7 @@ module hic_tb_top;
           last_ar_cycle[port] = cycle;
           rvalid_seen[port] = 1'b0;
           ar_cycle_by_id[port][s_arid[port]] = cycle;
+          ar_cycle_by_page[int'(s_araddr[port][39:12])] = cycle;
           rd_ar_q[port][s_arid[port]].push_back(cycle);
           errors += ref_ar(
               port,

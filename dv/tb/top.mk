@@ -33,7 +33,8 @@ TOP_TESTS_PENDING := promote_read promote_write promote_err demote demote_3584 d
              lock_read_before_free lock_recopy_bound lock_promote_partial_write \
              lock_promote_err_after_write lock_promote_err_no_write lock_grow_redirected \
              lock_grow_early_promote lock_shrink_decomp_read lock_resize_error_page \
-             lock_meta_wb_reuse lock_drain_demote_far lock_drain_error_page
+             lock_meta_wb_reuse lock_drain_demote_far lock_drain_error_page \
+             heat_promote heat_decay heat_demote policy_tick
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
