@@ -74,6 +74,13 @@ liblz4 (``LZ4_decompress_safe``) decodes every compressed page to the model's
 bytes. Tests that move pages also state which tiers each page may be found in
 afterwards.
 
+A test that changes the policy set must wait for the first epoch tick, which
+comes 1,000,000 cycles after reset (HIC-POL-01), before its commit takes
+effect. At the simulation speed measured for the full design (about 850
+cycles a second on a loaded machine) that wait alone takes longer than the
+600-second limit of a run, so these tests cannot pass within it until the
+simulation is faster or the limit is raised for them.
+
 3 Test cases
 ============
 
