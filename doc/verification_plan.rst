@@ -476,7 +476,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - Each interrupt cause with its enable set and clear, W1C of one bit
        leaving the others, a write with no strobe, no ERROR from decode
-       errors, and ERROR with ELOG_OVF for a failed fill whose record drops.
+       errors, ERROR from a failed fill, an uncorrectable fetched entry and
+       a failed write-back retry, and ERROR with ELOG_OVF for a failed fill
+       whose record drops. ERROR from a malformed block and a far error is
+       not driven here.
      - HIC-REG-09, HIC-ERR-05
    * - ``meta_evict_mig``
      - TC-HIC-50

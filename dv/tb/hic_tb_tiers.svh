@@ -1057,6 +1057,25 @@
     apb_write(`HIC_REG_IRQ_STATUS, 32'h4);
     check_irq();
 
+    // ERROR from an uncorrectable fetched entry and from a failed write-back
+    set_entry(2010, ST_NEAR, int'(near_frame(2010)), 5, 44);
+    push_read(0, 4, longint'(2010) * 4096, 0);
+    wait_idle();
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (!value[1]) tb_fail("IRQ_STATUS.ERROR not set by an uncorrectable fetched entry");
+    apb_write(`HIC_REG_IRQ_STATUS, 32'h2);
+    set_entry(1250, ST_NEAR, int'(near_frame(1250)), 77);
+    add_inject(tt_line(1250), tt_line(1250), DIR_WRITE, 2, 100);
+    push_read(0, 5, longint'(1250) * 4096, 0);
+    wait_idle();
+    for (int k = 1; k <= 9; k++) push_read(k % 2, 8 + k, longint'(1250 + 512 * k) * 4096, 0);
+    wait_idle();
+    wait_cycles(2500);
+    apb_read(`HIC_REG_IRQ_STATUS, value);
+    if (!value[1]) tb_fail("IRQ_STATUS.ERROR not set by a failed write-back retry");
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    check_irq();
+
     // POLICY
     apb_write(`HIC_REG_IRQ_ENABLE, 32'h8);
     policy_set(0, 0, 6, 64, 64, 256, 1000, 2);
