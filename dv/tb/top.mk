@@ -78,7 +78,8 @@ TB_INTERIM := +interim_tmp01 \
 # it so that the DPI exports the model calls are pulled in, then liblz4.
 tb_link = $(abspath $(TB_BUILD)/tb_$(1)/hic_ref.o) Vhic_tb_top__ALL.a -llz4
 
-$(TB_BUILD)/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h
+$(TB_BUILD)/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h \
+                            $(TB_REF_DIR)/hic_ref_lz4.c $(TB_REF_DIR)/hic_ref_lz4.h
 	@mkdir -p $(@D)
 	$(TB_CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(TB_VLT_ROOT)/include/vltstd \
 	  -c $< -o $@
