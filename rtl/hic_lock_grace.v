@@ -97,20 +97,51 @@ module hic_lock_grace #(
   // ----------------------------------------------------------------------------
   // Epoch counts
   // ----------------------------------------------------------------------------
+  // At most five completions finish per cycle, so the counts are taken from
+  // those events by index rather than from the whole tag mask. A forwarded
+  // line that names the tag of a read return in the same cycle counts once.
+  localparam integer Events = 5;
+
+  wire [        Events-1:0] event_valid;
+  wire [Events*INDEX_W-1:0] event_index;
+
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_port_event
+      localparam integer ReadBase = port * PORT_TAGS;
+      localparam integer WriteBase = port * PORT_TAGS + WRITE_FIRST;
+
+      assign event_valid[port] = rr_valid[port];
+      assign event_index[port*INDEX_W+:INDEX_W] =
+          ReadBase[INDEX_W-1:0] + {{(INDEX_W - `HIC_SLOT_W) {1'b0}}, rr_slot[port*`HIC_SLOT_W+:`HIC_SLOT_W]};
+      assign event_valid[2+port] = br_valid[port];
+      assign event_index[(2+port)*INDEX_W+:INDEX_W] =
+          WriteBase[INDEX_W-1:0] + {{(INDEX_W - `HIC_WSLOT_W) {1'b0}}, br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W]};
+    end
+  endgenerate
+
+  wire fr_doubled = (rr_valid[0] && (fr_index == event_index[0*INDEX_W+:INDEX_W])) ||
+                    (rr_valid[1] && (fr_index == event_index[1*INDEX_W+:INDEX_W]));
+
+  assign event_valid[4] = fr_valid && fr_ready && !fr_doubled;
+  assign event_index[4*INDEX_W+:INDEX_W] = fr_index;
+
   reg [CountW-1:0] arrivals;
   reg [CountW-1:0] leaving  [0:1];
 
   always @(*) begin : b_counts
     integer index;
+    reg [INDEX_W-1:0] tag_index;
     arrivals   = {CountW{1'b0}};
     leaving[0] = {CountW{1'b0}};
     leaving[1] = {CountW{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
       arrivals = arrivals + {{(CountW - 1) {1'b0}}, count_valid[index]};
     end
-    for (index = 0; index < TAGS; index = index + 1) begin
-      if (finished[index]) begin
-        if (epoch_of_reg[index]) begin
+    for (index = 0; index < Events; index = index + 1) begin
+      tag_index = event_index[index*INDEX_W+:INDEX_W];
+      if (event_valid[index] && counted_reg[tag_index]) begin
+        if (epoch_of_reg[tag_index]) begin
           leaving[1] = leaving[1] + 1'b1;
         end else begin
           leaving[0] = leaving[0] + 1'b1;

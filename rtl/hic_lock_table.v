@@ -412,6 +412,23 @@ module hic_lock_table #(
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // Source writes finishing this cycle
+  // ----------------------------------------------------------------------------
+  // At most one write response per port finishes a cycle, so each entry's
+  // count is decremented from these two lookups rather than from every tag.
+  wire [       1:0] done_hit;
+  wire [2*CtxW-1:0] done_ctx;
+
+  generate
+    for (tag = 0; tag < 2; tag = tag + 1) begin : g_done
+      wire [SlotW:0] done_tag = {tag[0], br_slot[tag*SlotW+:SlotW]};
+
+      assign done_hit[tag] = br_valid[tag] && src_valid_reg[done_tag];
+      assign done_ctx[tag*CtxW+:CtxW] = src_ctx_reg[done_tag*CtxW+:CtxW];
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Entry fields
   // ----------------------------------------------------------------------------
   generate
@@ -440,9 +457,8 @@ module hic_lock_table #(
             new_dest = act_dest[index*PAGE_W+:PAGE_W];
           end
         end
-        for (index = 0; index < WTAGS; index = index + 1) begin
-          if (src_done[index] && src_valid_reg[index] &&
-              src_ctx_reg[index*CtxW+:CtxW] == entry) begin
+        for (index = 0; index < 2; index = index + 1) begin
+          if (done_hit[index] && done_ctx[index*CtxW+:CtxW] == entry) begin
             decrements = decrements + 1'b1;
           end
         end
