@@ -806,9 +806,13 @@ module hic_mig_copy #(
     end
   end
 
+  // A claim of a line already in a slot never enters the go queue, so it is
+  // not held back by it. Zero fills in that queue wait for a free slot, and
+  // the slots may all hold decompressed lines that wait for their claims.
   wire lc_free = !lc_valid || lc_ready;
   wire claim_room = ({1'b0, co_count} + {1'b0, go_count} + {5'd0, lc_valid}) < ClaimLimit;
-  wire lc_from_slot = lc_free && claim_room && !kq_empty;
+  wire slot_claim_room = ({1'b0, co_count} + {5'd0, lc_valid}) < ClaimLimit;
+  wire lc_from_slot = lc_free && slot_claim_room && !kq_empty;
   wire lc_from_gen = lc_free && claim_room && kq_empty && (|cl_want);
 
   hic_rr_arb #(

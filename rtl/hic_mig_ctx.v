@@ -607,6 +607,10 @@ module hic_mig_ctx #(
     end
   end
 
+  // A demand promote may take the context between its pick and this stage,
+  // so the ACQUIRE is dropped here rather than issued for a locked context.
+  wire                      acq_live = (phase[x] == PhAcqWait) && !(ps_valid && (ps_ctx == x));
+
   // ----------------------------------------------------------------------------
   // Stage 1: operation register
   // ----------------------------------------------------------------------------
@@ -617,7 +621,7 @@ module hic_mig_ctx #(
   reg  [     `HIC_MK_W-1:0] mo_kind_reg;
   reg  [        EntryW-1:0] mo_entry_reg;
 
-  wire                      s1_acquire = s1_valid_reg && (s1_act_reg == ActAcquire);
+  wire                      s1_acquire = s1_valid_reg && (s1_act_reg == ActAcquire) && acq_live;
   wire                      s1_commit = s1_valid_reg && (s1_act_reg == ActCommit);
   wire                      s1_alloc = s1_valid_reg && (s1_act_reg == ActAlloc);
   wire                      s1_start = s1_valid_reg && (s1_act_reg == ActStart);

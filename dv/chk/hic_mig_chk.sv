@@ -225,14 +225,17 @@ module hic_mig_chk (
           acquiring[mo_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b1;
         end
         if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+          acquire_answered : assert (acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]]);
           acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b0;
         end
       end
     end
   end
 
+  // A promote may take the context of an ACQUIRE in flight, which then finds
+  // the context busy and installs nothing (no_double_lock).
   promote_free_ctx :
-  assert property (ps_valid |-> !locked[ps_ctx] && !acquiring[ps_ctx]);
+  assert property (ps_valid |-> !locked[ps_ctx]);
   no_double_lock :
   assert property ((lock_set & locked) == '0);
   no_stray_release :
@@ -258,7 +261,9 @@ module hic_mig_chk (
       assert property (mo_valid[lane] |-> code == `HIC_OP_ACQUIRE ||
                        code == `HIC_OP_COMMIT || code == `HIC_OP_RELEASE);
       acquire_unlocked :
-      assert property (mo_valid[lane] && code == `HIC_OP_ACQUIRE |-> !locked[ctx]);
+      assert property (mo_valid[lane] && !$past(mo_valid[lane] && !mo_ready[lane]) &&
+                       code == `HIC_OP_ACQUIRE |->
+                       !locked[ctx]);
       commit_locked :
       assert property (mo_valid[lane] && code != `HIC_OP_ACQUIRE |-> locked[ctx]);
     end
