@@ -328,10 +328,11 @@ were shown with a failing case.
        which is merged only in a cycle without one, is never accepted and
        blocks the decompressor output.
      - major
-     - Not fixed. A forwarded line needs an age limit after which it takes the
-       read buffer port. Forwarded lines do not occur in this landing, because
-       promotes and far demand accesses are not enabled. Listed in the known
-       issues.
+     - Fixed in ``hic_port``. A forwarded line that has waited 16 cycles stops
+       the issue of new read lines on its port, so the returns in flight
+       drain and leave a free cycle for it. The ``fr_starved`` assertions of
+       the port checker bound the wait. No top-level test produces forwarded
+       lines while promotes are held off, so the path has not been exercised.
      - ``promote_read`` (planned)
    * - DR-26
      - A page of random bytes is demoted with three chunks free. The fourth

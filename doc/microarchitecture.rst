@@ -725,7 +725,10 @@ Signal              Width    Meaning
 
 Forwarded lines (from a promote's decompressor output, a decompress-only job
 or a far read) reach ``hic_port`` on one lane, valid/ready, merged into the
-read buffer when no downstream return for that port is in the same cycle.
+read buffer when no downstream return for that port is in the same cycle. A
+forwarded line that has waited 16 cycles stops the issue of new read lines
+on its port until it is taken, because downstream returns have no ready and
+only a free cycle can admit it.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -1145,7 +1148,7 @@ Signal              Width    Meaning
 ``fr_data``         512      line data
 ``fr_resp``         2        OKAY or SLVERR
 ``fb_valid``        1        demand write line completes, to ``hic_port``
-``fb_ready``        1        accepted
+``fb_ready``        1        tied to 1, ``hic_port`` takes a completion every cycle
 ``fb_tag``          8        host tag
 ``fb_resp``         2        OKAY or SLVERR
 ``fq_valid``        1        migration far line access (``hic_mig``)

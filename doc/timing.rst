@@ -36,8 +36,8 @@ figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
 gives the reason. ``hic_arb`` was synthesized again after the migration class
 was added. The mapping of ``hic_lock`` did not finish (Section 4), so its row
 gives the generic flops and macros before mapping. The two submodules that
-hold the failing logic were synthesized alone, and the mapping of
-``hic_lock_table`` did not finish either.
+held the serial counts were synthesized alone, before and after the change
+of Section 5.
 
 The following table gives the size of each unit after mapping and the make
 target that measured it. Area counts the standard cells only, because the
@@ -58,7 +58,7 @@ Unit                Make target                               Cells     Flops   
 ``hic_heat``        ``make synth UNIT=hic_heat``              6,866     1,336   none
 ``hic_arb``         ``make synth UNIT=hic_arb``               106,545   20,653  none                                        15,058
 ``hic_far``         ``make synth UNIT=hic_far``               55,975    11,376  none
-``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        4,757     408     none                                        591
+``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        3,574     408     none                                        478
 ``hic_lock_table``  ``make synth UNIT=hic_lock_table``        unmapped  8,941   none                                        unmapped
 ==================  ========================================  ========  ======  ==========================================  ==========
 
@@ -89,8 +89,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_heat``        746             register to register
 ``hic_arb``         625      28     ``m1_rid`` input to ``rr_valid`` output
 ``hic_far``         373             register to register
-``hic_lock_grace``  -7,424   37     ``fr_index`` input into ``count_reg[1]``, and -6,460 from
-                                    ``counted_reg`` into ``count_reg[1]``
+``hic_lock_grace``  1,073    37     ``fr_index`` input into ``count_reg[1]``
 ``hic_lock_table``                  not timed, mapping did not finish
 ==================  =======  =====  ==================================================================
 
@@ -145,29 +144,19 @@ stopped.
 5 Failing paths and fixes
 =========================
 
-The following table lists each failing path, its slack and the change to the
-RTL that would remove it. Neither change has been made.
-
-=================================  =======  ==============================================================
-Path                               Slack    Change
-=================================  =======  ==============================================================
-``hic_lock_grace``, completions    -7,424   ``hic_lock_grace.v``, block ``b_counts``. ``leaving[0]`` and
-into ``count_reg``                          ``leaving[1]`` are counted by a loop of 192 conditional
-                                            increments over ``finished``. At most five tags finish in a
-                                            cycle (two read returns, two write responses and one
-                                            forwarded line), so the count should be taken from those five
-                                            events, reading ``counted_reg`` and ``epoch_of_reg`` at each
-                                            event's index and counting a tag that finishes twice only
-                                            once. A balanced adder tree over the two 192-bit masks gives
-                                            the same count with about eight adder levels.
-``hic_lock_table``, write          not      ``hic_lock_table.v``, block ``b_fields``. ``decrements`` of every
-completions into ``writes_reg``    timed    entry is counted by a loop of 64 conditional increments over
-                                            the write tags. At most two source writes complete in a cycle
-                                            (``br_valid[1:0]``, which select distinct tags), so
-                                            ``src_valid_reg`` and ``src_ctx_reg`` should be read once at
-                                            the two completing tags and each entry decremented by the
-                                            number of the two that name it.
-=================================  =======  ==============================================================
+The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two
+epoch counts, which a loop of 192 conditional increments over the finished
+tags built as one serial chain. At most five tags finish in a cycle (two read
+returns, two write responses and one forwarded line), so the counts are now
+taken from those five events, reading ``counted_reg`` and ``epoch_of_reg``
+at each event's index and counting a forwarded line that names the tag of a
+read return in the same cycle once. The unit then meets the clock with
+1,073 ps to spare (Section 2). The write counts of ``hic_lock_table`` had
+the same form, a loop of 64 conditional increments per entry. At most two
+source writes complete in a cycle, one per port, so each entry is now
+decremented by the number of those two that name it. The lock unit tests
+(``make test-lock``) and the table proof (``make formal-lock``) pass after
+both changes.
 
 6 Hold slack before placement
 =============================

@@ -135,32 +135,48 @@ compressor engine takes 519 to 1,083 cycles a page alone, and the four
 together 17.6 bytes a cycle over the corpus (`make test-comp`, test
 `throughput`, and `make test-corpus`). Each decompressor engine stays within
 the bound of HIC-ENG-02 on every page class, and the four together give 18.1
-bytes a cycle (`make test-decomp`, test `throughput`).
+bytes a cycle (`make test-decomp`, test `throughput`). A metadata miss whose victim is dirty
+dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
+victim's write-back and the fill are issued together (`make test-mcache`,
+test `dirty_victim`; 105 cycles when the fill waited for the write-back).
 
 ## Known issues
 
 Features specified but not working in this landing:
 
 - Promotes and decompress-only reads are built but not enabled
-  (`MigEnable` in `hic_core`), because the promote tests hang in the
-  integrated block (`promote_write` ends on the testbench watchdog with 30
-  requests pending, `promote_read` does not finish). Reads of compressed
-  pages and writes to zero or compressed pages therefore answer as HIC-TMP-01
-  of the specification says, and background demotion is held off with them.
-- Demand accesses to far pages: `hic_lock` has no path to `hic_far`, and
-  `hic_port` has no input for far write completions. Far pages answer
-  HIC-TMP-01. Far-page promotion candidates of `hic_heat` have no consumer.
-- Commands run but do not pass their top-level tests: a FLUSH queued behind
-  other commands does not complete (`commands`), INIT leaves chunk bitmap bits
-  set that no page names (`init_flush`), RESIZE without room completes OK
-  instead of NO_SPACE (`resize_fail`), and a shrink under traffic gives write
-  responses before the downstream write (`resize_shrink`). The end-of-test
-  table check reads DRAM without a FLUSH (HIC-TMP-03).
+  (`MigEnable` in `hic_core`), because the promote tests do not pass in the
+  integrated block. The copier deadlock that stopped `promote_write` and
+  `compact` (zero-page fills in the go queue holding back claims of
+  decompressed lines) and an ACQUIRE issued for a context that a demand
+  promote had taken are fixed; with promotes enabled, `compact` then runs to
+  its completion and ends with 704 pages moved where the model expects 850,
+  `alloc_timeout` answers a write SLVERR where the model expects OKAY, and
+  `promote_write`, `promote_err` and `write_mid_compress` did not finish
+  within the 600-second run limit on a loaded machine, so their result is
+  not known. Reads of compressed pages and writes to zero or compressed
+  pages therefore answer as HIC-TMP-01 of the specification says, and
+  background demotion is held off with them.
+- Demand accesses to far pages: `hic_lock` has no path to `hic_far`. Far
+  pages answer HIC-TMP-01. Far-page promotion candidates of `hic_heat` have
+  no consumer. `hic_port` takes far write completions (`fb_*`), tied idle
+  until the lock path exists.
+- Commands do not pass their top-level tests. `commands` expects a queued
+  FLUSH to complete within about 20 cycles, while a FLUSH walks 128 sets a
+  bank first. `init_flush` expects INIT to free the locations of an error
+  page, which HIC-MD-08 forbids. `pinned_command` runs INIT before anything
+  pins the set. `resize_fail` completes a RESIZE with no room as OK after
+  1,291 moves where NO_SPACE is expected (cause not found), and
+  `resize_shrink` and `resize_grow` need promotes. The end-of-test table
+  check still reads DRAM without a FLUSH (HIC-TMP-03), because `apb_regs`
+  writes an invalid command into CMD_PUSH whose completion the final FLUSH
+  then reads as its own.
 - Every test of `make test-top-pending` fails or runs out of time: the
   promote, demote, allocation time-out, resize, range, compact, command,
-  policy, interrupt, far and reconfiguration-bound tests, and the
-  protocol-model counterexample tests. `demote_3584` and `demote_3585` fail
-  in the testbench's page loader, which finds no page of those block lengths.
+  heat, policy, interrupt, far and reconfiguration-bound tests, and the
+  protocol-model counterexample tests. Every test that commits a policy
+  waits for the first epoch tick at 1,000,000 cycles, which takes about 20
+  minutes of simulation on a loaded machine, past the run limit.
 - Error records from `hic_lock` and `hic_mcache` carry the request's tag in
   the ID field, not the AXI ID: `hic_port` has the tag-to-ID lookup (ports
   `ir_*`), but it is not wired. Far demand error records carry ID 0.
@@ -171,8 +187,10 @@ Section 3):
 - DR-23 and DR-24: the priority group of the migration class has no cap on
   its share, and the bound of HIC-MIG-14 leaves out decompress-only jobs and
   the compressor's time.
-- DR-25: a forwarded line can wait forever behind downstream returns of its
-  port.
+- DR-25: a forwarded line that waits 16 cycles behind downstream returns
+  stops the issue of new read lines on its port until it is taken. The wait
+  is bounded by the returns in flight, and no top-level test produces
+  forwarded lines while promotes are held off, so the path is untested.
 - DR-30: a host write to a line whose copy read is in flight is served at the
   source, so a read and a write of one DRAM line are in flight together.
 - A line whose frame write fails stays in flight, so its held requests wait
@@ -185,34 +203,38 @@ Section 3):
 Figures and checks that are missed or not run:
 
 - Area: `hic_port` is 225,839 cells and `hic_mcache` 290,885 cells before
-  placement, against the aim of 120,000 each. `hic_decomp` (280,960),
-  `hic_mig` (247,762) and `hic_comp` (210,303, with 208 register-file macros
-  for three history copies and the hash tables of each engine) are also far
-  larger than a production block would carry. One area attempt was made on
-  `hic_port` (34,000 cells saved), none on the others.
-- Whole-design synthesis of each variant has not been run, and the
-  synthesis of `hic_lock` did not finish. Hold slack before placement is
+  placement, against the aim of 120,000 each, the best figures after two
+  attempts. The second attempt on `hic_port` got per-submodule figures only
+  (the read channels' transaction and slot tables, the hazard table's 512
+  range compares, failed-line tables and write queues held in flops). The
+  second on `hic_mcache` moved the fill and write-back payloads into
+  register-file macros and removed four flag read ports a bank, but the unit
+  has not been synthesized again. `hic_decomp` (280,960), `hic_mig`
+  (247,762) and `hic_comp` (210,303, with 208 register-file macros for three
+  history copies and the hash tables of each engine) are also far larger
+  than a production block would carry.
+- Whole-design synthesis did not finish: `make synth UNIT=hic_top_n` was
+  still in generic optimization after 48 minutes when the shared host ran out
+  of memory, so every figure comes from a unit synthesized alone (Hualpen-IMC
+  Timing, Sections 2 and 3). HOLD_PLACEHOLDER Hold slack before placement is
   -35 ps on host write data into the `hic_port` buffer macros and -14 ps on
   the `hic_alloc` geometry inputs; the layout flow's hold repair has not been
-  run.
+  run. No size of the block (outstanding requests, lock entries, migration
+  contexts, cache sets, engines) is a parameter of the top level yet, so a
+  reduced layout cannot be run from the same RTL.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
-- Review finding on the cache: a miss whose victim is dirty still waits for
-  the victim's write-back before its fill (105 cycles from lookup to dispatch
-  with a 40-cycle DRAM, `make test-mcache`, test `dirty_victim`). Moving the
-  victim out at once would drop the way that a failed write-back must pin
-  (HIC-MD-05, HIC-MD-07), so the rule needs a change first.
-- The common priority encoder `hic_prio_enc` serves `hic_port`, but the cache
-  bank keeps its own `way_index`.
 - Errors in the metadata SRAM copy cannot be injected from any testbench, so
   their correction, refetch and pinning paths are untested.
 - `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
   `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are past the 600-line split
   guideline.
-- Mutants: three of the table's rows are waived as equivalent by argument
-  (M07, M24, M29, reasons in `dv/mutants/waived.tsv`), one more than the two
-  allowed. M07 was proved with a Yosys miter on the earlier version of
-  `hic_lock` only, and no equivalence proof has been run for M24 and M29.
+- Mutants: M24 is proved equivalent in both variants by `make
+  formal-equiv`, and the killed mutant M25 fails the same proof. M07 and M29
+  stay waived by argument (reasons in `dv/mutants/waived.tsv`): M07's miter
+  was run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx`
+  did not finish in 20 minutes, so `make formal-equiv` fails on its rows.
+  `make mutants` fails if any other row survives.
 - A CI run takes longer than the 10-minute aim, because the top-level
   testbench takes about nine minutes to build per variant.
