@@ -362,6 +362,11 @@ module hic_core #(
   wire [`HIC_ERR_W-1:0] far_err_rec;
   wire [DropW-1:0] far_err_drop;
 
+  // error lanes after the ID resolution of hic_port: mcache, lock, far
+  wire [3-1:0] res_err_valid;
+  wire [3*`HIC_ERR_W-1:0] res_err_rec;
+  wire [3*DropW-1:0] res_err_drop;
+
   // compare stage and dispatch of operations
   wire [Banks-1:0] cq_valid;
   wire [Banks*`HIC_PAGE_W-1:0] cq_page;
@@ -678,18 +683,18 @@ module hic_core #(
       .port_err_valid   (port_err_valid),
       .port_err_rec     (port_err_rec),
       .port_err_drop    (port_err_drop),
-      .mc_err_valid     (mc_err_valid),
-      .mc_err_rec       (mc_err_rec),
-      .mc_err_drop      ({{(DropW - 1) {1'b0}}, mc_err_drop}),
-      .lk_err_valid     (lk_err_valid),
-      .lk_err_rec       (lk_err_rec),
-      .lk_err_drop      (lk_err_drop),
+      .mc_err_valid     (res_err_valid[0]),
+      .mc_err_rec       (res_err_rec[0*`HIC_ERR_W+:`HIC_ERR_W]),
+      .mc_err_drop      (res_err_drop[0*DropW+:DropW]),
+      .lk_err_valid     (res_err_valid[1]),
+      .lk_err_rec       (res_err_rec[1*`HIC_ERR_W+:`HIC_ERR_W]),
+      .lk_err_drop      (res_err_drop[1*DropW+:DropW]),
       .mig_err_valid    (mig_err_valid),
       .mig_err_rec      (mig_err_rec),
       .mig_err_drop     (mig_err_drop),
-      .far_err_valid    (far_err_valid),
-      .far_err_rec      (far_err_rec),
-      .far_err_drop     (far_err_drop),
+      .far_err_valid    (res_err_valid[2]),
+      .far_err_rec      (res_err_rec[2*`HIC_ERR_W+:`HIC_ERR_W]),
+      .far_err_drop     (res_err_drop[2*DropW+:DropW]),
       .ev_rd_lines      (ev_rd_lines),
       .ev_wr_lines      (ev_wr_lines),
       .ev_host_err      (ev_host_err),
@@ -819,9 +824,12 @@ module hic_core #(
       .wd_strb       (wd_strb),
       .cfg_enable    (cfg_enable),
       .cfg_host_pages(cfg_host_pages),
-      .ir_valid      (2'b00),
-      .ir_rec        ({(2 * `HIC_ERR_W) {1'b0}}),
-      .ir_res        (),
+      .ir_valid      ({far_err_valid, lk_err_valid, mc_err_valid}),
+      .ir_rec        ({far_err_rec, lk_err_rec, mc_err_rec}),
+      .ir_drop       ({far_err_drop, lk_err_drop, {{(DropW - 1) {1'b0}}, mc_err_drop}}),
+      .ir_res_valid  (res_err_valid),
+      .ir_res_rec    (res_err_rec),
+      .ir_res_drop   (res_err_drop),
       .err_valid     (port_err_valid),
       .err_rec       (port_err_rec),
       .err_drop      (port_err_drop),

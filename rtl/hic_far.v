@@ -551,6 +551,7 @@ module hic_far #(
   always @(*) begin
     rd_rec                 = {`HIC_ERR_W{1'b0}};
     rd_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_RD;
+    rd_rec[`HIC_ERR_ID]    = {mid_id_reg[`HIC_TAG_PORT-1], 1'b0, mid_id_reg[`HIC_SLOT_W-1:0]};
     rd_rec[`HIC_ERR_PORT]  = mid_id_reg[`HIC_TAG_PORT-1];
     rd_rec[`HIC_ERR_WRITE] = 1'b0;
     rd_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;
@@ -559,6 +560,7 @@ module hic_far #(
 
     wr_rec                 = {`HIC_ERR_W{1'b0}};
     wr_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_WR;
+    wr_rec[`HIC_ERR_ID]    = {m_far_bid[`HIC_TAG_PORT-1], 1'b1, m_far_bid[`HIC_SLOT_W-1:0]};
     wr_rec[`HIC_ERR_PORT]  = m_far_bid[`HIC_TAG_PORT-1];
     wr_rec[`HIC_ERR_WRITE] = 1'b1;
     wr_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;

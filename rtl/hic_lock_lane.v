@@ -562,8 +562,8 @@ module hic_lock_lane #(
   // ----------------------------------------------------------------------------
   // Error record and events
   // ----------------------------------------------------------------------------
-  // The AXI ID is not carried past hic_port. A time-out record carries the
-  // host tag in its ID field until hic_port resolves tags to IDs.
+  // The AXI ID is not carried past hic_port. Every record carries the host tag
+  // in its ID field, and hic_port resolves it to the burst's ID.
   wire timeout_record = (outcome == OutAllocTimeout);
   wire [InfoW-1:0] info = timeout_record ? {InfoW{1'b0}} : {{(InfoW - `HIC_STATE_W) {1'b0}}, state};
 
@@ -572,7 +572,7 @@ module hic_lock_lane #(
   assign page_error_hit = (outcome == OutPageError);
   assign lane_rec = {
     timeout_record ? `HIC_EC_ALLOC_TO : `HIC_EC_NOT_IMPL,
-    timeout_record ? tag : {`HIC_ID_W{1'b0}},
+    tag,
     tag[`HIC_TAG_PORT],
     write,
     `HIC_RESP_SLVERR,

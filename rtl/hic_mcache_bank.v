@@ -1085,7 +1085,7 @@ module hic_mcache_bank #(
   assign m_err_valid = out_err;
   assign m_err_rec = {
     out_err_code,
-    {`HIC_ID_W{1'b0}},
+    s3_tag_reg,
     s3_tag_reg[`HIC_TAG_PORT],
     s3_tag_reg[`HIC_TAG_WRITE],
     `HIC_RESP_SLVERR,

@@ -133,10 +133,14 @@ module hic_port #(
     input wire                   cfg_enable,
     input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
 
-    // records of hic_mcache and hic_lock, tag resolved to AXI ID
-    input  wire [           2-1:0] ir_valid,
-    input  wire [2*`HIC_ERR_W-1:0] ir_rec,
-    output wire [2*`HIC_ERR_W-1:0] ir_res,
+    // error lanes of hic_mcache, hic_lock and hic_far, registered with the
+    // tag of a failed host line resolved to its AXI ID
+    input  wire [           3-1:0] ir_valid,
+    input  wire [3*`HIC_ERR_W-1:0] ir_rec,
+    input  wire [3*ERR_DROP_W-1:0] ir_drop,
+    output wire [           3-1:0] ir_res_valid,
+    output wire [3*`HIC_ERR_W-1:0] ir_res_rec,
+    output wire [3*ERR_DROP_W-1:0] ir_res_drop,
 
     // errors, events and status
     output wire                  err_valid,
@@ -153,7 +157,7 @@ module hic_port #(
   localparam integer RdEntries = 2 * `HIC_RD_SLOTS;
   localparam integer WrEntries = 2 * `HIC_WR_SLOTS;
   localparam integer BacklogW = 8;
-  localparam integer Lookups = 2;
+  localparam integer Lookups = 3;
 
   // Write lines wait from their B to the counter lane. The backlog stays below
   // the W beats of every write burst the two ports can hold (2 x 32 x 256).
@@ -580,20 +584,41 @@ module hic_port #(
   // ----------------------------------------------------------------------------
   // Record ID resolution
   // ----------------------------------------------------------------------------
-  // Records of a failed host line leave hic_mcache and hic_lock with the line's
-  // tag in the ID field. The tag is looked up in the cycle the record is
-  // presented, which is no later than the cycle after the line's completion,
-  // so the slot still names its burst.
+  // Records of a failed host line reach this stage with the line's tag in the
+  // ID field. The tag is looked up in the cycle the record is presented, which
+  // is no later than the cycle after the line's completion, so the slot still
+  // names its burst. Every lane is delayed by one cycle whole, drop counts
+  // included, so it keeps its order and its spacing.
+  reg [           Lookups-1:0] ir_valid_reg;
+  reg [Lookups*ERR_DROP_W-1:0] ir_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ir_valid_reg <= {Lookups{1'b0}};
+      ir_drop_reg  <= {(Lookups * ERR_DROP_W) {1'b0}};
+    end else begin
+      ir_valid_reg <= ir_valid;
+      ir_drop_reg  <= ir_drop;
+    end
+  end
+
+  assign ir_res_valid = ir_valid_reg;
+  assign ir_res_drop  = ir_drop_reg;
+
   genvar lookup;
   generate
     for (lookup = 0; lookup < Lookups; lookup = lookup + 1) begin : g_resolve
       wire [`HIC_ERR_W-1:0] record = ir_rec[lookup*`HIC_ERR_W+:`HIC_ERR_W];
       wire [7:0] code = record[`HIC_ERR_CODE];
       wire [`HIC_TAG_W-1:0] tag = record[`HIC_ERR_ID];
+
+      // far demand lines carry info bit 2, and META_UNC of the SRAM copy bit 0
+      wire far_line = ((code == `HIC_EC_DEM_RD) || (code == `HIC_EC_DEM_WR)) && record[2];
       wire host_line = (code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
-          (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]);
+          (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]) || far_line;
       reg [`HIC_ID_W-1:0] id;
       reg [`HIC_ERR_W-1:0] resolved;
+      reg [`HIC_ERR_W-1:0] resolved_reg;
 
       assign lookup_slot[lookup*`HIC_SLOT_W+:`HIC_SLOT_W] = tag[`HIC_TAG_SLOT];
       assign lookup_wslot[lookup*`HIC_WSLOT_W+:`HIC_WSLOT_W] = tag[`HIC_WSLOT_W-1:0];
@@ -608,12 +633,18 @@ module hic_port #(
           default: id = wr1_lookup_id[lookup*`HIC_ID_W+:`HIC_ID_W];
         endcase
         resolved = record;
-        if (ir_valid[lookup] && host_line) begin
+        if (host_line) begin
           resolved[`HIC_ERR_ID] = id;
         end
       end
 
-      assign ir_res[lookup*`HIC_ERR_W+:`HIC_ERR_W] = resolved;
+      always @(posedge clk) begin
+        if (ir_valid[lookup]) begin
+          resolved_reg <= resolved;
+        end
+      end
+
+      assign ir_res_rec[lookup*`HIC_ERR_W+:`HIC_ERR_W] = resolved_reg;
     end
   endgenerate
 
@@ -787,7 +818,7 @@ module hic_port #(
     end else begin
       port_idle_reg <= rd0_idle && wr0_idle && rd1_idle && wr1_idle &&
           (err_backlog_reg == {BacklogW{1'b0}}) && (wr_backlog_reg == {LineBacklogW{1'b0}}) &&
-          (err_count_reg == {ErrCountW{1'b0}}) && !err_valid_reg;
+          (err_count_reg == {ErrCountW{1'b0}}) && !err_valid_reg && !(|ir_valid_reg);
     end
   end
 

@@ -378,9 +378,14 @@ module hic_lock_chk #(
   assert property (err_valid |->
       err_rec[`HIC_ERR_CODE] inside {`HIC_EC_NOT_IMPL, `HIC_EC_ALLOC_TO} &&
       err_rec[`HIC_ERR_RESP] == `HIC_RESP_SLVERR);
-  not_impl_no_id :
-  assert property (err_valid && err_rec[`HIC_ERR_CODE] == `HIC_EC_NOT_IMPL |->
-      err_rec[`HIC_ERR_ID] == '0);
+  // The ID field carries the request's tag, which hic_port turns into its
+  // AXI ID, so the tag must name the record's port and direction.
+  wire [`HIC_TAG_W-1:0] record_tag = err_rec[`HIC_ERR_ID];
+
+  record_tag_matches :
+  assert property (err_valid |->
+      record_tag[`HIC_TAG_PORT] == err_rec[`HIC_ERR_PORT] &&
+      record_tag[`HIC_TAG_WRITE] == err_rec[`HIC_ERR_WRITE]);
   drop_needs_record :
   assert property (err_drop != '0 |-> err_valid);
   zero_count :

@@ -92,9 +92,12 @@ module hic_port_chk #(
     input wire [               1:0] fr_resp,
     input wire                      fb_valid,
     input wire [    `HIC_TAG_W-1:0] fb_tag,
-    input wire [             2-1:0] ir_valid,
-    input wire [  2*`HIC_ERR_W-1:0] ir_rec,
-    input wire [  2*`HIC_ERR_W-1:0] ir_res,
+    input wire [             3-1:0] ir_valid,
+    input wire [  3*`HIC_ERR_W-1:0] ir_rec,
+    input wire [  3*ERR_DROP_W-1:0] ir_drop,
+    input wire [             3-1:0] ir_res_valid,
+    input wire [  3*`HIC_ERR_W-1:0] ir_res_rec,
+    input wire [  3*ERR_DROP_W-1:0] ir_res_drop,
     input wire                      err_valid,
     input wire [    `HIC_ERR_W-1:0] err_rec,
     input wire [    ERR_DROP_W-1:0] err_drop,
@@ -527,7 +530,8 @@ module hic_port_chk #(
     bit [7:0] code;
     code = record[`HIC_ERR_CODE];
     return (code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
-        (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]);
+        (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]) ||
+        (((code == `HIC_EC_DEM_RD) || (code == `HIC_EC_DEM_WR)) && record[2]);
   endfunction
 
   function automatic bit tag_live(input bit [`HIC_TAG_W-1:0] tag);
@@ -539,20 +543,52 @@ module hic_port_chk #(
         rd_busy_last[tag[`HIC_TAG_PORT]][tag[`HIC_SLOT_W-1:0]];
   endfunction
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_resolve
+  // Lanes are mcache, lock and far. Each comes out one cycle later, with the
+  // ID of a failed host line taken from the bursts seen on the host ports.
+  // Each lane samples its inputs into its own registers. With $past under |=>
+  // in this loop, Verilator 5.052 reported failures on the idle far lane.
+  for (genvar lane = 0; lane < 3; lane++) begin : g_resolve
     wire [`HIC_ERR_W-1:0] record = ir_rec[lane*`HIC_ERR_W+:`HIC_ERR_W];
-    wire [`HIC_ERR_W-1:0] result = ir_res[lane*`HIC_ERR_W+:`HIC_ERR_W];
+    wire [`HIC_ERR_W-1:0] result = ir_res_rec[lane*`HIC_ERR_W+:`HIC_ERR_W];
+    wire [ERR_DROP_W-1:0] drop = ir_drop[lane*ERR_DROP_W+:ERR_DROP_W];
+    wire [ERR_DROP_W-1:0] result_drop = ir_res_drop[lane*ERR_DROP_W+:ERR_DROP_W];
     wire [`HIC_TAG_W-1:0] tag = record[`HIC_ERR_ID];
     wire names_line = ir_valid[lane] && record_names_line(record);
+
+    bit                  sampled_live;
+    bit                  sampled_valid;
+    bit [ERR_DROP_W-1:0] sampled_drop;
+    bit [`HIC_ERR_W-1:0] sampled_record;
+    bit                  sampled_line;
+    bit [ `HIC_ID_W-1:0] sampled_id;
+
+    always @(posedge clk) begin
+      sampled_live   <= rst_n;
+      sampled_valid  <= ir_valid[lane];
+      sampled_drop   <= drop;
+      sampled_record <= record;
+      sampled_line   <= names_line;
+      sampled_id     <= tag_id[tag];
+    end
+
+    ir_lane_delay :
+    assert property (sampled_live |->
+                     {ir_res_valid[lane], result_drop} == {sampled_valid, sampled_drop});
     ir_fields_kept :
-    assert property ({result[`HIC_ERR_CODE], result[`HIC_ERR_PORT:0]} ==
-                     {record[`HIC_ERR_CODE], record[`HIC_ERR_PORT:0]});
+    assert property (sampled_live && sampled_valid |->
+                     {result[`HIC_ERR_CODE], result[`HIC_ERR_PORT:0]} ==
+                     {sampled_record[`HIC_ERR_CODE], sampled_record[`HIC_ERR_PORT:0]});
     ir_other_id_kept :
-    assert property (!names_line |-> result[`HIC_ERR_ID] == record[`HIC_ERR_ID]);
+    assert property (sampled_live && sampled_valid && !sampled_line |->
+                     result[`HIC_ERR_ID] == sampled_record[`HIC_ERR_ID]);
     ir_tag_live :
     assert property (names_line |-> tag_live(tag));
+    ir_tag_direction :
+    assert property (names_line |->
+                     {tag[`HIC_TAG_PORT], tag[`HIC_TAG_WRITE]} ==
+                     {record[`HIC_ERR_PORT], record[`HIC_ERR_WRITE]});
     ir_id_resolved :
-    assert property (names_line |-> result[`HIC_ERR_ID] == tag_id[tag]);
+    assert property (sampled_live && sampled_line |-> result[`HIC_ERR_ID] == sampled_id);
   end
 
   // ----------------------------------------------------------------------------
@@ -752,7 +788,10 @@ bind hic_port hic_port_chk #(
     .fb_tag(fb_tag),
     .ir_valid(ir_valid),
     .ir_rec(ir_rec),
-    .ir_res(ir_res),
+    .ir_drop(ir_drop),
+    .ir_res_valid(ir_res_valid),
+    .ir_res_rec(ir_res_rec),
+    .ir_res_drop(ir_res_drop),
     .err_valid(err_valid),
     .err_rec(err_rec),
     .err_drop(err_drop),
