@@ -177,9 +177,10 @@ Features specified but not working in this landing:
   protocol-model counterexample tests. Every test that commits a policy
   waits for the first epoch tick at 1,000,000 cycles, which takes about 20
   minutes of simulation on a loaded machine, past the run limit.
-- Error records from `hic_lock` and `hic_mcache` carry the request's tag in
-  the ID field, not the AXI ID: `hic_port` has the tag-to-ID lookup (ports
-  `ir_*`), but it is not wired. Far demand error records carry ID 0.
+- A META_UNC record of an uncorrectable entry found in the SRAM copy by a
+  migration or a FLUSH carries tag 0, which `hic_port` resolves to the ID of
+  the burst in read slot 0 of port 0, where the specification gives ID 0.
+  No testbench can inject errors into the SRAM copy, so this is untested.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3):
@@ -216,7 +217,7 @@ Figures and checks that are missed or not run:
 - Whole-design synthesis did not finish: `make synth UNIT=hic_top_n` was
   still in generic optimization after 48 minutes when the shared host ran out
   of memory, so every figure comes from a unit synthesized alone (Hualpen-IMC
-  Timing, Sections 2 and 3). HOLD_PLACEHOLDER Hold slack before placement is
+  Timing, Sections 2 and 3). Hold slack before placement is
   -35 ps on host write data into the `hic_port` buffer macros and -14 ps on
   the `hic_alloc` geometry inputs; the layout flow's hold repair has not been
   run. No size of the block (outstanding requests, lock entries, migration
