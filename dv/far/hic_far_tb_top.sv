@@ -254,8 +254,9 @@ module hic_far_tb_top;
   // error records seen minus expected, by code, port and address
   int records[string];
 
-  function automatic string record_key(logic [7:0] code, logic port, logic [39:0] address);
-    return $sformatf("%02x/%0d/%010x", code, port, address);
+  function automatic string record_key(logic [7:0] code, logic port, logic [7:0] tag,
+                                       logic [39:0] address);
+    return $sformatf("%02x/%0d/%02x/%010x", code, port, tag, address);
   endfunction
 
   // lines whose far accesses answer SLVERR in this test
@@ -512,7 +513,7 @@ module hic_far_tb_top;
         else begin
           if (request.expect_error) begin
             if (fr_resp != `HIC_RESP_SLVERR) fail($sformatf("fr tag %02x expected SLVERR", fr_tag));
-            records[record_key(`HIC_EC_DEM_RD, port[0], {request.host_line[33:0], 6'd0})]--;
+            records[record_key(`HIC_EC_DEM_RD, port[0], fr_tag, {request.host_line[33:0], 6'd0})]--;
           end else if (fr_resp != `HIC_RESP_OKAY) begin
             fail($sformatf("fr tag %02x unexpected resp %0d", fr_tag, fr_resp));
           end else if (!in_set(request.allowed, fr_data)) begin
@@ -534,7 +535,7 @@ module hic_far_tb_top;
         else begin
           if (request.expect_error) begin
             if (fb_resp != `HIC_RESP_SLVERR) fail($sformatf("fb tag %02x expected SLVERR", fb_tag));
-            records[record_key(`HIC_EC_DEM_WR, port[0], {request.host_line[33:0], 6'd0})]--;
+            records[record_key(`HIC_EC_DEM_WR, port[0], fb_tag, {request.host_line[33:0], 6'd0})]--;
           end else begin
             if (fb_resp != `HIC_RESP_OKAY) fail($sformatf("fb tag %02x unexpected resp", fb_tag));
             memory_ref[request.line] = write_value[request.line];
@@ -590,9 +591,9 @@ module hic_far_tb_top;
         if (err_rec[`HIC_ERR_INFO] != {21'd0, 1'b1, `HIC_RESP_SLVERR})
           fail($sformatf("error record info %06x", err_rec[`HIC_ERR_INFO]));
         if (err_rec[`HIC_ERR_RESP] != `HIC_RESP_SLVERR) fail("error record response not SLVERR");
-        if (err_rec[`HIC_ERR_ID] != 8'd0) fail("error record carries an ID");
         records[record_key(
-            err_rec[`HIC_ERR_CODE], err_rec[`HIC_ERR_PORT], err_rec[`HIC_ERR_ADDR]
+            err_rec[`HIC_ERR_CODE], err_rec[`HIC_ERR_PORT], err_rec[`HIC_ERR_ID],
+            err_rec[`HIC_ERR_ADDR]
         )]++;
         records_seen += err_drop;
         records_dropped += err_drop;
