@@ -1065,7 +1065,12 @@ Signal                   Width  Meaning
 Each of ``hic_port``, ``hic_mcache``, ``hic_lock``, ``hic_mig`` and ``hic_far``
 has an error lane into ``hic_cfg``. ``IRQ_STATUS.ERROR`` is set from the codes
 that Section 8.1 of the specification marks, decoded by ``hic_cfg`` from the
-lanes before any drop.
+lanes before any drop. Only ``hic_port`` knows the AXI ID of a request, so the
+lanes of ``hic_mcache``, ``hic_lock`` and ``hic_far`` carry the request tag in
+the ID field and pass through ``hic_port`` on their way to ``hic_cfg``. It
+looks the tag up in the cycle a record arrives and hands the lane on one
+cycle later with the burst's ID in place of the tag. Records of a fetched
+entry and of the migration codes keep ID 0 and pass unchanged.
 
 8.8 Command block ports
 -----------------------
@@ -1115,8 +1120,9 @@ from the write buffer of ``hic_port`` in the grant cycle through
 whenever it asks and to ``hic_far`` otherwise. A demand error response
 answers SLVERR and writes a ``HIC_EC_DEM_RD`` or ``HIC_EC_DEM_WR`` record
 with info bit 2 set on the error lane of Section 8.7. The record carries the
-host line of ``fh_line`` and AXI ID 0. A read record and a write record of
-the same cycle are both kept, one of them a cycle later, and ``err_drop``
+host line of ``fh_line`` and the request tag in its ID field, which
+``hic_port`` resolves to the AXI ID. A read record and a write record of the
+same cycle are both kept, one of them a cycle later, and ``err_drop``
 counts a third. A migration response is passed to ``hic_mig`` unchanged.
 ``hic_far_fr`` merges the demand read returns with the ``fr_`` lane of
 ``hic_mig`` into the single ``fr_`` lane of Section 7.3, alternating when

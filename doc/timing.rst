@@ -59,13 +59,12 @@ Unit                Make target                               Cells     Flops   
 ``hic_arb``         ``make synth UNIT=hic_arb``               106,545   20,653  none                                        15,058
 ``hic_far``         ``make synth UNIT=hic_far``               55,975    11,376  none
 ``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        3,574     408     none                                        478
-``hic_lock_table``  ``make synth UNIT=hic_lock_table``        unmapped  8,941   none                                        unmapped
+``hic_lock_table``  ``make synth UNIT=hic_lock_table``        124,469   8,941   none                                        14,556
 ==================  ========================================  ========  ======  ==========================================  ==========
 
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
-``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` and
-``hic_lock_table`` are the generic flops that Yosys kept before technology
-mapping. The mapped units of
+``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
+Yosys kept before technology mapping. The mapped units of
 variant N other than ``hic_lock`` add up to 1,472,196 cells.
 
 The following table gives the worst setup slack of each unit, its worst hold
@@ -90,7 +89,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_arb``         625      28     ``m1_rid`` input to ``rr_valid`` output
 ``hic_far``         373             register to register
 ``hic_lock_grace``  1,073    37     ``fr_index`` input into ``count_reg[1]``
-``hic_lock_table``                  not timed, mapping did not finish
+``hic_lock_table``  409      12     ``view_line`` input to ``view_state`` output
 ==================  =======  =====  ==================================================================
 
 The following table gives the worst path of each group for ``hic_arb``.
@@ -120,7 +119,7 @@ synthesized alone.
 4 ``hic_lock``
 ==============
 
-The synthesis of ``hic_lock`` did not finish. Before mapping it has 323,131
+The first synthesis of ``hic_lock`` did not finish. Before mapping it had 323,131
 generic cells and 27,381 flops, and ABC receives it as 628,971 AND nodes with
 1,174 logic levels. Of the 27,599 outputs of that netlist, 18 lie 575 to 602
 two-input gates deep and 224 lie 125 to 150 gates deep, and every other
@@ -134,12 +133,12 @@ of memory and the kernel stopped Yosys. Its ABC process ran on for 68
 minutes, 37 of them on the CPU of the loaded host, and had not finished when
 it was stopped. ABC's SAT sweep (``&fraig -x``), the second step of its
 script, had not finished after five minutes when it was run alone on the
-same input. The likely cause is the depth of the two
-chains, but the unit has not been mapped with them removed. ``hic_lock_grace``
-alone has 4,757 cells and misses the clock by 7,424 ps on its chain.
-``hic_lock_table`` alone has 180,912 generic cells and 8,941 flops before
-mapping, and its ABC mapping had not finished after 22 minutes when it was
-stopped.
+same input. The likely cause was the depth of the two chains.
+``hic_lock_grace`` alone had 4,757 cells and missed the clock by 7,424 ps on
+its chain, and the ABC mapping of ``hic_lock_table`` alone had not finished
+after 22 minutes. With the counts changed (Section 5), ``hic_lock_table``
+maps in about seven minutes of ABC time and meets the clock (Section 2).
+HIC_LOCK_RESULT
 
 5 Failing paths and fixes
 =========================
