@@ -138,7 +138,11 @@ same input. The likely cause was the depth of the two chains.
 its chain, and the ABC mapping of ``hic_lock_table`` alone had not finished
 after 22 minutes. With the counts changed (Section 5), ``hic_lock_table``
 maps in about seven minutes of ABC time and meets the clock (Section 2).
-HIC_LOCK_RESULT
+The whole of ``hic_lock`` was synthesized again after both changes, and its
+ABC step had not finished after 55 minutes of CPU time, so the unit still
+has no mapped figure. Its other submodules, ``hic_lock_hold``,
+``hic_lock_dj`` and the four ``hic_lock_lane`` instances, have not been
+synthesized alone, so the logic that keeps the mapping long is not known.
 
 5 Failing paths and fixes
 =========================
