@@ -123,8 +123,10 @@ test:
 # Mutants
 # ----------------------------------------------------------------------------
 
+# A top-level mutant rebuilds the whole testbench, which takes up to 17
+# minutes while the other mutants build beside it, so the limit covers that.
 MUTANT_JOBS    ?= 8
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 
 # Variant N half of the top-level tests. The mutants run it to save one
 # testbench build, because every unit they change is common to both variants.

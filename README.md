@@ -111,7 +111,8 @@ package `liblz4-dev`), which `.ci/run` installs.
 
 Outside CI, `make test-top-pending` runs the top-level tests of the features
 that do not pass yet, `make formal-alloc` and `make formal-lock` run the
-SymbiYosys proofs, `make model` checks the Murphi protocol models with rumur
+SymbiYosys proofs, `make formal-equiv` the equivalence proofs of waived
+mutants, `make model` checks the Murphi protocol models with rumur
 (Debian package `rumur`), and `make synth UNIT=<module>` synthesizes one unit
 with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 
