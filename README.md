@@ -241,5 +241,8 @@ Figures and checks that are missed or not run:
   was run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx`
   did not finish in 20 minutes, so `make formal-equiv` fails on its rows.
   `make mutants` fails if any other row survives.
-- A CI run takes longer than the 10-minute aim, because the top-level
-  testbench takes about nine minutes to build per variant.
+- CI time is over its aims. On a clean clone `.ci/run` took 43 minutes
+  (aim 30), of which `make lint test elab` took 18 minutes (aim 10), while
+  other builds shared the machine. The two top-level testbenches take about
+  15 minutes to build side by side with the unit tests, and each top-level
+  mutant (M01, M03, M12, M14) rebuilds one of them.
