@@ -34,10 +34,9 @@ Output load           4 fF
 Every unit was synthesized alone, with the file list of variant F, and no
 figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
 gives the reason. ``hic_arb`` was synthesized again after the migration class
-was added. The mapping of ``hic_lock`` did not finish (Section 4), so its row
-gives the generic flops and macros before mapping. The two submodules that
-held the serial counts were synthesized alone, before and after the change
-of Section 5.
+was added. The first mapping of ``hic_lock`` did not finish (Section 4). The
+two submodules that held the serial counts were synthesized alone, before and
+after the change of Section 5.
 
 The following table gives the size of each unit after mapping and the make
 target that measured it. Area counts the standard cells only, because the
@@ -48,7 +47,7 @@ Unit                Make target                               Cells     Flops   
 ==================  ========================================  ========  ======  ==========================================  ==========
 ``hic_port``        ``make synth UNIT=hic_port``              225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
 ``hic_mcache``      ``make synth UNIT=hic_mcache``            290,885   35,389  16 fakeram7_256x256, 12 fakeram7_128x64     38,416
-``hic_lock``        ``make synth UNIT=hic_lock``              unmapped  27,381  8 fakeregfile_128x64                        unmapped
+``hic_lock``        ``make synth UNIT=hic_lock``              259,431   27,381  8 fakeregfile_128x64                        32,795
 ``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
 ``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
 ``hic_cfg``         ``make synth UNIT=hic_cfg``               24,442    5,242   none
@@ -77,7 +76,8 @@ Unit                Setup    Hold   Worst setup path
 ``hic_port``        167      -35    input into ``u_rd0.head_of_id``
 ``hic_mcache``      40              park list occupancy into ``mc_idle`` (timed against a chip-port
                                     output budget, Section 6)
-``hic_lock``                        not timed, mapping did not finish
+``hic_lock``        -103     -21    ``dp_tag`` input through the tag lookup and the line address adder
+                                    into ``dq_addr`` (in2reg; reg2reg +644)
 ``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
 ``hic_mig_cmd``     799             register to register
 ``hic_cfg``         1,019           register to register
@@ -108,13 +108,12 @@ reg2reg    2,082   ``u_port0.g_lane[2].rd_count``            ``u_port0.u_rd_cred
 ===============
 
 There is no whole-variant result. ``make synth UNIT=hic_top_n`` was run once
-and did not finish. After 48 minutes it was still in the generic
-optimization of the flattened design (``opt -full``, before technology
-mapping), with 4.4 GB resident, when the host ran out of memory and the
-kernel stopped it. Its mapping would also have held the logic of
-``hic_lock``, whose mapping alone did not finish (Section 4), so it was not
-started again. Every figure in Section 2 therefore comes from a unit
-synthesized alone.
+and did not finish. After 48 minutes it was still in the generic optimization
+of the flattened design (``opt -full``, before technology mapping), with 4.4
+GB resident, when the host ran out of memory and the kernel stopped it. Its
+mapping would also have held the logic of ``hic_lock``, whose mapping alone
+had not finished at that time (Section 4), so it was not started again. Every
+figure in Section 2 therefore comes from a unit synthesized alone.
 
 4 ``hic_lock``
 ==============
@@ -138,11 +137,10 @@ same input. The likely cause was the depth of the two chains.
 its chain, and the ABC mapping of ``hic_lock_table`` alone had not finished
 after 22 minutes. With the counts changed (Section 5), ``hic_lock_table``
 maps in about seven minutes of ABC time and meets the clock (Section 2).
-The whole of ``hic_lock`` was synthesized again after both changes, and its
-ABC step had not finished after 55 minutes of CPU time, so the unit still
-has no mapped figure. Its other submodules, ``hic_lock_hold``,
-``hic_lock_dj`` and the four ``hic_lock_lane`` instances, have not been
-synthesized alone, so the logic that keeps the mapping long is not known.
+The whole of ``hic_lock`` was synthesized again after both changes. Its ABC
+step took 68 minutes, and the unit maps to 259,431 cells. It misses the clock
+by 103 ps on one input path (Section 5), and its worst hold slack is -21 ps
+on ``dq_ready`` to ``dp_ready``.
 
 5 Failing paths and fixes
 =========================
@@ -160,6 +158,13 @@ source writes complete in a cycle, one per port, so each entry is now
 decremented by the number of those two that name it. The lock unit tests
 (``make test-lock``) and the table proof (``make formal-lock``) pass after
 both changes.
+
+``hic_lock`` as a whole then misses the clock by 103 ps (total -380 ps) on
+paths from the ``dp_tag`` input, which select a held request by its tag and
+add the line to its frame in the same cycle to form ``dq_addr``. The input
+carries the 900 ps budget of a chip port, and the path has not been timed
+inside the core. The fix is to register the selected frame and line and add
+them a cycle later. It has not been made.
 
 6 Hold slack before placement
 =============================

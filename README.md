@@ -127,7 +127,7 @@ measured in this landing, with the make target that measured each.
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.49 (both variants) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, the migration path does not pass its tests yet | `make test-top-pending`, test `reconfig_bound` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it; the mapping of `hic_lock` as a whole did not finish, its table and grace submodules meet it | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it but `hic_lock`, which misses by 103 ps on one input path | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -219,9 +219,10 @@ Figures and checks that are missed or not run:
 - Whole-design synthesis did not finish: `make synth UNIT=hic_top_n` was
   still in generic optimization after 48 minutes when the shared host ran out
   of memory, so every figure comes from a unit synthesized alone (Hualpen-IMC
-  Timing, Sections 2 and 3). The mapping of `hic_lock` as a whole did not
-  finish in 55 minutes of ABC time after its serial counts were rebuilt, so
-  it has no timing figure. Hold slack before placement is
+  Timing, Sections 2 and 3). `hic_lock` alone maps to 259,431 cells and
+  misses 3.0 ns by 103 ps on paths from its `dp_tag` input, which select a
+  held request and add its line address in one cycle (Hualpen-IMC Timing,
+  Section 5; the fix is not made). Hold slack before placement is
   -35 ps on host write data into the `hic_port` buffer macros and -14 ps on
   the `hic_alloc` geometry inputs; the layout flow's hold repair has not been
   run. No size of the block (outstanding requests, lock entries, migration
