@@ -223,8 +223,9 @@ Figures and checks that are missed or not run:
   misses 3.0 ns by 103 ps on paths from its `dp_tag` input, which select a
   held request and add its line address in one cycle (Hualpen-IMC Timing,
   Section 5; the fix is not made). Hold slack before placement is
-  -35 ps on host write data into the `hic_port` buffer macros and -14 ps on
-  the `hic_alloc` geometry inputs; the layout flow's hold repair has not been
+  -35 ps on host write data into the `hic_port` buffer macros, -21 ps on
+  `hic_lock`'s `dq_ready` to `dp_ready` and -14 ps on the `hic_alloc`
+  geometry inputs; the layout flow's hold repair has not been
   run. No size of the block (outstanding requests, lock entries, migration
   contexts, cache sets, engines) is a parameter of the top level yet, so a
   reduced layout cannot be run from the same RTL.
