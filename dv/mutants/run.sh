@@ -147,6 +147,9 @@ run_mutant() {
       status=survived
     fi
   fi
+  # The log stays; the testbench build goes, or eight trees at a time fill
+  # the disk of a CI machine.
+  rm -rf "$tree/build"
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$status" \
     $(($(date +%s) - start)) "$note"
 }
@@ -186,6 +189,7 @@ baseline_group() {
     cp "$tree/test.log" "$out/baseline/$test.log"
     passed_tests "$out/baseline/$test.log" >"$out/baseline/$test.passed"
   done
+  rm -rf "$tree/build"
 }
 export -f baseline_group
 
