@@ -1616,16 +1616,8 @@ host masters keep ``RREADY`` and ``BREADY`` high unless stated.
 ==================
 
 Every unit of the block is in the RTL of this landing, and the registers,
-commands, policy set, epochs and interrupts work as specified. Promotes,
-decompress-only reads and demand accesses to far pages are not enabled,
-because the integrated promote path does not yet pass its tests. Until they
-are, the rules of this section replace the rules they name.
-
-**HIC-TMP-01** A write to a zero or compressed page, a read of a compressed
-page and any access to a far page (in both variants) answer SLVERR with no
-memory access. Each such line writes one error log record with
-``HIC_EC_NOT_IMPL`` and the page state in its info field. This replaces
-HIC-PG-04, HIC-PG-05, HIC-PG-06 and HIC-MEM-10 for far pages.
+commands, policy set, epochs and interrupts work as specified. The rule of
+this section replaces the rule it names.
 
 **HIC-TMP-03** Tests load the translation table and page data into the DRAM
 model directly (HIC-CMD-05), and the table check at the end of a test reads

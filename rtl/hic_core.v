@@ -925,16 +925,8 @@ module hic_core #(
   // Dispatch
   // ==========================================================================
 
-  // Promotes and decompress-only reads stay off, because the promote tests
-  // hang in the integrated block. Compressed pages and writes to zero pages
-  // answer as the interim rules of the specification say, and background
-  // demotion is held off with them, because a page it compressed could not
-  // be read back.
-  localparam [0:0] MigEnable = 1'b0;
-
   hic_lock #(
       .ERR_DROP_W(DropW),
-      .MIG_EN    (MigEnable),
       .FAR_EN    (FAR_EN)
   ) u_lock (
       .clk              (clk),
@@ -1520,7 +1512,7 @@ module hic_core #(
       .wmr_src          (meta_mrr_src),
       .wmr_data         (meta_mrr_data),
       .wmr_resp         (meta_mrr_resp),
-      .hc_demote_valid  (hc_demote_valid && MigEnable),
+      .hc_demote_valid  (hc_demote_valid),
       .hc_demote_ready  (hc_demote_ready),
       .hc_demote_page   (hc_demote_page),
       .pol_demote_budget(pol_demote_budget),
@@ -1690,7 +1682,7 @@ module hic_core #(
       .swr_data        (meta_mrr_data),
       .swr_resp        (meta_mrr_resp),
       .hc_demote_valid (hc_demote_valid),
-      .hc_demote_ready (hc_demote_ready && MigEnable),
+      .hc_demote_ready (hc_demote_ready),
       .hc_demote_page  (hc_demote_page),
       .hc_promote_valid(hc_promote_valid),
       .hc_promote_ready(1'b0),

@@ -6,7 +6,6 @@
 
 module hic_lock #(
     parameter integer ERR_DROP_W = 3,
-    parameter integer MIG_EN     = 1,
     parameter integer FAR_EN     = 1
 ) (
     input wire clk,
@@ -265,7 +264,7 @@ module hic_lock #(
     end
   end
 
-  wire can_start = (MIG_EN != 0) && spare_valid && fd_valid;
+  wire can_start = spare_valid && fd_valid;
 
   // one promote start a cycle over the four banks
   hic_rr_arb #(
@@ -343,7 +342,6 @@ module hic_lock #(
       assign disp_index[lane*IndexW+:IndexW] = slot_index;
 
       hic_lock_lane #(
-          .MIG_EN(MIG_EN),
           .FAR_EN(FAR_EN)
       ) u_lane (
           .clk             (clk),

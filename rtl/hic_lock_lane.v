@@ -5,7 +5,6 @@
 `include "hic_defs.vh"
 
 module hic_lock_lane #(
-    parameter integer MIG_EN = 1,
     parameter integer FAR_EN = 1
 ) (
     input wire clk,
@@ -311,8 +310,6 @@ module hic_lock_lane #(
           `HIC_ST_ZERO: begin
             if (!write) begin
               decided = OutZero;
-            end else if (MIG_EN == 0) begin
-              decided = OutNotImpl;
             end else if (can_start) begin
               start_wanted = 1'b1;
             end else if (flag_expired) begin
@@ -324,9 +321,7 @@ module hic_lock_lane #(
           end
           `HIC_ST_COMP: begin
             sample = 1'b1;
-            if (MIG_EN == 0) begin
-              decided = OutNotImpl;
-            end else if (!write) begin
+            if (!write) begin
               if (promote_wanted && can_start) begin
                 start_wanted = 1'b1;
               end else begin
@@ -342,7 +337,7 @@ module hic_lock_lane #(
             end
           end
           `HIC_ST_FAR: begin
-            decided = ((FAR_EN != 0) || (MIG_EN == 0)) ? OutNotImpl : OutPageError;
+            decided = (FAR_EN != 0) ? OutNotImpl : OutPageError;
             sample  = (FAR_EN != 0);
           end
           default: decided = OutPageError;
@@ -410,7 +405,7 @@ module hic_lock_lane #(
 
   // a host line that would start a promote if a frame were at hand
   assign frame_wanted = dp_valid && host && entry_ok && !flag_failed && !locked &&
-      (MIG_EN != 0) && (((state == `HIC_ST_ZERO) && write) ||
+      (((state == `HIC_ST_ZERO) && write) ||
       ((state == `HIC_ST_COMP) && (write || promote_wanted)));
 
   // ----------------------------------------------------------------------------

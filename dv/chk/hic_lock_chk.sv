@@ -8,8 +8,7 @@
 // Dispatch, handshakes and error lane
 // ----------------------------------------------------------------------------
 module hic_lock_chk #(
-    parameter integer ERR_DROP_W = 3,
-    parameter integer MIG_EN     = 1
+    parameter integer ERR_DROP_W = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -251,7 +250,7 @@ module hic_lock_chk #(
 
     // compare result and dispatch stay in step
     dispatch_after_compare :
-    assert property (dp_valid[lane] && MIG_EN != 0 |-> was_cq[lane]);
+    assert property (dp_valid[lane] |-> was_cq[lane]);
 
     // operation results and entry writes
     result_follows_op :
@@ -306,8 +305,6 @@ module hic_lock_chk #(
   assert property (running |-> ps_valid == $past(fd_pop));
   start_frame :
   assert property (fd_pop |=> ps_frame == $past(fd_frame));
-  no_start_without_engine :
-  assert property (MIG_EN == 0 |-> !fd_pop && !dj_valid && hold_valid == '0);
   job_stable :
   assert property (dj_valid && !dj_ready |=> dj_valid && $stable(dj_tag) && $stable(dj_page));
   claim_result :
@@ -691,8 +688,7 @@ module hic_lock_grace_chk #(
 endmodule
 
 bind hic_lock hic_lock_chk #(
-    .ERR_DROP_W(ERR_DROP_W),
-    .MIG_EN    (MIG_EN)
+    .ERR_DROP_W(ERR_DROP_W)
 ) u_hic_lock_chk (
     .clk         (clk),
     .rst_n       (rst_n),

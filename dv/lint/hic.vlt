@@ -128,9 +128,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fqr_ready'"
 // Variant N builds no far master, so the copy engine's far branch and its fq_ready are not built
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fq_ready'"
 
-// The core passes its one-bit migration enable, and the lock table only compares it with zero
-lint_off -rule WIDTHEXPAND -file "*/hic_lock.v" -match "*'MIG_EN'*"
-
 // ----------------------------------------------------------------------------
 // Shared record fields read elsewhere
 // ----------------------------------------------------------------------------

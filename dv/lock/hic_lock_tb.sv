@@ -115,8 +115,7 @@ module hic_lock_tb;
   wire [`HIC_MC_BANK_W:0] ev_err_page;
 
   hic_lock #(
-      .ERR_DROP_W(3),
-      .MIG_EN    (1)
+      .ERR_DROP_W(3)
   ) dut (
       .*,
       .cfg_mgd_base(28'(MgdBase))

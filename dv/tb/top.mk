@@ -68,8 +68,7 @@ TB_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEE
 # Interim rules of the current landing (Hualpen-IMC Interface Specification,
 # Section 14) that the tests of TOP_TESTS expect. Each is removed from this
 # list when the landing that replaces it is merged.
-TB_INTERIM := +interim_tmp01 \
-              +interim_tmp03
+TB_INTERIM := +interim_tmp03
 
 # ----------------------------------------------------------------------------
 # Builds
