@@ -208,6 +208,19 @@ Signal                 Dir    Width  Reset  Description
 ``s_apb_pslverr``      out    1      0      high only in an access phase
 =====================  =====  =====  =====  ==============================================
 
+2.6 Parameters
+--------------
+
+Both top levels take the parameters in the following table. Every value other
+than the default is for simulation and for layout trials of a reduced block;
+the limits and figures of this specification hold at the defaults.
+
+======================  ==========  ==================================================
+Parameter               Default     Description
+======================  ==========  ==================================================
+``EPOCH_CYCLES_RESET``  1,000,000   reset value of ``EPOCH_CYCLES`` and its active copy
+======================  ==========  ==================================================
+
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``
 are not among them (HIC-DN-05).
@@ -1042,7 +1055,7 @@ Offset  Name                   Type    Reset         Description
 0x04C   ``DEMOTE_BUDGET``      RW      64            shadow demotes per epoch
 0x050   ``FRAME_LOW_WM``       RW      64            shadow frame reserve
 0x054   ``FRAME_HIGH_WM``      RW      256           shadow demotion target
-0x058   ``EPOCH_CYCLES``       RW      1,000,000     shadow epoch length in cycles
+0x058   ``EPOCH_CYCLES``       RW      see 2.6       shadow epoch length in cycles
 0x05C   ``POLICY_EN``          RW      0x0000_0002   shadow enables
 0x060   ``POLICY_COMMIT``      W1S     0             copy the shadow set at the next tick
 0x080   ``ACTIVE_*``           RO      as shadow     active set, 0x080 to 0x09C
@@ -1160,8 +1173,8 @@ Register             Bits       Field
 ===================  =========  ============================================================
 
 **HIC-POL-01** The epoch sequencer ticks every ``EPOCH_CYCLES`` cycles of the
-active set, from reset on, so the first tick comes 1,000,000 cycles after
-reset. ``EPOCH`` counts ticks and wraps. An epoch length copied at a tick
+active set, from reset on, so the first tick comes ``EPOCH_CYCLES_RESET``
+cycles after reset (Section 2.6). ``EPOCH`` counts ticks and wraps. An epoch length copied at a tick
 applies to the epoch that this tick starts.
 
 **HIC-POL-02** Writing 1 to ``POLICY_COMMIT`` bit 0 copies the whole shadow

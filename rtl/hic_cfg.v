@@ -5,8 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_cfg #(
-    parameter integer FAR_EN     = 0,
-    parameter integer ERR_DROP_W = 3
+    parameter integer FAR_EN             = 0,
+    parameter integer ERR_DROP_W         = 3,
+    parameter integer EPOCH_CYCLES_RESET = 1000000
 ) (
     input wire clk,
     input wire rst_n,
@@ -295,7 +296,9 @@ module hic_cfg #(
   wire policy_read_hit;
   wire policy_copied;
 
-  hic_cfg_pol u_pol (
+  hic_cfg_pol #(
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
+  ) u_pol (
       .clk              (clk),
       .rst_n            (rst_n),
       .write_commit     (write_commit),

@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_cfg_pol (
+module hic_cfg_pol #(
+    parameter integer EPOCH_CYCLES_RESET = 1000000
+) (
     input wire clk,
     input wire rst_n,
 
@@ -56,7 +58,7 @@ module hic_cfg_pol (
   };
 
   localparam [Fields*DataW-1:0] FieldReset = {
-    32'h0000_0002, 32'd1_000_000, 32'd256, 32'd64, 32'd64, 32'd6, 32'd0, 32'd0
+    32'h0000_0002, EPOCH_CYCLES_RESET[31:0], 32'd256, 32'd64, 32'd64, 32'd6, 32'd0, 32'd0
   };
 
   localparam [`HIC_APB_ADDR_W-1:0] ShadowBase = `HIC_REG_PROMOTE_TH;

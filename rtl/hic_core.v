@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_core #(
-    parameter integer FAR_EN = 0
+    parameter integer FAR_EN             = 0,
+    parameter integer EPOCH_CYCLES_RESET = 1000000
 ) (
     // clock and reset
     input wire clk,
@@ -634,8 +635,9 @@ module hic_core #(
   // ==========================================================================
 
   hic_cfg #(
-      .FAR_EN    (FAR_EN),
-      .ERR_DROP_W(DropW)
+      .FAR_EN            (FAR_EN),
+      .ERR_DROP_W        (DropW),
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
   ) u_cfg (
       .clk              (clk),
       .rst_n            (rst_n),

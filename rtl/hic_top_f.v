@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_top_f (
+module hic_top_f #(
+    parameter integer EPOCH_CYCLES_RESET = 1000000
+) (
     // clock and reset
     input wire clk,
     input wire rst_n,
@@ -221,7 +223,8 @@ module hic_top_f (
 );
 
   hic_core #(
-      .FAR_EN(1)
+      .FAR_EN            (1),
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

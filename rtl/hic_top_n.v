@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_top_n (
+module hic_top_n #(
+    parameter integer EPOCH_CYCLES_RESET = 1000000
+) (
     // clock and reset
     input wire clk,
     input wire rst_n,
@@ -182,7 +184,8 @@ module hic_top_n (
 );
 
   hic_core #(
-      .FAR_EN(0)
+      .FAR_EN            (0),
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),
