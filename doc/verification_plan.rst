@@ -74,12 +74,12 @@ liblz4 (``LZ4_decompress_safe``) decodes every compressed page to the model's
 bytes. Tests that move pages also state which tiers each page may be found in
 afterwards.
 
-A test that changes the policy set must wait for the first epoch tick, which
-comes 1,000,000 cycles after reset (HIC-POL-01), before its commit takes
-effect. At the simulation speed measured for the full design (about 850
-cycles a second on a loaded machine) that wait alone takes longer than the
-600-second limit of a run, so these tests cannot pass within it until the
-simulation is faster or the limit is raised for them.
+Both top levels are built with ``EPOCH_CYCLES_RESET`` at 16,384, so the
+first epoch tick comes 16,384 cycles after reset (HIC-POL-01), and the
+reference model takes the same reset value for ``EPOCH_CYCLES`` and its
+active copy. A test that changes the policy set waits for a tick before its
+commit takes effect, and at the default of 1,000,000 cycles that wait alone
+would take longer than the 600-second limit of a run.
 
 3 Test cases
 ============

@@ -2275,7 +2275,8 @@ static uint32_t lane_merge(uint32_t old, uint32_t data, int strb) {
 #define IRQ_ELOG_OVF    4u
 #define IRQ_POLICY      8u
 
-static const uint32_t policy_reset[POLICY_REGS] = {0, 0, 6, 64, 64, 256, 1000000, 2};
+// EPOCH_CYCLES follows the EPOCH_CYCLES_RESET parameter the testbench gives
+static uint32_t policy_reset[POLICY_REGS] = {0, 0, 6, 64, 64, 256, 1000000, 2};
 static const uint32_t policy_mask[POLICY_REGS] = {0xFF,       0xFF,       0xF,        0xFFFF,
                                                   0x0FFFFFFF, 0x0FFFFFFF, 0xFFFFFFFF, 0xF};
 
@@ -2324,6 +2325,8 @@ static void ctl_reset(void) {
 }
 
 void ref_mark_release(uint64_t cycle) { X.release_cycle = cycle; }
+
+void ref_set_epoch_reset(int cycles) { policy_reset[6] = (uint32_t)cycles; }
 
 static uint32_t epoch_length(void) { return X.active[6] < 64 ? 64 : X.active[6]; }
 

@@ -157,6 +157,7 @@ class hic_tb_env;
     w_early[0] = 1'b0;
     w_early[1] = 1'b0;
     pattern_floor = longint'(MGD_BASE) << 6;
+    ref_set_epoch_reset(EPOCH_CYCLES_RESET);
     ref_reset();
     ref_set_variant(variant_name == "hic_top_f");
   endtask

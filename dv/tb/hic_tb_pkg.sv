@@ -118,6 +118,7 @@ package hic_tb_pkg;
   import "DPI-C" function int ref_errors();
   import "DPI-C" function int ref_counter(input int index);
   import "DPI-C" function void ref_set_variant(input int far_variant);
+  import "DPI-C" function void ref_set_epoch_reset(input int cycles);
   import "DPI-C" function void ref_allow(
     input int page,
     input longint unsigned lo,
@@ -252,6 +253,9 @@ package hic_tb_pkg;
   localparam int FAR_BASE = 'h8000;
   localparam int FAR_FRAMES = 1024;
   localparam int NEAR_PAGES = 8192;
+
+  // Short reset epoch, so that policy tests reach their first tick early
+  localparam int EPOCH_CYCLES_RESET = 16384;
 
   // Special pages of the standard map
   localparam int PG_ZERO = 100;

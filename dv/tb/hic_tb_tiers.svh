@@ -28,7 +28,7 @@
   int traffic_all_pages;
   int traffic_write_pct = 50;
   int layout_pages = HOST_PAGES;
-  int epoch_now = 1000000;
+  int epoch_now = EPOCH_CYCLES_RESET;
   int policy_en_now = 2;
 
   // A test stops before its next long wait once it has failed, so that it
@@ -1491,7 +1491,7 @@
     wait_watch("background migration", 200000, hit);
     reset_block(5 + $urandom_range(10), 1'b1);
     wait_idle();
-    epoch_now = 1000000;
+    epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
     bringup_prf04();
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
@@ -1532,7 +1532,7 @@
     traffic_on = 1'b0;
     reset_block(5 + $urandom_range(10), 1'b1);
     wait_idle();
-    epoch_now = 1000000;
+    epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
     bringup_prf04();
     mixed_bursts(300, 0, PrfHostPages, 40);

@@ -160,7 +160,9 @@ module hic_tb_top;
   `define HIC_TB_DUT hic_top_n
 `endif
 
-  `HIC_TB_DUT u_dut (
+  `HIC_TB_DUT #(
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .s0_awid(s_awid[0]),
