@@ -42,12 +42,7 @@ Area      Covers
 ``RST``   reset and enable
 ``ENG``   compressor and decompressor behaviour
 ``PRF``   performance targets and their measurement
-``TMP``   interim rules of the current landing (Section 14)
 ========  ==============================================================
-
-Some features are not built in the current landing. They are specified here
-in full, and the known-issues list of the README names them together with the
-interim behaviour.
 
 2 Ports
 =======
@@ -1624,15 +1619,3 @@ host masters keep ``RREADY`` and ``BREADY`` high unless stated.
        must complete with status OK.
 
 **HIC-PRF-05** The block meets every target at 333 MHz in the ASAP7 flow.
-
-14 Current landing
-==================
-
-Every unit of the block is in the RTL of this landing, and the registers,
-commands, policy set, epochs and interrupts work as specified. The rule of
-this section replaces the rule it names.
-
-**HIC-TMP-03** Tests load the translation table and page data into the DRAM
-model directly (HIC-CMD-05), and the table check at the end of a test reads
-the DRAM table without a FLUSH first, because a FLUSH queued behind other
-commands does not yet complete in every case.

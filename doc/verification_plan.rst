@@ -26,15 +26,10 @@ protocol are checked with rumur, and each of their counterexamples is
 repeated as a test at the ports. Proofs of the allocator and the lock table at small sizes with
 SymbiYosys are planned.
 
-Features that are not built in the current landing have their tests listed as
-planned. Until then the interim rules of the specification (Section 14) are
-tested instead. Each interim rule that a built test depends on is named by a
-plusarg (``+interim_tmp01``, ``+interim_tmp03``) that ``dv/tb/top.mk`` passes
-to every built test, and the model and tests switch to the full rule when the
-plusarg is removed from that list. The planned top-level tests are already in
-the testbench, in ``TOP_TESTS_PENDING`` of ``dv/tb/top.mk``. They run with the
-full rules through ``make test-top-pending``, which is not part of
-``make test``, and they fail until their features are in the RTL.
+Tests of features that do not yet pass in the RTL are listed as planned.
+They are already in the testbench, in ``TOP_TESTS_PENDING`` of
+``dv/tb/top.mk``, and run through ``make test-top-pending``, which is not part
+of ``make test``. Every test runs under the full rules of the specification.
 
 2 Test configuration
 ====================
@@ -66,13 +61,18 @@ Result             each test prints one ``PASS`` or ``FAIL`` line, targets print
 Every test ends with the same final checks: the block is idle, every request
 has its response, the error log and the counters match the model, and the
 bound checkers have reported no failure. The tables are then checked in the
-DRAM model, after a FLUSH on an idle block once commands are carried out:
-every entry is a clean codeword with the fields of HIC-MEM-09, every page has
+DRAM model, after a FLUSH on an idle block: every entry is a clean codeword with the fields of HIC-MEM-09, every page has
 exactly one location, no chunk or frame is named twice or named and free in
 its bitmap (HIC-MEM-05), every near and far page holds the model's bytes, and
 liblz4 (``LZ4_decompress_safe``) decodes every compressed page to the model's
 bytes. Tests that move pages also state which tiers each page may be found in
 afterwards.
+
+INIT never frees the locations its pages held (HIC-CMD-04, HIC-MD-08). A test
+therefore runs the table check, with its FLUSH, right before each INIT that
+completes, and the model reads those locations from the checked table. From then until an INIT that clears the
+bitmaps, a chunk or frame held by a page in a normal state must stay used and
+named by no page, and one named by an error entry may stay used.
 
 Both top levels are built with ``EPOCH_CYCLES_RESET`` at 16,384, so the
 first epoch tick comes 16,384 cycles after reset (HIC-POL-01), and the
@@ -123,7 +123,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        both ports, DRAM latency from 5 to 120 cycles, backpressure on every
        channel.
      - HIC-ORD-01 to HIC-ORD-07, HIC-AXI-05, HIC-DN-01 to HIC-DN-05,
-       HIC-PG-01 to HIC-PG-03, HIC-MD-03, HIC-ERR-06, HIC-TMP-01
+       HIC-PG-01 to HIC-PG-03, HIC-MD-03, HIC-ERR-06
    * - ``hazard``
      - TC-HIC-04
      - built
@@ -150,8 +150,8 @@ and passes in its make target, and "planned run" one that is not written yet.
      - built
      - Reads and writes of zero, error, reserved-state, compressed and far
        pages and of the last host page.
-     - HIC-PG-02, HIC-PG-03, HIC-MEM-09, HIC-MEM-10, HIC-ERR-01, HIC-ERR-04,
-       HIC-TMP-01
+     - HIC-PG-02 to HIC-PG-05, HIC-MEM-09, HIC-MEM-10, HIC-ERR-01,
+       HIC-ERR-04
    * - ``unsupported``
      - TC-HIC-08
      - built
@@ -456,21 +456,27 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-46
      - planned
      - INIT with and without the bitmap clear, invalid ranges, INIT of an
-       error page, and FLUSH on an idle block followed by a check of both
+       error page, the locations of initialised near and compressed pages
+       kept used, and FLUSH on an idle block followed by a check of both
        bitmaps against the model's pages.
      - HIC-CMD-04, HIC-CMD-13, HIC-MEM-04 to HIC-MEM-06, HIC-MD-08
    * - ``commands``
      - TC-HIC-47
      - planned
-     - A full command queue, a full completion queue, invalid opcodes and
-       arguments, variant F opcodes in variant N, tags and counts.
+     - Invalid opcodes and arguments, variant F opcodes in variant N, then
+       eight FLUSH commands that fill the completion queue, a ninth that is
+       held behind it, eight that fill the command queue and two pushes that
+       answer PSLVERR, each step taken once the block has reached it. Tags,
+       counts and push order of all 17 completions.
      - HIC-CMD-01 to HIC-CMD-03, HIC-CMD-14
    * - ``policy``
      - TC-HIC-48
      - planned
      - Shadow writes with and without commit, the copy at the tick, short
-       epochs, each ``POLICY_EN`` bit, promote thresholds of 0 and 255.
-     - HIC-POL-01 to HIC-POL-04
+       epochs, each ``POLICY_EN`` bit, promote thresholds of 0 and 255, on
+       4,096 pages with 64 compressible near pages, so that one sweep pass
+       of the demotion step fits in the run.
+     - HIC-POL-01 to HIC-POL-04, HIC-PG-04, HIC-MIG-02
    * - ``irq``
      - TC-HIC-49
      - planned
@@ -491,9 +497,12 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``pinned_command``
      - TC-HIC-51
      - planned
-     - A walker step and an INIT that need a fully pinned set end with status
-       ERROR, then INIT of those pages once their write-backs succeed.
-     - HIC-MD-06
+     - Eight dirty entries of one set whose write-backs always fail, evicted
+       by misses until every way is pinned and a further miss answers
+       ``HIC_EC_PINNED``. Then an INIT and a walker step that need the set, and
+       a FLUSH, end with status ERROR, and INIT of the pinned pages once
+       their write-backs succeed keeps their frames used.
+     - HIC-MD-05, HIC-MD-06, HIC-MD-08, HIC-CMD-04, HIC-CMD-13, HIC-CMD-15
    * - ``reconfig_bound``
      - TC-HIC-52
      - planned
@@ -889,7 +898,7 @@ test cases.
    * - HIC-MD-07
      - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74, TC-HIC-95
    * - HIC-MD-08
-     - TC-HIC-34, TC-HIC-46, TC-HIC-87, TC-HIC-90
+     - TC-HIC-34, TC-HIC-46, TC-HIC-50, TC-HIC-51, TC-HIC-87, TC-HIC-90
    * - HIC-ERR-01 to HIC-ERR-04
      - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18, and every test that
        reads the error log, where the model compares the AXI ID, port,
@@ -921,7 +930,7 @@ test cases.
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13
-     - TC-HIC-46
+     - TC-HIC-46, TC-HIC-51, and the final check of every test
    * - HIC-CMD-05
      - every built test (start-up)
    * - HIC-CMD-06, HIC-CMD-07
@@ -936,6 +945,8 @@ test cases.
      - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47
+   * - HIC-CMD-15
+     - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
      - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99
    * - HIC-RST-03
@@ -962,10 +973,6 @@ test cases.
      - TC-HIC-52
    * - HIC-PRF-05
      - TC-HIC-65
-   * - HIC-TMP-01
-     - TC-HIC-03, TC-HIC-07
-   * - HIC-TMP-03
-     - every built test (start-up)
 
 5 Negative tests
 ================

@@ -169,7 +169,7 @@ typedef struct {
 // Source of a page's initial content
 enum { SRC_ZERO = 0, SRC_FRAME = 1, SRC_BYTES = 2 };
 
-enum { K_DATA = 0, K_ZERO = 1, K_ERR = 2 };
+enum { K_DATA = 0, K_ERR = 1 };
 
 typedef struct {
   uint64_t hline;
@@ -238,7 +238,6 @@ static struct {
   // memory image
   hmap_t lines;
   hmap_t pages;
-  hmap_t frames;
   uint64_t pattern_floor;
 
   // outstanding host bursts
@@ -583,8 +582,6 @@ static int wrap_len_ok(uint32_t len) {
   return len == 1 || len == 3 || len == 7 || len == 15;
 }
 
-static int interim_tmp01 = 1;
-static int interim_tmp02 = 1;
 static int variant_f;
 static page_t *page_touch(uint32_t page);
 
@@ -675,23 +672,15 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
       continue;
     }
     if (pg && pg->wb_error_state) state = ST_ERROR;
-    if (!interim_tmp01 && !variant_f && state == ST_FAR) state = ST_ERROR;
+    if (!variant_f && state == ST_FAR) state = ST_ERROR;
     if (state >= ST_ERROR) {
       rl->kind = K_ERR;
       rl->resp = RESP_SLVERR;
       M.cnt[HIC_REF_CNT_ERR_PAGE]++;
       M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
-    } else if (state == ST_NEAR || !interim_tmp01) {
+    } else {
       rl->kind = K_DATA;
       if (write) page_touch(rl->page)->written = 1;
-    } else if (state == ST_ZERO && !write) {
-      rl->kind = K_ZERO;
-    } else {
-      rl->kind = K_ERR;
-      rl->resp = RESP_SLVERR;
-      erec_t *e = erec_add(EC_NOT_IMPL, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
-      e->info = state;
-      e->check_info = 1;
     }
   }
   return b;
@@ -845,7 +834,7 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
     } else if (resp == RESP_SLVERR) {
       int window = window_match(rl->page, b->accept_cycle);
       allowed = window != 0;
-      if (allowed && !interim_tmp01) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
+      if (allowed) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
       // a miss answered because its set is pinned leaves one record
       if (window == 2) {
         erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 0);
@@ -858,11 +847,7 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
     uint8_t expect[LINE_BYTES];
     uint64_t defined = ~0ull;
     const uint8_t *got = (const uint8_t *)data;
-    if (rl->kind == K_ZERO) {
-      memset(expect, 0, LINE_BYTES);
-      M.cnt[HIC_REF_CNT_ZERO_RD]++;
-      M.cnt_hi[HIC_REF_CNT_ZERO_RD]++;
-    } else if (line_value(rl->hline, rl->line, rl->ver, expect, &defined) < 0) {
+    if (line_value(rl->hline, rl->line, rl->ver, expect, &defined) < 0) {
       fail("port %d id %02x line %09llx: read returned before an older write's data arrived",
            port, id, (unsigned long long)rl->hline);
     }
@@ -878,7 +863,7 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
   }
   // Any page may have been demoted to zero unless it has stayed zero since
   // it was loaded or initialised.
-  if (rl->kind == K_DATA && resp == RESP_OKAY && !interim_tmp01) {
+  if (rl->kind == K_DATA && resp == RESP_OKAY) {
     page_t *pg = page_get(rl->page);
     if (!pg || (pg->state == ST_ZERO && pg->src == SRC_ZERO && !pg->written))
       M.cnt[HIC_REF_CNT_ZERO_RD]++;
@@ -924,7 +909,7 @@ int ref_b(int port, int id, int resp, uint64_t cycle) {
         if (resp == RESP_SLVERR && window_match(rl->page, b->accept_cycle)) {
           v->state = V_FAIL;
           pend_remove(rl->hline, rl->ver);
-          if (!interim_tmp01) M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
+          M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
           fuzzy = 1;
         } else {
           fail("port %d id %02x addr %010llx line %09llx: B at cycle %llu before the line's "
@@ -969,11 +954,6 @@ static void far_peek_line(uint64_t line, uint8_t *out) {
 static void far_poke_line(uint64_t line, const uint8_t *in) {
   tb_far_poke_half(2 * line, (const svBitVecVal *)in);
   tb_far_poke_half(2 * line + 1, (const svBitVecVal *)(in + 32));
-}
-
-void ref_set_rules(int tmp01, int tmp02) {
-  interim_tmp01 = tmp01;
-  interim_tmp02 = tmp02;
 }
 
 static page_t *page_touch(uint32_t page) {
@@ -1051,23 +1031,6 @@ static void entry_pack(const entry_t *e, uint64_t *words) {
   payload_set(payload, 4, 12, e->length);
   for (int k = 0; k < 7; k++) payload_set(payload, 32 + 28 * k, 28, e->slot[k]);
   for (int w = 0; w < ENTRY_WORDS; w++) words[w] = ref_secded_encode(payload[w]);
-}
-
-// Heat and stamp are hints that a sampled access may rewrite (HIC-POL-03), so
-// a written entry matches when it is a clean codeword and every other field
-// is equal.
-static int entry_same_but_heat(const uint64_t *expected, const uint8_t *bytes) {
-  uint64_t got[ENTRY_WORDS];
-  entry_t seen, want;
-  memcpy(got, bytes, sizeof(got));
-  entry_unpack(got, &seen);
-  entry_unpack(expected, &want);
-  if (seen.ecc || seen.state != want.state || seen.incompressible != want.incompressible ||
-      seen.length != want.length)
-    return 0;
-  for (int k = 0; k < 7; k++)
-    if (seen.slot[k] != want.slot[k]) return 0;
-  return 1;
 }
 
 static uint32_t chunks_of(uint32_t length) { return (length + 511) / 512; }
@@ -1288,12 +1251,6 @@ int ref_load_page(int page, int tier, int kind, int param, int frame) {
     frame_used[f] = (uint32_t)page + 1;
     e.slot[0] = f;
     pg->frame = f;
-    uint32_t *slot = (uint32_t *)hmap_get(&M.frames, f);
-    if (!slot) {
-      slot = malloc(sizeof(uint32_t));
-      hmap_put(&M.frames, f, slot);
-    }
-    *slot = (uint32_t)page;
     if (kind < 0) {
       pg->src = SRC_FRAME;
       pg->src_frame = f;
@@ -1446,6 +1403,105 @@ int ref_table_state(int page) {
 }
 
 // ----------------------------------------------------------------------------
+// Locations kept by INIT
+// ----------------------------------------------------------------------------
+// INIT never frees what its pages held (HIC-CMD-04, HIC-MD-08), so their
+// bitmap bits stay 1 with no page naming them until an INIT that clears the
+// bitmaps. The locations come from the table after a FLUSH, taken just
+// before the INIT, and are kept once that INIT completes with OK. Those of a
+// page in a normal state must stay used. Those named by an error entry may
+// stay used, because the fields of such an entry carry no meaning.
+enum { KEEP_NONE = 0, KEEP_MAY = 1, KEEP_MUST = 2 };
+enum { LOC_CHUNK = 0, LOC_FRAME = 1, LOC_FAR = 2 };
+
+typedef struct {
+  uint8_t kind;
+  uint8_t rule;
+  uint32_t index;
+  uint32_t page;
+} keep_t;
+
+static struct {
+  keep_t *list;
+  uint32_t count;
+  uint32_t cap;
+  keep_t *pending;
+  uint32_t npending;
+  uint32_t pending_cap;
+  uint32_t pending_first;
+  uint32_t pending_count;
+  int have_pending;
+} K;
+
+static void keep_add(keep_t **list, uint32_t *count, uint32_t *cap, uint8_t kind, uint8_t rule,
+                     uint32_t index, uint32_t page) {
+  if (*count == *cap) {
+    *cap = *cap ? 2 * *cap : 64;
+    *list = realloc(*list, *cap * sizeof(keep_t));
+  }
+  keep_t *k = &(*list)[(*count)++];
+  k->kind = kind;
+  k->rule = rule;
+  k->index = index;
+  k->page = page;
+}
+
+static void keep_reset(void) {
+  free(K.list);
+  free(K.pending);
+  memset(&K, 0, sizeof(K));
+}
+
+// Takes the locations of a page range from the DRAM table for the next INIT.
+void ref_init_keep(int first, int count) {
+  K.npending = 0;
+  K.pending_first = (uint32_t)first;
+  K.pending_count = (uint32_t)count;
+  K.have_pending = 1;
+  for (uint32_t page = (uint32_t)first; page < (uint32_t)first + (uint32_t)count; page++) {
+    uint64_t words[ENTRY_WORDS];
+    entry_t e;
+    uint8_t rule = KEEP_MUST;
+    entry_read(page, words);
+    entry_unpack(words, &e);
+    if (e.ecc == 2) {
+      page_t *pg = page_get(page);
+      if (!pg || !entry_double(pg)) continue;
+      entry_image(pg, 0, words);
+      entry_unpack(words, &e);
+      rule = KEEP_MAY;
+    }
+    if (e.state >= ST_ERROR) {
+      for (uint32_t k = 0; k < 7 && k < chunks_of(e.length); k++)
+        keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_CHUNK, KEEP_MAY, e.slot[k], page);
+      keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_FRAME, KEEP_MAY, e.slot[0], page);
+      keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_FAR, KEEP_MAY, e.slot[0], page);
+    } else if (e.state == ST_NEAR) {
+      keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_FRAME, rule, e.slot[0], page);
+    } else if (e.state == ST_COMP) {
+      for (uint32_t k = 0; k < 7 && k < chunks_of(e.length); k++)
+        keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_CHUNK, rule, e.slot[k], page);
+    } else if (e.state == ST_FAR && variant_f) {
+      keep_add(&K.pending, &K.npending, &K.pending_cap, LOC_FAR, rule, e.slot[0], page);
+    }
+  }
+}
+
+// An INIT completed. With OK its pages' locations are kept, and the clear
+// forgets every kept location.
+static void keep_init_done(uint32_t first, uint32_t count, int clear, int ok) {
+  if (ok && clear) {
+    K.count = 0;
+  } else if (ok && K.have_pending && K.pending_first == first && K.pending_count == count) {
+    for (uint32_t i = 0; i < K.npending; i++)
+      keep_add(&K.list, &K.count, &K.cap, K.pending[i].kind, K.pending[i].rule,
+               K.pending[i].index, K.pending[i].page);
+  }
+  K.have_pending = 0;
+  K.npending = 0;
+}
+
+// ----------------------------------------------------------------------------
 // Table, bitmap and data check at a quiescent point
 // ----------------------------------------------------------------------------
 static int page_expected(uint32_t page, uint8_t *out, uint64_t *defined) {
@@ -1481,8 +1537,8 @@ static int bit_get(uint64_t base_line, uint32_t index) {
   return (line[(index % 512) / 8] >> (index % 8)) & 1;
 }
 
-// flushed: a FLUSH completed on an idle block, so DRAM must be exact.
-int ref_check_tables(int flushed) {
+// Called after a FLUSH completed on an idle block, so DRAM must be exact.
+int ref_check_tables(void) {
   uint64_t before = M.errors;
   uint32_t host_pages = geo(GEO_HOST_PAGES);
   uint32_t chunks = geo(GEO_MGD_CHUNKS);
@@ -1493,6 +1549,8 @@ int ref_check_tables(int flushed) {
   uint32_t *frame_owner = calloc(frames + 1, sizeof(uint32_t));
   uint32_t *far_owner = calloc(far_frames + 1, sizeof(uint32_t));
   uint8_t *held = calloc(chunks + frames + far_frames + 3, 1);
+  uint8_t *keep = calloc(chunks + frames + far_frames + 3, 1);
+  uint32_t *keep_page = calloc(chunks + frames + far_frames + 3, sizeof(uint32_t));
   uint8_t page_bytes[4096];
   uint8_t block[4096];
   int lz4_checked = 0;
@@ -1511,7 +1569,7 @@ int ref_check_tables(int flushed) {
     // in DRAM. A corrected entry is installed dirty and FLUSH writes it back,
     // so a single error stays only in an entry that was never fetched.
     if (e.ecc == 2) {
-      if (flushed && !(injected && entry_double(flipped)))
+      if (!(injected && entry_double(flipped)))
         fail("table check: entry of page %u has an uncorrectable error", page);
       // what the entry named before the errors stays used in the bitmaps
       if (injected && entry_double(flipped)) {
@@ -1527,7 +1585,7 @@ int ref_check_tables(int flushed) {
       }
       continue;
     }
-    if (e.ecc == 1 && flushed && !(injected && !flipped->fetched))
+    if (e.ecc == 1 && !(injected && !flipped->fetched))
       fail("table check: entry of page %u has a single-bit error%s", page,
            injected ? " after it was fetched and corrected" : "");
     tier_seen[e.state & 7]++;
@@ -1559,7 +1617,7 @@ int ref_check_tables(int flushed) {
         for (int n = 0; n < PAGE_LINES; n++)
           dram_peek(((uint64_t)(geo(GEO_MGD_BASE) + e.slot[0]) << 6) + (uint64_t)n,
                     page_bytes + 64 * n);
-        if (known || flushed) page_compare(page, "in its frame", page_bytes);
+        page_compare(page, "in its frame", page_bytes);
         break;
       case ST_COMP: {
         for (uint32_t k = 0; k < chunks_of(e.length); k++) {
@@ -1604,7 +1662,25 @@ int ref_check_tables(int flushed) {
     }
   }
 
-  // bitmaps, exact only after a FLUSH (HIC-MEM-05, HIC-MEM-06)
+  // locations kept by INIT, indexed as the bitmaps are
+  for (uint32_t i = 0; i < K.count; i++) {
+    const keep_t *k = &K.list[i];
+    uint32_t index;
+    if (k->kind == LOC_CHUNK && k->index < chunks)
+      index = k->index;
+    else if (k->kind == LOC_FRAME && k->index < frames)
+      index = chunks + k->index;
+    else if (k->kind == LOC_FAR && k->index < far_frames)
+      index = chunks + frames + k->index;
+    else
+      continue;
+    if (k->rule > keep[index]) {
+      keep[index] = k->rule;
+      keep_page[index] = k->page;
+    }
+  }
+
+  // bitmaps (HIC-MEM-05)
   uint64_t cbmp = (uint64_t)geo(GEO_CBMP_BASE) << 6;
   uint64_t fbmp = (uint64_t)geo(GEO_FBMP_BASE) << 6;
   int bad = 0;
@@ -1614,7 +1690,11 @@ int ref_check_tables(int flushed) {
     if (owned && !bit) {
       fail("table check: chunk %u of page %u is free in the chunk bitmap", c, chunk_owner[c] - 1);
       bad++;
-    } else if (bit && !owned && !held[c] && (flushed || c >= limit)) {
+    } else if (keep[c] == KEEP_MUST && (owned || !bit)) {
+      fail("table check: chunk %u, which INIT of page %u keeps used, is %s", c, keep_page[c],
+           owned ? "named by another page" : "free in the chunk bitmap");
+      bad++;
+    } else if (bit && !owned && !held[c] && !keep[c]) {
       fail("table check: chunk %u is used in the chunk bitmap but named by no page%s", c,
            c >= limit ? " (above the pool limit)" : "");
       bad++;
@@ -1626,21 +1706,27 @@ int ref_check_tables(int flushed) {
     if (owner && !bit) {
       fail("table check: frame bitmap index %u of page %u is free", f, owner - 1);
       bad++;
-    } else if (bit && !owner && !held[chunks + f] && (flushed || (f < frames && 8ull * f < limit))) {
+    } else if (keep[chunks + f] == KEEP_MUST && (owner || !bit)) {
+      fail("table check: frame bitmap index %u, which INIT of page %u keeps used, is %s", f,
+           keep_page[chunks + f], owner ? "named by another page" : "free");
+      bad++;
+    } else if (bit && !owner && !held[chunks + f] && !keep[chunks + f]) {
       fail("table check: frame bitmap index %u is used but named by no page%s", f,
            (f < frames && 8ull * f < limit) ? " (below the pool limit)" : "");
       bad++;
     }
   }
   printf("INFO tables: zero=%d near=%d comp=%d far=%d error=%d, %d blocks decoded by liblz4, "
-         "%llu errors\n",
+         "%u locations kept by INIT, %llu errors\n",
          tier_seen[0], tier_seen[1], tier_seen[2], tier_seen[3],
-         tier_seen[4] + tier_seen[5] + tier_seen[6] + tier_seen[7], lz4_checked,
+         tier_seen[4] + tier_seen[5] + tier_seen[6] + tier_seen[7], lz4_checked, K.count,
          (unsigned long long)(M.errors - before));
   free(chunk_owner);
   free(frame_owner);
   free(far_owner);
   free(held);
+  free(keep);
+  free(keep_page);
   return (int)(M.errors - before);
 }
 
@@ -1785,17 +1871,6 @@ static int tt_region(uint64_t dline, uint32_t *page0) {
   return 0;
 }
 
-static int near_line(uint64_t dline, uint64_t *hline) {
-  uint64_t frame_abs = dline >> 6;
-  if (frame_abs < geo(GEO_MGD_BASE)) return 0;
-  uint32_t *page = (uint32_t *)hmap_get(&M.frames, frame_abs - geo(GEO_MGD_BASE));
-  if (!page) return 0;
-  page_t *pg = page_get(*page);
-  if (!pg || pg->state != ST_NEAR) return 0;
-  *hline = ((uint64_t)*page << 6) | (dline & 63);
-  return 1;
-}
-
 static int bmp_region(uint64_t dline) {
   uint64_t chunk_lines = ((uint64_t)geo(GEO_MGD_CHUNKS) + 511) / 512;
   uint64_t frame_lines =
@@ -1933,9 +2008,7 @@ static int far_region(uint64_t fline) {
 int ref_far_rd(int id, uint64_t fline, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   int cls = (id >> 6) & 3;
-  if (interim_tmp01) {
-    fail("far read of line %09llx while far pages are not served", (unsigned long long)fline);
-  } else if (!far_region(fline)) {
+  if (!far_region(fline)) {
     fail("far read of line %09llx outside the far region", (unsigned long long)fline);
   } else if (resp != RESP_OKAY) {
     if (cls < 2) {
@@ -1957,9 +2030,7 @@ int ref_far_wr(int id, uint64_t fline, const svBitVecVal *data, const svBitVecVa
   uint64_t before = M.errors;
   int cls = (id >> 6) & 3;
   uint64_t mask = (uint64_t)strb[0] | ((uint64_t)strb[1] << 32);
-  if (interim_tmp01) {
-    fail("far write of line %09llx while far pages are not served", (unsigned long long)fline);
-  } else if (!far_region(fline)) {
+  if (!far_region(fline)) {
     fail("far write of line %09llx outside the far region", (unsigned long long)fline);
   } else if (cls < 2) {
     demand_write_seen(fline, mask, (const uint8_t *)data, resp, cycle, 1);
@@ -1973,10 +2044,9 @@ int ref_far_wr(int id, uint64_t fline, const svBitVecVal *data, const svBitVecVa
 int ref_dram_rd(int mport, int id, uint64_t dline, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   uint32_t page0;
-  uint64_t hline;
   (void)mport;
   if (tt_region(dline, &page0)) {
-    if (!interim_tmp01 && ((id >> 6) & 3) != 2)
+    if (((id >> 6) & 3) != 2)
       fail("%s read of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
            id);
     if (resp == RESP_OKAY) {
@@ -1991,19 +2061,8 @@ int ref_dram_rd(int mport, int id, uint64_t dline, int resp, uint64_t cycle) {
       erec_add(EC_META_FILL, NULL, (uint64_t)page0 << 12, RESP_SLVERR, cycle, 1)->check_host = 1;
     }
     M.cnt[HIC_REF_CNT_META_FILLS]++;
-  } else if (!interim_tmp01) {
-    return dram_rd_full(id, dline, resp, cycle);
-  } else if (near_line(dline, &hline)) {
-    if (resp != RESP_OKAY) {
-      line_t *l = line_get(hline, 1);
-      l->read_err_tokens++;
-      erec_t *e = erec_add(EC_DEM_RD, NULL, hline << 6, RESP_SLVERR, cycle, 1);
-      e->info = (uint32_t)resp;
-      e->check_info = 1;
-    }
   } else {
-    fail("downstream read of line %09llx at cycle %llu outside the table and every near frame",
-         (unsigned long long)dline, (unsigned long long)cycle);
+    return dram_rd_full(id, dline, resp, cycle);
   }
   return (int)(M.errors - before);
 }
@@ -2012,7 +2071,6 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
                 const svBitVecVal *strb, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   uint32_t page0;
-  uint64_t hline;
   uint64_t mask = (uint64_t)strb[0] | ((uint64_t)strb[1] << 32);
   const uint8_t *bytes = (const uint8_t *)data;
   (void)mport;
@@ -2034,35 +2092,23 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
       memset(&clean, 0, sizeof(clean));
       pg = &clean;
     }
-    uint64_t words[ENTRY_WORDS];
-    page_t expect = *pg;
-    if (pg->wb_fail_run >= 2) payload_set(expect.payload, 0, 3, ST_ERROR);
-    entry_image(&expect, 0, words);
-    if (!interim_tmp01) {
-      entry_t seen;
-      const char *why;
-      uint64_t got[ENTRY_WORDS];
-      memcpy(got, bytes + 32 * half, 32);
-      entry_unpack(got, &seen);
-      why = entry_rule(&seen);
-      if (((id >> 6) & 3) != 2)
-        fail("%s write of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
-             id);
-      if (seen.ecc)
-        fail("write-back of page %u entry is not a clean codeword (word0 %016llx)", page,
-             (unsigned long long)got[0]);
-      else if (why)
-        fail("write-back of page %u entry: %s", page, why);
-      else if (pg->wb_fail_run >= 2 && seen.state != ST_ERROR)
-        fail("write-back of page %u entry after a failed retry holds state %u, expected ERROR",
-             page, seen.state);
-    } else if (!entry_same_but_heat(words, bytes + 32 * half)) {
-      uint64_t got[ENTRY_WORDS];
-      memcpy(got, bytes + 32 * half, 32);
-      fail("write-back of page %u entry: word0 %016llx expected %016llx (clean encoding%s)", page,
-           (unsigned long long)got[0], (unsigned long long)words[0],
-           pg->wb_fail_run >= 2 ? " with state ERROR" : "");
-    }
+    entry_t seen;
+    const char *why;
+    uint64_t got[ENTRY_WORDS];
+    memcpy(got, bytes + 32 * half, 32);
+    entry_unpack(got, &seen);
+    why = entry_rule(&seen);
+    if (((id >> 6) & 3) != 2)
+      fail("%s write of table line %09llx (id %02x)", class_name(id), (unsigned long long)dline,
+           id);
+    if (seen.ecc)
+      fail("write-back of page %u entry is not a clean codeword (word0 %016llx)", page,
+           (unsigned long long)got[0]);
+    else if (why)
+      fail("write-back of page %u entry: %s", page, why);
+    else if (pg->wb_fail_run >= 2 && seen.state != ST_ERROR)
+      fail("write-back of page %u entry after a failed retry holds state %u, expected ERROR",
+           page, seen.state);
     if (resp != RESP_OKAY) {
       if (pg != &clean) {
         if (pg->wb_fail_run < 255) pg->wb_fail_run++;
@@ -2084,58 +2130,8 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
       pg->pinned = 0;
     }
     M.cnt[HIC_REF_CNT_META_WBS]++;
-  } else if (!interim_tmp01) {
-    uint64_t wmask = (uint64_t)strb[0] | ((uint64_t)strb[1] << 32);
-    return dram_wr_full(id, dline, bytes, wmask, resp, cycle);
-  } else if (near_line(dline, &hline)) {
-    line_t *l = line_get(hline, 0);
-    version_t *v = NULL;
-    if (l) {
-      for (uint32_t i = 0; i < l->count; i++) {
-        if (l->list[i].state == V_PEND && !l->list[i].down_seen) {
-          v = &l->list[i];
-          break;
-        }
-      }
-    }
-    if (!v) {
-      fail("downstream write of line %09llx (host line %09llx) at cycle %llu with no host write "
-           "waiting for it",
-           (unsigned long long)dline, (unsigned long long)hline, (unsigned long long)cycle);
-      return 1;
-    }
-    if (!v->have_data) {
-      fail("downstream write of host line %09llx before its host data arrived",
-           (unsigned long long)hline);
-    } else {
-      if (mask != v->strb)
-        fail("downstream write of host line %09llx: strobes %016llx, host gave %016llx",
-             (unsigned long long)hline, (unsigned long long)mask, (unsigned long long)v->strb);
-      for (int b = 0; b < LINE_BYTES; b++) {
-        if (((v->strb >> b) & 1) && bytes[b] != v->data[b]) {
-          fail("downstream write of host line %09llx: byte %d is %02x, host wrote %02x",
-               (unsigned long long)hline, b, bytes[b], v->data[b]);
-          break;
-        }
-      }
-    }
-    v->down_seen = 1;
-    if (resp != RESP_OKAY) {
-      v->state = V_FAIL;
-      v->down_err = 1;
-      erec_t *e = erec_add(EC_DEM_WR, NULL, hline << 6, RESP_SLVERR, cycle, 1);
-      e->write = 1;
-      e->id = v->id;
-      e->port = v->port;
-      e->check_host = 1;
-      e->info = (uint32_t)resp;
-      e->check_info = 1;
-    } else {
-      v->state = V_OK;
-    }
   } else {
-    fail("downstream write of line %09llx at cycle %llu outside the table and every near frame",
-         (unsigned long long)dline, (unsigned long long)cycle);
+    return dram_wr_full(id, dline, bytes, mask, resp, cycle);
   }
   return (int)(M.errors - before);
 }
@@ -2160,7 +2156,6 @@ void ref_reset(void) {
       if (M.pages.used[i]) free(((page_t *)M.pages.vals[i])->bytes);
     }
     hmap_free(&M.pages, 1);
-    hmap_free(&M.frames, 1);
   }
   uint64_t errors = M.errors;
   free(M.pend_hline);
@@ -2168,6 +2163,7 @@ void ref_reset(void) {
   memset(&M, 0, sizeof(M));
   ctl_reset();
   tier_rules = 0;
+  keep_reset();
   chunk_rule_lo = chunk_rule_hi = 0;
   free(chunk_used);
   chunk_used = NULL;
@@ -2177,7 +2173,6 @@ void ref_reset(void) {
   M.errors = errors;
   hmap_init(&M.lines, 1 << 16);
   hmap_init(&M.pages, 1 << 14);
-  hmap_init(&M.frames, 1 << 14);
 }
 
 void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBitVecVal *image) {
@@ -2185,9 +2180,6 @@ void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBit
   if (!pg) {
     pg = calloc(1, sizeof(page_t));
     hmap_put(&M.pages, (uint32_t)page, pg);
-  } else if (pg->state == ST_NEAR) {
-    uint32_t *old = (uint32_t *)hmap_get(&M.frames, pg->frame);
-    if (old && *old == (uint32_t)page) *old = 0xFFFFFFFFu;
   }
   memset(pg->payload, 0, sizeof(pg->payload));
   memset(pg->flip, 0, sizeof(pg->flip));
@@ -2203,14 +2195,6 @@ void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBit
   pg->src_frame = (uint32_t)frame;
   pg->written = 0;
   pg->fetched = 0;
-  if (state == ST_NEAR) {
-    uint32_t *slot = (uint32_t *)hmap_get(&M.frames, (uint32_t)frame);
-    if (!slot) {
-      slot = malloc(sizeof(uint32_t));
-      hmap_put(&M.frames, (uint32_t)frame, slot);
-    }
-    *slot = (uint32_t)page;
-  }
   if (flip_a >= 0) pg->flip[(flip_a >> 6) & 3] ^= 1ull << (flip_a & 63);
   if (flip_b >= 0) pg->flip[(flip_b >> 6) & 3] ^= 1ull << (flip_b & 63);
   uint64_t words[ENTRY_WORDS];
@@ -2371,7 +2355,7 @@ static void cmd_evaluate(cmd_t *c) {
     case 0x01:
       bad = range_bad(c->arg[0], c->arg[1]) ||
             ((c->arg[2] & 1) && !(c->arg[0] == 0 && c->arg[1] == geo(GEO_HOST_PAGES)));
-      c->count_lo = c->count_hi = c->arg[1];
+      c->count_hi = c->arg[1];
       break;
     case 0x02:
       bad = (c->arg[0] % 4096) != 0 || c->arg[0] > geo(GEO_MGD_CHUNKS);
@@ -2433,6 +2417,7 @@ int ref_cmd_outstanding(void) { return (int)cmd_outstanding(); }
 static void cmd_apply(const cmd_t *c, uint32_t status) {
   switch (c->op) {
     case 0x01:
+      keep_init_done(c->arg[0], c->arg[1], (int)(c->arg[2] & 1), status == HIC_REF_CPL_OK);
       if (status != HIC_REF_CPL_OK) break;
       for (uint32_t p = c->arg[0]; p < c->arg[0] + c->arg[1]; p++) {
         page_t *pg = page_get(p);
@@ -2488,6 +2473,9 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
   else if (d1 < c->count_lo || d1 > c->count_hi)
     fail("completion of opcode %02x tag %02x: count %u, expected %u to %u", c->op, c->tag, d1,
          c->count_lo, c->count_hi);
+  else if (c->op == 0x01 && status == HIC_REF_CPL_OK && d1 != c->arg[1])
+    fail("completion of INIT tag %02x: status OK with count %u, expected every page, %u", c->tag,
+         d1, c->arg[1]);
   if (d0 & 0xFFF00000u) fail("completion word 0 %08x has reserved bits set", d0);
   cmd_apply(c, status);
   X.cmd_head++;
@@ -2515,8 +2503,8 @@ static int reg_mapped_full(int addr) {
   return 0;
 }
 
-// Full register map of Section 9, for the offsets HIC-TMP-02 leaves
-// unmapped. Returns 1 when the offset was handled here.
+// Registers of Section 9 other than identification, geometry, the error
+// log and the counters. Returns 1 when the offset was handled here.
 static int apb_wr_full(int addr, uint32_t data, int strb, int slverr, uint64_t cycle) {
   uint32_t value;
   policy_settle(cycle);
@@ -2661,9 +2649,9 @@ int ref_apb_wr_strb(int addr, uint32_t data, int strb, int slverr, uint64_t cycl
   addr &= ~3;
   int expect_err = 0;
   int g = geo_index(addr);
-  if (!interim_tmp02 && !reg_mapped(addr) && apb_wr_full(addr, data, strb, slverr, cycle))
+  if (!reg_mapped(addr) && apb_wr_full(addr, data, strb, slverr, cycle))
     return (int)(M.errors - before);
-  if (!interim_tmp02 && addr == 0x034 && apb_wr_full(addr, data, strb, slverr, cycle))
+  if (addr == 0x034 && apb_wr_full(addr, data, strb, slverr, cycle))
     return (int)(M.errors - before);
   if (!reg_mapped(addr) || addr == 0x000 || addr == 0x004) {
     expect_err = !reg_mapped(addr);
@@ -2700,7 +2688,7 @@ int ref_apb_rd(int addr, uint32_t data, int slverr, uint64_t cycle) {
   uint32_t expect = 0;
   uint32_t mask = 0xFFFFFFFFu;
   int g = geo_index(addr);
-  if (!interim_tmp02 && (expect_err || addr == 0x034) && apb_rd_full(addr, data, slverr, cycle))
+  if ((expect_err || addr == 0x034) && apb_rd_full(addr, data, slverr, cycle))
     return (int)(M.errors - before);
   if (expect_err) {
     expect = 0;
@@ -2713,22 +2701,19 @@ int ref_apb_rd(int addr, uint32_t data, int slverr, uint64_t cycle) {
   } else if (addr == 0x00C) {
     // reads are made on an idle block
     expect = (M.ctrl & 1) | (M.locked ? 2u : 0u) | 4u;
-    if (variant_f) mask = ~0x30u;
-    if (!interim_tmp01) {
-      // migrations and commands may run in the background
-      mask = ~0x3Cu;
-      if (!cmd_outstanding()) {
-        expect |= (uint32_t)X.gap << 6;
-        mask |= 0x40u;
-        if (variant_f && X.far_state >= 0) {
-          expect |= (uint32_t)X.far_state << 4;
-          mask |= 0x30u;
-        }
+    // migrations and commands may run in the background
+    mask = ~0x3Cu;
+    if (!cmd_outstanding()) {
+      expect |= (uint32_t)X.gap << 6;
+      mask |= 0x40u;
+      if (variant_f && X.far_state >= 0) {
+        expect |= (uint32_t)X.far_state << 4;
+        mask |= 0x30u;
       }
     }
   } else if (g >= 0) {
     expect = M.geo[g];
-    if (g == GEO_POOL_LIMIT && !interim_tmp02 && cmd_outstanding()) mask = 0;
+    if (g == GEO_POOL_LIMIT && cmd_outstanding()) mask = 0;
   } else if (addr >= 0x200 && addr < 0x200 + 4 * HIC_REF_CNTS) {
     int idx = (addr - 0x200) / 4;
     if ((idx == HIC_REF_CNT_ZERO_RD || idx == HIC_REF_CNT_ERR_PAGE) &&

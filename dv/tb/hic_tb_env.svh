@@ -111,8 +111,7 @@ class hic_tb_env;
     end
   endtask
 
-  // Once commands are carried out the tables are flushed first, so the DRAM
-  // copy must be exact. Until then only what DRAM already holds is checked.
+  // The tables are flushed first, so the DRAM copy must be exact.
   task finish_checks();
     int count;
     bit overflow;
@@ -120,8 +119,7 @@ class hic_tb_env;
     wait_idle();
     check_counters();
     check_elog(count, overflow, dropped);
-    if (!interim_tmp03) flush_tables();
-    else void'(ref_check_tables(0));
+    flush_tables();
     void'(ref_end_check());
   endtask
 
@@ -920,20 +918,24 @@ class hic_tb_env;
     int count;
     bit overflow;
     int dropped;
-    bit [11:0] unmapped[14] = '{
+    bit [11:0] unmapped[18] = '{
         12'h038,
         12'h03C,
-        12'h040,
-        12'h060,
-        12'h080,
-        12'h0A0,
-        12'h100,
-        12'h110,
-        12'h120,
-        12'h140,
-        12'h144,
+        12'h064,
+        12'h07C,
+        12'h0A4,
+        12'h0FC,
+        12'h118,
+        12'h11C,
+        12'h130,
+        12'h13C,
+        12'h148,
+        12'h15C,
         12'h178,
+        12'h1FC,
         12'h228,
+        12'h2F8,
+        12'h300,
         12'hFFC
     };
     apb_read(`HIC_REG_ID, value);
@@ -1327,7 +1329,6 @@ class hic_tb_env;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
-    ref_set_rules(int'(interim_tmp01), int'(interim_tmp02));
     reset_block(10);
     case (test_name)
       "smoke":          test_smoke();

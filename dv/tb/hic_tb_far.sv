@@ -123,8 +123,6 @@ module hic_tb_far
         wr_id_busy[i] = 1'b0;
       end
     end else begin
-      if (awvalid || wvalid || arvalid) far_active_cycles++;
-
       // read data
       if (rvalid && rready) begin
         if (r_beat == 1) begin

@@ -124,10 +124,6 @@ package hic_tb_pkg;
     input longint unsigned lo,
     input longint unsigned hi
   );
-  import "DPI-C" function void ref_set_rules(
-    input int tmp01,
-    input int tmp02
-  );
   import "DPI-C" function void ref_mark_release(input longint unsigned cycle);
   import "DPI-C" context function int ref_load_page(
     input int page,
@@ -137,7 +133,11 @@ package hic_tb_pkg;
     input int frame
   );
   import "DPI-C" context function void ref_load_bitmaps();
-  import "DPI-C" context function int ref_check_tables(input int flushed);
+  import "DPI-C" context function int ref_check_tables();
+  import "DPI-C" context function void ref_init_keep(
+    input int first,
+    input int count
+  );
   import "DPI-C" context function int ref_table_state(input int page);
   import "DPI-C" function void ref_expect_tiers(
     input int first,
@@ -378,16 +378,10 @@ package hic_tb_pkg;
   longint unsigned max_cycles = 2000000;
   int tb_errors;
   bit check_constants;
-
-  // Interim rules of the current landing in force (plusargs set by top.mk)
-  bit interim_tmp01;
-  bit interim_tmp02;
-  bit interim_tmp03;
   logic irq_pin;
   string test_name = "smoke";
   string variant_name;
   int seed = 1;
-  longint unsigned far_active_cycles;
   int unsigned meta_rd_inflight;
   int unsigned meta_rd_inflight_max;
   longint unsigned ar_cycle_by_id[2][256];
@@ -417,8 +411,6 @@ package hic_tb_pkg;
 
   function automatic void end_test();
     int errors;
-    if (interim_tmp01 && far_active_cycles != 0)
-      tb_fail($sformatf("far port active in %0d cycles", far_active_cycles));
     errors = tb_errors + ref_errors();
     $display("INFO %s %s lines=%0d dram_reads=%0d dram_writes=%0d max_read_wait=%0d", variant_name,
              test_name, rd_lines_done + wr_lines_done, dram_reads, dram_writes, max_read_wait);

@@ -106,6 +106,15 @@
     wait_cpl(what, CmdLimit, status, count);
   endtask
 
+  // INIT leaves the locations of its pages used in the bitmaps (HIC-CMD-04),
+  // so the model takes them from the table checked after a FLUSH just before.
+  task run_init(string what, int first, int count, int status_mask, int count_lo = 0,
+                int count_hi = -1);
+    flush_tables();
+    ref_init_keep(first, count);
+    run_cmd(what, `HIC_CMD_INIT, first, count, 0, status_mask, count_lo, count_hi);
+  endtask
+
   // --------------------------------------------------------------------------
   // Policy set
   // --------------------------------------------------------------------------
@@ -178,7 +187,7 @@
     wait_status_idle();
     run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
     wait_status_idle();
-    void'(ref_check_tables(1));
+    void'(ref_check_tables());
   endtask
 
   task check_irq();
@@ -494,8 +503,8 @@
     wait_idle();
     expect_tiers(page, 1, M_COMP);
     check_irq();
-    run_cmd("INIT of the malformed and error pages", `HIC_CMD_INIT, page, 1, 0, 1 << CPL_OK, 1, 1);
-    run_cmd("INIT", `HIC_CMD_INIT, CompFirst + 4, 1, 0, 1 << CPL_OK, 1, 1);
+    run_init("INIT of the malformed page", page, 1, 1 << CPL_OK, 1, 1);
+    run_init("INIT of the error page", CompFirst + 4, 1, 1 << CPL_OK, 1, 1);
     expect_tiers(page, 1, M_ZERO | M_NEAR);
     expect_tiers(CompFirst + 4, 1, M_ZERO | M_NEAR);
     finish_full();
@@ -768,9 +777,9 @@
     set_backpressure(100, 100, 10, 40);
     mixed_bursts(200, 300, 16, 70);
     wait_idle();
-    run_cmd("INIT of 16 near pages", `HIC_CMD_INIT, 300, 16, 0, 1 << CPL_OK, 16, 16);
-    run_cmd("INIT of compressed pages", `HIC_CMD_INIT, CompFirst, 8, 0, 1 << CPL_OK, 8, 8);
-    run_cmd("INIT of an error page", `HIC_CMD_INIT, PG_ERROR, 1, 0, 1 << CPL_OK, 1, 1);
+    run_init("INIT of 16 near pages", 300, 16, 1 << CPL_OK, 16, 16);
+    run_init("INIT of compressed pages", CompFirst, 8, 1 << CPL_OK, 8, 8);
+    run_init("INIT of an error page", PG_ERROR, 1, 1 << CPL_OK, 1, 1);
     expect_tiers(300, 16, M_ZERO);
     expect_tiers(CompFirst, 8, M_ZERO);
     read_pages(300, 16, 63);
@@ -789,6 +798,44 @@
     expect_tiers(0, HOST_PAGES, M_ZERO);
     read_pages(0, 64, 3);
     finish_full();
+  endtask
+
+  task push_flush(int tag);
+    apb_write(`HIC_REG_CMD_DATA0, {16'h0, 8'(tag), 8'h08});
+    ref_cmd_expect(1 << CPL_OK, 0, -1);
+    apb_write(`HIC_REG_CMD_PUSH, 32'h1);
+  endtask
+
+  task wait_cpl_count(int expected);
+    bit [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      apb_read(`HIC_REG_CPL_STATUS, value);
+      if (value[3:0] >= expected) break;
+      if (cycle - start > CmdLimit) begin
+        tb_fail($sformatf("CPL_STATUS %08x %0d cycles after the pushes, expected %0d", value,
+                          CmdLimit, expected));
+        end_test();
+      end
+      wait_cycles(64);
+    end
+  endtask
+
+  // Waits until the command queue holds no record, so the last push runs.
+  task wait_cmd_started();
+    bit [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      apb_read(`HIC_REG_CMD_STATUS, value);
+      if (value[3:0] == 0) break;
+      if (cycle - start > 4000) begin
+        tb_fail($sformatf("CMD_STATUS %08x, the pushed command did not leave the queue", value));
+        end_test();
+      end
+      wait_cycles(16);
+    end
   endtask
 
   task test_commands();
@@ -813,19 +860,26 @@
             0, 0);
     run_cmd("RANGE_ENABLE of no range", `HIC_CMD_RANGE_ENABLE, 7, 7, 0, 1 << CPL_BAD_COMMAND, 0, 0);
 
-    // a full completion queue holds the next command back, then the command
-    // queue fills and drops the push
-    for (int i = 0; i < 20; i++) begin
-      apb_write(`HIC_REG_CMD_DATA0, {16'h0, 8'(i), 8'h08});
-      ref_cmd_expect(1 << CPL_OK, 0, -1);
-      apb_write(`HIC_REG_CMD_PUSH, 32'h1);
-    end
-    wait_cycles(20000);
+    // A full completion queue holds the next command back, then the command
+    // queue fills and drops the push. Each step waits for the block, because
+    // a FLUSH walks every set and takes longer than a few APB writes.
+    for (int i = 0; i < 8; i++) push_flush(i);
+    wait_cpl_count(8);
+    push_flush(8);
+    wait_cmd_started();
+    for (int i = 9; i < 17; i++) push_flush(i);
+    wait_cycles(2000);
     apb_read(`HIC_REG_CPL_STATUS, value);
-    if (value[3:0] != 8) tb_fail($sformatf("CPL_STATUS %08x with 20 FLUSH pushed, expected 8", value));
+    if (value[3:0] != 8)
+      tb_fail($sformatf("CPL_STATUS %08x with 17 FLUSH pushed and none popped, expected 8", value));
     apb_read(`HIC_REG_CMD_STATUS, value);
-    if (value[3:0] != 8) tb_fail($sformatf("CMD_STATUS %08x with 20 FLUSH pushed, expected 8 waiting",
-                                           value));
+    if (value[3:0] != 8)
+      tb_fail($sformatf("CMD_STATUS %08x with one FLUSH held and 8 pushed after it, %s", value,
+                        "expected 8 waiting"));
+    for (int i = 17; i < 19; i++) begin
+      push_flush(i);
+      if (!apb_slverr) tb_fail($sformatf("push %0d into a full command queue answered OKAY", i));
+    end
     check_irq();
     for (int i = 0; i < 17; i++) wait_cpl("queued FLUSH", 50000, status, count);
     apb_read(`HIC_REG_CPL_STATUS, value);
@@ -842,6 +896,8 @@
     bringup_tiers();
     set_backpressure(100, 100, 20, 40);
     base = 1300;
+
+    // eight corrected, so dirty, entries of one set whose write-backs fail
     for (int k = 0; k < 8; k++) begin
       page = base + 512 * k;
       set_entry(page, ST_NEAR, int'(near_frame(page)), 9 + k);
@@ -849,16 +905,30 @@
       push_read(k % 2, k, longint'(page) * 4096, 0);
     end
     wait_idle();
-    wait_cycles(3000);
+
+    // Misses in the set evict them, and every way is pinned once each
+    // write-back has failed twice. Until then a miss may be answered either
+    // way, and the last one must find the set pinned.
+    for (int k = 8; k < 15; k++) begin
+      ref_allow(base + 512 * k, 0, cycle + 100000);
+      push_read(k % 2, k, longint'(base + 512 * k) * 4096, 0);
+      wait_idle();
+      wait_cycles(100);
+    end
+    push_read(0, 20, longint'(base + 512 * 15) * 4096, 0);
+    wait_idle();
+
     run_cmd("INIT in a pinned set", `HIC_CMD_INIT, base + 512 * 9, 1, 0, 1 << CPL_ERROR, 0, 1);
     run_cmd("RANGE_DISABLE over a pinned set", `HIC_CMD_RANGE_DISABLE, base + 512 * 10, 1, 0,
             1 << CPL_ERROR);
     run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, base + 512 * 10, 1, 0, 1 << CPL_OK, 0, 0);
     run_cmd("FLUSH with pinned ways", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_ERROR);
+
+    // the periodic retries succeed and unpin the ways
     inject_rules.delete();
     wait_cycles(3000);
     for (int k = 0; k < 8; k++)
-      run_cmd("INIT of a pinned page", `HIC_CMD_INIT, base + 512 * k, 1, 0, 1 << CPL_OK, 1, 1);
+      run_init("INIT of a pinned page", base + 512 * k, 1, 1 << CPL_OK, 1, 1);
     push_read(0, 1, longint'(base + 512 * 9) * 4096, 0);
     finish_full();
   endtask
@@ -882,23 +952,30 @@
     wait_idle();
     expect_tiers(CompFirst, 8, M_NEAR);
 
-    // two failed write-backs of a page just promoted, then its chunks reused
+    // Two failed write-backs of a page just promoted, then its chunks
+    // reused. Any replacement policy may keep its entry through the misses,
+    // so a FLUSH writes it back in the end. The other entry of its table
+    // line stays clean, so both injected failures fall on this one.
     page = CompFirst + 20;
     add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
     ref_allow_errors(page);
     push_write(0, 40, longint'(page) * 4096 + 64, 0, BURST_INCR, 6, 0, 0);
     wait_idle();
-    for (int k = 1; k <= 10; k++) push_read(k % 2, k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
+    for (int k = 1; k <= 10; k++)
+      push_read(k % 2, k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
     wait_idle();
+    run_cmd("FLUSH with a failing write-back", `HIC_CMD_FLUSH, 0, 0, 0,
+            (1 << CPL_OK) | (1 << CPL_ERROR));
     wait_cycles(3000);
     push_read(0, 41, longint'(page) * 4096, 0);
-    other = CompFirst + 21;
+    other = CompFirst + 22;
     push_write(1, 42, longint'(other) * 4096, 3, BURST_INCR, 6, 0, 0);
     wait_idle();
     read_pages(other, 1, 63);
     wait_idle();
     expect_tiers(page, 1, M_ERROR);
-    run_cmd("INIT of the pinned page", `HIC_CMD_INIT, page, 1, 0, 1 << CPL_OK, 1, 1);
+    run_init("INIT of the pinned page", page, 1, 1 << CPL_OK, 1, 1);
+    expect_tiers(page, 1, M_ZERO);
     finish_full();
   endtask
 
@@ -926,10 +1003,16 @@
   // --------------------------------------------------------------------------
   // Policy and interrupts
   // --------------------------------------------------------------------------
+  // Compressible near pages 0 to 63, compressed pages from 1000 and, in
+  // variant F, far pages from 2000. Standard near pages hold random bytes,
+  // which never fit in seven chunks, so they could not show a demote.
+  localparam int PolicyComp = 1000;
+  localparam int PolicyFar = 2000;
+
   task test_policy();
     bit [31:0] value;
     bit [31:0] epoch_a;
-    bringup_tiers();
+    bringup_small(64, CONTENT_CHUNKS, 2, 48, 16);
 
     // shadow writes with no commit change nothing active
     apb_write(`HIC_REG_PROMOTE_TH, 32'hFFFF_FF12);
@@ -950,31 +1033,38 @@
 
     // PROMOTE off, then a threshold no page reaches, then PROMOTE on
     policy_set(0, 0, 0, 64, 64, 256, 200, 0);
-    read_pages(CompFirst, 16, 7);
+    read_pages(PolicyComp, 16, 7);
     wait_idle();
-    expect_tiers(CompFirst, 16, M_COMP);
+    expect_tiers(PolicyComp, 16, M_COMP);
     policy_set(255, 0, 0, 64, 64, 256, 200, 2);
-    read_pages(CompFirst + 16, 16, 7);
+    read_pages(PolicyComp + 16, 16, 7);
     wait_idle();
-    expect_tiers(CompFirst + 16, 16, M_COMP);
+    expect_tiers(PolicyComp + 16, 16, M_COMP);
     policy_set(0, 0, 0, 64, 64, 256, 200, 2);
-    read_pages(CompFirst + 32, 16, 7);
+    read_pages(PolicyComp + 32, 16, 7);
     wait_idle();
-    expect_tiers(CompFirst + 32, 16, M_NEAR);
-
-    // DEMOTE: cold near pages leave the near tier
-    policy_set(0, 255, 0, 64, 64, 256, 500, 1);
-    wait_cycles(20000);
+    expect_tiers(PolicyComp + 32, 16, M_NEAR);
     policy_quiet();
     flush_tables();
-    if (ref_pages_in_state(0, NEAR_PAGES, ST_NEAR) >= NEAR_PAGES - 20)
-      tb_fail("DEMOTE set with a threshold of 255 and no near page left the near tier");
+
+    // DEMOTE: cold near pages leave the near tier, the promoted ones too. One
+    // sweep pass over the 4,096 pages takes 32,768 cycles.
+    expect_tiers(PolicyComp + 32, 16, M_NEAR | M_COMP);
+    expect_tiers(0, 64, M_NEAR | M_COMP);
+    policy_set(0, 255, 0, 64, 64, 256, 500, 1);
+    wait_cycles(40000);
+    policy_quiet();
+    flush_tables();
+    $display("INFO %0d of 64 compressible near pages left the near tier",
+             64 - ref_pages_in_state(0, 64, ST_NEAR));
+    if (ref_pages_in_state(0, 64, ST_NEAR) > 44)
+      tb_fail("DEMOTE set with a threshold of 255 and fewer than 20 of 64 cold pages demoted");
     if (is_f()) begin
       policy_set(0, 0, 0, 64, 64, 256, 500, 8);
-      wait_cycles(20000);
+      wait_cycles(40000);
       policy_quiet();
       flush_tables();
-      if (ref_pages_in_state(FarFirst, FarCount, ST_FAR) == FarCount)
+      if (ref_pages_in_state(PolicyFar, 16, ST_FAR) == 16)
         tb_fail("FAR_PROMOTE set with a threshold of 0 and no far page was promoted");
     end
     finish_full();

@@ -827,9 +827,7 @@ module hic_tb_top;
         m_aw_hold[i]  <= {m_awid[i], m_awaddr[i], 1'b0};
         m_w_hold[i]   <= {m_wdata[i], m_wstrb[i], m_wlast[i]};
       end
-      if (interim_tmp02 && irq !== 1'b0)
-        tb_fail("irq asserted although no interrupt source is built");
-      if (!interim_tmp02 && $isunknown(irq)) tb_fail("irq unknown");
+      if ($isunknown(irq)) tb_fail("irq unknown");
       for (int i = 0; i < 2; i++) begin
         if (check_constants && !constant_reported[i] && (m_awlen[i] !== 8'd0 || m_awsize[i] !== 3'd6 || m_awburst[i] !== 2'd1 ||
             m_awlock[i] !== 1'b0 || m_awcache[i] !== 4'b0011 || m_awprot[i] !== 3'd0 ||
@@ -943,9 +941,6 @@ module hic_tb_top;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    interim_tmp01 = $test$plusargs("interim_tmp01");
-    interim_tmp02 = $test$plusargs("interim_tmp02");
-    interim_tmp03 = $test$plusargs("interim_tmp03");
     void'($urandom(seed));
     env = new();
     env.run();

@@ -20,8 +20,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states \
              ecc_double dram_err meta_fill_err meta_wb_err pinned mshr starvation \
              latency throughput apb_regs port_constants cross_4k w_early apb_strobes
 
-# Tests of features not yet in the RTL. They run against today's design
-# with the full rules and fail until their features land (test-top-pending).
+# Tests of features not yet in the RTL. They run against today's design and
+# fail until their features land (test-top-pending).
 TOP_TESTS_PENDING := promote_read promote_write promote_err demote demote_3584 demote_3585 \
              alloc_timeout resize_shrink resize_grow resize_fail range_disable compact \
              init_flush commands meta_evict_mig pinned_command policy irq far_access \
@@ -63,12 +63,7 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps 
 # raised so that the run ends with its own result, and any %Error in the log
 # still fails the test.
 TB_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
-               +verilator+error+limit+1000 $(TB_INTERIM)
-
-# Interim rules of the current landing (Hualpen-IMC Interface Specification,
-# Section 14) that the tests of TOP_TESTS expect. Each is removed from this
-# list when the landing that replaces it is merged.
-TB_INTERIM := +interim_tmp03
+               +verilator+error+limit+1000
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -128,11 +123,9 @@ $(foreach t,$(TOP_TESTS),$(eval .PHONY: test-top-n-$(t) test-top-f-$(t)))
 $(foreach t,$(TOP_TESTS),$(eval test-top-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
 $(foreach t,$(TOP_TESTS),$(eval test-top-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
-# Pending tests run with the full rules, so no interim plusarg
-TB_PENDING_FLAGS = $(filter-out $(TB_INTERIM),$(TB_RUN_FLAGS))
 $(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending-f-$(t)))
-$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_PENDING_FLAGS))))
-$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_PENDING_FLAGS))))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
+$(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
 .PHONY: test-top
 test-top:
