@@ -54,8 +54,8 @@ module hic_arb_credit #(
   // ----------------------------------------------------------------------------
   // Eligibility and selected counts
   // ----------------------------------------------------------------------------
-  integer index;
-  always @(*) begin
+  always @(*) begin : credit_select
+    integer index;
     take_count   = {CountW{1'b0}};
     give_count   = {CountW{1'b0}};
     take_reserve = {CountW{1'b0}};
@@ -77,7 +77,8 @@ module hic_arb_credit #(
   // ----------------------------------------------------------------------------
   // Counters
   // ----------------------------------------------------------------------------
-  always @(posedge clk) begin
+  always @(posedge clk) begin : credit_count
+    integer index;
     if (!rst_n) begin
       for (index = 0; index < CLASSES; index = index + 1) begin
         outstanding_reg[index] <= {CountW{1'b0}};

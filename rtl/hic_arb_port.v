@@ -357,8 +357,8 @@ module hic_arb_port #(
       .grant  (rd_grant)
   );
 
-  integer index;
-  always @(*) begin
+  always @(*) begin : read_select
+    integer index;
     rd_pick = {LaneEntryW{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
       rd_pick = rd_pick | ({LaneEntryW{rd_grant[index]}} & rd_head[index*LaneEntryW+:LaneEntryW]);
@@ -444,7 +444,8 @@ module hic_arb_port #(
       .grant  (fetch_grant_host1)
   );
 
-  always @(*) begin
+  always @(*) begin : fetch_select
+    integer index;
     fetch_pick_host0 = {LaneEntryW{1'b0}};
     fetch_pick_host1 = {LaneEntryW{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin

@@ -6,7 +6,10 @@
 
 module hic_core #(
     parameter integer FAR_EN             = 0,
-    parameter integer EPOCH_CYCLES_RESET = 1000000
+    parameter integer EPOCH_CYCLES_RESET = 1000000,
+    parameter integer RD_SLOTS           = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS           = `HIC_WR_SLOTS,
+    parameter integer MC_SETS            = `HIC_MC_SETS
 ) (
     // clock and reset
     input wire clk,
@@ -718,7 +721,9 @@ module hic_core #(
   // ==========================================================================
 
   hic_port #(
-      .ERR_DROP_W(DropW)
+      .ERR_DROP_W(DropW),
+      .RD_SLOTS  (RD_SLOTS),
+      .WR_SLOTS  (WR_SLOTS)
   ) u_port (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -845,7 +850,9 @@ module hic_core #(
   // Metadata cache
   // ==========================================================================
 
-  hic_mcache u_mcache (
+  hic_mcache #(
+      .SETS(MC_SETS)
+  ) u_mcache (
       .clk          (clk),
       .rst_n        (rst_n),
       .lq_valid     (lq_valid),

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mcache #(
-    parameter integer PARK_DEPTH = 32
+    parameter integer PARK_DEPTH = 32,
+    parameter integer SETS       = `HIC_MC_SETS
 ) (
     input wire clk,
     input wire rst_n,
@@ -119,7 +120,7 @@ module hic_mcache #(
   localparam integer TagW = `HIC_TAG_W;
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer WayW = `HIC_MC_WAY_W;
-  localparam integer SetW = `HIC_MC_SET_W;
+  localparam integer SetW = $clog2(SETS);
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer HandlerW = `HIC_MC_MSHR_W;
@@ -129,7 +130,7 @@ module hic_mcache #(
   localparam integer CountW = $clog2(PARK_DEPTH + 1);
   localparam integer ParkCountW = $clog2(PARK_DEPTH + 1);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
-  localparam integer SetW2 = `HIC_MC_SET_W;
+  localparam integer WalkSetW = `HIC_MC_SET_W;
   localparam integer Ways = `HIC_MC_WAYS;
   localparam integer CodeW = `HIC_OP_W;
 
@@ -138,8 +139,6 @@ module hic_mcache #(
   // every bank finds its own free park slot in any cycle.
   localparam integer AdmitLimit = PARK_DEPTH - 2 * Banks;
 
-  integer stream;
-  integer lane;
 
   // --------------------------------------------------------------------------
   // Interconnect
@@ -161,7 +160,7 @@ module hic_mcache #(
   wire [Banks*LineW-1:0] step_line;
   wire [Banks*WayW-1:0] step_way;
   wire [Banks-1:0] step_grant;
-  wire [Banks*SetW2-1:0] walk_set;
+  wire [Banks*WalkSetW-1:0] walk_set;
   wire [Banks*Ways-1:0] walk_valid;
   wire [Banks*Ways-1:0] walk_dirty;
   wire [Banks*Ways-1:0] walk_pinned;
@@ -236,7 +235,7 @@ module hic_mcache #(
   wire [Banks-1:0] wb_command;
   wire [Banks-1:0] wb_no_way;
   wire [Banks-1:0] rewrite_valid;
-  wire [Banks*SetW2-1:0] rewrite_set;
+  wire [Banks*SetW-1:0] rewrite_set;
   wire [Banks*WayW-1:0] rewrite_way;
 
   wire [Banks-1:0] bank_hit;
@@ -306,7 +305,9 @@ module hic_mcache #(
   reg [3:0] accepted;
   reg [3:0] dispatched;
 
-  always @(*) begin
+  always @(*) begin : stream_counts
+    integer stream;
+    integer lane;
     accepted   = 4'd0;
     dispatched = 4'd0;
     for (stream = 0; stream < Streams; stream = stream + 1) begin
@@ -344,7 +345,8 @@ module hic_mcache #(
   generate
     for (bank_index = 0; bank_index < Banks; bank_index = bank_index + 1) begin : g_bank
       hic_mcache_bank #(
-          .BANK(bank_index)
+          .BANK(bank_index),
+          .SETS(SETS)
       ) u_bank (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -379,7 +381,7 @@ module hic_mcache #(
           .s_cmd_line          (step_line[bank_index*LineW+:LineW]),
           .s_cmd_way           (step_way[bank_index*WayW+:WayW]),
           .s_cmd_grant         (step_grant[bank_index]),
-          .s_walk_set          (walk_set[bank_index*SetW2+:SetW2]),
+          .s_walk_set          (walk_set[bank_index*WalkSetW+:WalkSetW]),
           .m_walk_valid        (walk_valid[bank_index*Ways+:Ways]),
           .m_walk_dirty        (walk_dirty[bank_index*Ways+:Ways]),
           .m_walk_pinned       (walk_pinned[bank_index*Ways+:Ways]),
@@ -449,7 +451,7 @@ module hic_mcache #(
           .m_wb_command        (wb_command[bank_index]),
           .m_wb_no_way         (wb_no_way[bank_index]),
           .m_rewrite_valid     (rewrite_valid[bank_index]),
-          .m_rewrite_set       (rewrite_set[bank_index*SetW2+:SetW2]),
+          .m_rewrite_set       (rewrite_set[bank_index*SetW+:SetW]),
           .m_rewrite_way       (rewrite_way[bank_index*WayW+:WayW]),
           .m_hit               (bank_hit[bank_index]),
           .m_miss              (bank_miss[bank_index]),
@@ -476,7 +478,8 @@ module hic_mcache #(
   // at most one fill reaches stage 3 in a cycle
   reg [HandlerW-1:0] released_handler;
 
-  always @(*) begin
+  always @(*) begin : release_pick
+    integer lane;
     released_handler = {HandlerW{1'b0}};
     for (lane = 0; lane < Banks; lane = lane + 1) begin
       if (release_valid[lane]) released_handler = release_handler[lane*HandlerW+:HandlerW];
@@ -520,7 +523,9 @@ module hic_mcache #(
   // --------------------------------------------------------------------------
   // Miss handlers
   // --------------------------------------------------------------------------
-  hic_mcache_mshr u_mshr (
+  hic_mcache_mshr #(
+      .SETS(SETS)
+  ) u_mshr (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_tt_base            (cfg_tt_base),
@@ -574,7 +579,9 @@ module hic_mcache #(
   wire [WayW-1:0] wb_way_selected = wb_way[wbuf_turn_reg*WayW+:WayW];
   wire [PayloadW-1:0] wb_payload_selected = wb_payload[wbuf_turn_reg*PayloadW+:PayloadW];
 
-  hic_mcache_wbuf u_wbuf (
+  hic_mcache_wbuf #(
+      .SETS(SETS)
+  ) u_wbuf (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_tt_base    (cfg_tt_base),
@@ -663,7 +670,8 @@ module hic_mcache #(
   reg [PageW-1:0] failed_page_reg[0:Banks-1];
   wire [PageW-1:0] error_release_page = handler_page[error_release_handler*PageW+:PageW];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : failed_state
+    integer lane;
     if (!rst_n) begin
       failed_valid_reg <= {Banks{1'b0}};
     end else begin
@@ -678,7 +686,8 @@ module hic_mcache #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : failed_page
+    integer lane;
     for (lane = 0; lane < Banks; lane = lane + 1) begin
       if (error_release_valid &&
           (error_release_page[`HIC_MC_BANK_W-1:0] == lane[`HIC_MC_BANK_W-1:0])) begin
@@ -706,7 +715,8 @@ module hic_mcache #(
   reg [ErrW-1:0] err_pick;
   reg [2:0] err_count;
 
-  always @(*) begin
+  always @(*) begin : err_select
+    integer lane;
     err_pick  = {ErrW{1'b0}};
     err_count = 3'd0;
     for (lane = 5; lane >= 0; lane = lane - 1) begin
@@ -760,7 +770,8 @@ module hic_mcache #(
   reg [2:0] corr_sum;
   reg [2:0] uncorr_sum;
 
-  always @(*) begin
+  always @(*) begin : event_sums
+    integer lane;
     hit_sum    = 3'd0;
     miss_sum   = 3'd0;
     corr_sum   = {2'b00, mshr_corr};

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mcache_bank #(
-    parameter integer BANK = 0
+    parameter integer BANK = 0,
+    parameter integer SETS = `HIC_MC_SETS
 ) (
     input wire clk,
     input wire rst_n,
@@ -71,14 +72,14 @@ module hic_mcache_bank #(
 
     // error entry pinned by the write-back buffer
     input  wire                      s_pin_valid,
-    input  wire [ `HIC_MC_SET_W-1:0] s_pin_set,
+    input  wire [  $clog2(SETS)-1:0] s_pin_set,
     input  wire [ `HIC_MC_WAY_W-1:0] s_pin_way,
     input  wire [`HIC_PAYLOAD_W-1:0] s_pin_payload,
     output wire                      s_pin_ready,
 
     // write-back completed
     input wire                     s_clean_valid,
-    input wire [`HIC_MC_SET_W-1:0] s_clean_set,
+    input wire [ $clog2(SETS)-1:0] s_clean_set,
     input wire [`HIC_MC_WAY_W-1:0] s_clean_way,
 
     // miss handler table
@@ -150,7 +151,7 @@ module hic_mcache_bank #(
     output wire                      m_wb_command,
     output wire                      m_wb_no_way,
     output wire                      m_rewrite_valid,
-    output wire [ `HIC_MC_SET_W-1:0] m_rewrite_set,
+    output wire [  $clog2(SETS)-1:0] m_rewrite_set,
     output wire [ `HIC_MC_WAY_W-1:0] m_rewrite_way,
 
     // events
@@ -177,11 +178,11 @@ module hic_mcache_bank #(
   // --------------------------------------------------------------------------
   localparam integer Ways = `HIC_MC_WAYS;
   localparam integer WayW = `HIC_MC_WAY_W;
-  localparam integer Sets = `HIC_MC_SETS;
-  localparam integer SetW = `HIC_MC_SET_W;
-  localparam integer TagW = `HIC_MC_TAG_W;
+  localparam integer Sets = SETS;
+  localparam integer SetW = $clog2(SETS);
   localparam integer LineW = `HIC_LINE_W;
   localparam integer PageW = `HIC_PAGE_W;
+  localparam integer TagW = PageW - `HIC_MC_BANK_W - SetW;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer Handlers = `HIC_MC_MSHRS;
@@ -195,7 +196,7 @@ module hic_mcache_bank #(
 
   // line address fields
   localparam integer LineSetLsb = `HIC_LINE_IN_PAGE_W + 2;
-  localparam integer LineTagLsb = `HIC_LINE_IN_PAGE_W + 9;
+  localparam integer LineTagLsb = LineSetLsb + SetW;
 
   // slot owners
   localparam [2:0] OpNone = 3'd0;
@@ -230,10 +231,6 @@ module hic_mcache_bank #(
   localparam [`HIC_MC_BANK_W-1:0] BankId = BANK[`HIC_MC_BANK_W-1:0];
   localparam [`HIC_STATE_W-1:0] ErrorState = `HIC_ST_ERROR;
 
-  integer stream;
-  integer way_number;
-  integer handler;
-  integer buffer;
 
   // --------------------------------------------------------------------------
   // Way state flops
@@ -345,7 +342,8 @@ module hic_mcache_bank #(
   reg [      WayW-1:0] s1_way;
 
   // selected request
-  always @(*) begin
+  always @(*) begin : request_select
+    integer stream;
     s1_code  = CodeHost;
     s1_line  = s_rp_line;
     s1_tag   = s_rp_tag;
@@ -410,7 +408,7 @@ module hic_mcache_bank #(
       s1_request ? OpLookup : OpNone;
 
   wire [LineW-1:0] s1_fill_line = {s_fill_page, {`HIC_LINE_IN_PAGE_W{1'b0}}};
-  wire [SetW-1:0] s1_set = fill_go ? s_fill_page[8:2] : s1_line[LineSetLsb+:SetW];
+  wire [SetW-1:0] s1_set = fill_go ? s_fill_page[`HIC_MC_BANK_W+:SetW] : s1_line[LineSetLsb+:SetW];
 
   // tag RAM, read in stage 1 and written by a fill in stage 2
   wire tag_write = (s2_op_reg == OpFill) && !s2_cancel_reg;
@@ -495,7 +493,8 @@ module hic_mcache_bank #(
   reg  [Ways-1:0] s2_hit_ways;
   reg  [Ways-1:0] s2_pending;
 
-  always @(*) begin
+  always @(*) begin : hit_compare
+    integer way_number;
     for (way_number = 0; way_number < Ways; way_number = way_number + 1) begin
       s2_hit_ways[way_number] = s2_valid[way_number] &&
           (tag_rdata[way_number*TagW+:TagW] == s2_page_tag);
@@ -503,7 +502,8 @@ module hic_mcache_bank #(
   end
 
   // ways awaiting a fill
-  always @(*) begin
+  always @(*) begin : fill_pending
+    integer handler;
     s2_pending = {Ways{1'b0}};
     for (handler = 0; handler < Handlers; handler = handler + 1) begin
       if (s_handler_active[handler] &&
@@ -694,7 +694,8 @@ module hic_mcache_bank #(
   reg buffer_page_hit;
   reg buffer_own_pinned;
 
-  always @(*) begin
+  always @(*) begin : handler_match
+    integer handler;
     s3_pending    = {Ways{1'b0}};
     merge_hit     = 1'b0;
     merge_handler = {HandlerW{1'b0}};
@@ -711,7 +712,8 @@ module hic_mcache_bank #(
     end
   end
 
-  always @(*) begin
+  always @(*) begin : buffer_match
+    integer buffer;
     s3_in_buffer      = {Ways{1'b0}};
     buffer_page_hit   = 1'b0;
     buffer_own_pinned = 1'b0;
@@ -1151,7 +1153,9 @@ module hic_mcache_bank #(
   // --------------------------------------------------------------------------
   // Write queue
   // --------------------------------------------------------------------------
-  hic_mcache_wq u_wq (
+  hic_mcache_wq #(
+      .SETS(SETS)
+  ) u_wq (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_push_valid    (out_wq_push),
@@ -1281,9 +1285,16 @@ module hic_mcache_bank #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
-  assign m_walk_valid = valid_reg[s_walk_set*Ways+:Ways];
-  assign m_walk_dirty = dirty_reg[s_walk_set*Ways+:Ways];
-  assign m_walk_pinned = pinned_reg[s_walk_set*Ways+:Ways];
+  // The flush walker counts every set of the full cache. A set beyond this
+  // bank's count reads as empty, so the walker passes it in one cycle. An
+  // INIT step names its page's set, whose high bits are tag bits here.
+  wire [SetW-1:0] walk_set = s_walk_set[SetW-1:0];
+  wire walk_absent = (s_cmd_code == CodeFlush) && ({1'b0, s_walk_set} >= Sets[`HIC_MC_SET_W:0]);
+  wire [Ways-1:0] walk_mask = walk_absent ? {Ways{1'b0}} : {Ways{1'b1}};
+
+  assign m_walk_valid = valid_reg[walk_set*Ways+:Ways] & walk_mask;
+  assign m_walk_dirty = dirty_reg[walk_set*Ways+:Ways] & walk_mask;
+  assign m_walk_pinned = pinned_reg[walk_set*Ways+:Ways] & walk_mask;
 
   assign m_busy = (s2_op_reg != OpNone) || (s3_op_reg != OpNone) || wq_busy || retry_valid_reg;
   assign m_hit_ways = (s2_op_reg == OpLookup) ? s2_hit_ways : {Ways{1'b0}};

@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_mcache_mshr (
+module hic_mcache_mshr #(
+    parameter integer SETS = `HIC_MC_SETS
+) (
     input wire clk,
     input wire rst_n,
 
@@ -20,10 +22,10 @@ module hic_mcache_mshr (
 
     // victim write-back answered, or its way pinned
     input wire [`HIC_MC_BANKS-1:0] s_victim_done_valid,
-    input wire [`HIC_MC_SET_W-1:0] s_victim_done_set,
+    input wire [ $clog2(SETS)-1:0] s_victim_done_set,
     input wire [`HIC_MC_WAY_W-1:0] s_victim_done_way,
     input wire [`HIC_MC_BANKS-1:0] s_victim_pin_valid,
-    input wire [`HIC_MC_SET_W-1:0] s_victim_pin_set,
+    input wire [ $clog2(SETS)-1:0] s_victim_pin_set,
     input wire [`HIC_MC_WAY_W-1:0] s_victim_pin_way,
 
     // release after the fill reached its bank
@@ -79,7 +81,7 @@ module hic_mcache_mshr (
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer LineW = `HIC_LINE_W;
-  localparam integer SetW = `HIC_MC_SET_W;
+  localparam integer SetW = $clog2(SETS);
 
   localparam [2:0] StateIdle = 3'd0;
   localparam [2:0] StateRead = 3'd1;
@@ -87,8 +89,6 @@ module hic_mcache_mshr (
   localparam [2:0] StateFilled = 3'd3;
   localparam [2:0] StateFilling = 3'd4;
 
-  integer bank;
-  integer handler;
 
   // --------------------------------------------------------------------------
   // Handler table
@@ -112,7 +112,8 @@ module hic_mcache_mshr (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : handler_status
+    integer handler;
     for (handler = 0; handler < Handlers; handler = handler + 1) begin
       active[handler]     = (state_reg[handler] != StateIdle);
       read_ready[handler] = (state_reg[handler] == StateRead);
@@ -128,7 +129,9 @@ module hic_mcache_mshr (
   reg [Handlers-1:0] free_left;
   reg [Banks-1:0] free_valid;
 
-  always @(*) begin
+  always @(*) begin : free_pick
+    integer bank;
+    integer handler;
     free_left = ~active;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       m_free_handler[bank*HandlerW+:HandlerW] = {HandlerW{1'b0}};
@@ -154,7 +157,8 @@ module hic_mcache_mshr (
   reg [HandlerW-1:0] mr_handler_reg;
   reg [HandlerW-1:0] read_pick;
 
-  always @(*) begin
+  always @(*) begin : read_select
+    integer handler;
     read_pick = {HandlerW{1'b0}};
     for (handler = Handlers - 1; handler >= 0; handler = handler - 1) begin
       if (read_ready[handler]) read_pick = handler[HandlerW-1:0];
@@ -260,7 +264,8 @@ module hic_mcache_mshr (
   // --------------------------------------------------------------------------
   reg [HandlerW-1:0] fill_pick;
 
-  always @(*) begin
+  always @(*) begin : fill_select
+    integer handler;
     fill_pick = {HandlerW{1'b0}};
     for (handler = Handlers - 1; handler >= 0; handler = handler - 1) begin
       if (fill_ready[handler]) fill_pick = handler[HandlerW-1:0];
@@ -308,7 +313,9 @@ module hic_mcache_mshr (
   reg [Handlers-1:0] victim_done;
   reg [Handlers-1:0] victim_pinned;
 
-  always @(*) begin
+  always @(*) begin : victim_match
+    integer bank;
+    integer handler;
     for (handler = 0; handler < Handlers; handler = handler + 1) begin
       victim_done[handler]   = 1'b0;
       victim_pinned[handler] = 1'b0;
@@ -327,7 +334,9 @@ module hic_mcache_mshr (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : victim_state
+    integer bank;
+    integer handler;
     if (!rst_n) begin
       victim_wait_reg <= {Handlers{1'b0}};
       cancel_reg      <= {Handlers{1'b0}};
@@ -350,7 +359,9 @@ module hic_mcache_mshr (
   // --------------------------------------------------------------------------
   // Handler state
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin
+  always @(posedge clk) begin : handler_state
+    integer bank;
+    integer handler;
     if (!rst_n) begin
       dirty_reg <= {Handlers{1'b0}};
       for (handler = 0; handler < Handlers; handler = handler + 1) begin

@@ -62,8 +62,6 @@ module hic_mcache_park #(
   localparam [1:0] ParkRetry = 2'd1;
   localparam [1:0] ParkReady = 2'd2;
 
-  integer bank;
-  integer slot;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -83,7 +81,9 @@ module hic_mcache_park #(
   reg [IndexW-1:0] assigned[0:Banks-1];
   reg [Banks-1:0] assigned_valid;
 
-  always @(*) begin
+  always @(*) begin : slot_assign
+    integer bank;
+    integer slot;
     free_left = ~valid_reg;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       assigned[bank] = {IndexW{1'b0}};
@@ -102,7 +102,9 @@ module hic_mcache_park #(
   // --------------------------------------------------------------------------
   reg [IndexW-1:0] replay_slot[0:Banks-1];
 
-  always @(*) begin
+  always @(*) begin : replay_select
+    integer bank;
+    integer slot;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       m_rp_valid[bank]  = 1'b0;
       replay_slot[bank] = {IndexW{1'b0}};
@@ -125,7 +127,9 @@ module hic_mcache_park #(
   // --------------------------------------------------------------------------
   // A request parked on a handler in the cycle that handler is released is
   // made ready at once, because the release will not be seen again.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : park_state
+    integer bank;
+    integer slot;
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
@@ -182,7 +186,8 @@ module hic_mcache_park #(
   end
 
   // payload
-  always @(posedge clk) begin
+  always @(posedge clk) begin : park_payload
+    integer bank;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       if (s_park_valid[bank]) begin
         line_reg[assigned[bank]] <= s_park_line[bank*LineW+:LineW];
@@ -198,7 +203,8 @@ module hic_mcache_park #(
   reg [CountW-1:0] count;
   reg [ DEPTH-1:0] waiting;
 
-  always @(*) begin
+  always @(*) begin : park_count
+    integer slot;
     count = {CountW{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       count = count + {{(CountW - 1) {1'b0}}, valid_reg[slot]};

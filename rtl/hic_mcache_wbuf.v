@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mcache_wbuf #(
-    parameter integer RETRY_CYCLES = 1024
+    parameter integer RETRY_CYCLES = 1024,
+    parameter integer SETS         = `HIC_MC_SETS
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,7 +25,7 @@ module hic_mcache_wbuf #(
 
     // ways rewritten while their write-back may be in flight
     input wire [              `HIC_MC_BANKS-1:0] s_rewrite_valid,
-    input wire [`HIC_MC_BANKS*`HIC_MC_SET_W-1:0] s_rewrite_set,
+    input wire [ `HIC_MC_BANKS*$clog2(SETS)-1:0] s_rewrite_set,
     input wire [`HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_rewrite_way,
 
     // buffer table
@@ -47,7 +48,7 @@ module hic_mcache_wbuf #(
 
     // error entry to pin in its bank
     output wire [ `HIC_MC_BANKS-1:0] m_pin_valid,
-    output wire [ `HIC_MC_SET_W-1:0] m_pin_set,
+    output wire [  $clog2(SETS)-1:0] m_pin_set,
     output wire [ `HIC_MC_WAY_W-1:0] m_pin_way,
     output wire [`HIC_PAYLOAD_W-1:0] m_pin_payload,
     input  wire [ `HIC_MC_BANKS-1:0] s_pin_ready,
@@ -55,7 +56,7 @@ module hic_mcache_wbuf #(
     // write-back done
     output wire [`HIC_MC_BANKS-1:0] m_done_valid,
     output wire [`HIC_MC_BANKS-1:0] m_clean_valid,
-    output wire [`HIC_MC_SET_W-1:0] m_clean_set,
+    output wire [ $clog2(SETS)-1:0] m_clean_set,
     output wire [`HIC_MC_WAY_W-1:0] m_clean_way,
 
     // events
@@ -79,7 +80,7 @@ module hic_mcache_wbuf #(
   localparam integer BufferW = $clog2(`HIC_MC_WBUF);
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer WayW = `HIC_MC_WAY_W;
-  localparam integer SetW = `HIC_MC_SET_W;
+  localparam integer SetW = $clog2(SETS);
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer LineW = `HIC_LINE_W;
@@ -91,7 +92,6 @@ module hic_mcache_wbuf #(
   localparam [2:0] StatePin = 3'd3;
   localparam [2:0] StateHold = 3'd4;
 
-  integer buffer;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -119,7 +119,8 @@ module hic_mcache_wbuf #(
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : buffer_status
+    integer buffer;
     for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
       active[buffer]     = (state_reg[buffer] != StateIdle);
       send_ready[buffer] = (state_reg[buffer] == StateSend);
@@ -135,7 +136,8 @@ module hic_mcache_wbuf #(
   reg [BufferW-1:0] send_pick;
   reg [BufferW-1:0] pin_pick;
 
-  always @(*) begin
+  always @(*) begin : buffer_pick
+    integer buffer;
     free_pick = {BufferW{1'b0}};
     send_pick = {BufferW{1'b0}};
     pin_pick  = {BufferW{1'b0}};
@@ -298,9 +300,10 @@ module hic_mcache_wbuf #(
 
   // rewrites of ways in the buffer
   reg [Buffers-1:0] rewritten;
-  integer bank;
 
-  always @(*) begin
+  always @(*) begin : rewrite_match
+    integer buffer;
+    integer bank;
     rewritten = {Buffers{1'b0}};
     for (buffer = 0; buffer < Buffers; buffer = buffer + 1) begin
       for (bank = 0; bank < Banks; bank = bank + 1) begin
@@ -329,7 +332,8 @@ module hic_mcache_wbuf #(
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin
+  always @(posedge clk) begin : entry_state
+    integer buffer;
     if (!rst_n) begin
       retried_reg <= {Buffers{1'b0}};
       pinned_reg  <= {Buffers{1'b0}};

@@ -4,40 +4,42 @@
 
 `include "hic_defs.vh"
 
-module hic_mcache_wq (
+module hic_mcache_wq #(
+    parameter integer SETS = `HIC_MC_SETS
+) (
     input wire clk,
     input wire rst_n,
 
     // write decided in the dispatch stage
     input wire                      s_push_valid,
-    input wire [ `HIC_MC_SET_W-1:0] s_push_set,
+    input wire [  $clog2(SETS)-1:0] s_push_set,
     input wire [ `HIC_MC_WAY_W-1:0] s_push_way,
     input wire [`HIC_PAYLOAD_W-1:0] s_push_payload,
 
     // error entry from the write-back buffer
     input  wire                      s_pin_valid,
-    input  wire [ `HIC_MC_SET_W-1:0] s_pin_set,
+    input  wire [  $clog2(SETS)-1:0] s_pin_set,
     input  wire [ `HIC_MC_WAY_W-1:0] s_pin_way,
     input  wire [`HIC_PAYLOAD_W-1:0] s_pin_payload,
     output wire                      s_pin_ready,
 
     // entry rewritten by the lock table, replaces a queued older write
     input wire                      s_update_valid,
-    input wire [ `HIC_MC_SET_W-1:0] s_update_set,
+    input wire [  $clog2(SETS)-1:0] s_update_set,
     input wire [ `HIC_MC_WAY_W-1:0] s_update_way,
     input wire [`HIC_PAYLOAD_W-1:0] s_update_payload,
 
     // head, issued into the pipeline and popped at its data write
     output wire                     m_room,
     output wire                     m_head_valid,
-    output wire [`HIC_MC_SET_W-1:0] m_head_set,
+    output wire [ $clog2(SETS)-1:0] m_head_set,
     output wire [`HIC_MC_WAY_W-1:0] m_head_way,
     output wire [ `HIC_ENTRY_W-1:0] m_head_codeword,
     input  wire                     s_issue,
     input  wire                     s_pop,
 
     // forwarding to the dispatch stage
-    input  wire [ `HIC_MC_SET_W-1:0] s_lookup_set,
+    input  wire [  $clog2(SETS)-1:0] s_lookup_set,
     input  wire [ `HIC_MC_WAY_W-1:0] s_lookup_way,
     output reg                       m_fwd_hit,
     output reg  [`HIC_PAYLOAD_W-1:0] m_fwd_payload,
@@ -45,7 +47,7 @@ module hic_mcache_wq (
     output wire m_busy
 );
 
-  localparam integer SetW = `HIC_MC_SET_W;
+  localparam integer SetW = $clog2(SETS);
   localparam integer WayW = `HIC_MC_WAY_W;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
 

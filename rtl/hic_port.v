@@ -5,7 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_port #(
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer RD_SLOTS   = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS   = `HIC_WR_SLOTS
 ) (
     // clock and reset
     input wire clk,
@@ -154,8 +156,8 @@ module hic_port #(
 
   localparam integer KeyW = 12;
   localparam integer PendDepth = 8;
-  localparam integer RdEntries = 2 * `HIC_RD_SLOTS;
-  localparam integer WrEntries = 2 * `HIC_WR_SLOTS;
+  localparam integer RdEntries = 2 * RD_SLOTS;
+  localparam integer WrEntries = 2 * WR_SLOTS;
   localparam integer BacklogW = 8;
   localparam integer Lookups = 3;
 
@@ -225,7 +227,9 @@ module hic_port #(
   wire [WrEntries-1:0] release_wr;
 
   hic_port_haz #(
-      .KEY_W(KeyW)
+      .KEY_W   (KeyW),
+      .RD_SLOTS(RD_SLOTS),
+      .WR_SLOTS(WR_SLOTS)
   ) u_haz (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -311,7 +315,9 @@ module hic_port #(
       .PORT      (0),
       .KEY_W     (KeyW),
       .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups)
+      .LOOKUPS   (Lookups),
+      .SLOTS     (RD_SLOTS),
+      .WR_SLOTS  (WR_SLOTS)
   ) u_rd0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -337,7 +343,7 @@ module hic_port #(
       .haz_high      (rd0_high),
       .haz_wait_wr   (rd0_wait_wr),
       .release_wr    (release_wr),
-      .haz_release   (release_rd[0*`HIC_RD_SLOTS+:`HIC_RD_SLOTS]),
+      .haz_release   (release_rd[0*RD_SLOTS+:RD_SLOTS]),
       .lq_valid      (lq_valid[0]),
       .lq_ready      (lq_ready[0]),
       .lq_line       (lq_line[0*`HIC_LINE_W+:`HIC_LINE_W]),
@@ -371,7 +377,9 @@ module hic_port #(
       .PORT      (0),
       .KEY_W     (KeyW),
       .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups)
+      .LOOKUPS   (Lookups),
+      .SLOTS     (WR_SLOTS),
+      .RD_SLOTS  (RD_SLOTS)
   ) u_wr0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -401,7 +409,7 @@ module hic_port #(
       .haz_wait_rd   (wr0_wait_rd),
       .release_wr    (release_wr),
       .release_rd    (release_rd),
-      .haz_release   (release_wr[0*`HIC_WR_SLOTS+:`HIC_WR_SLOTS]),
+      .haz_release   (release_wr[0*WR_SLOTS+:WR_SLOTS]),
       .lq_valid      (lq_valid[1]),
       .lq_ready      (lq_ready[1]),
       .lq_line       (lq_line[1*`HIC_LINE_W+:`HIC_LINE_W]),
@@ -456,7 +464,9 @@ module hic_port #(
       .PORT      (1),
       .KEY_W     (KeyW),
       .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups)
+      .LOOKUPS   (Lookups),
+      .SLOTS     (RD_SLOTS),
+      .WR_SLOTS  (WR_SLOTS)
   ) u_rd1 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -482,7 +492,7 @@ module hic_port #(
       .haz_high      (rd1_high),
       .haz_wait_wr   (rd1_wait_wr),
       .release_wr    (release_wr),
-      .haz_release   (release_rd[1*`HIC_RD_SLOTS+:`HIC_RD_SLOTS]),
+      .haz_release   (release_rd[1*RD_SLOTS+:RD_SLOTS]),
       .lq_valid      (lq_valid[2]),
       .lq_ready      (lq_ready[2]),
       .lq_line       (lq_line[2*`HIC_LINE_W+:`HIC_LINE_W]),
@@ -516,7 +526,9 @@ module hic_port #(
       .PORT      (1),
       .KEY_W     (KeyW),
       .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups)
+      .LOOKUPS   (Lookups),
+      .SLOTS     (WR_SLOTS),
+      .RD_SLOTS  (RD_SLOTS)
   ) u_wr1 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -546,7 +558,7 @@ module hic_port #(
       .haz_wait_rd   (wr1_wait_rd),
       .release_wr    (release_wr),
       .release_rd    (release_rd),
-      .haz_release   (release_wr[1*`HIC_WR_SLOTS+:`HIC_WR_SLOTS]),
+      .haz_release   (release_wr[1*WR_SLOTS+:WR_SLOTS]),
       .lq_valid      (lq_valid[3]),
       .lq_ready      (lq_ready[3]),
       .lq_line       (lq_line[3*`HIC_LINE_W+:`HIC_LINE_W]),

@@ -5,7 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_port_haz #(
-    parameter integer KEY_W = 12
+    parameter integer KEY_W    = 12,
+    parameter integer RD_SLOTS = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS = `HIC_WR_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -33,21 +35,23 @@ module hic_port_haz #(
     input wire [`HIC_LINE_IN_PAGE_W-1:0] wr1_high,
 
     // entries whose lines have all completed
-    input wire [2*`HIC_RD_SLOTS-1:0] release_rd,
-    input wire [2*`HIC_WR_SLOTS-1:0] release_wr,
+    input wire [2*RD_SLOTS-1:0] release_rd,
+    input wire [2*WR_SLOTS-1:0] release_wr,
 
     // older conflicting entries of each new burst
-    output wire [2*`HIC_WR_SLOTS-1:0] rd0_wait_wr,
-    output wire [2*`HIC_WR_SLOTS-1:0] rd1_wait_wr,
-    output wire [2*`HIC_WR_SLOTS-1:0] wr0_wait_wr,
-    output wire [2*`HIC_RD_SLOTS-1:0] wr0_wait_rd,
-    output wire [2*`HIC_WR_SLOTS-1:0] wr1_wait_wr,
-    output wire [2*`HIC_RD_SLOTS-1:0] wr1_wait_rd
+    output wire [2*WR_SLOTS-1:0] rd0_wait_wr,
+    output wire [2*WR_SLOTS-1:0] rd1_wait_wr,
+    output wire [2*WR_SLOTS-1:0] wr0_wait_wr,
+    output wire [2*RD_SLOTS-1:0] wr0_wait_rd,
+    output wire [2*WR_SLOTS-1:0] wr1_wait_wr,
+    output wire [2*RD_SLOTS-1:0] wr1_wait_rd
 );
 
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
-  localparam integer RdEntries = 2 * `HIC_RD_SLOTS;
-  localparam integer WrEntries = 2 * `HIC_WR_SLOTS;
+  localparam integer RdEntries = 2 * RD_SLOTS;
+  localparam integer WrEntries = 2 * WR_SLOTS;
+  localparam integer RdIndexW = $clog2(RD_SLOTS);
+  localparam integer WrIndexW = $clog2(WR_SLOTS);
 
   // ----------------------------------------------------------------------------
   // Entry table
@@ -64,8 +68,12 @@ module hic_port_haz #(
   wire [RdEntries-1:0] rd_live = rd_valid_reg & ~release_rd;
   wire [WrEntries-1:0] wr_live = wr_valid_reg & ~release_wr;
 
-  wire [`HIC_SLOT_W:0] rd1_entry = {1'b1, rd1_index};
-  wire [`HIC_WSLOT_W:0] wr1_entry = {1'b1, wr1_index};
+  // An entry is {port, slot}, and a reduced port leaves the high slot bits zero.
+  wire [RdIndexW:0] rd0_entry = {1'b0, rd0_index[RdIndexW-1:0]};
+  wire [RdIndexW:0] rd1_entry = {1'b1, rd1_index[RdIndexW-1:0]};
+  wire [WrIndexW:0] wr0_entry = {1'b0, wr0_index[WrIndexW-1:0]};
+  wire [WrIndexW:0] wr1_entry = {1'b1, wr1_index[WrIndexW-1:0]};
+  wire unused_index_high = ^{rd0_index, rd1_index, wr0_index, wr1_index};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -75,13 +83,13 @@ module hic_port_haz #(
       rd_valid_reg <= rd_valid_reg & ~release_rd;
       wr_valid_reg <= wr_valid_reg & ~release_wr;
       if (rd0_insert) begin
-        rd_valid_reg[{1'b0, rd0_index}] <= 1'b1;
+        rd_valid_reg[rd0_entry] <= 1'b1;
       end
       if (rd1_insert) begin
         rd_valid_reg[rd1_entry] <= 1'b1;
       end
       if (wr0_insert) begin
-        wr_valid_reg[{1'b0, wr0_index}] <= 1'b1;
+        wr_valid_reg[wr0_entry] <= 1'b1;
       end
       if (wr1_insert) begin
         wr_valid_reg[wr1_entry] <= 1'b1;
@@ -91,9 +99,9 @@ module hic_port_haz #(
 
   always @(posedge clk) begin
     if (rd0_insert) begin
-      rd_key_reg[{1'b0, rd0_index}]  <= rd0_key;
-      rd_low_reg[{1'b0, rd0_index}]  <= rd0_low;
-      rd_high_reg[{1'b0, rd0_index}] <= rd0_high;
+      rd_key_reg[rd0_entry]  <= rd0_key;
+      rd_low_reg[rd0_entry]  <= rd0_low;
+      rd_high_reg[rd0_entry] <= rd0_high;
     end
     if (rd1_insert) begin
       rd_key_reg[rd1_entry]  <= rd1_key;
@@ -101,9 +109,9 @@ module hic_port_haz #(
       rd_high_reg[rd1_entry] <= rd1_high;
     end
     if (wr0_insert) begin
-      wr_key_reg[{1'b0, wr0_index}]  <= wr0_key;
-      wr_low_reg[{1'b0, wr0_index}]  <= wr0_low;
-      wr_high_reg[{1'b0, wr0_index}] <= wr0_high;
+      wr_key_reg[wr0_entry]  <= wr0_key;
+      wr_low_reg[wr0_entry]  <= wr0_low;
+      wr_high_reg[wr0_entry] <= wr0_high;
     end
     if (wr1_insert) begin
       wr_key_reg[wr1_entry]  <= wr1_key;
@@ -173,9 +181,9 @@ module hic_port_haz #(
       wr1_key, wr1_low, wr1_high, rd1_key, rd1_low, rd1_high
   );
 
-  wire [WrEntries-1:0] wr0_new_bit = {{(WrEntries - 1) {1'b0}}, 1'b1} << {1'b0, wr0_index};
+  wire [WrEntries-1:0] wr0_new_bit = {{(WrEntries - 1) {1'b0}}, 1'b1} << wr0_entry;
   wire [WrEntries-1:0] wr1_new_bit = {{(WrEntries - 1) {1'b0}}, 1'b1} << wr1_entry;
-  wire [RdEntries-1:0] rd0_new_bit = {{(RdEntries - 1) {1'b0}}, 1'b1} << {1'b0, rd0_index};
+  wire [RdEntries-1:0] rd0_new_bit = {{(RdEntries - 1) {1'b0}}, 1'b1} << rd0_entry;
 
   assign rd0_wait_wr = rd0_table_wr | (rd0_after_wr0 ? wr0_new_bit : {WrEntries{1'b0}});
   assign wr0_wait_wr = wr0_table_wr;

@@ -8,7 +8,9 @@ module hic_port_rd #(
     parameter integer PORT       = 0,
     parameter integer KEY_W      = 12,
     parameter integer PEND_DEPTH = 8,
-    parameter integer LOOKUPS    = 2
+    parameter integer LOOKUPS    = 2,
+    parameter integer SLOTS      = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS   = `HIC_WR_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,9 +40,9 @@ module hic_port_rd #(
     output wire [              KEY_W-1:0] haz_key,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_low,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_high,
-    input  wire [    2*`HIC_WR_SLOTS-1:0] haz_wait_wr,
-    input  wire [    2*`HIC_WR_SLOTS-1:0] release_wr,
-    output wire [      `HIC_RD_SLOTS-1:0] haz_release,
+    input  wire [         2*WR_SLOTS-1:0] haz_wait_wr,
+    input  wire [         2*WR_SLOTS-1:0] release_wr,
+    output wire [              SLOTS-1:0] haz_release,
 
     // lookup stream
     output wire                   lq_valid,
@@ -80,12 +82,13 @@ module hic_port_rd #(
     output wire                  idle
 );
 
-  localparam integer Txns = `HIC_RD_SLOTS;
-  localparam integer Slots = `HIC_RD_SLOTS;
-  localparam integer SlotW = `HIC_SLOT_W;
-  localparam integer TxnW = `HIC_SLOT_W;
+  localparam integer Txns = SLOTS;
+  localparam integer Slots = SLOTS;
+  localparam integer SlotW = $clog2(SLOTS);
+  localparam integer TxnW = SlotW;
+  localparam integer PadW = `HIC_SLOT_W - SlotW;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
-  localparam integer WaitW = 2 * `HIC_WR_SLOTS;
+  localparam integer WaitW = 2 * WR_SLOTS;
   localparam integer PendW = $clog2(PEND_DEPTH);
   localparam integer Lanes = 5;
   localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
@@ -198,6 +201,15 @@ module hic_port_rd #(
   );
 
   // ----------------------------------------------------------------------------
+  // Slot numbers
+  // ----------------------------------------------------------------------------
+  // Slot numbers cross the units at their full width. A reduced port uses
+  // only the low bits, and the rest are zero.
+  wire [SlotW-1:0] rr_index = rr_slot[SlotW-1:0];
+  wire [SlotW-1:0] fr_index = fr_slot[SlotW-1:0];
+  wire unused_slot_high = ^{rr_slot, fr_slot, id_slot, pc_tag};
+
+  // ----------------------------------------------------------------------------
   // AR acceptance
   // ----------------------------------------------------------------------------
   wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
@@ -224,7 +236,7 @@ module hic_port_rd #(
   wire ar_error = ar_accept && dec_error;
 
   assign haz_insert = ar_real;
-  assign haz_index  = new_txn;
+  assign haz_index  = {{PadW{1'b0}}, new_txn};
   assign haz_key    = s_araddr[12+KEY_W-1:12];
   assign haz_low    = dec_low;
   assign haz_high   = dec_high;
@@ -325,7 +337,7 @@ module hic_port_rd #(
 
   assign lq_valid = lq_valid_reg && rst_n;
   assign lq_line  = lq_line_reg;
-  assign lq_tag   = {PortBit, 1'b0, lq_slot_reg};
+  assign lq_tag   = {PortBit, 1'b0, {PadW{1'b0}}, lq_slot_reg};
 
   // ----------------------------------------------------------------------------
   // Completions
@@ -334,7 +346,7 @@ module hic_port_rd #(
   // lands, so the read buffer keeps one write port.
   wire rr_failed = rr_resp[1];
   wire ret_valid = rr_valid || fr_valid;
-  wire [SlotW-1:0] ret_slot = rr_valid ? rr_slot : fr_slot;
+  wire [SlotW-1:0] ret_slot = rr_valid ? rr_index : fr_index;
   wire [`HIC_DATA_W-1:0] ret_data = rr_valid ? rr_data : fr_data;
   wire ret_failed = rr_valid ? rr_failed : fr_failed;
 
@@ -605,7 +617,7 @@ module hic_port_rd #(
   genvar lookup;
   generate
     for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
-      wire [SlotW-1:0] slot = id_slot[lookup*SlotW+:SlotW];
+      wire [SlotW-1:0] slot = id_slot[lookup*`HIC_SLOT_W+:SlotW];
       assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
     end
   endgenerate
@@ -748,7 +760,7 @@ module hic_port_rd #(
       .waddr(issue_slot),
       .wdata({head_line[`HIC_LINE_W-1:LineW], issue_offset}),
       .ren  (rr_valid && rr_failed),
-      .raddr(rr_slot),
+      .raddr(rr_index),
       .rdata(failed_line)
   );
 

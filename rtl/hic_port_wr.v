@@ -8,7 +8,9 @@ module hic_port_wr #(
     parameter integer PORT       = 0,
     parameter integer KEY_W      = 12,
     parameter integer PEND_DEPTH = 8,
-    parameter integer LOOKUPS    = 2
+    parameter integer LOOKUPS    = 2,
+    parameter integer SLOTS      = `HIC_WR_SLOTS,
+    parameter integer RD_SLOTS   = `HIC_RD_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,11 +42,11 @@ module hic_port_wr #(
     output wire [              KEY_W-1:0] haz_key,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_low,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] haz_high,
-    input  wire [    2*`HIC_WR_SLOTS-1:0] haz_wait_wr,
-    input  wire [    2*`HIC_RD_SLOTS-1:0] haz_wait_rd,
-    input  wire [    2*`HIC_WR_SLOTS-1:0] release_wr,
-    input  wire [    2*`HIC_RD_SLOTS-1:0] release_rd,
-    output wire [      `HIC_WR_SLOTS-1:0] haz_release,
+    input  wire [            2*SLOTS-1:0] haz_wait_wr,
+    input  wire [         2*RD_SLOTS-1:0] haz_wait_rd,
+    input  wire [            2*SLOTS-1:0] release_wr,
+    input  wire [         2*RD_SLOTS-1:0] release_rd,
+    output wire [              SLOTS-1:0] haz_release,
 
     // lookup stream
     output wire                   lq_valid,
@@ -85,13 +87,14 @@ module hic_port_wr #(
     output wire                  idle
 );
 
-  localparam integer Txns = `HIC_WR_SLOTS;
-  localparam integer Slots = `HIC_WR_SLOTS;
-  localparam integer SlotW = `HIC_WSLOT_W;
-  localparam integer TxnW = `HIC_WSLOT_W;
+  localparam integer Txns = SLOTS;
+  localparam integer Slots = SLOTS;
+  localparam integer SlotW = $clog2(SLOTS);
+  localparam integer TxnW = SlotW;
+  localparam integer PadW = `HIC_WSLOT_W - SlotW;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
-  localparam integer WaitWrW = 2 * `HIC_WR_SLOTS;
-  localparam integer WaitRdW = 2 * `HIC_RD_SLOTS;
+  localparam integer WaitWrW = 2 * SLOTS;
+  localparam integer WaitRdW = 2 * RD_SLOTS;
   localparam integer PendW = $clog2(PEND_DEPTH);
   localparam integer Lanes = 6;
   localparam integer FarLane = 5;
@@ -176,6 +179,16 @@ module hic_port_wr #(
   );
 
   // ----------------------------------------------------------------------------
+  // Slot numbers
+  // ----------------------------------------------------------------------------
+  // Slot numbers cross the units at their full width. A reduced port uses
+  // only the low bits, and the rest are zero.
+  wire [SlotW-1:0] br_index = br_slot[SlotW-1:0];
+  wire [SlotW-1:0] fb_index = fb_slot[SlotW-1:0];
+  wire [SlotW-1:0] wd_index = wd_slot[SlotW-1:0];
+  wire unused_slot_high = ^{br_slot, fb_slot, wd_slot, id_slot, pc_tag};
+
+  // ----------------------------------------------------------------------------
   // AW acceptance
   // ----------------------------------------------------------------------------
   wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
@@ -203,7 +216,7 @@ module hic_port_wr #(
   wire aw_error = aw_accept && dec_error;
 
   assign haz_insert = aw_real;
-  assign haz_index  = new_txn;
+  assign haz_index  = {{PadW{1'b0}}, new_txn};
   assign haz_key    = s_awaddr[12+KEY_W-1:12];
   assign haz_low    = dec_low;
   assign haz_high   = dec_high;
@@ -282,7 +295,7 @@ module hic_port_wr #(
       .waddr(w_slot),
       .wdata({s_wstrb, s_wdata}),
       .ren  (wd_req),
-      .raddr(wd_slot),
+      .raddr(wd_index),
       .rdata(buffer_rdata)
   );
 
@@ -372,7 +385,7 @@ module hic_port_wr #(
 
   assign lq_valid = lq_valid_reg && rst_n;
   assign lq_line  = lq_line_reg;
-  assign lq_tag   = {PortBit, 1'b1, 1'b0, lq_slot_reg};
+  assign lq_tag   = {PortBit, 1'b1, 1'b0, {PadW{1'b0}}, lq_slot_reg};
   assign lq_full  = lq_full_reg;
 
   // ----------------------------------------------------------------------------
@@ -397,7 +410,7 @@ module hic_port_wr #(
     integer entry;
     integer lane;
     lane_hit[0]  = br_valid;
-    lane_slot[0] = br_slot;
+    lane_slot[0] = br_index;
     lane_resp[0] = br_host_resp;
     for (lane = 1; lane < FarLane; lane = lane + 1) begin
       lane_hit[lane] = pc_valid[lane-1] &&
@@ -407,7 +420,7 @@ module hic_port_wr #(
       lane_resp[lane] = pc_resp[(lane-1)*2+:2];
     end
     lane_hit[FarLane]  = fb_valid;
-    lane_slot[FarLane] = fb_slot;
+    lane_slot[FarLane] = fb_index;
     lane_resp[FarLane] = fb_host_resp;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
       lane_txn[lane] = slot_txn_reg[lane_slot[lane]];
@@ -588,7 +601,7 @@ module hic_port_wr #(
   genvar lookup;
   generate
     for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
-      wire [SlotW-1:0] slot = id_slot[lookup*SlotW+:SlotW];
+      wire [SlotW-1:0] slot = id_slot[lookup*`HIC_WSLOT_W+:SlotW];
       assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
     end
   endgenerate
@@ -651,7 +664,7 @@ module hic_port_wr #(
       .waddr(w_slot),
       .wdata({order_line[`HIC_LINE_W-1:LineW], w_offset}),
       .ren  (br_valid && br_failed),
-      .raddr(br_slot),
+      .raddr(br_index),
       .rdata(failed_line)
   );
 

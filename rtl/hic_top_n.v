@@ -5,7 +5,10 @@
 `include "hic_defs.vh"
 
 module hic_top_n #(
-    parameter integer EPOCH_CYCLES_RESET = 1000000
+    parameter integer EPOCH_CYCLES_RESET = 1000000,
+    parameter integer RD_SLOTS           = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS           = `HIC_WR_SLOTS,
+    parameter integer MC_SETS            = `HIC_MC_SETS
 ) (
     // clock and reset
     input wire clk,
@@ -185,7 +188,10 @@ module hic_top_n #(
 
   hic_core #(
       .FAR_EN            (0),
-      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET),
+      .RD_SLOTS          (RD_SLOTS),
+      .WR_SLOTS          (WR_SLOTS),
+      .MC_SETS           (MC_SETS)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

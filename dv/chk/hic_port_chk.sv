@@ -5,7 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_port_chk #(
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer RD_SLOTS   = `HIC_RD_SLOTS,
+    parameter integer WR_SLOTS   = `HIC_WR_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -106,18 +108,18 @@ module hic_port_chk #(
     input wire                      port_idle,
 
     // internal state
-    input wire [  `HIC_RD_SLOTS-1:0] rd0_slot_free,
-    input wire [  `HIC_RD_SLOTS-1:0] rd1_slot_free,
-    input wire [  `HIC_WR_SLOTS-1:0] wr0_slot_free,
-    input wire [  `HIC_WR_SLOTS-1:0] wr1_slot_free,
-    input wire [  `HIC_RD_SLOTS-1:0] rd0_txn_valid,
-    input wire [  `HIC_RD_SLOTS-1:0] rd1_txn_valid,
-    input wire [  `HIC_RD_SLOTS-1:0] rd0_id_head,
-    input wire [  `HIC_RD_SLOTS-1:0] rd1_id_head,
-    input wire [  `HIC_WR_SLOTS-1:0] wr0_txn_valid,
-    input wire [  `HIC_WR_SLOTS-1:0] wr1_txn_valid,
-    input wire [  `HIC_WR_SLOTS-1:0] wr0_id_head,
-    input wire [  `HIC_WR_SLOTS-1:0] wr1_id_head,
+    input wire [      RD_SLOTS-1:0] rd0_slot_free,
+    input wire [      RD_SLOTS-1:0] rd1_slot_free,
+    input wire [      WR_SLOTS-1:0] wr0_slot_free,
+    input wire [      WR_SLOTS-1:0] wr1_slot_free,
+    input wire [      RD_SLOTS-1:0] rd0_txn_valid,
+    input wire [      RD_SLOTS-1:0] rd1_txn_valid,
+    input wire [      RD_SLOTS-1:0] rd0_id_head,
+    input wire [      RD_SLOTS-1:0] rd1_id_head,
+    input wire [      WR_SLOTS-1:0] wr0_txn_valid,
+    input wire [      WR_SLOTS-1:0] wr1_txn_valid,
+    input wire [      WR_SLOTS-1:0] wr0_id_head,
+    input wire [      WR_SLOTS-1:0] wr1_id_head,
     input wire                       wr0_buffered,
     input wire                       wr1_buffered,
     input wire                       rd0_real,
@@ -128,10 +130,10 @@ module hic_port_chk #(
     input wire                       rd1_real,
     input wire                       wr0_real,
     input wire                       wr1_real,
-    input wire [2*`HIC_RD_SLOTS-1:0] haz_rd_valid,
-    input wire [2*`HIC_WR_SLOTS-1:0] haz_wr_valid,
-    input wire [2*`HIC_RD_SLOTS-1:0] release_rd,
-    input wire [2*`HIC_WR_SLOTS-1:0] release_wr,
+    input wire [    2*RD_SLOTS-1:0] haz_rd_valid,
+    input wire [    2*WR_SLOTS-1:0] haz_wr_valid,
+    input wire [    2*RD_SLOTS-1:0] release_rd,
+    input wire [    2*WR_SLOTS-1:0] release_wr,
 
     // error queue
     input wire [           8-1:0] err_lane_valid,
@@ -286,12 +288,12 @@ module hic_port_chk #(
   // Slot shadow
   // ----------------------------------------------------------------------------
   // A slot is busy from its lookup handshake until its completion arrives.
-  bit [`HIC_RD_SLOTS-1:0] rd_busy[2];
-  bit [`HIC_WR_SLOTS-1:0] wr_busy[2];
+  bit [RD_SLOTS-1:0] rd_busy[2];
+  bit [WR_SLOTS-1:0] wr_busy[2];
   // busy in the previous cycle, so a record in the cycle after its line's
   // completion still finds the slot
-  bit [`HIC_RD_SLOTS-1:0] rd_busy_last[2];
-  bit [`HIC_WR_SLOTS-1:0] wr_busy_last[2];
+  bit [RD_SLOTS-1:0] rd_busy_last[2];
+  bit [WR_SLOTS-1:0] wr_busy_last[2];
   bit [`HIC_LINE_W-1:0] tag_line[1 << `HIC_TAG_W];
   int unsigned line_reads[bit [`HIC_LINE_W-1:0]];
   int unsigned line_writes[bit [`HIC_LINE_W-1:0]];
@@ -314,6 +316,14 @@ module hic_port_chk #(
     return tags[lane*`HIC_TAG_W+:`HIC_TAG_W];
   endfunction
 
+  // A reduced port must never name a slot beyond its own count.
+  function automatic bit tag_in_range(input bit [`HIC_TAG_W-1:0] tag);
+    if (tag[`HIC_TAG_WRITE]) begin
+      return tag[`HIC_WSLOT_W-1:0] < WR_SLOTS;
+    end
+    return tag[`HIC_SLOT_W-1:0] < RD_SLOTS;
+  endfunction
+
   function automatic bit tag_busy(input bit [`HIC_TAG_W-1:0] tag);
     if (tag[`HIC_TAG_WRITE]) begin
       return wr_busy[tag[`HIC_TAG_PORT]][tag[`HIC_WSLOT_W-1:0]];
@@ -328,7 +338,7 @@ module hic_port_chk #(
       tag = lane_tag(lq_tag, s);
       line = lq_line[s*`HIC_LINE_W+:`HIC_LINE_W];
       lq_fire[s] = lq_valid[s] && lq_ready[s];
-      lq_fresh[s] = !tag_busy(tag) && (tag[`HIC_TAG_PORT] == s[1]) &&
+      lq_fresh[s] = tag_in_range(tag) && !tag_busy(tag) && (tag[`HIC_TAG_PORT] == s[1]) &&
           (tag[`HIC_TAG_WRITE] == s[0]) && (!tag[`HIC_TAG_WRITE] || !tag[`HIC_SLOT_W-1]);
       lq_ordered[s] = !line_writes.exists(line) &&
           (!tag[`HIC_TAG_WRITE] || !line_reads.exists(line));
@@ -704,7 +714,9 @@ module hic_port_chk #(
 endmodule
 
 bind hic_port hic_port_chk #(
-    .ERR_DROP_W(ERR_DROP_W)
+    .ERR_DROP_W(ERR_DROP_W),
+    .RD_SLOTS  (RD_SLOTS),
+    .WR_SLOTS  (WR_SLOTS)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
