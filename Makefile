@@ -65,12 +65,16 @@ lint-slang-%:
 # Elaboration
 # ----------------------------------------------------------------------------
 
+# ELAB_PARAMS overrides top-level parameters, for example
+# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32" for a reduced block.
+ELAB_PARAMS   ?=
+
 elab: $(addprefix elab-,$(VARIANTS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab/$*
 	@ELAB_TOP=hic_top_$* ELAB_LIST="$(RTL_DIR)/hic_$*.f $(MACRO_LIST)" \
-	  ELAB_MACROS="$(MACROS)" ELAB_OUT=$(BUILD_DIR)/elab/$* \
+	  ELAB_MACROS="$(MACROS)" ELAB_OUT=$(BUILD_DIR)/elab/$* ELAB_PARAMS="$(ELAB_PARAMS)" \
 	  yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl \
 	  || { tail -n 30 $(BUILD_DIR)/elab/$*/yosys.log; \
 	       echo "elab hic_top_$*: FAILED"; exit 1; }
@@ -148,6 +152,7 @@ mutants:
 # ----------------------------------------------------------------------------
 
 UNIT          ?= hic_top_n
+SYN_PARAMS    ?=
 SYN_OUT       := $(BUILD_DIR)/synth/$(UNIT)
 SYN_LIB_DIR   := $(BUILD_DIR)/synth/lib
 SYN_LIST      := $(RTL_DIR)/$(if $(filter hic_top_n,$(UNIT)),hic_n.f,hic_f.f)
@@ -172,7 +177,7 @@ synth: $(SYN_LIBS)
 	@mkdir -p $(SYN_OUT)
 	SYN_TOP=$(UNIT) SYN_LIST="$(SYN_LIST)" SYN_OUT=$(SYN_OUT) \
 	  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
-	  SYN_MACROS="$(MACROS)" \
+	  SYN_MACROS="$(MACROS)" SYN_PARAMS="$(SYN_PARAMS)" \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	set -o pipefail; SYN_TOP=$(UNIT) SYN_OUT=$(SYN_OUT) SYN_LIBS="$(SYN_LIBS)" \
 	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \

@@ -219,7 +219,17 @@ the limits and figures of this specification hold at the defaults.
 Parameter               Default     Description
 ======================  ==========  ==================================================
 ``EPOCH_CYCLES_RESET``  1,000,000   reset value of ``EPOCH_CYCLES`` and its active copy
+``RD_SLOTS``            64          read bursts and read lines outstanding per host
+                                    port, a power of two from 2 to 64
+``WR_SLOTS``            32          write bursts and write lines outstanding per host
+                                    port, a power of two from 2 to 32
+``MC_SETS``             128         sets per metadata cache bank, a power of two from
+                                    2 to 128
 ======================  ==========  ==================================================
+
+A reduced block keeps every port, field and identifier at its full width.
+Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``, and
+the metadata cache holds ``4 x 8 x MC_SETS`` entries.
 
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``

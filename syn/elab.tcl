@@ -6,6 +6,7 @@ set top    $::env(ELAB_TOP)
 set out    $::env(ELAB_OUT)
 set lists  $::env(ELAB_LIST)
 set macros $::env(ELAB_MACROS)
+set params [expr {[info exists ::env(ELAB_PARAMS)] ? $::env(ELAB_PARAMS) : ""}]
 
 # ----------------------------------------------------------------------------
 # Read
@@ -18,8 +19,14 @@ foreach list $lists {
 foreach macro $macros {
   lappend read_args --blackboxed-module $macro
 }
+foreach param $params {
+  lappend read_args -G $param
+}
 yosys read_slang {*}$read_args
 yosys hierarchy -check -top $top
+if {$params ne ""} {
+  puts "elab $top: top-level parameters $params"
+}
 yosys tee -q -o $out/modules.txt select -list-mod {*}
 set module_count [llength [split [string trim [read [open $out/modules.txt]]] \n]]
 puts "elab $top: parsed and linked $module_count modules (one per parameter set)"

@@ -7,6 +7,7 @@ set out    $::env(SYN_OUT)
 set lists  $::env(SYN_LIST)
 set libs   $::env(SYN_LIBS)
 set macros $::env(SYN_MACROS)
+set params [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
 
 # Cells the platform configuration keeps out of synthesis
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -28,6 +29,9 @@ foreach list $lists {
 }
 foreach macro $macros {
   lappend read_args --blackboxed-module $macro
+}
+foreach param $params {
+  lappend read_args -G $param
 }
 yosys read_slang {*}$read_args
 yosys hierarchy -check -top $top
