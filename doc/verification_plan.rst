@@ -405,9 +405,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-38
      - planned
      - Writes to compressed pages with no free frame or lock entry: held,
-       then SLVERR after ``ALLOC_TIMEOUT``, or served when space frees in
-       time.
-     - HIC-PG-05, HIC-REG-06
+       then SLVERR after ``ALLOC_TIMEOUT``, or served when the demotion of a
+       zero page frees a frame in time. Every near page with random bytes
+       carries its incompressible flag, so only the zero pages are queued.
+     - HIC-PG-05, HIC-REG-06, HIC-POL-04
    * - ``resize_shrink``
      - TC-HIC-39
      - planned
@@ -424,9 +425,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``resize_fail``
      - TC-HIC-41
      - planned
-     - An evacuate read that fails twice (status ERROR) and a shrink with no
-       room (NO_SPACE): bounds, ``STATUS.GAP`` and ``POOL_LIMIT`` checked,
-       then a repeated RESIZE that succeeds.
+     - An evacuate read that fails twice (status ERROR) and a shrink to a
+       limit of 0 with no room (NO_SPACE, no page moved): bounds,
+       ``STATUS.GAP`` and ``POOL_LIMIT`` checked, then a repeated RESIZE that
+       succeeds.
      - HIC-CMD-08, HIC-MIG-08
    * - ``range_disable``
      - TC-HIC-42
@@ -491,9 +493,11 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-50
      - planned
      - Eviction of the entry of a page in migration, and two failed
-       write-backs of a page just promoted whose chunks are reused, then
-       reads of both pages.
-     - HIC-MD-05, HIC-MD-07
+       write-backs of a page just promoted, by misses in its set or by a
+       FLUSH, so that it enters the error state under any replacement
+       policy, then reads of it and of a page promoted after it, and its
+       INIT.
+     - HIC-MD-05, HIC-MD-07, HIC-MD-08
    * - ``pinned_command``
      - TC-HIC-51
      - planned

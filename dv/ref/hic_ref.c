@@ -1843,6 +1843,20 @@ int ref_check_parse(int page) {
   return (int)(M.errors - before);
 }
 
+// Sets the incompressible flag of the near pages of a range that hold the
+// DRAM pattern, whose block never fits in seven chunks (HIC-MIG-02), so that
+// background demotion passes over them (HIC-POL-04).
+void ref_mark_incompressible(int first, int count) {
+  for (uint32_t page = (uint32_t)first; page < (uint32_t)first + (uint32_t)count; page++) {
+    page_t *pg = page_get(page);
+    uint64_t words[ENTRY_WORDS];
+    if (!pg || pg->state != ST_NEAR || pg->src != SRC_FRAME) continue;
+    payload_set(pg->payload, 3, 1, 1);
+    entry_image(pg, 1, words);
+    entry_write(page, words);
+  }
+}
+
 // Returns slot k of a page's entry in the DRAM table.
 int ref_table_slot(int page, int k) {
   uint64_t words[ENTRY_WORDS];

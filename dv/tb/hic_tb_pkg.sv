@@ -194,6 +194,10 @@ package hic_tb_pkg;
   );
   import "DPI-C" function void ref_allow_errors(input int page);
   import "DPI-C" context function int ref_free_frames();
+  import "DPI-C" context function void ref_mark_incompressible(
+    input int first,
+    input int count
+  );
   import "DPI-C" context function int ref_table_slot(
     input int page,
     input int k

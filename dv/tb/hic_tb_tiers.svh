@@ -593,6 +593,10 @@
       free_frames++;
     end
     ref_load_bitmaps();
+
+    // Only the zero pages may be queued for demotion, so that one of them
+    // frees a frame within a sweep pass.
+    ref_mark_incompressible(0, HOST_PAGES);
     apb_write(`HIC_REG_CTRL, 32'h1);
     $display("INFO %0d more near pages fill every frame", free_frames);
     apb_write(`HIC_REG_ALLOC_TIMEOUT, 500);
@@ -660,8 +664,6 @@
   task test_resize_fail();
     int page;
     int chunk;
-    int status;
-    int count;
     bit [31:0] value;
     bringup_prf04();
     set_backpressure(100, 100, 20, 40);
@@ -683,9 +685,9 @@
     check_pool_limit(12288);
     apb_read(`HIC_REG_STATUS, value);
 
-    // no room below the new limit
-    run_cmd_status("RESIZE to 4096 with no room", `HIC_CMD_RESIZE, 4096, 0, 0, 1 << CPL_NO_SPACE,
-                   status, count);
+    // No room below the new limit. The loaded pages take about 4,096 chunks,
+    // so only a limit of 0 leaves no room on every seed.
+    run_cmd("RESIZE to 0 with no room", `HIC_CMD_RESIZE, 0, 0, 0, 1 << CPL_NO_SPACE, 0, 0);
     check_pool_limit(12288);
     apb_read(`HIC_REG_STATUS, value);
     run_cmd("RESIZE back to 16384", `HIC_CMD_RESIZE, 16384, 0, 0, 1 << CPL_OK);
@@ -954,8 +956,8 @@
 
     // Two failed write-backs of a page just promoted, then its chunks
     // reused. Any replacement policy may keep its entry through the misses,
-    // so a FLUSH writes it back in the end. The other entry of its table
-    // line stays clean, so both injected failures fall on this one.
+    // so a FLUSH writes it back once the promote has committed. The other
+    // entry of its table line stays clean, so both failures fall on this one.
     page = CompFirst + 20;
     add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
     ref_allow_errors(page);
@@ -964,6 +966,7 @@
     for (int k = 1; k <= 10; k++)
       push_read(k % 2, k, longint'((page + 512 * k) % HOST_PAGES) * 4096, 0);
     wait_idle();
+    wait_status_idle();
     run_cmd("FLUSH with a failing write-back", `HIC_CMD_FLUSH, 0, 0, 0,
             (1 << CPL_OK) | (1 << CPL_ERROR));
     wait_cycles(3000);
