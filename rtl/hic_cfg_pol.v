@@ -35,6 +35,8 @@ module hic_cfg_pol #(
   localparam integer Fields = 8;
   localparam integer EpochW = 32;
   localparam [EpochW-1:0] EpochMin = 32'd64;
+  localparam [EpochW-1:0] ResetCycles = EPOCH_CYCLES_RESET[EpochW-1:0];
+  localparam [EpochW-1:0] ResetLength = (ResetCycles < EpochMin) ? EpochMin : ResetCycles;
 
   // field order follows the offsets 0x040 to 0x05C
   localparam integer FieldPromoteTh = 0;
@@ -58,7 +60,7 @@ module hic_cfg_pol #(
   };
 
   localparam [Fields*DataW-1:0] FieldReset = {
-    32'h0000_0002, EPOCH_CYCLES_RESET[31:0], 32'd256, 32'd64, 32'd64, 32'd6, 32'd0, 32'd0
+    32'h0000_0002, ResetCycles, 32'd256, 32'd64, 32'd64, 32'd6, 32'd0, 32'd0
   };
 
   localparam [`HIC_APB_ADDR_W-1:0] ShadowBase = `HIC_REG_PROMOTE_TH;
@@ -139,7 +141,7 @@ module hic_cfg_pol #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      countdown_reg <= FieldReset[FieldEpochCycles*DataW+:DataW] - 1'b1;
+      countdown_reg <= ResetLength - 1'b1;
       epoch_reg     <= {EpochW{1'b0}};
       tick_reg      <= 1'b0;
       copied_reg    <= 1'b0;

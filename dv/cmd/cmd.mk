@@ -30,7 +30,7 @@ CMD_DEPS     := $(CMD_SOURCES) $(CMD_RTL) $(RTL_DIR)/hic_defs.vh $(CMD_CHECKERS)
 
 CFG_RTL      := $(addprefix $(RTL_DIR)/,hic_fifo.v hic_prefix_or.v hic_rr_arb.v hic_cfg_pol.v \
                   hic_cfg.v)
-CFG_CHECKERS := dv/chk/hic_cfg_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+CFG_CHECKERS := dv/chk/hic_cfg_chk.sv dv/chk/hic_cfg_pol_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 CFG_SOURCES  := $(CMD_DIR)/hic_cfg_tb_top.sv
 CFG_DEPS     := $(CFG_SOURCES) $(CFG_RTL) $(RTL_DIR)/hic_defs.vh $(CFG_CHECKERS)
 
