@@ -1521,6 +1521,8 @@ module hic_core #(
       .pol_frame_low_wm (pol_frame_low_wm),
       .pol_frame_high_wm(pol_frame_high_wm),
       .pol_en           (pol_en),
+      .pol_demote_th    (pol_demote_th),
+      .epoch_low        (epoch[7:0]),
       .epoch_tick       (epoch_tick),
       .cfg_host_pages   (cfg_host_pages),
       .cfg_tt_base      (cfg_tt_base),

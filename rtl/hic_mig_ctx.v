@@ -65,8 +65,11 @@ module hic_mig_ctx #(
     output wire                   hc_demote_ready,
     input  wire [`HIC_PAGE_W-1:0] hc_demote_page,
     input  wire [           15:0] pol_demote_budget,
+    input  wire [ `HIC_IDX_W-1:0] pol_frame_low_wm,
     input  wire [ `HIC_IDX_W-1:0] pol_frame_high_wm,
     input  wire [            3:0] pol_en,
+    input  wire [            7:0] pol_demote_th,
+    input  wire [            7:0] epoch_low,
     input  wire                   epoch_tick,
     input  wire [ `HIC_IDX_W-1:0] al_frames,
 
@@ -287,6 +290,14 @@ module hic_mig_ctx #(
   wire [11:0] acq_len = acq_res_entry[`HIC_E_LENGTH];
   wire [2:0] acq_chunks = acq_len[11:9] + {2'b00, (acq_len[8:0] != 9'd0)};
   wire acq_incomp = acq_res_entry[`HIC_E_INCOMP];
+
+  // The sweep judges the DRAM copy of the entry, which may be older than the
+  // cached one, so a demote whose page is no longer cold is released here.
+  wire [7:0] acq_elapsed = epoch_low - acq_res_entry[`HIC_E_STAMP];
+  wire [7:0] acq_heat = (acq_elapsed >= 8'd8) ? 8'd0 :
+      (acq_res_entry[`HIC_E_HEAT] >> acq_elapsed[2:0]);
+  wire acq_hot = (acq_heat > pol_demote_th);
+
   wire far_demote_ok = (FAR_EN != 0) && (far_state == `HIC_FAR_ONLINE) && pol_en[2];
 
   // ----------------------------------------------------------------------------
@@ -837,7 +848,10 @@ module hic_mig_ctx #(
   end
 
   reg [15:0] budget_used_reg;
-  wire budget_free = (al_frames < pol_frame_high_wm) || (budget_used_reg < pol_demote_budget);
+  // Demotion ignores its budget below the high watermark and at or below the
+  // frame reserve, where the walker pauses.
+  wire budget_free = (al_frames < pol_frame_high_wm) || (al_frames <= pol_frame_low_wm) ||
+      (budget_used_reg < pol_demote_budget);
   assign hc_demote_ready = (starts_open && !ms_valid && pol_en[0] && budget_free) || cand_drop;
   wire hc_fire = hc_demote_valid && hc_demote_ready && !cand_drop;
 
@@ -1033,7 +1047,10 @@ module hic_mig_ctx #(
           if (res_hit[c] && (phase[c] == PhAcqWait)) begin
             if (res_status[c] == `HIC_OS_OK) begin
               if (kind[c] == `HIC_MK_DEMOTE) begin
-                if (acq_incomp && far_demote_ok) begin
+                if (acq_hot) begin
+                  skip[c]  <= 1'b1;
+                  phase[c] <= PhCommit;
+                end else if (acq_incomp && far_demote_ok) begin
                   far_route[c]   <= 1'b1;
                   need[c]        <= 3'd1;
                   phase[c]       <= PhGrace;

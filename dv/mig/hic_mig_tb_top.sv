@@ -297,6 +297,8 @@ module hic_mig_tb_top;
       .pol_frame_low_wm(28'd4),
       .pol_frame_high_wm(28'd8),
       .pol_en(4'b0011),
+      .pol_demote_th(8'd255),
+      .epoch_low(8'd0),
       .epoch_tick(1'b0),
       .cfg_host_pages(28'h1000),
       .cfg_tt_base(28'h10),
