@@ -1197,7 +1197,8 @@ double error, a read with an error response and a line that finds its queue
 full are dropped, because the next pass finds the page again. The sweep reads
 the DRAM copy of the table, which may be older than the cached entry, so a
 candidate is only a hint and ``hic_mig`` decides on the entry it finds when
-it takes the lock. Both queues
+it takes the lock. A demote whose entry there has a decayed heat above
+``DEMOTE_TH`` releases the lock and leaves the page near. Both queues
 hold eight table lines and are emptied while ``cfg_enable`` is 0.
 
 ================  ==========================================================================
