@@ -192,6 +192,7 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] far_route;
   reg  [               Ctxs-1:0] skip;
   reg  [               Ctxs-1:0] fill_commit;
+  reg  [               Ctxs-1:0] refetch;
   reg  [               Ctxs-1:0] sent_release;
   reg  [               Ctxs-1:0] force_release;
   reg  [               Ctxs-1:0] free_pend;
@@ -927,6 +928,7 @@ module hic_mig_ctx #(
       far_route      <= {Ctxs{1'b0}};
       skip           <= {Ctxs{1'b0}};
       fill_commit    <= {Ctxs{1'b0}};
+      refetch        <= {Ctxs{1'b0}};
       sent_release   <= {Ctxs{1'b0}};
       force_release  <= {Ctxs{1'b0}};
       free_pend      <= {Ctxs{1'b0}};
@@ -991,6 +993,7 @@ module hic_mig_ctx #(
           far_route[c]     <= 1'b0;
           skip[c]          <= 1'b0;
           force_release[c] <= 1'b0;
+          refetch[c]       <= 1'b0;
           pass[c]          <= 2'd0;
           need[c]          <= 3'd1;
           have[c]          <= 3'd1;
@@ -1007,6 +1010,7 @@ module hic_mig_ctx #(
           far_route[c]     <= 1'b0;
           skip[c]          <= 1'b0;
           force_release[c] <= 1'b0;
+          refetch[c]       <= 1'b0;
           pass[c]          <= 2'd0;
           need[c]          <= 3'd0;
           have[c]          <= 3'd0;
@@ -1057,8 +1061,12 @@ module hic_mig_ctx #(
                 phase[c]       <= PhGrace;
                 grace_stamp[c] <= gp_count;
               end
-            end else if ((res_status[c] == `HIC_OS_MISS) && walker[c]) begin
+            end else if ((res_status[c] == `HIC_OS_MISS) &&
+                         (walker[c] || ((kind[c] == `HIC_MK_DEMOTE) && !refetch[c]))) begin
+              // A cold page is rarely cached, so a demote waits for the fill
+              // it started and tries once more instead of waiting a sweep.
               fill_commit[c] <= 1'b0;
+              refetch[c]     <= 1'b1;
               phase[c]       <= PhFillWait;
             end else if ((res_status[c] == OsLocked) && walker[c]) begin
               phase[c] <= PhLockWait;
@@ -1115,7 +1123,8 @@ module hic_mig_ctx #(
               end
             endcase
           end
-          if (fill_hit[c] && (phase[c] == PhFillWait)) begin
+          // A fill that fails never names its page, so the tick retries.
+          if ((fill_hit[c] || epoch_tick) && (phase[c] == PhFillWait)) begin
             phase[c] <= fill_commit[c] ? PhCommit : PhAcquire;
           end
           if ((phase[c] == PhLockWait) && (lane_release[page[c][`HIC_PG_BANK]] || epoch_tick)) begin
