@@ -320,8 +320,10 @@ were shown with a failing case.
        migration class, writes held in a final pass, and the compressor's
        time per page.
      - major
-     - Not fixed. HIC-MIG-14 has to add decompress-only jobs to the migration
-       requesters and a compressor time per page. Listed in the known issues.
+     - HIC-MIG-14 counts the decompress-only jobs that hold a decompressor
+       engine among the requesters of the migration class and adds a
+       demote's wait for a compressor. A final pass that holds writes is
+       served in the priority group of the migration class.
      - ``reconfig_bound`` (planned)
    * - DR-25
      - Port 0 gets a downstream return every cycle, so a forwarded line,

@@ -770,18 +770,27 @@ ends with status NO_SPACE.
 than 4,000 cycles, and every started migration finishes.
 
 **HIC-MIG-14** A migration that has taken its lock commits or releases it
-within ``B = A + 3(G + P + C)`` cycles. ``A`` covers the lock acquisition and
-the allocation of up to seven destinations, ``G`` is one grace period (the
-longest demand access), ``P`` is one pass of 64 line copies and ``C`` is one
-commit, including the fill of an evicted entry. A copy migration runs at most
-three passes, because the pass after the second cancelled commit holds host
-writes and its commit cannot be cancelled. Every other kind runs one pass. A
-pass is bounded by ``P = 4 * 64 * M + 2L``, where ``M`` is the number of
-migrations with copy work (at most 32), which share the migration class
-round robin at one issue slot in four on each master port, and ``L`` is the
-DRAM latency. Under the conditions of HIC-PRF-04 (``G`` at most 4,000,
+within ``B = A + 3(G + P + C)`` cycles, and a demote within
+``B = A + G + K + C``. ``A`` covers the lock acquisition and the allocation
+of up to seven destinations, ``G`` is one grace period (the longest demand
+access), ``P`` is one pass of 64 line copies, ``C`` is one commit, including
+the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
+together with its own compressor job. A copy migration runs at most three
+passes, because the pass after the second cancelled commit holds host writes
+and its commit cannot be cancelled. Every other kind runs one pass. A pass is
+bounded by ``P = 4 * 64 * M + 2L``, where ``M`` is the number of requesters
+of the migration class, which share it round robin at one issue slot in four
+on each master port, and ``L`` is the DRAM latency. The requesters are the
+migrations with copy work and the decompress-only jobs that hold one of the
+four decompressor engines, so ``M`` is at most 36. A demote reads its frame
+only while its compressor job runs. At most 24 demotes are in flight and the
+block has four compressors, so a demote waits for at most five jobs ahead of
+its own and ``K = 6 * (max(P, 1100) + 8) + 512``, where 1,100 cycles covers
+a compressor job whose input is not held back and 512 cycles one clear of
+its hash table. Under the conditions of HIC-PRF-04 (``G`` at most 4,000,
 ``L`` at most 90 plus backpressure, ``A`` at most 200 and ``C`` at most 250),
-``B`` is at most 40,000 cycles.
+``P`` is at most 9,396 cycles, and ``B`` is at most 41,200 cycles for a copy
+migration and 61,400 cycles for a demote.
 
 7 Metadata cache and errors
 ===========================
