@@ -160,9 +160,12 @@ module hic_heat #(
   wire sweep_on = cfg_enable && sweep_wanted && (cfg_host_pages != {PageW{1'b0}});
   wire [LineW-1:0] table_line = {cfg_tt_base, {`HIC_LINE_IN_PAGE_W{1'b0}}};
 
-  assign sw_valid = rst_n && armed_reg && sweep_on && source_found && (gap_reg == {GapW{1'b0}});
-  assign sw_addr  = sw_addr_reg;
-  assign sw_src   = `HIC_MSRC_HEAT_LO | {{(`HIC_DSRC_W - SourceW) {1'b0}}, source_free};
+  wire demote_room;
+
+  assign sw_valid = rst_n && armed_reg && sweep_on && source_found && (gap_reg == {GapW{1'b0}}) &&
+      demote_room;
+  assign sw_addr = sw_addr_reg;
+  assign sw_src = `HIC_MSRC_HEAT_LO | {{(`HIC_DSRC_W - SourceW) {1'b0}}, source_free};
 
   wire sw_fire = sw_valid && sw_ready;
 
@@ -215,6 +218,24 @@ module hic_heat #(
   reg                   rs_valid_reg;
   reg [      PairW-1:0] rs_pair_reg;
   reg [`HIC_DATA_W-1:0] rs_data_reg;
+
+  // The sweep waits while the demote queue could not take a record for every
+  // read in flight, so demotion held back by its budget resumes where it
+  // stopped instead of at the next pass.
+  localparam integer LevelW = $clog2(QUEUE_DEPTH + 1);
+  wire [LevelW-1:0] demote_level;
+  wire [LevelW-1:0] promote_level;
+  reg  [ SourceW:0] sweep_inflight;
+  always @(*) begin : b_sweep_inflight
+    integer source;
+    sweep_inflight = {{SourceW{1'b0}}, rs_valid_reg};
+    for (source = 0; source < Sources; source = source + 1) begin
+      sweep_inflight = sweep_inflight + {{SourceW{1'b0}}, source_busy_reg[source]};
+    end
+  end
+  assign demote_room = !pol_en[EnDemote] ||
+      (({1'b0, demote_level} + {{(LevelW - SourceW) {1'b0}}, sweep_inflight}) <
+       QUEUE_DEPTH[LevelW:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,7 +314,8 @@ module hic_heat #(
       .out_valid(hc_demote_valid),
       .out_ready(hc_demote_ready),
       .out_page (hc_demote_page),
-      .dropped  (demote_dropped)
+      .dropped  (demote_dropped),
+      .level    (demote_level)
   );
 
   generate
@@ -310,16 +332,18 @@ module hic_heat #(
           .out_valid(hc_promote_valid),
           .out_ready(hc_promote_ready),
           .out_page (hc_promote_page),
-          .dropped  (promote_dropped)
+          .dropped  (promote_dropped),
+          .level    (promote_level)
       );
     end else begin : g_no_promote
       assign hc_promote_valid = 1'b0;
       assign hc_promote_page  = {PageW{1'b0}};
       assign promote_dropped  = 1'b0;
+      assign promote_level    = {LevelW{1'b0}};
     end
   endgenerate
 
   wire unused_inputs = ^{epoch[31:8], epoch_tick, swr_resp[0], demote_dropped, promote_dropped,
-      promote_pick, hc_promote_ready};
+      promote_pick, hc_promote_ready, promote_level};
 
 endmodule

@@ -24,7 +24,10 @@ module hic_heat_queue #(
     output wire [`HIC_PAGE_W-1:0] out_page,
 
     // a line was lost to a full queue
-    output wire dropped
+    output wire dropped,
+
+    // records held
+    output wire [$clog2(DEPTH+1)-1:0] level
 );
 
   localparam integer PairW = `HIC_PAGE_W - 1;
@@ -74,6 +77,6 @@ module hic_heat_queue #(
   assign out_page  = {head_pair, head_odd};
   assign dropped   = push && !flush && full;
 
-  wire unused_count = ^count;
+  assign level     = count;
 
 endmodule
