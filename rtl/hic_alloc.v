@@ -21,6 +21,7 @@ module hic_alloc #(
     input wire [ `HIC_IDX_W-1:0] cfg_mgd_chunks,
     input wire [ `HIC_IDX_W-1:0] cfg_pool_limit,
     input wire [ `HIC_IDX_W-1:0] cfg_far_frames,
+    input wire                   cfg_enable,
 
     // allocation requests and answers
     input  wire                   aq_valid,
@@ -598,19 +599,27 @@ module hic_alloc #(
   assign exhausted[Frame] = (hint_frame <= frame_first_line) || (frame_lo >= frame_hi);
   assign exhausted[Far]   = !far_open || (hint_far >= far_end_line);
 
-  // Refills wait after reset, a flush or an INIT clear until the next
-  // request or free, so a flush on an idle allocator leaves the bitmaps
-  // exact.
+  // Refills wait after a flush or an INIT clear until the next request or
+  // free, so a flush on an idle allocator leaves the bitmaps exact. After
+  // reset they start when the block is enabled, because software may load
+  // the bitmaps until then and the first demand promote needs a frame at
+  // hand.
   reg  armed_reg;
+  reg  enable_reg;
   wire refill_allowed = rst_n && !op_clear && !op_flush && (armed_reg || req_valid_reg);
+  wire enable_rise = cfg_enable && !enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      armed_reg <= 1'b0;
-    end else if (al_start) begin
-      armed_reg <= 1'b0;
-    end else if ((aq_valid && aq_ready) || (af_valid && af_ready) || fd_want) begin
-      armed_reg <= 1'b1;
+      armed_reg  <= 1'b0;
+      enable_reg <= 1'b0;
+    end else begin
+      enable_reg <= cfg_enable;
+      if (al_start) begin
+        armed_reg <= 1'b0;
+      end else if ((aq_valid && aq_ready) || (af_valid && af_ready) || fd_want || enable_rise) begin
+        armed_reg <= 1'b1;
+      end
     end
   end
 

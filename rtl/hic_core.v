@@ -1612,6 +1612,7 @@ module hic_core #(
       .cfg_mgd_chunks(cfg_mgd_chunks),
       .cfg_pool_limit(cfg_pool_limit),
       .cfg_far_frames(cfg_far_frames),
+      .cfg_enable    (cfg_enable),
       .aq_valid      (aq_valid),
       .aq_ready      (aq_ready),
       .aq_pool       (aq_pool),

@@ -117,6 +117,7 @@ module hic_alloc_tb_top;
       .cfg_mgd_chunks(cfg_mgd_chunks),
       .cfg_pool_limit(cfg_pool_limit),
       .cfg_far_frames(cfg_far_frames),
+      .cfg_enable    (1'b0),
       .aq_valid      (aq_valid),
       .aq_ready      (aq_ready),
       .aq_pool       (aq_pool),
