@@ -533,10 +533,12 @@ dispatch stage. An entry write, a lock install or a lock release made there is
 forwarded to the operation one stage behind, in the compare stage, so two
 operations on one page never both act on the old state.
 
-A heat update or a demote lock acquisition that misses, or that finds the page
-changed or locked, is dropped. A commit that misses starts the fill of its entry and is
-issued again when the fill is written, so a commit whose entry was evicted
-fills it first.
+A heat update, or a demote lock acquisition that finds the page changed or
+locked, is dropped. A demote lock acquisition that misses waits for the fill
+it started and is issued once more, and a second miss drops it. A commit that
+misses starts the fill of its entry and is issued again when the fill is
+written, so a commit whose entry was evicted fills it first. A wait for a fill
+also ends at the next epoch tick, because a fill that fails names no page.
 
 A walker move whose ACQUIRE finds the page locked by another context
 (``HIC_OS_LOCKED``) keeps its context and issues the ACQUIRE again after the
