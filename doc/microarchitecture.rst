@@ -533,8 +533,9 @@ dispatch stage. An entry write, a lock install or a lock release made there is
 forwarded to the operation one stage behind, in the compare stage, so two
 operations on one page never both act on the old state.
 
-A heat update, or a demote lock acquisition that finds the page changed or
-locked, is dropped. A demote lock acquisition that misses waits for the fill
+A heat update that misses or finds the page changed or locked is dropped, and
+so is a demote lock acquisition that finds the page changed or locked. A
+demote lock acquisition that misses waits for the fill
 it started and is issued once more, and a second miss drops it. A commit that
 misses starts the fill of its entry and is issued again when the fill is
 written, so a commit whose entry was evicted fills it first. A wait for a fill
