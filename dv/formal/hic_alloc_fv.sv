@@ -94,6 +94,7 @@ module hic_alloc_fv (
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .cfg_enable    (1'b0),
       .cfg_cbmp_base (28'd0),
       .cfg_fbmp_base (28'd1),
       .cfg_mgd_chunks(28'd64),
