@@ -66,7 +66,8 @@ exactly one location, no chunk or frame is named twice or named and free in
 its bitmap (HIC-MEM-05), every near and far page holds the model's bytes, and
 liblz4 (``LZ4_decompress_safe``) decodes every compressed page to the model's
 bytes. Tests that move pages also state which tiers each page may be found in
-afterwards.
+afterwards, and a reserved state, or FAR in variant N, counts as ERROR there
+(HIC-MEM-10).
 
 INIT never frees the locations its pages held (HIC-CMD-04, HIC-MD-08). A test
 therefore runs the table check, with its FLUSH, right before each INIT that
@@ -392,14 +393,17 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-34
      - planned
      - Error responses on a chunk read and on a frame write, and a malformed
-       block, each before and after a host write was redirected.
+       block, each before and after a host write was redirected. A read
+       error is injected twice on one chunk line, so it also fails the
+       retry, and frame writes fail on every attempt.
      - HIC-MIG-08, HIC-MIG-09, HIC-MIG-10, HIC-MD-08, HIC-ERR-01
    * - ``demote``
      - TC-HIC-35
      - planned
      - Demotes of all-zero, compressible and incompressible pages, pages whose
        block is 3,584 and 3,585 bytes, and a host write that aborts a
-       demote. Every block is decoded by liblz4.
+       demote. Host writes keep off the all-zero pages, and the run covers
+       one sweep pass. Every block is decoded by liblz4.
      - HIC-MIG-02, HIC-MIG-05, HIC-MEM-11, HIC-MEM-12, HIC-POL-04
    * - ``alloc_timeout``
      - TC-HIC-38
@@ -439,7 +443,9 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``compact``
      - TC-HIC-43
      - planned
-     - COMPACT of chunk ranges under traffic, and with no room.
+     - COMPACT of chunk ranges under traffic, and with no room. Traffic may
+       promote pages of the range first, so the count is at most the pages
+       found there before, and no page may hold a chunk of the range after.
      - HIC-CMD-10
    * - ``far_access``
      - TC-HIC-44
@@ -456,7 +462,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-CMD-12
    * - ``init_flush``
      - TC-HIC-46
-     - planned
+     - built
      - INIT with and without the bitmap clear, invalid ranges, INIT of an
        error page, the locations of initialised near and compressed pages
        kept used, and FLUSH on an idle block followed by a check of both
@@ -464,7 +470,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-04, HIC-CMD-13, HIC-MEM-04 to HIC-MEM-06, HIC-MD-08
    * - ``commands``
      - TC-HIC-47
-     - planned
+     - built
      - Invalid opcodes and arguments, variant F opcodes in variant N, then
        eight FLUSH commands that fill the completion queue, a ninth that is
        held behind it, eight that fill the command queue and two pushes that
@@ -500,7 +506,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-05, HIC-MD-07, HIC-MD-08
    * - ``pinned_command``
      - TC-HIC-51
-     - planned
+     - built
      - Eight dirty entries of one set whose write-backs always fail, evicted
        by misses until every way is pinned and a further miss answers
        ``HIC_EC_PINNED``. Then an INIT and a walker step that need the set, and
@@ -1013,7 +1019,7 @@ drive it into its error path.
    * - Write-back retry and pin
      - TC-HIC-17, TC-HIC-18, TC-MC-08, TC-MC-09, TC-HIC-50 (planned)
    * - Pinned-set miss
-     - TC-HIC-18, TC-MC-10, TC-HIC-51 (planned)
+     - TC-HIC-18, TC-MC-10, TC-HIC-51
    * - Miss handler limit
      - TC-HIC-19, TC-MC-03
    * - Metadata issue slot
@@ -1037,9 +1043,9 @@ drive it into its error path.
    * - Frame reserve watermark
      - TC-HIC-42 (planned)
    * - Command decoder (BAD_COMMAND)
-     - TC-HIC-46, TC-HIC-47 (planned)
+     - TC-HIC-46, TC-HIC-47
    * - Command and completion queues full
-     - TC-HIC-47 (planned)
+     - TC-HIC-47
    * - Far error path
      - TC-HIC-44, TC-HIC-45 (planned)
    * - Incompressible detector (block past 3,584 bytes)

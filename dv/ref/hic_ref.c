@@ -162,6 +162,7 @@ typedef struct {
   uint8_t src;
   uint8_t written;
   uint8_t fetched;
+  uint8_t corrupt;
   uint32_t src_frame;
   uint8_t *bytes;
 } page_t;
@@ -1238,6 +1239,7 @@ int ref_load_page(int page, int tier, int kind, int param, int frame) {
   memset(pg->flip, 0, sizeof(pg->flip));
   page_forget_lines((uint32_t)page);
   pg->written = 0;
+  pg->corrupt = 0;
   pg->wb_fail_run = 0;
   pg->wb_error_state = 0;
   e.state = (uint8_t)tier;
@@ -1589,9 +1591,12 @@ int ref_check_tables(void) {
       fail("table check: entry of page %u has a single-bit error%s", page,
            injected ? " after it was fetched and corrected" : "");
     tier_seen[e.state & 7]++;
+    // a reserved state, and FAR in variant N, count as ERROR (HIC-MEM-10)
+    uint32_t treated =
+        (e.state > ST_ERROR || (e.state == ST_FAR && !variant_f)) ? ST_ERROR : e.state;
     for (uint32_t i = 0; i < tier_rules; i++) {
       if (page >= tier_rule[i].first && page - tier_rule[i].first < tier_rule[i].count &&
-          !((tier_rule[i].states >> e.state) & 1))
+          !((tier_rule[i].states >> e.state) & 1) && !((tier_rule[i].states >> treated) & 1))
         fail("table check: page %u is in state %u, expected one of mask %02x", page, e.state,
              tier_rule[i].states);
     }
@@ -1632,6 +1637,8 @@ int ref_check_tables(void) {
             dram_peek(((uint64_t)geo(GEO_MGD_BASE) << 6) + 8ull * e.slot[k] + (uint64_t)n,
                       block + 512 * k + 64 * n);
         }
+        // a block the test corrupted on purpose is only checked for ownership
+        if (pg && pg->corrupt) break;
         int out = LZ4_decompress_safe((const char *)block, (char *)page_bytes, (int)e.length, 4096);
         lz4_checked++;
         if (out != 4096)
@@ -1856,6 +1863,10 @@ void ref_mark_incompressible(int first, int count) {
     entry_write(page, words);
   }
 }
+
+// Marks the block of a compressed page as corrupted by the test, so that
+// table checks no longer decode it.
+void ref_block_corrupt(int page) { page_touch((uint32_t)page)->corrupt = 1; }
 
 // Returns slot k of a page's entry in the DRAM table.
 int ref_table_slot(int page, int k) {
@@ -2439,6 +2450,7 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
           pg->state = ST_ZERO;
           pg->src = SRC_ZERO;
           pg->written = 0;
+          pg->corrupt = 0;
           pg->wb_error_state = 0;
           memset(pg->payload, 0, sizeof(pg->payload));
           memset(pg->flip, 0, sizeof(pg->flip));

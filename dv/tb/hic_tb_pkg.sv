@@ -194,6 +194,7 @@ package hic_tb_pkg;
   );
   import "DPI-C" function void ref_allow_errors(input int page);
   import "DPI-C" context function int ref_free_frames();
+  import "DPI-C" function void ref_block_corrupt(input int page);
   import "DPI-C" context function void ref_mark_incompressible(
     input int first,
     input int count

@@ -451,10 +451,12 @@
     bringup_tiers();
     set_backpressure(100, 100, 20, 40);
 
-    // both reads of a chunk fail with no host write: the page stays compressed
+    // Both reads of one chunk line fail with no host write, so the page stays
+    // compressed. A migration access fails only when its retry fails too, so
+    // the two injected errors go to one line.
     page  = CompFirst + 3;
     chunk = ref_table_slot(page, 0);
-    add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+    add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
     ref_allow(page, cycle, cycle + 20000);
     ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
     push_read(0, 1, longint'(page) * 4096, 0);
@@ -465,7 +467,7 @@
     // the same after a full-line write was redirected: the page enters ERROR
     page  = CompFirst + 4;
     chunk = ref_table_slot(page, 0);
-    add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+    add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
     ref_allow_errors(page);
     ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
     push_write(0, 2, longint'(page) * 4096 + 64 * 5, 0, BURST_INCR, 6, 0, 0);
@@ -476,9 +478,9 @@
     wait_idle();
     expect_tiers(page, 1, M_ERROR);
 
-    // a frame write that fails twice
+    // frame writes that fail on every attempt
     page = CompFirst + 5;
-    add_inject(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, DIR_WRITE, 2, 100);
+    add_inject(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, DIR_WRITE, -1, 100);
     ref_allow(page, cycle, cycle + 20000);
     ref_expect_elog(`HIC_EC_MIG_WR, longint'(page) * 4096, 0, 0, 1);
     push_read(0, 5, longint'(page) * 4096, 0);
@@ -497,6 +499,7 @@
       line[31:16] = 16'h0000;
       dram_mem[chunk_line(chunk)] = line;
     end
+    ref_block_corrupt(page);
     ref_allow_errors(page);
     ref_expect_elog(`HIC_EC_MALFORMED, longint'(page) * 4096, 0, 0, 1);
     push_read(0, 6, longint'(page) * 4096, 0);
@@ -523,11 +526,16 @@
     set_backpressure(95, 90, 10, 50);
     near_before = ref_pages_in_state(0, 80, ST_NEAR);
     policy_set(0, 255, 0, 16, 4, 8, 3000, 1);
+
+    // Traffic keeps off the zero pages, which a write would make nonzero.
+    // A last wait covers one sweep pass over the 4,096 pages.
     for (int round = 0; round < 12; round++) begin
-      mixed_bursts(40, 0, 80, 30);
+      mixed_bursts(30, 0, 48, 30);
+      mixed_bursts(10, 64, 16, 30);
       wait_cycles(1500);
     end
     wait_idle();
+    wait_cycles(33000);
     policy_quiet();
     flush_tables();
     $display("INFO near pages before %0d, after %0d", near_before, ref_pages_in_state(0, 80, ST_NEAR));
@@ -762,7 +770,9 @@
     wait_status_idle();
     moved = ref_pages_with_chunks(0, 4096);
     traffic_start(0, 2048, PrfHostPages);
-    run_cmd("COMPACT of chunks 0 to 4095", `HIC_CMD_COMPACT, 0, 4096, 0, 1 << CPL_OK, moved, moved);
+    // Traffic may promote some of these pages before the walk reaches them,
+    // so the count is at most the pages found here.
+    run_cmd("COMPACT of chunks 0 to 4095", `HIC_CMD_COMPACT, 0, 4096, 0, 1 << CPL_OK, 0, moved);
     ref_expect_no_chunks(0, 4096);
     run_cmd("COMPACT of the whole pool", `HIC_CMD_COMPACT, 0, PrfLimit, 0, 1 << CPL_NO_SPACE);
     run_cmd("COMPACT past the limit", `HIC_CMD_COMPACT, PrfLimit - 8, 16, 0, 1 << CPL_BAD_COMMAND,
@@ -1886,7 +1896,7 @@
     for (int i = 0; i < 4; i++) begin
       page  = CompFirst + 50 + i;
       chunk = ref_table_slot(page, ref_table_state(page) == ST_COMP ? 0 : 0);
-      add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+      add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
       ref_allow_errors(page);
       ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
       push_write(0, i, longint'(page) * 4096 + 64 * 3, 0, BURST_INCR, 6, 0, 0);
@@ -1908,7 +1918,7 @@
     for (int i = 0; i < 4; i++) begin
       page  = CompFirst + 60 + i;
       chunk = ref_table_slot(page, 0);
-      add_inject(chunk_line(chunk), chunk_line(chunk) + 7, DIR_READ, 2, 100);
+      add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
       ref_allow(page, cycle, cycle + 20000);
       ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
       push_read(0, i, longint'(page) * 4096, 15);

@@ -18,13 +18,14 @@ TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
 TOP_TESTS := smoke bursts random hazard id_order outstanding page_states \
              unsupported disabled first_cycle reset_mid set_conflict ecc_single \
              ecc_double dram_err meta_fill_err meta_wb_err pinned mshr starvation \
-             latency throughput apb_regs port_constants cross_4k w_early apb_strobes
+             latency throughput apb_regs port_constants cross_4k w_early apb_strobes \
+             init_flush commands pinned_command
 
 # Tests of features not yet in the RTL. They run against today's design and
 # fail until their features land (test-top-pending).
 TOP_TESTS_PENDING := promote_read promote_write promote_err demote demote_3584 demote_3585 \
              alloc_timeout resize_shrink resize_grow resize_fail range_disable compact \
-             init_flush commands meta_evict_mig pinned_command policy irq far_access \
+             meta_evict_mig policy irq far_access \
              far_drain reconfig_bound write_mid_compress shrink_mid_alloc \
              meta_evict_mid_mig far_err_drain random_mig reset_mid_mig reset_mid_drain \
              lock_burst_comp_promote lock_write_behind_commit lock_write_behind_demote \
