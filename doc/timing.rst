@@ -36,7 +36,10 @@ figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
 gives the reason. ``hic_arb`` was synthesized again after the migration class
 was added. The first mapping of ``hic_lock`` did not finish (Section 4). The
 two submodules that held the serial counts were synthesized alone, before and
-after the change of Section 5.
+after the change of Section 5. ``hic_mcache`` was synthesized again after its
+set count became a parameter, on a loaded host at the lowest scheduling
+priority, and its ABC step took 24 minutes. Its figures predate the fix of
+its ``mc_idle`` path (Section 5).
 
 The following table gives the size of each unit after mapping and the make
 target that measured it. Area counts the standard cells only, because the
@@ -46,7 +49,8 @@ macro models carry no area.
 Unit                Make target                               Cells     Flops   Macros                                      Area (um2)
 ==================  ========================================  ========  ======  ==========================================  ==========
 ``hic_port``        ``make synth UNIT=hic_port``              225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
-``hic_mcache``      ``make synth UNIT=hic_mcache``            290,885   35,389  16 fakeram7_256x256, 12 fakeram7_128x64     38,416
+``hic_mcache``      ``make synth UNIT=hic_mcache``            252,121   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,229
+                                                                                11 fakeregfile_32x46
 ``hic_lock``        ``make synth UNIT=hic_lock``              259,431   27,381  8 fakeregfile_128x64                        32,795
 ``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
 ``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
@@ -64,7 +68,7 @@ Unit                Make target                               Cells     Flops   
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
 ``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
 Yosys kept before technology mapping. The mapped units of
-variant N other than ``hic_lock`` add up to 1,472,196 cells.
+variant N other than ``hic_lock`` add up to 1,433,432 cells.
 
 The following table gives the worst setup slack of each unit, its worst hold
 slack where the run recorded it, and the path that sets the setup slack. A
@@ -74,8 +78,8 @@ negative slack misses the 3.0 ns clock.
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ==================================================================
 ``hic_port``        167      -35    input into ``u_rd0.head_of_id``
-``hic_mcache``      40              park list occupancy into ``mc_idle`` (timed against a chip-port
-                                    output budget, Section 6)
+``hic_mcache``      -97      -2     park list occupancy count into ``mc_idle`` (timed against a
+                                    chip-port output budget, Section 6)
 ``hic_lock``        -103     -21    ``dp_tag`` input through the tag lookup and the line address adder
                                     into ``dq_addr`` (in2reg; reg2reg +644)
 ``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
@@ -192,6 +196,13 @@ carries the 900 ps budget of a chip port, and the path has not been timed
 inside the core. The fix is to register the selected frame and line and add
 them a cycle later. It has not been made.
 
+The second synthesis of ``hic_mcache`` missed the clock by 97 ps on the path
+from the park list to ``mc_idle``. The idle flag compared the occupancy
+count of the 32 park entries with zero, and the count was built as a chain
+of adders. The flag now takes the OR of the occupied bits, and the count
+is kept only in the bound checker. The unit has not been synthesized again
+since that change.
+
 6 Hold slack before placement
 =============================
 
@@ -203,9 +214,10 @@ a flop, of the same kind. Both are listed as measured. They have to be closed
 by the hold repair of the layout flow, which has not been run. The runs of
 the other units in Section 2 that give no hold figure did not record one.
 
-The closest ``hic_mcache`` path ends at ``mc_idle``, which is timed against
+The worst ``hic_mcache`` path ends at ``mc_idle``, which is timed against
 the 900 ps output budget of a chip port. In the block it only feeds the
-``STATUS`` register in ``hic_cfg``, so the budget is pessimistic there.
+``STATUS`` register in ``hic_cfg``, so the budget is pessimistic there. The
+worst hold slack of ``hic_mcache`` is -2 ps, of the same kind as those above.
 
 7 History
 =========

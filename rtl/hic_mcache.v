@@ -128,7 +128,6 @@ module hic_mcache #(
   localparam integer Buffers = `HIC_MC_WBUF;
   localparam integer ErrW = `HIC_ERR_W;
   localparam integer CountW = $clog2(PARK_DEPTH + 1);
-  localparam integer ParkCountW = $clog2(PARK_DEPTH + 1);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
   localparam integer WalkSetW = `HIC_MC_SET_W;
   localparam integer Ways = `HIC_MC_WAYS;
@@ -216,7 +215,6 @@ module hic_mcache #(
   wire [Banks-1:0] park_full;
   // status for the bound checker
   wire [Banks-1:0] park_slot_valid;
-  wire [ParkCountW-1:0] park_count;
   wire [PARK_DEPTH-1:0] park_occupied;
   wire [PARK_DEPTH-1:0] park_waiting;
 
@@ -514,7 +512,6 @@ module hic_mcache #(
       .m_rp_kind              (rp_kind),
       .m_rp_full              (rp_full),
       .s_rp_grant             (rp_grant),
-      .m_count                (park_count),
       .m_occupied             (park_occupied),
       .m_waiting              (park_waiting)
   );
@@ -837,7 +834,7 @@ module hic_mcache #(
   // Idle
   // --------------------------------------------------------------------------
   assign mc_idle = (inside_reg == {CountW{1'b0}}) && !mshr_busy && !wbuf_busy &&
-      !(|bank_busy) && (park_count == {ParkCountW{1'b0}}) && !command_busy &&
+      !(|bank_busy) && !(|park_occupied) && !command_busy &&
       !(|failed_valid_reg);
 
 endmodule

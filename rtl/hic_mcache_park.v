@@ -42,9 +42,8 @@ module hic_mcache_park #(
     input  wire [            `HIC_MC_BANKS-1:0] s_rp_grant,
 
     // status
-    output wire [$clog2(DEPTH+1)-1:0] m_count,
-    output wire [          DEPTH-1:0] m_occupied,
-    output wire [          DEPTH-1:0] m_waiting
+    output wire [DEPTH-1:0] m_occupied,
+    output wire [DEPTH-1:0] m_waiting
 );
 
   // --------------------------------------------------------------------------
@@ -52,7 +51,6 @@ module hic_mcache_park #(
   // --------------------------------------------------------------------------
   localparam integer Banks = `HIC_MC_BANKS;
   localparam integer IndexW = $clog2(DEPTH);
-  localparam integer CountW = $clog2(DEPTH + 1);
   localparam integer LineW = `HIC_LINE_W;
   localparam integer TagW = `HIC_TAG_W;
   localparam integer HandlerW = `HIC_MC_MSHR_W;
@@ -200,19 +198,15 @@ module hic_mcache_park #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
-  reg [CountW-1:0] count;
-  reg [ DEPTH-1:0] waiting;
+  reg [DEPTH-1:0] waiting;
 
-  always @(*) begin : park_count
+  always @(*) begin : park_waiting
     integer slot;
-    count = {CountW{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      count = count + {{(CountW - 1) {1'b0}}, valid_reg[slot]};
       waiting[slot] = valid_reg[slot] && (mode_reg[slot] != ParkReady);
     end
   end
 
-  assign m_count    = count;
   assign m_occupied = valid_reg;
   assign m_waiting  = waiting;
 

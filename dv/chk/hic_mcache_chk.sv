@@ -72,7 +72,6 @@ module hic_mcache_chk #(
 
     // internal state
     input logic [$clog2(PARK_DEPTH+1)-1:0] inside_reg,
-    input logic [$clog2(PARK_DEPTH+1)-1:0] park_count,
     input logic [          PARK_DEPTH-1:0] park_occupied,
     input logic [          PARK_DEPTH-1:0] park_waiting,
     input logic [       `HIC_MC_BANKS-1:0] retry_waiting,
@@ -341,7 +340,7 @@ module hic_mcache_chk #(
   assert property ((|park_waiting) || (|retry_waiting) |-> (|handler_active) || (|wbuf_active));
 
   a_park_within_inside :
-  assert property (park_count <= inside_reg);
+  assert property ($countones(park_occupied) <= inside_reg);
 
   a_inside_bound :
   assert property (32'(inside_reg) <= PARK_DEPTH);
@@ -424,7 +423,6 @@ bind hic_mcache hic_mcache_chk #(
     .mbr_src            (mbr_src),
     .err_valid          (err_valid),
     .inside_reg         (inside_reg),
-    .park_count         (park_count),
     .park_occupied      (park_occupied),
     .park_waiting       (park_waiting),
     .retry_waiting      ({
