@@ -59,7 +59,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_port_wr.v" -match "*'line_count'*"
 
 // Park list and bank pipeline status, checked by the metadata cache checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'park_slot_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'park_occupied'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'park_waiting'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_hit_ways'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_fill_in_s2'*"
