@@ -407,6 +407,7 @@ module hic_core #(
   wire hc_demote_ready;
   wire [`HIC_PAGE_W-1:0] hc_demote_page;
   wire hc_promote_valid;
+  wire hc_promote_ready;
   wire [`HIC_PAGE_W-1:0] hc_promote_page;
 
   // range commands of the cache
@@ -451,6 +452,17 @@ module hic_core #(
   wire [`HIC_TAG_W-1:0] fr_tag;
   wire [`HIC_DATA_W-1:0] fr_data;
   wire [1:0] fr_resp;
+
+  // demand far lines and their write completions
+  wire fh_valid;
+  wire fh_ready;
+  wire fh_write;
+  wire [`HIC_LINE_W-1:0] fh_addr;
+  wire [`HIC_LINE_W-1:0] fh_line;
+  wire [`HIC_TAG_W-1:0] fh_tag;
+  wire fb_valid;
+  wire fb_ready;
+  wire [`HIC_TAG_W-1:0] fb_tag;
 
   // copy lines and grace periods
   wire lc_valid;
@@ -709,6 +721,9 @@ module hic_core #(
   // ==========================================================================
   // Host ports
   // ==========================================================================
+
+  // The host ports take no far write completion yet, so far writes stall.
+  assign fb_ready = 1'b0;
 
   hic_port #(
       .ERR_DROP_W(DropW)
@@ -999,11 +1014,20 @@ module hic_core #(
       .rr_slot          (rr_slot),
       .br_valid         (br_valid),
       .br_slot          (br_slot),
+      .fb_valid         (fb_valid),
+      .fb_ready         (fb_ready),
+      .fb_tag           (fb_tag),
       .dq_valid         (dq_valid),
       .dq_write         (dq_write),
       .dq_addr          (dq_addr),
       .dq_tag           (dq_tag),
       .dq_ready         (dq_ready),
+      .fh_valid         (fh_valid),
+      .fh_ready         (fh_ready),
+      .fh_write         (fh_write),
+      .fh_addr          (fh_addr),
+      .fh_line          (fh_line),
+      .fh_tag           (fh_tag),
       .pc_valid         (pc_valid),
       .pc_tag           (pc_tag),
       .pc_resp          (pc_resp),
@@ -1512,6 +1536,9 @@ module hic_core #(
       .hc_demote_valid  (hc_demote_valid && MigEnable),
       .hc_demote_ready  (hc_demote_ready),
       .hc_demote_page   (hc_demote_page),
+      .hc_promote_valid (hc_promote_valid && MigEnable),
+      .hc_promote_ready (hc_promote_ready),
+      .hc_promote_page  (hc_promote_page),
       .pol_demote_budget(pol_demote_budget),
       .pol_frame_low_wm (pol_frame_low_wm),
       .pol_frame_high_wm(pol_frame_high_wm),
@@ -1682,7 +1709,7 @@ module hic_core #(
       .hc_demote_ready (hc_demote_ready && MigEnable),
       .hc_demote_page  (hc_demote_page),
       .hc_promote_valid(hc_promote_valid),
-      .hc_promote_ready(1'b0),
+      .hc_promote_ready(hc_promote_ready && MigEnable),
       .hc_promote_page (hc_promote_page),
       .pol_promote_th  (pol_promote_th),
       .pol_demote_th   (pol_demote_th),
@@ -1711,19 +1738,17 @@ module hic_core #(
       wire [`HIC_WSLOT_W-1:0] far_wd_slot;
       wire [1:0] far_wd_busy;
 
-      // Demand far accesses are not dispatched by the lock table yet, so the
-      // demand request lane is idle and only migrations use the port.
       hic_far #(
           .ERR_DROP_W(DropW)
       ) u_far (
           .clk          (clk),
           .rst_n        (rst_n),
-          .fh_valid     (1'b0),
-          .fh_ready     (),
-          .fh_write     (1'b0),
-          .fh_addr      ({`HIC_LINE_W{1'b0}}),
-          .fh_line      ({`HIC_LINE_W{1'b0}}),
-          .fh_tag       ({`HIC_TAG_W{1'b0}}),
+          .fh_valid     (fh_valid),
+          .fh_ready     (fh_ready),
+          .fh_write     (fh_write),
+          .fh_addr      (fh_addr),
+          .fh_line      (fh_line),
+          .fh_tag       (fh_tag),
           .fw_req       (far_wd_req),
           .fw_port      (far_wd_port),
           .fw_slot      (far_wd_slot),
@@ -1735,9 +1760,9 @@ module hic_core #(
           .fr_tag       (far_fr_tag),
           .fr_data      (far_fr_data),
           .fr_resp      (far_fr_resp),
-          .fb_valid     (),
-          .fb_ready     (1'b1),
-          .fb_tag       (),
+          .fb_valid     (fb_valid),
+          .fb_ready     (fb_ready),
+          .fb_tag       (fb_tag),
           .fb_resp      (),
           .fq_valid     (fq_valid),
           .fq_ready     (fq_ready),
@@ -1830,6 +1855,9 @@ module hic_core #(
       );
     end else begin : g_near
       // forwarded lines come from the migration engine alone
+      assign fh_ready = 1'b0;
+      assign fb_valid = 1'b0;
+      assign fb_tag = {`HIC_TAG_W{1'b0}};
       assign fr_valid = mig_fr_valid;
       assign mig_fr_ready = fr_ready;
       assign fr_tag = mig_fr_tag;

@@ -104,6 +104,9 @@ module hic_lock #(
     input wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
     input wire [               1:0] br_valid,
     input wire [2*`HIC_WSLOT_W-1:0] br_slot,
+    input wire                      fb_valid,
+    input wire                      fb_ready,
+    input wire [    `HIC_TAG_W-1:0] fb_tag,
 
     // demand queue to hic_arb
     output wire [            `HIC_MC_BANKS-1:0] dq_valid,
@@ -111,6 +114,14 @@ module hic_lock #(
     output wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
     output wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] dq_tag,
     input  wire [            `HIC_MC_BANKS-1:0] dq_ready,
+
+    // demand far lines to hic_far
+    output wire                   fh_valid,
+    input  wire                   fh_ready,
+    output wire                   fh_write,
+    output wire [`HIC_LINE_W-1:0] fh_addr,
+    output wire [`HIC_LINE_W-1:0] fh_line,
+    output wire [ `HIC_TAG_W-1:0] fh_tag,
 
     // completions to hic_port
     output wire [           `HIC_MC_BANKS-1:0] pc_valid,
@@ -153,6 +164,7 @@ module hic_lock #(
   localparam integer WriteTags = 2 * `HIC_WR_SLOTS;
   localparam integer WTagW = `HIC_WSLOT_W + 1;
   localparam integer Ranges = 4;
+  localparam integer FarAddrW = Lanes * `HIC_LINE_W;
 
   // ----------------------------------------------------------------------------
   // Tag index over the 192 host line slots
@@ -209,6 +221,12 @@ module hic_lock #(
   wire [           Lanes-1:0] count_valid;
   wire [           Lanes-1:0] job_push;
   wire [           Lanes-1:0] job_room;
+  wire [           Lanes-1:0] far_push;
+  wire [        FarAddrW-1:0] far_addr;
+  wire [           Lanes-1:0] far_room;
+  wire [           Lanes-1:0] far_write;
+  wire [                 1:0] done_valid;
+  wire [  2*`HIC_WSLOT_W-1:0] done_slot;
 
   wire [           Lanes-1:0] start_request;
   wire [           Lanes-1:0] start_grant;
@@ -329,6 +347,7 @@ module hic_lock #(
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_split
       assign view_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
       assign dp_pages[lane*PageW+:PageW]   = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
+      assign far_write[lane]               = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
     end
   endgenerate
 
@@ -406,6 +425,7 @@ module hic_lock #(
           .cfg_mgd_base    (cfg_mgd_base),
           .dq_ready        (dq_ready[lane]),
           .job_room        (job_room[lane]),
+          .far_room        (far_room[lane]),
           .dq_valid        (dq_valid[lane]),
           .dq_write        (dq_write[lane]),
           .dq_addr         (dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
@@ -423,6 +443,8 @@ module hic_lock #(
           .mres_entry      (mres_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
           .dw_valid        (dw_valid[lane]),
           .dw_entry        (dw_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .far_push        (far_push[lane]),
+          .far_addr        (far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
           .frame_wanted    (frame_wanted[lane]),
           .redirect_write  (redirect_write[lane]),
           .redirect_ctx    (redirect_ctx[lane*CtxW+:CtxW]),
@@ -623,8 +645,8 @@ module hic_lock #(
       .ld_ctx      (ld_ctx),
       .ld_line     (ld_line),
       .ld_ok       (ld_ok),
-      .br_valid    (br_valid),
-      .br_slot     (br_slot),
+      .br_valid    (done_valid),
+      .br_slot     (done_slot),
       .busy        (busy),
       .released    (released)
   );
@@ -710,6 +732,84 @@ module hic_lock #(
   );
 
   // ----------------------------------------------------------------------------
+  // Demand far lines
+  // ----------------------------------------------------------------------------
+  generate
+    if (FAR_EN != 0) begin : g_far
+      hic_far_dq #(
+          .LANES(Lanes),
+          .DEPTH(8)
+      ) u_far_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (far_push),
+          .push_write(far_write),
+          .push_addr (far_addr),
+          .push_line (dp_line),
+          .push_tag  (dp_tag),
+          .room      (far_room),
+          .fh_valid  (fh_valid),
+          .fh_ready  (fh_ready),
+          .fh_write  (fh_write),
+          .fh_addr   (fh_addr),
+          .fh_line   (fh_line),
+          .fh_tag    (fh_tag)
+      );
+    end else begin : g_near
+      assign far_room = {Lanes{1'b1}};
+      assign fh_valid = 1'b0;
+      assign fh_write = 1'b0;
+      assign fh_addr  = {`HIC_LINE_W{1'b0}};
+      assign fh_line  = {`HIC_LINE_W{1'b0}};
+      assign fh_tag   = {`HIC_TAG_W{1'b0}};
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Write completions, downstream and far
+  // ----------------------------------------------------------------------------
+  // A far write completion waits in a per-port mask for a cycle without a
+  // downstream write response on its port, because the counts take one
+  // completion per port and cycle.
+  wire fb_done = fb_valid && fb_ready && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10);
+
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_done
+      reg  [`HIC_WR_SLOTS-1:0] far_done_reg;
+      wire [`HIC_WR_SLOTS-1:0] far_done_set;
+      wire                     far_found;
+      wire [ `HIC_WSLOT_W-1:0] far_slot;
+      wire                     far_take = far_found && !br_valid[port];
+
+      assign far_done_set = {{(`HIC_WR_SLOTS - 1) {1'b0}}, fb_done &&
+          (fb_tag[`HIC_TAG_PORT] == port)} << fb_tag[`HIC_WSLOT_W-1:0];
+
+      hic_prio_enc #(
+          .N(`HIC_WR_SLOTS),
+          .W(`HIC_WSLOT_W)
+      ) u_far_pick (
+          .in   (far_done_reg),
+          .found(far_found),
+          .index(far_slot)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          far_done_reg <= {`HIC_WR_SLOTS{1'b0}};
+        end else begin
+          far_done_reg <= (far_done_reg &
+              ~({{(`HIC_WR_SLOTS - 1) {1'b0}}, far_take} << far_slot)) | far_done_set;
+        end
+      end
+
+      assign done_valid[port] = br_valid[port] || far_found;
+      assign done_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] = br_valid[port] ?
+          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : far_slot;
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Grace periods
   // ----------------------------------------------------------------------------
   hic_lock_grace #(
@@ -725,8 +825,8 @@ module hic_lock #(
       .count_index(disp_index),
       .rr_valid   (rr_valid),
       .rr_slot    (rr_slot),
-      .br_valid   (br_valid),
-      .br_slot    (br_slot),
+      .br_valid   (done_valid),
+      .br_slot    (done_slot),
       .fr_valid   (fr_valid),
       .fr_ready   (fr_ready),
       .fr_index   (tag_index(fr_tag)),

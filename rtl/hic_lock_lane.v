@@ -80,6 +80,7 @@ module hic_lock_lane #(
     input wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
     input wire                   dq_ready,
     input wire                   job_room,
+    input wire                   far_room,
 
     // registered outputs
     output wire                      dq_valid,
@@ -99,6 +100,10 @@ module hic_lock_lane #(
     output wire [`HIC_PAYLOAD_W-1:0] mres_entry,
     output wire                      dw_valid,
     output wire [`HIC_PAYLOAD_W-1:0] dw_entry,
+
+    // demand line of a far page, queued for hic_far
+    output wire                   far_push,
+    output wire [`HIC_LINE_W-1:0] far_addr,
 
     // host line asking for a frame, and host write sent to a destination frame
     output wire                  frame_wanted,
@@ -136,6 +141,13 @@ module hic_lock_lane #(
   localparam [OutcomeW-1:0] OutHold = 4'd9;
   localparam [OutcomeW-1:0] OutStart = 4'd10;
   localparam [OutcomeW-1:0] OutJob = 4'd11;
+  localparam [OutcomeW-1:0] OutFar = 4'd12;
+
+  // Far pages are served only once migrations run, until then they answer
+  // the interim rule as compressed pages do.
+  localparam integer FarServe = ((FAR_EN != 0) && (MIG_EN != 0)) ? 1 : 0;
+  localparam [OutcomeW-1:0] FarOutcome = (FarServe != 0) ? OutFar :
+      ((FAR_EN != 0) || (MIG_EN == 0)) ? OutNotImpl : OutPageError;
 
   // line states
   localparam [StateW-1:0] LineIdle = 2'd0;
@@ -191,9 +203,17 @@ module hic_lock_lane #(
         `HIC_ST_NEAR: served = OutDemand;
         `HIC_ST_ZERO: served = is_write ? OutNotImpl : OutZero;
         `HIC_ST_COMP: served = OutNotImpl;
-        `HIC_ST_FAR:  served = OutNotImpl;
+        `HIC_ST_FAR:  served = (FarServe != 0) ? OutFar : OutNotImpl;
         default:      served = OutPageError;
       endcase
+    end
+  endfunction
+
+  // a request served at the source of a copy
+  function automatic source_access;
+    input [OutcomeW-1:0] served_outcome;
+    begin
+      source_access = (served_outcome == OutDemand) || (served_outcome == OutFar);
     end
   endfunction
 
@@ -295,8 +315,8 @@ module hic_lock_lane #(
             wait_reason = WaitEntry;
           end else begin
             decided     = served(state, write);
-            line_dirty  = write && (served(state, write) == OutDemand);
-            count_write = write && (served(state, write) == OutDemand);
+            line_dirty  = write && source_access(served(state, write));
+            count_write = write && source_access(served(state, write));
           end
         end else begin
           decided     = OutHold;
@@ -342,7 +362,7 @@ module hic_lock_lane #(
             end
           end
           `HIC_ST_FAR: begin
-            decided = ((FAR_EN != 0) || (MIG_EN == 0)) ? OutNotImpl : OutPageError;
+            decided = FarOutcome;
             sample  = (FAR_EN != 0);
           end
           default: decided = OutPageError;
@@ -448,7 +468,13 @@ module hic_lock_lane #(
   assign disp_keep = (outcome == OutHold) && (hold_reason == WaitAlloc);
   assign job_push = (outcome == OutJob);
   assign count_valid = (outcome == OutDemand) || (outcome == OutRedirect) ||
-      (outcome == OutStart) || (outcome == OutJob);
+      (outcome == OutStart) || (outcome == OutJob) || (outcome == OutFar);
+
+  // ----------------------------------------------------------------------------
+  // Far demand line
+  // ----------------------------------------------------------------------------
+  assign far_push = (outcome == OutFar);
+  assign far_addr = {entry[`HIC_E_SLOT0], page_line};
 
   // ----------------------------------------------------------------------------
   // Heat update
@@ -557,7 +583,7 @@ module hic_lock_lane #(
   assign dw_entry    = dw_entry_reg;
 
   // Zero and error completions need no room downstream.
-  assign dp_ready    = dq_ready && job_room;
+  assign dp_ready    = dq_ready && job_room && far_room;
 
   // ----------------------------------------------------------------------------
   // Error record and events

@@ -206,6 +206,11 @@ module hic_mig #(
     output wire                   hc_demote_ready,
     input  wire [`HIC_PAGE_W-1:0] hc_demote_page,
 
+    // far promote candidates (variant F)
+    input  wire                   hc_promote_valid,
+    output wire                   hc_promote_ready,
+    input  wire [`HIC_PAGE_W-1:0] hc_promote_page,
+
     // policy, epochs and geometry
     input wire [           15:0] pol_demote_budget,
     input wire [ `HIC_IDX_W-1:0] pol_frame_low_wm,
@@ -265,6 +270,12 @@ module hic_mig #(
   wire                     cmd_gp_req;
   wire                     cmd_idle;
   wire                     ctx_gp_req;
+  wire                     ctx_ms_valid;
+  wire                     ctx_ms_ready;
+  wire [    `HIC_MK_W-1:0] ctx_ms_kind;
+  wire [  `HIC_PAGE_W-1:0] ctx_ms_page;
+  wire                     walk_md_valid;
+  wire                     walk_md_end;
 
   hic_mig_cmd #(
       .FAR_EN(FAR_EN)
@@ -305,10 +316,10 @@ module hic_mig #(
       .ms_ready        (ms_ready),
       .ms_kind         (ms_kind),
       .ms_page         (ms_page),
-      .md_valid        (md_valid),
+      .md_valid        (walk_md_valid),
       .md_page         (md_page),
       .md_status       (md_status),
-      .md_end          (md_end),
+      .md_end          (walk_md_end),
       .md_requeue      (md_requeue),
       .md_kind         (md_kind),
       .ctx_busy        (ctx_busy),
@@ -340,6 +351,71 @@ module hic_mig #(
       .wmr_data        (wmr_data),
       .wmr_resp        (wmr_resp)
   );
+
+  // ----------------------------------------------------------------------------
+  // Far promotes
+  // ----------------------------------------------------------------------------
+  // A hot far page is moved as a walker move of the context block, so it
+  // takes a lock only while the lock reserve is kept, counts against the
+  // walker's hold limit and allocates its frame above the reserve. Its move
+  // events are kept from the walker, except a frame compact it must run
+  // because the frame lies below the frame bound.
+  localparam integer FarMoves = 2;
+
+  reg  [            FarMoves-1:0] far_busy_reg;
+  reg  [FarMoves*`HIC_PAGE_W-1:0] far_page_reg;
+  wire [            FarMoves-1:0] far_free = ~far_busy_reg;
+  wire [            FarMoves-1:0] far_slot = far_free & ~(far_free << 1);
+  reg  [            FarMoves-1:0] far_event;
+  reg  [            FarMoves-1:0] far_match;
+
+  always @(*) begin : b_far_event
+    integer index;
+    for (index = 0; index < FarMoves; index = index + 1) begin
+      far_event[index] = md_valid && md_end && far_busy_reg[index] &&
+          (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == md_page);
+      far_match[index] = far_busy_reg[index] &&
+          (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == hc_promote_page);
+    end
+  end
+
+  wire far_own = |far_event;
+
+  // A candidate whose page is being promoted already is dropped, so the
+  // move events name one move per page.
+  wire far_in_init = ini_valid && (hc_promote_page >= ini_first) &&
+      ({1'b0, hc_promote_page} < {1'b0, ini_first} + {1'b0, ini_count});
+  wire far_drop = (FAR_EN == 0) || !pol_en[3] || (far_state != `HIC_FAR_ONLINE) || far_in_init ||
+      (|far_match);
+  wire far_open = (al_frames > pol_frame_low_wm) && (|far_free) && !ms_valid;
+
+  assign ctx_ms_valid     = ms_valid || (hc_promote_valid && !far_drop && far_open);
+  assign ctx_ms_kind      = ms_valid ? ms_kind : `HIC_MK_PROMOTE_FAR;
+  assign ctx_ms_page      = ms_valid ? ms_page : hc_promote_page;
+  assign ms_ready         = ctx_ms_ready;
+  assign hc_promote_ready = far_drop || (far_open && ctx_ms_ready);
+
+  wire far_start = hc_promote_valid && !far_drop && far_open && ctx_ms_ready;
+
+  always @(posedge clk) begin : b_far_moves
+    integer index;
+    if (!rst_n) begin
+      far_busy_reg <= {FarMoves{1'b0}};
+      far_page_reg <= {(FarMoves * `HIC_PAGE_W) {1'b0}};
+    end else begin
+      for (index = 0; index < FarMoves; index = index + 1) begin
+        if (far_start && far_slot[index]) begin
+          far_busy_reg[index] <= 1'b1;
+          far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] <= hc_promote_page;
+        end else if (far_event[index]) begin
+          far_busy_reg[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign walk_md_valid = md_valid && (!far_own || (md_requeue && md_kind == `HIC_MK_FRAME_COMPACT));
+  assign walk_md_end = md_end && !far_own;
 
   // ----------------------------------------------------------------------------
   // Contexts
@@ -404,10 +480,10 @@ module hic_mig #(
       .ps_trig          (ps_trig),
       .ps_tag           (ps_tag),
       .ps_line          (ps_line),
-      .ms_valid         (ms_valid),
-      .ms_ready         (ms_ready),
-      .ms_kind          (ms_kind),
-      .ms_page          (ms_page),
+      .ms_valid         (ctx_ms_valid),
+      .ms_ready         (ctx_ms_ready),
+      .ms_kind          (ctx_ms_kind),
+      .ms_page          (ctx_ms_page),
       .md_valid         (md_valid),
       .md_page          (md_page),
       .md_status        (md_status),
