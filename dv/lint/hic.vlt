@@ -17,6 +17,19 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'m_far_*"
 // Variant N builds no far master, so the far region base is not read
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'cfg_far_base'"
 
+// Variant N builds no far master, so nothing reads the lock table's demand far lane
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_write'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_addr'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_line'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_tag'"
+
+// Variant N builds no far line queue, so its inputs in the lock table are not read
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'fh_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_push'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_addr'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_write'"
+
 // ----------------------------------------------------------------------------
 // Host and register ports
 // ----------------------------------------------------------------------------
@@ -37,6 +50,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_arb.v" -match "*'m1_rlast'*"
 // Lane queue full flags, kept from overflow by the dq_ready admission rule
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'rd_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wr_full'*"
+
+// Far line queue full flags, kept from overflow by the room admission rule of the lock lanes
+lint_off -rule UNUSEDSIGNAL -file "*/hic_far_dq.v" -match "*'full'*"
 
 // Metadata queue occupancy, checked against its bound by the arbiter checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'meta_rd_count'*"
@@ -104,18 +120,8 @@ lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'walk_mbr_valid'"
 lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'heat_mw_ready'"
 lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'heat_mbr_valid'"
 
-// The lock table does not dispatch demand far accesses yet, so the far master's demand lane is idle
-lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fh_ready'"
-lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_valid'"
-lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_tag'"
-lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'fb_resp'"
-
 // The far master's idle flag is not yet part of the core idle status
 lint_off -rule PINCONNECTEMPTY -file "*/hic_core.v" -match "*'far_idle'"
-
-// Promotes are held off (hc_promote_ready is tied low), so no unit takes a promote candidate
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'hc_promote_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'hc_promote_page'"
 
 // Variant N builds no far master, so nothing reads the migration engine's far line port
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_valid'"
