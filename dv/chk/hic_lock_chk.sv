@@ -70,6 +70,8 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS-1:0] count_valid,
     input wire [`HIC_LK_ENTRIES-1:0] released,
     input wire [`HIC_MC_BANKS-1:0] job_push,
+    input wire [`HIC_MC_BANKS-1:0] far_push,
+    input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] far_addr,
     input wire [`HIC_MC_BANKS-1:0] start_lane,
     input wire [`HIC_MC_BANKS-1:0] act_install,
     input wire [`HIC_LK_ENTRIES-1:0] busy,
@@ -123,9 +125,12 @@ module hic_lock_chk #(
   logic [Lanes-1:0] entry_usable;
   logic [Lanes-1:0] meta_error;
   logic [Lanes*`HIC_LINE_W-1:0] near_addr;
+  logic [Lanes-1:0] far_page;
+  logic [Lanes*`HIC_LINE_W-1:0] far_line;
   logic [Lanes-1:0] was_host;
   logic [Lanes-1:0] was_hold;
   logic [Lanes-1:0] was_job;
+  logic [Lanes-1:0] was_far;
   logic [Lanes-1:0] was_start_read;
   logic [Lanes-1:0] was_near;
   logic [Lanes-1:0] was_zero;
@@ -166,6 +171,10 @@ module hic_lock_chk #(
       near_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] = {
         entry[`HIC_E_SLOT0] + cfg_mgd_base, dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W]
       };
+      far_page[lane] = ok && state == `HIC_ST_FAR;
+      far_line[lane*`HIC_LINE_W+:`HIC_LINE_W] = {
+        entry[`HIC_E_SLOT0], dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W]
+      };
     end
   end
 
@@ -173,6 +182,7 @@ module hic_lock_chk #(
     was_host <= host;
     was_hold <= hold_valid;
     was_job <= job_push;
+    was_far <= far_push;
     was_start_read <= start_lane & ~{dp_tag[3*`HIC_TAG_W+`HIC_TAG_WRITE],
                                      dp_tag[2*`HIC_TAG_W+`HIC_TAG_WRITE],
                                      dp_tag[1*`HIC_TAG_W+`HIC_TAG_WRITE],
@@ -223,10 +233,11 @@ module hic_lock_chk #(
     one_outcome :
     assert property (running |->
         (dq_valid[lane] || pc_valid[lane] || was_hold[lane] || was_job[lane] ||
-         was_start_read[lane]) == was_host[lane]);
+         was_far[lane] || was_start_read[lane]) == was_host[lane]);
     outcome_exclusive :
     assert property ($countones(
-        {dq_valid[lane], pc_valid[lane], was_hold[lane], was_job[lane], was_start_read[lane]}
+        {dq_valid[lane], pc_valid[lane], was_hold[lane], was_job[lane], was_far[lane],
+         was_start_read[lane]}
     ) <= 1);
     ready_needs_queue :
     assert property (dp_ready[lane] |-> dq_ready[lane]);
@@ -268,7 +279,17 @@ module hic_lock_chk #(
     assert property (hold_valid[lane] |-> !count_valid[lane]);
     counted_sent :
     assert property (running && was_count[lane] |->
-        dq_valid[lane] || was_job[lane] || was_start_read[lane]);
+        dq_valid[lane] || was_job[lane] || was_far[lane] || was_start_read[lane]);
+    far_counted :
+    assert property (far_push[lane] |-> count_valid[lane]);
+
+    // A far line goes to the far frame of slot 0, and only from a host
+    // lookup of a far page.
+    far_from_far_page :
+    assert property (far_push[lane] |-> far_page[lane]);
+    far_line_addr :
+    assert property (far_push[lane] |->
+        far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W] == far_line[lane*`HIC_LINE_W+:`HIC_LINE_W]);
     demand_counted :
     assert property (running && dq_valid[lane] |-> was_count[lane]);
     entry_write_source :
@@ -742,6 +763,8 @@ bind hic_lock hic_lock_chk #(
     .count_valid (count_valid),
     .released    (released),
     .job_push    (job_push),
+    .far_push    (far_push),
+    .far_addr    (far_addr),
     .start_lane  (start_lane),
     .act_install (act_install),
     .busy        (busy),
