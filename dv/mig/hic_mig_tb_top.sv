@@ -105,6 +105,8 @@ module hic_mig_tb_top;
   logic [5:0] wm_src;
   logic hc_demote_valid = 0, hc_demote_ready;
   logic [27:0] hc_demote_page = 0;
+  logic hc_promote_valid = 0, hc_promote_ready;
+  logic [27:0] hc_promote_page = 0;
   logic fq_valid, fq_write, fqr_ready;
   logic [33:0] fq_addr;
   logic [5:0] fq_slot;
@@ -293,6 +295,9 @@ module hic_mig_tb_top;
       .hc_demote_valid(hc_demote_valid),
       .hc_demote_ready(hc_demote_ready),
       .hc_demote_page(hc_demote_page),
+      .hc_promote_valid(hc_promote_valid),
+      .hc_promote_ready(hc_promote_ready),
+      .hc_promote_page(hc_promote_page),
       .pol_demote_budget(16'd100),
       .pol_frame_low_wm(28'd4),
       .pol_frame_high_wm(28'd8),
