@@ -195,6 +195,7 @@ module hic_cfg #(
   wire [GeomW-1:0] geometry_data = s_apb_pwdata[GeomW-1:0] & geometry_mask;
 
   reg far_online_reg;
+  reg far_opening_reg;
 
   wire enable_write = write_commit && sel_ctrl && s_apb_pstrb[0];
 
@@ -220,6 +221,20 @@ module hic_cfg #(
           (far_frames_reg != {GeomW{1'b0}});
     end
   end
+
+  // STATUS shows the tier online from the enable, while the far-frame pool
+  // opens a few cycles later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_opening_reg <= 1'b0;
+    end else if (far_online_reg) begin
+      far_opening_reg <= 1'b1;
+    end else if (st_far == `HIC_FAR_ONLINE) begin
+      far_opening_reg <= 1'b0;
+    end
+  end
+
+  wire [1:0] status_far = (far_online_reg || far_opening_reg) ? `HIC_FAR_ONLINE : st_far;
 
   // A geometry write after the lock never reaches here, because setup answers
   // it with PSLVERR and write_commit stays low.
@@ -643,7 +658,7 @@ module hic_cfg #(
       `HIC_REG_VERSION: read_data = {15'd0, (FAR_EN != 0), `HIC_VERSION_MAJOR, `HIC_VERSION_MINOR};
       `HIC_REG_CTRL: read_data = {31'd0, enable_reg};
       `HIC_REG_STATUS:
-      read_data = {25'd0, st_gap, st_far, st_busy, block_idle, geometry_lock_reg, enable_reg};
+      read_data = {25'd0, st_gap, status_far, st_busy, block_idle, geometry_lock_reg, enable_reg};
       `HIC_REG_HOST_PAGES: read_data = {4'd0, host_pages_reg};
       `HIC_REG_TT_BASE: read_data = {4'd0, tt_base_reg};
       `HIC_REG_CBMP_BASE: read_data = {4'd0, cbmp_base_reg};
