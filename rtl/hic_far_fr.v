@@ -31,8 +31,15 @@ module hic_far_fr (
 );
 
   // alternate when both wait
-  reg  prefer_far_reg;
-  wire pick_far = far_fr_valid && (!mig_fr_valid || prefer_far_reg);
+  reg prefer_far_reg;
+  reg held_reg;
+  reg held_far_reg;
+
+  // A refused line stays on the lane until it is taken, even when the other
+  // source would win the next turn, because hic_port needs a stable offer.
+  wire held_valid = held_far_reg ? far_fr_valid : mig_fr_valid;
+  wire pick_far = (held_reg && held_valid) ? held_far_reg :
+      (far_fr_valid && (!mig_fr_valid || prefer_far_reg));
 
   assign fr_valid     = mig_fr_valid || far_fr_valid;
   assign fr_tag       = pick_far ? far_fr_tag : mig_fr_tag;
@@ -46,6 +53,16 @@ module hic_far_fr (
       prefer_far_reg <= 1'b0;
     end else if (fr_valid && fr_ready) begin
       prefer_far_reg <= !pick_far;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg     <= 1'b0;
+      held_far_reg <= 1'b0;
+    end else begin
+      held_reg     <= fr_valid && !fr_ready;
+      held_far_reg <= pick_far;
     end
   end
 
