@@ -335,3 +335,51 @@ bind hic_far hic_far_chk #(
     .m_far_rvalid (m_far_rvalid),
     .m_far_rready (m_far_rready)
 );
+
+// ----------------------------------------------------------------------------
+// Forwarded-line merge
+// ----------------------------------------------------------------------------
+module hic_far_fr_chk (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   mig_fr_valid,
+    input wire                   mig_fr_ready,
+    input wire                   far_fr_valid,
+    input wire                   far_fr_ready,
+    input wire                   fr_valid,
+    input wire                   fr_ready,
+    input wire [ `HIC_TAG_W-1:0] fr_tag,
+    input wire [`HIC_DATA_W-1:0] fr_data,
+    input wire [            1:0] fr_resp
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a refused line stays offered, unchanged
+  merged_hold :
+  assert property (fr_valid && !fr_ready |=> fr_valid && $stable({fr_tag, fr_data, fr_resp}));
+
+  // every merged handshake takes exactly one source line
+  one_source :
+  assert property (!(mig_fr_ready && far_fr_ready));
+  source_taken :
+  assert property ((fr_valid && fr_ready) ==
+      ((mig_fr_valid && mig_fr_ready) || (far_fr_valid && far_fr_ready)));
+
+endmodule
+
+bind hic_far_fr hic_far_fr_chk u_hic_far_fr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .mig_fr_valid(mig_fr_valid),
+    .mig_fr_ready(mig_fr_ready),
+    .far_fr_valid(far_fr_valid),
+    .far_fr_ready(far_fr_ready),
+    .fr_valid    (fr_valid),
+    .fr_ready    (fr_ready),
+    .fr_tag      (fr_tag),
+    .fr_data     (fr_data),
+    .fr_resp     (fr_resp)
+);
