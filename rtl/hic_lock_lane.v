@@ -458,8 +458,11 @@ module hic_lock_lane #(
   // ----------------------------------------------------------------------------
   // Output registers
   // ----------------------------------------------------------------------------
-  wire [`HIC_IDX_W-1:0] frame = (outcome == OutRedirect) ? view_dest : entry[`HIC_E_SLOT0];
-  wire [`HIC_PAGE_W-1:0] dram_page = cfg_mgd_base + frame;
+  // Both frame addresses are summed ahead of the outcome, which waits on the
+  // held-request flags looked up by tag, so only a mux follows the decision.
+  wire [`HIC_PAGE_W-1:0] entry_page = cfg_mgd_base + entry[`HIC_E_SLOT0];
+  wire [`HIC_PAGE_W-1:0] dest_page = cfg_mgd_base + view_dest;
+  wire [`HIC_PAGE_W-1:0] dram_page = (outcome == OutRedirect) ? dest_page : entry_page;
   wire demand = (outcome == OutDemand) || (outcome == OutRedirect);
   wire complete = (outcome == OutZero) || (outcome == OutMetaError) ||
       (outcome == OutPageError) || (outcome == OutNotImpl) || (outcome == OutFailed) ||
