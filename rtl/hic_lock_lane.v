@@ -138,6 +138,7 @@ module hic_lock_lane #(
 
   // line states
   localparam [StateW-1:0] LineIdle = 2'd0;
+  localparam [StateW-1:0] LineInFlight = 2'd1;
   localparam [StateW-1:0] LineCopied = 2'd2;
   localparam [StateW-1:0] LineRedirected = 2'd3;
 
@@ -286,12 +287,22 @@ module hic_lock_lane #(
             wait_reason = WaitLine;
           end
         end else if (lock_kind == `HIC_MK_DEMOTE) begin
-          decided   = served(state, write);
+          // The demote reads the frame without line claims, so a write that
+          // aborts it waits for the release to keep off a copy read in flight.
           abort_set = write && (served(state, write) == OutDemand);
+          if (abort_set) begin
+            decided     = OutHold;
+            wait_reason = WaitEntry;
+          end else begin
+            decided = served(state, write);
+          end
         end else if (copy_kind(lock_kind)) begin
           if (write && view_final) begin
             decided     = OutHold;
             wait_reason = WaitEntry;
+          end else if (write && line_state == LineInFlight) begin
+            decided     = OutHold;
+            wait_reason = WaitLine;
           end else begin
             decided     = served(state, write);
             line_dirty  = write && (served(state, write) == OutDemand);

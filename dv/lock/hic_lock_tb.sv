@@ -551,12 +551,13 @@ module hic_lock_tb;
     host(write_tag(0, 8), 43, 2);
     wait_cycles(6);
     expect_demand("demote read at frame", read_tag(0, 30), 901, 2);
-    expect_demand("demote write at frame", write_tag(0, 8), 901, 2);
+    expect_none("demote write held until the release", write_tag(0, 8));
     operation(`HIC_OP_COMMIT, 43, 20, 0, make_entry(`HIC_ST_ZERO, 0));
-    wait_cycles(6);
+    wait_cycles(12);
     expect_status("demote commit after write", `HIC_OS_ABORT);
     if (entry_of(43) != make_entry(`HIC_ST_NEAR, 901))
       fail("demote: aborted commit wrote the entry");
+    expect_demand("demote write at frame after the abort", write_tag(0, 8), 901, 2);
   endtask
 
   // copy migration: a write marks its line dirty and cancels the commit
@@ -608,12 +609,14 @@ module hic_lock_tb;
     expect_status("acquire of a locked page", 3'd6);
     expect_status("acquire of a page that is not a source", `HIC_OS_CHANGED);
 
-    // claim goes, the write lands in flight, then the copy write arrives
+    // claim goes, a write to the line waits for its copy write, then lands
     claim(25, 9);
     host(write_tag(0, 11), 40, 9);
     wait_cycles(6);
-    expect_demand("dirty write at source", write_tag(0, 11), 900, 9);
+    expect_none("write to a line in flight held", write_tag(0, 11));
     written(25, 9);
+    wait_cycles(12);
+    expect_demand("dirty write at source", write_tag(0, 11), 900, 9);
     wait_cycles(20);
     operation(`HIC_OP_COMMIT, 40, 25, 0, make_entry(`HIC_ST_NEAR, 970));
     wait_cycles(6);
