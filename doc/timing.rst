@@ -163,8 +163,13 @@ both changes.
 paths from the ``dp_tag`` input, which select a held request by its tag and
 add the line to its frame in the same cycle to form ``dq_addr``. The input
 carries the 900 ps budget of a chip port, and the path has not been timed
-inside the core. The fix is to register the selected frame and line and add
-them a cycle later. It has not been made.
+inside the core. Registering the selected frame and line and adding them a
+cycle later would cost one cycle on every demand access, and the near read
+has no spare stage in its 6-cycle budget. Each lane therefore now forms both
+frame addresses (entry frame and redirect destination, each plus the managed
+base) in parallel with the dispatch decision, and the outcome only selects
+one of the two sums, at no cycle cost. ``hic_lock`` has not been synthesized
+again since this change, so Section 2 still gives the figures from before it.
 
 6 Hold slack before placement
 =============================
