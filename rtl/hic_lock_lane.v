@@ -144,6 +144,7 @@ module hic_lock_lane #(
 
   // line states
   localparam [StateW-1:0] LineIdle = 2'd0;
+  localparam [StateW-1:0] LineInFlight = 2'd1;
   localparam [StateW-1:0] LineCopied = 2'd2;
   localparam [StateW-1:0] LineRedirected = 2'd3;
 
@@ -300,12 +301,22 @@ module hic_lock_lane #(
             wait_reason = WaitLine;
           end
         end else if (lock_kind == `HIC_MK_DEMOTE) begin
-          decided   = served(state, write);
+          // The demote reads the frame without line claims, so a write that
+          // aborts it waits for the release to keep off a copy read in flight.
           abort_set = write && (served(state, write) == OutDemand);
+          if (abort_set) begin
+            decided     = OutHold;
+            wait_reason = WaitEntry;
+          end else begin
+            decided = served(state, write);
+          end
         end else if (copy_kind(lock_kind)) begin
           if (write && view_final) begin
             decided     = OutHold;
             wait_reason = WaitEntry;
+          end else if (write && line_state == LineInFlight) begin
+            decided     = OutHold;
+            wait_reason = WaitLine;
           end else begin
             decided     = served(state, write);
             line_dirty  = write && source_access(served(state, write));
@@ -478,8 +489,11 @@ module hic_lock_lane #(
   // ----------------------------------------------------------------------------
   // Output registers
   // ----------------------------------------------------------------------------
-  wire [`HIC_IDX_W-1:0] frame = (outcome == OutRedirect) ? view_dest : entry[`HIC_E_SLOT0];
-  wire [`HIC_PAGE_W-1:0] dram_page = cfg_mgd_base + frame;
+  // Both frame addresses are summed ahead of the outcome, which waits on the
+  // held-request flags looked up by tag, so only a mux follows the decision.
+  wire [`HIC_PAGE_W-1:0] entry_page = cfg_mgd_base + entry[`HIC_E_SLOT0];
+  wire [`HIC_PAGE_W-1:0] dest_page = cfg_mgd_base + view_dest;
+  wire [`HIC_PAGE_W-1:0] dram_page = (outcome == OutRedirect) ? dest_page : entry_page;
   wire demand = (outcome == OutDemand) || (outcome == OutRedirect);
   wire complete = (outcome == OutZero) || (outcome == OutMetaError) ||
       (outcome == OutPageError) || (outcome == OutNotImpl) || (outcome == OutFailed) ||
