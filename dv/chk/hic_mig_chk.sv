@@ -21,6 +21,7 @@ module hic_mig_chk (
 
     input wire                  ps_valid,
     input wire [`HIC_CTX_W-1:0] ps_ctx,
+    input wire [`HIC_IDX_W-1:0] ps_frame,
 
     input wire                   gr_valid,
     input wire                   gr_ready,
@@ -313,8 +314,16 @@ module hic_mig_chk (
       if (aq_valid && aq_ready) begin
         pool_q.push_back(aq_pool);
       end
+
+      // A demand promote takes its frame from the lock table's frame port,
+      // which bypasses aq and ar, so the frame it names leaves the freed set.
+      if (ps_valid) begin
+        freed.delete({`HIC_POOL_FRAME, ps_frame});
+      end
       if (af_valid && af_ready) begin
-        free_once : assert (!freed.exists({af_pool, af_index}));
+        free_once :
+        assert (!freed.exists({af_pool, af_index}))
+        else $error("pool %0d index %0d freed twice", af_pool, af_index);
         freed[{af_pool, af_index}] = 1'b1;
       end
     end
@@ -340,6 +349,7 @@ bind hic_mig hic_mig_chk u_hic_mig_chk (
     .mres_status    (mres_status),
     .ps_valid       (ps_valid),
     .ps_ctx         (ps_ctx),
+    .ps_frame       (ps_frame),
     .gr_valid       (gr_valid),
     .gr_ready       (gr_ready),
     .gr_addr        (gr_addr),
