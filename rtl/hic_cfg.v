@@ -229,7 +229,7 @@ module hic_cfg #(
       far_opening_reg <= 1'b0;
     end else if (far_online_reg) begin
       far_opening_reg <= 1'b1;
-    end else if (st_far == `HIC_FAR_ONLINE) begin
+    end else if (st_far != `HIC_FAR_OFFLINE) begin
       far_opening_reg <= 1'b0;
     end
   end
