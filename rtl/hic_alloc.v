@@ -268,6 +268,9 @@ module hic_alloc #(
   wire [         PoolW-1:0] done_pool;
   wire [      LineNumW-1:0] done_line;
   wire                      done_more;
+  wire                      count_valid;
+  wire [         PoolW-1:0] count_pool;
+  wire [           BitsW:0] count_free;
   wire                      cl_valid;
   wire                      cl_ready;
   reg                       clear_frame_reg;
@@ -306,6 +309,9 @@ module hic_alloc #(
       .done_pool    (done_pool),
       .done_line    (done_line),
       .done_more    (done_more),
+      .count_valid  (count_valid),
+      .count_pool   (count_pool),
+      .count_free   (count_free),
       .cl_valid     (cl_valid),
       .cl_ready     (cl_ready),
       .cl_frame     (clear_frame_reg),
@@ -340,15 +346,24 @@ module hic_alloc #(
   reg flush_mode_reg;
   reg discard_mode_reg;
 
+  // frame count scan
+  reg enable_reg;
+  reg count_known_reg;
+  reg scan_active_reg;
+  reg scan_more_reg;
+  reg [LineNumW-1:0] scan_line_reg;
+  wire scan_wanted = enable_reg && !count_known_reg && !scan_active_reg;
+  wire count_hold = scan_wanted || scan_active_reg;
+
   wire op_idle = (op_state_reg == OpIdle);
   wire             op_clear = (op_state_reg == OpClearSweep) || (op_state_reg == OpClearWrite) ||
       (op_state_reg == OpClearSettle);
   wire op_flush = flush_mode_reg;
-  wire al_start = rst_n && op_idle && (al_op == AlFlush || al_op == AlClear);
+  wire al_start = rst_n && op_idle && !count_hold && (al_op == AlFlush || al_op == AlClear);
   wire bound_move = ab_valid && ab_ready;
 
-  assign ab_ready = rst_n && op_idle && (al_op == 2'd0);
-  assign al_busy  = !op_idle;
+  assign ab_ready = rst_n && op_idle && !count_hold && (al_op == 2'd0);
+  assign al_busy  = !op_idle || count_hold;
 
   // ----------------------------------------------------------------------------
   // Free queue
@@ -425,7 +440,7 @@ module hic_alloc #(
   );
 
   // An INIT clear drops queued frees, because every bit is about to be cleared.
-  assign fq_valid = !fq_empty && !discard_mode_reg;
+  assign fq_valid = !fq_empty && !discard_mode_reg && !scan_active_reg;
   assign fq_pop   = (fq_valid && fq_ready) || (discard_mode_reg && !fq_empty);
 
   // ----------------------------------------------------------------------------
@@ -445,9 +460,10 @@ module hic_alloc #(
       2'd0;
   wire req_known = (req_pool_reg == PoolChunk) || (req_pool_reg == PoolFrame) ||
       (req_pool_reg == PoolFar && FAR_EN != 0);
-  wire reserve_refuse = (req_pool_reg == PoolFrame) && req_walker_reg && (al_frames <= al_reserve);
+  wire walker_frame = (req_pool_reg == PoolFrame) && req_walker_reg;
+  wire reserve_refuse = walker_frame && !count_hold && (al_frames <= al_reserve);
   wire req_give = req_known && !reserve_refuse && head_ok[req_slot] &&
-      !sweep_pending_reg[req_slot] && !(req_slot == 2'd1 && fd_pop);
+      !sweep_pending_reg[req_slot] && !(req_slot == 2'd1 && fd_pop) && !(walker_frame && count_hold);
   wire req_empty = req_known && cache_empty[req_slot] && exhausted[req_slot] &&
       !refill_busy[req_slot] && !rf_ready[req_slot] && !sweep_pending_reg[req_slot];
   wire req_answer = req_valid_reg && (!req_known || reserve_refuse || req_give || req_empty);
@@ -605,7 +621,6 @@ module hic_alloc #(
   // the bitmaps until then and the first demand promote needs a frame at
   // hand.
   reg  armed_reg;
-  reg  enable_reg;
   wire refill_allowed = rst_n && !op_clear && !op_flush && (armed_reg || req_valid_reg);
   wire enable_rise = cfg_enable && !enable_reg;
 
@@ -625,14 +640,22 @@ module hic_alloc #(
 
   generate
     for (pool_index = 0; pool_index < Pools; pool_index = pool_index + 1) begin : g_refill
-      assign rf_valid[pool_index] = refill_allowed && !exhausted[pool_index] &&
-          !refill_busy[pool_index] && !sweep_pending_reg[pool_index] &&
-          (cache_count[pool_index] <= RefillLevel[CountW-1:0]);
-      assign rf_limit[pool_index*TakeW+:TakeW] = MAX_TAKE[TakeW-1:0];
+      if (pool_index == Frame) begin : g_frame
+        assign rf_valid[pool_index] = scan_active_reg ? (rst_n && scan_more_reg) :
+            (refill_allowed && !count_hold && !exhausted[pool_index] && !refill_busy[pool_index] &&
+            !sweep_pending_reg[pool_index] && (cache_count[pool_index] <= RefillLevel[CountW-1:0]));
+        assign rf_limit[pool_index*TakeW+:TakeW] = scan_active_reg ? {TakeW{1'b0}} :
+            MAX_TAKE[TakeW-1:0];
+      end else begin : g_other
+        assign rf_valid[pool_index] = refill_allowed && !exhausted[pool_index] &&
+            !refill_busy[pool_index] && !sweep_pending_reg[pool_index] &&
+            (cache_count[pool_index] <= RefillLevel[CountW-1:0]);
+        assign rf_limit[pool_index*TakeW+:TakeW] = MAX_TAKE[TakeW-1:0];
+      end
     end
   endgenerate
 
-  assign rf_line = {hint_far, hint_frame - 1'b1, hint_chunk};
+  assign rf_line = {hint_far, scan_active_reg ? scan_line_reg : hint_frame - 1'b1, hint_chunk};
 
   // line of a queued free in its bitmap
   wire [PoolW-1:0] free_pool = fq_head[IdxW+:PoolW];
@@ -878,7 +901,7 @@ module hic_alloc #(
   // ----------------------------------------------------------------------------
   // Free frame count
   // ----------------------------------------------------------------------------
-  // The count is exact from an INIT clear on. Frames of a shrinking frame pool
+  // The count is exact from an INIT clear or a count scan on. Frames of a shrinking frame pool
   // are dropped from it by the size of the pool, because the bitmap bits they
   // held are not read back.
   wire [IdxW-1:0] frame_pool_size = (frame_hi > frame_lo) ? frame_hi - frame_lo : {IdxW{1'b0}};
@@ -908,11 +931,68 @@ module hic_alloc #(
     end
   end
 
+  // Count scan
+  // When the block is enabled with bitmaps that no INIT clear wrote, every
+  // line of the frame pool is read once by a refill that takes no frame, and
+  // the count is the sum of the free bits in the pool. The scan starts with
+  // no frame refill or bit clear in flight and holds both until it ends, so a
+  // queued free is counted on its queue entry and never also by the scan.
+  // Frames in the free cache have their bits set and are not counted.
+  localparam integer WaitW = $clog2(SLOTS + 1) + 1;
+  reg [WaitW-1:0] scan_wait_reg;
+
+  wire scan_start = scan_wanted && op_idle && !refill_busy[Frame] && fq_empty && !free_busy &&
+      !frame_freed;
+  wire scan_issue = scan_active_reg && rf_ready[Frame];
+  wire scan_counted = scan_active_reg && count_valid && (count_pool == PoolFrame);
+  wire scan_end = scan_active_reg && !scan_more_reg && (scan_wait_reg == 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_known_reg <= 1'b0;
+      scan_active_reg <= 1'b0;
+      scan_more_reg   <= 1'b0;
+      scan_wait_reg   <= {WaitW{1'b0}};
+    end else begin
+      if ((op_state_reg == OpClearSettle && engine_idle) || scan_end) begin
+        count_known_reg <= 1'b1;
+      end
+      if (scan_start) begin
+        scan_active_reg <= 1'b1;
+        scan_more_reg   <= (frame_lo < frame_hi);
+      end else if (scan_end) begin
+        scan_active_reg <= 1'b0;
+      end else if (scan_issue && scan_line_reg == frame_first_line) begin
+        scan_more_reg <= 1'b0;
+      end
+      if (scan_issue && !scan_counted) begin
+        scan_wait_reg <= scan_wait_reg + 1'b1;
+      end else if (scan_counted && !scan_issue) begin
+        scan_wait_reg <= scan_wait_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scan_start) begin
+      scan_line_reg <= frame_top - 1'b1;
+    end else if (scan_issue) begin
+      scan_line_reg <= scan_line_reg - 1'b1;
+    end
+  end
+
+  wire [IdxW-1:0] scan_free = scan_counted ?
+      {{(IdxW - BitsW - 1) {1'b0}}, count_free} : {IdxW{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_free_reg <= {IdxW{1'b0}};
     end else if (op_state_reg == OpClearSettle && engine_idle) begin
       frame_free_reg <= frame_pool_size;
+    end else if (scan_start) begin
+      frame_free_reg <= {IdxW{1'b0}};
+    end else if (scan_active_reg) begin
+      frame_free_reg <= frame_free_step + scan_free;
     end else if (frame_grows) begin
       frame_free_reg <= frame_free_step + (frame_lo - new_frame_lo);
     end else if (frame_shrinks && frame_free_step > new_frame_size) begin

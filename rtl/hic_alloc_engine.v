@@ -42,6 +42,9 @@ module hic_alloc_engine #(
     output wire [                       `HIC_POOL_W-1:0] done_pool,
     output wire [    `HIC_IDX_W+1-$clog2(LINE_BITS)-1:0] done_line,
     output wire                                          done_more,
+    output wire                                          count_valid,
+    output wire [                       `HIC_POOL_W-1:0] count_pool,
+    output wire [                   $clog2(LINE_BITS):0] count_free,
 
     // whole-line clears
     input  wire                                      cl_valid,
@@ -247,11 +250,15 @@ module hic_alloc_engine #(
   // Responses
   // ----------------------------------------------------------------------------
   wire             read_back = mrr_valid && (mrr_src[SrcW-1-:2] == `HIC_MSRC_ALLOC) &&
-      ({{(32 - SrcW + 2) {1'b0}}, mrr_src[SrcW-3:0]} < $unsigned(SLOTS));
+      ({{(32 - SrcW + 2) {1'b0}}, mrr_src[SrcW-3:0]} < $unsigned(
+      SLOTS
+  ));
   wire [SlotW-1:0] read_slot = mrr_src[SlotW-1:0];
   wire read_error = mrr_resp[1];
   wire             write_back = mbr_valid && (mbr_src[SrcW-1-:2] == `HIC_MSRC_ALLOC) &&
-      ({{(32 - SrcW + 2) {1'b0}}, mbr_src[SrcW-3:0]} < $unsigned(SLOTS));
+      ({{(32 - SrcW + 2) {1'b0}}, mbr_src[SrcW-3:0]} < $unsigned(
+      SLOTS
+  ));
   wire [SlotW-1:0] write_slot = mbr_src[SlotW-1:0];
   wire write_error = mbr_resp[1];
 
@@ -593,6 +600,95 @@ module hic_alloc_engine #(
       ext_pushed_reg <= ext_pushed_reg + 1'b1;
     end
   end
+
+  // ----------------------------------------------------------------------------
+  // Free bit count
+  // ----------------------------------------------------------------------------
+  // A refill that may take no index is a count read. The masked free bits of
+  // its line are counted in three register stages (bytes, groups of eight
+  // bytes, the line), sampled in the first cycle after the mask is loaded.
+  localparam integer Bytes = LINE_BITS / 8;
+  localparam integer Groups = (Bytes + 7) / 8;
+
+  reg                 ext_fresh_reg;
+  reg                 byte_valid_reg;
+  reg                 group_valid_reg;
+  reg                 line_valid_reg;
+  reg     [PoolW-1:0] byte_pool_reg;
+  reg     [PoolW-1:0] group_pool_reg;
+  reg     [PoolW-1:0] line_pool_reg;
+  reg     [      3:0] byte_count_reg  [ 0:Bytes-1];
+  reg     [      6:0] group_count_reg [0:Groups-1];
+  reg     [ OffW-1:0] line_count_reg;
+  reg     [ OffW-1:0] line_sum;
+  wire    [ OffW-1:0] group_term      [0:Groups-1];
+  wire    [      6:0] group_sum       [0:Groups-1];
+  integer             sum_group;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ext_fresh_reg   <= 1'b0;
+      byte_valid_reg  <= 1'b0;
+      group_valid_reg <= 1'b0;
+      line_valid_reg  <= 1'b0;
+    end else begin
+      ext_fresh_reg   <= (ext_state_reg == ExtMask) && (ext_left_reg == 0);
+      byte_valid_reg  <= ext_fresh_reg;
+      group_valid_reg <= byte_valid_reg;
+      line_valid_reg  <= group_valid_reg;
+    end
+  end
+
+  genvar byte_index;
+  genvar group_index;
+  generate
+    for (byte_index = 0; byte_index < Bytes; byte_index = byte_index + 1) begin : g_byte_count
+      wire [7:0] bits = free_bits_reg[byte_index*8+:8];
+      always @(posedge clk) begin
+        byte_count_reg[byte_index] <= {3'b000, bits[0]} + {3'b000, bits[1]} +
+            {3'b000, bits[2]} + {3'b000, bits[3]} + {3'b000, bits[4]} + {3'b000, bits[5]} +
+            {3'b000, bits[6]} + {3'b000, bits[7]};
+      end
+    end
+    for (group_index = 0; group_index < Groups; group_index = group_index + 1) begin : g_group_count
+      wire [6:0] terms[0:7];
+      for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_term
+        if (group_index * 8 + byte_index < Bytes) begin : g_byte
+          assign terms[byte_index] = {3'b000, byte_count_reg[group_index*8+byte_index]};
+        end else begin : g_pad
+          assign terms[byte_index] = 7'd0;
+        end
+      end
+      assign group_sum[group_index] = terms[0] + terms[1] + terms[2] + terms[3] + terms[4] +
+          terms[5] + terms[6] + terms[7];
+      always @(posedge clk) begin
+        group_count_reg[group_index] <= group_sum[group_index];
+      end
+      if (OffW > 7) begin : g_wide
+        assign group_term[group_index] = {{(OffW - 7) {1'b0}}, group_count_reg[group_index]};
+      end else begin : g_narrow
+        assign group_term[group_index] = group_count_reg[group_index][OffW-1:0];
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    line_sum = {OffW{1'b0}};
+    for (sum_group = 0; sum_group < Groups; sum_group = sum_group + 1) begin
+      line_sum = line_sum + group_term[sum_group];
+    end
+  end
+
+  always @(posedge clk) begin
+    byte_pool_reg  <= ext_pool_reg;
+    group_pool_reg <= byte_pool_reg;
+    line_pool_reg  <= group_pool_reg;
+    line_count_reg <= line_sum;
+  end
+
+  assign count_valid = line_valid_reg;
+  assign count_pool  = line_pool_reg;
+  assign count_free  = line_count_reg;
 
   // ----------------------------------------------------------------------------
   // Slot updates

@@ -464,6 +464,54 @@ task automatic test_reset();
   flush_and_check("all freed");
 endtask
 
+// Bitmaps loaded directly in DRAM, then enable without an INIT clear. The
+// frame count comes from a scan of the bitmap and must equal the zero bits of
+// the frame pool counted here.
+task automatic test_count_scan();
+  int pool_first = (frame_bound + 7) / 8;
+  int pool_end = MgdChunks / 8;
+  int expected = 0;
+  for (int line = 0; line < FrameLines; line++) begin
+    logic [LineBits-1:0] value;
+    for (int bit_index = 0; bit_index < LineBits; bit_index++) begin
+      int index = line * LineBits + bit_index;
+      value[bit_index] = (index < FrameBits) && ($urandom_range(99) < 70);
+      if (value[bit_index] && index < pool_end) owned[Frame][index] = 1'b1;
+      if (value[bit_index] && index >= pool_end) owned[Far][index-pool_end] = 1'b1;
+    end
+    memory[FbmpLine+line] = value;
+  end
+  for (int index = pool_first; index < pool_end; index++) begin
+    if (!bitmap_bit(Frame, index)) expected++;
+  end
+  if (expected == 0 || expected == pool_end - pool_first) fail("degenerate bitmap");
+  @(negedge clk);
+  cfg_enable = 1'b1;
+  request_many(Chunk, 20);
+  request_many(Frame, 20);
+  wait_idle();
+  settle_answers();
+  if (handed[Frame] != 20) fail($sformatf("frames handed %0d of 20", handed[Frame]));
+  if (int'(al_frames) != expected - 20) begin
+    fail($sformatf("after the scan: al_frames %0d, bitmap holds %0d free frames less 20 handed",
+                   al_frames, expected));
+  end
+  check_frame_count("after the scan");
+  traffic_on = 1'b1;
+  fork
+    traffic(55, 0, 40);
+    begin
+      tick(3000);
+      traffic_on = 1'b0;
+    end
+  join
+  flush_and_check("after traffic");
+  check_frame_count("after traffic");
+  free_all();
+  flush_and_check("all freed");
+  check_frame_count("all freed");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "cold_order": test_cold_order();
@@ -480,6 +528,7 @@ task automatic run_test(input string name);
     "random": test_random();
     "errors": test_errors();
     "reset": test_reset();
+    "count_scan": test_count_scan();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -40,6 +40,7 @@ module hic_alloc_tb_top;
   logic [IdxW-1:0] cfg_mgd_chunks = MgdChunks;
   logic [IdxW-1:0] cfg_pool_limit = StartLimit;
   logic [IdxW-1:0] cfg_far_frames = FarFrames;
+  logic cfg_enable = 1'b0;
 
   logic aq_valid = 1'b0;
   logic aq_ready;
@@ -117,7 +118,7 @@ module hic_alloc_tb_top;
       .cfg_mgd_chunks(cfg_mgd_chunks),
       .cfg_pool_limit(cfg_pool_limit),
       .cfg_far_frames(cfg_far_frames),
-      .cfg_enable    (1'b0),
+      .cfg_enable    (cfg_enable),
       .aq_valid      (aq_valid),
       .aq_ready      (aq_ready),
       .aq_pool       (aq_pool),
