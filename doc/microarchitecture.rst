@@ -965,7 +965,7 @@ Signal              Width    Meaning
 ``ax_count``        28       chunk count
 ``al_op``           2        0 none, 1 return every cached index to its bitmap, 2 clear
                              both bitmaps and empty every cache (INIT)
-``al_busy``         1        a bound move or an ``al_op`` is in progress
+``al_busy``         1        a bound move, an ``al_op`` or the free frame scan is in progress
 ``al_frames``       28       free frames known to the allocator
 ``al_reserve``      28       ``FRAME_LOW_WM`` of the active policy set
 ==================  =======  ==============================================================
@@ -973,6 +973,14 @@ Signal              Width    Meaning
 The metadata port of ``hic_arb`` is shared by the cache (sources 0 to 31),
 the allocator's bitmap engine (32 to 47) and the table walker and heat sweep
 (48 to 55 and 56 to 63) through ``hic_meta_mux``.
+
+``al_frames`` is the number of clear bits of the frame pool in the frame
+bitmap plus the frames in the free cache, whose bits are set. An INIT clear
+sets it to the size of the pool. When ``cfg_enable`` rises and no INIT clear
+has set it, the allocator reads every line of the frame pool once and loads
+the count with the clear bits found. Until that scan ends ``al_busy`` is
+asserted, frame refills, bit clears and walker frame requests are held, and
+frees are counted as they are queued.
 
 8.5 Commands
 ------------
