@@ -1061,6 +1061,23 @@ class hic_tb_env;
     bringup();
     forbid_crossing_pages(10);
 
+    // The allocator fills its free caches after the enable. The count starts
+    // once DRAM has been quiet for 1,000 cycles.
+    reads_before  = dram_reads;
+    writes_before = dram_writes;
+    for (int quiet = 0, waited = 0; quiet < 1000; quiet++, waited++) begin
+      @(tick);
+      if (waited > 50000) begin
+        tb_fail("DRAM still busy 50,000 cycles after the enable");
+        break;
+      end
+      if (dram_reads != reads_before || dram_writes != writes_before) begin
+        quiet = 0;
+        reads_before  = dram_reads;
+        writes_before = dram_writes;
+      end
+    end
+
     // one crossing burst at a time
     reads_before  = dram_reads;
     writes_before = dram_writes;
