@@ -15,27 +15,26 @@ TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
 
-TOP_TESTS := smoke bursts random hazard id_order outstanding page_states \
-             unsupported disabled first_cycle reset_mid set_conflict ecc_single \
-             ecc_double dram_err meta_fill_err meta_wb_err pinned mshr starvation \
-             latency throughput apb_regs port_constants cross_4k w_early apb_strobes \
-             init_flush commands pinned_command
+TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsupported \
+             disabled first_cycle reset_mid set_conflict ecc_single ecc_double dram_err \
+             meta_fill_err meta_wb_err pinned mshr starvation latency throughput \
+             apb_regs port_constants cross_4k w_early apb_strobes init_flush commands \
+             pinned_command promote_read promote_write demote_3584 demote_3585 irq \
+             far_access reset_mid_drain lock_write_behind_commit lock_heat_behind_commit \
+             lock_fill_match lock_fill_waiter_evicted lock_read_before_free \
+             lock_promote_partial_write heat_promote heat_decay heat_demote
 
-# Tests of features not yet in the RTL. They run against today's design and
-# fail until their features land (test-top-pending).
-TOP_TESTS_PENDING := promote_read promote_write promote_err demote demote_3584 demote_3585 \
-             alloc_timeout resize_shrink resize_grow resize_fail range_disable compact \
-             meta_evict_mig policy irq far_access \
-             far_drain reconfig_bound write_mid_compress shrink_mid_alloc \
-             meta_evict_mid_mig far_err_drain random_mig reset_mid_mig reset_mid_drain \
-             lock_burst_comp_promote lock_write_behind_commit lock_write_behind_demote \
-             lock_heat_behind_commit lock_fill_match lock_fill_waiter_evicted \
-             lock_write_before_demote lock_write_before_copy lock_write_before_lock \
-             lock_read_before_free lock_recopy_bound lock_promote_partial_write \
-             lock_promote_err_after_write lock_promote_err_no_write lock_grow_redirected \
-             lock_grow_early_promote lock_shrink_decomp_read lock_resize_error_page \
-             lock_meta_wb_reuse lock_drain_demote_far lock_drain_error_page \
-             heat_promote heat_decay heat_demote policy_tick
+# Tests that do not pass yet (test-top-pending). They stay out of CI and are
+# listed in the README's known issues.
+TOP_TESTS_PENDING := promote_err demote alloc_timeout resize_shrink resize_grow \
+             resize_fail range_disable compact meta_evict_mig policy far_drain \
+             reconfig_bound write_mid_compress shrink_mid_alloc meta_evict_mid_mig \
+             far_err_drain random_mig reset_mid_mig lock_burst_comp_promote \
+             lock_write_behind_demote lock_write_before_demote lock_write_before_copy \
+             lock_write_before_lock lock_recopy_bound lock_promote_err_after_write \
+             lock_promote_err_no_write lock_grow_redirected lock_grow_early_promote \
+             lock_shrink_decomp_read lock_resize_error_page lock_meta_wb_reuse \
+             lock_drain_demote_far lock_drain_error_page policy_tick
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
