@@ -314,7 +314,7 @@ were shown with a failing case.
      - Not fixed. The priority group needs a cap on its share of the migration
        grants, and HIC-MIG-14 a pass time computed from that share. Listed in
        the known issues.
-     - ``reconfig_bound`` (planned)
+     - ``reconfig_bound`` (built, does not pass yet)
    * - DR-24
      - The bound of HIC-MIG-14 leaves out decompress-only jobs in the
        migration class, writes held in a final pass, and the compressor's
@@ -324,7 +324,7 @@ were shown with a failing case.
        engine among the requesters of the migration class and adds a
        demote's wait for a compressor. A final pass that holds writes is
        served in the priority group of the migration class.
-     - ``reconfig_bound`` (planned)
+     - ``reconfig_bound`` (built, does not pass yet)
    * - DR-25
      - Port 0 gets a downstream return every cycle, so a forwarded line,
        which is merged only in a cycle without one, is never accepted and
@@ -333,9 +333,8 @@ were shown with a failing case.
      - Fixed in ``hic_port``. A forwarded line that has waited 16 cycles stops
        the issue of new read lines on its port, so the returns in flight
        drain and leave a free cycle for it. The ``fr_starved`` assertions of
-       the port checker bound the wait. No top-level test produces forwarded
-       lines while promotes are held off, so the path has not been exercised.
-     - ``promote_read`` (planned)
+       the port checker bound the wait.
+     - ``promote_read`` (built)
    * - DR-26
      - A page of random bytes is demoted with three chunks free. The fourth
        chunk allocation fails before the compressor reports INCOMP, so the
@@ -375,10 +374,11 @@ were shown with a failing case.
        write to one DRAM line are in flight together, against HIC-DN-02.
        The data stays correct, because the line is dirty and copied again.
      - minor
-     - Not fixed. Such a write should wait for the copy of its line, which
-       changes the row of Section 6.2 for copy kinds. Found while the lock
-       table was reworked, and listed in the known issues.
-     - none yet
+     - ``hic_lock`` holds a host write to a copy-source line whose copy is
+       in flight until the copy write of that line completes, and a write to
+       a page being demoted until the release.
+     - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
+       ``lock_write_before_lock`` (built, not run since the fix)
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and
