@@ -694,10 +694,12 @@ Promote (compressed)    the triggering read is forwarded from the           full
                                                                             decompressed line is written, then redirected
 Promote (zero)          zeros until the copy write of the zero line has     as for a compressed promote, with zeros as the
                         completed, then redirected                          old line
-Demote                  served from the frame                               served at the frame, and the demote aborts
+Demote                  served from the frame                               the demote aborts, the write is held until the
+                                                                            release and then served at the frame
 Demote to far,          served from the source                              served at the source, the line is marked dirty
-promote from far,                                                           and copied again
-frame compact
+promote from far,                                                           and copied again. A write to a line whose copy
+frame compact                                                               is in flight is held until its copy write
+                                                                            completes
 Evacuate,               held until the commit, then replayed                held until the commit, then replayed
 chunk compact
 ======================  ==================================================  ==================================================
