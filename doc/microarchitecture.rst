@@ -1137,7 +1137,15 @@ same cycle are both kept, one of them a cycle later, and ``err_drop``
 counts a third. A migration response is passed to ``hic_mig`` unchanged.
 ``hic_far_fr`` merges the demand read returns with the ``fr_`` lane of
 ``hic_mig`` into the single ``fr_`` lane of Section 7.3, alternating when
-both wait.
+both wait. A line that ``hic_port`` refuses stays on the lane until it is
+taken, so the merge never swaps it for a line of the other source.
+
+Inside ``hic_lock`` each bank lane pushes its far lines into an 8-entry
+queue (``hic_far_dq``). A lane takes new lookups only while its queue holds
+at most four lines, which leaves room for the lines already in its pipeline,
+and the four queues are served round robin into ``fh_*``. Far write
+completions (``fb_*``) go to ``hic_port``, which takes one every cycle, and to
+the grace and copy counts of ``hic_lock``.
 
 The following table gives the ports of ``hic_far`` besides ``clk``,
 ``rst_n`` and ``m_far_`` of the Interface Specification, Section 2.4.
