@@ -23,8 +23,9 @@ values come from the reference model or from liblz4, never from the design.
 Bound SystemVerilog checkers assert the handshakes, FIFOs and invariants of
 each unit in every test. Two message models and a bank pipeline model of the
 protocol are checked with rumur, and each of their counterexamples is
-repeated as a test at the ports. Proofs of the allocator and the lock table at small sizes with
-SymbiYosys are planned.
+repeated as a test at the ports. SymbiYosys proves the lock table without a
+depth bound and the allocator to a depth of 10 (``make formal-lock``,
+``make formal-alloc``), outside CI.
 
 Tests of features that do not yet pass in the RTL are listed as planned.
 They are already in the testbench, in ``TOP_TESTS_PENDING`` of
@@ -377,7 +378,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-07
    * - ``promote_read``
      - TC-HIC-32
-     - planned
+     - built
      - Reads and multi-line bursts of compressed pages, critical line first,
        exactly one promote per page, decompress-only reads when promotion is
        off, the heat is low, frames or locks run out, or the page is in a
@@ -385,7 +386,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PG-04, HIC-MIG-01, HIC-MIG-06, HIC-MIG-07, HIC-ENG-04
    * - ``promote_write``
      - TC-HIC-33
-     - planned
+     - built
      - Full-line and partial-strobe writes to compressed and zero pages,
        placed before, during and after the copy of their line.
      - HIC-MIG-04, HIC-PG-05, HIC-ORD-01
@@ -449,7 +450,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-10
    * - ``far_access``
      - TC-HIC-44
-     - planned
+     - built
      - Variant F: reads and writes of far pages with partial strobes, far
        error responses.
      - HIC-PG-06, HIC-MEM-01, HIC-DN-01, HIC-DN-02
@@ -487,7 +488,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-01 to HIC-POL-04, HIC-PG-04, HIC-MIG-02
    * - ``irq``
      - TC-HIC-49
-     - planned
+     - built
      - Each interrupt cause with its enable set and clear, W1C of one bit
        leaving the others, a write with no strobe, no ERROR from decode
        errors, ERROR from a failed fill, an uncorrectable fetched entry and
@@ -547,7 +548,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-07, HIC-PG-04
    * - ``lock_write_behind_commit``
      - TC-HIC-71
-     - planned
+     - built
      - A write to a promoting page timed to reach the bank one cycle after the
        promote commit.
      - HIC-MIG-06, HIC-MIG-07
@@ -558,19 +559,19 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-07
    * - ``lock_heat_behind_commit``
      - TC-HIC-73
-     - planned
+     - built
      - Sample rate 1 and a read of a page in the cycle after its promote
        commit.
      - HIC-MIG-07, HIC-POL-03
    * - ``lock_fill_match``
      - TC-HIC-74
-     - planned
+     - built
      - A miss with a second request to the same entry entering the bank in the
        fill cycle and in the cycle before.
      - HIC-MD-02, HIC-MD-07
    * - ``lock_fill_waiter_evicted``
      - TC-HIC-75
-     - planned
+     - built
      - Requests waiting on a fill while the set is forced to evict the entry
        again before they replay.
      - HIC-MD-02
@@ -593,7 +594,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03
    * - ``lock_read_before_free``
      - TC-HIC-79
-     - planned
+     - built
      - A read of a page dispatched just before its demote commit, with the
        DRAM read delayed past the reuse of the frame.
      - HIC-MIG-03
@@ -604,7 +605,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-05, HIC-MIG-13
    * - ``lock_promote_partial_write``
      - TC-HIC-81
-     - planned
+     - built
      - A write with 32 of 64 strobes to a line of a page being promoted,
        before that line is copied.
      - HIC-MIG-04
@@ -660,7 +661,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-MD-08
    * - ``demote_3584``
      - TC-HIC-91
-     - planned
+     - built
      - Demotion of near pages built by the model's parse (Interface
        Specification, Section 12) to give a block of exactly 3,584 bytes.
        Each must become a compressed page of seven chunks that holds the
@@ -668,27 +669,27 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MEM-12, HIC-MIG-02, HIC-ENG-05 to HIC-ENG-10
    * - ``demote_3585``
      - TC-HIC-92
-     - planned
+     - built
      - The same with a 3,585-byte block. Each page must stay near with its
        incompressible flag set.
      - HIC-MEM-12, HIC-MIG-02, HIC-ENG-05 to HIC-ENG-10
    * - ``heat_promote``
      - TC-HIC-100
-     - planned
+     - built
      - With ``PROMOTE_TH`` 8 and every line sampled, a compressed page read
        seven times in one epoch stays compressed and one read twelve times
        is promoted.
      - HIC-PG-04, HIC-POL-03
    * - ``heat_decay``
      - TC-HIC-101
-     - planned
+     - built
      - Heat of 7 left for three epochs decays to 0, so seven more reads
        stay below ``PROMOTE_TH`` 8. Left for one epoch it decays to 3, and
        seven more reads promote.
      - HIC-PG-04, HIC-POL-03
    * - ``heat_demote``
      - TC-HIC-102
-     - planned
+     - built
      - Sixteen near pages are made hot, then eight are kept hot and eight
        left alone with ``DEMOTE_TH`` 2. Only the cold ones are demoted.
      - HIC-POL-03, HIC-POL-04, HIC-MIG-02
@@ -741,7 +742,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-RST-01 to HIC-RST-03, HIC-RST-05
    * - ``reset_mid_drain``
      - TC-HIC-99
-     - planned
+     - built
      - Reset in mid FAR_DRAIN (variant F) or in the walk of a range disable
        (variant N) under full traffic, with an access in the first cycle
        after it.
