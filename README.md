@@ -185,10 +185,11 @@ merge, unless it says otherwise, and none of them is in CI.
   it. These ran with the allocator's free frame count from the bitmap (the
   drains then complete OK where they ended NO_SPACE before).
 - `lock_resize_error_page` passed on variant N on a branch build only.
-  `resize_shrink` reached its 1,800-second limit. `write_mid_compress` and
-  `lock_shrink_decomp_read` passed on a branch build with a 4,000-cycle
-  reset epoch, and their runs on the merged design had not finished when
-  this landing was made. `lock_write_behind_demote` was stopped at 166,000
+  `resize_shrink` reached its 1,800-second limit. On the merged design before
+  its last two merges, `write_mid_compress` saw no migration traffic for a
+  demote of page 0 within 200,000 cycles on both variants, and
+  `lock_shrink_decomp_read` passed on N and on F left far frame 0 marked
+  used with no page naming it, as `resize_fail` does. `lock_write_behind_demote` was stopped at 166,000
   cycles without a result. `lock_write_before_lock` showed the DRAM hazard
   of DR-30 before the lock lane began to hold such writes, and was not run
   again. `shrink_mid_alloc`, `random_mig`, `reset_mid_mig`,
