@@ -36,10 +36,10 @@ figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
 gives the reason. ``hic_arb`` was synthesized again after the migration class
 was added. The first mapping of ``hic_lock`` did not finish (Section 4). The
 two submodules that held the serial counts were synthesized alone, before and
-after the change of Section 5. ``hic_mcache`` was synthesized again after its
-set count became a parameter, on a loaded host at the lowest scheduling
-priority, and its ABC step took 24 minutes. Its figures predate the fix of
-its ``mc_idle`` path (Section 5).
+after the change of Section 5. ``hic_mcache`` was synthesized twice more at
+the lowest scheduling priority on a loaded host: after its set count became a
+parameter, and after the fix of its ``mc_idle`` path (Section 5). Its figures
+below are from the second of these.
 
 The following table gives the size of each unit after mapping and the make
 target that measured it. Area counts the standard cells only, because the
@@ -49,7 +49,7 @@ macro models carry no area.
 Unit                Make target                               Cells     Flops   Macros                                      Area (um2)
 ==================  ========================================  ========  ======  ==========================================  ==========
 ``hic_port``        ``make synth UNIT=hic_port``              225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
-``hic_mcache``      ``make synth UNIT=hic_mcache``            252,121   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,229
+``hic_mcache``      ``make synth UNIT=hic_mcache``            250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                                                 11 fakeregfile_32x46
 ``hic_lock``        ``make synth UNIT=hic_lock``              259,431   27,381  8 fakeregfile_128x64                        32,795
 ``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
@@ -68,7 +68,7 @@ Unit                Make target                               Cells     Flops   
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
 ``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
 Yosys kept before technology mapping. The mapped units of
-variant N other than ``hic_lock`` add up to 1,433,432 cells.
+variant N other than ``hic_lock`` add up to 1,432,181 cells.
 
 The following table gives the worst setup slack of each unit, its worst hold
 slack where the run recorded it, and the path that sets the setup slack. A
@@ -78,7 +78,7 @@ negative slack misses the 3.0 ns clock.
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ==================================================================
 ``hic_port``        167      -35    input into ``u_rd0.head_of_id``
-``hic_mcache``      -97      -2     park list occupancy count into ``mc_idle`` (timed against a
+``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (timed against a
                                     chip-port output budget, Section 6)
 ``hic_lock``        -103     -21    ``dp_tag`` input through the tag lookup and the line address adder
                                     into ``dq_addr`` (in2reg; reg2reg +644)
@@ -205,8 +205,8 @@ The second synthesis of ``hic_mcache`` missed the clock by 97 ps on the path
 from the park list to ``mc_idle``. The idle flag compared the occupancy
 count of the 32 park entries with zero, and the count was built as a chain
 of adders. The flag now takes the OR of the occupied bits, and the count
-is kept only in the bound checker. The unit has not been synthesized again
-since that change.
+is kept only in the bound checker. After that change the unit meets the clock
+with 104 ps on the same path (``make synth UNIT=hic_mcache``).
 
 6 Hold slack before placement
 =============================

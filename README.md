@@ -135,7 +135,7 @@ measured in this landing, with the make target that measured each.
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.49 (N), 2.48 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, the test does not pass yet | `make test-top-pending`, test `reconfig_bound` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it but `hic_lock` (-103 ps) and `hic_mcache` (-97 ps); both paths are changed in the RTL and not yet synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it but `hic_lock` (-103 ps), whose path is changed in the RTL and not yet synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -231,7 +231,7 @@ Section 3, where a finding has a number):
 
 Figures and checks that are missed or not run:
 
-- Area: `hic_port` is 225,839 cells and `hic_mcache` 252,121 cells before
+- Area: `hic_port` is 225,839 cells and `hic_mcache` 250,870 cells before
   placement, against the aim of 120,000 each, the best figures after two
   attempts. `hic_decomp` (280,960), `hic_lock` (259,431), `hic_mig`
   (247,762) and `hic_comp` (210,303, with 208 register-file macros for three
@@ -241,10 +241,11 @@ Figures and checks that are missed or not run:
   memory while the testbenches build, and a first attempt ran out of memory
   after 48 minutes. Every figure comes from a unit synthesized alone
   (Hualpen-IMC Timing, Sections 2 and 3). `hic_lock` missed 3.0 ns by 103 ps
-  on its `dp_tag` input to `dq_addr`, and `hic_mcache` by 97 ps on its park
-  list into `mc_idle`; both paths are changed in the RTL (the lock lane adds
-  both frame addresses beside the dispatch decision, and the idle flag ORs
-  the occupied bits), and neither unit has been synthesized since. Hold
+  on its `dp_tag` input to `dq_addr`. The lock lane now adds both frame
+  addresses beside the dispatch decision, and the unit has not been
+  synthesized since. `hic_mcache` missed by 97 ps on its park list into
+  `mc_idle` and meets with 104 ps after the idle flag became an OR of the
+  occupied bits. Hold
   slack before placement is -35 ps on host write data into the `hic_port`
   buffer macros, -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on
   the `hic_alloc` geometry inputs and -2 ps in `hic_mcache`; the layout
