@@ -273,5 +273,5 @@ Figures and checks that are missed or not run:
   yet for the promote, demote and far paths that joined CI in this landing.
 - Only seed 1 of each top-level test runs in CI.
 - CI time is over its aims. On a clean clone `.ci/run` took 43 minutes
-  (aim 30), about 14 of them in the top-level testbench builds and tests
-  and 25 in the mutants, four of which rebuild a top-level testbench.
+  (aim 30): about 22 for lint, tests and elaboration (aim 10) and 21 for
+  the mutants, four of which rebuild a top-level testbench.
