@@ -404,6 +404,10 @@ package hic_tb_pkg;
   bit watch_write;
   bit watch_hit;
   longint unsigned watch_cycle;
+  // every watched DRAM read while the log is on, line and cycle
+  bit watch_log_on;
+  longint unsigned watch_log_line[$];
+  longint unsigned watch_log_cycle[$];
   longint unsigned mig_reads;
   longint unsigned mig_writes;
   longint unsigned far_reads;

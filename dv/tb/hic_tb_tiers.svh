@@ -36,7 +36,25 @@
   task checkpoint(string step);
     if (tb_errors + ref_errors() > 0) begin
       $display("INFO stopped before %s after the failures above", step);
+      dump_elog();
       end_test();
+    end
+  endtask
+
+  // Prints the records left in the error log, for a test that stops early.
+  task dump_elog();
+    bit [31:0] status;
+    bit [31:0] word[4];
+    bit slverr;
+    apb_read_raw(`HIC_REG_ELOG_STATUS, status, slverr);
+    $display("INFO error log: %0d records, overflow %0d, %0d dropped", status[4:0], status[8],
+             status[31:16]);
+    for (int i = 0; i < int'(status[4:0]); i++) begin
+      for (int k = 0; k < 4; k++) apb_read_raw(12'(`HIC_REG_ELOG_DATA0 + 4 * k), word[k], slverr);
+      $display("INFO record code %02x id %02x port %0d write %0d resp %0d addr %02x%08x %s %06x %s %0d",
+               word[0][7:0], word[0][15:8], word[0][16], word[0][17], word[0][19:18], word[2][7:0],
+               word[1], "info", word[2][31:8], "cycle", word[3]);
+      apb_access(1'b1, `HIC_REG_ELOG_POP, 32'h1);
     end
   endtask
 
@@ -119,8 +137,10 @@
   // Policy set
   // --------------------------------------------------------------------------
   // Writes the shadow set, commits it and waits until the copy is certain.
+  // Without settle it returns at the copy, before the epoch that the copy
+  // starts has run.
   task policy_set(int promote_th, int demote_th, int sample_rate, int budget, int low_wm,
-                  int high_wm, int epoch, int enables);
+                  int high_wm, int epoch, int enables, bit settle = 1'b1);
     bit [31:0] value;
     bit slverr;
     longint unsigned start;
@@ -149,7 +169,7 @@
       end
       wait_cycles(epoch_now > 20000 ? 1024 : 16);
     end
-    wait_cycles((epoch_now < 64 ? 64 : epoch_now) + 16);
+    if (settle) wait_cycles((epoch_now < 64 ? 64 : epoch_now) + 16);
     for (int i = 0; i < 8; i++) apb_read(12'(`HIC_REG_ACTIVE_BASE + 4 * i), value);
     epoch_now = epoch;
     policy_en_now = enables;
@@ -563,23 +583,73 @@
     finish_full();
   endtask
 
-  task test_write_mid_compress();
-    bit hit;
+  // Every migration read of a near frame is logged from before the commit,
+  // because the first demotes start at the tick that copies DEMOTE. With a
+  // budget of one demote an epoch each is seen alone, in whatever page order
+  // the sweep takes, and a read of a page over 1,500 cycles after its last
+  // one starts another demote of it.
+  int mid_handled;
+  bit mid_stop;
+
+  task mid_compress_writes();
+    int frame_page[int];
+    longint unsigned last_seen[int];
+    longint unsigned line;
+    longint unsigned seen;
     int frame;
+    int page;
+    for (int i = 0; i < 8; i++) frame_page[ref_table_slot(i, 0)] = i;
+    while (!mid_stop) begin
+      if (watch_log_line.size() == 0) begin
+        @(tick);
+        continue;
+      end
+      line  = watch_log_line.pop_front();
+      seen  = watch_log_cycle.pop_front();
+      frame = int'((line >> 6) - longint'(MGD_BASE));
+      if (!frame_page.exists(frame)) begin
+        tb_fail($sformatf("migration read of line %09x, a frame no near page holds", line));
+        continue;
+      end
+      page = frame_page[frame];
+      if (last_seen.exists(page) && seen < last_seen[page] + 1500) begin
+        last_seen[page] = seen;
+        continue;
+      end
+      last_seen[page] = seen;
+      while (cycle < seen + 4 * (mid_handled % 8)) @(tick);
+      $display("INFO demote of page %0d seen at cycle %0d, write at %0d", page, seen, cycle);
+      push_write(0, mid_handled % 16, longint'(page) * 4096 + 64 * (5 * (mid_handled % 8)), 0,
+                 BURST_INCR, 6, 0, mid_handled % 2);
+      push_read(1, mid_handled % 16, longint'(page) * 4096 + 64 * (5 * (mid_handled % 8)), 0);
+      mid_handled++;
+    end
+  endtask
+
+  task test_write_mid_compress();
+    longint unsigned start;
     bringup_small(8, CONTENT_CHUNKS, 2, 0);
     set_backpressure(100, 100, 30, 60);
-    policy_set(0, 255, 0, 8, 4, 8, 2000, 1);
-    for (int i = 0; i < 8; i++) begin
-      frame = ref_table_slot(i, 0);
-      watch_lines(frame_line(frame), frame_line(frame) + 63, 1'b0, 1'b0);
-      wait_watch($sformatf("demote of page %0d", i), 200000, hit);
-      if (!hit) break;
-      wait_cycles(4 * i);
-      push_write(0, i, longint'(i) * 4096 + 64 * (5 * i), 0, BURST_INCR, 6, 0, i % 2);
-      push_read(1, i, longint'(i) * 4096 + 64 * (5 * i), 0);
-    end
+    watch_lines(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b0);
+    watch_log_line.delete();
+    watch_log_cycle.delete();
+    watch_log_on = 1'b1;
+    mid_handled = 0;
+    mid_stop = 1'b0;
+    fork
+      mid_compress_writes();
+    join_none
+    policy_set(0, 255, 0, 1, 4, 8, 2000, 1, 1'b0);
+    start = cycle;
+    while (mid_handled < 8 && cycle - start < 200000) @(tick);
+    if (mid_handled < 8)
+      tb_fail($sformatf("%0d demotes seen in 200,000 cycles, expected 8", mid_handled));
     wait_idle();
     policy_quiet();
+    wait_cycles(3000);
+    mid_stop = 1'b1;
+    watch_log_on = 1'b0;
+    wait_idle();
     expect_tiers(0, 8, M_NEAR);
     finish_full();
   endtask
@@ -1192,6 +1262,121 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // ERROR interrupt with a full error log
+  // --------------------------------------------------------------------------
+  // One decode error at a time, so that no record drops before the log holds 16.
+  task fill_elog();
+    for (int i = 0; i < 16; i++) begin
+      push_read(i % 2, i, longint'(HOST_PAGES + i) * 4096, 0);
+      wait_idle();
+    end
+  endtask
+
+  // The record of the event finds the log full, so it is dropped, and the
+  // event must still set ERROR (Section 9.6 of the specification).
+  task expect_dropped_error(string what, inout int dropped);
+    bit [31:0] irq_status;
+    bit [31:0] log_status;
+    apb_read(`HIC_REG_IRQ_STATUS, irq_status);
+    read_elog_status(log_status);
+    $display("INFO %s: IRQ_STATUS %x, ELOG_STATUS %08x", what, irq_status[3:0], log_status);
+    if (!irq_status[1] || !irq_status[2])
+      tb_fail($sformatf("%s with a full log: IRQ_STATUS %x, expected ERROR and ELOG_OVF", what,
+                        irq_status[3:0]));
+    if (log_status[4:0] != 16 || !log_status[8] || int'(log_status[31:16]) != dropped + 1)
+      tb_fail($sformatf("%s with a full log: ELOG_STATUS %08x, expected 16 records, %s %0d", what,
+                        log_status, "overflow and dropped", dropped + 1));
+    dropped = int'(log_status[31:16]);
+    check_irq();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    check_irq();
+  endtask
+
+  // A zero offset in the first sequence of the page's block.
+  task corrupt_block(int page);
+    bit [511:0] line;
+    longint unsigned dline;
+    dline = chunk_line(ref_table_slot(page, 0));
+    line = dram_peek(dline);
+    line[7:0] = 8'h10;
+    line[15:8] = 8'h41;
+    line[31:16] = 16'h0000;
+    dram_mem[dline] = line;
+    ref_block_corrupt(page);
+    ref_allow_errors(page);
+    ref_expect_elog(`HIC_EC_MALFORMED, longint'(page) * 4096, 0, 0, 1);
+  endtask
+
+  task test_irq_full_log();
+    int page;
+    int dropped;
+    bringup_tiers();
+    set_backpressure(100, 100, 20, 40);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
+    fill_elog();
+    apb_write(`HIC_REG_IRQ_STATUS, 32'hF);
+    check_irq();
+    dropped = 0;
+
+    // failed fill
+    add_inject(tt_line(2000), tt_line(2000), DIR_READ, 1, 100);
+    push_read(0, 1, longint'(2000) * 4096, 0);
+    wait_idle();
+    inject_rules.delete();
+    expect_dropped_error("failed fill", dropped);
+
+    // uncorrectable fetched entry
+    set_entry(2010, ST_NEAR, int'(near_frame(2010)), 5, 44);
+    push_read(1, 2, longint'(2010) * 4096, 0);
+    wait_idle();
+    expect_dropped_error("uncorrectable fetched entry", dropped);
+
+    // Both write-backs of a corrected entry fail, the periodic retry succeeds.
+    set_entry(1250, ST_NEAR, int'(near_frame(1250)), 77);
+    add_inject(tt_line(1250), tt_line(1250), DIR_WRITE, 2, 100);
+    push_read(0, 3, longint'(1250) * 4096, 0);
+    wait_idle();
+    for (int k = 1; k <= 9; k++) push_read(k % 2, 8 + k, longint'(1250 + 512 * k) * 4096, 0);
+    wait_idle();
+    wait_cycles(2500);
+    inject_rules.delete();
+    expect_dropped_error("failed write-back retry", dropped);
+
+    // malformed block on a promote, then on a decompress-only read
+    page = CompFirst + 6;
+    corrupt_block(page);
+    push_read(0, 4, longint'(page) * 4096, 0);
+    wait_idle();
+    expect_tiers(page, 1, M_COMP);
+    expect_dropped_error("malformed block on a promote", dropped);
+    policy_set(0, 0, 6, 64, 64, 256, 2000, 0);
+    page = CompFirst + 7;
+    corrupt_block(page);
+    push_read(1, 5, longint'(page) * 4096 + 64 * 9, 1);
+    wait_idle();
+    expect_tiers(page, 1, M_COMP);
+    expect_dropped_error("malformed block on a decompress-only read", dropped);
+
+    // One far line fails on both reads of a drain promote.
+    if (is_f()) begin
+      inject_t rule;
+      page = FarFirst + 7;
+      rule.lo = far_frame_line(ref_table_slot(page, 0)) + 5;
+      rule.hi = rule.lo;
+      rule.dir = DIR_READ;
+      rule.count = -1;
+      rule.pct = 100;
+      far_inject_rules.push_back(rule);
+      ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 1);
+      run_cmd("FAR_DRAIN with a failing far line", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_ERROR);
+      far_inject_rules.delete();
+      expect_tiers(page, 1, M_FAR);
+      expect_dropped_error("far error on a drain promote", dropped);
+    end
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Heat
   // --------------------------------------------------------------------------
   // Waits until EPOCH has moved on by the given number of ticks.
@@ -1551,6 +1736,14 @@
   // --------------------------------------------------------------------------
   // Random mixes and resets
   // --------------------------------------------------------------------------
+  // Random bursts send writes to far more compressed and zero pages than the
+  // lock table has entries, so a write may be held past the reset
+  // ALLOC_TIMEOUT and answer SLVERR (HIC-PG-05). Tests that are not about
+  // the time-out raise it, so every such write must complete.
+  task raise_alloc_timeout();
+    apb_write(`HIC_REG_ALLOC_TIMEOUT, 32'd1000000);
+  endtask
+
   task random_commands(int rounds);
     int choice;
     int status;
@@ -1584,6 +1777,7 @@
   task test_random_mig();
     bit hit;
     bringup_prf04();
+    raise_alloc_timeout();
     set_backpressure(85, 85, 5, 120);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     random_commands(6);
@@ -1597,6 +1791,7 @@
     epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
     bringup_prf04();
+    raise_alloc_timeout();
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     random_commands(4);
     finish_full();
@@ -1983,6 +2178,7 @@
   task test_lock_meta_wb_reuse();
     int page;
     bringup_prf04();
+    raise_alloc_timeout();
     set_backpressure(100, 100, 20, 40);
     page = -1;
     for (int p = 2048; p < PrfHostPages && page < 0; p++)
@@ -2065,6 +2261,7 @@
       "pinned_command":               test_pinned_command();
       "policy":                       test_policy();
       "irq":                          test_irq();
+      "irq_full_log":                 test_irq_full_log();
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
       "reconfig_bound":               test_reconfig_bound();

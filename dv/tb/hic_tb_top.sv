@@ -586,6 +586,11 @@ module hic_tb_top;
             watch_hit   = 1'b1;
             watch_cycle = cycle;
           end
+          if (watch_log_on && !watch_far && !watch_write && m_araddr[mp][39:6] >= watch_lo &&
+              m_araddr[mp][39:6] <= watch_hi) begin
+            watch_log_line.push_back(longint'(m_araddr[mp][39:6]));
+            watch_log_cycle.push_back(cycle);
+          end
         end
         if (m_awvalid[mp] && m_awready[mp] && m_awid[mp][7:6] == 2'b11) begin
           mig_writes++;
