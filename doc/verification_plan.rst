@@ -494,8 +494,20 @@ and passes in its make target, and "planned run" one that is not written yet.
        errors, ERROR from a failed fill, an uncorrectable fetched entry and
        a failed write-back retry, and ERROR with ELOG_OVF for a failed fill
        whose record drops. ERROR from a malformed block and a far error is
-       not driven here.
+       driven by ``irq_full_log``.
      - HIC-REG-09, HIC-ERR-05
+   * - ``irq_full_log``
+     - TC-HIC-104
+     - planned
+     - The error log is filled with 16 decode errors, then each event that
+       raises the ERROR interrupt occurs once with the log full: a failed
+       fill, an uncorrectable fetched entry, a failed write-back retry, a
+       malformed block on a promote and on a decompress-only read and, in
+       variant F, one far line that fails both reads of a drain promote.
+       Each event must set ERROR and ELOG_OVF, leave 16 records and add
+       exactly one to ``DROPPED``.
+     - HIC-REG-09, HIC-ERR-01, HIC-ERR-05, HIC-MIG-10, HIC-MD-05,
+       HIC-CMD-11
    * - ``meta_evict_mig``
      - TC-HIC-50
      - planned
@@ -647,7 +659,8 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-88
      - planned
      - SLVERR on both write-backs of the entry of an evacuated page, then
-       reads of it and of the page that reused its chunk.
+       reads of it and of the page that reused its chunk, with
+       ``ALLOC_TIMEOUT`` raised as in ``random_mig``.
      - HIC-MD-05
    * - ``lock_drain_demote_far``
      - TC-HIC-89
@@ -706,7 +719,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - Host writes to a page issued as soon as the migration reads of its
        demote are seen on the master port, so they land during the
-       compression. The page ends near with the written data.
+       compression. ``DEMOTE_BUDGET`` is 1, so the demotes come one an
+       epoch, and the reads are watched from before the commit in whatever
+       page order the sweep takes. Every page ends near with the written
+       data.
      - HIC-MIG-05, HIC-ORD-01
    * - ``shrink_mid_alloc``
      - TC-HIC-94
@@ -732,7 +748,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - Demand traffic over every tier with background demotion and promotion
        and random RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and FLUSH
-       commands, and a reset while a migration copies.
+       commands, and a reset while a migration copies. The writes to
+       compressed and zero pages outnumber the lock entries, so
+       ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write must
+       complete OKAY.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
    * - ``reset_mid_mig``
      - TC-HIC-98
@@ -915,7 +934,7 @@ test cases.
        reads the error log, where the model compares the AXI ID, port,
        direction and response of each record
    * - HIC-ERR-05
-     - TC-HIC-23
+     - TC-HIC-23, TC-HIC-104
    * - HIC-ERR-06
      - TC-HIC-03, TC-HIC-12, TC-HIC-13, TC-HIC-23
    * - HIC-ERR-07
@@ -935,7 +954,7 @@ test cases.
    * - HIC-REG-10
      - TC-HIC-27
    * - HIC-REG-09
-     - TC-HIC-49, TC-HIC-103
+     - TC-HIC-49, TC-HIC-103, TC-HIC-104
    * - HIC-POL-01 to HIC-POL-04
      - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103
    * - HIC-CMD-01 to HIC-CMD-03
@@ -1053,7 +1072,7 @@ drive it into its error path.
      - TC-HIC-92 (planned)
    * - Interrupt cause gating (no ERROR for decode errors, ERROR on a dropped
        record)
-     - TC-HIC-49 (planned)
+     - TC-HIC-49, TC-HIC-104 (planned)
    * - Promote and demote thresholds (heat below, at and above, decayed)
      - TC-HIC-100 to TC-HIC-103 (planned)
 

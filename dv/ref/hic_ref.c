@@ -2320,6 +2320,7 @@ static struct {
   uint32_t irq_must;
   uint32_t irq_may;
   uint32_t irq_enable;
+  int ovf_cleared;
   int far_state;
   int gap;
   int enabled_once;
@@ -2577,6 +2578,7 @@ static int apb_wr_full(int addr, uint32_t data, int strb, int slverr, uint64_t c
   } else if (addr == 0x140) {
     value = lane_merge(0, data, strb) & 0xF;
     X.irq_must &= ~value;
+    if (value & IRQ_ELOG_OVF) X.ovf_cleared = 1;
   } else if (addr == 0x144) {
     X.irq_enable = lane_merge(X.irq_enable, data, strb) & 0xF;
   } else if (!reg_mapped_full(addr)) {
@@ -2833,7 +2835,10 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
 // against what was read, given the overflow state, and forgets them.
 int ref_elog_done(int count_read, int overflow, int dropped) {
   uint64_t before = M.errors;
-  if (overflow) X.irq_must |= IRQ_ELOG_OVF;
+  // ELOG_OVF may have been cleared since the drop, while OVERFLOW stays
+  // until the testbench clears it after this call.
+  if (overflow && !X.ovf_cleared) X.irq_must |= IRQ_ELOG_OVF;
+  X.ovf_cleared = 0;
   uint32_t mandatory = 0, unmatched = 0;
   for (uint32_t i = 0; i < M.nerec; i++) {
     if (M.erec[i].mandatory) mandatory++;

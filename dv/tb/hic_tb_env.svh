@@ -75,6 +75,12 @@ class hic_tb_env;
     for (int i = 0; i < `HIC_CNTS; i++) apb_read(12'(`HIC_REG_CNT_BASE + 4 * i), value);
   endtask
 
+  // Codes whose records name a host burst or line (HIC-ERR-03)
+  function bit host_code(bit [7:0] code);
+    return code inside {`HIC_EC_DISABLED, `HIC_EC_UNSUP, `HIC_EC_DECODE, `HIC_EC_DEM_RD,
+                        `HIC_EC_DEM_WR, `HIC_EC_PINNED, `HIC_EC_ALLOC_TO, `HIC_EC_NOT_IMPL};
+  endfunction
+
   // Drains the error log through APB and hands every record to the model.
   task check_elog(output int count, output bit overflow, output int dropped);
     bit [31:0] status;
@@ -93,10 +99,13 @@ class hic_tb_env;
       apb_read_raw(`HIC_REG_ELOG_DATA1, d1, slverr);
       apb_read_raw(`HIC_REG_ELOG_DATA2, d2, slverr);
       apb_read_raw(`HIC_REG_ELOG_DATA3, d3, slverr);
-      // the stamp counts from 0 after reset, and every record follows a request
+      // The stamp counts from 0 after reset, and a record of a host request
+      // follows the first request. Migration and metadata records may come
+      // from a command or the background with no host request before them.
       if (longint'(d3) > cycle - reset_release_cycle + 2)
         tb_fail($sformatf("error log cycle %0d is in the future", d3));
-      if (accept_seen && longint'(d3) + reset_release_cycle + 2 < first_accept_cycle)
+      if (host_code(d0[7:0]) && accept_seen &&
+          longint'(d3) + reset_release_cycle + 2 < first_accept_cycle)
         tb_fail($sformatf("error log cycle %0d is before the first request since reset", d3));
       void'(ref_elog_record(d0, d1, d2, d3, cycle));
       apb_write(`HIC_REG_ELOG_POP, 32'h1);

@@ -1677,7 +1677,10 @@
       rule.pct = 100;
       far_inject_rules.push_back(rule);
     end
+    // Every line of the frame fails, and each line that fails its retry
+    // writes a record (HIC-ERR-01), so one to 64 records are expected.
     ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 1);
+    for (int i = 1; i < 64; i++) ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 0);
     apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
     run_cmd("FAR_DRAIN with a failing far page", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_ERROR);
     apb_read(`HIC_REG_STATUS, value);
