@@ -2785,8 +2785,11 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
   uint32_t info = d2 >> 8;
   if (d3 > cycle) fail("error log record cycle %u is later than the read at %llu", d3,
                        (unsigned long long)cycle);
-  for (uint32_t i = 0; i < M.nerec; i++) {
-    erec_t *e = &M.erec[i];
+  // Records with an exact address are tried first, so that an any-address
+  // record of one page cannot take the record another page must have.
+  for (uint32_t n = 0; n < 2 * M.nerec; n++) {
+    erec_t *e = &M.erec[n % M.nerec];
+    if ((n < M.nerec) == (e->any_addr != 0)) continue;
     if (e->matched || e->code != code) continue;
     if (e->check_host && (e->port != port || e->write != write || e->id != id || e->resp != resp))
       continue;

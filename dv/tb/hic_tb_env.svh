@@ -23,8 +23,12 @@ class hic_tb_env;
     wait_cycles(8);
   endtask
 
+  // The traffic thread keeps each of the four queues at four requests, so
+  // its share is not counted against the room.
   task wait_queue_room(int limit);
-    while (ar_q0.size() + ar_q1.size() + aw_q0.size() + aw_q1.size() > limit) @(tick);
+    int room;
+    room = limit + (traffic_on ? 16 : 0);
+    while (ar_q0.size() + ar_q1.size() + aw_q0.size() + aw_q1.size() > room) @(tick);
   endtask
 
   // --------------------------------------------------------------------------

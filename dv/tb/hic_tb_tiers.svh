@@ -481,6 +481,7 @@
     ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
     push_read(0, 1, longint'(page) * 4096, 0);
     wait_idle();
+    wait_status_idle();
     inject_rules.delete();
     expect_tiers(page, 1, M_COMP);
 
@@ -493,6 +494,7 @@
     push_write(0, 2, longint'(page) * 4096 + 64 * 5, 0, BURST_INCR, 6, 0, 0);
     push_read(1, 3, longint'(page) * 4096, 0);
     wait_idle();
+    wait_status_idle();
     inject_rules.delete();
     push_read(1, 4, longint'(page) * 4096, 0);
     wait_idle();
@@ -505,6 +507,7 @@
     ref_expect_elog(`HIC_EC_MIG_WR, longint'(page) * 4096, 0, 0, 1);
     push_read(0, 5, longint'(page) * 4096, 0);
     wait_idle();
+    wait_status_idle();
     inject_rules.delete();
     expect_tiers(page, 1, M_COMP);
 
@@ -587,19 +590,21 @@
   // because the first demotes start at the tick that copies DEMOTE. With a
   // budget of one demote an epoch each is seen alone, in whatever page order
   // the sweep takes, and a read of a page over 1,500 cycles after its last
-  // one starts another demote of it.
-  int mid_handled;
-  bit mid_stop;
+  // one starts another demote of it. Each demote seen gets a write (and a
+  // read) of its page, spacing times its count cycles after its first read.
+  int demote_seen;
+  bit demote_stop;
 
-  task mid_compress_writes();
+  task demote_writes(int pages, int spacing, bit mid_compress, bit read_too);
     int frame_page[int];
     longint unsigned last_seen[int];
     longint unsigned line;
     longint unsigned seen;
     int frame;
     int page;
-    for (int i = 0; i < 8; i++) frame_page[ref_table_slot(i, 0)] = i;
-    while (!mid_stop) begin
+    int k;
+    for (int i = 0; i < pages; i++) frame_page[ref_table_slot(i, 0)] = i;
+    while (!demote_stop) begin
       if (watch_log_line.size() == 0) begin
         @(tick);
         continue;
@@ -617,39 +622,51 @@
         continue;
       end
       last_seen[page] = seen;
-      while (cycle < seen + 4 * (mid_handled % 8)) @(tick);
+      k = demote_seen;
+      while (cycle < seen + spacing * (k % pages)) @(tick);
       $display("INFO demote of page %0d seen at cycle %0d, write at %0d", page, seen, cycle);
-      push_write(0, mid_handled % 16, longint'(page) * 4096 + 64 * (5 * (mid_handled % 8)), 0,
-                 BURST_INCR, 6, 0, mid_handled % 2);
-      push_read(1, mid_handled % 16, longint'(page) * 4096 + 64 * (5 * (mid_handled % 8)), 0);
-      mid_handled++;
+      if (mid_compress) begin
+        push_write(0, k % 16, longint'(page) * 4096 + 64 * (5 * (k % 8)), 0, BURST_INCR, 6, 0, k % 2);
+        push_read(1, k % 16, longint'(page) * 4096 + 64 * (5 * (k % 8)), 0);
+      end else begin
+        push_write(0, k % 16, longint'(page) * 4096 + 64 * (k % 64), 0, BURST_INCR, 6, 0, 0);
+        if (read_too) push_read(1, k % 16, longint'(page) * 4096 + 64 * ((k + 1) % 64), 0);
+      end
+      demote_seen++;
     end
   endtask
 
-  task test_write_mid_compress();
+  // Commits DEMOTE with a budget of one and handles demotes until as many
+  // as there are pages have been seen, then stops demotion.
+  task demote_sweep(string what, int pages, int spacing, bit mid_compress, bit read_too);
     longint unsigned start;
-    bringup_small(8, CONTENT_CHUNKS, 2, 0);
-    set_backpressure(100, 100, 30, 60);
     watch_lines(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b0);
     watch_log_line.delete();
     watch_log_cycle.delete();
     watch_log_on = 1'b1;
-    mid_handled = 0;
-    mid_stop = 1'b0;
+    demote_seen = 0;
+    demote_stop = 1'b0;
     fork
-      mid_compress_writes();
+      demote_writes(pages, spacing, mid_compress, read_too);
     join_none
     policy_set(0, 255, 0, 1, 4, 8, 2000, 1, 1'b0);
     start = cycle;
-    while (mid_handled < 8 && cycle - start < 200000) @(tick);
-    if (mid_handled < 8)
-      tb_fail($sformatf("%0d demotes seen in 200,000 cycles, expected 8", mid_handled));
+    while (demote_seen < pages && cycle - start < 200000) @(tick);
+    if (demote_seen < pages)
+      tb_fail($sformatf("%s: %0d demotes seen in 200,000 cycles, expected %0d", what, demote_seen,
+                        pages));
     wait_idle();
     policy_quiet();
     wait_cycles(3000);
-    mid_stop = 1'b1;
+    demote_stop = 1'b1;
     watch_log_on = 1'b0;
     wait_idle();
+  endtask
+
+  task test_write_mid_compress();
+    bringup_small(8, CONTENT_CHUNKS, 2, 0);
+    set_backpressure(100, 100, 30, 60);
+    demote_sweep("write_mid_compress", 8, 4, 1'b1, 1'b0);
     expect_tiers(0, 8, M_NEAR);
     finish_full();
   endtask
@@ -1318,6 +1335,25 @@
     check_irq();
     dropped = 0;
 
+    // One far line fails on both reads of a drain promote. The drain runs
+    // first, because its walk would end with ERROR at the uncorrectable
+    // entry made below (HIC-CMD-15) before it reached the far page.
+    if (is_f()) begin
+      inject_t rule;
+      page = FarFirst + 7;
+      rule.lo = far_frame_line(ref_table_slot(page, 0)) + 5;
+      rule.hi = rule.lo;
+      rule.dir = DIR_READ;
+      rule.count = -1;
+      rule.pct = 100;
+      far_inject_rules.push_back(rule);
+      ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 1);
+      run_cmd("FAR_DRAIN with a failing far line", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_ERROR);
+      far_inject_rules.delete();
+      expect_tiers(page, 1, M_FAR);
+      expect_dropped_error("far error on a drain promote", dropped);
+    end
+
     // failed fill
     add_inject(tt_line(2000), tt_line(2000), DIR_READ, 1, 100);
     push_read(0, 1, longint'(2000) * 4096, 0);
@@ -1357,22 +1393,6 @@
     expect_tiers(page, 1, M_COMP);
     expect_dropped_error("malformed block on a decompress-only read", dropped);
 
-    // One far line fails on both reads of a drain promote.
-    if (is_f()) begin
-      inject_t rule;
-      page = FarFirst + 7;
-      rule.lo = far_frame_line(ref_table_slot(page, 0)) + 5;
-      rule.hi = rule.lo;
-      rule.dir = DIR_READ;
-      rule.count = -1;
-      rule.pct = 100;
-      far_inject_rules.push_back(rule);
-      ref_expect_elog(`HIC_EC_FAR, longint'(page) * 4096, 0, 0, 1);
-      run_cmd("FAR_DRAIN with a failing far line", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_ERROR);
-      far_inject_rules.delete();
-      expect_tiers(page, 1, M_FAR);
-      expect_dropped_error("far error on a drain promote", dropped);
-    end
     finish_full();
   endtask
 
@@ -1869,29 +1889,12 @@
     finish_full();
   endtask
 
-  // Writes land at growing delays after the first migration write of a
-  // demote, so some fall just behind its commit.
-  task demote_sweep(string what, int pages, bit read_too, int spacing);
-    bit hit;
-    int frame;
-    for (int i = 0; i < pages; i++) begin
-      frame = ref_table_slot(i, 0);
-      watch_lines(frame_line(frame), frame_line(frame) + 63, 1'b0, 1'b0);
-      wait_watch($sformatf("%s of page %0d", what, i), 200000, hit);
-      if (!hit) return;
-      wait_cycles(spacing * i);
-      push_write(0, i, longint'(i) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6, 0, 0);
-      if (read_too) push_read(1, i, longint'(i) * 4096 + 64 * ((i + 1) % 64), 0);
-    end
-    wait_idle();
-  endtask
-
+  // Writes land at growing delays after the first migration read of a
+  // demote (demote_sweep above).
   task test_lock_write_behind_demote();
     bringup_small(16, CONTENT_CHUNKS, 1, 0);
     set_backpressure(100, 100, 30, 30);
-    policy_set(0, 255, 0, 16, 4, 8, 2000, 1);
-    demote_sweep("demote", 16, 1'b0, 6);
-    policy_quiet();
+    demote_sweep("demote", 16, 6, 1'b0, 1'b0);
     finish_full();
   endtask
 
@@ -1940,9 +1943,7 @@
   task test_lock_write_before_demote();
     bringup_small(20, CONTENT_CHUNKS, 1, 0);
     set_backpressure(100, 100, 30, 30);
-    policy_set(0, 255, 0, 20, 4, 8, 2000, 1);
-    demote_sweep("demote", 20, 1'b1, 1);
-    policy_quiet();
+    demote_sweep("demote", 20, 1, 1'b0, 1'b1);
     finish_full();
   endtask
 
@@ -2100,6 +2101,7 @@
       push_write(0, i, longint'(page) * 4096 + 64 * 3, 0, BURST_INCR, 6, 0, 0);
       push_read(1, i, longint'(page) * 4096, 0);
       wait_idle();
+      wait_status_idle();
       inject_rules.delete();
       push_read(0, 8 + i, longint'(page) * 4096 + 64 * 3, 0);
       wait_idle();
@@ -2122,6 +2124,7 @@
       push_read(0, i, longint'(page) * 4096, 15);
       push_read(1, i, longint'(page) * 4096 + 64 * 40, 3);
       wait_idle();
+      wait_status_idle();
       inject_rules.delete();
       push_read(0, 16 + i, longint'(page + 10) * 4096, 63);
       wait_idle();
