@@ -1708,10 +1708,14 @@
                                            value[5:4]));
     check_irq();
     far_inject_rules.delete();
+
+    // The page must still be far now, and near once a later drain succeeds.
     expect_tiers(page, 1, M_FAR);
+    flush_tables();
     read_pages(page, 1, 63);
     wait_idle();
     run_cmd("FAR_DRAIN again", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    expect_tiers(page, 1, M_NEAR);
     finish_full();
   endtask
 
