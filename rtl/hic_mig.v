@@ -767,8 +767,12 @@ module hic_mig #(
   // ----------------------------------------------------------------------------
   // Forwarded lines: promote triggers and decompress-only reads alternate
   // ----------------------------------------------------------------------------
+  // A line offered and not taken keeps its source until taken, whichever
+  // source turns valid meanwhile.
   reg  fr_turn_reg;
-  wire fr_take_dj = fv_valid && (!pf_valid || fr_turn_reg);
+  reg  fr_held_reg;
+  reg  fr_held_dj_reg;
+  wire fr_take_dj = fr_held_reg ? fr_held_dj_reg : (fv_valid && (!pf_valid || fr_turn_reg));
 
   assign fr_valid = pf_valid || fv_valid;
   assign fr_tag   = fr_take_dj ? fv_tag : pf_tag;
@@ -779,9 +783,15 @@ module hic_mig #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fr_turn_reg <= 1'b0;
-    end else if (fr_valid && fr_ready) begin
-      fr_turn_reg <= !fr_take_dj;
+      fr_turn_reg    <= 1'b0;
+      fr_held_reg    <= 1'b0;
+      fr_held_dj_reg <= 1'b0;
+    end else begin
+      if (fr_valid && fr_ready) begin
+        fr_turn_reg <= !fr_take_dj;
+      end
+      fr_held_reg    <= fr_valid && !fr_ready;
+      fr_held_dj_reg <= fr_take_dj;
     end
   end
 
