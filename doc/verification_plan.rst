@@ -400,7 +400,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-08, HIC-MIG-09, HIC-MIG-10, HIC-MD-08, HIC-ERR-01
    * - ``demote``
      - TC-HIC-35
-     - planned
+     - built
      - Demotes of all-zero, compressible and incompressible pages, pages whose
        block is 3,584 and 3,585 bytes, and a host write that aborts a
        demote. Host writes keep off the all-zero pages, and the run covers
@@ -498,7 +498,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-REG-09, HIC-ERR-05
    * - ``irq_full_log``
      - TC-HIC-104
-     - planned
+     - built
      - The error log is filled with 16 decode errors, then each event that
        raises the ERROR interrupt occurs once with the log full: a failed
        fill, an uncorrectable fetched entry, a failed write-back retry, a
@@ -566,7 +566,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-06, HIC-MIG-07
    * - ``lock_write_behind_demote``
      - TC-HIC-72
-     - planned
+     - built
      - A write to a page one cycle behind its demote commit.
      - HIC-MIG-07
    * - ``lock_heat_behind_commit``
@@ -589,7 +589,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-02
    * - ``lock_write_before_demote``
      - TC-HIC-76
-     - planned
+     - built
      - A write to a page in each of the ten cycles before its demote commit.
      - HIC-MIG-05
    * - ``lock_write_before_copy``
@@ -657,7 +657,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-08, HIC-MD-08
    * - ``lock_meta_wb_reuse``
      - TC-HIC-88
-     - planned
+     - built
      - SLVERR on both write-backs of the entry of an evacuated page, then
        reads of it and of the page that reused its chunk, with
        ``ALLOC_TIMEOUT`` raised as in ``random_mig``.
@@ -716,7 +716,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-01, HIC-POL-02, HIC-PG-04, HIC-REG-09
    * - ``write_mid_compress``
      - TC-HIC-93
-     - planned
+     - built
      - Host writes to a page issued as soon as the migration reads of its
        demote are seen on the master port, so they land during the
        compression. ``DEMOTE_BUDGET`` is 1, so the demotes come one an
@@ -738,7 +738,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-07, HIC-MIG-07
    * - ``far_err_drain``
      - TC-HIC-96
-     - planned
+     - built
      - Variant F: a far page that answers SLVERR on every read during
        FAR_DRAIN. Status ERROR, the page stays far, the tier stays online,
        ``HIC_EC_FAR`` and the ERROR interrupt.
@@ -1072,7 +1072,7 @@ drive it into its error path.
      - TC-HIC-92 (planned)
    * - Interrupt cause gating (no ERROR for decode errors, ERROR on a dropped
        record)
-     - TC-HIC-49, TC-HIC-104 (planned)
+     - TC-HIC-49, TC-HIC-104
    * - Promote and demote thresholds (heat below, at and above, decayed)
      - TC-HIC-100 to TC-HIC-103 (planned)
 
