@@ -66,7 +66,8 @@ lint-slang-%:
 # ----------------------------------------------------------------------------
 
 # ELAB_PARAMS overrides top-level parameters, for example
-# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32" for a reduced block.
+# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4
+# COMP_ENGINES=2 DECOMP_ENGINES=2" for a reduced block.
 ELAB_PARAMS   ?=
 
 elab: $(addprefix elab-,$(VARIANTS))

@@ -220,11 +220,25 @@ Parameter               Default     Description
                                     port, a power of two from 2 to 32
 ``MC_SETS``             128         sets per metadata cache bank, a power of two from
                                     2 to 128
+``MC_MSHRS``            16          metadata miss handlers, a power of two from 2 to 16
+``MC_WBUF``             16          metadata write-back buffer entries, a power of two
+                                    from 2 to 16
+``COMP_ENGINES``        4           compressor engines, from 2 to 4
+``DECOMP_ENGINES``      4           decompressor engines, from 2 to 4
 ======================  ==========  ==================================================
 
 A reduced block keeps every port, field and identifier at its full width.
-Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``, and
-the metadata cache holds ``4 x 8 x MC_SETS`` entries.
+Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``,
+miss handler and write-back buffer numbers in metadata source IDs stay below
+``MC_MSHRS`` and ``MC_WBUF``, and the metadata cache holds
+``4 x 8 x MC_SETS`` entries. Because a walker job never takes the last free
+decompressor engine, a block with two decompressor engines runs one walker
+job at a time.
+
+Both variants have been linted and elaborated at the defaults and at
+``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2
+DECOMP_ENGINES=2``. No other value has been elaborated, and no reduced block
+has been simulated at the top level.
 
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``

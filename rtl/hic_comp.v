@@ -5,44 +5,45 @@
 `include "hic_defs.vh"
 
 module hic_comp #(
-    parameter integer ENGINES = 4
+    parameter integer ENGINES = 4,
+    parameter integer CTX_W   = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // job start
-    input  wire       cj_valid,
-    output wire       cj_ready,
-    input  wire [4:0] cj_ctx,
+    input  wire             cj_valid,
+    output wire             cj_ready,
+    input  wire [CTX_W-1:0] cj_ctx,
 
     // input lines
-    input  wire         ci_valid,
-    output wire         ci_ready,
-    input  wire [  4:0] ci_ctx,
-    input  wire [511:0] ci_data,
+    input  wire             ci_valid,
+    output wire             ci_ready,
+    input  wire [CTX_W-1:0] ci_ctx,
+    input  wire [    511:0] ci_data,
 
     // output lines
-    output wire         co_valid,
-    input  wire         co_ready,
-    output wire [  4:0] co_ctx,
-    output wire [  5:0] co_index,
-    output wire [511:0] co_data,
+    output wire             co_valid,
+    input  wire             co_ready,
+    output wire [CTX_W-1:0] co_ctx,
+    output wire [      5:0] co_index,
+    output wire [    511:0] co_data,
 
     // job end
     output wire                        cs_valid,
-    output wire [                 4:0] cs_ctx,
+    output wire [           CTX_W-1:0] cs_ctx,
     output wire [       `HIC_CS_W-1:0] cs_status,
     output wire [`HIC_BLOCK_LEN_W-1:0] cs_length,
 
     // cancel
-    input wire       cx_valid,
-    input wire [4:0] cx_ctx
+    input wire             cx_valid,
+    input wire [CTX_W-1:0] cx_ctx
 );
 
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam integer CtxW = 5;
+  localparam integer CtxW = CTX_W;
   localparam integer IndexW = 6;
   localparam integer DataW = 512;
   localparam integer StatusW = `HIC_CS_W;
@@ -75,7 +76,9 @@ module hic_comp #(
   genvar unit;
   generate
     for (unit = 0; unit < ENGINES; unit = unit + 1) begin : g_engine
-      hic_comp_engine u_engine (
+      hic_comp_engine #(
+          .CTX_W(CTX_W)
+      ) u_engine (
           .clk           (clk),
           .rst_n         (rst_n),
           .m_free        (free[unit]),

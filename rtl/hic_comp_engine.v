@@ -6,18 +6,19 @@
 
 module hic_comp_engine #(
     parameter integer TAG_W = 6,
-    parameter integer LINE_DEPTH = 4
+    parameter integer LINE_DEPTH = 4,
+    parameter integer CTX_W = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
 
     // job
-    output wire       m_free,
-    output wire       m_bound,
-    output wire [4:0] m_ctx,
-    input  wire       s_start,
-    input  wire [4:0] s_start_ctx,
-    input  wire       s_cancel,
+    output wire             m_free,
+    output wire             m_bound,
+    output wire [CTX_W-1:0] m_ctx,
+    input  wire             s_start,
+    input  wire [CTX_W-1:0] s_start_ctx,
+    input  wire             s_cancel,
 
     // input lines
     input  wire         s_line_valid,
@@ -58,7 +59,7 @@ module hic_comp_engine #(
   // --------------------------------------------------------------------------
   reg  [                 2:0] state_reg;
   reg  [                 2:0] state_next;
-  reg  [                 4:0] ctx_reg;
+  reg  [           CTX_W-1:0] ctx_reg;
   reg  [           TAG_W-1:0] tag_reg;
   reg  [           TAG_W-1:0] tag_next;
   reg  [                 8:0] clear_row_reg;

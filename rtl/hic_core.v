@@ -9,7 +9,11 @@ module hic_core #(
     parameter integer EPOCH_CYCLES_RESET = 1000000,
     parameter integer RD_SLOTS           = `HIC_RD_SLOTS,
     parameter integer WR_SLOTS           = `HIC_WR_SLOTS,
-    parameter integer MC_SETS            = `HIC_MC_SETS
+    parameter integer MC_SETS            = `HIC_MC_SETS,
+    parameter integer MC_MSHRS           = `HIC_MC_MSHRS,
+    parameter integer MC_WBUF            = `HIC_MC_WBUF,
+    parameter integer COMP_ENGINES       = 4,
+    parameter integer DECOMP_ENGINES     = 4
 ) (
     // clock and reset
     input wire clk,
@@ -867,7 +871,9 @@ module hic_core #(
   // ==========================================================================
 
   hic_mcache #(
-      .SETS(MC_SETS)
+      .SETS (MC_SETS),
+      .MSHRS(MC_MSHRS),
+      .WBUF (MC_WBUF)
   ) u_mcache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1589,7 +1595,9 @@ module hic_core #(
   // Engines
   // ==========================================================================
 
-  hic_comp u_comp (
+  hic_comp #(
+      .ENGINES(COMP_ENGINES)
+  ) u_comp (
       .clk      (clk),
       .rst_n    (rst_n),
       .cj_valid (cj_valid),
@@ -1612,7 +1620,9 @@ module hic_core #(
       .cx_ctx   (cx_ctx)
   );
 
-  hic_decomp u_decomp (
+  hic_decomp #(
+      .ENGINES(DECOMP_ENGINES)
+  ) u_decomp (
       .clk      (clk),
       .rst_n    (rst_n),
       .xj_valid (xj_valid),

@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_decomp (
+module hic_decomp #(
+    parameter integer ENGINES = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -35,25 +37,37 @@ module hic_decomp (
     output wire [`HIC_MAL_W-1:0] xs_reason
 );
 
-  localparam integer Engines = 4;
-  localparam integer EngineW = 2;
+  localparam integer Engines = ENGINES;
+  localparam integer EngineW = $clog2(ENGINES);
 
   // ----------------------------------------------------------------------------
   // Engine ownership
   // ----------------------------------------------------------------------------
-  reg [Engines-1:0] busy_reg;
-  reg [Engines-1:0] demand_reg;
-  reg [Engines*`HIC_JOB_W-1:0] job_reg;
+  reg  [           Engines-1:0] busy_reg;
+  reg  [           Engines-1:0] demand_reg;
+  reg  [Engines*`HIC_JOB_W-1:0] job_reg;
 
-  wire [Engines-1:0] free = ~busy_reg;
-  wire [2:0] free_count = {2'd0, free[0]} + {2'd0, free[1]} + {2'd0, free[2]} + {2'd0, free[3]};
+  wire [           Engines-1:0] free = ~busy_reg;
+  wire                          free_any;
+  wire [           EngineW-1:0] free_index;
+
+  hic_prio_enc #(
+      .N(Engines),
+      .W(EngineW)
+  ) u_free_pick (
+      .in   (free),
+      .found(free_any),
+      .index(free_index)
+  );
+
+  wire [Engines-1:0] free_lowest = free_any ? ({{(Engines - 1) {1'b0}}, 1'b1} << free_index) :
+      {Engines{1'b0}};
+  wire free_second = |(free & ~free_lowest);
 
   // A walker job never takes the last free engine, which stays for a demand job.
-  assign xj_ready = rst_n && (xj_demand ? (free_count != 3'd0) : (free_count >= 3'd2));
+  assign xj_ready = rst_n && (xj_demand ? free_any : free_second);
   wire job_take = xj_valid && xj_ready;
 
-  wire [Engines-1:0] free_lowest = free & ~{free[2:0], 1'b0} & ~{free[1:0], 2'b0} &
-      ~{free[0], 3'b0};
   wire [Engines-1:0] start = job_take ? free_lowest : {Engines{1'b0}};
 
   // ----------------------------------------------------------------------------
@@ -228,8 +242,20 @@ module hic_decomp (
     end
   endgenerate
 
-  wire [Engines-1:0] end_grant = end_request & ~{end_request[2:0], 1'b0} &
-      ~{end_request[1:0], 2'b0} & ~{end_request[0], 3'b0};
+  wire               end_any;
+  wire [EngineW-1:0] end_index;
+
+  hic_prio_enc #(
+      .N(Engines),
+      .W(EngineW)
+  ) u_end_pick (
+      .in   (end_request),
+      .found(end_any),
+      .index(end_index)
+  );
+
+  wire [Engines-1:0] end_grant = end_any ? ({{(Engines - 1) {1'b0}}, 1'b1} << end_index) :
+      {Engines{1'b0}};
 
   reg xs_valid_reg;
   reg [`HIC_JOB_W-1:0] xs_job_reg;

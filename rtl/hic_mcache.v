@@ -6,7 +6,9 @@
 
 module hic_mcache #(
     parameter integer PARK_DEPTH = 32,
-    parameter integer SETS       = `HIC_MC_SETS
+    parameter integer SETS       = `HIC_MC_SETS,
+    parameter integer MSHRS      = `HIC_MC_MSHRS,
+    parameter integer WBUF       = `HIC_MC_WBUF
 ) (
     input wire clk,
     input wire rst_n,
@@ -123,10 +125,11 @@ module hic_mcache #(
   localparam integer SetW = $clog2(SETS);
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer EntryW = `HIC_ENTRY_W;
-  localparam integer HandlerW = `HIC_MC_MSHR_W;
-  localparam integer Handlers = `HIC_MC_MSHRS;
-  localparam integer Buffers = `HIC_MC_WBUF;
+  localparam integer HandlerW = $clog2(MSHRS);
+  localparam integer Handlers = MSHRS;
+  localparam integer Buffers = WBUF;
   localparam integer ErrW = `HIC_ERR_W;
+  localparam integer ErrCodeLsb = ErrW - 8;
   localparam integer CountW = $clog2(PARK_DEPTH + 1);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
   localparam integer WalkSetW = `HIC_MC_SET_W;
@@ -343,8 +346,10 @@ module hic_mcache #(
   generate
     for (bank_index = 0; bank_index < Banks; bank_index = bank_index + 1) begin : g_bank
       hic_mcache_bank #(
-          .BANK(bank_index),
-          .SETS(SETS)
+          .BANK (bank_index),
+          .SETS (SETS),
+          .MSHRS(MSHRS),
+          .WBUF (WBUF)
       ) u_bank (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -489,7 +494,8 @@ module hic_mcache #(
   assign wake = wbuf_wake || (|release_valid) || error_release_valid;
 
   hic_mcache_park #(
-      .DEPTH(PARK_DEPTH)
+      .DEPTH(PARK_DEPTH),
+      .MSHRS(MSHRS)
   ) u_park (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -521,7 +527,8 @@ module hic_mcache #(
   // Miss handlers
   // --------------------------------------------------------------------------
   hic_mcache_mshr #(
-      .SETS(SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_mshr (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -577,7 +584,8 @@ module hic_mcache #(
   wire [PayloadW-1:0] wb_payload_selected = wb_payload[wbuf_turn_reg*PayloadW+:PayloadW];
 
   hic_mcache_wbuf #(
-      .SETS(SETS)
+      .SETS(SETS),
+      .WBUF(WBUF)
   ) u_wbuf (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -709,15 +717,26 @@ module hic_mcache #(
   wire [5:0] err_sources = {wbuf_err_valid, mshr_err_valid, bank_err_valid};
   wire [6*ErrW-1:0] err_records = {wbuf_err_rec, mshr_err_rec, bank_err_rec};
 
+  // The interrupt logic sees only the record passed on, so a record whose
+  // code raises ERROR goes ahead of the others of its cycle.
+  reg [5:0] err_urgent;
   reg [ErrW-1:0] err_pick;
   reg [2:0] err_count;
 
   always @(*) begin : err_select
     integer lane;
+    reg [7:0] code;
+    for (lane = 0; lane < 6; lane = lane + 1) begin
+      code = err_records[lane*ErrW+ErrCodeLsb+:8];
+      err_urgent[lane] = err_sources[lane] && ((code == `HIC_EC_META_UNC) ||
+          (code == `HIC_EC_META_FILL) || (code == `HIC_EC_META_WB));
+    end
     err_pick  = {ErrW{1'b0}};
     err_count = 3'd0;
     for (lane = 5; lane >= 0; lane = lane - 1) begin
-      if (err_sources[lane]) err_pick = err_records[lane*ErrW+:ErrW];
+      if (err_urgent[lane] || (err_sources[lane] && !(|err_urgent))) begin
+        err_pick = err_records[lane*ErrW+:ErrW];
+      end
     end
     for (lane = 0; lane < 6; lane = lane + 1) begin
       err_count = err_count + {2'b00, err_sources[lane]};

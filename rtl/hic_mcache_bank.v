@@ -5,8 +5,10 @@
 `include "hic_defs.vh"
 
 module hic_mcache_bank #(
-    parameter integer BANK = 0,
-    parameter integer SETS = `HIC_MC_SETS
+    parameter integer BANK  = 0,
+    parameter integer SETS  = `HIC_MC_SETS,
+    parameter integer MSHRS = `HIC_MC_MSHRS,
+    parameter integer WBUF  = `HIC_MC_WBUF
 ) (
     input wire clk,
     input wire rst_n,
@@ -61,14 +63,14 @@ module hic_mcache_bank #(
     output wire [ `HIC_MC_WAYS-1:0] m_walk_pinned,
 
     // fill from a miss handler
-    input  wire                      s_fill_valid,
-    input  wire [`HIC_MC_MSHR_W-1:0] s_fill_handler,
-    input  wire [   `HIC_PAGE_W-1:0] s_fill_page,
-    input  wire [ `HIC_MC_WAY_W-1:0] s_fill_way,
-    input  wire                      s_fill_dirty,
-    input  wire                      s_fill_cancel,
-    output wire                      s_fill_grant,
-    input  wire [  `HIC_ENTRY_W-1:0] s_fill_data,
+    input  wire                     s_fill_valid,
+    input  wire [$clog2(MSHRS)-1:0] s_fill_handler,
+    input  wire [  `HIC_PAGE_W-1:0] s_fill_page,
+    input  wire [`HIC_MC_WAY_W-1:0] s_fill_way,
+    input  wire                     s_fill_dirty,
+    input  wire                     s_fill_cancel,
+    output wire                     s_fill_grant,
+    input  wire [ `HIC_ENTRY_W-1:0] s_fill_data,
 
     // error entry pinned by the write-back buffer
     input  wire                      s_pin_valid,
@@ -83,19 +85,19 @@ module hic_mcache_bank #(
     input wire [`HIC_MC_WAY_W-1:0] s_clean_way,
 
     // miss handler table
-    input wire [              `HIC_MC_MSHRS-1:0] s_handler_active,
-    input wire [  `HIC_MC_MSHRS*`HIC_PAGE_W-1:0] s_handler_page,
-    input wire [`HIC_MC_MSHRS*`HIC_MC_WAY_W-1:0] s_handler_way,
-    input wire                                   s_handler_free_valid,
-    input wire [             `HIC_MC_MSHR_W-1:0] s_handler_free,
+    input wire [              MSHRS-1:0] s_handler_active,
+    input wire [  MSHRS*`HIC_PAGE_W-1:0] s_handler_page,
+    input wire [MSHRS*`HIC_MC_WAY_W-1:0] s_handler_way,
+    input wire                           s_handler_free_valid,
+    input wire [      $clog2(MSHRS)-1:0] s_handler_free,
 
     // write-back buffer table
-    input wire [              `HIC_MC_WBUF-1:0] s_wbuf_active,
-    input wire [              `HIC_MC_WBUF-1:0] s_wbuf_has_way,
-    input wire [              `HIC_MC_WBUF-1:0] s_wbuf_pinned,
-    input wire [  `HIC_MC_WBUF*`HIC_PAGE_W-1:0] s_wbuf_page,
-    input wire [`HIC_MC_WBUF*`HIC_MC_WAY_W-1:0] s_wbuf_way,
-    input wire                                  s_wbuf_free_valid,
+    input wire [              WBUF-1:0] s_wbuf_active,
+    input wire [              WBUF-1:0] s_wbuf_has_way,
+    input wire [              WBUF-1:0] s_wbuf_pinned,
+    input wire [  WBUF*`HIC_PAGE_W-1:0] s_wbuf_page,
+    input wire [WBUF*`HIC_MC_WAY_W-1:0] s_wbuf_way,
+    input wire                          s_wbuf_free_valid,
 
     // operation retry wake-up
     input wire s_wake,
@@ -127,20 +129,20 @@ module hic_mcache_bank #(
     output wire [`HIC_PAGE_W-1:0] m_fe_page,
 
     // park request
-    output wire                      m_park_valid,
-    output wire [               1:0] m_park_mode,
-    output wire [`HIC_MC_MSHR_W-1:0] m_park_handler,
-    output wire [   `HIC_LINE_W-1:0] m_park_line,
-    output wire [    `HIC_TAG_W-1:0] m_park_tag,
-    output wire                      m_park_full,
+    output wire                     m_park_valid,
+    output wire [              1:0] m_park_mode,
+    output wire [$clog2(MSHRS)-1:0] m_park_handler,
+    output wire [  `HIC_LINE_W-1:0] m_park_line,
+    output wire [   `HIC_TAG_W-1:0] m_park_tag,
+    output wire                     m_park_full,
 
     // miss handler allocation and release
-    output wire                      m_alloc_valid,
-    output wire [   `HIC_PAGE_W-1:0] m_alloc_page,
-    output wire [ `HIC_MC_WAY_W-1:0] m_alloc_way,
-    output wire                      m_alloc_wait,
-    output wire                      m_release_valid,
-    output wire [`HIC_MC_MSHR_W-1:0] m_release_handler,
+    output wire                     m_alloc_valid,
+    output wire [  `HIC_PAGE_W-1:0] m_alloc_page,
+    output wire [`HIC_MC_WAY_W-1:0] m_alloc_way,
+    output wire                     m_alloc_wait,
+    output wire                     m_release_valid,
+    output wire [$clog2(MSHRS)-1:0] m_release_handler,
 
     // write-back buffer allocation and rewrites
     output wire                      m_wb_valid,
@@ -185,9 +187,9 @@ module hic_mcache_bank #(
   localparam integer TagW = PageW - `HIC_MC_BANK_W - SetW;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer EntryW = `HIC_ENTRY_W;
-  localparam integer Handlers = `HIC_MC_MSHRS;
-  localparam integer HandlerW = `HIC_MC_MSHR_W;
-  localparam integer Buffers = `HIC_MC_WBUF;
+  localparam integer Handlers = MSHRS;
+  localparam integer HandlerW = $clog2(MSHRS);
+  localparam integer Buffers = WBUF;
   localparam integer CodeW = `HIC_OP_W;
   localparam integer CtxW = `HIC_CTX_W;
   localparam integer KindW = `HIC_MK_W;

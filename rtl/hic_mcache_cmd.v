@@ -64,8 +64,6 @@ module hic_mcache_cmd (
   localparam [1:0] StatusOk = 2'd0;
   localparam [1:0] StatusError = 2'd2;
 
-  integer bank;
-
   // --------------------------------------------------------------------------
   // Command state
   // --------------------------------------------------------------------------
@@ -108,7 +106,8 @@ module hic_mcache_cmd (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : step_select
+    integer bank;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       candidates[bank] = s_walk_valid[bank*Ways+:Ways] & s_walk_dirty[bank*Ways+:Ways] &
           ~s_walk_pinned[bank*Ways+:Ways] & ~sent_reg[bank];
@@ -144,7 +143,8 @@ module hic_mcache_cmd (
   wire pinned_seen = walking && flush_reg && (|(pinned_dirty[0] | pinned_dirty[1] |
       pinned_dirty[2] | pinned_dirty[3]));
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : walk_state
+    integer bank;
     if (!rst_n) begin
       state_reg  <= StateIdle;
       flush_reg  <= 1'b0;

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mcache_mshr #(
-    parameter integer SETS = `HIC_MC_SETS
+    parameter integer SETS  = `HIC_MC_SETS,
+    parameter integer MSHRS = `HIC_MC_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,12 +14,12 @@ module hic_mcache_mshr #(
     input wire [`HIC_PAGE_W-1:0] cfg_tt_base,
 
     // allocation, one per bank at a pre-assigned handler
-    output wire [               `HIC_MC_BANKS-1:0] m_free_valid,
-    output reg  [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] m_free_handler,
-    input  wire [               `HIC_MC_BANKS-1:0] s_alloc_valid,
-    input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] s_alloc_page,
-    input  wire [ `HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_alloc_way,
-    input  wire [               `HIC_MC_BANKS-1:0] s_alloc_wait,
+    output wire [              `HIC_MC_BANKS-1:0] m_free_valid,
+    output reg  [`HIC_MC_BANKS*$clog2(MSHRS)-1:0] m_free_handler,
+    input  wire [              `HIC_MC_BANKS-1:0] s_alloc_valid,
+    input  wire [  `HIC_MC_BANKS*`HIC_PAGE_W-1:0] s_alloc_page,
+    input  wire [`HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_alloc_way,
+    input  wire [              `HIC_MC_BANKS-1:0] s_alloc_wait,
 
     // victim write-back answered, or its way pinned
     input wire [`HIC_MC_BANKS-1:0] s_victim_done_valid,
@@ -29,13 +30,13 @@ module hic_mcache_mshr #(
     input wire [`HIC_MC_WAY_W-1:0] s_victim_pin_way,
 
     // release after the fill reached its bank
-    input wire [               `HIC_MC_BANKS-1:0] s_release_valid,
-    input wire [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] s_release_handler,
+    input wire [              `HIC_MC_BANKS-1:0] s_release_valid,
+    input wire [`HIC_MC_BANKS*$clog2(MSHRS)-1:0] s_release_handler,
 
     // handler table
-    output wire [              `HIC_MC_MSHRS-1:0] m_active,
-    output wire [  `HIC_MC_MSHRS*`HIC_PAGE_W-1:0] m_page,
-    output wire [`HIC_MC_MSHRS*`HIC_MC_WAY_W-1:0] m_way,
+    output wire [              MSHRS-1:0] m_active,
+    output wire [  MSHRS*`HIC_PAGE_W-1:0] m_page,
+    output wire [MSHRS*`HIC_MC_WAY_W-1:0] m_way,
 
     // metadata read
     output wire                   mr_valid,
@@ -48,19 +49,19 @@ module hic_mcache_mshr #(
     input  wire [            1:0] mrr_resp,
 
     // fill offer
-    output wire [ `HIC_MC_BANKS-1:0] m_fill_valid,
-    output wire [`HIC_MC_MSHR_W-1:0] m_fill_handler,
-    output wire [   `HIC_PAGE_W-1:0] m_fill_page,
-    output wire [ `HIC_MC_WAY_W-1:0] m_fill_way,
-    output wire                      m_fill_dirty,
-    output wire                      m_fill_cancel,
-    input  wire [ `HIC_MC_BANKS-1:0] s_fill_grant,
-    output wire [  `HIC_ENTRY_W-1:0] m_fill_data,
+    output wire [`HIC_MC_BANKS-1:0] m_fill_valid,
+    output wire [$clog2(MSHRS)-1:0] m_fill_handler,
+    output wire [  `HIC_PAGE_W-1:0] m_fill_page,
+    output wire [`HIC_MC_WAY_W-1:0] m_fill_way,
+    output wire                     m_fill_dirty,
+    output wire                     m_fill_cancel,
+    input  wire [`HIC_MC_BANKS-1:0] s_fill_grant,
+    output wire [ `HIC_ENTRY_W-1:0] m_fill_data,
 
     // failed fill
-    output wire                      m_error_release_valid,
-    output wire [`HIC_MC_MSHR_W-1:0] m_error_release_handler,
-    output wire [     `HIC_LK_W-1:0] m_error_release_kind,
+    output wire                     m_error_release_valid,
+    output wire [$clog2(MSHRS)-1:0] m_error_release_handler,
+    output wire [    `HIC_LK_W-1:0] m_error_release_kind,
 
     // events
     output wire                  m_corr,
@@ -74,14 +75,19 @@ module hic_mcache_mshr #(
   // Constants
   // --------------------------------------------------------------------------
   localparam integer Banks = `HIC_MC_BANKS;
-  localparam integer Handlers = `HIC_MC_MSHRS;
-  localparam integer HandlerW = `HIC_MC_MSHR_W;
+  localparam integer Handlers = MSHRS;
+  localparam integer HandlerW = $clog2(MSHRS);
+  localparam integer SrcW = `HIC_DSRC_W;
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer WayW = `HIC_MC_WAY_W;
   localparam integer EntryW = `HIC_ENTRY_W;
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer LineW = `HIC_LINE_W;
   localparam integer SetW = $clog2(SETS);
+
+  // The source group sits in the top bits of the ID, and the handler number
+  // is padded below it when there are fewer than 16 handlers.
+  localparam [SrcW-1:0] SrcBase = {`HIC_MSRC_MSHR, {(SrcW - 2) {1'b0}}};
 
   localparam [2:0] StateIdle = 3'd0;
   localparam [2:0] StateRead = 3'd1;
@@ -185,7 +191,7 @@ module hic_mcache_mshr #(
 
   assign mr_valid = mr_valid_reg;
   assign mr_addr  = mr_addr_reg;
-  assign mr_src   = {`HIC_MSRC_MSHR, mr_handler_reg};
+  assign mr_src   = SrcBase | {{(SrcW - HandlerW) {1'b0}}, mr_handler_reg};
 
   // --------------------------------------------------------------------------
   // Response capture, check and encode
@@ -202,7 +208,7 @@ module hic_mcache_mshr #(
   reg r2_single_reg;
   reg r2_double_reg;
 
-  wire response_hit = mrr_valid && (mrr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_MSHR);
+  wire response_hit = mrr_valid && (mrr_src[SrcW-1:HandlerW] == SrcBase[SrcW-1:HandlerW]);
   wire [HandlerW-1:0] response_handler = mrr_src[HandlerW-1:0];
   wire odd_page = page_reg[response_handler][0];
 

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mcache_park #(
-    parameter integer DEPTH = 32
+    parameter integer DEPTH = 32,
+    parameter integer MSHRS = `HIC_MC_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,21 +15,21 @@ module hic_mcache_park #(
     output wire [`HIC_MC_BANKS-1:0] m_slot_valid,
 
     // park requests, one per bank
-    input wire [               `HIC_MC_BANKS-1:0] s_park_valid,
-    input wire [             2*`HIC_MC_BANKS-1:0] s_park_mode,
-    input wire [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] s_park_handler,
-    input wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] s_park_line,
-    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] s_park_tag,
-    input wire [               `HIC_MC_BANKS-1:0] s_park_full,
+    input wire [              `HIC_MC_BANKS-1:0] s_park_valid,
+    input wire [            2*`HIC_MC_BANKS-1:0] s_park_mode,
+    input wire [`HIC_MC_BANKS*$clog2(MSHRS)-1:0] s_park_handler,
+    input wire [  `HIC_MC_BANKS*`HIC_LINE_W-1:0] s_park_line,
+    input wire [   `HIC_MC_BANKS*`HIC_TAG_W-1:0] s_park_tag,
+    input wire [              `HIC_MC_BANKS-1:0] s_park_full,
 
     // handler released by a fill
-    input wire                      s_fill_release_valid,
-    input wire [`HIC_MC_MSHR_W-1:0] s_fill_release_handler,
+    input wire                     s_fill_release_valid,
+    input wire [$clog2(MSHRS)-1:0] s_fill_release_handler,
 
     // handler released by a failed fill
-    input wire                      s_error_release_valid,
-    input wire [`HIC_MC_MSHR_W-1:0] s_error_release_handler,
-    input wire [     `HIC_LK_W-1:0] s_error_release_kind,
+    input wire                     s_error_release_valid,
+    input wire [$clog2(MSHRS)-1:0] s_error_release_handler,
+    input wire [    `HIC_LK_W-1:0] s_error_release_kind,
 
     // retry wake-up
     input wire s_wake,
@@ -53,7 +54,7 @@ module hic_mcache_park #(
   localparam integer IndexW = $clog2(DEPTH);
   localparam integer LineW = `HIC_LINE_W;
   localparam integer TagW = `HIC_TAG_W;
-  localparam integer HandlerW = `HIC_MC_MSHR_W;
+  localparam integer HandlerW = $clog2(MSHRS);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
 
   localparam [1:0] ParkWait = 2'd0;

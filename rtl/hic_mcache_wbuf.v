@@ -6,7 +6,8 @@
 
 module hic_mcache_wbuf #(
     parameter integer RETRY_CYCLES = 1024,
-    parameter integer SETS         = `HIC_MC_SETS
+    parameter integer SETS         = `HIC_MC_SETS,
+    parameter integer WBUF         = `HIC_MC_WBUF
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,11 +30,11 @@ module hic_mcache_wbuf #(
     input wire [`HIC_MC_BANKS*`HIC_MC_WAY_W-1:0] s_rewrite_way,
 
     // buffer table
-    output wire [              `HIC_MC_WBUF-1:0] m_active,
-    output wire [              `HIC_MC_WBUF-1:0] m_has_way,
-    output wire [              `HIC_MC_WBUF-1:0] m_pinned,
-    output wire [  `HIC_MC_WBUF*`HIC_PAGE_W-1:0] m_page,
-    output wire [`HIC_MC_WBUF*`HIC_MC_WAY_W-1:0] m_way,
+    output wire [              WBUF-1:0] m_active,
+    output wire [              WBUF-1:0] m_has_way,
+    output wire [              WBUF-1:0] m_pinned,
+    output wire [  WBUF*`HIC_PAGE_W-1:0] m_page,
+    output wire [WBUF*`HIC_MC_WAY_W-1:0] m_way,
 
     // metadata write
     output wire                   mw_valid,
@@ -76,8 +77,9 @@ module hic_mcache_wbuf #(
   // Constants
   // --------------------------------------------------------------------------
   localparam integer Banks = `HIC_MC_BANKS;
-  localparam integer Buffers = `HIC_MC_WBUF;
-  localparam integer BufferW = $clog2(`HIC_MC_WBUF);
+  localparam integer Buffers = WBUF;
+  localparam integer BufferW = $clog2(WBUF);
+  localparam integer SrcW = `HIC_DSRC_W;
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer WayW = `HIC_MC_WAY_W;
   localparam integer SetW = $clog2(SETS);
@@ -85,6 +87,10 @@ module hic_mcache_wbuf #(
   localparam integer PayloadW = `HIC_PAYLOAD_W;
   localparam integer LineW = `HIC_LINE_W;
   localparam integer TimerW = $clog2(RETRY_CYCLES);
+
+  // The buffer number is padded below the source group, as in the miss
+  // handlers.
+  localparam [SrcW-1:0] SrcBase = {`HIC_MSRC_WBUF, {(SrcW - 2) {1'b0}}};
 
   localparam [2:0] StateIdle = 3'd0;
   localparam [2:0] StateSend = 3'd1;
@@ -235,7 +241,7 @@ module hic_mcache_wbuf #(
 
   assign mw_valid = mw_valid_reg;
   assign mw_addr  = mw_addr_reg;
-  assign mw_src   = {`HIC_MSRC_WBUF, mw_index_reg};
+  assign mw_src   = SrcBase | {{(SrcW - BufferW) {1'b0}}, mw_index_reg};
   assign mw_data  = mw_odd_reg ? {mw_entry_reg, {EntryW{1'b0}}} : {{EntryW{1'b0}}, mw_entry_reg};
   assign mw_strb  = mw_odd_reg ? {{32{1'b1}}, {32{1'b0}}} : {{32{1'b0}}, {32{1'b1}}};
   assign m_wb     = mw_valid_reg && mw_ready;
@@ -243,7 +249,7 @@ module hic_mcache_wbuf #(
   // --------------------------------------------------------------------------
   // Write responses
   // --------------------------------------------------------------------------
-  wire response_hit = mbr_valid && (mbr_src[`HIC_DSRC_W-1:BufferW] == `HIC_MSRC_WBUF);
+  wire response_hit = mbr_valid && (mbr_src[SrcW-1:BufferW] == SrcBase[SrcW-1:BufferW]);
   wire [BufferW-1:0] response_index = mbr_src[BufferW-1:0];
   wire response_ok = !mbr_resp[1];
   wire response_done = response_hit && response_ok;

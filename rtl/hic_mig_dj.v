@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_mig_dj (
+module hic_mig_dj #(
+    parameter integer JOBS = 32
+) (
     input wire clk,
     input wire rst_n,
 
@@ -45,8 +47,9 @@ module hic_mig_dj (
     output wire dj_idle
 );
 
-  localparam integer Jobs = 32;
-  localparam integer JobW = `HIC_CTX_W;
+  localparam integer Jobs = JOBS;
+  localparam integer JobW = $clog2(JOBS);
+  localparam integer IdW = `HIC_CTX_W;
   localparam integer Reqs = 4;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer PageW = `HIC_PAGE_W;
@@ -162,6 +165,17 @@ module hic_mig_dj (
 
   wire start_fire = (|start_want) && !ts_valid && !start_read_reg;
 
+  // job number on the task port
+  wire [IdW-1:0] start_id;
+
+  generate
+    if (IdW > JobW) begin : g_id_pad
+      assign start_id = {{(IdW - JobW) {1'b0}}, start_pick};
+    end else begin : g_id_full
+      assign start_id = start_pick;
+    end
+  endgenerate
+
   hic_rr_arb #(
       .N(Jobs)
   ) u_start_arb (
@@ -204,7 +218,7 @@ module hic_mig_dj (
         ts_valid <= 1'b0;
       end
       if (start_fire) begin
-        ts_task <= {1'b1, start_pick};
+        ts_task <= {1'b1, start_id};
       end
     end
   end
@@ -212,11 +226,12 @@ module hic_mig_dj (
   // ----------------------------------------------------------------------------
   // Output lines: forward each requested line, one request a cycle
   // ----------------------------------------------------------------------------
-  reg [Reqs-1:0] line_match;
+  wire [JobW-1:0] out_job = xo_job[JobW-1:0];
+  reg  [Reqs-1:0] line_match;
   always @(*) begin : b_line_match
     integer r;
     for (r = 0; r < Reqs; r = r + 1) begin
-      line_match[r] = req_valid[xo_job][r] && (req_line[xo_job][r] == xo_line);
+      line_match[r] = req_valid[out_job][r] && (req_line[out_job][r] == xo_line);
     end
   end
 
@@ -265,7 +280,7 @@ module hic_mig_dj (
   wire [1:0] fq_count;
   wire [ForwardW-1:0] fq_head;
 
-  wire xo_live = (job_state[xo_job] == JobRun);
+  wire xo_live = (job_state[out_job] == JobRun);
   wire xo_send = xo_valid && xo_live && !job_bad[xo_job] && (match_count != 3'd0) && !fq_full;
   assign xo_ready = !xo_live || job_bad[xo_job] || (match_count == 3'd0) ||
       ((match_count == 3'd1) && !fq_full);
@@ -291,7 +306,7 @@ module hic_mig_dj (
       .clk(clk),
       .rst_n(rst_n),
       .push(xo_send || drain_send),
-      .push_data(xo_send ? {req_tag[xo_job][match_slot], `HIC_RESP_OKAY, xo_data} :
+      .push_data(xo_send ? {req_tag[out_job][match_slot], `HIC_RESP_OKAY, xo_data} :
                  {req_tag[drain_pick][drain_slot], `HIC_RESP_SLVERR, {DataW{1'b0}}}),
       .full(fq_full),
       .pop(fv_valid && fv_ready),
@@ -334,14 +349,14 @@ module hic_mig_dj (
           if (start_fire && (start_pick == j[JobW-1:0])) begin
             job_state[j] <= JobRun;
           end
-          if (xo_send && (xo_job == j[JobW-1:0])) begin
+          if (xo_send && (xo_job == j[IdW-1:0])) begin
             req_valid[j][match_slot] <= 1'b0;
           end
-          if (xo_valid && xo_ready && xo_live && (xo_job == j[JobW-1:0]) &&
+          if (xo_valid && xo_ready && xo_live && (xo_job == j[IdW-1:0]) &&
               ({1'b0, xo_line} >= job_next[j])) begin
             job_next[j] <= {1'b0, xo_line} + 1'b1;
           end
-          if (td_valid && (td_job == j[JobW-1:0])) begin
+          if (td_valid && (td_job == j[IdW-1:0])) begin
             job_state[j] <= JobDrain;
           end
           if (drain_send && (drain_pick == j[JobW-1:0])) begin

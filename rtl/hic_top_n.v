@@ -8,7 +8,11 @@ module hic_top_n #(
     parameter integer EPOCH_CYCLES_RESET = 1000000,
     parameter integer RD_SLOTS           = `HIC_RD_SLOTS,
     parameter integer WR_SLOTS           = `HIC_WR_SLOTS,
-    parameter integer MC_SETS            = `HIC_MC_SETS
+    parameter integer MC_SETS            = `HIC_MC_SETS,
+    parameter integer MC_MSHRS           = `HIC_MC_MSHRS,
+    parameter integer MC_WBUF            = `HIC_MC_WBUF,
+    parameter integer COMP_ENGINES       = 4,
+    parameter integer DECOMP_ENGINES     = 4
 ) (
     // clock and reset
     input wire clk,
@@ -191,7 +195,11 @@ module hic_top_n #(
       .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET),
       .RD_SLOTS          (RD_SLOTS),
       .WR_SLOTS          (WR_SLOTS),
-      .MC_SETS           (MC_SETS)
+      .MC_SETS           (MC_SETS),
+      .MC_MSHRS          (MC_MSHRS),
+      .MC_WBUF           (MC_WBUF),
+      .COMP_ENGINES      (COMP_ENGINES),
+      .DECOMP_ENGINES    (DECOMP_ENGINES)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

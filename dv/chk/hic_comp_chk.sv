@@ -5,39 +5,40 @@
 `include "hic_defs.vh"
 
 module hic_comp_chk #(
-    parameter integer ENGINES = 4
+    parameter integer ENGINES = 4,
+    parameter integer CTX_W   = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire       cj_valid,
-    input wire       cj_ready,
-    input wire [4:0] cj_ctx,
+    input wire             cj_valid,
+    input wire             cj_ready,
+    input wire [CTX_W-1:0] cj_ctx,
 
-    input wire         ci_valid,
-    input wire         ci_ready,
-    input wire [  4:0] ci_ctx,
-    input wire [511:0] ci_data,
+    input wire             ci_valid,
+    input wire             ci_ready,
+    input wire [CTX_W-1:0] ci_ctx,
+    input wire [    511:0] ci_data,
 
-    input wire         co_valid,
-    input wire         co_ready,
-    input wire [  4:0] co_ctx,
-    input wire [  5:0] co_index,
-    input wire [511:0] co_data,
+    input wire             co_valid,
+    input wire             co_ready,
+    input wire [CTX_W-1:0] co_ctx,
+    input wire [      5:0] co_index,
+    input wire [    511:0] co_data,
 
     input wire                        cs_valid,
-    input wire [                 4:0] cs_ctx,
+    input wire [           CTX_W-1:0] cs_ctx,
     input wire [       `HIC_CS_W-1:0] cs_status,
     input wire [`HIC_BLOCK_LEN_W-1:0] cs_length,
 
-    input wire       cx_valid,
-    input wire [4:0] cx_ctx,
+    input wire             cx_valid,
+    input wire [CTX_W-1:0] cx_ctx,
 
-    input wire [  ENGINES-1:0] bound,
-    input wire [ENGINES*5-1:0] ctx
+    input wire [      ENGINES-1:0] bound,
+    input wire [ENGINES*CTX_W-1:0] ctx
 );
 
-  localparam int Contexts = 32;
+  localparam int Contexts = 1 << CTX_W;
   localparam int LastIndex = `HIC_BLOCK_MAX / 64 - 1;
 
   default clocking cb @(posedge clk);
@@ -135,16 +136,18 @@ module hic_comp_chk #(
   for (genvar first = 0; first < ENGINES; first++) begin : g_first
     for (genvar second = first + 1; second < ENGINES; second++) begin : g_second
       engine_context_unique :
-      assert property (bound[first] && bound[second] |-> ctx[first*5+:5] != ctx[second*5+:5]);
+      assert property (bound[first] && bound[second] |->
+          ctx[first*CTX_W+:CTX_W] != ctx[second*CTX_W+:CTX_W]);
     end
     engine_job_live :
-    assert property (bound[first] |-> live[ctx[first*5+:5]]);
+    assert property (bound[first] |-> live[ctx[first*CTX_W+:CTX_W]]);
   end
 
 endmodule
 
 bind hic_comp hic_comp_chk #(
-    .ENGINES(ENGINES)
+    .ENGINES(ENGINES),
+    .CTX_W  (CTX_W)
 ) u_comp_chk (
     .clk      (clk),
     .rst_n    (rst_n),

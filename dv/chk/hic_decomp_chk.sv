@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_decomp_chk (
+module hic_decomp_chk #(
+    parameter integer ENGINES = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -30,15 +32,16 @@ module hic_decomp_chk (
     input wire                  xs_ok,
     input wire [`HIC_MAL_W-1:0] xs_reason,
 
-    input wire [3:0] busy_reg,
-    input wire [3:0] start,
-    input wire [2:0] free_count,
-    input wire       in_valid_reg,
-    input wire [3:0] in_hit
+    input wire [ENGINES-1:0] busy_reg,
+    input wire [ENGINES-1:0] start,
+    input wire               in_valid_reg,
+    input wire [ENGINES-1:0] in_hit
 );
 
   localparam int Jobs = 1 << `HIC_JOB_W;
   localparam int PageLines = 64;
+
+  wire [31:0] free_count = $countones(~busy_reg);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -83,10 +86,10 @@ module hic_decomp_chk (
   assert property (xj_valid && xj_ready |-> !running[xj_job]);
 
   xj_walker_reserve :
-  assert property (xj_valid && xj_ready && !xj_demand |-> free_count >= 3'd2);
+  assert property (xj_valid && xj_ready && !xj_demand |-> free_count >= 2);
 
   xj_one_engine :
-  assert property ($onehot0(start) && ((start & busy_reg) == 4'd0));
+  assert property ($onehot0(start) && ((start & busy_reg) == '0));
 
   xi_running :
   assert property (xi_valid |-> running[xi_job] || (xj_valid && xj_ready && xj_job == xi_job));
@@ -121,15 +124,17 @@ module hic_decomp_chk (
   // Cover points
   // ----------------------------------------------------------------------------
   cover_walker_refused :
-  cover property (xj_valid && !xj_ready && !xj_demand && free_count == 3'd1);
-  cover_four_running :
-  cover property (busy_reg == 4'hf);
+  cover property (xj_valid && !xj_ready && !xj_demand && free_count == 1);
+  cover_all_running :
+  cover property (&busy_reg);
   cover_output_stall :
   cover property (xo_valid && !xo_ready);
 
 endmodule
 
-bind hic_decomp hic_decomp_chk u_decomp_chk (
+bind hic_decomp hic_decomp_chk #(
+    .ENGINES(ENGINES)
+) u_decomp_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .xj_valid    (xj_valid),
@@ -152,7 +157,6 @@ bind hic_decomp hic_decomp_chk u_decomp_chk (
     .xs_reason   (xs_reason),
     .busy_reg    (busy_reg),
     .start       (start),
-    .free_count  (free_count),
     .in_valid_reg(in_valid_reg),
     .in_hit      (in_hit)
 );

@@ -6,7 +6,9 @@
 
 module hic_mcache_chk #(
     parameter integer PARK_DEPTH   = 32,
-    parameter integer PARK_MAX_AGE = 50000
+    parameter integer PARK_MAX_AGE = 50000,
+    parameter integer MSHRS        = `HIC_MC_MSHRS,
+    parameter integer WBUF         = `HIC_MC_WBUF
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,6 +71,7 @@ module hic_mcache_chk #(
     input logic                   mbr_valid,
     input logic [`HIC_DSRC_W-1:0] mbr_src,
     input logic                   err_valid,
+    input logic [ `HIC_ERR_W-1:0] err_rec,
 
     // internal state
     input logic [$clog2(PARK_DEPTH+1)-1:0] inside_reg,
@@ -78,19 +81,19 @@ module hic_mcache_chk #(
     input logic [       `HIC_MC_BANKS-1:0] park_valid,
     input logic [       `HIC_MC_BANKS-1:0] park_slot_valid,
 
-    input logic [               `HIC_MC_MSHRS-1:0] handler_active,
-    input logic [   `HIC_MC_MSHRS*`HIC_PAGE_W-1:0] handler_page,
-    input logic [               `HIC_MC_BANKS-1:0] handler_free_valid,
-    input logic [`HIC_MC_BANKS*`HIC_MC_MSHR_W-1:0] handler_free,
-    input logic [               `HIC_MC_BANKS-1:0] alloc_valid,
-    input logic [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] alloc_page,
-    input logic [               `HIC_MC_BANKS-1:0] fill_valid,
-    input logic [               `HIC_MC_BANKS-1:0] fill_grant,
-    input logic [              `HIC_MC_MSHR_W-1:0] fill_handler,
-    input logic [               `HIC_MC_BANKS-1:0] release_valid,
+    input logic [               MSHRS-1:0] handler_active,
+    input logic [   MSHRS*`HIC_PAGE_W-1:0] handler_page,
+    input logic [       `HIC_MC_BANKS-1:0] handler_free_valid,
+    input logic [`HIC_MC_BANKS*$clog2(MSHRS)-1:0] handler_free,
+    input logic [       `HIC_MC_BANKS-1:0] alloc_valid,
+    input logic [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] alloc_page,
+    input logic [       `HIC_MC_BANKS-1:0] fill_valid,
+    input logic [       `HIC_MC_BANKS-1:0] fill_grant,
+    input logic [       $clog2(MSHRS)-1:0] fill_handler,
+    input logic [       `HIC_MC_BANKS-1:0] release_valid,
 
-    input logic [            `HIC_MC_WBUF-1:0] wbuf_active,
-    input logic [`HIC_MC_WBUF*`HIC_PAGE_W-1:0] wbuf_page,
+    input logic [            WBUF-1:0] wbuf_active,
+    input logic [WBUF*`HIC_PAGE_W-1:0] wbuf_page,
     input logic [           `HIC_MC_BANKS-1:0] wb_valid,
     input logic                                wbuf_free_valid,
     input logic [          `HIC_MC_BANK_W-1:0] wbuf_turn_reg,
@@ -98,14 +101,19 @@ module hic_mcache_chk #(
     input logic [`HIC_MC_BANKS*`HIC_MC_WAYS-1:0] bank_hit_ways,
     input logic [             `HIC_MC_BANKS-1:0] bank_fill_in_s2,
     input logic [             `HIC_MC_BANKS-1:0] bank_lookup_admit,
-    input logic [             `HIC_MC_BANKS-1:0] bank_fill_overwrite
+    input logic [             `HIC_MC_BANKS-1:0] bank_fill_overwrite,
+
+    input logic [          5:0] err_sources,
+    input logic [6*`HIC_ERR_W-1:0] err_records
 );
 
   localparam integer Banks = `HIC_MC_BANKS;
   localparam integer LineW = `HIC_LINE_W;
   localparam integer TagW = `HIC_TAG_W;
   localparam integer PageW = `HIC_PAGE_W;
-  localparam integer HandlerW = `HIC_MC_MSHR_W;
+  localparam integer HandlerW = $clog2(MSHRS);
+  localparam integer BufferW = $clog2(WBUF);
+  localparam integer SrcW = `HIC_DSRC_W;
   localparam integer Ways = `HIC_MC_WAYS;
 
   localparam integer CodeW = `HIC_OP_W;
@@ -238,11 +246,14 @@ module hic_mcache_chk #(
   assert property (mw_valid |-> (mw_strb == {{32{1'b1}}, {32{1'b0}}}) ||
                    (mw_strb == {{32{1'b0}}, {32{1'b1}}}));
 
+  // source group on top, handler or buffer number zero-padded below it
   a_mr_source :
-  assert property (mr_valid |-> mr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_MSHR);
+  assert property (mr_valid |-> mr_src[SrcW-1:SrcW-2] == `HIC_MSRC_MSHR &&
+                   32'(mr_src[SrcW-3:0]) < MSHRS);
 
   a_mw_source :
-  assert property (mw_valid |-> mw_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_WBUF);
+  assert property (mw_valid |-> mw_src[SrcW-1:SrcW-2] == `HIC_MSRC_WBUF &&
+                   32'(mw_src[SrcW-3:0]) < WBUF);
 
   // --------------------------------------------------------------------------
   // Reset
@@ -257,12 +268,12 @@ module hic_mcache_chk #(
   // Responses match an owner
   // --------------------------------------------------------------------------
   a_fill_response_owner :
-  assert property (mrr_valid && (mrr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_MSHR) |->
-                   handler_active[mrr_src[HandlerW-1:0]]);
+  assert property (mrr_valid && (mrr_src[SrcW-1:SrcW-2] == `HIC_MSRC_MSHR) |->
+                   32'(mrr_src[SrcW-3:0]) < MSHRS && handler_active[mrr_src[HandlerW-1:0]]);
 
   a_write_response_owner :
-  assert property (mbr_valid && (mbr_src[`HIC_DSRC_W-1:HandlerW] == `HIC_MSRC_WBUF) |->
-                   wbuf_active[mbr_src[HandlerW-1:0]]);
+  assert property (mbr_valid && (mbr_src[SrcW-1:SrcW-2] == `HIC_MSRC_WBUF) |->
+                   32'(mbr_src[SrcW-3:0]) < WBUF && wbuf_active[mbr_src[BufferW-1:0]]);
 
   a_fill_has_handler :
   assert property (|fill_grant |-> $onehot(
@@ -316,20 +327,51 @@ module hic_mcache_chk #(
       assert property (bank_fill_in_s2[bank] |-> !bank_lookup_admit[bank]);
 
       // a miss never refetches an entry that is still being written back
-      for (other = 0; other < `HIC_MC_WBUF; other = other + 1) begin : g_wbuf
+      for (other = 0; other < WBUF; other = other + 1) begin : g_wbuf
         a_no_stale_fill :
         assert property (alloc_valid[bank] && wbuf_active[other] |->
                          wbuf_page[other*PageW+:PageW] != alloc_page[bank*PageW+:PageW]);
       end
 
       // one handler per page
-      for (other = 0; other < `HIC_MC_MSHRS; other = other + 1) begin : g_handler
+      for (other = 0; other < MSHRS; other = other + 1) begin : g_handler
         a_one_handler_per_page :
         assert property (alloc_valid[bank] && handler_active[other] |->
                          handler_page[other*PageW+:PageW] != alloc_page[bank*PageW+:PageW]);
       end
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Error records
+  // --------------------------------------------------------------------------
+  // Codes that set IRQ_STATUS.ERROR
+  function automatic logic raises_error(input logic [7:0] code);
+    return (code == `HIC_EC_META_UNC) || (code == `HIC_EC_META_FILL) ||
+        (code == `HIC_EC_META_WB) || (code == `HIC_EC_MALFORMED) || (code == `HIC_EC_FAR);
+  endfunction
+
+  localparam integer CodeLsb = `HIC_ERR_W - 8;
+
+  logic [5:0] error_sources;
+
+  always_comb begin
+    for (int lane = 0; lane < 6; lane++) begin
+      error_sources[lane] = err_sources[lane] &&
+          raises_error(err_records[lane*`HIC_ERR_W+CodeLsb+:8]);
+    end
+  end
+
+  // When records meet in one cycle, the one passed on raises ERROR if any of
+  // them does, because only passed records reach the interrupt logic.
+  a_error_record_kept :
+  assert property (|error_sources |=> err_valid && raises_error(err_rec[`HIC_ERR_CODE]));
+
+  a_one_record_a_cycle :
+  assert property (|err_sources |=> err_valid);
+
+  c_error_beside_other :
+  cover property (|error_sources && (err_sources & ~error_sources) != '0);
 
   // --------------------------------------------------------------------------
   // Park buffer
@@ -367,7 +409,9 @@ module hic_mcache_chk #(
 endmodule
 
 bind hic_mcache hic_mcache_chk #(
-    .PARK_DEPTH(PARK_DEPTH)
+    .PARK_DEPTH(PARK_DEPTH),
+    .MSHRS     (MSHRS),
+    .WBUF      (WBUF)
 ) u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -422,6 +466,7 @@ bind hic_mcache hic_mcache_chk #(
     .mbr_valid          (mbr_valid),
     .mbr_src            (mbr_src),
     .err_valid          (err_valid),
+    .err_rec            (err_rec),
     .inside_reg         (inside_reg),
     .park_occupied      (park_occupied),
     .park_waiting       (park_waiting),
@@ -451,5 +496,7 @@ bind hic_mcache hic_mcache_chk #(
     .bank_hit_ways      (bank_hit_ways),
     .bank_fill_in_s2    (bank_fill_in_s2),
     .bank_lookup_admit  (bank_lookup_admit),
-    .bank_fill_overwrite(bank_fill_overwrite)
+    .bank_fill_overwrite(bank_fill_overwrite),
+    .err_sources        (err_sources),
+    .err_records        (err_records)
 );
