@@ -1586,6 +1586,14 @@ module hic_mig_copy #(
   wire                   ret_is_far = grr_valid ? 1'b0 : 1'b1;
   wire                   wb_is_far = gbr_valid ? 1'b0 : 1'b1;
 
+  // The interrupt logic sees only the record passed on, so a record whose
+  // code raises ERROR goes ahead of the others of its cycle.
+  wire                   rd_raises = rd_err_ev && ret_is_far;
+  wire                   wr_raises = wr_err_ev && wb_is_far;
+  wire                   any_raises = rd_raises || wr_raises || mal_err_ev;
+  wire                   rd_pick = any_raises ? rd_raises : rd_err_ev;
+  wire                   wr_pick = !rd_pick && (any_raises ? wr_raises : wr_err_ev);
+
   hic_ram_1r1w #(
       .WIDTH(`HIC_PAGE_W),
       .DEPTH(Tasks)
@@ -1595,7 +1603,7 @@ module hic_mig_copy #(
       .waddr(ts_task),
       .wdata(ts_page),
       .ren  (err_events != 3'd0),
-      .raddr(rd_err_ev ? ret_task : wr_err_ev ? wb_task : xs_job),
+      .raddr(rd_pick ? ret_task : wr_pick ? wb_task : xs_job),
       .rdata(ev_page)
   );
 
@@ -1611,10 +1619,10 @@ module hic_mig_copy #(
     end else begin
       ev_valid_reg <= (err_events != 3'd0);
       ev_drop_reg  <= (err_events != 3'd0) ? err_events - 3'd1 : 3'd0;
-      if (rd_err_ev) begin
+      if (rd_pick) begin
         ev_code_reg <= ret_is_far ? `HIC_EC_FAR : `HIC_EC_MIG_RD;
         ev_info_reg <= {22'd0, ret_resp};
-      end else if (wr_err_ev) begin
+      end else if (wr_pick) begin
         ev_code_reg <= wb_is_far ? `HIC_EC_FAR : `HIC_EC_MIG_WR;
         ev_info_reg <= {22'd0, wb_resp};
       end else if (mal_err_ev) begin

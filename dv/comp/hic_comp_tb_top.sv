@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_comp_tb_top;
+module hic_comp_tb_top #(
+    parameter int ENGINES = 4
+);
 
   // --------------------------------------------------------------------------
   // Constants and DPI
@@ -86,7 +88,9 @@ module hic_comp_tb_top;
   logic                        cx_valid;
   logic [                 4:0] cx_ctx;
 
-  hic_comp u_dut (
+  hic_comp #(
+      .ENGINES(ENGINES)
+  ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .cj_valid (cj_valid),

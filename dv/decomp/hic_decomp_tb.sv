@@ -4,7 +4,9 @@
 
 `include "hic_defs.vh"
 
-module hic_decomp_tb;
+module hic_decomp_tb #(
+    parameter int ENGINES = 4
+);
 
   // --------------------------------------------------------------------------
   // Settings
@@ -98,7 +100,9 @@ module hic_decomp_tb;
   wire                            xs_ok;
   wire  [         `HIC_MAL_W-1:0] xs_reason;
 
-  hic_decomp u_dut (
+  hic_decomp #(
+      .ENGINES(ENGINES)
+  ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .xj_valid (xj_valid),

@@ -65,7 +65,7 @@ task automatic test_long_literals();
 endtask
 
 // --------------------------------------------------------------------------
-// Jobs back to back on all four engines
+// Jobs back to back on every engine
 // --------------------------------------------------------------------------
 task automatic test_back_to_back();
   longint start_cycle;
@@ -117,26 +117,26 @@ endtask
 // Demand jobs ahead of walker jobs
 // --------------------------------------------------------------------------
 task automatic test_demand_order();
-  int walkers[3];
+  int walkers[ENGINES-1];
   int demand_id;
   int waiting;
 
-  // Three walker jobs whose lines are held keep three engines busy.
+  // Walker jobs whose lines are held keep all engines but one busy.
   hold_new = 1'b1;
-  for (int w = 0; w < 3; w++) begin
-    pending.push_back(page_job(w, 0, seed * 1000 + w, 1'b0));
+  for (int w = 0; w < ENGINES - 1; w++) begin
+    pending.push_back(page_job(w % CLASSES, 0, seed * 1000 + w, 1'b0));
   end
-  while (active_count < 3) drive_cycle();
+  while (active_count < ENGINES - 1) drive_cycle();
   hold_new = 1'b0;
   waiting  = 0;
   foreach (walkers[w]) begin
     for (int id = 0; id < JOBS; id++) begin
-      if (active[id] && spec_of[id].a == w) walkers[w] = id;
+      if (active[id] && spec_of[id].seed == seed * 1000 + w) walkers[w] = id;
     end
   end
 
-  // A fourth walker job is refused while one engine is free.
-  pending.push_back(page_job(3, 0, seed * 1000 + 3, 1'b0));
+  // One more walker job is refused while one engine is free.
+  pending.push_back(page_job(3, 0, seed * 1000 + ENGINES - 1, 1'b0));
   repeat (40) begin
     drive_cycle();
     if (xj_took) fail("walker job took the last free engine");
@@ -149,11 +149,11 @@ task automatic test_demand_order();
   free_ids.push_back(offer_id);
   xj_valid = 1'b0;
   offer_id = -1;
-  while (active_count < 4 && waiting < 100) begin
+  while (active_count < ENGINES && waiting < 100) begin
     drive_cycle();
     waiting++;
   end
-  if (active_count != 4) fail("demand job not taken by the last free engine");
+  if (active_count != ENGINES) fail("demand job not taken by the last free engine");
   demand_id = -1;
   for (int id = 0; id < JOBS; id++) begin
     if (active[id] && spec_of[id].demand) demand_id = id;
