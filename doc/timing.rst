@@ -122,7 +122,7 @@ figure in Section 2 therefore comes from a unit synthesized alone.
 A layout trial of a reduced block sets the top-level parameters of the
 Interface Specification, Section 2.6, and ``make elab`` and ``make synth``
 pass them on through ``ELAB_PARAMS`` and ``SYN_PARAMS``. The following table
-gives the RAM macros of the two units whose size they change, as counted by
+gives the RAM macros of the units whose size they change, as counted by
 Yosys after elaboration. These counts come from elaboration only, and no
 reduced unit has been synthesized.
 
@@ -133,17 +133,28 @@ Unit                                  Parameters                        Macros
                                                                         11 fakeregfile_32x46
 ``hic_mcache``                        ``SETS=32``                       4 fakeram7_256x256, 4 fakeram7_64x256,
                                                                         11 fakeregfile_32x46
+``hic_mcache``                        ``MSHRS=4 WBUF=4``                16 fakeram7_256x256, 12 fakeram7_128x64
+``hic_mcache``                        ``SETS=32 MSHRS=4 WBUF=4``        4 fakeram7_256x256, 4 fakeram7_64x256
 ``hic_port``                          ``RD_SLOTS=64 WR_SLOTS=32``       16 fakeregfile_64x64, 26 fakeregfile_32x46
                                       (default)
 ``hic_port``                          ``RD_SLOTS=32 WR_SLOTS=16``       50 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=16 WR_SLOTS=8``        50 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=8 WR_SLOTS=4``         none
+``hic_comp``                          ``ENGINES=4`` (default)           208 fakeregfile_128x64
+``hic_comp``                          ``ENGINES=2``                     104 fakeregfile_128x64
+``hic_decomp``                        ``ENGINES=4`` (default)           16 fakeregfile_128x64
+``hic_decomp``                        ``ENGINES=2``                     8 fakeregfile_128x64
 ====================================  ================================  ==============================================
 
 The RAM wrapper maps a buffer of 32 entries or fewer onto the 32-entry
 register files, so halving the host slots adds port macros rather than
 removing them. The read and write buffers fall below the 4,096-bit macro
 threshold only at 8 read and 4 write slots, where they are built from flops.
+The fill and write-back payload RAMs of ``hic_mcache`` fall below it at 4
+miss handlers and 4 write-back buffer entries, where its 11 register files
+are replaced by flops.
+The top-level parameters ``MC_MSHRS``, ``MC_WBUF``, ``COMP_ENGINES`` and
+``DECOMP_ENGINES`` reach these unit parameters.
 
 4 ``hic_lock``
 ==============
