@@ -562,9 +562,12 @@ module hic_mig_cmd #(
           end
         end
 
+        // STATUS.GAP falls in the cycle the two bounds meet, because it reads
+        // 1 only while they differ.
         StBoundChunk: begin
           if ((chunk_bound_reg == target) || ab_ready) begin
             chunk_bound_reg <= target;
+            gap_reg         <= gap_reg && (frame_bound_reg != target);
             state_reg       <= StBoundFrame;
           end
         end

@@ -79,6 +79,7 @@ module hic_mig_cmd_walk #(
   localparam integer FixCountW = $clog2(FixDepth + 1);
   localparam integer FixW = 1 + MoveW;
   localparam [FixCountW:0] FixRoom = 32;
+  localparam [OutW-1:0] MovesLimit = 8'd8;
 
   // ----------------------------------------------------------------------------
   // Walk state
@@ -460,6 +461,9 @@ module hic_mig_cmd_walk #(
   // Move starts and the frame reserve
   // ----------------------------------------------------------------------------
   // Moves that take a frame wait while the free frames are at the reserve.
+  // Walker moves in flight are capped well below the lock table, because a
+  // frame compact of a hot page holds its entry for thousands of cycles and
+  // demand promotes under traffic need more than the eight reserved entries.
   reg start_valid_reg;
   reg [`HIC_MK_W-1:0] start_kind_reg;
   reg [PageW-1:0] start_page_reg;
@@ -468,28 +472,30 @@ module hic_mig_cmd_walk #(
   wire [`HIC_MK_W-1:0] even_kind = even_head[MoveW-1:PageW];
   wire [`HIC_MK_W-1:0] odd_kind = odd_head[MoveW-1:PageW];
   wire reserve_low = (al_frames <= pol_frame_low_wm);
+  wire moves_room = ({1'b0, moves_out_reg} + {{OutW{1'b0}}, start_valid_reg}) < {1'b0, MovesLimit};
   wire even_blocked = reserve_low && ((even_kind == `HIC_MK_PROMOTE) ||
       (even_kind == `HIC_MK_PROMOTE_FAR) || (even_kind == `HIC_MK_FRAME_COMPACT));
   wire odd_blocked = reserve_low && ((odd_kind == `HIC_MK_PROMOTE) ||
       (odd_kind == `HIC_MK_PROMOTE_FAR) || (odd_kind == `HIC_MK_FRAME_COMPACT));
   wire fix_blocked = reserve_low && ((fix_kind == `HIC_MK_PROMOTE) ||
       (fix_kind == `HIC_MK_PROMOTE_FAR) || (fix_kind == `HIC_MK_FRAME_COMPACT));
-  wire fix_ready = active_reg && !fix_empty && !fix_error && !fix_blocked;
+  wire fix_ready = active_reg && !fix_empty && !fix_error && !fix_blocked && moves_room;
   wire fix_fail = active_reg && !stop_reg && !fix_empty && fix_error;
 
   // Every move out may come back, so table moves start only while the fix
   // queue keeps room for all of them besides the fenced commits.
   wire [OutW:0] fix_load = {{(OutW + 1 - FixCountW) {1'b0}}, fix_count} + {1'b0, moves_out_reg};
   wire hint_room = (fix_load < {{(OutW - FixCountW) {1'b0}}, FixRoom});
-  wire even_ready = !even_empty && !even_blocked && hint_room;
-  wire odd_ready = !odd_empty && !odd_blocked && hint_room;
+  wire even_ready = !even_empty && !even_blocked && hint_room && moves_room;
+  wire odd_ready = !odd_empty && !odd_blocked && hint_room && moves_room;
   wire start_free = !start_valid_reg || ms_ready;
   wire take_fix = fix_ready;
   wire take_odd = !take_fix && odd_ready && (!even_ready || turn_reg);
   wire take_even = !take_fix && even_ready && !take_odd;
   wire start_load = start_free && !stop_reg && (take_fix || take_even || take_odd);
   wire paused = active_reg && !stop_reg && !(take_fix || take_even || take_odd) &&
-      !(even_empty && odd_empty && (fix_empty || fix_error));
+      ((!even_empty && even_blocked) || (!odd_empty && odd_blocked) ||
+       (!fix_empty && !fix_error && fix_blocked));
 
   // After a stop the queues are emptied without starting their moves.
   assign even_pop = stop_reg ? !even_empty : (start_load && take_even);

@@ -775,6 +775,21 @@ module hic_cmd_tb_top;
     run_command(`HIC_CMD_RESIZE, 8192, 0, 0);
     expect_completion("shrink over a page in the error state", `HIC_CPL_ERROR, -1);
     if (!st_gap) fail("shrink over a page in the error state left no gap");
+
+    // a grow past both bounds after the failed shrink, where the chunk bound
+    // reaches the frame bound last (gap_means_split checks the cycle)
+    moved_kind.delete();
+    bound_log.delete();
+    run_command(`HIC_CMD_RESIZE, 16384, 0, 0);
+    expect_completion("grow after a failed shrink", `HIC_CPL_OK, -1);
+    if (st_gap || bnd_chunk != 16384 || bnd_frame != 16384 || st_pool_limit != 16384)
+      fail($sformatf(
+           "grow after a failed shrink: gap %0d bounds %0d %0d limit %0d",
+           st_gap,
+           bnd_chunk,
+           bnd_frame,
+           st_pool_limit
+           ));
   endtask
 
   task automatic test_ranges();
