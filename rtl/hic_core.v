@@ -733,8 +733,9 @@ module hic_core #(
   // Host ports
   // ==========================================================================
 
-  // hic_port takes a far write completion every cycle
-  assign fb_ready = 1'b1;
+  // A far write completion waits for a cycle without a downstream write
+  // response on its port, because hic_lock counts one completion per port.
+  assign fb_ready = !br_valid[fb_tag[`HIC_TAG_PORT]];
 
   hic_port #(
       .ERR_DROP_W(DropW),
@@ -838,7 +839,7 @@ module hic_core #(
       .fr_tag        (fr_tag),
       .fr_data       (fr_data),
       .fr_resp       (fr_resp),
-      .fb_valid      (fb_valid),
+      .fb_valid      (fb_valid && fb_ready),
       .fb_tag        (fb_tag),
       .fb_resp       (fb_resp),
       .wd_req        (wd_req),
@@ -1204,9 +1205,10 @@ module hic_core #(
   // writing back. A read waits while a write-back of its line is presented or
   // in flight, and a write-back waits while a read of its line is in flight or
   // was presented earlier. A write-back also waits for an earlier write-back
-  // of the other half of its line. No two accesses to one line are then in
-  // flight with one of them a write, and a presented request is never
-  // withdrawn.
+  // of the other half of its line, and a fill and a write-back of the two
+  // halves of one line wait for each other in the same way. No two accesses
+  // to one line are then in flight with one of them a write, and a presented
+  // request is never withdrawn.
   localparam integer WriteSources = 32;
   localparam integer ScanSources = 16;
 
@@ -1214,13 +1216,18 @@ module hic_core #(
   reg [`HIC_LINE_W-1:0] guard_write_line_reg[0:WriteSources-1];
   reg [ScanSources-1:0] guard_read_busy_reg;
   reg [`HIC_LINE_W-1:0] guard_read_line_reg[0:ScanSources-1];
+  reg [WriteSources-1:0] guard_fill_busy_reg;
+  reg [`HIC_LINE_W-1:0] guard_fill_line_reg[0:WriteSources-1];
   reg wm_waiting_reg;
   reg sw_waiting_reg;
+  reg fill_waiting_reg;
 
   reg wm_hit_write;
   reg sw_hit_write;
   reg cache_hit_read;
   reg cache_hit_write;
+  reg fill_hit_write;
+  reg cache_hit_fill;
 
   always @(*) begin : b_guard_compare
     integer index;
@@ -1228,7 +1235,15 @@ module hic_core #(
     sw_hit_write   = 1'b0;
     cache_hit_read = 1'b0;
     cache_hit_write = 1'b0;
+    fill_hit_write = 1'b0;
+    cache_hit_fill = 1'b0;
     for (index = 0; index < WriteSources; index = index + 1) begin
+      if (guard_write_busy_reg[index] && (guard_write_line_reg[index] == cache_mr_addr)) begin
+        fill_hit_write = 1'b1;
+      end
+      if (guard_fill_busy_reg[index] && (guard_fill_line_reg[index] == cache_mw_addr)) begin
+        cache_hit_fill = 1'b1;
+      end
       if (guard_write_busy_reg[index] && (guard_write_line_reg[index] == cache_mw_addr)) begin
         cache_hit_write = 1'b1;
       end
@@ -1250,13 +1265,17 @@ module hic_core #(
       (wm_hit_write || (cache_mw_valid && (cache_mw_addr == wm_addr)));
   wire sw_blocked = !sw_waiting_reg &&
       (sw_hit_write || (cache_mw_valid && (cache_mw_addr == sw_addr)));
-  wire cache_blocked = cache_hit_read || cache_hit_write ||
+  wire fill_blocked = !fill_waiting_reg &&
+      (fill_hit_write || (cache_mw_valid && (cache_mw_addr == cache_mr_addr)));
+  wire cache_blocked = cache_hit_read || cache_hit_write || cache_hit_fill ||
+      (cache_mr_valid && fill_waiting_reg && (cache_mr_addr == cache_mw_addr)) ||
       (wm_valid && wm_waiting_reg && (wm_addr == cache_mw_addr)) ||
       (sw_valid && sw_waiting_reg && (sw_addr == cache_mw_addr));
 
   wire wm_go = wm_valid && !wm_blocked;
   wire sw_go = sw_valid && !sw_blocked;
   wire cache_mw_go = cache_mw_valid && !cache_blocked;
+  wire cache_mr_go = cache_mr_valid && !fill_blocked;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1264,7 +1283,16 @@ module hic_core #(
       guard_read_busy_reg  <= {ScanSources{1'b0}};
       wm_waiting_reg       <= 1'b0;
       sw_waiting_reg       <= 1'b0;
+      guard_fill_busy_reg  <= {WriteSources{1'b0}};
+      fill_waiting_reg     <= 1'b0;
     end else begin
+      fill_waiting_reg <= cache_mr_go && !cache_mr_ready;
+      if (cache_mrr_valid) begin
+        guard_fill_busy_reg[meta_mrr_src[4:0]] <= 1'b0;
+      end
+      if (cache_mr_go && cache_mr_ready) begin
+        guard_fill_busy_reg[cache_mr_src[4:0]] <= 1'b1;
+      end
       wm_waiting_reg <= wm_go && !wm_ready;
       sw_waiting_reg <= sw_go && !sw_ready;
       if (cache_mbr_valid) begin
@@ -1289,6 +1317,9 @@ module hic_core #(
     if (cache_mw_go && cache_mw_ready) begin
       guard_write_line_reg[cache_mw_src[4:0]] <= cache_mw_addr;
     end
+    if (cache_mr_go && cache_mr_ready) begin
+      guard_fill_line_reg[cache_mr_src[4:0]] <= cache_mr_addr;
+    end
     if (wm_go && wm_ready) begin
       guard_read_line_reg[wm_src[3:0]] <= wm_addr;
     end
@@ -1304,7 +1335,7 @@ module hic_core #(
   hic_meta_mux u_meta_mux (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cache_mr_valid (cache_mr_valid),
+      .cache_mr_valid (cache_mr_go),
       .cache_mr_ready (cache_mr_ready),
       .cache_mr_addr  (cache_mr_addr),
       .cache_mr_src   (cache_mr_src),

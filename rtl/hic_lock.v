@@ -766,44 +766,19 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Write completions, downstream and far
   // ----------------------------------------------------------------------------
-  // A far write completion waits in a per-port mask for a cycle without a
-  // downstream write response on its port, because the counts take one
-  // completion per port and cycle.
+  // A far write completion is accepted only in a cycle without a downstream
+  // write response on its port. It is counted in the cycle hic_port frees its
+  // slot, so a reuse of the slot cannot be taken for it.
   wire fb_done = fb_valid && fb_ready && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10);
 
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_done
-      reg  [`HIC_WR_SLOTS-1:0] far_done_reg;
-      wire [`HIC_WR_SLOTS-1:0] far_done_set;
-      wire                     far_found;
-      wire [ `HIC_WSLOT_W-1:0] far_slot;
-      wire                     far_take = far_found && !br_valid[port];
+      wire far_done = fb_done && (fb_tag[`HIC_TAG_PORT] == port);
 
-      assign far_done_set = {{(`HIC_WR_SLOTS - 1) {1'b0}}, fb_done &&
-          (fb_tag[`HIC_TAG_PORT] == port)} << fb_tag[`HIC_WSLOT_W-1:0];
-
-      hic_prio_enc #(
-          .N(`HIC_WR_SLOTS),
-          .W(`HIC_WSLOT_W)
-      ) u_far_pick (
-          .in   (far_done_reg),
-          .found(far_found),
-          .index(far_slot)
-      );
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          far_done_reg <= {`HIC_WR_SLOTS{1'b0}};
-        end else begin
-          far_done_reg <= (far_done_reg &
-              ~({{(`HIC_WR_SLOTS - 1) {1'b0}}, far_take} << far_slot)) | far_done_set;
-        end
-      end
-
-      assign done_valid[port] = br_valid[port] || far_found;
+      assign done_valid[port] = br_valid[port] || far_done;
       assign done_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] = br_valid[port] ?
-          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : far_slot;
+          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : fb_tag[`HIC_WSLOT_W-1:0];
     end
   endgenerate
 
