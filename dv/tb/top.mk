@@ -22,12 +22,12 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              pinned_command promote_read promote_write demote_3584 demote_3585 irq \
              far_access reset_mid_drain lock_write_behind_commit lock_heat_behind_commit \
              lock_fill_match lock_fill_waiter_evicted lock_read_before_free \
-             lock_promote_partial_write heat_promote heat_decay heat_demote
+             lock_promote_partial_write heat_promote heat_decay heat_demote far_drain
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := promote_err demote alloc_timeout resize_shrink resize_grow \
-             resize_fail range_disable compact meta_evict_mig policy far_drain \
+             resize_fail range_disable compact meta_evict_mig policy \
              reconfig_bound write_mid_compress shrink_mid_alloc meta_evict_mid_mig \
              far_err_drain random_mig reset_mid_mig lock_burst_comp_promote \
              lock_write_behind_demote lock_write_before_demote lock_write_before_copy \
