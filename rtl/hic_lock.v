@@ -339,14 +339,37 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Line and page of each dispatch lane
   // ----------------------------------------------------------------------------
+  localparam integer JobW = PageW + `HIC_PAYLOAD_W + `HIC_TAG_W + LineW;
+  localparam integer FarReqW = 1 + 2 * `HIC_LINE_W + `HIC_TAG_W;
+
   wire [Lanes*LineW-1:0] view_lines;
   wire [Lanes*PageW-1:0] dp_pages;
+  wire [Lanes*JobW-1:0] job_data;
+  wire [Lanes*FarReqW-1:0] far_data;
 
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_split
       assign view_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
       assign dp_pages[lane*PageW+:PageW]   = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
       assign far_write[lane]               = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
+    end
+  endgenerate
+
+  // queue entries of the job and far line lanes
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_pack
+      assign job_data[lane*JobW+:JobW] = {
+        dp_pages[lane*PageW+:PageW],
+        dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W],
+        dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W],
+        view_lines[lane*LineW+:LineW]
+      };
+      assign far_data[lane*FarReqW+:FarReqW] = {
+        far_write[lane],
+        far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W],
+        dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W],
+        dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]
+      };
     end
   endgenerate
 
@@ -709,50 +732,48 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Decompress-only jobs
   // ----------------------------------------------------------------------------
-  hic_lock_dj #(
+  wire [JobW-1:0] job_out;
+
+  hic_lock_merge #(
       .LANES(Lanes),
-      .DEPTH(8)
+      .DEPTH(8),
+      .WIDTH(JobW)
   ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (job_push),
-      .push_page (dp_pages),
-      .push_entry(dp_entry),
-      .push_tag  (dp_tag),
-      .push_line (view_lines),
-      .room      (job_room),
-      .dj_valid  (dj_valid),
-      .dj_ready  (dj_ready),
-      .dj_page   (dj_page),
-      .dj_entry  (dj_entry),
-      .dj_tag    (dj_tag),
-      .dj_line   (dj_line)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (job_push),
+      .push_data(job_data),
+      .room     (job_room),
+      .m_valid  (dj_valid),
+      .m_ready  (dj_ready),
+      .m_data   (job_out)
   );
+
+  assign {dj_page, dj_entry, dj_tag, dj_line} = job_out;
 
   // ----------------------------------------------------------------------------
   // Demand far lines
   // ----------------------------------------------------------------------------
   generate
     if (FAR_EN != 0) begin : g_far
-      hic_far_dq #(
+      wire [FarReqW-1:0] far_out;
+
+      hic_lock_merge #(
           .LANES(Lanes),
-          .DEPTH(8)
+          .DEPTH(8),
+          .WIDTH(FarReqW)
       ) u_far_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push      (far_push),
-          .push_write(far_write),
-          .push_addr (far_addr),
-          .push_line (dp_line),
-          .push_tag  (dp_tag),
-          .room      (far_room),
-          .fh_valid  (fh_valid),
-          .fh_ready  (fh_ready),
-          .fh_write  (fh_write),
-          .fh_addr   (fh_addr),
-          .fh_line   (fh_line),
-          .fh_tag    (fh_tag)
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (far_push),
+          .push_data(far_data),
+          .room     (far_room),
+          .m_valid  (fh_valid),
+          .m_ready  (fh_ready),
+          .m_data   (far_out)
       );
+
+      assign {fh_write, fh_addr, fh_line, fh_tag} = far_out;
     end else begin : g_near
       assign far_room = {Lanes{1'b1}};
       assign fh_valid = 1'b0;

@@ -27,8 +27,7 @@ rtl/hic_mcache.v
 rtl/hic_lock_table.v
 rtl/hic_lock_hold.v
 rtl/hic_lock_grace.v
-rtl/hic_lock_dj.v
-rtl/hic_far_dq.v
+rtl/hic_lock_merge.v
 rtl/hic_lock_lane.v
 rtl/hic_lock.v
 rtl/hic_decomp_parse.v

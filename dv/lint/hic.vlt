@@ -27,8 +27,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fh_tag'"
 // Variant N builds no far line queue, so its inputs in the lock table are not read
 lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'fh_ready'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_push'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_addr'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_write'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'far_data'"
 
 // ----------------------------------------------------------------------------
 // Host and register ports
@@ -51,8 +50,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_arb.v" -match "*'m1_rlast'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'rd_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wr_full'*"
 
-// Far line queue full flags, kept from overflow by the room admission rule of the lock lanes
-lint_off -rule UNUSEDSIGNAL -file "*/hic_far_dq.v" -match "*'full'*"
+// Job and far line queue full flags, kept from overflow by the room admission rule of the lock lanes
+lint_off -rule UNUSEDSIGNAL -file "*/hic_lock_merge.v" -match "*'full'*"
 
 // Metadata queue occupancy, checked against its bound by the arbiter checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'meta_rd_count'*"
@@ -183,7 +182,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'wmr_resp'*"
 // ----------------------------------------------------------------------------
 
 // Queue status the unit does not need, checked by the FIFO checker bound to every hic_fifo
-lint_off -rule UNUSEDSIGNAL -file "*/hic_lock_dj.v" -match "*'full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'mig_rd_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'mig_wr_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_full'"
