@@ -13,6 +13,23 @@ MACROS        := $(basename $(notdir $(wildcard $(RTL_DIR)/macro/*.v)))
 
 export RTL_DIR BUILD_DIR
 
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+
+# When ccache is installed, the C++ of every Verilator build goes through one
+# cache in the build folder, keyed on the preprocessed source and the
+# precompiled header. A run builds the Verilator runtime many times, and a
+# mutant changes few of the files that Verilator writes for its testbench.
+ifneq ($(shell command -v ccache),)
+OBJCACHE          ?= ccache
+CCACHE_DIR        ?= $(abspath $(BUILD_DIR))/ccache
+CCACHE_BASEDIR    ?= $(CURDIR)
+CCACHE_NOHASHDIR  ?= 1
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
+endif
+
 .PHONY: all lint lint-waivers elab test test-unit test-top-n mutants synth
 
 all: lint test elab

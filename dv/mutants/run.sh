@@ -81,6 +81,20 @@ passed_tests() {
     END { for (test in passed) if (!(test in failed)) print test }' "$1" | sort
 }
 
+# Tests of the baseline list $1 that the log $2 shows failing a check or an
+# assertion, or stopped by the cycle watchdog of their testbench. A test that
+# ran out of wall-clock time, crashed or did not build leaves a "no result" or
+# build line instead, which never kills. Some benches print no seed when they
+# pass, so the seed is compared only where both lines give one.
+failed_checks() {
+  awk 'FNR == NR { name = $1 " " $2; seeds[name] = seeds[name] "|" $3 "|"; next }
+    $1 == "FAIL" && $2 != "build" && $3 != "build," && !/ no result/ {
+      name = $2 " " $3; seed = ($4 ~ /^seed=/) ? $4 : ""
+      if ((name in seeds) && (seed == "" || index(seeds[name], "||") || index(seeds[name], "|" seed "|")))
+        print name " " seed
+    }' "$1" "$2" | sort -u
+}
+
 # Build folders that a target of the baseline uses are copied from the
 # reused build folder with their times. Make then rebuilds a testbench only
 # if one of its sources is newer, so the baseline runs the testbenches that
@@ -131,21 +145,30 @@ run_mutant() {
     return
   fi
 
+  # A unit testbench that the mutated file is not part of is reused as built.
+  case $(build_group "$test") in
+    top-*) ;;
+    *) seed_builds "$tree" "$test" >/dev/null ;;
+  esac
+
   status=0
   run_test "$tree" "$test" || status=$?
+  lost=$(passed_tests "$tree/test.log" | comm -23 "$out/baseline/$test.passed" -)
+  failed=$(failed_checks "$out/baseline/$test.passed" "$tree/test.log")
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     status="timed out"
-  elif ! grep -qE '^(PASS|FAIL) ' "$tree/test.log"; then
+  elif [ -n "$failed" ]; then
+    status=killed
+    note="$note${note:+, }$(wc -l <<<"$lost") tests lost, first failed $(head -n 1 <<<"$failed")"
+  elif grep -qE '^FAIL ([^ ]+ build,|build )' "$tree/test.log" ||
+    ! grep -qE '^(PASS|FAIL) ' "$tree/test.log"; then
     status="does not build"
     note="no test ran, see $tree/test.log"
+  elif [ -n "$lost" ]; then
+    status="no result"
+    note="$note${note:+, }$(wc -l <<<"$lost") tests lost without a failed check, first $(head -n 1 <<<"$lost")"
   else
-    lost=$(passed_tests "$tree/test.log" | comm -23 "$out/baseline/$test.passed" -)
-    if [ -n "$lost" ]; then
-      status=killed
-      note="$note${note:+, }$(wc -l <<<"$lost") tests lost, first $(head -n 1 <<<"$lost")"
-    else
-      status=survived
-    fi
+    status=survived
   fi
   # The log stays; the testbench build goes, or eight trees at a time fill
   # the disk of a CI machine.
@@ -172,7 +195,13 @@ if [ -n "${MUTANT_IDS:-}" ]; then
 else
   tail -n +2 "$table" >"$rows"
 fi
-export -f make_tree find_line run_test build_group passed_tests run_mutant seed_builds
+
+# Mutants that rebuild a top-level testbench take the longest, so they start
+# first and the parallel runs end close together.
+awk -F'\t' '$7 ~ /^test-top/' "$rows" >"$rows.first"
+awk -F'\t' '$7 !~ /^test-top/' "$rows" >>"$rows.first"
+mv "$rows.first" "$rows"
+export -f make_tree find_line run_test build_group passed_tests failed_checks run_mutant seed_builds
 export root out limit test_jobs reuse
 
 # A mutant is killed when a test that passes on the unchanged RTL fails or
@@ -232,6 +261,8 @@ for id in $survivors; do
   fi
 done
 echo "mutants: $(count killed) killed, $(count survived) survived," \
-  "$(count 'timed out') timed out, $(count 'does not build') do not build," \
-  "$(count 'line gone') line gone, of $(($(wc -l <"$out/results.tsv") - 1))"
-[ "$unwaived" -eq 0 ] && [ "$(count 'timed out')" -eq 0 ]
+  "$(count 'timed out') timed out, $(count 'no result') without result," \
+  "$(count 'does not build') do not build, $(count 'line gone') line gone," \
+  "of $(($(wc -l <"$out/results.tsv") - 1))"
+[ "$unwaived" -eq 0 ] && [ "$(count 'timed out')" -eq 0 ] && [ "$(count 'no result')" -eq 0 ] &&
+  [ "$(count 'does not build')" -eq 0 ]

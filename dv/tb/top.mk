@@ -10,7 +10,7 @@ TB_REF_DIR    := dv/ref
 TB_SEED       ?= 1
 TB_BUILD      ?= $(BUILD_DIR)
 TB_JOBS       ?= 8
-TB_BUILD_JOBS ?= 0
+TB_BUILD_JOBS ?= 4
 TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
@@ -127,13 +127,34 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
+# Tests of over 30,000 cycles on seed 1, longest first. They start first, so
+# that the parallel runs end close together. A test that joins TOP_TESTS with
+# as many cycles belongs here too.
+TOP_TESTS_LONG := init_flush heat_promote heat_demote heat_decay promote_read demote_3584 \
+             demote_3585 lock_read_before_free hazard promote_write far_access \
+             lock_heat_behind_commit reset_mid_drain irq lock_promote_partial_write \
+             lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
+             lock_fill_match commands throughput
+TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS))) \
+                  $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS))
+
+# One make builds both testbenches side by side, each with TB_BUILD_JOBS
+# compile jobs, and runs the tests of a variant as soon as its testbench is
+# built. A testbench that fails to build fails every test of its variant.
 .PHONY: test-top
 test-top:
-	@$(MAKE) --no-print-directory -j2 tb-build
+	@mkdir -p $(TB_BUILD)
 	@rm -f $(TB_BUILD)/tb_summary.txt
 	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
-	  $(foreach t,$(TOP_TESTS),test-top-n-$(t) test-top-f-$(t)) \
+	  $(foreach t,$(TOP_TESTS_ORDER),test-top-n-$(t) test-top-f-$(t)) \
 	  > $(TB_BUILD)/tb_summary.txt 2>&1; status=$$?; \
+	for variant in n f; do \
+	  if ! $(MAKE) --no-print-directory -q $(TB_BUILD)/tb_$$variant/Vhic_tb_top; then \
+	    grep -E "^%Error|error:" $(TB_BUILD)/tb_summary.txt | head -n 20; \
+	    echo "FAIL hic_top_$$variant build, see $(TB_BUILD)/tb_summary.txt"; status=1; \
+	  fi; \
+	done; \
+	grep -E "^- Verilator: Walltime" $(TB_BUILD)/tb_summary.txt; \
 	grep -E "^(PASS|FAIL) " $(TB_BUILD)/tb_summary.txt | sort -k2,2 -k3,3; \
 	grep -E "^MEASURE " $(TB_BUILD)/tb_summary.txt | sort; \
 	echo "top-level: $$(grep -c '^PASS ' $(TB_BUILD)/tb_summary.txt) passed," \
