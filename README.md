@@ -124,6 +124,48 @@ mutants, `make model` checks the Murphi protocol models with rumur
 (Debian package `rumur`), and `make synth UNIT=<module>` synthesizes one unit
 with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 
+### CI time
+
+CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
+in thirty, on 8 cores. The last clean-clone run of `.ci/run` before the
+changes below took 2,601 s: 1,165 s for lint, tests and elaboration, and
+1,436 s for the mutants. The following table gives where that time went, from
+the logs of that run.
+
+| Step | Wall time on 8 cores |
+|---|---|
+| `tb_n` and `tb_f` built side by side, 8 compile jobs each, beside lint and the unit testbenches | 818 s and 822 s (Verilator 131 s and 136 s, C++ 669 s each) |
+| 92 top-level runs, 8 at a time | 335 s, of which the last 95 s ran only the three `heat_*` tests, listed last |
+| Verilator `-Wall` lint of each variant | 119 s and 124 s |
+| every unit testbench, built and run beside the top-level builds | done 651 s after the start |
+| mutant baseline (builds reused) | 47 s |
+| four mutants against a top-level test, each rebuilding `tb_n` | 809 to 1,273 s each, 3,888 s in all |
+| 23 mutants against unit testbenches | 121 to 423 s each, 6,456 s in all |
+
+A top-level run simulates 650 to 900 cycles per second of CPU time
+(`make test-top-n-<test>` on the prebuilt `tb_n`, two at a time on a host
+loaded about threefold). The 92 runs simulate 2.95 million cycles, 39 % of
+them in the 8 runs of `init_flush` and the three `heat_*` tests, and filled
+the 8 run slots of the CI run for 335 s. Verilating the testbench takes 118
+to 130 s of CPU time. A one-line change to the RTL (mutant M01, verilated
+alone with the 4 compile groups of `TB_BUILD_JOBS=4`) changes 4 of the 108
+generated C++ files and 2 of the 8 compile groups, and no header.
+
+The following changes cut that time without removing a test or a check.
+
+| Change | Saving |
+|---|---|
+| `make test-top` builds both testbenches in one make with 4 compile jobs each (`TB_BUILD_JOBS`), runs the tests of a variant as soon as its testbench is built, and starts the runs of over 30,000 cycles first (`TOP_TESTS_LONG`) | the 95 s tail of the `heat_*` tests |
+| Every Verilator build compiles through ccache (Debian package `ccache`) into `build/ccache` | the Verilator runtime is compiled once per run, and a mutant build compiles only the C++ groups that its line changes (107 of 192 compiles were cache hits in a run of three unit-testbench mutants with their baselines) |
+| Mutant M03 (`hic_ram_1r1w.v`) runs against the unit testbench of `hic_mig`, which kills it | one of the four top-level rebuilds |
+| A mutant tree starts from the unit testbench builds of the test run, so make rebuilds only the testbenches that contain the mutated file | two of the four `test-cmd` builds for each `hic_cfg` mutant |
+| Mutants against a top-level test start first | their rebuilds no longer start behind unit mutants |
+
+M01, M12 and M14 still rebuild `tb_n`. `hic_port_rd.v` has no unit
+testbench, and the unit testbenches of `hic_arb` (`test-arb-mig`) and
+`hic_cfg` (`test-cmd`) do not kill M12 and M14 (`make mutants
+MUTANT_IDS="M12 M14"` with those targets). M03 survives `test-far`.
+
 ## Measured results
 
 The following table gives the targets of the specification and the values
@@ -273,5 +315,10 @@ Figures and checks that are missed or not run:
   yet for the promote, demote and far paths that joined CI in this landing.
 - Only seed 1 of each top-level test runs in CI.
 - CI time is over its aims. On a clean clone `.ci/run` took 43 minutes
-  (aim 30): about 22 for lint, tests and elaboration (aim 10) and 21 for
-  the mutants, four of which rebuild a top-level testbench.
+  (aim 30), 19 of them for lint, tests and elaboration (aim 10), before the
+  changes of the CI time section, and no whole run has been made since. The
+  top-level runs alone filled 8 slots for 335 s in that run, and each
+  testbench build takes about 130 s of Verilator time before its C++
+  compiles, so `make lint test elab` cannot reach ten minutes on 8 cores
+  without fewer simulated cycles or a faster testbench build. Mutants M01,
+  M12 and M14 still rebuild `tb_n`, because no unit testbench kills them.
