@@ -142,9 +142,9 @@ the logs of that run.
 | four mutants against a top-level test, each rebuilding `tb_n` | 809 to 1,273 s each, 3,888 s in all |
 | 23 mutants against unit testbenches | 121 to 423 s each, 6,456 s in all |
 
-A top-level run simulates 650 to 900 cycles per second of CPU time
-(`make test-top-n-<test>` on the prebuilt `tb_n`, two at a time on a host
-loaded about threefold). The 92 runs simulate 2.95 million cycles, 39 % of
+A top-level run simulates 500 to 900 cycles per second of CPU time, the
+short runs the fewest (`make test-top-n-<test>` on a prebuilt `tb_n`, one or
+two at a time on a host loaded about threefold). The 92 runs simulate 2.95 million cycles, 39 % of
 them in the 8 runs of `init_flush` and the three `heat_*` tests, and filled
 the 8 run slots of the CI run for 335 s. Verilating the testbench takes 118
 to 130 s of CPU time. A one-line change to the RTL (mutant M01, verilated
@@ -155,7 +155,7 @@ The following changes cut that time without removing a test or a check.
 
 | Change | Saving |
 |---|---|
-| `make test-top` builds both testbenches in one make with 4 compile jobs each (`TB_BUILD_JOBS`), runs the tests of a variant as soon as its testbench is built, and starts the runs of over 30,000 cycles first (`TOP_TESTS_LONG`) | the 95 s tail of the `heat_*` tests |
+| `make test-top` builds both testbenches in one make with 4 compile jobs each (`TB_BUILD_JOBS`), runs the tests of a variant as soon as its testbench is built, and starts the runs of over 30,000 cycles first (`TOP_TESTS_LONG`) | up to the 95 s tail of the `heat_*` tests |
 | Every Verilator build compiles through ccache (Debian package `ccache`) into `build/ccache` | the Verilator runtime is compiled once per run, and a mutant build compiles only the C++ groups that its line changes (107 of 192 compiles were cache hits in a run of three unit-testbench mutants with their baselines) |
 | Mutant M03 (`hic_ram_1r1w.v`) runs against the unit testbench of `hic_mig`, which kills it | one of the four top-level rebuilds |
 | A mutant tree starts from the unit testbench builds of the test run, so make rebuilds only the testbenches that contain the mutated file | two of the four `test-cmd` builds for each `hic_cfg` mutant |
