@@ -144,7 +144,10 @@ the logs of that run.
 
 A top-level run simulates 500 to 900 cycles per second of CPU time, the
 short runs the fewest (`make test-top-n-<test>` on a prebuilt `tb_n`, one or
-two at a time on a host loaded about threefold). The 92 runs simulate 2.95 million cycles, 39 % of
+two at a time on a host loaded about threefold). Variant N's 46 runs took
+1,725 s of CPU time for 1.49 million cycles there, and `init_flush` once
+reached the 600 s wall-clock limit of its make rule and passed in 335 s when
+run again directly. The 92 runs simulate 2.95 million cycles, 39 % of
 them in the 8 runs of `init_flush` and the three `heat_*` tests, and filled
 the 8 run slots of the CI run for 335 s. Verilating the testbench takes 118
 to 130 s of CPU time. A one-line change to the RTL (mutant M01, verilated
