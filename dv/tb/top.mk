@@ -132,7 +132,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # Tests of over 30,000 cycles on seed 1, longest first. They start first, so
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
-TOP_TESTS_LONG := init_flush heat_promote heat_demote heat_decay promote_read demote_3584 \
+TOP_TESTS_LONG := demote lock_meta_wb_reuse init_flush heat_promote heat_demote heat_decay promote_read demote_3584 \
              demote_3585 lock_read_before_free hazard promote_write far_access \
              lock_heat_behind_commit reset_mid_drain irq lock_promote_partial_write \
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
