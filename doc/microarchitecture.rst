@@ -487,7 +487,9 @@ Signal               Width  Meaning
 Each of ``hic_port``, ``hic_mcache``, ``hic_lock``, ``hic_mig`` and
 ``hic_far`` reports errors on one lane, ``err_valid`` and ``err_rec`` (``HIC_ERR_W`` bits, fields ``HIC_ERR_*``),
 *no ready*, at most one record a cycle. A unit with more than one error in a
-cycle reports one and counts the rest on ``err_drop``. At ``hic_cfg``,
+cycle reports one and counts the rest on ``err_drop``. ``hic_mcache`` and
+``hic_mig_copy`` report a record whose code raises the ERROR interrupt ahead
+of the others, so a dropped record never takes the interrupt with it. At ``hic_cfg``,
 ``err_drop`` is the number of records dropped in that cycle, 3 bits wide
 (parameter ``ERR_DROP_W``). ``hic_port`` and ``hic_lock`` drive a 3-bit count.
 ``hic_mcache`` drives a 1-bit pulse, one per dropped record, at most one a
@@ -1141,11 +1143,16 @@ both wait. A line that ``hic_port`` refuses stays on the lane until it is
 taken, so the merge never swaps it for a line of the other source.
 
 Inside ``hic_lock`` each bank lane pushes its far lines into an 8-entry
-queue (``hic_far_dq``). A lane takes new lookups only while its queue holds
-at most four lines, which leaves room for the lines already in its pipeline,
-and the four queues are served round robin into ``fh_*``. Far write
-completions (``fb_*``) go to ``hic_port``, which takes one every cycle, and to
-the grace and copy counts of ``hic_lock``.
+queue (``hic_lock_merge``, the same module that queues the decompress-only
+jobs). A lane takes new lookups only while its queue holds at most four
+lines, which leaves room for the lines already in its pipeline, and the four
+queues are served round robin into ``fh_*``. Far write completions
+(``fb_*``) go to ``hic_port`` and to the grace and copy counts of
+``hic_lock`` in the same cycle. ``hic_core`` holds a completion while a
+DRAM write response of the same host port is on ``br_*``, because
+``hic_port`` takes one write completion a cycle per port, and ``hic_lock``
+counts it in the cycle ``hic_port`` frees the slot, so a reused slot is
+never counted twice.
 
 The following table gives the ports of ``hic_far`` besides ``clk``,
 ``rst_n`` and ``m_far_`` of the Interface Specification, Section 2.4.
@@ -1173,7 +1180,7 @@ Signal              Width    Meaning
 ``fr_data``         512      line data
 ``fr_resp``         2        OKAY or SLVERR
 ``fb_valid``        1        demand write line completes, to ``hic_port``
-``fb_ready``        1        tied to 1, ``hic_port`` takes a completion every cycle
+``fb_ready``        1        low while ``br_valid`` of the same host port is high
 ``fb_tag``          8        host tag
 ``fb_resp``         2        OKAY or SLVERR
 ``fq_valid``        1        migration far line access (``hic_mig``)
