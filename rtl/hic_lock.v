@@ -182,6 +182,7 @@ module hic_lock #(
   wire [   Lanes*Entries-1:0] hit;
   wire [     Lanes*KindW-1:0] view_kind;
   wire [           Lanes-1:0] view_final;
+  wire [           Lanes-1:0] view_direct;
   wire [     Lanes*PageW-1:0] view_dest;
   wire [    Lanes*StateW-1:0] view_state;
   wire [           Lanes-1:0] op_busy;
@@ -189,6 +190,7 @@ module hic_lock #(
   wire [           Lanes-1:0] op_abort;
   wire [           Lanes-1:0] op_dirty;
   wire [           Lanes-1:0] op_writes;
+  wire [           Lanes-1:0] op_wrote;
   wire [         Entries-1:0] busy;
   wire [         Entries-1:0] released;
 
@@ -200,6 +202,8 @@ module hic_lock #(
   wire [           Lanes-1:0] act_count;
   wire [           Lanes-1:0] act_cancel;
   wire [           Lanes-1:0] act_fail;
+  wire [           Lanes-1:0] act_wrote;
+  wire [           Lanes-1:0] act_direct;
   wire [      Lanes*CtxW-1:0] act_ctx;
   wire [     Lanes*LineW-1:0] act_line;
   wire [     Lanes*PageW-1:0] act_page;
@@ -380,6 +384,7 @@ module hic_lock #(
           .hit             (hit[lane*Entries+:Entries]),
           .view_kind       (view_kind[lane*KindW+:KindW]),
           .view_final      (view_final[lane]),
+          .view_direct     (view_direct[lane]),
           .view_dest       (view_dest[lane*PageW+:PageW]),
           .view_state      (view_state[lane*StateW+:StateW]),
           .op_busy         (op_busy[lane]),
@@ -387,6 +392,7 @@ module hic_lock #(
           .op_abort        (op_abort[lane]),
           .op_dirty        (op_dirty[lane]),
           .op_writes       (op_writes[lane]),
+          .op_wrote        (op_wrote[lane]),
           .flag_failed     (flag_failed[lane]),
           .flag_expired    (flag_expired[lane]),
           .disabled        (disabled_reg[lane]),
@@ -404,6 +410,8 @@ module hic_lock #(
           .act_count       (act_count[lane]),
           .act_cancel      (act_cancel[lane]),
           .act_fail        (act_fail[lane]),
+          .act_wrote       (act_wrote[lane]),
+          .act_direct      (act_direct[lane]),
           .act_ctx         (act_ctx[lane*CtxW+:CtxW]),
           .act_line        (act_line[lane*LineW+:LineW]),
           .act_page        (act_page[lane*PageW+:PageW]),
@@ -609,6 +617,7 @@ module hic_lock #(
       .view_line   (view_lines),
       .view_kind   (view_kind),
       .view_final  (view_final),
+      .view_direct (view_direct),
       .view_dest   (view_dest),
       .view_state  (view_state),
       .op_ctx      (dp_ctx),
@@ -617,6 +626,7 @@ module hic_lock #(
       .op_abort    (op_abort),
       .op_dirty    (op_dirty),
       .op_writes   (op_writes),
+      .op_wrote    (op_wrote),
       .act_install (act_install),
       .act_release (act_release),
       .act_redirect(act_redirect),
@@ -624,6 +634,8 @@ module hic_lock #(
       .act_abort   (act_abort),
       .act_count   (act_count),
       .act_cancel  (act_cancel),
+      .act_wrote   (act_wrote),
+      .act_direct  (act_direct),
       .act_ctx     (act_ctx),
       .act_line    (act_line),
       .act_page    (act_page),

@@ -28,6 +28,7 @@ module hic_lock_lane #(
     input wire [`HIC_LK_ENTRIES-1:0] hit,
     input wire [      `HIC_MK_W-1:0] view_kind,
     input wire                       view_final,
+    input wire                       view_direct,
     input wire [    `HIC_PAGE_W-1:0] view_dest,
     input wire [                1:0] view_state,
     input wire                       op_busy,
@@ -35,6 +36,7 @@ module hic_lock_lane #(
     input wire                       op_abort,
     input wire                       op_dirty,
     input wire                       op_writes,
+    input wire                       op_wrote,
     input wire                       flag_failed,
     input wire                       flag_expired,
     input wire                       disabled,
@@ -56,6 +58,8 @@ module hic_lock_lane #(
     output wire                           act_count,
     output wire                           act_cancel,
     output wire                           act_fail,
+    output wire                           act_wrote,
+    output wire                           act_direct,
     output wire [         `HIC_CTX_W-1:0] act_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] act_line,
     output wire [        `HIC_PAGE_W-1:0] act_page,
@@ -252,6 +256,9 @@ module hic_lock_lane #(
   reg [`HIC_OS_W-1:0] status;
   reg sample;
 
+  // a promote that failed commits the error state
+  wire failed_promote = promote_kind(op_kind) && (new_entry[`HIC_E_STATE] == `HIC_ST_ERROR);
+
   // encode the entry found by the compare
   always @(*) begin : b_encode
     integer index;
@@ -289,7 +296,12 @@ module hic_lock_lane #(
         decided = OutFailed;
       end else if (locked) begin
         if (promote_kind(lock_kind)) begin
-          if (in_frame) begin
+          // A walker promote takes its lock before its frame is known, so its
+          // requests wait for the commit as those of an evacuate do.
+          if (!view_direct) begin
+            decided     = OutHold;
+            wait_reason = WaitEntry;
+          end else if (in_frame) begin
             decided = OutRedirect;
           end else if (!write && lock_kind == `HIC_MK_PROMOTE_ZERO) begin
             decided = OutZero;
@@ -307,6 +319,10 @@ module hic_lock_lane #(
           if (abort_set) begin
             decided     = OutHold;
             wait_reason = WaitEntry;
+            // tell the context at once, so a demote that has not started
+            // compressing is released without waiting for its turn
+            report      = 1'b1;
+            status      = `HIC_OS_ABORT;
           end else begin
             decided = served(state, write);
           end
@@ -396,6 +412,12 @@ module hic_lock_lane #(
           end else if (op_kind == `HIC_MK_DEMOTE && op_abort) begin
             status = `HIC_OS_ABORT;
             unlock = 1'b1;
+          end else if (failed_promote && !op_wrote) begin
+            // A failed promote enters the error state only once a host write
+            // reached its frame, and is otherwise released with the page intact.
+            status = `HIC_OS_ABORT;
+            unlock = 1'b1;
+            fail   = 1'b1;
           end else if (copy_kind(op_kind) && (op_dirty || op_writes)) begin
             status = `HIC_OS_CANCEL;
             cancel = 1'b1;
@@ -448,8 +470,10 @@ module hic_lock_lane #(
   assign act_count = count_write;
   assign act_cancel = cancel;
   assign act_fail = fail;
+  assign act_wrote = redirect_write;
+  assign act_direct = promote_install;
   assign act_ctx = promote_install ? spare_ctx :
-      (line_redirect || line_dirty || abort_set) ? lock_ctx : ctx;
+      (line_redirect || line_dirty || abort_set || redirect_write) ? lock_ctx : ctx;
   assign act_line = page_line;
   assign act_page = page;
   assign act_kind = promote_install ? promote_kind_value : mkind;
@@ -556,7 +580,7 @@ module hic_lock_lane #(
         hs_page_reg <= page;
       end
       if (report) begin
-        mres_ctx_reg    <= ctx;
+        mres_ctx_reg    <= host ? lock_ctx : ctx;
         mres_code_reg   <= op;
         mres_status_reg <= status;
         mres_entry_reg  <= entry;

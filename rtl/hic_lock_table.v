@@ -27,6 +27,7 @@ module hic_lock_table #(
     input  wire [   LANES*LINE_W-1:0] view_line,
     output wire [LANES*`HIC_MK_W-1:0] view_kind,
     output wire [          LANES-1:0] view_final,
+    output wire [          LANES-1:0] view_direct,
     output wire [   LANES*PAGE_W-1:0] view_dest,
     output wire [ LANES*LSTATE_W-1:0] view_state,
 
@@ -37,6 +38,7 @@ module hic_lock_table #(
     output wire [          LANES-1:0] op_abort,
     output wire [          LANES-1:0] op_dirty,
     output wire [          LANES-1:0] op_writes,
+    output wire [          LANES-1:0] op_wrote,
 
     // dispatch actions, at most one kind per lane and cycle
     input wire [          LANES-1:0] act_install,
@@ -46,6 +48,8 @@ module hic_lock_table #(
     input wire [          LANES-1:0] act_abort,
     input wire [          LANES-1:0] act_count,
     input wire [          LANES-1:0] act_cancel,
+    input wire [          LANES-1:0] act_wrote,
+    input wire [          LANES-1:0] act_direct,
     input wire [    LANES*CTX_W-1:0] act_ctx,
     input wire [   LANES*LINE_W-1:0] act_line,
     input wire [   LANES*PAGE_W-1:0] act_page,
@@ -106,6 +110,11 @@ module hic_lock_table #(
   reg  [       ENTRIES-1:0] abort_reg;
   reg  [     2*ENTRIES-1:0] cancel_reg;
   reg  [ENTRIES*CountW-1:0] writes_reg;
+  reg  [       ENTRIES-1:0] wrote_reg;
+
+  // A promote started by a demand line knows its frame at the install, and
+  // only such a lock sends host requests to its destination.
+  reg  [       ENTRIES-1:0] direct_reg;
   reg  [  ENTRIES*RowW-1:0] line_reg;
 
   // A host write to the source of a copy marks its line dirty beside the
@@ -131,6 +140,7 @@ module hic_lock_table #(
   reg [ENTRIES-1:0] release_mask;
   reg [ENTRIES-1:0] abort_mask;
   reg [ENTRIES-1:0] cancel_mask;
+  reg [ENTRIES-1:0] wrote_mask;
 
   always @(*) begin : b_masks
     integer index;
@@ -138,6 +148,7 @@ module hic_lock_table #(
     release_mask = {ENTRIES{1'b0}};
     abort_mask   = {ENTRIES{1'b0}};
     cancel_mask  = {ENTRIES{1'b0}};
+    wrote_mask   = {ENTRIES{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
       install_mask = install_mask |
           ({{(ENTRIES - 1) {1'b0}}, act_install[index]} << act_ctx[index*CtxW+:CtxW]);
@@ -147,6 +158,8 @@ module hic_lock_table #(
           ({{(ENTRIES - 1) {1'b0}}, act_abort[index]} << act_ctx[index*CtxW+:CtxW]);
       cancel_mask = cancel_mask |
           ({{(ENTRIES - 1) {1'b0}}, act_cancel[index]} << act_ctx[index*CtxW+:CtxW]);
+      wrote_mask = wrote_mask |
+          ({{(ENTRIES - 1) {1'b0}}, act_wrote[index]} << act_ctx[index*CtxW+:CtxW]);
     end
   end
 
@@ -207,6 +220,7 @@ module hic_lock_table #(
       wire [          CtxW-1:0] ctx = op_ctx[lane*CtxW+:CtxW];
       reg  [         KindW-1:0] kind_sel;
       reg                       final_sel;
+      reg                       direct_sel;
       reg  [        PAGE_W-1:0] dest_sel;
       reg  [        StateW-1:0] state_sel;
 
@@ -221,20 +235,23 @@ module hic_lock_table #(
       // one-hot select of the entry found by the compare
       always @(*) begin : b_view
         integer index;
-        kind_sel  = {KindW{1'b0}};
-        final_sel = 1'b0;
-        dest_sel  = {PAGE_W{1'b0}};
-        state_sel = {StateW{1'b0}};
+        kind_sel   = {KindW{1'b0}};
+        final_sel  = 1'b0;
+        direct_sel = 1'b0;
+        dest_sel   = {PAGE_W{1'b0}};
+        state_sel  = {StateW{1'b0}};
         for (index = 0; index < ENTRIES; index = index + 1) begin
-          kind_sel  = kind_sel | (kind_reg[index*KindW+:KindW] & {KindW{lane_hit[index]}});
-          final_sel = final_sel | (final_pass[index] & lane_hit[index]);
-          dest_sel  = dest_sel | (dest_reg[index*PAGE_W+:PAGE_W] & {PAGE_W{lane_hit[index]}});
-          state_sel = state_sel | (states[index*StateW+:StateW] & {StateW{lane_hit[index]}});
+          kind_sel   = kind_sel | (kind_reg[index*KindW+:KindW] & {KindW{lane_hit[index]}});
+          final_sel  = final_sel | (final_pass[index] & lane_hit[index]);
+          direct_sel = direct_sel | (direct_reg[index] & lane_hit[index]);
+          dest_sel   = dest_sel | (dest_reg[index*PAGE_W+:PAGE_W] & {PAGE_W{lane_hit[index]}});
+          state_sel  = state_sel | (states[index*StateW+:StateW] & {StateW{lane_hit[index]}});
         end
       end
 
       assign view_kind[lane*KindW+:KindW]    = kind_sel;
       assign view_final[lane]                = final_sel;
+      assign view_direct[lane]               = direct_sel;
       assign view_dest[lane*PAGE_W+:PAGE_W]  = dest_sel;
       assign view_state[lane*StateW+:StateW] = state_sel;
 
@@ -243,6 +260,7 @@ module hic_lock_table #(
       assign op_abort[lane]                  = abort_reg[ctx];
       assign op_dirty[lane]                  = dirty_any[ctx];
       assign op_writes[lane]                 = (writes_reg[ctx*CountW+:CountW] != {CountW{1'b0}});
+      assign op_wrote[lane]                  = wrote_reg[ctx];
     end
   endgenerate
 
@@ -438,6 +456,7 @@ module hic_lock_table #(
       reg [PAGE_W-1:0] new_page;
       reg [KindW-1:0] new_kind;
       reg [PAGE_W-1:0] new_dest;
+      reg new_direct;
       wire [1:0] cancels = cancel_reg[entry*2+:2];
 
       always @(*) begin : b_fields
@@ -447,14 +466,16 @@ module hic_lock_table #(
         new_page   = page_reg[entry*PAGE_W+:PAGE_W];
         new_kind   = kind_reg[entry*KindW+:KindW];
         new_dest   = dest_reg[entry*PAGE_W+:PAGE_W];
+        new_direct = direct_reg[entry];
         for (index = 0; index < LANES; index = index + 1) begin
           if (act_count[index] && act_ctx[index*CtxW+:CtxW] == entry) begin
             increments = increments + 1'b1;
           end
           if (act_install[index] && act_ctx[index*CtxW+:CtxW] == entry) begin
-            new_page = act_page[index*PAGE_W+:PAGE_W];
-            new_kind = act_kind[index*KindW+:KindW];
-            new_dest = act_dest[index*PAGE_W+:PAGE_W];
+            new_page   = act_page[index*PAGE_W+:PAGE_W];
+            new_kind   = act_kind[index*KindW+:KindW];
+            new_dest   = act_dest[index*PAGE_W+:PAGE_W];
+            new_direct = act_direct[index];
           end
         end
         for (index = 0; index < 2; index = index + 1) begin
@@ -470,23 +491,30 @@ module hic_lock_table #(
           page_reg[entry*PAGE_W+:PAGE_W]   <= {PAGE_W{1'b0}};
           kind_reg[entry*KindW+:KindW]     <= {KindW{1'b0}};
           dest_reg[entry*PAGE_W+:PAGE_W]   <= {PAGE_W{1'b0}};
+          direct_reg[entry]                <= 1'b0;
           abort_reg[entry]                 <= 1'b0;
           cancel_reg[entry*2+:2]           <= 2'd0;
           writes_reg[entry*CountW+:CountW] <= {CountW{1'b0}};
+          wrote_reg[entry]                 <= 1'b0;
         end else if (installed[entry]) begin
           busy_reg[entry]                  <= 1'b1;
           page_reg[entry*PAGE_W+:PAGE_W]   <= new_page;
           kind_reg[entry*KindW+:KindW]     <= new_kind;
           dest_reg[entry*PAGE_W+:PAGE_W]   <= new_dest;
+          direct_reg[entry]                <= new_direct;
           abort_reg[entry]                 <= 1'b0;
           cancel_reg[entry*2+:2]           <= 2'd0;
           writes_reg[entry*CountW+:CountW] <= {CountW{1'b0}};
+          wrote_reg[entry]                 <= 1'b0;
         end else if (release_mask[entry]) begin
           busy_reg[entry]                  <= 1'b0;
           writes_reg[entry*CountW+:CountW] <= {CountW{1'b0}};
         end else begin
           if (abort_mask[entry]) begin
             abort_reg[entry] <= 1'b1;
+          end
+          if (wrote_mask[entry]) begin
+            wrote_reg[entry] <= 1'b1;
           end
           if (cancel_mask[entry] && cancels != 2'd3) begin
             cancel_reg[entry*2+:2] <= cancels + 1'b1;

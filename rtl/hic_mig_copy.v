@@ -180,12 +180,14 @@ module hic_mig_copy #(
   localparam [2:0] ModeCopy = 3'd3;
   localparam [2:0] ModeMove = 3'd4;
   localparam [2:0] ModeRead = 3'd5;
+  localparam [2:0] ModeCancel = 3'd6;
 
   localparam [2:0] StatusOk = 3'd0;
   localparam [2:0] StatusReadError = 3'd1;
   localparam [2:0] StatusWriteError = 3'd2;
   localparam [2:0] StatusMalformed = 3'd3;
   localparam [2:0] StatusNoSpace = 3'd4;
+  localparam [2:0] StatusCancelled = 3'd5;
 
   // address generator operations
   localparam [1:0] OpRead = 2'd0;
@@ -225,6 +227,7 @@ module hic_mig_copy #(
   reg  [           Tasks-1:0] t_bad;
   reg  [           Tasks-1:0] t_werr;
   reg  [           Tasks-1:0] t_nospace;
+  reg  [           Tasks-1:0] t_cancel;
   reg  [           Tasks-1:0] t_redirect;
   reg  [           Tasks-1:0] t_trig;
   reg  [      `HIC_TAG_W-1:0] t_trig_tag                               [0:Tasks-1];
@@ -286,6 +289,8 @@ module hic_mig_copy #(
   // Task RAMs: source and destination lists, page
   // ----------------------------------------------------------------------------
   wire             ts_fire = ts_valid && ts_ready;
+  wire             ts_start = ts_fire && (ts_mode != ModeCancel);
+  wire             ts_cancel = ts_fire && (ts_mode == ModeCancel);
   wire             ag_fire;
   wire [TaskW-1:0] ag_task;
   wire [ListW-1:0] src_list;
@@ -298,7 +303,7 @@ module hic_mig_copy #(
       .DEPTH(Tasks)
   ) u_src_ram (
       .clk  (clk),
-      .wen  (ts_fire),
+      .wen  (ts_start),
       .waddr(ts_task),
       .wdata(ts_src),
       .ren  (ag_fire),
@@ -311,7 +316,7 @@ module hic_mig_copy #(
       .DEPTH(Tasks)
   ) u_dst_ram (
       .clk  (clk),
-      .wen  (ts_fire),
+      .wen  (ts_start),
       .waddr(ts_task),
       .wdata(ts_dst),
       .ren  (ag_fire),
@@ -607,7 +612,8 @@ module hic_mig_copy #(
   // write port: read returns first, then far returns, then engine outputs
   wire fqr_take = (FAR_EN != 0) && fqr_valid && !grr_valid;
   wire xo_task_live = t_active[xo_job] && (t_mode[xo_job] == ModePromote);
-  wire xo_drop = !xo_task_live || t_bad[xo_job] || ({1'b0, xo_line} < t_skip[xo_job]);
+  wire xo_drop = !xo_task_live || t_bad[xo_job] || t_werr[xo_job] ||
+      ({1'b0, xo_line} < t_skip[xo_job]);
   wire xo_trig_hit = t_trig[xo_job] && (xo_line == t_trig_line[xo_job]);
   wire pf_full;
   wire xo_room = !grr_valid && !fqr_take && any_free && !kq_full && !(xo_trig_hit && pf_full);
@@ -1265,6 +1271,17 @@ module hic_mig_copy #(
 
   wire xj_load = !xj_valid_reg && (|xj_want);
   wire cj_load = !cj_valid_reg && (|cj_want);
+
+  // A demote task is cancelled only before its compressor job is offered.
+  reg [Tasks-1:0] cancel_ok;
+  always @(*) begin : b_cancel_ok
+    integer i;
+    for (i = 0; i < Tasks; i = i + 1) begin
+      cancel_ok[i] = t_active[i] && t_job_pend[i] && (t_mode[i] == ModeDemote) &&
+          !(cj_load && ({1'b0, cj_pick} == i[TaskW-1:0])) &&
+          !(cj_valid_reg && ({1'b0, cj_ctx_reg} == i[TaskW-1:0]));
+    end
+  end
   wire xj_fire = xj_valid && xj_ready;
   wire cj_fire = cj_valid && cj_ready;
 
@@ -1348,7 +1365,7 @@ module hic_mig_copy #(
   end
 
   wire done_failed = t_bad[done_task] || t_werr[done_task] || t_malformed[done_task] ||
-      t_nospace[done_task];
+      t_nospace[done_task] || t_cancel[done_task];
   wire done_trig_err = t_trig[done_task] && done_failed;
   wire pf_from_xo = xo_take && xo_trig_hit;
   wire done_fire = (|done_want) && !(done_trig_err && (pf_full || pf_from_xo));
@@ -1375,7 +1392,8 @@ module hic_mig_copy #(
       td_valid <= done_fire;
       if (done_fire) begin
         td_task <= done_task;
-        td_status    <= t_nospace[done_task] ? StatusNoSpace :
+        td_status    <= t_cancel[done_task] ? StatusCancelled :
+                        t_nospace[done_task] ? StatusNoSpace :
                         t_bad[done_task] ? StatusReadError :
                         t_werr[done_task] ? StatusWriteError :
                         t_malformed[done_task] ? StatusMalformed : StatusOk;
@@ -1457,6 +1475,7 @@ module hic_mig_copy #(
       t_bad       <= {Tasks{1'b0}};
       t_werr      <= {Tasks{1'b0}};
       t_nospace   <= {Tasks{1'b0}};
+      t_cancel    <= {Tasks{1'b0}};
       t_redirect  <= {Tasks{1'b0}};
       t_trig      <= {Tasks{1'b0}};
       for (i = 0; i < Tasks; i = i + 1) begin
@@ -1473,7 +1492,7 @@ module hic_mig_copy #(
         t_pending[i] <= t_pending[i] + {{(PendW - 3) {1'b0}}, inc[i]} -
             {{(PendW - 3) {1'b0}}, dec[i]};
 
-        if (ts_fire && (ts_task == i[TaskW-1:0])) begin
+        if (ts_start && (ts_task == i[TaskW-1:0])) begin
           t_active[i] <= 1'b1;
           t_mode[i] <= ts_mode;
           t_lines[i] <= ts_lines;
@@ -1498,6 +1517,7 @@ module hic_mig_copy #(
           t_bad[i] <= 1'b0;
           t_werr[i] <= 1'b0;
           t_nospace[i] <= 1'b0;
+          t_cancel[i] <= 1'b0;
           t_redirect[i] <= 1'b0;
           t_trig[i] <= ts_trig;
           t_trig_tag[i] <= ts_tag;
@@ -1526,6 +1546,11 @@ module hic_mig_copy #(
               (cj_fire && ({1'b0, cj_ctx} == i[TaskW-1:0]))) begin
             t_job_pend[i] <= 1'b0;
             t_rd_en[i]    <= 1'b1;
+          end
+          if (ts_cancel && (ts_task == i[TaskW-1:0]) && cancel_ok[i]) begin
+            t_job_pend[i] <= 1'b0;
+            t_job_done[i] <= 1'b1;
+            t_cancel[i]   <= 1'b1;
           end
           if (xs_here && (xs_job == i[TaskW-1:0])) begin
             if (mal_restart) begin
@@ -1591,7 +1616,7 @@ module hic_mig_copy #(
       .DEPTH(Tasks)
   ) u_page_ram (
       .clk  (clk),
-      .wen  (ts_fire),
+      .wen  (ts_start),
       .waddr(ts_task),
       .wdata(ts_page),
       .ren  (err_events != 3'd0),

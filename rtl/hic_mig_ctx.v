@@ -161,6 +161,17 @@ module hic_mig_ctx #(
 
   localparam [2:0] StatusOk = 3'd0;
   localparam [2:0] StatusNoSpace = 3'd4;
+  localparam [2:0] ModeCancel = 3'd6;
+
+  // A commit that aborts reports a skipped move, except a failed promote,
+  // which reports its error.
+  function automatic [`HIC_MD_W-1:0] aborted_md;
+    input [`HIC_OS_W-1:0] result;
+    input [`HIC_MD_W-1:0] plan;
+    begin
+      aborted_md = ((result == `HIC_OS_ABORT) && (plan != `HIC_MD_ERROR)) ? `HIC_MD_SKIPPED : plan;
+    end
+  endfunction
 
   // free record: {grace, pool, count, list}
   localparam integer RecW = 1 + `HIC_POOL_W + 3 + ListW;
@@ -208,6 +219,8 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] md_again;
   reg  [          `HIC_MK_W-1:0] md_knd        [0:Ctxs-1];
   reg  [               Ctxs-1:0] fenced;
+  reg  [               Ctxs-1:0] abort_seen;
+  reg  [               Ctxs-1:0] cancel_sent;
   reg                            acq_busy_reg;
 
   wire [               Ctxs-1:0] idle_vec;
@@ -227,7 +240,9 @@ module hic_mig_ctx #(
   reg [Ctxs-1:0] res_hit;
   reg [`HIC_OS_W-1:0] res_status[0:Ctxs-1];
   reg [Ctxs-1:0] fill_hit;
+  reg [Ctxs-1:0] abort_hit;
 
+  // A result with the host code reports a host write that aborted a demote.
   always @(*) begin : b_res_hit
     integer c;
     integer l;
@@ -235,10 +250,15 @@ module hic_mig_ctx #(
       res_hit[c]    = 1'b0;
       res_status[c] = `HIC_OS_OK;
       fill_hit[c]   = 1'b0;
+      abort_hit[c]  = 1'b0;
       for (l = 0; l < Lanes; l = l + 1) begin
         if (mres_valid[l] && (mres_ctx[l*CtxW+:CtxW] == c[CtxW-1:0])) begin
-          res_hit[c]    = 1'b1;
-          res_status[c] = mres_status[l*`HIC_OS_W+:`HIC_OS_W];
+          if (mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_HOST) begin
+            abort_hit[c] = 1'b1;
+          end else begin
+            res_hit[c]    = 1'b1;
+            res_status[c] = mres_status[l*`HIC_OS_W+:`HIC_OS_W];
+          end
         end
         if (fe_valid[l] && (fe_page[l*PageW+:PageW] == page[c])) begin
           fill_hit[c] = 1'b1;
@@ -381,6 +401,10 @@ module hic_mig_ctx #(
         PhCommit:  svc_want[c] = !mo_busy_reg && !free_pend[c] && !md_pend[c];
         default:   svc_want[c] = 1'b0;
       endcase
+      // an aborted demote goes to its release instead
+      if (abort_seen[c] && (phase[c] != PhCommit)) begin
+        svc_want[c] = 1'b0;
+      end
     end
   end
 
@@ -517,11 +541,17 @@ module hic_mig_ctx #(
       op_md      = force_release[x] ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
       if (n_dst != 3'd0) begin
         rec_ok = {
-          1'b0, kind_move || kind_demote ? `HIC_POOL_CHUNK : `HIC_POOL_FRAME, n_dst, dlist & dmask
+          1'b0,
+          far_route[x] ? `HIC_POOL_FAR : kind_move || kind_demote ? `HIC_POOL_CHUNK : `HIC_POOL_FRAME,
+          n_dst,
+          dlist & dmask
         };
       end
     end else if (kind_promote) begin
-      if (x_failed && redirect[x]) begin
+      // A failed copy commits the error state, which the dispatch stage turns
+      // into an abort (page unchanged, frame freed) when no host write has
+      // reached the frame. Only it sees every redirected write in order.
+      if (x_failed && (x_status != StatusNoSpace)) begin
         op_release = 1'b0;
         op_entry = {EntryW{1'b0}};
         op_entry[`HIC_E_STATE] = `HIC_ST_ERROR;
@@ -530,11 +560,12 @@ module hic_mig_ctx #(
         if (xk == `HIC_MK_PROMOTE) begin
           rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
         end
+        rec_abort = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
       end else if (x_failed || (dst_frame_out && !redirect[x])) begin
         op_release = 1'b1;
         op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
             `HIC_MD_SKIPPED;
-        rec_ok = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+        rec_ok = {1'b1, `HIC_POOL_FRAME, n_dst, {(ListW - IdxW) {1'b0}}, d0};
       end else begin
         op_release = 1'b0;
         op_entry[`HIC_E_STATE] = `HIC_ST_NEAR;
@@ -549,7 +580,7 @@ module hic_mig_ctx #(
         op_release = 1'b1;
         op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
             `HIC_MD_SKIPPED;
-        rec_ok = {1'b0, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+        rec_ok = {1'b0, `HIC_POOL_FRAME, n_dst, {(ListW - IdxW) {1'b0}}, d0};
       end else begin
         op_release = 1'b0;
         op_entry[`HIC_E_STATE] = `HIC_ST_NEAR;
@@ -579,7 +610,7 @@ module hic_mig_ctx #(
         rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
       end
     end else if (far_route[x]) begin
-      rec_abort = {1'b0, `HIC_POOL_FAR, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
+      rec_abort = {1'b0, `HIC_POOL_FAR, n_dst, {(ListW - IdxW) {1'b0}}, d0};
       if (x_failed || in_disabled || (far_state != `HIC_FAR_ONLINE)) begin
         op_release = 1'b1;
         rec_ok = rec_abort;
@@ -748,11 +779,30 @@ module hic_mig_ctx #(
     end
   end
 
+  // cancel of a demote task whose compressor job has not started
+  reg [Ctxs-1:0] cancel_want;
+  reg [CtxW-1:0] cancel_pick;
+  always @(*) begin : b_cancel_pick
+    integer c;
+    cancel_pick = {CtxW{1'b0}};
+    for (c = Ctxs - 1; c >= 0; c = c - 1) begin
+      cancel_want[c] = abort_seen[c] && !cancel_sent[c] && (phase[c] == PhRun);
+      if (cancel_want[c]) begin
+        cancel_pick = c[CtxW-1:0];
+      end
+    end
+  end
+  wire cancel_fire = (|cancel_want) && !s1_start;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ts_valid <= 1'b0;
     end else begin
-      ts_valid <= s1_start;
+      ts_valid <= s1_start || cancel_fire;
+    end
+    if (cancel_fire) begin
+      ts_task <= {1'b0, cancel_pick};
+      ts_mode <= ModeCancel;
     end
     if (s1_start) begin
       ts_task <= {1'b0, x};
@@ -951,6 +1001,8 @@ module hic_mig_ctx #(
       md_ends        <= {Ctxs{1'b0}};
       md_again       <= {Ctxs{1'b0}};
       fenced         <= {Ctxs{1'b0}};
+      abort_seen     <= {Ctxs{1'b0}};
+      cancel_sent    <= {Ctxs{1'b0}};
       for (c = 0; c < Ctxs; c = c + 1) begin
         phase[c]   <= PhIdle;
         kind[c]    <= `HIC_MK_PROMOTE;
@@ -996,6 +1048,8 @@ module hic_mig_ctx #(
             md_knd[c]    <= kind[c];
           end
           phase[c]         <= PhStart;
+          abort_seen[c]    <= 1'b0;
+          cancel_sent[c]   <= 1'b0;
           kind[c]          <= ps_kind;
           page[c]          <= ps_page;
           walker[c]        <= 1'b0;
@@ -1015,6 +1069,8 @@ module hic_mig_ctx #(
           dchunks[c]       <= 3'd0;
         end else if ((ms_fire || hc_fire) && (new_ctx == c[CtxW-1:0])) begin
           phase[c]         <= PhAcquire;
+          abort_seen[c]    <= 1'b0;
+          cancel_sent[c]   <= 1'b0;
           kind[c]          <= ms_fire ? ms_kind : `HIC_MK_DEMOTE;
           page[c]          <= ms_fire ? ms_page : hc_demote_page;
           walker[c]        <= ms_fire;
@@ -1115,7 +1171,7 @@ module hic_mig_ctx #(
                 free_abort[c] <= (res_status[c] == `HIC_OS_ABORT);
                 if (walker[c] || (fenced[c] && (res_status[c] == `HIC_OS_OK))) begin
                   md_pend[c]   <= 1'b1;
-                  md_result[c] <= (res_status[c] == `HIC_OS_ABORT) ? `HIC_MD_SKIPPED : md_plan[c];
+                  md_result[c] <= aborted_md(res_status[c], md_plan[c]);
                   md_pg[c]     <= page[c];
                   md_ends[c]   <= walker[c];
                   md_again[c]  <= fenced[c] && (res_status[c] == `HIC_OS_OK);
@@ -1175,6 +1231,21 @@ module hic_mig_ctx #(
             cs_result[c] <= td_cs_status;
             cs_len[c]    <= td_cs_length;
             phase[c]     <= PhCommit;
+          end
+
+          // A host write aborted the demote. It is released at once while it
+          // holds no copy work, and its task is asked to stop before the
+          // compressor job starts.
+          if (abort_hit[c] && (phase[c] != PhIdle)) begin
+            abort_seen[c] <= 1'b1;
+          end
+          if (abort_seen[c] && ((phase[c] == PhGrace) || (phase[c] == PhAlloc) ||
+                                (phase[c] == PhStart))) begin
+            skip[c]  <= 1'b1;
+            phase[c] <= PhCommit;
+          end
+          if (cancel_fire && (cancel_pick == c[CtxW-1:0])) begin
+            cancel_sent[c] <= 1'b1;
           end
         end
       end

@@ -265,7 +265,14 @@ module hic_lock_chk #(
 
     // operation results and entry writes
     result_follows_op :
-    assert property (running |-> mres_valid[lane] == was_op[lane]);
+    assert property (running |-> (mres_valid[lane] &&
+        mres_code[lane*`HIC_OP_W+:`HIC_OP_W] != `HIC_OP_HOST) == was_op[lane]);
+    // a result with the host code reports a write that aborted a demote
+    abort_notice_from_host :
+    assert property (running && mres_valid[lane] &&
+        mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_HOST |->
+        was_host[lane] && was_hold[lane] &&
+        mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_ABORT);
     acquire_locked :
     assert property (running && was_acquire_locked[lane] |->
         mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == OsLocked);

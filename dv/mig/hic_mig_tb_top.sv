@@ -534,6 +534,9 @@ module hic_mig_tb_top;
   int pin_left = 0;
   int commit_misses = 0;
   int locked_results = 0;
+  int demote_ctx = -1;
+  int notice_ctx = -1;
+  bit demote_aborted[int];
   localparam logic [2:0] OsLocked = 3'd6;
   longint fill_due = -1;
   int fill_page = 0;
@@ -567,6 +570,7 @@ module hic_mig_tb_top;
             r.status = `HIC_OS_CHANGED;
           end else begin
             locked[pg] = 1;
+            if (mo_kind[l*4+:4] == `HIC_MK_DEMOTE) demote_ctx = r.ctx;
           end
         end else if (r.code == `HIC_OP_COMMIT && miss_left > 0) begin
           // the entry was evicted: its fill is written some cycles later
@@ -579,6 +583,18 @@ module hic_mig_tb_top;
           // pinned entry: nothing done and the lock is kept
           pin_left--;
           r.status = `HIC_OS_PINNED;
+        end else if (r.code == `HIC_OP_COMMIT &&
+                     mo_kind[l*4+:4] inside {`HIC_MK_PROMOTE, `HIC_MK_PROMOTE_ZERO} &&
+                     mo_entry[l*EntryW+:3] == `HIC_ST_ERROR) begin
+          // no host write reaches a frame here, so a failed promote aborts
+          // and the page keeps its entry (HIC-MIG-08)
+          r.status = `HIC_OS_ABORT;
+          locked.delete(pg);
+        end else if (r.code == `HIC_OP_COMMIT && mo_kind[l*4+:4] == `HIC_MK_DEMOTE &&
+                     demote_aborted.exists(pg)) begin
+          // a host write reached the page since the lock (HIC-MIG-05)
+          r.status = `HIC_OS_ABORT;
+          locked.delete(pg);
         end else if (r.code == `HIC_OP_COMMIT) begin
           tt[pg] = mo_entry[l*EntryW+:EntryW];
           locked.delete(pg);
@@ -586,6 +602,18 @@ module hic_mig_tb_top;
           locked.delete(pg);
         end
         resq[l].push_back(r);
+      end
+      // a host write that aborts a demote is reported with the host code
+      if (rst_n && notice_ctx >= 0 && l == PageDemote % Lanes) begin
+        res_t r;
+        r.due = cycle;
+        r.ctx = notice_ctx;
+        r.code = `HIC_OP_HOST;
+        r.status = `HIC_OS_ABORT;
+        r.entry = '0;
+        resq[l].push_back(r);
+        demote_aborted[PageDemote] = 1;
+        notice_ctx = -1;
       end
       if (resq[l].size() != 0 && resq[l][0].due <= cycle) begin
         mres_valid[l] <= 1;
@@ -754,6 +782,8 @@ module hic_mig_tb_top;
   int comp_lines = 16;
   logic [1:0] comp_status = `HIC_CS_BLOCK;
   int cancels = 0;
+  int comp_jobs = 0;
+  bit comp_hold = 0;
 
   always @(posedge clk) begin
     cs_valid <= 0;
@@ -761,6 +791,7 @@ module hic_mig_tb_top;
       if (cj_valid && cj_ready) begin
         cjob = cj_ctx;
         cgot = 0;
+        comp_jobs++;
       end
       if (ci_valid && ci_ready) begin
         if (ci_data !== ((comp_status == `HIC_CS_ZERO) ? '0 : page_line(cseed, cgot))) begin
@@ -796,7 +827,7 @@ module hic_mig_tb_top;
         end
       end
     end
-    cj_ready <= (cjob < 0);
+    cj_ready <= (cjob < 0) && !comp_hold;
     ci_ready <= ($urandom_range(3) != 0);
   end
 
@@ -1191,6 +1222,34 @@ module hic_mig_tb_top;
         $display("FAIL mig %s seed=%0d page still locked after the release", test_name, seed);
         errors++;
       end
+    end else if (test_name == "demote_abort") begin
+      // A host write aborts a demote that waits for its grace period (seed 2),
+      // which is released at once with no compressor job and nothing to free.
+      // Its job already offered to a busy compressor (seed 1) runs, and the
+      // commit aborts and frees the chunks it used.
+      comp_hold = 1;
+      demote(PageDemote);
+      @(posedge clk iff (demote_ctx >= 0 && locked.exists(PageDemote)));
+      repeat (seed == 1 ? 300 : 4) @(posedge clk);
+      notice_ctx = demote_ctx;
+      if (seed == 1) begin
+        repeat (100) @(posedge clk);
+        comp_hold = 0;
+      end
+      wait_idle(seed == 1 ? 2 : 0, 0);
+      comp_hold = 0;
+      check_entry(PageDemote, near_entry('h952));
+      check_frees(seed == 1 ? 2 : 0, 0, 0);
+      check_returned(0, given_chunks, freed_chunks);
+      if (locked.exists(PageDemote)) begin
+        $display("FAIL mig %s seed=%0d page still locked after the abort", test_name, seed);
+        errors++;
+      end
+      if (comp_jobs != (seed == 1 ? 1 : 0)) begin
+        $display("FAIL mig %s seed=%0d %0d compressor jobs", test_name, seed, comp_jobs);
+        errors++;
+      end
+      check_errors(8'h00, 0, 0);
     end else if (test_name == "demote_zero") begin
       // an all-zero page becomes a zero page and frees its frame
       for (int k = 0; k < 64; k++) mem[frame_line('h952, k)] = '0;
