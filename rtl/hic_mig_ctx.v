@@ -1323,8 +1323,12 @@ module hic_mig_ctx #(
   wire                   ff_grace = ff_rec[RecW-1];
   wire [`HIC_POOL_W-1:0] ff_pool = ff_rec[ListW+3+:`HIC_POOL_W];
   wire [            2:0] ff_total = ff_rec[ListW+:3];
-  wire                   ff_ripe = !ff_grace || ((gp_count - ff_stamp) >= 4'd2);
+  reg                    ff_ripe_reg;
   reg  [            2:0] ff_index_reg;
+
+  // The head stays ripe until it is popped, because the 4-bit count it is
+  // compared with wraps while the allocator holds off the free.
+  wire                   ff_ripe = !ff_grace || ((gp_count - ff_stamp) >= 4'd2) || ff_ripe_reg;
 
   assign af_valid = !ff_empty && ff_ripe;
   assign af_pool  = ff_pool;
@@ -1334,10 +1338,15 @@ module hic_mig_ctx #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ff_index_reg <= 3'd0;
+      ff_ripe_reg  <= 1'b0;
     end else if (ff_pop) begin
       ff_index_reg <= 3'd0;
-    end else if (af_valid && af_ready) begin
-      ff_index_reg <= ff_index_reg + 3'd1;
+      ff_ripe_reg  <= 1'b0;
+    end else begin
+      ff_ripe_reg <= af_valid;
+      if (af_valid && af_ready) begin
+        ff_index_reg <= ff_index_reg + 3'd1;
+      end
     end
   end
 
