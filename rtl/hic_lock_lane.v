@@ -430,8 +430,10 @@ module hic_lock_lane #(
           if (!lane_hit[ctx]) begin
             status = `HIC_OS_CHANGED;
           end else begin
+            // Only a failed promote answers its held requests with SLVERR. A
+            // release for want of a frame replays them on the unchanged page.
             unlock = 1'b1;
-            fail   = promote_kind(op_kind);
+            fail   = failed_promote;
           end
         end
         `HIC_OP_HEAT: begin

@@ -736,9 +736,12 @@ module hic_lock_tb;
     expect_status("walker promote acquire", `HIC_OS_OK);
     host(read_tag(1, 41), 46, 9);
     wait_cycles(6);
-    operation(`HIC_OP_RELEASE, 46, 23);
+    expect_none("walker promote holds reads", read_tag(1, 41));
+    // the failed copy commits the error state, and with no host write in the
+    // frame the dispatch stage aborts it (HIC-MIG-08)
+    operation(`HIC_OP_COMMIT, 46, 23, `HIC_MK_PROMOTE, make_entry(`HIC_ST_ERROR, 960));
     wait_cycles(12);
-    expect_status("failed promote release", `HIC_OS_OK);
+    expect_status("failed promote commit", `HIC_OS_ABORT);
     expect_completion("failed promote held read", read_tag(1, 41), `HIC_RESP_SLVERR, 1'b0);
   endtask
 
