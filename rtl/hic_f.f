@@ -53,6 +53,7 @@ rtl/hic_alloc.v
 rtl/hic_meta_mux.v
 rtl/hic_heat_queue.v
 rtl/hic_heat.v
+rtl/hic_heat_decay.v
 rtl/hic_far_wd.v
 rtl/hic_far_fr.v
 rtl/hic_far.v

@@ -279,8 +279,14 @@ module hic_heat #(
 
       wire [`HIC_STATE_W-1:0] state = payload[`HIC_E_STATE];
       wire [7:0] heat = payload[`HIC_E_HEAT];
-      wire [7:0] since = epoch[7:0] - payload[`HIC_E_STAMP];
-      wire [7:0] decayed = (since >= 8'd8) ? 8'd0 : (heat >> since[2:0]);
+      wire [7:0] decayed;
+
+      hic_heat_decay u_decay (
+          .heat   (heat),
+          .stamp  (payload[`HIC_E_STAMP]),
+          .epoch  (epoch[7:0]),
+          .decayed(decayed)
+      );
       wire [PageW-1:0] page = {rs_pair_reg, half[0]};
       wire usable = rs_valid_reg && !double_error && (page < cfg_host_pages);
       wire incomp_ok = !payload[`HIC_E_INCOMP] || (far_en && pol_en[EnFarDemote]);

@@ -505,8 +505,15 @@ module hic_lock_lane #(
   // ----------------------------------------------------------------------------
   // Heat update
   // ----------------------------------------------------------------------------
-  wire [7:0] elapsed = epoch_low - entry[`HIC_E_STAMP];
-  wire [7:0] decayed = (elapsed >= 8'd8) ? 8'd0 : (entry[`HIC_E_HEAT] >> elapsed[2:0]);
+  wire [7:0] decayed;
+
+  hic_heat_decay u_decay (
+      .heat   (entry[`HIC_E_HEAT]),
+      .stamp  (entry[`HIC_E_STAMP]),
+      .epoch  (epoch_low),
+      .decayed(decayed)
+  );
+
   wire [7:0] heated = (decayed == 8'hFF) ? 8'hFF : decayed + 8'd1;
   wire [`HIC_PAYLOAD_W-1:0] heat_entry = {
     entry[`HIC_PAYLOAD_W-1:32], epoch_low, heated, entry[15:0]

@@ -314,9 +314,15 @@ module hic_mig_ctx #(
 
   // The sweep judges the DRAM copy of the entry, which may be older than the
   // cached one, so a demote whose page is no longer cold is released here.
-  wire [7:0] acq_elapsed = epoch_low - acq_res_entry[`HIC_E_STAMP];
-  wire [7:0] acq_heat = (acq_elapsed >= 8'd8) ? 8'd0 :
-      (acq_res_entry[`HIC_E_HEAT] >> acq_elapsed[2:0]);
+  wire [7:0] acq_heat;
+
+  hic_heat_decay u_decay (
+      .heat   (acq_res_entry[`HIC_E_HEAT]),
+      .stamp  (acq_res_entry[`HIC_E_STAMP]),
+      .epoch  (epoch_low),
+      .decayed(acq_heat)
+  );
+
   wire acq_hot = (acq_heat > pol_demote_th);
 
   wire far_demote_ok = (FAR_EN != 0) && (far_state == `HIC_FAR_ONLINE) && pol_en[2];

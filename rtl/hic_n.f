@@ -53,5 +53,6 @@ rtl/hic_alloc.v
 rtl/hic_meta_mux.v
 rtl/hic_heat_queue.v
 rtl/hic_heat.v
+rtl/hic_heat_decay.v
 rtl/hic_core.v
 rtl/hic_top_n.v

@@ -89,7 +89,7 @@ HEAT_RUNS     := sweep:1 sweep:2 sweep:3 disabled:1 sampling:1 reset:1 reset:2
 
 UNIT_TESTS    += test-heat
 
-HEAT_COMMON   := hic_fifo hic_secded_dec hic_entry_dec
+HEAT_COMMON   := hic_fifo hic_secded_dec hic_entry_dec hic_heat_decay
 HEAT_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(HEAT_COMMON))) \
                  $(RTL_DIR)/hic_heat_queue.v $(RTL_DIR)/hic_heat.v
 HEAT_CHECKERS := dv/chk/hic_heat_chk.sv dv/chk/hic_fifo_chk.sv

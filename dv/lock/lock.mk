@@ -54,7 +54,7 @@ test-lock-top: $(addprefix test-lock-top-n-,$(LOCK_TOP_TESTS))
 # ----------------------------------------------------------------------------
 LOCK_UNIT_BUILD := $(LOCK_BUILD)/unit
 LOCK_UNIT_RTL   := $(addprefix $(RTL_DIR)/,hic_prefix_or.v hic_prio_enc.v hic_rr_arb.v hic_fifo.v hic_ram_1r1w.v \
-                     hic_lock_table.v hic_lock_hold.v hic_lock_grace.v hic_lock_merge.v hic_lock_lane.v \
+                     hic_lock_table.v hic_lock_hold.v hic_lock_grace.v hic_lock_merge.v hic_lock_lane.v hic_heat_decay.v \
                      hic_lock.v)
 LOCK_UNIT_CHK   := dv/chk/hic_lock_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 LOCK_UNIT_DEPS  := dv/lock/hic_lock_tb.sv $(LOCK_UNIT_RTL) $(LOCK_UNIT_CHK) $(RTL_DIR)/hic_defs.vh \
