@@ -1306,6 +1306,7 @@ int ref_load_page(int page, int tier, int kind, int param, int frame) {
       }
       far_used[k] = (uint32_t)page + 1;
       e.slot[0] = k;
+      pg->frame = k;
       for (int n = 0; n < PAGE_LINES; n++)
         far_poke_line(((uint64_t)(geo(GEO_FAR_BASE) + k) << 6) + (uint64_t)n, bytes + 64 * n);
     } else {
