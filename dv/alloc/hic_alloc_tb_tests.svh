@@ -512,6 +512,49 @@ task automatic test_count_scan();
   check_frame_count("all freed");
 endtask
 
+// Far bitmap lines loaded directly with far frame 0 free, then the far pool
+// opened after the enable. The loaded bits stay as loaded, the lowest free far
+// frames are handed first, and every cached far frame returns to the bitmap
+// at the close and at the flush.
+task automatic test_far_loaded();
+  int pool_end = MgdChunks / 8;
+  int free_far[$];
+  for (int line = 0; line < FrameLines; line++) begin
+    logic [LineBits-1:0] value;
+    for (int bit_index = 0; bit_index < LineBits; bit_index++) begin
+      int index = line * LineBits + bit_index;
+      value[bit_index] = (index > pool_end) && (index < FrameBits) && ($urandom_range(99) < 30);
+      if (value[bit_index]) owned[Far][index-pool_end] = 1'b1;
+      if (!value[bit_index] && index >= pool_end && index < FrameBits) begin
+        free_far.push_back(index - pool_end);
+      end
+    end
+    memory[FbmpLine+line] = value;
+  end
+  @(negedge clk);
+  cfg_enable = 1'b1;
+  bound(Far, 1);
+  wait_idle();
+  last_index[Far].delete();
+  request_many(Far, 10);
+  for (int entry = 0; entry < 10; entry++) begin
+    if (entry >= last_index[Far].size() || last_index[Far][entry] != free_far[entry]) begin
+      fail($sformatf("far frames from the loaded lines %p, entry %0d should be %0d",
+                     last_index[Far], entry, free_far[entry]));
+      break;
+    end
+  end
+  flush_and_check("after far hand-out");
+  bound(Far, 0);
+  wait_idle();
+  flush_and_check("far pool closed");
+  bound(Far, 1);
+  wait_idle();
+  request_many(Far, 5);
+  free_all();
+  flush_and_check("all freed");
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "cold_order": test_cold_order();
@@ -529,6 +572,7 @@ task automatic run_test(input string name);
     "errors": test_errors();
     "reset": test_reset();
     "count_scan": test_count_scan();
+    "far_loaded": test_far_loaded();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
