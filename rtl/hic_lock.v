@@ -182,6 +182,7 @@ module hic_lock #(
   wire [   Lanes*Entries-1:0] hit;
   wire [     Lanes*KindW-1:0] view_kind;
   wire [           Lanes-1:0] view_final;
+  wire [           Lanes-1:0] view_direct;
   wire [     Lanes*PageW-1:0] view_dest;
   wire [    Lanes*StateW-1:0] view_state;
   wire [           Lanes-1:0] op_busy;
@@ -189,6 +190,7 @@ module hic_lock #(
   wire [           Lanes-1:0] op_abort;
   wire [           Lanes-1:0] op_dirty;
   wire [           Lanes-1:0] op_writes;
+  wire [           Lanes-1:0] op_wrote;
   wire [         Entries-1:0] busy;
   wire [         Entries-1:0] released;
 
@@ -200,6 +202,8 @@ module hic_lock #(
   wire [           Lanes-1:0] act_count;
   wire [           Lanes-1:0] act_cancel;
   wire [           Lanes-1:0] act_fail;
+  wire [           Lanes-1:0] act_wrote;
+  wire [           Lanes-1:0] act_direct;
   wire [      Lanes*CtxW-1:0] act_ctx;
   wire [     Lanes*LineW-1:0] act_line;
   wire [     Lanes*PageW-1:0] act_page;
@@ -339,14 +343,37 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Line and page of each dispatch lane
   // ----------------------------------------------------------------------------
+  localparam integer JobW = PageW + `HIC_PAYLOAD_W + `HIC_TAG_W + LineW;
+  localparam integer FarReqW = 1 + 2 * `HIC_LINE_W + `HIC_TAG_W;
+
   wire [Lanes*LineW-1:0] view_lines;
   wire [Lanes*PageW-1:0] dp_pages;
+  wire [Lanes*JobW-1:0] job_data;
+  wire [Lanes*FarReqW-1:0] far_data;
 
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_split
       assign view_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
       assign dp_pages[lane*PageW+:PageW]   = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
       assign far_write[lane]               = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
+    end
+  endgenerate
+
+  // queue entries of the job and far line lanes
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_pack
+      assign job_data[lane*JobW+:JobW] = {
+        dp_pages[lane*PageW+:PageW],
+        dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W],
+        dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W],
+        view_lines[lane*LineW+:LineW]
+      };
+      assign far_data[lane*FarReqW+:FarReqW] = {
+        far_write[lane],
+        far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W],
+        dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W],
+        dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]
+      };
     end
   endgenerate
 
@@ -380,6 +407,7 @@ module hic_lock #(
           .hit             (hit[lane*Entries+:Entries]),
           .view_kind       (view_kind[lane*KindW+:KindW]),
           .view_final      (view_final[lane]),
+          .view_direct     (view_direct[lane]),
           .view_dest       (view_dest[lane*PageW+:PageW]),
           .view_state      (view_state[lane*StateW+:StateW]),
           .op_busy         (op_busy[lane]),
@@ -387,6 +415,7 @@ module hic_lock #(
           .op_abort        (op_abort[lane]),
           .op_dirty        (op_dirty[lane]),
           .op_writes       (op_writes[lane]),
+          .op_wrote        (op_wrote[lane]),
           .flag_failed     (flag_failed[lane]),
           .flag_expired    (flag_expired[lane]),
           .disabled        (disabled_reg[lane]),
@@ -404,6 +433,8 @@ module hic_lock #(
           .act_count       (act_count[lane]),
           .act_cancel      (act_cancel[lane]),
           .act_fail        (act_fail[lane]),
+          .act_wrote       (act_wrote[lane]),
+          .act_direct      (act_direct[lane]),
           .act_ctx         (act_ctx[lane*CtxW+:CtxW]),
           .act_line        (act_line[lane*LineW+:LineW]),
           .act_page        (act_page[lane*PageW+:PageW]),
@@ -609,6 +640,7 @@ module hic_lock #(
       .view_line   (view_lines),
       .view_kind   (view_kind),
       .view_final  (view_final),
+      .view_direct (view_direct),
       .view_dest   (view_dest),
       .view_state  (view_state),
       .op_ctx      (dp_ctx),
@@ -617,6 +649,7 @@ module hic_lock #(
       .op_abort    (op_abort),
       .op_dirty    (op_dirty),
       .op_writes   (op_writes),
+      .op_wrote    (op_wrote),
       .act_install (act_install),
       .act_release (act_release),
       .act_redirect(act_redirect),
@@ -624,6 +657,8 @@ module hic_lock #(
       .act_abort   (act_abort),
       .act_count   (act_count),
       .act_cancel  (act_cancel),
+      .act_wrote   (act_wrote),
+      .act_direct  (act_direct),
       .act_ctx     (act_ctx),
       .act_line    (act_line),
       .act_page    (act_page),
@@ -709,50 +744,48 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Decompress-only jobs
   // ----------------------------------------------------------------------------
-  hic_lock_dj #(
+  wire [JobW-1:0] job_out;
+
+  hic_lock_merge #(
       .LANES(Lanes),
-      .DEPTH(8)
+      .DEPTH(8),
+      .WIDTH(JobW)
   ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (job_push),
-      .push_page (dp_pages),
-      .push_entry(dp_entry),
-      .push_tag  (dp_tag),
-      .push_line (view_lines),
-      .room      (job_room),
-      .dj_valid  (dj_valid),
-      .dj_ready  (dj_ready),
-      .dj_page   (dj_page),
-      .dj_entry  (dj_entry),
-      .dj_tag    (dj_tag),
-      .dj_line   (dj_line)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (job_push),
+      .push_data(job_data),
+      .room     (job_room),
+      .m_valid  (dj_valid),
+      .m_ready  (dj_ready),
+      .m_data   (job_out)
   );
+
+  assign {dj_page, dj_entry, dj_tag, dj_line} = job_out;
 
   // ----------------------------------------------------------------------------
   // Demand far lines
   // ----------------------------------------------------------------------------
   generate
     if (FAR_EN != 0) begin : g_far
-      hic_far_dq #(
+      wire [FarReqW-1:0] far_out;
+
+      hic_lock_merge #(
           .LANES(Lanes),
-          .DEPTH(8)
+          .DEPTH(8),
+          .WIDTH(FarReqW)
       ) u_far_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push      (far_push),
-          .push_write(far_write),
-          .push_addr (far_addr),
-          .push_line (dp_line),
-          .push_tag  (dp_tag),
-          .room      (far_room),
-          .fh_valid  (fh_valid),
-          .fh_ready  (fh_ready),
-          .fh_write  (fh_write),
-          .fh_addr   (fh_addr),
-          .fh_line   (fh_line),
-          .fh_tag    (fh_tag)
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (far_push),
+          .push_data(far_data),
+          .room     (far_room),
+          .m_valid  (fh_valid),
+          .m_ready  (fh_ready),
+          .m_data   (far_out)
       );
+
+      assign {fh_write, fh_addr, fh_line, fh_tag} = far_out;
     end else begin : g_near
       assign far_room = {Lanes{1'b1}};
       assign fh_valid = 1'b0;
@@ -766,44 +799,19 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Write completions, downstream and far
   // ----------------------------------------------------------------------------
-  // A far write completion waits in a per-port mask for a cycle without a
-  // downstream write response on its port, because the counts take one
-  // completion per port and cycle.
+  // A far write completion is accepted only in a cycle without a downstream
+  // write response on its port. It is counted in the cycle hic_port frees its
+  // slot, so a reuse of the slot cannot be taken for it.
   wire fb_done = fb_valid && fb_ready && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10);
 
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_done
-      reg  [`HIC_WR_SLOTS-1:0] far_done_reg;
-      wire [`HIC_WR_SLOTS-1:0] far_done_set;
-      wire                     far_found;
-      wire [ `HIC_WSLOT_W-1:0] far_slot;
-      wire                     far_take = far_found && !br_valid[port];
+      wire far_done = fb_done && (fb_tag[`HIC_TAG_PORT] == port);
 
-      assign far_done_set = {{(`HIC_WR_SLOTS - 1) {1'b0}}, fb_done &&
-          (fb_tag[`HIC_TAG_PORT] == port)} << fb_tag[`HIC_WSLOT_W-1:0];
-
-      hic_prio_enc #(
-          .N(`HIC_WR_SLOTS),
-          .W(`HIC_WSLOT_W)
-      ) u_far_pick (
-          .in   (far_done_reg),
-          .found(far_found),
-          .index(far_slot)
-      );
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          far_done_reg <= {`HIC_WR_SLOTS{1'b0}};
-        end else begin
-          far_done_reg <= (far_done_reg &
-              ~({{(`HIC_WR_SLOTS - 1) {1'b0}}, far_take} << far_slot)) | far_done_set;
-        end
-      end
-
-      assign done_valid[port] = br_valid[port] || far_found;
+      assign done_valid[port] = br_valid[port] || far_done;
       assign done_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] = br_valid[port] ?
-          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : far_slot;
+          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : fb_tag[`HIC_WSLOT_W-1:0];
     end
   endgenerate
 
