@@ -618,6 +618,13 @@ disabled range. Otherwise it is served by a decompress-only job that returns
 the requested lines and changes nothing. Either way each line is returned as
 soon as the decompressor produces it.
 
+A frame is free while the frame pool holds one, even when it has not yet been
+fetched from the frame bitmap. A read that finds a free frame but none ready
+to hand out waits for one and then starts its promote. It is served by a
+decompress-only job instead once the frame pool is empty, or once the block
+has handed out no frame for ``ALLOC_TIMEOUT`` cycles while requests wait for
+one.
+
 **HIC-PG-05** A write to a compressed or zero page always needs a promote.
 When no frame or lock entry is free, the write is held. A held write that has
 not started after ``ALLOC_TIMEOUT`` cycles completes with SLVERR and writes an
@@ -1064,7 +1071,7 @@ Offset  Name                   Type    Reset         Description
 0x028   ``POOL_LIMIT``         RWL     0             pool limit in chunks
 0x02C   ``FAR_BASE``           RWL     0             far region base page (F)
 0x030   ``FAR_FRAMES``         RWL     0             far frames (F)
-0x034   ``ALLOC_TIMEOUT``      RW      0x0000_0800   hold limit of a write waiting for a frame
+0x034   ``ALLOC_TIMEOUT``      RW      0x0000_0800   limit of a wait for a frame
 0x040   ``PROMOTE_TH``         RW      0             shadow promote threshold
 0x044   ``DEMOTE_TH``          RW      0             shadow demote threshold
 0x048   ``SAMPLE_RATE``        RW      6             shadow heat sample rate
@@ -1152,7 +1159,8 @@ Register            Bits       Field
 ``POOL_LIMIT``      [27:0]     pool limit in chunks
 ``FAR_BASE``        [27:0]     far region base page on the far port (F)
 ``FAR_FRAMES``      [27:0]     far frames (F)
-``ALLOC_TIMEOUT``   [31:0]     cycles a write may wait for a frame or lock entry
+``ALLOC_TIMEOUT``   [31:0]     cycles a write may wait for a frame or lock entry, and
+                               the limit of a read's wait for a frame (HIC-PG-04)
 ==================  =========  ==============================================================
 
 **HIC-REG-05** Once geometry is locked, ``POOL_LIMIT`` reads the limit set by
@@ -1160,7 +1168,8 @@ the last RESIZE that completed with status OK, or the programmed value if
 there was none.
 
 **HIC-REG-06** ``ALLOC_TIMEOUT`` can be written at any time. A held write uses
-the value at the moment it is held.
+the value at the moment it is held, and reads waiting for a frame use the
+current value.
 
 9.5 Policy set and epochs
 -------------------------

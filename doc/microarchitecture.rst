@@ -688,6 +688,8 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``fd_valid``        1        a frame is available to a demand promote
 ``fd_frame``        28       the frame
+``fd_free``         1        the frame pool holds a free frame, or the count scan after
+                             ``cfg_enable`` has not ended (registered)
 ``fd_pop``          1        taken (from ``hic_lock``)
 ``fd_want``         1        a demand promote wants a frame (from ``hic_lock``,
                              registered), for a line that would start one and while a
@@ -702,6 +704,17 @@ Signal              Width    Meaning
 ``ps_tag``          8        host tag of the triggering read
 ``ps_line``         6        line in the page
 ==================  =======  ==============================================================
+
+A read that would start a promote while ``fd_valid`` is low and ``fd_free``
+is high is parked in ``hic_lock_hold`` with the frame wait, the wait of a
+write that finds no frame. A rising ``fd_valid``, a lock release or the end
+of the wait replays it, and a read that finds the frame taken by another
+lane parks again. The wait ends when ``fd_free`` falls, or when ``fd_valid``
+has stayed low for ``ALLOC_TIMEOUT`` cycles with ``fd_want`` high, and the
+replayed read then becomes a decompress-only job. A write starts only with
+``fd_valid`` high and keeps its own time-out (HIC-PG-05). The parked read
+holds no lock entry, frame or grace count, so the refill it waits for never
+waits on it.
 
 A read of a compressed page that cannot start a promote becomes a
 decompress-only job. The following table gives its request (``hic_lock`` to

@@ -55,6 +55,7 @@ module hic_alloc #(
     // demand frame head
     output wire                  fd_valid,
     output wire [`HIC_IDX_W-1:0] fd_frame,
+    output wire                  fd_free,
     input  wire                  fd_pop,
     input  wire                  fd_want,
 
@@ -504,6 +505,21 @@ module hic_alloc #(
   // demand head
   assign fd_valid = rst_n && head_ok[Frame] && !sweep_pending_reg[Frame] && !op_clear && !op_flush;
   assign fd_frame = cache_head[Frame*IdxW+:IdxW];
+
+  // The pool holds a free frame, or the count scan has not ended yet. It is
+  // registered to keep the count adder off the dispatch decision.
+  reg  fd_free_reg;
+  wire fd_free_next = count_hold || (al_frames != {IdxW{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fd_free_reg <= 1'b0;
+    end else begin
+      fd_free_reg <= fd_free_next;
+    end
+  end
+
+  assign fd_free = fd_free_reg;
 
   wire fd_take = fd_valid && fd_pop;
 

@@ -432,6 +432,7 @@ module hic_core #(
   // demand promotes and decompress-only reads
   wire fd_valid;
   wire [`HIC_IDX_W-1:0] fd_frame;
+  wire fd_free;
   wire fd_pop;
   wire fd_want;
   wire ps_valid;
@@ -984,6 +985,7 @@ module hic_core #(
       .mres_entry       (mres_entry),
       .fd_valid         (fd_valid),
       .fd_frame         (fd_frame),
+      .fd_free          (fd_free),
       .fd_pop           (fd_pop),
       .fd_want          (fd_want),
       .ps_valid         (ps_valid),
@@ -1675,6 +1677,7 @@ module hic_core #(
       .al_reserve    (al_reserve),
       .fd_valid      (fd_valid),
       .fd_frame      (fd_frame),
+      .fd_free       (fd_free),
       .fd_pop        (fd_pop),
       .fd_want       (fd_want),
       .mr_valid      (alloc_mr_valid),

@@ -48,6 +48,7 @@ module hic_lock #(
     // demand promotes
     input  wire                           fd_valid,
     input  wire [         `HIC_IDX_W-1:0] fd_frame,
+    input  wire                           fd_free,
     output wire                           fd_pop,
     output wire                           ps_valid,
     output wire [         `HIC_CTX_W-1:0] ps_ctx,
@@ -164,6 +165,7 @@ module hic_lock #(
   localparam integer WTagW = `HIC_WSLOT_W + 1;
   localparam integer Ranges = 4;
   localparam integer FarAddrW = Lanes * `HIC_LINE_W;
+  localparam [1:0] WaitAlloc = 2'd2;
 
   // ----------------------------------------------------------------------------
   // Tag index over the 192 host line slots
@@ -230,6 +232,11 @@ module hic_lock #(
   wire [           Lanes-1:0] start_request;
   wire [           Lanes-1:0] start_grant;
   wire [           Lanes-1:0] start_lane;
+  wire [           Lanes-1:0] lane_can_start;
+  wire [           Lanes-1:0] frame_late;
+  wire [         Lanes*2-1:0] park_wait;
+  wire                        frame_coming;
+  wire                        frame_retry;
 
   wire [           Lanes-1:0] frame_wanted;
   wire [           Lanes-1:0] redirect_write;
@@ -282,20 +289,20 @@ module hic_lock #(
     end
   end
 
-  wire can_start = spare_valid && fd_valid;
+  // one promote start a cycle over the four banks, each with the head frame
+  wire [Lanes-1:0] start_ready = start_request & {Lanes{fd_valid}};
 
-  // one promote start a cycle over the four banks
   hic_rr_arb #(
       .N(Lanes)
   ) u_start_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (start_request),
+      .req    (start_ready),
       .advance(1'b1),
       .grant  (start_grant)
   );
 
-  assign start_lane = start_request & start_grant;
+  assign start_lane = start_ready & start_grant;
   assign fd_pop     = |start_lane;
 
   // ----------------------------------------------------------------------------
@@ -333,6 +340,16 @@ module hic_lock #(
           initing_reg[lane]  <= in_init;
         end
       end
+    end
+  endgenerate
+
+  // A read may start with the head empty while the pool holds a frame, and
+  // then parks until the frame arrives. A write starts only with a frame at
+  // the head, because its own time-out decides when it stops waiting.
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_can_start
+      assign lane_can_start[lane] = spare_valid && !initing_reg[lane] &&
+          (fd_valid || (frame_coming && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE]));
     end
   endgenerate
 
@@ -390,7 +407,7 @@ module hic_lock #(
           .flag_failed     (flag_failed[lane]),
           .flag_expired    (flag_expired[lane]),
           .disabled        (disabled_reg[lane]),
-          .can_start       (can_start && !initing_reg[lane]),
+          .can_start       (lane_can_start[lane]),
           .acquire_conflict(acquire_conflict),
           .start_lane      (start_lane[lane]),
           .spare_ctx       (spare_ctx),
@@ -518,6 +535,47 @@ module hic_lock #(
   end
 
   assign fd_want = fd_want_reg;
+
+  // ----------------------------------------------------------------------------
+  // Reads waiting for a frame
+  // ----------------------------------------------------------------------------
+  // A frame is coming while the pool holds one and the head has not stayed
+  // empty for ALLOC_TIMEOUT cycles with a frame wanted. When that ends, the
+  // parked reads replay and become decompress-only jobs.
+  reg  [31:0] empty_cycles_reg;
+  reg         overdue_reg;
+  reg         frame_coming_reg;
+  wire [31:0] frame_limit = (cfg_alloc_timeout == 32'd0) ? 32'd1 : cfg_alloc_timeout;
+  wire [31:0] empty_cycles_next = empty_cycles_reg + 32'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      empty_cycles_reg <= 32'd0;
+      overdue_reg      <= 1'b0;
+      frame_coming_reg <= 1'b0;
+    end else begin
+      frame_coming_reg <= frame_coming;
+      if (fd_valid || !fd_want_reg) begin
+        empty_cycles_reg <= 32'd0;
+        overdue_reg      <= 1'b0;
+      end else if (!overdue_reg) begin
+        empty_cycles_reg <= empty_cycles_next;
+        overdue_reg      <= (empty_cycles_next >= frame_limit);
+      end
+    end
+  end
+
+  assign frame_coming = fd_free && !overdue_reg;
+  assign frame_retry  = frame_coming_reg && !frame_coming;
+
+  // A read whose start finds the head empty parks for the frame.
+  assign frame_late   = start_request & {Lanes{!fd_valid}};
+
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_park
+      assign park_wait[lane*2+:2] = frame_late[lane] ? WaitAlloc : hold_wait[lane*2+:2];
+    end
+  endgenerate
 
   // ----------------------------------------------------------------------------
   // Promote start register
@@ -682,7 +740,7 @@ module hic_lock #(
       .hold_tag         (dp_tag),
       .hold_line        (dp_line),
       .hold_full        (dp_full),
-      .hold_wait        (hold_wait),
+      .hold_wait        (park_wait),
       .hold_ctx         (hold_ctx),
       .disp_valid       (disp_valid),
       .disp_index       (disp_index),
@@ -696,6 +754,7 @@ module hic_lock #(
       .ld_ctx           (ld_ctx),
       .ld_line          (ld_line),
       .fd_valid         (fd_valid),
+      .alloc_retry      (frame_retry),
       .alloc_wait       (alloc_wait),
       .cfg_alloc_timeout(cfg_alloc_timeout),
       .admit            (dp_ready),

@@ -41,6 +41,7 @@ module hic_lock_hold #(
     input  wire [  CTX_W-1:0] ld_ctx,
     input  wire [ LINE_W-1:0] ld_line,
     input  wire               fd_valid,
+    input  wire               alloc_retry,
     output wire               alloc_wait,
     input  wire [       31:0] cfg_alloc_timeout,
 
@@ -147,8 +148,8 @@ module hic_lock_hold #(
       wire wake_event = held_reg[tag] && !wake_reg[tag] && (
           (wait_now == WaitLine && line_written && ld_ctx == ctx && ld_line == line) ||
           (on_entry && released[ctx]) ||
-          (wait_now == WaitAlloc && (any_release || frame_arrived || expired_bits[tag] ||
-                                     expiring)));
+          (wait_now == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
+                                     expired_bits[tag] || expiring)));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -163,8 +164,8 @@ module hic_lock_hold #(
           wake_reg[tag]                  <= (park_wait == WaitNow) ||
               (park_wait == WaitLine && line_written && ld_ctx == park_ctx &&
                ld_line == park_line) ||
-              (park_wait == WaitAlloc && (any_release || frame_arrived || expired_bits[tag] ||
-                                          expiring));
+              (park_wait == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
+                                          expired_bits[tag] || expiring));
           wait_reg[tag*2+:2] <= park_wait;
           ctx_reg[tag*CTX_W+:CTX_W] <= park_ctx;
           line_reg[tag*LINE_W+:LINE_W] <= park_line;

@@ -40,6 +40,7 @@ module hic_alloc_chk #(
     input logic [ `HIC_IDX_W-1:0] al_reserve,
     input logic                   fd_valid,
     input logic [ `HIC_IDX_W-1:0] fd_frame,
+    input logic                   fd_free,
     input logic                   fd_pop,
 
     input logic                   mr_valid,
@@ -220,6 +221,9 @@ module hic_alloc_chk #(
   assert property (fd_valid |-> within_pool(Frame, fd_frame));
   demand_not_answered_twice :
   assert property (fd_take && ar_take && ar_pool == `HIC_POOL_FRAME |-> ar_index != fd_frame);
+  // a frame at the head is counted, so the pool is not reported empty after it
+  demand_head_counted :
+  assert property (fd_valid |=> fd_free);
   walker_reserve :
   assert property (ar_take && ar_pool == `HIC_POOL_FRAME && pending_walker.size() != 0 &&
       pending_walker[0] |-> frames_last > reserve_last);
@@ -315,6 +319,7 @@ bind hic_alloc hic_alloc_chk #(
     .al_reserve    (al_reserve),
     .fd_valid      (fd_valid),
     .fd_frame      (fd_frame),
+    .fd_free       (fd_free),
     .fd_pop        (fd_pop),
     .mr_valid      (mr_valid),
     .mr_ready      (mr_ready),

@@ -47,6 +47,8 @@ module hic_lock_chk #(
     input wire [ `HIC_IDX_W-1:0] fd_frame,
     input wire                   fd_pop,
     input wire                   fd_want,
+    input wire                   frame_retry,
+    input wire                   was_coming,
     input wire                   ps_valid,
     input wire [ `HIC_IDX_W-1:0] ps_frame,
     input wire                   dj_valid,
@@ -349,10 +351,10 @@ module hic_lock_chk #(
                 hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]
             );
         end
-        if (held_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
-          alloc_wait_is_write :
-          assert ((tag % 96) >= 64)
-          else $error("read tag index %0d waits for a frame", tag);
+        if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] == 2'd2 && (tag % 96) < 64) begin
+          read_waits_for_coming_frame :
+          assert (was_coming)
+          else $error("read tag index %0d waits for a frame that is not coming", tag);
         end
       end
     end
@@ -362,21 +364,24 @@ module hic_lock_chk #(
   assert property ((held_reg & counted_reg) == '0);
 
   // ----------------------------------------------------------------------------
-  // Writes waiting for a frame
+  // Requests waiting for a frame
   // ----------------------------------------------------------------------------
-  // A lock release or a frame arriving wakes every write parked for a frame,
-  // including one parked in that cycle, and the refill is wanted meanwhile.
+  // A lock release, a frame arriving or the end of a frame wait wakes every
+  // request parked for a frame, including one parked in that cycle, and the
+  // refill is wanted meanwhile.
   logic any_release_before;
   logic frame_arrived_before;
   logic fd_valid_before;
+  logic frame_retry_before;
 
   always_ff @(posedge clk) begin
     any_release_before   <= |released;
     fd_valid_before      <= fd_valid;
     frame_arrived_before <= fd_valid && !fd_valid_before && running;
+    frame_retry_before   <= frame_retry && running;
     if (rst_n && running) begin
       for (int tag = 0; tag < Tags; tag++) begin
-        if ((any_release_before || frame_arrived_before) && held_reg[tag] &&
+        if ((any_release_before || frame_arrived_before || frame_retry_before) && held_reg[tag] &&
             wait_reg[tag*2+:2] == 2'd2) begin
           alloc_wait_woken :
           assert (wake_reg[tag])
@@ -744,6 +749,8 @@ bind hic_lock hic_lock_chk #(
     .fd_frame    (fd_frame),
     .fd_pop      (fd_pop),
     .fd_want     (fd_want),
+    .frame_retry (frame_retry),
+    .was_coming  (frame_coming_reg),
     .ps_valid    (ps_valid),
     .ps_frame    (ps_frame),
     .dj_valid    (dj_valid),

@@ -46,6 +46,7 @@ module hic_lock_tb;
   wire [Lanes*`HIC_PAYLOAD_W-1:0] mres_entry;
   logic fd_valid;
   logic [`HIC_IDX_W-1:0] fd_frame;
+  wire fd_free = 1'b0;
   wire fd_pop;
   wire fd_want;
   wire ps_valid;
