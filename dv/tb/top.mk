@@ -22,19 +22,20 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              pinned_command promote_read promote_write demote_3584 demote_3585 irq \
              far_access reset_mid_drain lock_write_behind_commit lock_heat_behind_commit \
              lock_fill_match lock_fill_waiter_evicted lock_read_before_free \
-             lock_promote_partial_write heat_promote heat_decay heat_demote
+             lock_promote_partial_write heat_promote heat_decay heat_demote alloc_timeout \
+             meta_evict_mig policy_tick lock_burst_comp_promote
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := promote_err demote alloc_timeout resize_shrink resize_grow \
-             resize_fail range_disable compact meta_evict_mig policy far_drain \
+TOP_TESTS_PENDING := promote_err demote resize_shrink resize_grow \
+             resize_fail range_disable compact policy far_drain \
              reconfig_bound write_mid_compress shrink_mid_alloc meta_evict_mid_mig \
-             far_err_drain random_mig reset_mid_mig lock_burst_comp_promote \
+             far_err_drain random_mig reset_mid_mig \
              lock_write_behind_demote lock_write_before_demote lock_write_before_copy \
              lock_write_before_lock lock_recopy_bound lock_promote_err_after_write \
              lock_promote_err_no_write lock_grow_redirected lock_grow_early_promote \
              lock_shrink_decomp_read lock_resize_error_page lock_meta_wb_reuse \
-             lock_drain_demote_far lock_drain_error_page policy_tick
+             lock_drain_demote_far lock_drain_error_page
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
