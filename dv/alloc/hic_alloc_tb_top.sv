@@ -144,6 +144,7 @@ module hic_alloc_tb_top;
       .al_reserve    (al_reserve),
       .fd_valid      (fd_valid),
       .fd_frame      (fd_frame),
+      .fd_free       (),
       .fd_pop        (fd_pop),
       .fd_want       (1'b0),
       .mr_valid      (alloc_mr_valid),
