@@ -237,6 +237,8 @@ module hic_lock #(
   wire [         Lanes*2-1:0] park_wait;
   wire                        frame_coming;
   wire                        frame_retry;
+  wire                        write_wait;
+  reg                         write_wait_reg;
 
   wire [           Lanes-1:0] frame_wanted;
   wire [           Lanes-1:0] redirect_write;
@@ -345,11 +347,14 @@ module hic_lock #(
 
   // A read may start with the head empty while the pool holds a frame, and
   // then parks until the frame arrives. A write starts only with a frame at
-  // the head, because its own time-out decides when it stops waiting.
+  // the head, because its own time-out decides when it stops waiting. Writes
+  // waiting for a frame or entry go first, and a read meanwhile becomes a
+  // decompress-only job.
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_can_start
       assign lane_can_start[lane] = spare_valid && !initing_reg[lane] &&
-          (fd_valid || (frame_coming && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE]));
+          (dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] ? fd_valid :
+          (frame_coming || (fd_valid && !write_wait_reg)));
     end
   endgenerate
 
@@ -528,9 +533,11 @@ module hic_lock #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fd_want_reg <= 1'b0;
+      fd_want_reg    <= 1'b0;
+      write_wait_reg <= 1'b0;
     end else begin
-      fd_want_reg <= (|frame_wanted) || alloc_wait;
+      fd_want_reg    <= (|frame_wanted) || alloc_wait;
+      write_wait_reg <= write_wait;
     end
   end
 
@@ -539,9 +546,10 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Reads waiting for a frame
   // ----------------------------------------------------------------------------
-  // A frame is coming while the pool holds one and the head has not stayed
-  // empty for ALLOC_TIMEOUT cycles with a frame wanted. When that ends, the
-  // parked reads replay and become decompress-only jobs.
+  // A frame is coming while the pool holds one, no write waits for a frame
+  // or entry, and the head has not stayed empty for ALLOC_TIMEOUT cycles with
+  // a frame wanted. When that ends, the parked reads replay and become
+  // decompress-only jobs.
   reg  [31:0] empty_cycles_reg;
   reg         overdue_reg;
   reg         frame_coming_reg;
@@ -565,7 +573,7 @@ module hic_lock #(
     end
   end
 
-  assign frame_coming = fd_free && !overdue_reg;
+  assign frame_coming = fd_free && !overdue_reg && !write_wait_reg;
   assign frame_retry  = frame_coming_reg && !frame_coming;
 
   // A read whose start finds the head empty parks for the frame.
@@ -756,6 +764,7 @@ module hic_lock #(
       .fd_valid         (fd_valid),
       .alloc_retry      (frame_retry),
       .alloc_wait       (alloc_wait),
+      .write_wait       (write_wait),
       .cfg_alloc_timeout(cfg_alloc_timeout),
       .admit            (dp_ready),
       .lr_valid         (lr_valid),

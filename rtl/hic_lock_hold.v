@@ -43,6 +43,7 @@ module hic_lock_hold #(
     input  wire               fd_valid,
     input  wire               alloc_retry,
     output wire               alloc_wait,
+    output wire               write_wait,
     input  wire [       31:0] cfg_alloc_timeout,
 
     // replays into the bank pipelines
@@ -73,6 +74,7 @@ module hic_lock_hold #(
   reg  [ TAGS*LaneW-1:0] lane_reg;
   reg  [       TAGS-1:0] failed_reg;
   wire [       TAGS-1:0] expired_bits;
+  wire [       TAGS-1:0] armed_bits;
 
   reg  [           31:0] now_reg;
   reg                    fd_valid_reg;
@@ -99,6 +101,7 @@ module hic_lock_hold #(
   end
 
   assign alloc_wait = |for_frame;
+  assign write_wait = |armed_bits;
 
   // ----------------------------------------------------------------------------
   // Per-tag hold state
@@ -208,6 +211,7 @@ module hic_lock_hold #(
         end
 
         assign expired_bits[tag] = expired_bit_reg;
+        assign armed_bits[tag] = armed_reg;
 
         assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
 
@@ -234,6 +238,7 @@ module hic_lock_hold #(
       end else begin : g_no_deadline
         assign expiring          = 1'b0;
         assign expired_bits[tag] = 1'b0;
+        assign armed_bits[tag]   = 1'b0;
       end
     end
   endgenerate

@@ -470,6 +470,7 @@ module hic_lock_hold_fv (
     input wire [1:0] ld_ctx,
     input wire [1:0] ld_line,
     input wire       fd_valid,
+    input wire       alloc_retry,
     input wire [1:0] admit,
     input wire [1:0] lr_ready
 );
@@ -543,6 +544,9 @@ module hic_lock_hold_fv (
       .ld_ctx           (ld_ctx),
       .ld_line          (ld_line),
       .fd_valid         (fd_valid),
+      .alloc_retry      (alloc_retry),
+      .alloc_wait       (),
+      .write_wait       (),
       .cfg_alloc_timeout(32'd3),
       .admit            (admit),
       .lr_valid         (lr_valid),
