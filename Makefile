@@ -13,6 +13,23 @@ MACROS        := $(basename $(notdir $(wildcard $(RTL_DIR)/macro/*.v)))
 
 export RTL_DIR BUILD_DIR
 
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+
+# When ccache is installed, the C++ of every Verilator build goes through one
+# cache in the build folder, keyed on the preprocessed source and the
+# precompiled header. A run builds the Verilator runtime many times, and a
+# mutant changes few of the files that Verilator writes for its testbench.
+ifneq ($(shell command -v ccache),)
+OBJCACHE          ?= ccache
+CCACHE_DIR        ?= $(abspath $(BUILD_DIR))/ccache
+CCACHE_BASEDIR    ?= $(CURDIR)
+CCACHE_NOHASHDIR  ?= 1
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_SLOPPINESS
+endif
+
 .PHONY: all lint lint-waivers elab test test-unit test-top-n mutants synth
 
 all: lint test elab
@@ -66,7 +83,8 @@ lint-slang-%:
 # ----------------------------------------------------------------------------
 
 # ELAB_PARAMS overrides top-level parameters, for example
-# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32" for a reduced block.
+# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4
+# COMP_ENGINES=2 DECOMP_ENGINES=2" for a reduced block.
 ELAB_PARAMS   ?=
 
 elab: $(addprefix elab-,$(VARIANTS))
