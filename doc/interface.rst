@@ -635,9 +635,11 @@ soon as the decompressor produces it.
 A frame is free while the frame pool holds one, even when it has not yet been
 fetched from the frame bitmap. A read that finds a free frame but none ready
 to hand out waits for one and then starts its promote. It is served by a
-decompress-only job instead once the frame pool is empty, or once the block
-has handed out no frame for ``ALLOC_TIMEOUT`` cycles while requests wait for
-one.
+decompress-only job instead once the frame pool is empty, once the block has
+handed out no frame for ``ALLOC_TIMEOUT`` cycles while requests wait for one,
+or while a held write waits for a frame or lock entry (HIC-PG-05). Held
+writes are served first because a read can always be served without a
+promote.
 
 **HIC-PG-05** A write to a compressed or zero page always needs a promote.
 When no frame or lock entry is free, the write is held. A held write that has

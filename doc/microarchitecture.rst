@@ -718,6 +718,14 @@ replayed read then becomes a decompress-only job. A write starts only with
 holds no lock entry, frame or grace count, so the refill it waits for never
 waits on it.
 
+Writes waiting for a frame go ahead of reads. While the allocation time-out
+of any held write is armed (registered, one cycle late), a read takes no
+frame from the head and does not park for one. It becomes a decompress-only
+job, and reads already parked are replayed as the wait ends. Without this
+rule the parked reads, which outnumber the write slots two to one and wake on
+the same frame arrival, can take every frame of a slow refill until the
+writes time out.
+
 A read of a compressed page that cannot start a promote becomes a
 decompress-only job. The following table gives its request (``hic_lock`` to
 ``hic_mig``), valid/ready. ``hic_lock`` queues jobs it cannot hand over and
