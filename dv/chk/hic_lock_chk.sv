@@ -75,6 +75,7 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS-1:0] far_push,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] far_addr,
     input wire [`HIC_MC_BANKS-1:0] start_lane,
+    input wire writes_waiting,
     input wire [`HIC_MC_BANKS-1:0] act_install,
     input wire [`HIC_LK_ENTRIES-1:0] busy,
     input wire [`HIC_MC_BANKS*`HIC_LK_ENTRIES-1:0] hit,
@@ -329,6 +330,13 @@ module hic_lock_chk #(
   assert property (fd_pop |-> fd_valid);
   start_one_lane :
   assert property ($onehot0(start_lane));
+
+  // a read takes no frame while a held write waits for one
+  for (genvar lane = 0; lane < `HIC_MC_BANKS; lane++) begin : g_writes_first
+    read_start_behind_write :
+    assert property (start_lane[lane] && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] |->
+        !writes_waiting);
+  end
   start_installs :
   assert property ((start_lane & ~act_install) == '0);
   start_follows_pop :
@@ -780,6 +788,7 @@ bind hic_lock hic_lock_chk #(
     .far_push    (far_push),
     .far_addr    (far_addr),
     .start_lane  (start_lane),
+    .writes_waiting(write_wait_reg),
     .act_install (act_install),
     .busy        (busy),
     .hit         (hit),
