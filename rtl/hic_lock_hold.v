@@ -41,7 +41,9 @@ module hic_lock_hold #(
     input  wire [  CTX_W-1:0] ld_ctx,
     input  wire [ LINE_W-1:0] ld_line,
     input  wire               fd_valid,
+    input  wire               alloc_retry,
     output wire               alloc_wait,
+    output wire               write_wait,
     input  wire [       31:0] cfg_alloc_timeout,
 
     // replays into the bank pipelines
@@ -72,6 +74,7 @@ module hic_lock_hold #(
   reg  [ TAGS*LaneW-1:0] lane_reg;
   reg  [       TAGS-1:0] failed_reg;
   wire [       TAGS-1:0] expired_bits;
+  wire [       TAGS-1:0] armed_bits;
 
   reg  [           31:0] now_reg;
   reg                    fd_valid_reg;
@@ -98,6 +101,7 @@ module hic_lock_hold #(
   end
 
   assign alloc_wait = |for_frame;
+  assign write_wait = |armed_bits;
 
   // ----------------------------------------------------------------------------
   // Per-tag hold state
@@ -147,8 +151,8 @@ module hic_lock_hold #(
       wire wake_event = held_reg[tag] && !wake_reg[tag] && (
           (wait_now == WaitLine && line_written && ld_ctx == ctx && ld_line == line) ||
           (on_entry && released[ctx]) ||
-          (wait_now == WaitAlloc && (any_release || frame_arrived || expired_bits[tag] ||
-                                     expiring)));
+          (wait_now == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
+                                     expired_bits[tag] || expiring)));
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -163,8 +167,8 @@ module hic_lock_hold #(
           wake_reg[tag]                  <= (park_wait == WaitNow) ||
               (park_wait == WaitLine && line_written && ld_ctx == park_ctx &&
                ld_line == park_line) ||
-              (park_wait == WaitAlloc && (any_release || frame_arrived || expired_bits[tag] ||
-                                          expiring));
+              (park_wait == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
+                                          expired_bits[tag] || expiring));
           wait_reg[tag*2+:2] <= park_wait;
           ctx_reg[tag*CTX_W+:CTX_W] <= park_ctx;
           line_reg[tag*LINE_W+:LINE_W] <= park_line;
@@ -207,6 +211,7 @@ module hic_lock_hold #(
         end
 
         assign expired_bits[tag] = expired_bit_reg;
+        assign armed_bits[tag] = armed_reg;
 
         assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
 
@@ -233,6 +238,7 @@ module hic_lock_hold #(
       end else begin : g_no_deadline
         assign expiring          = 1'b0;
         assign expired_bits[tag] = 1'b0;
+        assign armed_bits[tag]   = 1'b0;
       end
     end
   endgenerate

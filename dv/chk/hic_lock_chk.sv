@@ -47,6 +47,8 @@ module hic_lock_chk #(
     input wire [ `HIC_IDX_W-1:0] fd_frame,
     input wire                   fd_pop,
     input wire                   fd_want,
+    input wire                   frame_retry,
+    input wire                   was_coming,
     input wire                   ps_valid,
     input wire [ `HIC_IDX_W-1:0] ps_frame,
     input wire                   dj_valid,
@@ -73,6 +75,7 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS-1:0] far_push,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] far_addr,
     input wire [`HIC_MC_BANKS-1:0] start_lane,
+    input wire writes_waiting,
     input wire [`HIC_MC_BANKS-1:0] act_install,
     input wire [`HIC_LK_ENTRIES-1:0] busy,
     input wire [`HIC_MC_BANKS*`HIC_LK_ENTRIES-1:0] hit,
@@ -327,6 +330,13 @@ module hic_lock_chk #(
   assert property (fd_pop |-> fd_valid);
   start_one_lane :
   assert property ($onehot0(start_lane));
+
+  // a read takes no frame while a held write waits for one
+  for (genvar lane = 0; lane < `HIC_MC_BANKS; lane++) begin : g_writes_first
+    read_start_behind_write :
+    assert property (start_lane[lane] && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] |->
+        !writes_waiting);
+  end
   start_installs :
   assert property ((start_lane & ~act_install) == '0);
   start_follows_pop :
@@ -356,10 +366,10 @@ module hic_lock_chk #(
                 hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]
             );
         end
-        if (held_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
-          alloc_wait_is_write :
-          assert ((tag % 96) >= 64)
-          else $error("read tag index %0d waits for a frame", tag);
+        if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] == 2'd2 && (tag % 96) < 64) begin
+          read_waits_for_coming_frame :
+          assert (was_coming)
+          else $error("read tag index %0d waits for a frame that is not coming", tag);
         end
       end
     end
@@ -369,21 +379,24 @@ module hic_lock_chk #(
   assert property ((held_reg & counted_reg) == '0);
 
   // ----------------------------------------------------------------------------
-  // Writes waiting for a frame
+  // Requests waiting for a frame
   // ----------------------------------------------------------------------------
-  // A lock release or a frame arriving wakes every write parked for a frame,
-  // including one parked in that cycle, and the refill is wanted meanwhile.
+  // A lock release, a frame arriving or the end of a frame wait wakes every
+  // request parked for a frame, including one parked in that cycle, and the
+  // refill is wanted meanwhile.
   logic any_release_before;
   logic frame_arrived_before;
   logic fd_valid_before;
+  logic frame_retry_before;
 
   always_ff @(posedge clk) begin
     any_release_before   <= |released;
     fd_valid_before      <= fd_valid;
     frame_arrived_before <= fd_valid && !fd_valid_before && running;
+    frame_retry_before   <= frame_retry && running;
     if (rst_n && running) begin
       for (int tag = 0; tag < Tags; tag++) begin
-        if ((any_release_before || frame_arrived_before) && held_reg[tag] &&
+        if ((any_release_before || frame_arrived_before || frame_retry_before) && held_reg[tag] &&
             wait_reg[tag*2+:2] == 2'd2) begin
           alloc_wait_woken :
           assert (wake_reg[tag])
@@ -751,6 +764,8 @@ bind hic_lock hic_lock_chk #(
     .fd_frame    (fd_frame),
     .fd_pop      (fd_pop),
     .fd_want     (fd_want),
+    .frame_retry (frame_retry),
+    .was_coming  (frame_coming_reg),
     .ps_valid    (ps_valid),
     .ps_frame    (ps_frame),
     .dj_valid    (dj_valid),
@@ -773,6 +788,7 @@ bind hic_lock hic_lock_chk #(
     .far_push    (far_push),
     .far_addr    (far_addr),
     .start_lane  (start_lane),
+    .writes_waiting(write_wait_reg),
     .act_install (act_install),
     .busy        (busy),
     .hit         (hit),
