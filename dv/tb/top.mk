@@ -25,13 +25,13 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_promote_partial_write heat_promote heat_decay heat_demote \
              demote write_mid_compress lock_meta_wb_reuse lock_write_behind_demote \
              lock_write_before_demote far_err_drain irq_full_log far_drain alloc_timeout \
-             meta_evict_mig policy_tick lock_burst_comp_promote
+             meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := promote_err resize_shrink resize_grow \
-             resize_fail range_disable compact policy \
-             reconfig_bound shrink_mid_alloc meta_evict_mid_mig \
+             resize_fail compact policy \
+             reconfig_bound meta_evict_mid_mig \
              random_mig reset_mid_mig \
              lock_write_before_copy \
              lock_write_before_lock lock_recopy_bound lock_promote_err_after_write \
