@@ -408,7 +408,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-02, HIC-MIG-05, HIC-MEM-11, HIC-MEM-12, HIC-POL-04
    * - ``alloc_timeout``
      - TC-HIC-38
-     - planned
+     - built
      - Writes to compressed pages with no free frame or lock entry: held,
        then SLVERR after ``ALLOC_TIMEOUT``, or served when the demotion of a
        zero page frees a frame in time. Every near page with random bytes
@@ -429,7 +429,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07
    * - ``resize_fail``
      - TC-HIC-41
-     - planned
+     - built
      - An evacuate read that fails twice (status ERROR) and a shrink to a
        limit of 0 with no room (NO_SPACE, no page moved): bounds,
        ``STATUS.GAP`` and ``POOL_LIMIT`` checked, then a repeated RESIZE that
@@ -437,7 +437,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-08, HIC-MIG-08
    * - ``range_disable``
      - TC-HIC-42
-     - planned
+     - built
      - Range disable and enable, a demote into a disabled range, the frame
        reserve with demotion on and off, NO_SPACE after four epoch ticks.
      - HIC-CMD-09, HIC-MIG-12
@@ -456,7 +456,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PG-06, HIC-MEM-01, HIC-DN-01, HIC-DN-02
    * - ``far_drain``
      - TC-HIC-45
-     - planned
+     - built
      - Variant F: a drain with an incompressible cold page being demoted to
        far as it starts, a far error during a drain, FAR_ONLINE after a
        drain.
@@ -480,7 +480,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-01 to HIC-CMD-03, HIC-CMD-14
    * - ``policy``
      - TC-HIC-48
-     - planned
+     - built
      - Shadow writes with and without commit, the copy at the tick, short
        epochs, each ``POLICY_EN`` bit, promote thresholds of 0 and 255, on
        4,096 pages with 64 compressible near pages, so that one sweep pass
@@ -510,7 +510,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        HIC-CMD-11
    * - ``meta_evict_mig``
      - TC-HIC-50
-     - planned
+     - built
      - Eviction of the entry of a page in migration, and two failed
        write-backs of a page just promoted, by misses in its set or by a
        FLUSH, so that it enters the error state under any replacement
@@ -554,7 +554,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
-     - planned
+     - built
      - A two-line INCR read of a compressed page with both lines back to back
        in the bank.
      - HIC-MIG-07, HIC-PG-04
@@ -594,13 +594,13 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-05
    * - ``lock_write_before_copy``
      - TC-HIC-77
-     - planned
+     - built
      - A write to a page in each of the ten cycles before the commit of a
        demote to far and of a promote from far.
      - HIC-MIG-05
    * - ``lock_write_before_lock``
      - TC-HIC-78
-     - planned
+     - built
      - A write to a near page dispatched in the cycle before a demote takes
        its lock, with the DRAM write delayed.
      - HIC-MIG-03
@@ -664,7 +664,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-05
    * - ``lock_drain_demote_far``
      - TC-HIC-89
-     - planned
+     - built
      - FAR_DRAIN while an incompressible cold page is demoted to far.
      - HIC-CMD-11
    * - ``lock_drain_error_page``
@@ -708,7 +708,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-03, HIC-POL-04, HIC-MIG-02
    * - ``policy_tick``
      - TC-HIC-103
-     - planned
+     - built
      - ``PROMOTE_TH`` moved from 255 to 0 under traffic, with one read of a
        compressed page every 64 cycles. Reads accepted from the tick on
        (taken from ``irq`` with only POLICY enabled) promote, and reads
@@ -726,13 +726,13 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-05, HIC-ORD-01
    * - ``shrink_mid_alloc``
      - TC-HIC-94
-     - planned
+     - built
      - Pool shrinks by two steps while background demotion allocates chunks,
        no chunk left at or above the final limit.
      - HIC-MEM-03, HIC-CMD-06
    * - ``meta_evict_mid_mig``
      - TC-HIC-95
-     - planned
+     - built
      - Misses that evict the entry of a page whose promote is copying, seen
        from its first frame write, and a write to the page at the same time.
      - HIC-MD-07, HIC-MIG-07
@@ -755,7 +755,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
    * - ``reset_mid_mig``
      - TC-HIC-98
-     - planned
+     - built
      - Reset while promotes copy, with an access in the first cycle after it,
        twice, then traffic.
      - HIC-RST-01 to HIC-RST-03, HIC-RST-05

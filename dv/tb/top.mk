@@ -25,19 +25,16 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_promote_partial_write heat_promote heat_decay heat_demote \
              demote write_mid_compress lock_meta_wb_reuse lock_write_behind_demote \
              lock_write_before_demote far_err_drain irq_full_log far_drain alloc_timeout \
-             meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc
+             meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc \
+             reset_mid_mig lock_write_before_copy meta_evict_mid_mig policy resize_fail \
+             lock_drain_demote_far lock_write_before_lock
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := promote_err resize_shrink resize_grow \
-             resize_fail compact policy \
-             reconfig_bound meta_evict_mid_mig \
-             random_mig reset_mid_mig \
-             lock_write_before_copy \
-             lock_write_before_lock lock_recopy_bound lock_promote_err_after_write \
+TOP_TESTS_PENDING := promote_err resize_shrink resize_grow compact reconfig_bound \
+             random_mig lock_recopy_bound lock_promote_err_after_write \
              lock_promote_err_no_write lock_grow_redirected lock_grow_early_promote \
-             lock_shrink_decomp_read lock_resize_error_page \
-             lock_drain_demote_far lock_drain_error_page
+             lock_shrink_decomp_read lock_resize_error_page lock_drain_error_page
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -133,7 +130,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # Tests of over 30,000 cycles on seed 1, longest first. They start first, so
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
-TOP_TESTS_LONG := demote lock_meta_wb_reuse init_flush heat_promote heat_demote heat_decay promote_read demote_3584 \
+TOP_TESTS_LONG := demote lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote heat_decay promote_read demote_3584 \
              demote_3585 lock_read_before_free hazard promote_write far_access \
              lock_heat_behind_commit reset_mid_drain irq lock_promote_partial_write \
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
