@@ -628,11 +628,20 @@ Status                Code  Meaning
 ``HIC_OS_CHANGED``    2     ACQUIRE found the page in the error state or not a source of the
                             kind, nothing done
 ``HIC_OS_CANCEL``     3     COMMIT found a dirty line or a source write in flight, lock kept
-``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, lock released, entry
+``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, or of the error entry of
+                            a failed promote that no host write reached, lock released, entry
                             unchanged
 ``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, nothing done
 ``HIC_OS_LOCKED``     6     ACQUIRE found the page locked by another context, nothing done
 ====================  ====  ====================================================================
+
+A result with ``mres_code`` of ``HIC_OP_HOST`` and status ``HIC_OS_ABORT``
+comes from no operation. It reports that a host write reached the page of
+demote ``mres_ctx``, so the context releases a demote that has not started
+its copy and cancels its compressor task (copier task mode 6, ending with
+status 5) if the job has not been offered yet. A failed promote always
+sends a COMMIT of the error entry, and the lock lane turns it into an abort
+when the lock table recorded no host write into the promote's frame.
 
 The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
 lane per bank, *no ready*.
