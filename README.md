@@ -72,30 +72,44 @@ variants (`make test`).
   pages one byte longer left near and flagged incompressible. Heat decay over
   skipped epochs and the promote threshold work as specified.
 - The commands INIT and FLUSH with their completion records, and a command
-  that needs an all-pinned set ending ERROR.
-- Interrupts from every source of the specification, masking and clearing.
+  that needs an all-pinned set ending ERROR. RANGE_DISABLE with its walker
+  promotes, a pool shrink while chunks are handed out, and FAR_DRAIN with a
+  far error during the drain.
+- A read of a compressed page waits for a frame while the pool holds one,
+  and a write to a compressed page with no frame ends SLVERR after
+  `ALLOC_TIMEOUT` cycles.
+- A host write in the middle of a page's compression, before and after the
+  demote's lock, and the metadata eviction of a page being promoted.
+- Interrupts from every source of the specification, masking and clearing,
+  and the ERROR interrupt when the error log is full.
+- The policy set, committed whole at the epoch tick, with thresholds moved
+  mid-traffic taking effect at the tick after the commit.
 - Variant F: demand reads and writes of far pages through the `m_far_`
-  master, and reset in the middle of a far drain.
+  master, far drains, demotion to far during a drain, and reset in the
+  middle of a far drain.
 - Two AXI4 512-bit master ports carrying demand, metadata and migration
   traffic in three classes with reserved credits.
 - APB registers for geometry, enable, status, the shadow and active policy
   sets, the epoch, the command and completion queues, interrupts, an error
   log of 16 records and ten event counters.
 - Top-level parameters for the reset epoch length and, for layout trials of
-  a reduced block, the host line slots and the cache sets (Hualpen-IMC
-  Interface Specification, Section 2.6).
+  a reduced block, the host line slots, the cache sets, miss handlers and
+  write-back buffer entries, and the engine counts (Hualpen-IMC Interface
+  Specification, Section 2.6).
 
 The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
-- RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and the command side of
-  FAR_DRAIN and FAR_ONLINE, run by the table walker of `hic_mig`.
+- RESIZE, COMPACT, RANGE_ENABLE and FAR_ONLINE, run by the table walker of
+  `hic_mig`.
 - Error handling of a promote whose chunk read or frame write fails.
-- The policy commit at the epoch tick (`policy`, `policy_tick`).
-- Far drains, demotion to far and promotion from far in variant F.
+- A drain that meets an error far page, and promotion from far pages by
+  heat in variant F (no test drives it).
 
-`hic_lock`'s table, dirty-line and hold logic are proved without a depth
-bound by `make formal-lock`, and `make formal-alloc` proves that `hic_alloc`
+`make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
+without a depth bound. Its hold proof passes on this landing's RTL; the
+table and dirty-line proofs were last run before this landing's changes to
+the lock table. `make formal-alloc` proves that `hic_alloc`
 hands out no index twice and none outside a bound, to a depth of 10.
 
 ## Build and test
@@ -179,7 +193,7 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.49 (N), 2.48 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | not measured, the test does not pass yet | `make test-top-pending`, test `reconfig_bound` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 3,994 (shrink) and 2,343 (range disable) on N, on the merged design before its last two merges; the far drain on F not measured (time limit) | `make test-top-pending`, test `reconfig_bound` |
 | setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it but `hic_lock` (-103 ps), whose path is changed in the RTL and not yet synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
@@ -197,50 +211,48 @@ write-back).
 
 ## Known issues
 
-Top-level tests that do not pass (`make test-top-pending`, seed 1). Each was
-run in this landing on a testbench built from a branch before the final
-merge, unless it says otherwise, and none of them is in CI.
+Top-level tests that do not pass or were not run on the final design
+(`make test-top-pending`, seed 1), none of them in CI. Runs marked
+"merged" used testbenches built from the merged design before its last two
+merges (the frame wait of demand reads and the reference model's far frame
+fix below); the others ran on branch builds.
 
-- `promote_err`, `lock_promote_err_after_write` and
-  `lock_promote_err_no_write`: a promote whose chunk line fails twice after a
-  host write was redirected leaves the page compressed with the old line, so
-  the acknowledged write is lost, and a promote whose frame writes all fail
-  commits the page near (both against HIC-MIG-08).
-- `policy` and `policy_tick`: a read that should start a promote is served
-  decompress-only when no frame waits at the allocator's demand head, even
-  with thousands of frames free (HIC-PG-04). The same shows in
-  `lock_burst_comp_promote` and `meta_evict_mig` right after the enable.
-- `compact` passes on variant N. On variant F the grace-period checker of
-  `hic_lock` fires (`count_once`, `odd_count`): a far write completion is
-  recorded in `hic_lock` a cycle or more after `hic_port` sees it, and a slot
-  reused inside that delay is counted twice. `reconfig_bound` on F fails the
-  same way, with two DRAM write hazards.
-- `demote` and `alloc_timeout` passed on variant N on a branch build after
-  the last fix to the migration checker, and were not run on F or on the
-  merged design.
-- `resize_fail`: the RESIZE that grows back after a failed one sets both
-  bounds about 30 cycles before it clears `STATUS.GAP`, and on F a far frame
-  stays marked used with no page naming it. `resize_grow` answers host
-  writes SLVERR during the walk. `range_disable` ends with one data
-  mismatch.
-- `far_drain` issues a DRAM write to a data line while another access to it
-  is in flight. `far_err_drain` writes an error record stamped before the
-  first request. `lock_drain_error_page` leaves an error page near and
-  `lock_drain_demote_far` leaves a far frame marked used with no page naming
-  it. These ran with the allocator's free frame count from the bitmap (the
-  drains then complete OK where they ended NO_SPACE before).
-- `lock_resize_error_page` passed on variant N on a branch build only.
-  `resize_shrink` reached its 1,800-second limit. On the merged design before
-  its last two merges, `write_mid_compress` saw no migration traffic for a
-  demote of page 0 within 200,000 cycles on both variants, and
-  `lock_shrink_decomp_read` passed on N and on F left far frame 0 marked
-  used with no page naming it, as `resize_fail` does. `lock_write_behind_demote` was stopped at 166,000
-  cycles without a result. `lock_write_before_lock` showed the DRAM hazard
-  of DR-30 before the lock lane began to hold such writes, and was not run
-  again. `shrink_mid_alloc`, `random_mig`, `reset_mid_mig`,
-  `meta_evict_mid_mig`, `lock_write_before_demote`, `lock_write_before_copy`,
-  `lock_recopy_bound`, `lock_grow_redirected`, `lock_grow_early_promote` and
-  `lock_meta_wb_reuse` were not run in this landing.
+- `promote_err` (merged): on N a promote whose chunk line fails twice after
+  a full-line host write was redirected leaves page 9004 near where
+  HIC-MIG-08 gives the error state, and on F a page that the test expects
+  compressed ends zero. `lock_promote_err_after_write` and
+  `lock_promote_err_no_write` fail on both variants (merged, one error
+  each, not traced). A failed promote now aborts when no host write reached
+  its frame and enters the error state otherwise, decided in the dispatch
+  stage.
+- `resize_grow` (merged) on N answers one host write SLVERR late in the
+  walk and ends its second RESIZE with a status other than OK. The walker
+  keeps at most eight moves in flight, which removed the time-outs of
+  demand promotes behind walker moves, and a grow walks about 820 cycles a
+  page.
+- `lock_drain_error_page` (branch build, F): the drain's lock acquisition
+  of an error far page misses, refills a stale FAR entry from DRAM,
+  promotes the page and commits it near, so the pinned copy of the error
+  entry in `hic_mcache` is lost.
+- `reconfig_bound` (merged) passes on N with the longest host wait 3,994
+  cycles during the shrink and 2,343 during the range disable, against the
+  specification's 4,000. On F it reached the 1,500-second limit without a
+  result.
+- `resize_shrink` (merged) and `lock_recopy_bound` (merged) pass on N; on F
+  they failed only the final table check with far frame 0 marked used and
+  named by no page, which the reference model caused (it marked far frame 0
+  used in the bitmap it loads, fixed in this landing), and they were not
+  run on F again.
+- `compact` and `lock_shrink_decomp_read` pass on both variants on the final
+  design, but took 440 to 710 s of wall time each on this host, over the
+  600-second limit of a top-level run in `make test`, so they stay out of
+  CI until they are shortened without weakening their checks.
+- `random_mig` failed on seeds 1 and 3 of both variants with the handshake
+  checkers `fr_hold` and `af_hold` (both fixed since), and on F with the
+  far frame 0 check. It was not run on the final design.
+- `lock_grow_redirected` and `lock_resize_error_page` passed on N on a
+  branch build, and `lock_grow_early_promote` was stopped without a result.
+  None of the three was run on the merged design.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -249,14 +261,24 @@ Section 3, where a finding has a number):
 - DR-25: a forwarded line that waits 16 cycles behind downstream returns
   stops the issue of new read lines on its port until it is taken. The wait
   is bounded by the returns in flight.
-- A host write to a page being demoted waits for the whole demote (1,224
-  cycles in one run), which uses much of the 4,000-cycle bound of
-  HIC-MIG-13. A write to a line whose copy is in flight waits for the copy
-  write, not only the copy read.
-- The ERROR interrupt is lost when `hic_mcache` or `hic_mig_copy` drops a
-  record of the same cycle in favour of another lane's record whose code
-  does not raise it (Section 9.6 of the specification sets ERROR even when
-  its record drops).
+- A host write to a page being demoted aborts the demote, unless the
+  demote's compressor job has already been offered to a busy compressor:
+  the write then waits for that job to end. A write to a line whose copy is
+  in flight waits for the copy write, not only the copy read.
+- A demand promote released because its frame is fenced by a RESIZE can
+  still lose a host write that reaches the page after its copy task ends
+  (found by reading the code, no test drives it).
+- A read of a compressed page waits for a frame while the frame pool holds
+  one, but takes no frame and becomes a decompress-only job while any held
+  write waits for a frame or a lock entry, so writes are served first. Its
+  wait ends after `ALLOC_TIMEOUT` cycles with no frame at the allocator's
+  head, which is not the read's own wait, so a read that keeps losing
+  arriving frames can wait longer. In `lock_burst_comp_promote` (32
+  promotes at once) the longest read wait was 3,877 cycles, close to the
+  4,000-cycle bound of HIC-MIG-13.
+- A far write completion waits while DRAM write responses arrive on the
+  same host port in every cycle, and holds the far write responses behind
+  it.
 - A META_UNC record of an uncorrectable entry found in the SRAM copy by a
   migration or a FLUSH carries tag 0, which `hic_port` resolves to the ID of
   the burst in read slot 0 of port 0, where the specification gives ID 0.
@@ -264,8 +286,8 @@ Section 3, where a finding has a number):
 - Far promotes started from heat candidates match their end events by page,
   so a walker move of the same page at the same time could take the wrong
   event. No test drives heat-triggered far promotes.
-- A line whose frame write fails stays in flight, so its held requests wait
-  for the commit or release. Completions without memory access are not
+- After a frame write fails, the copier drops the promote's remaining
+  decompressor lines, and held requests wait for the release. Completions without memory access are not
   counted in grace periods. A demote released because its page turned hot
   still uses one unit of `DEMOTE_BUDGET`.
 - `hic_alloc` counts the free frames of a directly loaded bitmap once after
@@ -282,35 +304,43 @@ Figures and checks that are missed or not run:
   (247,762) and `hic_comp` (210,303, with 208 register-file macros for three
   history copies and the hash tables of each engine) are also far larger
   than a production block would carry.
-- Whole-design synthesis was not run in this landing: the host lacks the
-  memory while the testbenches build, and a first attempt ran out of memory
-  after 48 minutes. Every figure comes from a unit synthesized alone
+- Whole-design synthesis has not been run: the host lacks the memory while
+  the testbenches build, and a first attempt ran out of memory after 48
+  minutes. Every figure comes from a unit synthesized alone
   (Hualpen-IMC Timing, Sections 2 and 3). `hic_lock` missed 3.0 ns by 103 ps
   on its `dp_tag` input to `dq_addr`. The lock lane now adds both frame
-  addresses beside the dispatch decision, and the unit has not been
-  synthesized since. `hic_mcache` missed by 97 ps on its park list into
+  addresses beside the dispatch decision. A synthesis of `hic_lock` was
+  started again in this landing on a host loaded by up to eight testbench
+  builds, and it ended in its ABC mapping after more than two hours without
+  a netlist, so the unit has not been timed since that change or since the
+  frame-wait and promote-error changes of this landing. `hic_mcache` missed by 97 ps on its park list into
   `mc_idle` and meets with 104 ps after the idle flag became an OR of the
   occupied bits. Hold
   slack before placement is -35 ps on host write data into the `hic_port`
   buffer macros, -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on
   the `hic_alloc` geometry inputs and -2 ps in `hic_mcache`; the layout
   flow's hold repair has not been run.
-- Sizes as top-level parameters: the host line slots and the cache sets are
-  parameters, and a reduced configuration passes lint and elaboration only
-  (no simulation). Lock entries, migration contexts, decompress-only jobs,
-  copier tasks and the compressor and decompressor engine counts are still
-  fixed in their units, and the cache's miss handlers and write-back buffer
-  entries are fixed too.
+- Sizes as top-level parameters: the host line slots, the cache sets, the
+  cache's miss handlers and write-back buffer entries and the compressor and
+  decompressor engine counts are parameters (Interface Specification,
+  Section 2.6), and one reduced configuration passes lint and elaboration
+  only (no simulation). The lock entries and migration contexts (one
+  number, 32), the copier's tasks and slots are still fixed in their units,
+  and the decompress-only job count is a parameter of `hic_mig_dj` that
+  does not reach the top level.
 - Coverage, `make pnr` and the gate-level test have not been run. The
-  formal proofs are not part of CI. The allocator proof is bounded at depth
+  formal proofs are not part of CI. After this landing's changes to the lock
+  table and the hold logic, only the `hold` task of `make formal-lock` was
+  run (it passes); its `table` and `dirty` tasks were not. The allocator proof is bounded at depth
   10 and does not prove progress.
 - Errors in the metadata SRAM copy cannot be injected from any testbench, so
   their correction, refetch and pinning paths are untested.
-- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
+- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
   `hic_alloc_engine.v`, `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are
   past the 600-line split guideline.
 - Mutants: M24 is proved equivalent in both variants by `make
-  formal-equiv`, and the killed mutant M25 fails the same proof. M07 and M29
+  formal-equiv` (run before this landing's change of `hic_heat`, whose heat
+  decay moved into `hic_heat_decay`, and not run since), and the killed mutant M25 fails the same proof. M07 and M29
   stay waived by argument (reasons in `dv/mutants/waived.tsv`): M07's miter
   was run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx`
   did not finish in 20 minutes, so `make formal-equiv` fails on its rows.
