@@ -347,9 +347,11 @@ Figures and checks that are missed or not run:
   `make mutants` fails if any other row survives. No mutant has been drawn
   yet for the promote, demote and far paths that joined CI in this landing.
 - Only seed 1 of each top-level test runs in CI.
-- CI time is over its aims. On a clean clone `.ci/run` took 43 minutes
-  (aim 30), 19 of them for lint, tests and elaboration (aim 10), before the
-  changes of the CI time section, and no whole run has been made since. The
+- CI time is over its aims. On a clean clone, after the changes of the CI
+  time section, `.ci/run` took 2,677 s (aim 1,800 s), about 22 minutes of
+  them for lint, tests and elaboration (aim 10) with 120 top-level runs, on
+  this host while other simulations ran beside it. Before those changes it
+  took 2,601 s with 92 top-level runs. The
   top-level runs alone filled 8 slots for 335 s in that run, and each
   testbench build takes about 130 s of Verilator time before its C++
   compiles, so `make lint test elab` cannot reach ten minutes on 8 cores
