@@ -58,10 +58,13 @@ module hic_comp #(
   // Engines
   // --------------------------------------------------------------------------
   wire    [        ENGINES-1:0] free;
-  wire    [        ENGINES-1:0] bound;
-  wire    [   ENGINES*CtxW-1:0] ctx;
+  wire    [        ENGINES-1:0] in_bound;
+  wire    [   ENGINES*CtxW-1:0] in_ctx;
+  wire    [        ENGINES-1:0] out_bound;
+  wire    [   ENGINES*CtxW-1:0] out_ctx;
   wire    [        ENGINES-1:0] start;
-  wire    [        ENGINES-1:0] cancel;
+  wire    [        ENGINES-1:0] in_cancel;
+  wire    [        ENGINES-1:0] out_cancel;
   wire    [        ENGINES-1:0] line_valid;
   wire    [        ENGINES-1:0] line_ready;
   wire    [        ENGINES-1:0] out_valid;
@@ -82,11 +85,14 @@ module hic_comp #(
           .clk           (clk),
           .rst_n         (rst_n),
           .m_free        (free[unit]),
-          .m_bound       (bound[unit]),
-          .m_ctx         (ctx[unit*CtxW+:CtxW]),
+          .m_in_bound    (in_bound[unit]),
+          .m_in_ctx      (in_ctx[unit*CtxW+:CtxW]),
           .s_start       (start[unit]),
           .s_start_ctx   (cj_ctx),
-          .s_cancel      (cancel[unit]),
+          .s_in_cancel   (in_cancel[unit]),
+          .m_out_bound   (out_bound[unit]),
+          .m_out_ctx     (out_ctx[unit*CtxW+:CtxW]),
+          .s_out_cancel  (out_cancel[unit]),
           .s_line_valid  (line_valid[unit]),
           .s_line_ready  (line_ready[unit]),
           .s_line_data   (ci_data),
@@ -100,9 +106,11 @@ module hic_comp #(
           .m_length      (length[unit*LengthW+:LengthW])
       );
 
-      assign line_valid[unit] = ci_valid && bound[unit] && !cancel[unit] &&
-          (ctx[unit*CtxW+:CtxW] == ci_ctx);
-      assign cancel[unit] = cx_valid && bound[unit] && (ctx[unit*CtxW+:CtxW] == cx_ctx);
+      assign line_valid[unit] = ci_valid && in_bound[unit] && !in_cancel[unit] &&
+          (in_ctx[unit*CtxW+:CtxW] == ci_ctx);
+      assign in_cancel[unit] = cx_valid && in_bound[unit] && (in_ctx[unit*CtxW+:CtxW] == cx_ctx);
+      assign out_cancel[unit] = cx_valid && out_bound[unit] &&
+          (out_ctx[unit*CtxW+:CtxW] == cx_ctx);
     end
   endgenerate
 
@@ -142,7 +150,7 @@ module hic_comp #(
   wire               co_cancel = cx_valid && (cx_ctx == co_ctx_reg);
   wire               co_take = co_valid && co_ready;
   wire               out_load = !co_valid_reg || co_take || co_cancel;
-  wire [ENGINES-1:0] out_request = out_valid & ~cancel;
+  wire [ENGINES-1:0] out_request = out_valid & ~out_cancel;
   wire [ENGINES-1:0] out_grant;
   reg  [   CtxW-1:0] out_ctx_mux;
   reg  [ IndexW-1:0] out_index_mux;
@@ -164,7 +172,7 @@ module hic_comp #(
     out_data_mux  = {DataW{1'b0}};
     for (out_engine = 0; out_engine < ENGINES; out_engine = out_engine + 1) begin
       if (out_grant[out_engine]) begin
-        out_ctx_mux   = ctx[out_engine*CtxW+:CtxW];
+        out_ctx_mux   = out_ctx[out_engine*CtxW+:CtxW];
         out_index_mux = out_index[out_engine*IndexW+:IndexW];
         out_data_mux  = out_data[out_engine*DataW+:DataW];
       end
@@ -201,11 +209,12 @@ module hic_comp #(
   // cancel never meets a status that is already on its way out. A status also
   // waits while the last line of its job sits in the output register.
   reg  [ENGINES-1:0] line_pending;
-  wire [ENGINES-1:0] status_request = status_valid & ~cancel & ~line_pending;
+  wire [ENGINES-1:0] status_request = status_valid & ~out_cancel & ~line_pending;
 
   always @(*) begin
     for (pending_engine = 0; pending_engine < ENGINES; pending_engine = pending_engine + 1) begin
-      line_pending[pending_engine] = co_valid_reg && (co_ctx_reg == ctx[pending_engine*CtxW+:CtxW]);
+      line_pending[pending_engine] = co_valid_reg &&
+          (co_ctx_reg == out_ctx[pending_engine*CtxW+:CtxW]);
     end
   end
   wire [ENGINES-1:0] status_pick;
@@ -245,7 +254,7 @@ module hic_comp #(
     length_mux     = {LengthW{1'b0}};
     for (status_engine = 0; status_engine < ENGINES; status_engine = status_engine + 1) begin
       if (status_pick[status_engine]) begin
-        status_ctx_mux = ctx[status_engine*CtxW+:CtxW];
+        status_ctx_mux = out_ctx[status_engine*CtxW+:CtxW];
         status_mux     = status[status_engine*StatusW+:StatusW];
         length_mux     = length[status_engine*LengthW+:LengthW];
       end

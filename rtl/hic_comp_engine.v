@@ -5,20 +5,24 @@
 `include "hic_defs.vh"
 
 module hic_comp_engine #(
-    parameter integer TAG_W = 6,
     parameter integer LINE_DEPTH = 4,
     parameter integer CTX_W = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    // job
+    // job start and input side
     output wire             m_free,
-    output wire             m_bound,
-    output wire [CTX_W-1:0] m_ctx,
+    output wire             m_in_bound,
+    output wire [CTX_W-1:0] m_in_ctx,
     input  wire             s_start,
     input  wire [CTX_W-1:0] s_start_ctx,
-    input  wire             s_cancel,
+    input  wire             s_in_cancel,
+
+    // output side
+    output wire             m_out_bound,
+    output wire [CTX_W-1:0] m_out_ctx,
+    input  wire             s_out_cancel,
 
     // input lines
     input  wire         s_line_valid,
@@ -43,76 +47,106 @@ module hic_comp_engine #(
   // --------------------------------------------------------------------------
   localparam integer SpaceW = $clog2(LINE_DEPTH + 1);
   localparam integer OutW = 6 + 512;
-  localparam [TAG_W-1:0] LastTag = {TAG_W{1'b1}};
-  localparam [TAG_W-1:0] FirstTag = {{(TAG_W - 1) {1'b0}}, 1'b1};
+  localparam integer StatusW = `HIC_CS_W;
+  localparam integer LengthW = `HIC_BLOCK_LEN_W;
 
-  localparam [2:0] StateClear = 3'd0;
-  localparam [2:0] StateIdle = 3'd1;
-  localparam [2:0] StateIngest = 3'd2;
-  localparam [2:0] StateHash = 3'd3;
-  localparam [2:0] StateParse = 3'd4;
-  localparam [2:0] StateDrain = 3'd5;
-  localparam [2:0] StateStatus = 3'd6;
+  localparam [1:0] FrontClear = 2'd0;
+  localparam [1:0] FrontIdle = 2'd1;
+  localparam [1:0] FrontIngest = 2'd2;
+  localparam [1:0] FrontWait = 2'd3;
+
+  localparam [1:0] BackIdle = 2'd0;
+  localparam [1:0] BackParse = 2'd1;
+  localparam [1:0] BackDrain = 2'd2;
+  localparam [1:0] BackStatus = 2'd3;
 
   // --------------------------------------------------------------------------
-  // Job state
+  // Front job: input lines and hash pass
   // --------------------------------------------------------------------------
-  reg  [                 2:0] state_reg;
-  reg  [                 2:0] state_next;
-  reg  [           CTX_W-1:0] ctx_reg;
-  reg  [           TAG_W-1:0] tag_reg;
-  reg  [           TAG_W-1:0] tag_next;
-  reg  [                 8:0] clear_row_reg;
-  reg  [                 8:0] clear_row_next;
-  reg                         zero_reg;
-  reg  [       `HIC_CS_W-1:0] status_reg;
-  reg  [       `HIC_CS_W-1:0] status_next;
-  reg  [`HIC_BLOCK_LEN_W-1:0] length_reg;
-  reg  [`HIC_BLOCK_LEN_W-1:0] length_next;
+  // The front takes a job's lines into one page slot of the history and
+  // candidate rows while the back parses the page in the other slot. A job
+  // moves to the back when its last candidate row is written and the back is
+  // idle, and the front is then free for the next job.
+  reg  [      1:0] front_state_reg;
+  reg  [      1:0] front_state_next;
+  reg  [CTX_W-1:0] front_ctx_reg;
+  reg              front_slot_reg;
+  reg              front_hashed_reg;
+  reg  [      8:0] clear_row_reg;
+  reg              zero_reg;
 
-  wire                        hash_done;
-  wire                        emit_done;
-  wire                        emit_incomp;
-  wire [                11:0] emit_length;
-  wire                        out_empty;
+  reg  [      1:0] back_state_reg;
+  reg  [      1:0] back_state_next;
+  reg  [CTX_W-1:0] back_ctx_reg;
+  reg              back_slot_reg;
+  reg  [StatusW-1:0] status_reg;
+  reg  [StatusW-1:0] status_next;
+  reg  [LengthW-1:0] length_reg;
+  reg  [LengthW-1:0] length_next;
 
-  wire                        bound = (state_reg != StateClear) && (state_reg != StateIdle);
-  wire                        cancel = s_cancel && bound;
-  wire                        job_end = (state_reg == StateStatus) && m_status_grant && !cancel;
-  wire                        abort = s_start || cancel;
-  wire                        parse_start = (state_reg == StateHash) && hash_done && !zero_reg;
+  wire             hash_done;
+  wire             emit_done;
+  wire             emit_incomp;
+  wire [     11:0] emit_length;
+  wire             out_empty;
+
+  wire             in_bound = (front_state_reg == FrontIngest) || (front_state_reg == FrontWait);
+  wire             out_bound = (back_state_reg != BackIdle);
+  wire             front_cancel = s_in_cancel && in_bound;
+  wire             back_cancel = s_out_cancel && out_bound;
+  wire             front_abort = s_start || front_cancel;
+  wire             hashed = front_hashed_reg || hash_done;
+  wire             handover = (front_state_reg == FrontWait) && hashed &&
+      (back_state_reg == BackIdle) && !front_cancel;
+  wire             job_end = (back_state_reg == BackStatus) && m_status_grant && !back_cancel;
+  wire             parse_start = handover && !zero_reg;
+
+  // The back logic is reset at the end of every job and held in reset while
+  // it has no job, so a job that is handed over in the first idle cycle
+  // still starts from a clean parse, sequence queue and encoder
+  wire             back_abort = back_cancel || job_end ||
+      ((back_state_reg == BackIdle) && !handover);
 
   // --------------------------------------------------------------------------
   // Input lines
   // --------------------------------------------------------------------------
-  reg                         line_valid_reg;
-  reg  [               511:0] line_data_reg;
-  reg  [                 5:0] line_number_reg;
-  reg  [                 2:0] word_select_reg;
-  reg  [                 6:0] lines_taken_reg;
+  // A second line register takes the next line at any time, so engines that
+  // share the input lane need not be offered lines in their own phase
+  reg              line_valid_reg;
+  reg  [    511:0] line_data_reg;
+  reg              spare_valid_reg;
+  reg  [    511:0] spare_data_reg;
+  reg  [      5:0] line_number_reg;
+  reg  [      2:0] word_select_reg;
+  reg  [      6:0] lines_taken_reg;
 
-  wire                        word_valid = (state_reg == StateIngest) && line_valid_reg;
-  wire                        line_end = word_valid && (word_select_reg == 3'd7);
-  wire                        ingest_last = line_end && (line_number_reg == 6'd63);
-  wire                        line_take = s_line_valid && s_line_ready;
-  wire [                 8:0] word_index = {line_number_reg, word_select_reg};
-  wire [                63:0] word_data = line_data_reg[word_select_reg*64+:64];
+  wire             word_valid = (front_state_reg == FrontIngest) && line_valid_reg;
+  wire             line_end = word_valid && (word_select_reg == 3'd7);
+  wire             line_free = !line_valid_reg || line_end;
+  wire             ingest_last = line_end && (line_number_reg == 6'd63);
+  wire             line_take = s_line_valid && s_line_ready;
+  wire [      8:0] word_index = {line_number_reg, word_select_reg};
+  wire [     63:0] word_data = line_data_reg[word_select_reg*64+:64];
 
-  assign s_line_ready = (state_reg == StateIngest) && !lines_taken_reg[6] &&
-      (!line_valid_reg || line_end);
+  assign s_line_ready = (front_state_reg == FrontIngest) && !lines_taken_reg[6] &&
+      !spare_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || front_abort) begin
       line_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
       lines_taken_reg <= 7'd0;
       word_select_reg <= 3'd0;
       line_number_reg <= 6'd0;
     end else begin
       if (line_take) begin
-        line_valid_reg  <= 1'b1;
         lines_taken_reg <= lines_taken_reg + 7'd1;
-      end else if (line_end) begin
-        line_valid_reg <= 1'b0;
+      end
+      if (line_free) begin
+        line_valid_reg  <= line_take || spare_valid_reg;
+        spare_valid_reg <= 1'b0;
+      end else if (line_take) begin
+        spare_valid_reg <= 1'b1;
       end
       if (word_valid) begin
         word_select_reg <= word_select_reg + 3'd1;
@@ -123,96 +157,73 @@ module hic_comp_engine #(
     end
   end
 
+  // The spare register is empty whenever a line is taken
   always @(posedge clk) begin
-    if (line_take) begin
-      line_data_reg <= s_line_data;
+    if (line_free) begin
+      line_data_reg <= spare_valid_reg ? spare_data_reg : s_line_data;
+    end
+    if (line_take && !line_free) begin
+      spare_data_reg <= s_line_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Front control
+  // --------------------------------------------------------------------------
+  // The hash table is cleared once after reset. Between jobs the hash pass
+  // scrubs one row a job instead, so no clear delays a job.
+  always @(*) begin
+    front_state_next = front_state_reg;
+    case (front_state_reg)
+      FrontClear: begin
+        if (clear_row_reg == 9'd511) begin
+          front_state_next = FrontIdle;
+        end
+      end
+      FrontIdle: begin
+        if (s_start) begin
+          front_state_next = FrontIngest;
+        end
+      end
+      FrontIngest: begin
+        if (ingest_last) begin
+          front_state_next = FrontWait;
+        end
+      end
+      default: begin
+        if (handover) begin
+          front_state_next = FrontIdle;
+        end
+      end
+    endcase
+    if (front_cancel) begin
+      front_state_next = FrontIdle;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= StateClear;
-      tag_reg       <= {TAG_W{1'b0}};
-      clear_row_reg <= 9'd0;
+      front_state_reg  <= FrontClear;
+      front_hashed_reg <= 1'b0;
+      clear_row_reg    <= 9'd0;
     end else begin
-      state_reg     <= state_next;
-      tag_reg       <= tag_next;
-      clear_row_reg <= clear_row_next;
+      front_state_reg <= front_state_next;
+      if (front_abort || handover) begin
+        front_hashed_reg <= 1'b0;
+      end else if (hash_done) begin
+        front_hashed_reg <= 1'b1;
+      end
+      if (front_state_reg == FrontClear) begin
+        clear_row_reg <= clear_row_reg + 9'd1;
+      end
     end
   end
 
+  // The front writes the slot that the back is not reading
   always @(posedge clk) begin
     if (s_start) begin
-      ctx_reg <= s_start_ctx;
-    end
-    status_reg <= status_next;
-    length_reg <= length_next;
-  end
-
-  // Every job has its own tag in the hash table, so entries of earlier jobs
-  // never match. The table is cleared after reset and before a tag repeats.
-  always @(*) begin
-    state_next     = state_reg;
-    tag_next       = tag_reg;
-    clear_row_next = clear_row_reg;
-    status_next    = status_reg;
-    length_next    = length_reg;
-    case (state_reg)
-      StateClear: begin
-        clear_row_next = clear_row_reg + 9'd1;
-        if (clear_row_reg == 9'd511) begin
-          tag_next   = FirstTag;
-          state_next = StateIdle;
-        end
-      end
-      StateIdle: begin
-        if (s_start) begin
-          state_next = StateIngest;
-        end
-      end
-      StateIngest: begin
-        if (ingest_last) begin
-          state_next = StateHash;
-        end
-      end
-      StateHash: begin
-        if (hash_done) begin
-          if (zero_reg) begin
-            status_next = `HIC_CS_ZERO;
-            length_next = {`HIC_BLOCK_LEN_W{1'b0}};
-            state_next  = StateStatus;
-          end else begin
-            state_next = StateParse;
-          end
-        end
-      end
-      StateParse: begin
-        if (emit_incomp) begin
-          status_next = `HIC_CS_INCOMP;
-          length_next = {`HIC_BLOCK_LEN_W{1'b0}};
-          state_next  = StateDrain;
-        end else if (emit_done) begin
-          status_next = `HIC_CS_BLOCK;
-          length_next = emit_length;
-          state_next  = StateDrain;
-        end
-      end
-      StateDrain: begin
-        if (out_empty) begin
-          state_next = StateStatus;
-        end
-      end
-      default: begin
-      end
-    endcase
-    if (cancel || job_end) begin
-      if (tag_reg == LastTag) begin
-        clear_row_next = 9'd0;
-        state_next     = StateClear;
-      end else begin
-        tag_next   = tag_reg + 1'b1;
-        state_next = StateIdle;
-      end
+      front_ctx_reg  <= s_start_ctx;
+      front_slot_reg <= !back_slot_reg;
     end
   end
 
@@ -226,12 +237,78 @@ module hic_comp_engine #(
   end
 
   // --------------------------------------------------------------------------
+  // Back control
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    back_state_next = back_state_reg;
+    status_next     = status_reg;
+    length_next     = length_reg;
+    case (back_state_reg)
+      BackIdle: begin
+        if (handover) begin
+          if (zero_reg) begin
+            status_next     = `HIC_CS_ZERO;
+            length_next     = {LengthW{1'b0}};
+            back_state_next = BackStatus;
+          end else begin
+            back_state_next = BackParse;
+          end
+        end
+      end
+      BackParse: begin
+        if (emit_incomp) begin
+          status_next     = `HIC_CS_INCOMP;
+          length_next     = {LengthW{1'b0}};
+          back_state_next = BackDrain;
+        end else if (emit_done) begin
+          status_next     = `HIC_CS_BLOCK;
+          length_next     = emit_length;
+          back_state_next = BackDrain;
+        end
+      end
+      BackDrain: begin
+        if (out_empty) begin
+          back_state_next = BackStatus;
+        end
+      end
+      default: begin
+        if (job_end) begin
+          back_state_next = BackIdle;
+        end
+      end
+    endcase
+    if (back_cancel) begin
+      back_state_next = BackIdle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_state_reg <= BackIdle;
+      back_slot_reg  <= 1'b0;
+    end else begin
+      back_state_reg <= back_state_next;
+      if (handover) begin
+        back_slot_reg <= front_slot_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (handover) begin
+      back_ctx_reg <= front_ctx_reg;
+    end
+    status_reg <= status_next;
+    length_reg <= length_next;
+  end
+
+  // --------------------------------------------------------------------------
   // History copies
   // --------------------------------------------------------------------------
   // Three copies give the parse its source and current windows and the
   // encoder its literals in the same cycle.
   wire         history_write = word_valid && word_select_reg[0];
-  wire [  7:0] history_row = {line_number_reg, word_select_reg[2:1]};
+  wire [  8:0] history_row = {front_slot_reg, line_number_reg, word_select_reg[2:1]};
   wire [127:0] history_data = line_data_reg[word_select_reg[2:1]*128+:128];
 
   wire         source_read_valid;
@@ -250,7 +327,7 @@ module hic_comp_engine #(
       .s_write_row  (history_row),
       .s_write_data (history_data),
       .s_read_valid (source_read_valid),
-      .s_read_addr  (source_read_addr),
+      .s_read_addr  ({back_slot_reg, source_read_addr}),
       .m_read_data  (source_data)
   );
 
@@ -260,7 +337,7 @@ module hic_comp_engine #(
       .s_write_row  (history_row),
       .s_write_data (history_data),
       .s_read_valid (current_read_valid),
-      .s_read_addr  (current_read_addr),
+      .s_read_addr  ({back_slot_reg, current_read_addr}),
       .m_read_data  (current_data)
   );
 
@@ -270,7 +347,7 @@ module hic_comp_engine #(
       .s_write_row  (history_row),
       .s_write_data (history_data),
       .s_read_valid (literal_read_valid),
-      .s_read_addr  (literal_read_addr),
+      .s_read_addr  ({back_slot_reg, literal_read_addr}),
       .m_read_data  (literal_data)
   );
 
@@ -281,14 +358,11 @@ module hic_comp_engine #(
   wire [  8:0] cand_write_row;
   wire [103:0] cand_write_data;
 
-  hic_comp_hash #(
-      .TAG_W(TAG_W)
-  ) u_hash (
+  hic_comp_hash u_hash (
       .clk          (clk),
       .rst_n        (rst_n),
-      .s_abort      (abort),
-      .s_tag        (tag_reg),
-      .s_clear_valid(state_reg == StateClear),
+      .s_abort      (front_abort),
+      .s_clear_valid(front_state_reg == FrontClear),
       .s_clear_row  (clear_row_reg),
       .s_word_valid (word_valid),
       .s_word_index (word_index),
@@ -298,7 +372,6 @@ module hic_comp_engine #(
       .m_cand_data  (cand_write_data),
       .m_done       (hash_done)
   );
-
 
   // --------------------------------------------------------------------------
   // Parse and sequence queue
@@ -321,9 +394,11 @@ module hic_comp_engine #(
   hic_comp_parse u_parse (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .s_abort             (abort),
+      .s_abort             (back_abort),
       .s_start             (parse_start),
+      .s_slot              (handover ? front_slot_reg : back_slot_reg),
       .s_cand_write_valid  (cand_write_valid),
+      .s_cand_write_slot   (front_slot_reg),
       .s_cand_write_row    (cand_write_row),
       .s_cand_write_data   (cand_write_data),
       .m_source_read_valid (source_read_valid),
@@ -350,7 +425,7 @@ module hic_comp_engine #(
       .DEPTH(8)
   ) u_sequences (
       .clk      (clk),
-      .rst_n    (rst_n && !abort),
+      .rst_n    (rst_n && !back_abort),
       .push     (seq_push),
       .push_data(seq_push_data),
       .full     (seq_full),
@@ -375,7 +450,7 @@ module hic_comp_engine #(
   ) u_emit (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .s_abort             (abort),
+      .s_abort             (back_abort),
       .m_done              (emit_done),
       .m_incomp            (emit_incomp),
       .m_length            (emit_length),
@@ -400,7 +475,7 @@ module hic_comp_engine #(
       .DEPTH(LINE_DEPTH)
   ) u_lines (
       .clk      (clk),
-      .rst_n    (rst_n && !abort),
+      .rst_n    (rst_n && !back_cancel),
       .push     (line_push),
       .push_data({line_push_index, line_push_data}),
       .full     (out_full),
@@ -413,13 +488,15 @@ module hic_comp_engine #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign m_free         = (state_reg == StateIdle);
-  assign m_bound        = bound;
-  assign m_ctx          = ctx_reg;
+  assign m_free         = (front_state_reg == FrontIdle);
+  assign m_in_bound     = in_bound;
+  assign m_in_ctx       = front_ctx_reg;
+  assign m_out_bound    = out_bound;
+  assign m_out_ctx      = back_ctx_reg;
   assign m_out_valid    = !out_empty;
   assign m_out_index    = out_head[OutW-1-:6];
   assign m_out_data     = out_head[511:0];
-  assign m_status_valid = (state_reg == StateStatus);
+  assign m_status_valid = (back_state_reg == BackStatus);
   assign m_status       = status_reg;
   assign m_length       = length_reg;
 

@@ -3,16 +3,15 @@
 // ============================================================================
 
 module hic_comp_hash #(
-    parameter integer TAG_W = 6
+    parameter integer TAG_W = 10
 ) (
     input wire clk,
     input wire rst_n,
 
     // job control
-    input wire             s_abort,
-    input wire [TAG_W-1:0] s_tag,
-    input wire             s_clear_valid,
-    input wire [      8:0] s_clear_row,
+    input wire       s_abort,
+    input wire       s_clear_valid,
+    input wire [8:0] s_clear_row,
 
     // page words in order
     input wire        s_word_valid,
@@ -44,6 +43,7 @@ module hic_comp_hash #(
   localparam [15:0] MultiplierHigh = 16'h9E37;
 
   integer mul_lane;
+  integer write_bank;
   integer product_lane;
   integer hash_lane;
   integer select_lane;
@@ -53,6 +53,27 @@ module hic_comp_hash #(
   integer look_bank;
   integer check_bank;
   integer check_lane;
+
+  // --------------------------------------------------------------------------
+  // Job tags and row scrub
+  // --------------------------------------------------------------------------
+  // Every job has its own tag, so entries of other jobs never match. Word 0
+  // of a job forms no group, and its slot in the pipeline rewrites one row of
+  // every bank with the previous tag. Each row is thus rewritten once in 512
+  // jobs, and a tag repeats only after 1,024, so no entry outlives its tag.
+  reg  [ TAG_W-1:0] tag_reg;
+  reg  [  RowW-1:0] scrub_row_reg;
+  wire              scrub = s_word_valid && (s_word_index == 9'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_reg       <= {TAG_W{1'b0}};
+      scrub_row_reg <= {RowW{1'b0}};
+    end else if (scrub) begin
+      tag_reg       <= tag_reg + 1'b1;
+      scrub_row_reg <= scrub_row_reg + 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Group words
@@ -74,6 +95,9 @@ module hic_comp_hash #(
   // Multiply, first stage
   // --------------------------------------------------------------------------
   reg              mul1_valid_reg;
+  reg              mul1_scrub_reg;
+  reg [ TAG_W-1:0] mul1_tag_reg;
+  reg [  RowW-1:0] mul1_scrub_row_reg;
   reg [GroupW-1:0] mul1_group_reg;
   reg [ Lanes-1:0] mul1_active_reg;
   reg [ WordW-1:0] mul1_word_reg   [0:Lanes-1];
@@ -81,11 +105,27 @@ module hic_comp_hash #(
   reg [      15:0] mul1_cross_reg  [0:Lanes-1];
   reg [      15:0] mul1_side_reg   [0:Lanes-1];
 
+  // A scrub is not dropped by an abort, because the tag has already moved on
   always @(posedge clk) begin
     if (!rst_n || s_abort) begin
       mul1_valid_reg <= 1'b0;
     end else begin
       mul1_valid_reg <= group_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul1_scrub_reg <= 1'b0;
+    end else begin
+      mul1_scrub_reg <= scrub;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scrub || group_valid) begin
+      mul1_tag_reg       <= tag_reg;
+      mul1_scrub_row_reg <= scrub_row_reg;
     end
   end
 
@@ -107,6 +147,9 @@ module hic_comp_hash #(
   // Multiply, second stage
   // --------------------------------------------------------------------------
   reg              mul2_valid_reg;
+  reg              mul2_scrub_reg;
+  reg [ TAG_W-1:0] mul2_tag_reg;
+  reg [  RowW-1:0] mul2_scrub_row_reg;
   reg [GroupW-1:0] mul2_group_reg;
   reg [ Lanes-1:0] mul2_active_reg;
   reg [ WordW-1:0] mul2_word_reg   [0:Lanes-1];
@@ -125,6 +168,21 @@ module hic_comp_hash #(
       mul2_valid_reg <= 1'b0;
     end else begin
       mul2_valid_reg <= mul1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mul2_scrub_reg <= 1'b0;
+    end else begin
+      mul2_scrub_reg <= mul1_scrub_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mul1_scrub_reg || mul1_valid_reg) begin
+      mul2_tag_reg       <= mul1_tag_reg;
+      mul2_scrub_row_reg <= mul1_scrub_row_reg;
     end
   end
 
@@ -183,6 +241,9 @@ module hic_comp_hash #(
   // Lookup stage
   // --------------------------------------------------------------------------
   reg               look_valid_reg;
+  reg               look_scrub_reg;
+  reg  [ TAG_W-1:0] look_tag_reg;
+  reg  [  RowW-1:0] look_scrub_row_reg;
   reg  [GroupW-1:0] look_group_reg;
   reg  [ Lanes-1:0] look_kept_reg;
   reg  [       2:0] look_lane_bank_reg                                     [0:Lanes-1];
@@ -196,12 +257,40 @@ module hic_comp_hash #(
   wire [ Banks-1:0] insert_valid = look_used_reg & {Banks{look_valid_reg}};
   wire [EntryW-1:0] insert_data                                            [0:Banks-1];
   wire [EntryW-1:0] read_data                                              [0:Banks-1];
+  reg  [ Banks-1:0] write_valid;
+  reg  [  RowW-1:0] write_row                                              [0:Banks-1];
+  reg  [EntryW-1:0] write_data                                             [0:Banks-1];
 
   always @(posedge clk) begin
     if (!rst_n || s_abort) begin
       look_valid_reg <= 1'b0;
     end else begin
       look_valid_reg <= mul2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_scrub_reg <= 1'b0;
+    end else begin
+      look_scrub_reg <= mul2_scrub_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mul2_scrub_reg || mul2_valid_reg) begin
+      look_tag_reg       <= mul2_tag_reg;
+      look_scrub_row_reg <= mul2_scrub_row_reg;
+    end
+  end
+
+  // A scrub never meets an insert, because it holds a slot with no group
+  always @(*) begin
+    for (write_bank = 0; write_bank < Banks; write_bank = write_bank + 1) begin
+      write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
+      write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
+      write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + WordW) {1'b0}}} :
+          insert_data[write_bank];
     end
   end
 
@@ -219,8 +308,8 @@ module hic_comp_hash #(
         look_row_reg[look_bank] <= bank_row[look_bank];
         look_word_reg[look_bank] <= bank_word[look_bank];
         look_next_pos_reg[look_bank] <= bank_next_pos[look_bank];
-        look_forward_reg[look_bank] <= insert_valid[look_bank] && (look_row_reg[look_bank] == bank_row[look_bank]);
-        look_forward_data_reg[look_bank] <= insert_data[look_bank];
+        look_forward_reg[look_bank] <= write_valid[look_bank] && (write_row[look_bank] == bank_row[look_bank]);
+        look_forward_data_reg[look_bank] <= write_data[look_bank];
       end
     end
   end
@@ -232,7 +321,7 @@ module hic_comp_hash #(
   generate
     for (bank_index = 0; bank_index < Banks; bank_index = bank_index + 1) begin : g_bank
       assign insert_data[bank_index] = {
-        s_tag, look_next_pos_reg[bank_index], look_word_reg[bank_index]
+        look_tag_reg, look_next_pos_reg[bank_index], look_word_reg[bank_index]
       };
 
       hic_ram_1r1w #(
@@ -240,9 +329,9 @@ module hic_comp_hash #(
           .DEPTH(512)
       ) u_table (
           .clk  (clk),
-          .wen  (insert_valid[bank_index] || s_clear_valid),
-          .waddr(s_clear_valid ? s_clear_row : look_row_reg[bank_index]),
-          .wdata(s_clear_valid ? {EntryW{1'b0}} : insert_data[bank_index]),
+          .wen  (write_valid[bank_index] || s_clear_valid),
+          .waddr(s_clear_valid ? s_clear_row : write_row[bank_index]),
+          .wdata(s_clear_valid ? {EntryW{1'b0}} : write_data[bank_index]),
           .ren  (mul2_valid_reg && bank_used[bank_index]),
           .raddr(bank_row[bank_index]),
           .rdata(read_data[bank_index])
@@ -261,7 +350,7 @@ module hic_comp_hash #(
   always @(*) begin
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
       entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
-      bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == s_tag) &&
+      bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
           (entry[WordW-1:0] == look_word_reg[check_bank]);
       bank_pos[check_bank] = entry[WordW+:PosW];
     end

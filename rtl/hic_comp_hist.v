@@ -1,5 +1,5 @@
 // ============================================================================
-// hic_comp_hist.v : compressor page history with unaligned reads
+// hic_comp_hist.v : two-page compressor history, unaligned reads
 // ============================================================================
 
 module hic_comp_hist (
@@ -7,12 +7,12 @@ module hic_comp_hist (
 
     // row write
     input wire         s_write_valid,
-    input wire [  7:0] s_write_row,
+    input wire [  8:0] s_write_row,
     input wire [127:0] s_write_data,
 
     // unaligned 16-byte read, data in the next cycle
     input  wire         s_read_valid,
-    input  wire [ 11:0] s_read_addr,
+    input  wire [ 12:0] s_read_addr,
     output wire [127:0] m_read_data
 );
 
@@ -21,17 +21,18 @@ module hic_comp_hist (
   // --------------------------------------------------------------------------
   localparam integer RowBytes = 16;
   localparam integer RowW = RowBytes * 8;
-  localparam integer BankDepth = 128;
-  localparam integer BankAddrW = 7;
+  localparam integer BankDepth = 256;
+  localparam integer BankAddrW = 8;
 
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
   // Even rows sit in bank 0 and odd rows in bank 1, so the two rows under any
-  // unaligned 16-byte window are read in one cycle.
-  wire [          7:0] read_row = s_read_addr[11:4];
-  wire [BankAddrW-1:0] even_read_addr = read_row[7:1] + {{(BankAddrW - 1) {1'b0}}, read_row[0]};
-  wire [BankAddrW-1:0] odd_read_addr = read_row[7:1];
+  // unaligned 16-byte window are read in one cycle. The top address bit is
+  // the page slot, so one page is written while the other is read.
+  wire [          8:0] read_row = s_read_addr[12:4];
+  wire [BankAddrW-1:0] even_read_addr = read_row[8:1] + {{(BankAddrW - 1) {1'b0}}, read_row[0]};
+  wire [BankAddrW-1:0] odd_read_addr = read_row[8:1];
   wire                 even_write = s_write_valid && !s_write_row[0];
   wire                 odd_write = s_write_valid && s_write_row[0];
   wire [     RowW-1:0] even_data;
@@ -43,7 +44,7 @@ module hic_comp_hist (
   ) u_even (
       .clk  (clk),
       .wen  (even_write),
-      .waddr(s_write_row[7:1]),
+      .waddr(s_write_row[8:1]),
       .wdata(s_write_data),
       .ren  (s_read_valid),
       .raddr(even_read_addr),
@@ -56,7 +57,7 @@ module hic_comp_hist (
   ) u_odd (
       .clk  (clk),
       .wen  (odd_write),
-      .waddr(s_write_row[7:1]),
+      .waddr(s_write_row[8:1]),
       .wdata(s_write_data),
       .ren  (s_read_valid),
       .raddr(odd_read_addr),

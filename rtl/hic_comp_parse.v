@@ -9,9 +9,11 @@ module hic_comp_parse (
     // job control
     input wire s_abort,
     input wire s_start,
+    input wire s_slot,
 
     // candidate rows from the hash pass
     input wire         s_cand_write_valid,
+    input wire         s_cand_write_slot,
     input wire [  8:0] s_cand_write_row,
     input wire [103:0] s_cand_write_data,
 
@@ -63,7 +65,8 @@ module hic_comp_parse (
   // --------------------------------------------------------------------------
   // Rows sit in four banks by row mod 4, so the four rows from any base row
   // are read in one cycle. A match of up to 19 bytes ends inside the window
-  // read with it, and the next match is chosen in the same cycle.
+  // read with it, and the next match is chosen in the same cycle. Each bank
+  // holds two pages, and the hash pass fills one while the other is parsed.
   reg                    window_read;
   reg     [         8:0] window_base;
   reg     [         8:0] base_reg;
@@ -81,14 +84,14 @@ module hic_comp_parse (
     for (bank = 0; bank < WindowRows; bank = bank + 1) begin : g_bank
       hic_ram_1r1w #(
           .WIDTH(RowDataW),
-          .DEPTH(128)
+          .DEPTH(256)
       ) u_rows (
           .clk  (clk),
           .wen  (s_cand_write_valid && (s_cand_write_row[1:0] == bank)),
-          .waddr(s_cand_write_row[8:2]),
+          .waddr({s_cand_write_slot, s_cand_write_row[8:2]}),
           .wdata(s_cand_write_data),
           .ren  (window_read),
-          .raddr(bank_addr[bank]),
+          .raddr({s_slot, bank_addr[bank]}),
           .rdata(bank_data[bank])
       );
     end

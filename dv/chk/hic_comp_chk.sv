@@ -34,9 +34,15 @@ module hic_comp_chk #(
     input wire             cx_valid,
     input wire [CTX_W-1:0] cx_ctx,
 
-    input wire [      ENGINES-1:0] bound,
-    input wire [ENGINES*CTX_W-1:0] ctx
+    input wire [      ENGINES-1:0] in_bound,
+    input wire [ENGINES*CTX_W-1:0] in_ctx,
+    input wire [      ENGINES-1:0] out_bound,
+    input wire [ENGINES*CTX_W-1:0] out_ctx
 );
+
+  // Every engine holds up to two jobs, one taking input and one giving output
+  wire [2*ENGINES-1:0] bound = {out_bound, in_bound};
+  wire [2*ENGINES*CTX_W-1:0] ctx = {out_ctx, in_ctx};
 
   localparam int Contexts = 1 << CTX_W;
   localparam int LastIndex = `HIC_BLOCK_MAX / 64 - 1;
@@ -133,8 +139,8 @@ module hic_comp_chk #(
   // --------------------------------------------------------------------------
   // Engines
   // --------------------------------------------------------------------------
-  for (genvar first = 0; first < ENGINES; first++) begin : g_first
-    for (genvar second = first + 1; second < ENGINES; second++) begin : g_second
+  for (genvar first = 0; first < 2 * ENGINES; first++) begin : g_first
+    for (genvar second = first + 1; second < 2 * ENGINES; second++) begin : g_second
       engine_context_unique :
       assert property (bound[first] && bound[second] |->
           ctx[first*CTX_W+:CTX_W] != ctx[second*CTX_W+:CTX_W]);
@@ -169,6 +175,8 @@ bind hic_comp hic_comp_chk #(
     .cs_length(cs_length),
     .cx_valid (cx_valid),
     .cx_ctx   (cx_ctx),
-    .bound    (bound),
-    .ctx      (ctx)
+    .in_bound (in_bound),
+    .in_ctx   (in_ctx),
+    .out_bound(out_bound),
+    .out_ctx  (out_ctx)
 );

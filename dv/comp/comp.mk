@@ -15,9 +15,12 @@ COMP_CORPUS     ?= dv/tests/cases/corpus.list
 
 UNIT_TESTS      += test-comp test-corpus
 
-# Every run is a test name and its fixed seed
+# Every run is a test name and its fixed seed. The runs of COMP_ONE_RUNS use
+# a build with one engine, where the restart of a full engine is checked and
+# the rate is one engine's own.
 COMP_RUNS := zero:1 literal_edges:1 match_edges:1 random:1 text:1 text:2 boundary:1 back_to_back:1 back_to_back:2 \
-             cancel:1 cancel:2 backpressure:1 reset:1 reset:2 throughput:1
+             cancel:1 cancel:2 backpressure:1 reset:1 reset:2 latency:1 rate:1
+COMP_ONE_RUNS := rate:1 back_to_back:1 cancel:1 reset:1
 
 COMP_COMMON   := hic_fifo hic_prefix_or hic_rr_arb hic_ram_1r1w
 COMP_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(COMP_COMMON))) \
@@ -66,12 +69,18 @@ $(COMP_BUILD)/Vhic_comp_tb_top: $(COMP_DEPS)
 	  -f $(RTL_DIR)/macro.f $(COMP_RTL) $(COMP_CHECKERS) $(COMP_SOURCES) \
 	  -LDFLAGS "$(abspath $(COMP_OBJECTS)) -llz4"
 
+$(COMP_BUILD)/one/Vhic_comp_tb_top: $(COMP_DEPS)
+	@mkdir -p $(COMP_BUILD)/one
+	$(COMP_VERILATOR) $(COMP_VFLAGS) -GENGINES=1 --Mdir $(COMP_BUILD)/one -o Vhic_comp_tb_top \
+	  -f $(RTL_DIR)/macro.f $(COMP_RTL) $(COMP_CHECKERS) $(COMP_SOURCES) \
+	  -LDFLAGS "$(abspath $(COMP_OBJECTS)) -llz4"
+
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 # A run without a PASS line (build failure, crash, time-out) counts as FAIL,
 # and so does a PASS line in a log that holds a failed assertion.
-.PHONY: test-comp test-corpus comp-build
+.PHONY: test-comp test-corpus comp-build comp-build-one
 
 comp-build:
 	@mkdir -p $(COMP_BUILD)/log
@@ -80,16 +89,23 @@ comp-build:
 	  tail -n 20 $(COMP_BUILD)/log/build.log; \
 	  echo "FAIL comp build, see $(COMP_BUILD)/log/build.log"; exit 1; fi
 
-# $(1) target, $(2) runs
+comp-build-one:
+	@mkdir -p $(COMP_BUILD)/one/log
+	@if ! $(MAKE) --no-print-directory $(COMP_BUILD)/one/Vhic_comp_tb_top \
+	    > $(COMP_BUILD)/one/log/build.log 2>&1; then \
+	  tail -n 20 $(COMP_BUILD)/one/log/build.log; \
+	  echo "FAIL comp build, see $(COMP_BUILD)/one/log/build.log"; exit 1; fi
+
+# $(1) build directory, $(2) runs
 define comp_runs
 	@printf '%s\n' $(2) | xargs -P $(COMP_JOBS) -I{} sh -c \
 	  'test=$${1%%:*}; seed=$${1##*:}; \
-	   timeout $(COMP_TIMEOUT) $(COMP_BUILD)/Vhic_comp_tb_top +test=$$test +seed=$$seed \
+	   timeout $(COMP_TIMEOUT) $(1)/Vhic_comp_tb_top +test=$$test +seed=$$seed \
 	     +verilator+seed+$$seed $(COMP_RUN_FLAGS) \
-	     > $(COMP_BUILD)/log/$$test.$$seed.log 2>&1; true' sh {}
+	     > $(1)/log/$$test.$$seed.log 2>&1; true' sh {}
 	@status=0; \
 	for run in $(2); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(COMP_BUILD)/log/$$test.$$seed.log; \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(1)/log/$$test.$$seed.log; \
 	  grep -E '^MEASURE' $$log; \
 	  if grep -q '%Error' $$log; then \
 	    echo "FAIL comp $$test seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
@@ -105,10 +121,11 @@ define comp_runs
 	exit $$status
 endef
 
-test-comp: comp-build
-	$(call comp_runs,test-comp,$(COMP_RUNS))
+test-comp: comp-build comp-build-one
+	$(call comp_runs,$(COMP_BUILD),$(COMP_RUNS))
+	$(call comp_runs,$(COMP_BUILD)/one,$(COMP_ONE_RUNS))
 
 # The corpus is built from installed files at run time, so the run fails when
 # a listed file is missing
 test-corpus: comp-build
-	$(call comp_runs,test-corpus,corpus:1)
+	$(call comp_runs,$(COMP_BUILD),corpus:1)

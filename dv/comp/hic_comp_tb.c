@@ -90,7 +90,21 @@ static void page_zero_heavy(uint32_t *state, unsigned char *page)
   }
 }
 
-// Kinds: 0 zero, 1 random, 2 text-like, 3 zero-heavy, 4 one byte set
+// Runs of one byte value, each 1 to 40 bytes long
+static void page_runs(uint32_t *state, unsigned char *page)
+{
+  int at = 0;
+
+  while (at < PAGE_BYTES) {
+    int length = 1 + (int)(next_random(state) % 40);
+    unsigned char value = (unsigned char)next_random(state);
+    for (int i = 0; i < length && at < PAGE_BYTES; i++)
+      page[at++] = value;
+  }
+}
+
+// Kinds: 0 zero, 1 random, 2 text-like, 3 zero-heavy, 4 one byte set,
+// 5 runs of one byte
 void hic_comp_tb_page(int kind, int seed, unsigned char *page)
 {
   uint32_t state = 0x9E3779B9u ^ ((uint32_t)seed * 2654435761u);
@@ -111,6 +125,9 @@ void hic_comp_tb_page(int kind, int seed, unsigned char *page)
   case 4:
     memset(page, 0, PAGE_BYTES);
     page[next_random(&state) % PAGE_BYTES] = (unsigned char)(1 + next_random(&state) % 255);
+    break;
+  case 5:
+    page_runs(&state, page);
     break;
   default:
     memset(page, 0, PAGE_BYTES);

@@ -18,17 +18,23 @@ module hic_comp_tb_top #(
   localparam int PageLines = 64;
   localparam int IncompLines = BlockMax / 64;
 
-  // An engine is free again a few cycles after its job ends. The exception
-  // is the 512-cycle clear of its hash table, which follows at most one job
-  // end in every 63 on that engine.
-  localparam int RestartCycles = 8;
-  localparam int JobsPerClear = 63;
+  // An engine takes a page every 512 cycles plus its turnaround. Its input
+  // side is free for the next job 13 cycles after the last word of a job
+  // (which follows the last input line by up to 16 cycles), or 1 cycle after
+  // the status of its job before that, whichever is later.
+  localparam int TurnaroundCycles = 6;
+  localparam int PageCycles = 512 + TurnaroundCycles;
+  localparam int LastLineCycles = 13 + 16;
+  localparam int StatusCycles = 1;
 
   localparam int KindZero = 0;
   localparam int KindRandom = 1;
   localparam int KindText = 2;
   localparam int KindZeroHeavy = 3;
   localparam int KindOneByte = 4;
+  localparam int KindRuns = 5;
+  localparam int KindLibrary = 6;
+  localparam int Kinds = 7;
 
   typedef byte unsigned page_t[PageBytes];
   typedef byte unsigned block_t[BlockBytes];
@@ -148,21 +154,26 @@ module hic_comp_tb_top #(
   int     busy_now;
   int     busy_peak;
   int     status_count      [       4];
-  longint class_cycles      [       5];
-  int     class_jobs        [       5];
+  longint class_cycles      [   Kinds];
+  int     class_jobs        [   Kinds];
   longint design_chunks;
   longint liblz4_chunks;
   bit     measure_ratio;
   int     length_seen_3584;
   int     length_seen_3585;
 
-  // restarts of a full unit
+  // restarts of a full engine, checked with one engine only
+  longint job_last_line_cycle[Contexts];
+  int     front_ctx;
+  int     back_ctx;
+  longint back_status_cycle;
   bit     start_blocked;
-  bit     restart_armed;
-  longint restart_end_cycle;
   int     restart_checks;
   int     restart_slow;
   longint restart_worst;
+
+  // job start times of a rate run
+  longint rate_start_cycle  [$];
 
   function automatic int chunks_of(int length);
     if (length == 0) return 0;
@@ -307,9 +318,11 @@ module hic_comp_tb_top #(
       if (cj_valid && cj_ready) begin
         job_started[cj_ctx] = 1'b1;
         job_start_cycle[cj_ctx] = cycle;
+        rate_start_cycle.push_back(cycle);
       end
       if (ci_valid && ci_ready) begin
         job_lines_in[ci_ctx]++;
+        if (job_lines_in[ci_ctx] == PageLines) job_last_line_cycle[ci_ctx] = cycle;
       end
       if (co_valid && co_ready) begin
         if (!job_busy[co_ctx] || !job_started[co_ctx]) begin
@@ -337,20 +350,27 @@ module hic_comp_tb_top #(
           job_busy[cs_ctx] = 1'b0;
           busy_now--;
           jobs_done++;
-          // a start waiting on a full unit is timed from this job end
-          if (start_blocked && !restart_armed) begin
-            restart_armed     = 1'b1;
-            restart_end_cycle = cycle;
+          if (32'(cs_ctx) == back_ctx) begin
+            back_ctx          = -1;
+            back_status_cycle = cycle;
           end
         end
       end
 
-      // restart of a full unit
-      if (restart_armed && cj_valid && cj_ready) begin
-        restart_checks++;
-        if (cycle - restart_end_cycle > restart_worst) restart_worst = cycle - restart_end_cycle;
-        if (cycle - restart_end_cycle > RestartCycles) restart_slow++;
-        restart_armed = 1'b0;
+      // restart of a full engine: the input side holds a job with every line
+      // in, and it is free when its latest of two times has passed
+      if (ENGINES == 1 && cj_valid && cj_ready) begin
+        if (start_blocked && front_ctx >= 0 && job_lines_in[front_ctx] == PageLines) begin
+          automatic longint free_cycle = job_last_line_cycle[front_ctx] + LastLineCycles;
+          if (back_ctx < 0 && back_status_cycle + StatusCycles > free_cycle)
+            free_cycle = back_status_cycle + StatusCycles;
+          restart_checks++;
+          if (cycle - free_cycle > restart_worst) restart_worst = cycle - free_cycle;
+          if (cycle > free_cycle) restart_slow++;
+        end
+        if (front_ctx >= 0 && job_busy[front_ctx] && !job_cancelled[front_ctx])
+          back_ctx = front_ctx;
+        front_ctx = 32'(cj_ctx);
       end
       start_blocked = cj_valid && !cj_ready;
 
@@ -365,6 +385,11 @@ module hic_comp_tb_top #(
           job_busy[i] = 1'b0;
           busy_now--;
           jobs_cancelled++;
+          if (i == front_ctx) front_ctx = -1;
+          if (i == back_ctx) begin
+            back_ctx          = -1;
+            back_status_cycle = cycle;
+          end
         end
       end
 
@@ -422,8 +447,9 @@ module hic_comp_tb_top #(
 
       co_ready <= (($urandom % 100) < ready_percent);
     end else begin
-      restart_armed = 1'b0;
       start_blocked = 1'b0;
+      front_ctx     = -1;
+      back_ctx      = -1;
     end
   end
 
@@ -468,6 +494,8 @@ module hic_comp_tb_top #(
     co_ready = 1'b0;
     for (int i = 0; i < Contexts; i++) job_busy[i] = 1'b0;
     busy_now = 0;
+    front_ctx = -1;
+    back_ctx = -1;
     repeat (cycles) @(negedge clk);
     if (cj_ready || ci_ready || co_valid || cs_valid) fail("handshake output high in reset");
     ctx                = free_context();
@@ -515,6 +543,24 @@ module hic_comp_tb_top #(
     end
   endtask
 
+  // Shared-library pages of the corpus, in corpus order from a seeded start
+  task automatic add_library(int pages);
+    page_t page;
+    int    count;
+    int    added = 0;
+    string list;
+    if (!$value$plusargs("corpus=%s", list)) list = "dv/tests/cases/corpus.list";
+    count = hic_comp_corpus_build(list, seed);
+    for (int i = 0; i < count && added < pages; i++) begin
+      if (hic_comp_corpus_page((i + seed * 37) % count, page) == 1) begin
+        pending_page.push_back(page);
+        pending_class.push_back(KindLibrary);
+        added++;
+      end
+    end
+    if (added < pages) fail($sformatf("corpus holds %0d library pages, %0d needed", added, pages));
+  endtask
+
   task automatic add_corpus();
     page_t page;
     int    count;
@@ -534,28 +580,50 @@ module hic_comp_tb_top #(
     $display("corpus: %0d pages", count);
   endtask
 
-  // Starts that waited on a full unit and came late, one allowed for every 63
-  // ended jobs because only a hash table clear may delay them
+  // Starts that waited on the full engine and came after its input side was
+  // free
   task automatic check_restarts();
-    int allowed = (jobs_done + jobs_cancelled) / JobsPerClear;
     if (restart_checks != 0)
       $display(
-          "restart: %0d checked, %0d late, worst %0d cycles",
+          "restart: %0d checked, %0d late, worst %0d cycles after free",
           restart_checks,
           restart_slow,
           restart_worst
       );
-    if (restart_slow > allowed)
+    if (restart_slow != 0)
+      fail($sformatf("%0d starts on the full engine came after it was free", restart_slow));
+  endtask
+
+  // Pages of one class back to back. An engine takes its next job only when
+  // the page before the last has left it, so the job starts follow the
+  // slower of its two halves. The first two jobs of every engine fill it,
+  // and the rate is taken over the starts after them.
+  task automatic run_rate(int kind, string name, int pages);
+    longint first;
+    longint last;
+    int     counted;
+    longint per_page;
+    rate_start_cycle.delete();
+    run_jobs(200000);
+    if (rate_start_cycle.size() < 2 * ENGINES + 2) begin
+      fail($sformatf("rate run of %s started %0d jobs", name, rate_start_cycle.size()));
+      return;
+    end
+    first    = rate_start_cycle[2*ENGINES-1];
+    last     = rate_start_cycle[rate_start_cycle.size()-1];
+    counted  = rate_start_cycle.size() - 2 * ENGINES;
+    per_page = ((last - first) * ENGINES + counted / 2) / counted;
+    $display("MEASURE comp rate engines=%0d class=%s cycles_per_page=%0d bytes_per_cycle=%0.2f",
+             ENGINES, name, per_page, 4096.0 * counted / real'((last - first) * ENGINES));
+    if (per_page > PageCycles)
       fail($sformatf(
-           "%0d starts on a full unit came over %0d cycles after a job end, %0d allowed",
-           restart_slow,
-           RestartCycles,
-           allowed
-           ));
+           "%s pages take %0d cycles an engine, over %0d", name, per_page, PageCycles));
   endtask
 
   string class_names[5] = '{"text", "binary", "zero_heavy", "random", "zero"};
-  string kind_names [5] = '{"zero", "random", "text", "zero_heavy", "one_byte"};
+  string kind_names [Kinds] = '{
+      "zero", "random", "text", "zero_heavy", "one_byte", "runs", "library"
+  };
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "back_to_back";
@@ -569,8 +637,10 @@ module hic_comp_tb_top #(
     max_jobs        = 0;
     measure_ratio   = 1'b0;
     next_input_ctx  = 0;
-    restart_armed   = 1'b0;
     start_blocked   = 1'b0;
+    front_ctx       = -1;
+    back_ctx        = -1;
+    back_status_cycle = 0;
     restart_checks  = 0;
     restart_slow    = 0;
     restart_worst   = 0;
@@ -625,8 +695,9 @@ module hic_comp_tb_top #(
       "back_to_back": begin
         for (int i = 0; i < 48; i++) add_page(i % 5, seed * 1000 + i);
         run_jobs(400000);
-        if (busy_peak < 4) fail($sformatf("only %0d jobs ran at once", busy_peak));
-        if (restart_checks == 0) fail("no start waited on a full unit");
+        if (busy_peak < 2 * ENGINES)
+          fail($sformatf("only %0d jobs ran at once", busy_peak));
+        if (ENGINES == 1 && restart_checks == 0) fail("no start waited on the full engine");
       end
       "cancel": begin
         cancel_permille = 6;
@@ -667,21 +738,31 @@ module hic_comp_tb_top #(
         reset_in_traffic(1);
         run_jobs(600000);
       end
-      "throughput": begin
-        // one job at a time per class, so each figure is one engine's own
+      "latency": begin
+        // one job at a time, so each figure is the time from start to status
         max_jobs = 1;
-        for (int kind = 0; kind < 5; kind++) begin
+        for (int kind = 0; kind < KindLibrary; kind++) begin
           for (int i = 0; i < 4; i++) add_page(kind, seed * 100 + i);
         end
         run_jobs(400000);
-        for (int kind = 0; kind < 5; kind++) begin
+        for (int kind = 0; kind < KindLibrary; kind++) begin
           if (class_jobs[kind] != 0)
             $display(
-                "MEASURE comp cycles_per_page class=%s value=%0d",
+                "MEASURE comp latency engines=%0d class=%s cycles=%0d",
+                ENGINES,
                 kind_names[kind],
                 class_cycles[kind] / class_jobs[kind]
             );
         end
+      end
+      "rate": begin
+        automatic int pages = 16 * ENGINES;
+        for (int kind = 0; kind < KindLibrary; kind++) begin
+          for (int i = 0; i < pages; i++) add_page(kind, seed * 1000 + i);
+          run_rate(kind, kind_names[kind], pages);
+        end
+        add_library(pages);
+        run_rate(KindLibrary, kind_names[KindLibrary], pages);
       end
       "corpus": begin
         longint first;
@@ -697,7 +778,8 @@ module hic_comp_tb_top #(
                 class_cycles[page_class] / class_jobs[page_class]
             );
         end
-        $display("MEASURE comp corpus_cycles pages=%0d cycles=%0d", jobs_done, cycle - first);
+        $display("MEASURE comp corpus_rate engines=%0d pages=%0d cycles=%0d bytes_per_cycle=%0.2f",
+                 ENGINES, jobs_done, cycle - first, 4096.0 * jobs_done / real'(cycle - first));
         if (liblz4_chunks == 0) begin
           fail("liblz4 total is zero");
         end else begin
@@ -711,8 +793,9 @@ module hic_comp_tb_top #(
 
     check_restarts();
     if (jobs_done == 0) fail("no job completed");
-    if (errors == 0) $display("PASS comp %s seed=%0d jobs=%0d", test_name, seed, jobs_done);
-    else $display("FAIL comp %s seed=%0d errors=%0d", test_name, seed, errors);
+    if (errors == 0)
+      $display("PASS comp %s engines=%0d seed=%0d jobs=%0d", test_name, ENGINES, seed, jobs_done);
+    else $display("FAIL comp %s engines=%0d seed=%0d errors=%0d", test_name, ENGINES, seed, errors);
     $finish;
   end
 
