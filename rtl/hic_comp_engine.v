@@ -305,8 +305,8 @@ module hic_comp_engine #(
   // --------------------------------------------------------------------------
   // History copies
   // --------------------------------------------------------------------------
-  // Three copies give the parse its source and current windows and the
-  // encoder its literals in the same cycle.
+  // Four copies give the parse its source and current windows and the
+  // encoder the literals of two sequences in the same cycle.
   wire         history_write = word_valid && word_select_reg[0];
   wire [  8:0] history_row = {front_slot_reg, line_number_reg, word_select_reg[2:1]};
   wire [127:0] history_data = line_data_reg[word_select_reg[2:1]*128+:128];
@@ -320,6 +320,9 @@ module hic_comp_engine #(
   wire         literal_read_valid;
   wire [ 11:0] literal_read_addr;
   wire [127:0] literal_data;
+  wire         pair_read_valid;
+  wire [ 11:0] pair_read_addr;
+  wire [127:0] pair_data;
 
   hic_comp_hist u_source_history (
       .clk          (clk),
@@ -351,12 +354,22 @@ module hic_comp_engine #(
       .m_read_data  (literal_data)
   );
 
+  hic_comp_hist u_pair_history (
+      .clk          (clk),
+      .s_write_valid(history_write),
+      .s_write_row  (history_row),
+      .s_write_data (history_data),
+      .s_read_valid (pair_read_valid),
+      .s_read_addr  ({back_slot_reg, pair_read_addr}),
+      .m_read_data  (pair_data)
+  );
+
   // --------------------------------------------------------------------------
   // Hash pass and candidate rows
   // --------------------------------------------------------------------------
   wire         cand_write_valid;
   wire [  8:0] cand_write_row;
-  wire [103:0] cand_write_data;
+  wire [127:0] cand_write_data;
 
   hic_comp_hash u_hash (
       .clk          (clk),
@@ -374,22 +387,21 @@ module hic_comp_engine #(
   );
 
   // --------------------------------------------------------------------------
-  // Parse and sequence queue
+  // Parse
   // --------------------------------------------------------------------------
-  localparam integer SeqW = 1 + 12 + 13 + 12 + 12;
+  localparam integer SeqW = 85;
+  localparam integer QueueDepth = 8;
+  localparam integer QueueCountW = $clog2(QueueDepth + 1);
+  localparam integer QueueRoomCount = QueueDepth - 2;
+  localparam [QueueCountW-1:0] QueueRoom = QueueRoomCount[QueueCountW-1:0];
 
-  wire            seq_push;
-  wire            seq_full;
-  wire            seq_pop;
-  wire            seq_empty;
-  wire [     3:0] seq_count;
-  wire [SeqW-1:0] seq_push_data;
-  wire [SeqW-1:0] seq_pop_data;
-  wire            push_last;
-  wire [    11:0] push_literal_start;
-  wire [    12:0] push_literal_count;
-  wire [    11:0] push_offset;
-  wire [    11:0] push_match_length;
+  wire [ 1:0] parse_count;
+  wire        parse_ready;
+  wire [ 1:0] parse_last;
+  wire [23:0] parse_literal_start;
+  wire [25:0] parse_literal_count;
+  wire [23:0] parse_offset;
+  wire [23:0] parse_match_length;
 
   hic_comp_parse u_parse (
       .clk                 (clk),
@@ -407,33 +419,124 @@ module hic_comp_engine #(
       .m_current_read_valid(current_read_valid),
       .m_current_read_addr (current_read_addr),
       .s_current_data      (current_data),
-      .m_seq_valid         (seq_push),
-      .s_seq_ready         (!seq_full),
-      .m_seq_last          (push_last),
-      .m_seq_literal_start (push_literal_start),
-      .m_seq_literal_count (push_literal_count),
-      .m_seq_offset        (push_offset),
-      .m_seq_match_length  (push_match_length)
+      .m_seq_count         (parse_count),
+      .s_seq_ready         (parse_ready),
+      .m_seq_last          (parse_last),
+      .m_seq_literal_start (parse_literal_start),
+      .m_seq_literal_count (parse_literal_count),
+      .m_seq_offset        (parse_offset),
+      .m_seq_match_length  (parse_match_length)
   );
 
-  assign seq_push_data = {
-    push_last, push_literal_start, push_literal_count, push_offset, push_match_length
-  };
+  // --------------------------------------------------------------------------
+  // Sequence coding and queues
+  // --------------------------------------------------------------------------
+  // Sequences are registered, coded and written alternately to two queues,
+  // so two can be written and two read in one cycle. The parse goes on only
+  // while each queue has room for the registered sequence and one more.
+  reg  [           1:0] code_valid_reg;
+  reg  [           1:0] code_last_reg;
+  reg  [          23:0] code_literal_start_reg;
+  reg  [          25:0] code_literal_count_reg;
+  reg  [          23:0] code_offset_reg;
+  reg  [          23:0] code_match_length_reg;
+  reg                   push_turn_reg;
+  reg                   pop_turn_reg;
+  wire [       2*8-1:0] code_token;
+  wire [       2*5-1:0] code_header;
+  wire [       2*8-1:0] code_literal_tail;
+  wire [       2*5-1:0] code_trailer;
+  wire [       2*8-1:0] code_match_tail;
+  wire [      2*13-1:0] code_total;
+  wire [    2*SeqW-1:0] code_data;
+  wire [           1:0] queue_push;
+  wire [    2*SeqW-1:0] queue_push_data;
+  wire [           1:0] queue_full;
+  wire [           1:0] queue_pop;
+  wire [    2*SeqW-1:0] queue_pop_data;
+  wire [           1:0] queue_empty;
+  wire [2*QueueCountW-1:0] queue_count;
+  wire [           1:0] emit_pop;
+  wire [           1:0] emit_valid;
+  wire [    2*SeqW-1:0] emit_data;
 
-  hic_fifo #(
-      .WIDTH(SeqW),
-      .DEPTH(8)
-  ) u_sequences (
-      .clk      (clk),
-      .rst_n    (rst_n && !back_abort),
-      .push     (seq_push),
-      .push_data(seq_push_data),
-      .full     (seq_full),
-      .pop      (seq_pop),
-      .pop_data (seq_pop_data),
-      .empty    (seq_empty),
-      .count    (seq_count)
-  );
+  assign parse_ready = (queue_count[0+:QueueCountW] <= QueueRoom) &&
+      (queue_count[QueueCountW+:QueueCountW] <= QueueRoom);
+
+  always @(posedge clk) begin
+    if (!rst_n || back_abort) begin
+      code_valid_reg <= 2'b00;
+      push_turn_reg  <= 1'b0;
+      pop_turn_reg   <= 1'b0;
+    end else begin
+      code_valid_reg <= {parse_count == 2'd2, parse_count != 2'd0};
+      push_turn_reg  <= push_turn_reg ^ code_valid_reg[0] ^ code_valid_reg[1];
+      pop_turn_reg   <= pop_turn_reg ^ (emit_pop == 2'd1);
+    end
+  end
+
+  always @(posedge clk) begin
+    code_last_reg          <= parse_last;
+    code_literal_start_reg <= parse_literal_start;
+    code_literal_count_reg <= parse_literal_count;
+    code_offset_reg        <= parse_offset;
+    code_match_length_reg  <= parse_match_length;
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_code
+      hic_comp_code u_code (
+          .s_last         (code_last_reg[lane]),
+          .s_literal_count(code_literal_count_reg[lane*13+:13]),
+          .s_match_length (code_match_length_reg[lane*12+:12]),
+          .m_token        (code_token[lane*8+:8]),
+          .m_header       (code_header[lane*5+:5]),
+          .m_literal_tail (code_literal_tail[lane*8+:8]),
+          .m_trailer      (code_trailer[lane*5+:5]),
+          .m_match_tail   (code_match_tail[lane*8+:8]),
+          .m_total        (code_total[lane*13+:13])
+      );
+
+      assign code_data[lane*SeqW+:SeqW] = {
+        code_last_reg[lane],
+        code_literal_start_reg[lane*12+:12],
+        code_literal_count_reg[lane*13+:13],
+        code_offset_reg[lane*12+:12],
+        code_token[lane*8+:8],
+        code_header[lane*5+:5],
+        code_literal_tail[lane*8+:8],
+        code_trailer[lane*5+:5],
+        code_match_tail[lane*8+:8],
+        code_total[lane*13+:13]
+      };
+
+      hic_fifo #(
+          .WIDTH(SeqW),
+          .DEPTH(QueueDepth)
+      ) u_sequences (
+          .clk      (clk),
+          .rst_n    (rst_n && !back_abort),
+          .push     (queue_push[lane]),
+          .push_data(queue_push_data[lane*SeqW+:SeqW]),
+          .full     (queue_full[lane]),
+          .pop      (queue_pop[lane]),
+          .pop_data (queue_pop_data[lane*SeqW+:SeqW]),
+          .empty    (queue_empty[lane]),
+          .count    (queue_count[lane*QueueCountW+:QueueCountW])
+      );
+    end
+  endgenerate
+
+  // The older of two registered sequences goes to the queue whose turn it is
+  assign queue_push = push_turn_reg ? {code_valid_reg[0], code_valid_reg[1]} : code_valid_reg;
+  assign queue_push_data = push_turn_reg ? {code_data[0+:SeqW], code_data[SeqW+:SeqW]} : code_data;
+
+  assign emit_valid = pop_turn_reg ? {!queue_empty[0], !queue_empty[1]} : ~queue_empty;
+  assign emit_data = pop_turn_reg ? {queue_pop_data[0+:SeqW], queue_pop_data[SeqW+:SeqW]} :
+      queue_pop_data;
+  assign queue_pop = pop_turn_reg ? {emit_pop == 2'd2 || emit_pop == 2'd1, emit_pop == 2'd2} :
+      {emit_pop == 2'd2, emit_pop == 2'd2 || emit_pop == 2'd1};
 
   // --------------------------------------------------------------------------
   // Encoder and output lines
@@ -446,7 +549,8 @@ module hic_comp_engine #(
   wire [  OutW-1:0] out_head;
 
   hic_comp_emit #(
-      .LINE_DEPTH(LINE_DEPTH)
+      .LINE_DEPTH(LINE_DEPTH),
+      .SEQ_W     (SeqW)
   ) u_emit (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -454,16 +558,15 @@ module hic_comp_engine #(
       .m_done              (emit_done),
       .m_incomp            (emit_incomp),
       .m_length            (emit_length),
-      .s_seq_valid         (!seq_empty),
-      .m_seq_pop           (seq_pop),
-      .s_seq_last          (seq_pop_data[SeqW-1]),
-      .s_seq_literal_start (seq_pop_data[SeqW-2-:12]),
-      .s_seq_literal_count (seq_pop_data[SeqW-14-:13]),
-      .s_seq_offset        (seq_pop_data[23:12]),
-      .s_seq_match_length  (seq_pop_data[11:0]),
+      .s_seq_valid         (emit_valid),
+      .s_seq_data          (emit_data),
+      .m_seq_pop           (emit_pop),
       .m_literal_read_valid(literal_read_valid),
       .m_literal_read_addr (literal_read_addr),
       .s_literal_data      (literal_data),
+      .m_pair_read_valid   (pair_read_valid),
+      .m_pair_read_addr    (pair_read_addr),
+      .s_pair_data         (pair_data),
       .s_line_space        (LINE_DEPTH[SpaceW-1:0] - out_count),
       .m_line_valid        (line_push),
       .m_line_index        (line_push_index),

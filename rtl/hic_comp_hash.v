@@ -21,7 +21,7 @@ module hic_comp_hash #(
     // candidate row of one group
     output wire         m_cand_valid,
     output wire [  8:0] m_cand_row,
-    output wire [103:0] m_cand_data,
+    output wire [127:0] m_cand_data,
     output wire         m_done
 );
 
@@ -35,8 +35,12 @@ module hic_comp_hash #(
   localparam integer HashW = 12;
   localparam integer RowW = 9;
   localparam integer WordW = 32;
-  localparam integer EntryW = TAG_W + PosW + WordW;
-  localparam integer CandW = PosW + 1;
+  localparam integer BytesW = 64;
+  localparam integer EntryW = TAG_W + PosW + BytesW;
+  localparam integer CodeW = 3;
+  localparam integer CandW = 1 + CodeW + PosW;
+  localparam [CodeW-1:0] CodeLong = 3'd4;
+  localparam [PosW-1:0] ClipPos = 12'd4092;
   localparam [GroupW-1:0] LastGroup = 9'd510;
   localparam [2:0] LastLane = 3'd4;
   localparam [15:0] MultiplierLow = 16'h79B1;
@@ -53,6 +57,7 @@ module hic_comp_hash #(
   integer look_bank;
   integer check_bank;
   integer check_lane;
+  integer code_byte;
 
   // --------------------------------------------------------------------------
   // Job tags and row scrub
@@ -100,7 +105,7 @@ module hic_comp_hash #(
   reg [  RowW-1:0] mul1_scrub_row_reg;
   reg [GroupW-1:0] mul1_group_reg;
   reg [ Lanes-1:0] mul1_active_reg;
-  reg [ WordW-1:0] mul1_word_reg   [0:Lanes-1];
+  reg [BytesW-1:0] mul1_word_reg   [0:Lanes-1];
   reg [      31:0] mul1_low_reg    [0:Lanes-1];
   reg [      15:0] mul1_cross_reg  [0:Lanes-1];
   reg [      15:0] mul1_side_reg   [0:Lanes-1];
@@ -133,7 +138,7 @@ module hic_comp_hash #(
     if (group_valid) begin
       mul1_group_reg <= group_index;
       for (mul_lane = 0; mul_lane < Lanes; mul_lane = mul_lane + 1) begin
-        mul1_word_reg[mul_lane] <= group_bytes[mul_lane*8+:WordW];
+        mul1_word_reg[mul_lane] <= group_bytes[mul_lane*8+:BytesW];
         mul1_active_reg[mul_lane] <= (group_index < LastGroup) ||
             ((group_index == LastGroup) && (mul_lane[2:0] <= LastLane));
         mul1_low_reg[mul_lane] <= group_bytes[mul_lane*8+:16] * MultiplierLow;
@@ -152,7 +157,7 @@ module hic_comp_hash #(
   reg [  RowW-1:0] mul2_scrub_row_reg;
   reg [GroupW-1:0] mul2_group_reg;
   reg [ Lanes-1:0] mul2_active_reg;
-  reg [ WordW-1:0] mul2_word_reg   [0:Lanes-1];
+  reg [BytesW-1:0] mul2_word_reg   [0:Lanes-1];
   reg [ HashW-1:0] mul2_hash_reg   [0:Lanes-1];
   reg [      15:0] product_high    [0:Lanes-1];
 
@@ -200,15 +205,17 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Bank selection
   // --------------------------------------------------------------------------
-  // Entries hold the position plus 4, the address of the first extension
+  // Entries hold the position plus 8, the address of the first extension
   // read, so no adder sits between match selection and the history read.
+  // They also hold the eight bytes from the position, so a match of up to
+  // 7 bytes is measured here and the parse needs no history read for it.
   // Each bank serves the highest lane of the group that maps to it, and the
   // lower lanes on that bank are neither looked up nor inserted.
   reg [Lanes-1:0] kept;
   reg [      2:0] lane_bank    [0:Lanes-1];
   reg [Banks-1:0] bank_used;
   reg [ RowW-1:0] bank_row     [0:Banks-1];
-  reg [WordW-1:0] bank_word    [0:Banks-1];
+  reg [BytesW-1:0] bank_word   [0:Banks-1];
   reg [ PosW-1:0] bank_next_pos[0:Banks-1];
 
   always @(*) begin
@@ -224,14 +231,14 @@ module hic_comp_hash #(
     for (select_bank = 0; select_bank < Banks; select_bank = select_bank + 1) begin
       bank_used[select_bank] = 1'b0;
       bank_row[select_bank] = {RowW{1'b0}};
-      bank_word[select_bank] = {WordW{1'b0}};
+      bank_word[select_bank] = {BytesW{1'b0}};
       bank_next_pos[select_bank] = {PosW{1'b0}};
       for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
         if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
           bank_used[select_bank] = 1'b1;
           bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
           bank_word[select_bank] = mul2_word_reg[select_lane];
-          bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd4;
+          bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
         end
       end
     end
@@ -249,7 +256,7 @@ module hic_comp_hash #(
   reg  [       2:0] look_lane_bank_reg                                     [0:Lanes-1];
   reg  [ Banks-1:0] look_used_reg;
   reg  [  RowW-1:0] look_row_reg                                           [0:Banks-1];
-  reg  [ WordW-1:0] look_word_reg                                          [0:Banks-1];
+  reg  [BytesW-1:0] look_word_reg                                          [0:Banks-1];
   reg  [  PosW-1:0] look_next_pos_reg                                      [0:Banks-1];
   reg  [ Banks-1:0] look_forward_reg;
   reg  [EntryW-1:0] look_forward_data_reg                                  [0:Banks-1];
@@ -289,7 +296,7 @@ module hic_comp_hash #(
     for (write_bank = 0; write_bank < Banks; write_bank = write_bank + 1) begin
       write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
       write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
-      write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + WordW) {1'b0}}} :
+      write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + BytesW) {1'b0}}} :
           insert_data[write_bank];
     end
   end
@@ -342,21 +349,39 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Candidate check
   // --------------------------------------------------------------------------
+  // The code is the match length less 4 for a match of 4 to 7 bytes, and
+  // CodeLong when the eight bytes all match. Position 4084 may match only
+  // 7 bytes, because a match ends by byte 4090.
   reg [EntryW-1:0] entry;
   reg [ Banks-1:0] bank_hit;
   reg [  PosW-1:0] bank_pos   [0:Banks-1];
+  reg [ CodeW-1:0] bank_code  [0:Banks-1];
+  reg              code_open;
   reg [  CandW*Lanes-1:0] cand_row;
 
   always @(*) begin
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
       entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
       bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
-          (entry[WordW-1:0] == look_word_reg[check_bank]);
-      bank_pos[check_bank] = entry[WordW+:PosW];
+          (entry[WordW-1:0] == look_word_reg[check_bank][WordW-1:0]);
+      bank_pos[check_bank] = entry[BytesW+:PosW];
+      bank_code[check_bank] = {CodeW{1'b0}};
+      code_open = 1'b1;
+      for (code_byte = 4; code_byte < 8; code_byte = code_byte + 1) begin
+        if (code_open && (entry[code_byte*8+:8] == look_word_reg[check_bank][code_byte*8+:8])) begin
+          bank_code[check_bank] = bank_code[check_bank] + 1'b1;
+        end else begin
+          code_open = 1'b0;
+        end
+      end
+      if ((bank_code[check_bank] == CodeLong) && (look_next_pos_reg[check_bank] >= ClipPos)) begin
+        bank_code[check_bank] = CodeLong - 1'b1;
+      end
     end
     for (check_lane = 0; check_lane < Lanes; check_lane = check_lane + 1) begin
       cand_row[check_lane*CandW+:CandW] = {
         look_kept_reg[check_lane] && bank_hit[look_lane_bank_reg[check_lane]],
+        bank_code[look_lane_bank_reg[check_lane]],
         bank_pos[look_lane_bank_reg[check_lane]]
       };
     end

@@ -29,10 +29,14 @@ module hic_comp_hist (
   // --------------------------------------------------------------------------
   // Even rows sit in bank 0 and odd rows in bank 1, so the two rows under any
   // unaligned 16-byte window are read in one cycle. The top address bit is
-  // the page slot, so one page is written while the other is read.
-  wire [          8:0] read_row = s_read_addr[12:4];
-  wire [BankAddrW-1:0] even_read_addr = read_row[8:1] + {{(BankAddrW - 1) {1'b0}}, read_row[0]};
-  wire [BankAddrW-1:0] odd_read_addr = read_row[8:1];
+  // the page slot, so one page is written while the other is read. A read
+  // past the end of a page wraps to the start of the same page, because the
+  // encoder reads from a literal start less its header length.
+  wire                 read_slot = s_read_addr[12];
+  wire [          7:0] read_row = s_read_addr[11:4];
+  wire [BankAddrW-2:0] even_read_row = read_row[7:1] + {{(BankAddrW - 2) {1'b0}}, read_row[0]};
+  wire [BankAddrW-1:0] even_read_addr = {read_slot, even_read_row};
+  wire [BankAddrW-1:0] odd_read_addr = {read_slot, read_row[7:1]};
   wire                 even_write = s_write_valid && !s_write_row[0];
   wire                 odd_write = s_write_valid && s_write_row[0];
   wire [     RowW-1:0] even_data;

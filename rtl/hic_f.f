@@ -45,6 +45,7 @@ rtl/hic_mig.v
 rtl/hic_comp_hash.v
 rtl/hic_comp_hist.v
 rtl/hic_comp_parse.v
+rtl/hic_comp_code.v
 rtl/hic_comp_emit.v
 rtl/hic_comp_engine.v
 rtl/hic_comp.v

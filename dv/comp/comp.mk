@@ -20,12 +20,12 @@ UNIT_TESTS      += test-comp test-corpus
 # the rate is one engine's own.
 COMP_RUNS := zero:1 literal_edges:1 match_edges:1 random:1 text:1 text:2 boundary:1 back_to_back:1 back_to_back:2 \
              cancel:1 cancel:2 backpressure:1 reset:1 reset:2 latency:1 rate:1
-COMP_ONE_RUNS := rate:1 back_to_back:1 cancel:1 reset:1
+COMP_ONE_RUNS := rate:1 back_to_back:1 cancel:1 reset:1 wrap:1
 
 COMP_COMMON   := hic_fifo hic_prefix_or hic_rr_arb hic_ram_1r1w
 COMP_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(COMP_COMMON))) \
                  $(wildcard $(RTL_DIR)/hic_comp*.v)
-COMP_CHECKERS := dv/chk/hic_comp_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+COMP_CHECKERS := dv/chk/hic_comp_chk.sv dv/chk/hic_comp_engine_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 COMP_SOURCES  := $(COMP_DIR)/hic_comp_tb_top.sv
 # The reference model is required: without it the build, and so every test,
 # fails.

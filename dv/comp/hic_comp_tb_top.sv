@@ -18,13 +18,13 @@ module hic_comp_tb_top #(
   localparam int PageLines = 64;
   localparam int IncompLines = BlockMax / 64;
 
-  // An engine takes a page every 512 cycles plus its turnaround. Its input
-  // side is free for the next job 13 cycles after the last word of a job
-  // (which follows the last input line by up to 16 cycles), or 1 cycle after
-  // the status of its job before that, whichever is later.
+  // An engine takes a page every 512 cycles plus its turnaround. A waiting
+  // start is taken 20 cycles after the last input line of the job on its
+  // input side, or 1 cycle after the status of its other job, whichever is
+  // later.
   localparam int TurnaroundCycles = 6;
   localparam int PageCycles = 512 + TurnaroundCycles;
-  localparam int LastLineCycles = 13 + 16;
+  localparam int LastLineCycles = 20;
   localparam int StatusCycles = 1;
 
   localparam int KindZero = 0;
@@ -755,6 +755,15 @@ module hic_comp_tb_top #(
             );
         end
       end
+      "wrap": begin
+        // More jobs than an engine has hash tags, on few distinct pages, so
+        // an entry that outlived its tag would give a candidate that the
+        // model does not predict
+        for (int i = 0; i < 1100 * ENGINES; i++) begin
+          add_page((i % 3 == 0) ? KindZeroHeavy : KindText, i % 8);
+        end
+        run_jobs(2000000 * ENGINES);
+      end
       "rate": begin
         automatic int pages = 16 * ENGINES;
         for (int kind = 0; kind < KindLibrary; kind++) begin
@@ -773,7 +782,7 @@ module hic_comp_tb_top #(
         for (int page_class = 0; page_class < 5; page_class++) begin
           if (class_jobs[page_class] != 0)
             $display(
-                "MEASURE comp cycles_per_page class=%s value=%0d",
+                "MEASURE comp corpus_latency class=%s cycles=%0d",
                 class_names[page_class],
                 class_cycles[page_class] / class_jobs[page_class]
             );

@@ -101,8 +101,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_decomp_exec.v" -match "*'out_full'*"
 // Compressor queues
 // ----------------------------------------------------------------------------
 
-// FIFO status read only by the bound FIFO checker
-lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'seq_count'*"
+// FIFO status read only by the bound FIFO checker, because the room of the
+// sequence and line queues is read through their counts
+lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'queue_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_comp_engine.v" -match "*'out_full'*"
 
 // ----------------------------------------------------------------------------
