@@ -380,6 +380,52 @@ were shown with a failing case.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
 
+4 Compressor rate
+=================
+
+The compressor was measured at about half its required rate, and the change
+that fixed it alters the engine's structure. It has not yet had an
+independent review. The following table gives the fault and what the change
+introduced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-31
+     - Back-to-back demotes on one engine: the match choice of a page runs
+       only after its input pass, and every 63rd job clears the hash table
+       for 512 cycles, so an engine takes 519 cycles for a zero page and up
+       to 1,083 for a text page, about 4 bytes a cycle.
+     - major
+     - Two page slots in the history and candidate rows, so the next page is
+       taken in while the previous one is parsed. Tagged hash entries with
+       one row scrubbed a job replace the clear. A two-link parse and an
+       encoder that sends two short sequences a cycle keep the output side
+       within one page time.
+     - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built)
+   * - DR-32
+     - An entry written by job ``t`` survives until its tag comes round
+       again and gives a later job a false candidate.
+     - major
+     - A tag repeats only after 1,024 jobs, and word 0 of every job rewrites
+       one row of each bank, so every row is rewritten within 512 jobs.
+     - ``comp_unit`` TC-HIC-54, every block predicted by the reference model
+       over runs of more than 1,024 jobs (``corpus``)
+   * - DR-33
+     - A job handed to the output side in the first idle cycle after the
+       previous status finds the encoder still stopped from that job, and
+       the engine hangs.
+     - major
+     - The output side is reset in the cycle of every job end as well as
+       while it is idle.
+     - ``comp_unit`` TC-HIC-54 ``text`` and ``back_to_back`` (built)
+
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and
 checked in their unit testbenches only, because the promote path of the

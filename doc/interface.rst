@@ -1502,10 +1502,16 @@ its DRAM and far models together with the block.
 12 Compression engines
 ======================
 
-**HIC-ENG-01** A compressor takes page bytes at 8 bytes a cycle without
-stalling while it has output room. It emits an LZ4 block that obeys the
-end-of-block rules of the LZ4 block format description. Matches lie within the
-page.
+**HIC-ENG-01** Each compressor engine compresses pages back to back at 8
+bytes a cycle less a fixed turnaround of 6 cycles a page. With its input lines
+offered and its output lines taken without a wait, an engine starts a page
+every 518 cycles (7.9 bytes a cycle): 512 cycles take the page in at 8 bytes a
+cycle, and the first input line of the next job can be taken 14 cycles after
+the last input line of a job. The match choice and encoding of a page run
+while the next page is taken in, and a page whose match choice or encoding
+takes longer than the input of the next page delays that page's successor by
+the excess. The engine emits an LZ4 block that obeys the end-of-block rules of
+the LZ4 block format description. Matches lie within the page.
 
 **HIC-ENG-02** A decompressor writes up to 16 output bytes a cycle, and one
 cycle can hold the literals of a sequence and the start of its match. A page
@@ -1577,19 +1583,23 @@ block that reaches a 3,585th byte ends with ``HIC_CS_INCOMP`` as soon as that
 byte is produced. Its lines 0 to 55 (the first 3,584 bytes of the block) are
 sent before the status, and no later line is sent.
 
-**HIC-ENG-11** ``hic_comp`` holds four engines, and each runs one job at a
-time. A job start is accepted while an engine is free. The 64 input lines of a
-job come in page order from the cycle after its start is accepted, and lines
-of different jobs may interleave. Output
+**HIC-ENG-11** ``hic_comp`` holds four engines, and each holds up to two
+jobs: one taking its input lines and one choosing matches and sending output
+lines. A job start is accepted while an engine has no job taking input. The
+64 input lines of a job come in page order from the cycle after its start is
+accepted, and lines of different jobs may interleave. Output
 lines of a job come in index order, and lines of different jobs may
 interleave. The status of a job follows its last output line. A cancel
 (``cx_valid``) ends a job at once, with no output line from the cancel cycle
 on and no status, and its ``cx_ctx`` may start a new job from the next cycle.
 A cancel in the cycle of the job's status, or later, has no effect. No input
 line of a cancelled job is sent after the cancel, and a line presented in the
-cancel cycle is withdrawn without a handshake. An engine is free for a new
-job within 8 cycles of the status of its previous job, except after every
-63rd job, when it first clears its hash table for 512 cycles.
+cancel cycle is withdrawn without a handshake. An engine whose input side
+holds a job with all 64 lines taken accepts a waiting job start at most 20
+cycles after the last of those lines, or 1 cycle after the status of its other
+job, whichever is later. A cancelled job leaves its side of the engine in the
+cycle of the cancel. After reset an engine clears its hash table for 512
+cycles before its first job, and no later job waits for a clear.
 
 **HIC-ENG-12** ``hic_decomp`` holds four engines, and each runs one job at a
 time. A demand job (``xj_demand`` high) is accepted while an engine is free,

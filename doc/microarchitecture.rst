@@ -21,7 +21,7 @@ Unit                    Role
 ``hic_arb``             downstream classes onto ``m0_`` and ``m1_``
 ``hic_cfg``             APB registers, error log, counters
 ``hic_mig``             migration engine and command execution (later)
-``hic_comp``            LZ4 compressors (later)
+``hic_comp``            LZ4 compressors
 ``hic_decomp``          LZ4 decompressors (later)
 ``hic_alloc``           chunk and frame pools (later)
 ``hic_heat``            access sampling and candidate queues (later)
@@ -933,6 +933,59 @@ Signal              Width    Meaning
 ``cx_valid``        1        cancel a job (demote aborted), *no ready*
 ``cx_ctx``          5        job id
 ==================  =======  ==============================================================
+
+Each engine is split into an input side and an output side, and each side
+holds one job. The input side takes a job's lines into one of two page slots
+of the history and of the candidate rows, and hashes 8 positions a cycle. When
+the last candidate row of the page is written and the output side is idle,
+the job moves to the output side, which chooses matches and encodes the block
+from that slot while the input side takes the next page into the other slot.
+The output side is reset at the end of every job, so each job starts from a
+clean parse, sequence queue and encoder.
+
+The hash table is not cleared between jobs. Every job has a 10-bit tag, and an
+entry matches only when it carries the tag of the current job. Word 0 of a
+page forms no group of positions, and its slot in the hash pipeline rewrites
+one row of every bank with the previous tag. Each row is thus rewritten once
+in 512 jobs while a tag repeats only after 1,024, so no entry outlives its
+tag. The table is cleared only after reset, for 512 cycles.
+
+Each hash entry holds the position plus 8 and the 8 bytes from the position.
+The lookup compares all 8 with the bytes at the current position, so a
+candidate row gives each position its source and a length code: the match
+length less 4 for a match of 4 to 7 bytes, or long for 8 bytes or more.
+Position 4,084 is limited to 7 bytes, because a match ends by byte 4,090.
+
+The parse reads four candidate rows (32 positions) a cycle and follows a
+chain of two links from its cursor. The first link takes the first candidate
+from the cursor, and when that is a short match the second link takes the
+first candidate after its end, so two short sequences are chosen in one
+cycle. A long match reads 16 bytes of source and current history a cycle from
+its ninth byte. In the cycle in which it ends, one more short sequence can
+follow it from the same window. A window with no candidate after the cursor
+moves the cursor to its end.
+
+Sequences are registered, their field lengths are coded (token, length
+extensions and total length), and they are written alternately to two
+sequence queues of 8 entries, so two can be written and read in one cycle.
+The encoder sends an item of up to 16 bytes a cycle. An item is either up to
+16 bytes of one sequence or two whole sequences that together fit in 16
+bytes. The literals of an item come from two history reads, one for each
+sequence, each placed so that item byte ``j`` reads history byte ``j``. The
+line packer then fills 64-byte lines and stops at the 3,585th byte.
+
+The following table gives the RAMs of one engine and the macros that the RAM
+wrapper maps them to.
+
+================  =========  ============  =====================  ======
+RAM               Copies     Shape         Content                Macros
+================  =========  ============  =====================  ======
+hash table bank   8          512 x 86      tag, position, bytes   64
+history bank      4 x 2      256 x 128     two page slots         32
+candidate rows    4          256 x 128     two page slots         16
+================  =========  ============  =====================  ======
+
+The macros are fakeregfile_128x64, 112 for each engine and 448 for the four.
 
 8.3 Decompressor
 ----------------

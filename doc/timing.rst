@@ -65,6 +65,15 @@ Unit                Make target                               Cells     Flops   
 ``hic_lock_table``  ``make synth UNIT=hic_lock_table``        124,469   8,941   none                                        14,556
 ==================  ========================================  ========  ======  ==========================================  ==========
 
+The ``hic_comp`` figures are those of the earlier engine, which chose the
+matches of a page only after its input pass. The engine of the Hualpen-IMC
+Microarchitecture, Section 8.2, which holds two page slots, chains two
+candidates a cycle and encodes two sequences a cycle, has not been
+synthesized yet. By the mapping of the RAM wrapper it holds 448
+fakeregfile_128x64 macros, and its loop from the candidate rows through two
+candidate choices back to the candidate row address replaces the loop of
+design review finding DR-11 as the path to watch.
+
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
 ``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
 Yosys kept before technology mapping. The mapped units of
@@ -140,21 +149,22 @@ Unit                                  Parameters                        Macros
 ``hic_port``                          ``RD_SLOTS=32 WR_SLOTS=16``       50 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=16 WR_SLOTS=8``        50 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=8 WR_SLOTS=4``         none
-``hic_comp``                          ``ENGINES=4`` (default)           208 fakeregfile_128x64
-``hic_comp``                          ``ENGINES=2``                     104 fakeregfile_128x64
+``hic_comp``                          ``ENGINES=4`` (default)           448 fakeregfile_128x64
+``hic_comp``                          ``ENGINES=2``                     224 fakeregfile_128x64
 ``hic_decomp``                        ``ENGINES=4`` (default)           16 fakeregfile_128x64
 ``hic_decomp``                        ``ENGINES=2``                     8 fakeregfile_128x64
 ====================================  ================================  ==============================================
 
-The RAM wrapper maps a buffer of 32 entries or fewer onto the 32-entry
-register files, so halving the host slots adds port macros rather than
-removing them. The read and write buffers fall below the 4,096-bit macro
-threshold only at 8 read and 4 write slots, where they are built from flops.
-The fill and write-back payload RAMs of ``hic_mcache`` fall below it at 4
-miss handlers and 4 write-back buffer entries, where its 11 register files
-are replaced by flops.
-The top-level parameters ``MC_MSHRS``, ``MC_WBUF``, ``COMP_ENGINES`` and
-``DECOMP_ENGINES`` reach these unit parameters.
+The ``hic_comp`` counts follow from the mapping rule of the RAM wrapper and
+were not counted by Yosys. The RAM wrapper maps a buffer of 32 entries or
+fewer onto the 32-entry register files, so halving the host slots adds port
+macros rather than removing them. The read and write buffers fall below the
+4,096-bit macro threshold only at 8 read and 4 write slots, where they are
+built from flops. The fill and write-back payload RAMs of ``hic_mcache`` fall
+below it at 4 miss handlers and 4 write-back buffer entries, where its 11
+register files are replaced by flops. The top-level parameters ``MC_MSHRS``,
+``MC_WBUF``, ``COMP_ENGINES`` and ``DECOMP_ENGINES`` reach these unit
+parameters.
 
 4 ``hic_lock``
 ==============

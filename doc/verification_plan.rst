@@ -550,7 +550,13 @@ and passes in its make target, and "planned run" one that is not written yet.
        test-corpus``): every block decoded by ``LZ4_decompress_safe`` and
        predicted byte for byte by the reference model of the parse, pages of
        3,583, 3,584 and 3,585 bytes, the page corpus with total chunks against
-       ``LZ4_compress_default``, cycles per page.
+       ``LZ4_compress_default`` and the four engines' bytes a cycle. The
+       ``rate`` runs send pages of one class back to back (zero, zero-heavy,
+       random, text, shared library, one byte set, one-byte runs), on one
+       engine and on four, report ``MEASURE comp rate`` in cycles per page
+       and fail above 518 cycles an engine. With one engine every start that
+       waits on the full engine is checked against the restart bound of
+       HIC-ENG-11.
      - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
@@ -985,7 +991,7 @@ test cases.
      - TC-HIC-09
    * - HIC-RST-05
      - TC-HIC-11
-   * - HIC-ENG-01
+   * - HIC-ENG-01, HIC-ENG-11
      - TC-HIC-54
    * - HIC-ENG-02, HIC-ENG-03
      - TC-HIC-53
