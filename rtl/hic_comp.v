@@ -109,8 +109,7 @@ module hic_comp #(
       assign line_valid[unit] = ci_valid && in_bound[unit] && !in_cancel[unit] &&
           (in_ctx[unit*CtxW+:CtxW] == ci_ctx);
       assign in_cancel[unit] = cx_valid && in_bound[unit] && (in_ctx[unit*CtxW+:CtxW] == cx_ctx);
-      assign out_cancel[unit] = cx_valid && out_bound[unit] &&
-          (out_ctx[unit*CtxW+:CtxW] == cx_ctx);
+      assign out_cancel[unit] = cx_valid && out_bound[unit] && (out_ctx[unit*CtxW+:CtxW] == cx_ctx);
     end
   endgenerate
 

@@ -22,7 +22,7 @@ module hic_comp_code (
   localparam [12:0] LiteralShort = 13'd15;
   localparam [11:0] MatchShort = 12'd19;
 
-  integer step;
+  integer        step;
 
   // --------------------------------------------------------------------------
   // Length extensions
@@ -30,12 +30,12 @@ module hic_comp_code (
   // An extension is k bytes of 255 and one closing byte. The count k is
   // found with constant compares, and the closing byte is the low byte of
   // the excess plus k, because 255 k is -k modulo 256.
-  wire [12:0] literal_excess = s_literal_count - LiteralShort;
-  wire [11:0] match_excess = s_match_length - MatchShort;
-  wire        literal_extended = (s_literal_count >= LiteralShort);
-  wire        match_extended = !s_last && (s_match_length >= MatchShort);
-  reg  [ 4:0] literal_steps;
-  reg  [ 4:0] match_steps;
+  wire    [12:0] literal_excess = s_literal_count - LiteralShort;
+  wire    [11:0] match_excess = s_match_length - MatchShort;
+  wire           literal_extended = (s_literal_count >= LiteralShort);
+  wire           match_extended = !s_last && (s_match_length >= MatchShort);
+  reg     [ 4:0] literal_steps;
+  reg     [ 4:0] match_steps;
 
   always @(*) begin
     literal_steps = 5'd0;

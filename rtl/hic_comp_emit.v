@@ -62,39 +62,39 @@ module hic_comp_emit #(
   wire [SEQ_W-1:0] first_seq = s_seq_data[SEQ_W-1:0];
   wire [SEQ_W-1:0] second_seq = s_seq_data[2*SEQ_W-1:SEQ_W];
 
-  wire             first_last = first_seq[84];
-  wire [     11:0] first_start = first_seq[83:72];
-  wire [     12:0] first_literals = first_seq[71:59];
-  wire [     11:0] first_offset = first_seq[58:47];
-  wire [      7:0] first_token = first_seq[46:39];
-  wire [      4:0] first_header = first_seq[38:34];
-  wire [      7:0] first_literal_tail = first_seq[33:26];
-  wire [      4:0] first_trailer = first_seq[25:21];
-  wire [      7:0] first_match_tail = first_seq[20:13];
-  wire [     12:0] first_total = first_seq[12:0];
+  wire first_last = first_seq[84];
+  wire [11:0] first_start = first_seq[83:72];
+  wire [12:0] first_literals = first_seq[71:59];
+  wire [11:0] first_offset = first_seq[58:47];
+  wire [7:0] first_token = first_seq[46:39];
+  wire [4:0] first_header = first_seq[38:34];
+  wire [7:0] first_literal_tail = first_seq[33:26];
+  wire [4:0] first_trailer = first_seq[25:21];
+  wire [7:0] first_match_tail = first_seq[20:13];
+  wire [12:0] first_total = first_seq[12:0];
 
-  wire             second_last = second_seq[84];
-  wire [     11:0] second_start = second_seq[83:72];
-  wire [     12:0] second_literals = second_seq[71:59];
-  wire [     11:0] second_offset = second_seq[58:47];
-  wire [      7:0] second_token = second_seq[46:39];
-  wire [      4:0] second_header = second_seq[38:34];
-  wire [      7:0] second_literal_tail = second_seq[33:26];
-  wire [      4:0] second_trailer = second_seq[25:21];
-  wire [      7:0] second_match_tail = second_seq[20:13];
-  wire [     12:0] second_total = second_seq[12:0];
+  wire second_last = second_seq[84];
+  wire [11:0] second_start = second_seq[83:72];
+  wire [12:0] second_literals = second_seq[71:59];
+  wire [11:0] second_offset = second_seq[58:47];
+  wire [7:0] second_token = second_seq[46:39];
+  wire [4:0] second_header = second_seq[38:34];
+  wire [7:0] second_literal_tail = second_seq[33:26];
+  wire [4:0] second_trailer = second_seq[25:21];
+  wire [7:0] second_match_tail = second_seq[20:13];
+  wire [12:0] second_total = second_seq[12:0];
 
   // --------------------------------------------------------------------------
   // Request state
   // --------------------------------------------------------------------------
-  reg  [      1:0] state_reg;
-  reg  [      1:0] state_next;
-  reg  [     12:0] position_reg;
-  reg  [     12:0] position_next;
+  reg [1:0] state_reg;
+  reg [1:0] state_next;
+  reg [12:0] position_reg;
+  reg [12:0] position_next;
 
-  reg              stage1_valid_reg;
-  reg              stage2_valid_reg;
-  reg              stopped_reg;
+  reg stage1_valid_reg;
+  reg stage2_valid_reg;
+  reg stopped_reg;
 
   wire [SpaceW:0] in_flight = {{SpaceW{1'b0}}, stage1_valid_reg} + {{SpaceW{1'b0}}, stage2_valid_reg};
   wire issue_room = ({1'b0, s_line_space} > in_flight) && !stopped_reg;
@@ -125,11 +125,11 @@ module hic_comp_emit #(
   wire item_last = pair ? second_last : (first_ends && first_last);
 
   reg [127:0] item_bytes;
-  reg [ 15:0] first_mask;
-  reg [ 15:0] second_mask;
-  reg [ 12:0] index;
-  reg [ 12:0] literal_end;
-  reg [ 12:0] trailer_index;
+  reg [15:0] first_mask;
+  reg [15:0] second_mask;
+  reg [12:0] index;
+  reg [12:0] literal_end;
+  reg [12:0] trailer_index;
 
   always @(*) begin
     for (lane = 0; lane < ChunkBytes; lane = lane + 1) begin
@@ -213,13 +213,13 @@ module hic_comp_emit #(
   // --------------------------------------------------------------------------
   // Byte stage
   // --------------------------------------------------------------------------
-  reg  [ 15:0] stage1_first_mask_reg;
-  reg  [ 15:0] stage1_second_mask_reg;
-  reg  [  4:0] stage1_count_reg;
-  reg  [127:0] stage1_bytes_reg;
-  reg  [  4:0] stage2_count_reg;
-  reg  [127:0] stage2_bytes_reg;
-  reg  [127:0] stage1_merged;
+  reg [ 15:0] stage1_first_mask_reg;
+  reg [ 15:0] stage1_second_mask_reg;
+  reg [  4:0] stage1_count_reg;
+  reg [127:0] stage1_bytes_reg;
+  reg [  4:0] stage2_count_reg;
+  reg [127:0] stage2_bytes_reg;
+  reg [127:0] stage1_merged;
 
   always @(*) begin
     for (stage_byte = 0; stage_byte < ChunkBytes; stage_byte = stage_byte + 1) begin

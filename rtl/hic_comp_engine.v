@@ -67,69 +67,67 @@ module hic_comp_engine #(
   // candidate rows while the back parses the page in the other slot. A job
   // moves to the back when its last candidate row is written and the back is
   // idle, and the front is then free for the next job.
-  reg  [      1:0] front_state_reg;
-  reg  [      1:0] front_state_next;
-  reg  [CTX_W-1:0] front_ctx_reg;
-  reg              front_slot_reg;
-  reg              front_hashed_reg;
-  reg  [      8:0] clear_row_reg;
-  reg              zero_reg;
+  reg [1:0] front_state_reg;
+  reg [1:0] front_state_next;
+  reg [CTX_W-1:0] front_ctx_reg;
+  reg front_slot_reg;
+  reg front_hashed_reg;
+  reg [8:0] clear_row_reg;
+  reg zero_reg;
 
-  reg  [      1:0] back_state_reg;
-  reg  [      1:0] back_state_next;
-  reg  [CTX_W-1:0] back_ctx_reg;
-  reg              back_slot_reg;
-  reg  [StatusW-1:0] status_reg;
-  reg  [StatusW-1:0] status_next;
-  reg  [LengthW-1:0] length_reg;
-  reg  [LengthW-1:0] length_next;
+  reg [1:0] back_state_reg;
+  reg [1:0] back_state_next;
+  reg [CTX_W-1:0] back_ctx_reg;
+  reg back_slot_reg;
+  reg [StatusW-1:0] status_reg;
+  reg [StatusW-1:0] status_next;
+  reg [LengthW-1:0] length_reg;
+  reg [LengthW-1:0] length_next;
 
-  wire             hash_done;
-  wire             emit_done;
-  wire             emit_incomp;
-  wire [     11:0] emit_length;
-  wire             out_empty;
+  wire hash_done;
+  wire emit_done;
+  wire emit_incomp;
+  wire [11:0] emit_length;
+  wire out_empty;
 
-  wire             in_bound = (front_state_reg == FrontIngest) || (front_state_reg == FrontWait);
-  wire             out_bound = (back_state_reg != BackIdle);
-  wire             front_cancel = s_in_cancel && in_bound;
-  wire             back_cancel = s_out_cancel && out_bound;
-  wire             front_abort = s_start || front_cancel;
-  wire             hashed = front_hashed_reg || hash_done;
+  wire in_bound = (front_state_reg == FrontIngest) || (front_state_reg == FrontWait);
+  wire out_bound = (back_state_reg != BackIdle);
+  wire front_cancel = s_in_cancel && in_bound;
+  wire back_cancel = s_out_cancel && out_bound;
+  wire front_abort = s_start || front_cancel;
+  wire hashed = front_hashed_reg || hash_done;
   wire             handover = (front_state_reg == FrontWait) && hashed &&
       (back_state_reg == BackIdle) && !front_cancel;
-  wire             job_end = (back_state_reg == BackStatus) && m_status_grant && !back_cancel;
-  wire             parse_start = handover && !zero_reg;
+  wire job_end = (back_state_reg == BackStatus) && m_status_grant && !back_cancel;
+  wire parse_start = handover && !zero_reg;
 
   // The back logic is reset at the end of every job and held in reset while
   // it has no job, so a job that is handed over in the first idle cycle
   // still starts from a clean parse, sequence queue and encoder
-  wire             back_abort = back_cancel || job_end ||
-      ((back_state_reg == BackIdle) && !handover);
+  wire back_abort = back_cancel || job_end || ((back_state_reg == BackIdle) && !handover);
 
   // --------------------------------------------------------------------------
   // Input lines
   // --------------------------------------------------------------------------
   // A second line register takes the next line at any time, so engines that
   // share the input lane need not be offered lines in their own phase
-  reg              line_valid_reg;
-  reg  [    511:0] line_data_reg;
-  reg              spare_valid_reg;
-  reg  [    511:0] spare_data_reg;
-  reg  [      5:0] line_number_reg;
-  reg  [      2:0] word_select_reg;
-  reg  [      6:0] lines_taken_reg;
+  reg line_valid_reg;
+  reg [511:0] line_data_reg;
+  reg spare_valid_reg;
+  reg [511:0] spare_data_reg;
+  reg [5:0] line_number_reg;
+  reg [2:0] word_select_reg;
+  reg [6:0] lines_taken_reg;
 
-  wire             word_valid = (front_state_reg == FrontIngest) && line_valid_reg;
-  wire             line_end = word_valid && (word_select_reg == 3'd7);
-  wire             line_free = !line_valid_reg || line_end;
-  wire             ingest_last = line_end && (line_number_reg == 6'd63);
-  wire             line_take = s_line_valid && s_line_ready;
-  wire [      8:0] word_index = {line_number_reg, word_select_reg};
-  wire [     63:0] word_data = line_data_reg[word_select_reg*64+:64];
+  wire word_valid = (front_state_reg == FrontIngest) && line_valid_reg;
+  wire line_end = word_valid && (word_select_reg == 3'd7);
+  wire line_free = !line_valid_reg || line_end;
+  wire ingest_last = line_end && (line_number_reg == 6'd63);
+  wire line_take = s_line_valid && s_line_ready;
+  wire [8:0] word_index = {line_number_reg, word_select_reg};
+  wire [63:0] word_data = line_data_reg[word_select_reg*64+:64];
 
-  assign s_line_ready = (front_state_reg == FrontIngest) && !lines_taken_reg[6] &&
-      !spare_valid_reg;
+  assign s_line_ready = (front_state_reg == FrontIngest) && !lines_taken_reg[6] && !spare_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || front_abort) begin
@@ -434,31 +432,31 @@ module hic_comp_engine #(
   // Sequences are registered, coded and written alternately to two queues,
   // so two can be written and two read in one cycle. The parse goes on only
   // while each queue has room for the registered sequence and one more.
-  reg  [           1:0] code_valid_reg;
-  reg  [           1:0] code_last_reg;
-  reg  [          23:0] code_literal_start_reg;
-  reg  [          25:0] code_literal_count_reg;
-  reg  [          23:0] code_offset_reg;
-  reg  [          23:0] code_match_length_reg;
-  reg                   push_turn_reg;
-  reg                   pop_turn_reg;
-  wire [       2*8-1:0] code_token;
-  wire [       2*5-1:0] code_header;
-  wire [       2*8-1:0] code_literal_tail;
-  wire [       2*5-1:0] code_trailer;
-  wire [       2*8-1:0] code_match_tail;
-  wire [      2*13-1:0] code_total;
-  wire [    2*SeqW-1:0] code_data;
-  wire [           1:0] queue_push;
-  wire [    2*SeqW-1:0] queue_push_data;
-  wire [           1:0] queue_full;
-  wire [           1:0] queue_pop;
-  wire [    2*SeqW-1:0] queue_pop_data;
-  wire [           1:0] queue_empty;
+  reg  [              1:0] code_valid_reg;
+  reg  [              1:0] code_last_reg;
+  reg  [             23:0] code_literal_start_reg;
+  reg  [             25:0] code_literal_count_reg;
+  reg  [             23:0] code_offset_reg;
+  reg  [             23:0] code_match_length_reg;
+  reg                      push_turn_reg;
+  reg                      pop_turn_reg;
+  wire [          2*8-1:0] code_token;
+  wire [          2*5-1:0] code_header;
+  wire [          2*8-1:0] code_literal_tail;
+  wire [          2*5-1:0] code_trailer;
+  wire [          2*8-1:0] code_match_tail;
+  wire [         2*13-1:0] code_total;
+  wire [       2*SeqW-1:0] code_data;
+  wire [              1:0] queue_push;
+  wire [       2*SeqW-1:0] queue_push_data;
+  wire [              1:0] queue_full;
+  wire [              1:0] queue_pop;
+  wire [       2*SeqW-1:0] queue_pop_data;
+  wire [              1:0] queue_empty;
   wire [2*QueueCountW-1:0] queue_count;
-  wire [           1:0] emit_pop;
-  wire [           1:0] emit_valid;
-  wire [    2*SeqW-1:0] emit_data;
+  wire [              1:0] emit_pop;
+  wire [              1:0] emit_valid;
+  wire [       2*SeqW-1:0] emit_data;
 
   assign parse_ready = (queue_count[0+:QueueCountW] <= QueueRoom) &&
       (queue_count[QueueCountW+:QueueCountW] <= QueueRoom);

@@ -46,18 +46,18 @@ module hic_comp_hash #(
   localparam [15:0] MultiplierLow = 16'h79B1;
   localparam [15:0] MultiplierHigh = 16'h9E37;
 
-  integer mul_lane;
-  integer write_bank;
-  integer product_lane;
-  integer hash_lane;
-  integer select_lane;
-  integer other;
-  integer select_bank;
-  integer look_lane;
-  integer look_bank;
-  integer check_bank;
-  integer check_lane;
-  integer code_byte;
+  integer             mul_lane;
+  integer             write_bank;
+  integer             product_lane;
+  integer             hash_lane;
+  integer             select_lane;
+  integer             other;
+  integer             select_bank;
+  integer             look_lane;
+  integer             look_bank;
+  integer             check_bank;
+  integer             check_lane;
+  integer             code_byte;
 
   // --------------------------------------------------------------------------
   // Job tags and row scrub
@@ -66,9 +66,9 @@ module hic_comp_hash #(
   // of a job forms no group, and its slot in the pipeline rewrites one row of
   // every bank with the previous tag. Each row is thus rewritten once in 512
   // jobs, and a tag repeats only after 1,024, so no entry outlives its tag.
-  reg  [ TAG_W-1:0] tag_reg;
-  reg  [  RowW-1:0] scrub_row_reg;
-  wire              scrub = s_word_valid && (s_word_index == 9'd0);
+  reg     [TAG_W-1:0] tag_reg;
+  reg     [ RowW-1:0] scrub_row_reg;
+  wire                scrub = s_word_valid && (s_word_index == 9'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -105,10 +105,10 @@ module hic_comp_hash #(
   reg [  RowW-1:0] mul1_scrub_row_reg;
   reg [GroupW-1:0] mul1_group_reg;
   reg [ Lanes-1:0] mul1_active_reg;
-  reg [BytesW-1:0] mul1_word_reg   [0:Lanes-1];
-  reg [      31:0] mul1_low_reg    [0:Lanes-1];
-  reg [      15:0] mul1_cross_reg  [0:Lanes-1];
-  reg [      15:0] mul1_side_reg   [0:Lanes-1];
+  reg [BytesW-1:0] mul1_word_reg      [0:Lanes-1];
+  reg [      31:0] mul1_low_reg       [0:Lanes-1];
+  reg [      15:0] mul1_cross_reg     [0:Lanes-1];
+  reg [      15:0] mul1_side_reg      [0:Lanes-1];
 
   // A scrub is not dropped by an abort, because the tag has already moved on
   always @(posedge clk) begin
@@ -157,9 +157,9 @@ module hic_comp_hash #(
   reg [  RowW-1:0] mul2_scrub_row_reg;
   reg [GroupW-1:0] mul2_group_reg;
   reg [ Lanes-1:0] mul2_active_reg;
-  reg [BytesW-1:0] mul2_word_reg   [0:Lanes-1];
-  reg [ HashW-1:0] mul2_hash_reg   [0:Lanes-1];
-  reg [      15:0] product_high    [0:Lanes-1];
+  reg [BytesW-1:0] mul2_word_reg      [0:Lanes-1];
+  reg [ HashW-1:0] mul2_hash_reg      [0:Lanes-1];
+  reg [      15:0] product_high       [0:Lanes-1];
 
   // upper half of the 32-bit product
   always @(*) begin
@@ -211,12 +211,12 @@ module hic_comp_hash #(
   // 7 bytes is measured here and the parse needs no history read for it.
   // Each bank serves the highest lane of the group that maps to it, and the
   // lower lanes on that bank are neither looked up nor inserted.
-  reg [Lanes-1:0] kept;
-  reg [      2:0] lane_bank    [0:Lanes-1];
-  reg [Banks-1:0] bank_used;
-  reg [ RowW-1:0] bank_row     [0:Banks-1];
-  reg [BytesW-1:0] bank_word   [0:Banks-1];
-  reg [ PosW-1:0] bank_next_pos[0:Banks-1];
+  reg [ Lanes-1:0] kept;
+  reg [       2:0] lane_bank    [0:Lanes-1];
+  reg [ Banks-1:0] bank_used;
+  reg [  RowW-1:0] bank_row     [0:Banks-1];
+  reg [BytesW-1:0] bank_word    [0:Banks-1];
+  reg [  PosW-1:0] bank_next_pos[0:Banks-1];
 
   always @(*) begin
     for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
@@ -352,12 +352,12 @@ module hic_comp_hash #(
   // The code is the match length less 4 for a match of 4 to 7 bytes, and
   // CodeLong when the eight bytes all match. Position 4084 may match only
   // 7 bytes, because a match ends by byte 4090.
-  reg [EntryW-1:0] entry;
-  reg [ Banks-1:0] bank_hit;
-  reg [  PosW-1:0] bank_pos   [0:Banks-1];
-  reg [ CodeW-1:0] bank_code  [0:Banks-1];
-  reg              code_open;
-  reg [  CandW*Lanes-1:0] cand_row;
+  reg [     EntryW-1:0] entry;
+  reg [      Banks-1:0] bank_hit;
+  reg [       PosW-1:0] bank_pos  [0:Banks-1];
+  reg [      CodeW-1:0] bank_code [0:Banks-1];
+  reg                   code_open;
+  reg [CandW*Lanes-1:0] cand_row;
 
   always @(*) begin
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin

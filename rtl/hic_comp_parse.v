@@ -26,13 +26,13 @@ module hic_comp_parse (
     input  wire [127:0] s_current_data,
 
     // up to two sequences a cycle, first in the low half
-    output wire [  1:0] m_seq_count,
-    input  wire         s_seq_ready,
-    output wire [  1:0] m_seq_last,
-    output wire [ 23:0] m_seq_literal_start,
-    output wire [ 25:0] m_seq_literal_count,
-    output wire [ 23:0] m_seq_offset,
-    output wire [ 23:0] m_seq_match_length
+    output wire [ 1:0] m_seq_count,
+    input  wire        s_seq_ready,
+    output wire [ 1:0] m_seq_last,
+    output wire [23:0] m_seq_literal_start,
+    output wire [25:0] m_seq_literal_count,
+    output wire [23:0] m_seq_offset,
+    output wire [23:0] m_seq_match_length
 );
 
   // --------------------------------------------------------------------------
@@ -194,7 +194,7 @@ module hic_comp_parse (
   wire [CursorW-1:0] window_end = {1'b0, base_reg, 3'd0} + 13'd32;
   wire [OffsetW-1:0] chain_start = extend_end ? match_end[OffsetW-1:0] : cursor_reg[OffsetW-1:0];
   wire [OffsetW-1:0] first_offset = chain_start - {base_reg[2:0], 3'd0};
-  reg  [OffsetW-1:0] first_pick;
+  reg [OffsetW-1:0] first_pick;
 
   always @(*) begin
     first_pick = NoLane;
@@ -205,14 +205,14 @@ module hic_comp_parse (
     end
   end
 
-  wire                 first_found = !first_pick[5];
-  wire [    PosW-1:0]  first_pos = {base_reg, 3'd0} + {7'd0, first_pick[4:0]};
-  wire [    PosW-1:0]  first_source = lane_source[first_pick[4:0]];
-  wire [   CodeW-1:0]  first_code = lane_code[first_pick[4:0]];
-  wire                 first_long = (first_code == CodeLong);
-  wire [    PosW-1:0]  first_current = first_pos + 12'd8;
-  wire [    PosW-1:0]  first_length = {10'd0, first_code[1:0]} + 12'd4;
-  wire [ CursorW-1:0]  first_end = {1'b0, first_pos} + {1'b0, first_length};
+  wire               first_found = !first_pick[5];
+  wire [   PosW-1:0] first_pos = {base_reg, 3'd0} + {7'd0, first_pick[4:0]};
+  wire [   PosW-1:0] first_source = lane_source[first_pick[4:0]];
+  wire [  CodeW-1:0] first_code = lane_code[first_pick[4:0]];
+  wire               first_long = (first_code == CodeLong);
+  wire [   PosW-1:0] first_current = first_pos + 12'd8;
+  wire [   PosW-1:0] first_length = {10'd0, first_code[1:0]} + 12'd4;
+  wire [CursorW-1:0] first_end = {1'b0, first_pos} + {1'b0, first_length};
 
   // second link, only after a short first link that is not itself second
   wire [OffsetW-1:0] second_offset = {1'b0, first_pick[4:0]} + {3'd0, first_code[1:0]} + 6'd4;
@@ -227,35 +227,35 @@ module hic_comp_parse (
     end
   end
 
-  wire                 second_found = !second_pick[5];
-  wire [    PosW-1:0]  second_pos = {base_reg, 3'd0} + {7'd0, second_pick[4:0]};
-  wire [    PosW-1:0]  second_source = lane_source[second_pick[4:0]];
-  wire [   CodeW-1:0]  second_code = lane_code[second_pick[4:0]];
-  wire                 second_long = (second_code == CodeLong);
-  wire [    PosW-1:0]  second_current = second_pos + 12'd8;
-  wire [    PosW-1:0]  second_length = {10'd0, second_code[1:0]} + 12'd4;
-  wire [ CursorW-1:0]  second_end = {1'b0, second_pos} + {1'b0, second_length};
+  wire               second_found = !second_pick[5];
+  wire [   PosW-1:0] second_pos = {base_reg, 3'd0} + {7'd0, second_pick[4:0]};
+  wire [   PosW-1:0] second_source = lane_source[second_pick[4:0]];
+  wire [  CodeW-1:0] second_code = lane_code[second_pick[4:0]];
+  wire               second_long = (second_code == CodeLong);
+  wire [   PosW-1:0] second_current = second_pos + 12'd8;
+  wire [   PosW-1:0] second_length = {10'd0, second_code[1:0]} + 12'd4;
+  wire [CursorW-1:0] second_end = {1'b0, second_pos} + {1'b0, second_length};
 
   // --------------------------------------------------------------------------
   // Control
   // --------------------------------------------------------------------------
-  reg [      1:0] seq_count;
-  reg             seq_last;
-  reg [     11:0] seq0_literal_start;
-  reg [     12:0] seq0_literal_count;
-  reg [     11:0] seq0_offset;
-  reg [     11:0] seq0_match_length;
-  reg [     11:0] seq1_literal_start;
-  reg [     12:0] seq1_literal_count;
-  reg [     11:0] seq1_offset;
-  reg [     11:0] seq1_match_length;
-  reg             history_read;
-  reg [     11:0] source_addr;
-  reg [     11:0] current_addr;
-  reg             long_start;
-  reg [     11:0] long_pos;
-  reg [     11:0] long_source;
-  reg [     11:0] long_current;
+  reg  [        1:0] seq_count;
+  reg                seq_last;
+  reg  [       11:0] seq0_literal_start;
+  reg  [       12:0] seq0_literal_count;
+  reg  [       11:0] seq0_offset;
+  reg  [       11:0] seq0_match_length;
+  reg  [       11:0] seq1_literal_start;
+  reg  [       12:0] seq1_literal_count;
+  reg  [       11:0] seq1_offset;
+  reg  [       11:0] seq1_match_length;
+  reg                history_read;
+  reg  [       11:0] source_addr;
+  reg  [       11:0] current_addr;
+  reg                long_start;
+  reg  [       11:0] long_pos;
+  reg  [       11:0] long_source;
+  reg  [       11:0] long_current;
 
   // The cursor after a chain that found no further candidate is the window
   // end, or the end of the last match when that lies past it

@@ -50,12 +50,11 @@ module hic_comp_engine_chk (
   assert property (count_low == count_high || count_low == count_high + 4'd1 ||
       count_high == count_low + 4'd1);
   oldest_first :
-  assert property ((pop_turn ? count_high : count_low) >=
-      (pop_turn ? count_low : count_high));
+  assert property ((pop_turn ? count_high : count_low) >= (pop_turn ? count_low : count_high));
   parse_waits :
   assert property (!parse_ready |-> parse_count == 2'd0);
   pops_valid :
-  assert property ((emit_pop >= 2'd1 |-> emit_valid[0]) and (emit_pop == 2'd2 |-> emit_valid[1]));
+  assert property ((emit_pop >= 2'd1 |-> emit_valid[0]) and(emit_pop == 2'd2 |-> emit_valid[1]));
   pop_count_legal :
   assert property (emit_pop != 2'd3);
 

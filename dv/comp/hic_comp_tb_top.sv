@@ -128,19 +128,19 @@ module hic_comp_tb_top #(
   longint cycle;
 
   // pending pages, in order
-  page_t  pending_page      [       $];
-  int     pending_class     [       $];
+  page_t  pending_page       [       $];
+  int     pending_class      [       $];
 
   // jobs by context
-  page_t  job_page          [Contexts];
-  block_t job_block         [Contexts];
-  bit     job_busy          [Contexts];
-  bit     job_started       [Contexts];
-  bit     job_cancelled     [Contexts];
-  int     job_class         [Contexts];
-  int     job_lines_in      [Contexts];
-  int     job_lines_out     [Contexts];
-  longint job_start_cycle   [Contexts];
+  page_t  job_page           [Contexts];
+  block_t job_block          [Contexts];
+  bit     job_busy           [Contexts];
+  bit     job_started        [Contexts];
+  bit     job_cancelled      [Contexts];
+  int     job_class          [Contexts];
+  int     job_lines_in       [Contexts];
+  int     job_lines_out      [Contexts];
+  longint job_start_cycle    [Contexts];
 
   // knobs
   int     ready_percent;
@@ -153,9 +153,9 @@ module hic_comp_tb_top #(
   int     jobs_cancelled;
   int     busy_now;
   int     busy_peak;
-  int     status_count      [       4];
-  longint class_cycles      [   Kinds];
-  int     class_jobs        [   Kinds];
+  int     status_count       [       4];
+  longint class_cycles       [   Kinds];
+  int     class_jobs         [   Kinds];
   longint design_chunks;
   longint liblz4_chunks;
   bit     measure_ratio;
@@ -173,7 +173,7 @@ module hic_comp_tb_top #(
   longint restart_worst;
 
   // job start times of a rate run
-  longint rate_start_cycle  [$];
+  longint rate_start_cycle   [       $];
 
   function automatic int chunks_of(int length);
     if (length == 0) return 0;
@@ -493,9 +493,9 @@ module hic_comp_tb_top #(
     cx_valid = 1'b0;
     co_ready = 1'b0;
     for (int i = 0; i < Contexts; i++) job_busy[i] = 1'b0;
-    busy_now = 0;
+    busy_now  = 0;
     front_ctx = -1;
-    back_ctx = -1;
+    back_ctx  = -1;
     repeat (cycles) @(negedge clk);
     if (cj_ready || ci_ready || co_valid || cs_valid) fail("handshake output high in reset");
     ctx                = free_context();
@@ -616,34 +616,39 @@ module hic_comp_tb_top #(
     $display("MEASURE comp rate engines=%0d class=%s cycles_per_page=%0d bytes_per_cycle=%0.2f",
              ENGINES, name, per_page, 4096.0 * counted / real'((last - first) * ENGINES));
     if (per_page > PageCycles)
-      fail($sformatf(
-           "%s pages take %0d cycles an engine, over %0d", name, per_page, PageCycles));
+      fail($sformatf("%s pages take %0d cycles an engine, over %0d", name, per_page, PageCycles));
   endtask
 
   string class_names[5] = '{"text", "binary", "zero_heavy", "random", "zero"};
-  string kind_names [Kinds] = '{
-      "zero", "random", "text", "zero_heavy", "one_byte", "runs", "library"
+  string kind_names[Kinds] = '{
+      "zero",
+      "random",
+      "text",
+      "zero_heavy",
+      "one_byte",
+      "runs",
+      "library"
   };
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "back_to_back";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors          = 0;
-    cycle           = 0;
-    ready_percent   = 100;
-    input_percent   = 100;
-    cancel_permille = 0;
-    max_jobs        = 0;
-    measure_ratio   = 1'b0;
-    next_input_ctx  = 0;
-    start_blocked   = 1'b0;
-    front_ctx       = -1;
-    back_ctx        = -1;
+    errors            = 0;
+    cycle             = 0;
+    ready_percent     = 100;
+    input_percent     = 100;
+    cancel_permille   = 0;
+    max_jobs          = 0;
+    measure_ratio     = 1'b0;
+    next_input_ctx    = 0;
+    start_blocked     = 1'b0;
+    front_ctx         = -1;
+    back_ctx          = -1;
     back_status_cycle = 0;
-    restart_checks  = 0;
-    restart_slow    = 0;
-    restart_worst   = 0;
+    restart_checks    = 0;
+    restart_slow      = 0;
+    restart_worst     = 0;
     for (int i = 0; i < Contexts; i++) job_busy[i] = 1'b0;
 
     reset_unit(8);
@@ -695,8 +700,7 @@ module hic_comp_tb_top #(
       "back_to_back": begin
         for (int i = 0; i < 48; i++) add_page(i % 5, seed * 1000 + i);
         run_jobs(400000);
-        if (busy_peak < 2 * ENGINES)
-          fail($sformatf("only %0d jobs ran at once", busy_peak));
+        if (busy_peak < 2 * ENGINES) fail($sformatf("only %0d jobs ran at once", busy_peak));
         if (ENGINES == 1 && restart_checks == 0) fail("no start waited on the full engine");
       end
       "cancel": begin
