@@ -415,8 +415,8 @@ introduced.
      - major
      - A tag repeats only after 1,024 jobs, and word 0 of every job rewrites
        one row of each bank, so every row is rewritten within 512 jobs.
-     - ``comp_unit`` TC-HIC-54, every block predicted by the reference model
-       over runs of more than 1,024 jobs (``corpus``)
+     - ``comp_unit`` TC-HIC-54 ``wrap``: 1,100 jobs on one engine, built from
+       eight pages, every block predicted by the reference model (built)
    * - DR-33
      - A job handed to the output side in the first idle cycle after the
        previous status finds the encoder still stopped from that job, and

@@ -556,7 +556,8 @@ and passes in its make target, and "planned run" one that is not written yet.
        engine and on four, report ``MEASURE comp rate`` in cycles per page
        and fail above 518 cycles an engine. With one engine every start that
        waits on the full engine is checked against the restart bound of
-       HIC-ENG-11.
+       HIC-ENG-11, and the ``wrap`` run sends 1,100 jobs, more than the
+       hash tags of an engine.
      - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
