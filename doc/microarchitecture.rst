@@ -934,8 +934,8 @@ Signal              Width    Meaning
 ``cx_ctx``          5        job id
 ==================  =======  ==============================================================
 
-Each engine is split into an input side and an output side, and each side
-holds one job. The input side takes a job's lines into one of two page slots
+Each engine is split into an input side and an output side (the front and
+the back of ``hic_comp_engine``), and each side holds one job. The input side takes a job's lines into one of two page slots
 of the history and of the candidate rows, and hashes 8 positions a cycle. When
 the last candidate row of the page is written and the output side is idle,
 the job moves to the output side, which chooses matches and encodes the block
