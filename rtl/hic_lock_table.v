@@ -327,57 +327,54 @@ module hic_lock_table #(
   // ----------------------------------------------------------------------------
   // Line state update
   // ----------------------------------------------------------------------------
+  // Each source names at most one line, so the table is written by index.
+  // The writes are made in rising priority (copy write, claim, host action,
+  // install), so the later one wins on a line named twice in a cycle.
+  wire [ENTRIES-1:0] written;
+
   generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_lines
-      genvar line;
-      for (line = 0; line < LINES; line = line + 1) begin : g_line
-        reg redirect_here;
-        reg dirty_here;
-        wire [StateW-1:0] state = line_reg[entry*RowW+line*StateW+:StateW];
-        wire claim_here = claim_go && lc_ctx == entry && lc_line == line;
-        wire written_here = ld_valid && ld_ok && ld_ctx == entry && ld_line == line &&
-            state == LineInFlight;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_written
+      wire [RowW-1:0] row = line_reg[entry*RowW+:RowW];
+      assign written[entry] = ld_valid && ld_ok && ld_ctx == entry &&
+          row[ld_line*StateW+:StateW] == LineInFlight;
+    end
+  endgenerate
 
-        always @(*) begin : b_host
-          integer index;
-          redirect_here = 1'b0;
-          dirty_here    = 1'b0;
-          for (index = 0; index < LANES; index = index + 1) begin
-            if (act_ctx[index*CtxW+:CtxW] == entry && act_line[index*LineW+:LineW] == line) begin
-              redirect_here = redirect_here | act_redirect[index];
-              dirty_here    = dirty_here | act_dirty[index];
-            end
-          end
+  always @(posedge clk) begin : b_lines
+    integer index;
+    if (!rst_n) begin
+      line_reg  <= {ENTRIES * LINES{LineIdle}};
+      dirty_reg <= {ENTRIES * LINES{1'b0}};
+    end else begin
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (written[index]) begin
+          line_reg[index[CtxW-1:0]*RowW+ld_line*StateW+:StateW] <= LineCopied;
         end
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            line_reg[entry*RowW+line*StateW+:StateW] <= LineIdle;
-          end else if (installed[entry]) begin
-            line_reg[entry*RowW+line*StateW+:StateW] <= LineIdle;
-          end else if (redirect_here) begin
-            line_reg[entry*RowW+line*StateW+:StateW] <= LineRedirected;
-          end else if (claim_here) begin
-            line_reg[entry*RowW+line*StateW+:StateW] <= LineInFlight;
-          end else if (written_here) begin
-            line_reg[entry*RowW+line*StateW+:StateW] <= LineCopied;
-          end
+      end
+      if (claim_go) begin
+        line_reg[lc_ctx*RowW+lc_line*StateW+:StateW] <= LineInFlight;
+      end
+      if (claim_clean) begin
+        dirty_reg[lc_ctx*LINES+{{(32-LineW) {1'b0}}, lc_line}] <= 1'b0;
+      end
+      for (index = 0; index < LANES; index = index + 1) begin
+        if (act_redirect[index]) begin
+          line_reg[act_ctx[index*CtxW+:CtxW]*RowW+act_line[index*LineW+:LineW]*StateW+:StateW] <=
+              LineRedirected;
         end
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            dirty_reg[entry*LINES+line] <= 1'b0;
-          end else if (installed[entry]) begin
-            dirty_reg[entry*LINES+line] <= 1'b0;
-          end else if (dirty_here) begin
-            dirty_reg[entry*LINES+line] <= 1'b1;
-          end else if (claim_here && claim_clean) begin
-            dirty_reg[entry*LINES+line] <= 1'b0;
-          end
+        if (act_dirty[index]) begin
+          dirty_reg[act_ctx[index*CtxW+:CtxW]*LINES+{{(32 - LineW) {1'b0}}, act_line[index*LineW+:LineW]}]
+              <= 1'b1;
+        end
+      end
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (installed[index]) begin
+          line_reg[index*RowW+:RowW]    <= {LINES{LineIdle}};
+          dirty_reg[index*LINES+:LINES] <= {LINES{1'b0}};
         end
       end
     end
-  endgenerate
+  end
 
   // ----------------------------------------------------------------------------
   // Source writes in flight

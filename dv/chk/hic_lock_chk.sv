@@ -497,35 +497,48 @@ module hic_lock_table_chk #(
   end
 
   // one lock per page, ever
-  for (genvar first = 0; first < ENTRIES; first++) begin : g_first
-    for (genvar second = first + 1; second < ENTRIES; second++) begin : g_second
-      one_lock_per_page :
-      assert property (!(busy_reg[first] && busy_reg[second] &&
-                         page_reg[first*PAGE_W+:PAGE_W] == page_reg[second*PAGE_W+:PAGE_W]));
+  function automatic logic page_clash(input logic [ENTRIES-1:0] busy,
+                                      input logic [ENTRIES*PAGE_W-1:0] pages);
+    page_clash = 1'b0;
+    for (int first = 0; first < ENTRIES; first++) begin
+      for (int second = first + 1; second < ENTRIES; second++) begin
+        if (busy[first] && busy[second] &&
+            pages[first*PAGE_W+:PAGE_W] == pages[second*PAGE_W+:PAGE_W]) begin
+          page_clash = 1'b1;
+        end
+      end
     end
-  end
+  endfunction
+
+  one_lock_per_page :
+  assert property (!page_clash(busy_reg, page_reg));
 
   // source writes counted per entry match the tags that carry them
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        int tags;
-        tags = 0;
-        for (int tag = 0; tag < WTAGS; tag++) begin
-          if (src_valid_reg[tag] && src_ctx_reg[tag*CTX_W+:CTX_W] == CTX_W'(entry)) tags++;
-        end
-        if (busy_reg[entry]) begin
-          source_writes_counted :
-          assert (int'(writes_reg[entry*CountW+:CountW]) == tags)
-          else
-            $error(
-                "entry %0d counts %0d source writes, %0d tags carry one",
-                entry,
-                writes_reg[entry*CountW+:CountW],
-                tags
-            );
+      int tags[ENTRIES];
+      int wrong;
+      for (int entry = 0; entry < ENTRIES; entry++) tags[entry] = 0;
+      for (int tag = 0; tag < WTAGS; tag++) begin
+        if (src_valid_reg[tag] && int'(src_ctx_reg[tag*CTX_W+:CTX_W]) < ENTRIES) begin
+          tags[int'(src_ctx_reg[tag*CTX_W+:CTX_W])]++;
         end
       end
+      wrong = -1;
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+        if (busy_reg[entry] && int'(writes_reg[entry*CountW+:CountW]) != tags[entry]) begin
+          wrong = entry;
+        end
+      end
+      source_writes_counted :
+      assert (wrong < 0)
+      else
+        $error(
+            "entry %0d counts %0d source writes, %0d tags carry one",
+            wrong,
+            writes_reg[wrong*CountW+:CountW],
+            tags[wrong]
+        );
     end
   end
 
@@ -543,6 +556,9 @@ module hic_lock_table_chk #(
   logic [LineW-1:0] clean_line_before;
   logic checking = 1'b0;
 
+  // Only rows that moved, were installed or were named by a host write or a
+  // re-copy claim are walked. A line of any other row kept its state and
+  // dirty bit, which every check below allows.
   always_ff @(posedge clk) begin
     line_before       <= line_reg;
     dirty_before      <= dirty_reg;
@@ -556,55 +572,67 @@ module hic_lock_table_chk #(
     checking          <= rst_n;
     if (rst_n && checking) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        for (int line = 0; line < LINES; line++) begin
-          logic [LSTATE_W-1:0] from;
-          logic [LSTATE_W-1:0] to;
-          logic legal;
-          logic marked;
-          logic cleaned;
-          from = line_before[entry*RowW+line*LSTATE_W+:LSTATE_W];
-          to   = line_reg[entry*RowW+line*LSTATE_W+:LSTATE_W];
-          case (from)
-            2'd0: legal = to inside {2'd0, 2'd1, 2'd3};
-            2'd1: legal = to inside {2'd1, 2'd2};
-            2'd2: legal = to inside {2'd2, 2'd1};
-            2'd3: legal = to == 2'd3;
-            default: legal = 1'b0;
-          endcase
-          if (install_before[entry]) legal = (to == 2'd0);
-          line_transition :
-          assert (legal)
-          else $error("entry %0d line %0d moved from state %0d to %0d", entry, line, from, to);
-
-          // A dirty bit is set only by a host write to the source and cleared
-          // only by a re-copy claim that goes, never by the copy write.
-          marked = 1'b0;
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (dirty_act_before[lane] && act_ctx_before[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
-                act_line_before[lane*LineW+:LineW] == LineW'(line)) begin
-              marked = 1'b1;
-            end
+        logic touched;
+        touched = install_before[entry] ||
+            line_reg[entry*RowW+:RowW] != line_before[entry*RowW+:RowW] ||
+            dirty_reg[entry*LINES+:LINES] != dirty_before[entry*LINES+:LINES] ||
+            (clean_before && clean_ctx_before == CTX_W'(entry));
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (dirty_act_before[lane] && act_ctx_before[lane*CTX_W+:CTX_W] == CTX_W'(entry)) begin
+            touched = 1'b1;
           end
-          cleaned = clean_before && clean_ctx_before == CTX_W'(entry) &&
-              clean_line_before == LineW'(line);
-          if (install_before[entry]) begin
-            dirty_after_install :
-            assert (!dirty_reg[entry*LINES+line])
-            else $error("entry %0d line %0d dirty after install", entry, line);
-          end else begin
-            dirty_set_by_write :
-            assert (dirty_reg[entry*LINES+line] == (marked ||
-                                                   (dirty_before[entry*LINES+line] && !cleaned)))
-            else
-              $error(
-                  "entry %0d line %0d dirty %0d, was %0d, write %0d, re-copy %0d",
-                  entry,
-                  line,
-                  dirty_reg[entry*LINES+line],
-                  dirty_before[entry*LINES+line],
-                  marked,
-                  cleaned
-              );
+        end
+        if (touched) begin
+          for (int line = 0; line < LINES; line++) begin
+            logic [LSTATE_W-1:0] from;
+            logic [LSTATE_W-1:0] to;
+            logic legal;
+            logic marked;
+            logic cleaned;
+            from = line_before[entry*RowW+line*LSTATE_W+:LSTATE_W];
+            to   = line_reg[entry*RowW+line*LSTATE_W+:LSTATE_W];
+            case (from)
+              2'd0: legal = to inside {2'd0, 2'd1, 2'd3};
+              2'd1: legal = to inside {2'd1, 2'd2};
+              2'd2: legal = to inside {2'd2, 2'd1};
+              2'd3: legal = to == 2'd3;
+              default: legal = 1'b0;
+            endcase
+            if (install_before[entry]) legal = (to == 2'd0);
+            line_transition :
+            assert (legal)
+            else $error("entry %0d line %0d moved from state %0d to %0d", entry, line, from, to);
+
+            // A dirty bit is set only by a host write to the source and cleared
+            // only by a re-copy claim that goes, never by the copy write.
+            marked = 1'b0;
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (dirty_act_before[lane] && act_ctx_before[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
+                  act_line_before[lane*LineW+:LineW] == LineW'(line)) begin
+                marked = 1'b1;
+              end
+            end
+            cleaned = clean_before && clean_ctx_before == CTX_W'(entry) &&
+                clean_line_before == LineW'(line);
+            if (install_before[entry]) begin
+              dirty_after_install :
+              assert (!dirty_reg[entry*LINES+line])
+              else $error("entry %0d line %0d dirty after install", entry, line);
+            end else begin
+              dirty_set_by_write :
+              assert (dirty_reg[entry*LINES+line] == (marked ||
+                                                     (dirty_before[entry*LINES+line] && !cleaned)))
+              else
+                $error(
+                    "entry %0d line %0d dirty %0d, was %0d, write %0d, re-copy %0d",
+                    entry,
+                    line,
+                    dirty_reg[entry*LINES+line],
+                    dirty_before[entry*LINES+line],
+                    marked,
+                    cleaned
+                );
+            end
           end
         end
       end
@@ -621,31 +649,31 @@ module hic_lock_table_chk #(
   logic [ENTRIES*LINES-1:0] written_reg;
   logic [ENTRIES*LINES-1:0] fresh_reg;
 
+  // The updates are made in rising priority, so the later one wins on a line
+  // named twice in a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= '0;
       fresh_reg   <= '0;
     end else begin
+      if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES &&
+          writes_reg[int'(lc_ctx)*CountW+:CountW] == '0) begin
+        fresh_reg[int'(lc_ctx)*LINES+int'(lc_line)] <= 1'b1;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int entry;
+        int line;
+        entry = int'(act_ctx[lane*CTX_W+:CTX_W]);
+        line  = int'(act_line[lane*LineW+:LineW]);
+        if (act_dirty[lane] && entry < ENTRIES && line < LINES) begin
+          written_reg[entry*LINES+line] <= 1'b1;
+          fresh_reg[entry*LINES+line]   <= 1'b0;
+        end
+      end
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        for (int line = 0; line < LINES; line++) begin
-          logic write_here;
-          write_here = 1'b0;
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (act_dirty[lane] && act_ctx[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
-                act_line[lane*LineW+:LineW] == LineW'(line)) begin
-              write_here = 1'b1;
-            end
-          end
-          if (install_mask[entry]) begin
-            written_reg[entry*LINES+line] <= 1'b0;
-            fresh_reg[entry*LINES+line]   <= 1'b0;
-          end else if (write_here) begin
-            written_reg[entry*LINES+line] <= 1'b1;
-            fresh_reg[entry*LINES+line]   <= 1'b0;
-          end else if (claim_go && lc_ctx == CTX_W'(entry) && lc_line == LineW'(line) &&
-                       writes_reg[entry*CountW+:CountW] == '0) begin
-            fresh_reg[entry*LINES+line] <= 1'b1;
-          end
+        if (install_mask[entry]) begin
+          written_reg[entry*LINES+:LINES] <= '0;
+          fresh_reg[entry*LINES+:LINES]   <= '0;
         end
       end
     end
