@@ -54,7 +54,6 @@ module hic_comp_emit #(
   integer field_byte;
   integer short_byte;
   integer stage_byte;
-  integer merge_byte;
   integer step;
 
   // --------------------------------------------------------------------------
@@ -380,14 +379,8 @@ module hic_comp_emit #(
   wire line_full = append && fill_sum[6];
   wire [BufferBytes*8-1:0] shifted = {{(BufferBytes - ChunkBytes) * 8{1'b0}}, stage2_bytes_reg} <<
       {fill_reg, 3'b000};
-  reg [BufferBytes*8-1:0] merged;
-
-  always @(*) begin
-    for (merge_byte = 0; merge_byte < BufferBytes; merge_byte = merge_byte + 1) begin
-      merged[merge_byte*8+:8] = (merge_byte[6:0] < {1'b0, fill_reg}) ? buffer_reg[merge_byte*8+:8] :
-          shifted[merge_byte*8+:8];
-    end
-  end
+  wire [BufferBytes*8-1:0] held_bytes = ~({BufferBytes * 8{1'b1}} << {fill_reg, 3'b000});
+  wire [BufferBytes*8-1:0] merged = (buffer_reg & held_bytes) | (shifted & ~held_bytes);
 
   always @(posedge clk) begin
     if (!rst_n || s_abort) begin

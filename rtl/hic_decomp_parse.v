@@ -351,14 +351,9 @@ module hic_decomp_parse (
 
   wire [8*WindowBytes-1:0] line_placed = {{(8 * (WindowBytes - LineBytes)) {1'b0}}, s_line_data}
       << {fill_reg, 3'd0};
-  reg [8*WindowBytes-1:0] window_filled;
-  integer byte_index;
-  always @(*) begin
-    for (byte_index = 0; byte_index < WindowBytes; byte_index = byte_index + 1) begin
-      window_filled[8*byte_index+:8] = (line_append && byte_index >= $signed({24'd0, fill_reg})) ?
-          line_placed[8*byte_index+:8] : window_reg[8*byte_index+:8];
-    end
-  end
+  wire [8*WindowBytes-1:0] line_bytes = {8 * WindowBytes{line_append}} &
+      ({8 * WindowBytes{1'b1}} << {fill_reg, 3'd0});
+  wire [8*WindowBytes-1:0] window_filled = (line_placed & line_bytes) | (window_reg & ~line_bytes);
 
   wire [ConsumeW-1:0] consumed = advance ? consume : {ConsumeW{1'b0}};
   wire [FillW-1:0] fill_added = fill_reg + (line_append ? LineBytes[FillW-1:0] : {FillW{1'b0}});
