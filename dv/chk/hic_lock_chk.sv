@@ -500,7 +500,9 @@ module hic_lock_table_chk #(
   function automatic logic page_clash(input logic [ENTRIES-1:0] busy,
                                       input logic [ENTRIES*PAGE_W-1:0] pages);
     page_clash = 1'b0;
+    /*verilator unroll_disable*/
     for (int first = 0; first < ENTRIES; first++) begin
+      /*verilator unroll_disable*/
       for (int second = first + 1; second < ENTRIES; second++) begin
         if (busy[first] && busy[second] &&
             pages[first*PAGE_W+:PAGE_W] == pages[second*PAGE_W+:PAGE_W]) begin
@@ -519,12 +521,14 @@ module hic_lock_table_chk #(
       int tags[ENTRIES];
       int wrong;
       for (int entry = 0; entry < ENTRIES; entry++) tags[entry] = 0;
+      /*verilator unroll_disable*/
       for (int tag = 0; tag < WTAGS; tag++) begin
         if (src_valid_reg[tag] && int'(src_ctx_reg[tag*CTX_W+:CTX_W]) < ENTRIES) begin
           tags[int'(src_ctx_reg[tag*CTX_W+:CTX_W])]++;
         end
       end
       wrong = -1;
+      /*verilator unroll_disable*/
       for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
         if (busy_reg[entry] && int'(writes_reg[entry*CountW+:CountW]) != tags[entry]) begin
           wrong = entry;
@@ -557,8 +561,10 @@ module hic_lock_table_chk #(
   logic checking = 1'b0;
 
   // Only rows that moved, were installed or were named by a host write or a
-  // re-copy claim are walked. A line of any other row kept its state and
-  // dirty bit, which every check below allows.
+  // re-copy claim are walked, and a line is checked only where its check can
+  // fail. A line of any other row kept its state and dirty bit, which every
+  // check below allows. The loops stay rolled in Verilator, because unrolled
+  // they add about 25 MB of C++ to the testbench.
   always_ff @(posedge clk) begin
     line_before       <= line_reg;
     dirty_before      <= dirty_reg;
@@ -571,6 +577,7 @@ module hic_lock_table_chk #(
     clean_line_before <= lc_line;
     checking          <= rst_n;
     if (rst_n && checking) begin
+      /*verilator unroll_disable*/
       for (int entry = 0; entry < ENTRIES; entry++) begin
         logic touched;
         touched = install_before[entry] ||
@@ -583,6 +590,7 @@ module hic_lock_table_chk #(
           end
         end
         if (touched) begin
+          /*verilator unroll_disable*/
           for (int line = 0; line < LINES; line++) begin
             logic [LSTATE_W-1:0] from;
             logic [LSTATE_W-1:0] to;
@@ -599,9 +607,11 @@ module hic_lock_table_chk #(
               default: legal = 1'b0;
             endcase
             if (install_before[entry]) legal = (to == 2'd0);
-            line_transition :
-            assert (legal)
-            else $error("entry %0d line %0d moved from state %0d to %0d", entry, line, from, to);
+            if (install_before[entry] || from != to) begin
+              line_transition :
+              assert (legal)
+              else $error("entry %0d line %0d moved from state %0d to %0d", entry, line, from, to);
+            end
 
             // A dirty bit is set only by a host write to the source and cleared
             // only by a re-copy claim that goes, never by the copy write.
@@ -618,7 +628,8 @@ module hic_lock_table_chk #(
               dirty_after_install :
               assert (!dirty_reg[entry*LINES+line])
               else $error("entry %0d line %0d dirty after install", entry, line);
-            end else begin
+            end else if (marked || cleaned ||
+                         dirty_reg[entry*LINES+line] != dirty_before[entry*LINES+line]) begin
               dirty_set_by_write :
               assert (dirty_reg[entry*LINES+line] == (marked ||
                                                      (dirty_before[entry*LINES+line] && !cleaned)))
@@ -670,6 +681,7 @@ module hic_lock_table_chk #(
           fresh_reg[entry*LINES+line]   <= 1'b0;
         end
       end
+      /*verilator unroll_disable*/
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (install_mask[entry]) begin
           written_reg[entry*LINES+:LINES] <= '0;
