@@ -127,6 +127,30 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
+# ----------------------------------------------------------------------------
+# Seed runs
+# ----------------------------------------------------------------------------
+# Any top-level test over a list of seeds, outside CI, one seed after the
+# other (make test-seeds TEST=random_mig VARIANT=f SEEDS="1 2 3"). The log of
+# each seed is kept as <test>_seed<seed>.log.
+TEST    ?= random
+VARIANT ?= n
+SEEDS   ?= 1 2 3
+
+seed_kind = $(if $(filter $(TEST),$(TOP_TESTS_PENDING)),test-pending,test-top)
+
+.PHONY: test-seeds
+test-seeds: $(TB_BUILD)/tb_$(VARIANT)/Vhic_tb_top
+	@passed=0; failed=0; log=$(TB_BUILD)/tb_$(VARIANT)/log/$(TEST); \
+	for seed in $(SEEDS); do \
+	  rm -f $$log.log; \
+	  if $(MAKE) --no-print-directory TB_SEED=$$seed $(seed_kind)-$(VARIANT)-$(TEST); then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  if [ -f $$log.log ]; then mv $$log.log $${log}_seed$$seed.log; fi; \
+	done; \
+	echo "seeds hic_top_$(VARIANT) $(TEST): $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
 # Tests of over 30,000 cycles on seed 1, longest first. They start first, so
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
