@@ -518,7 +518,7 @@ module hic_lock_table_chk #(
   // source writes counted per entry match the tags that carry them
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      int tags[ENTRIES];
+      int tags  [ENTRIES];
       int wrong;
       for (int entry = 0; entry < ENTRIES; entry++) tags[entry] = 0;
       /*verilator unroll_disable*/
