@@ -1398,8 +1398,10 @@ A RESIZE to the limit that both bounds already hold completes with status OK
 and count 0 and does nothing.
 
 **HIC-CMD-07** A migration whose destination is outside its pool's bound at
-its commit aborts, unless a host write has been redirected to it. A promote
-that holds a redirected write commits, and step 3 relocates it. One that
+its commit aborts, unless a host write has been redirected to it. This
+includes a write redirected after the promote's last line was copied and
+before its commit. A promote that holds a redirected write commits, and step 3
+relocates it. One that
 commits in the error state there ends the RESIZE with status ERROR
 (HIC-CMD-08).
 

@@ -600,7 +600,9 @@ Signal              Width    Meaning
 ``mo_code``         4x3      ``HIC_OP_*``
 ``mo_page``         4x28     host page
 ``mo_ctx``          4x5      lock entry and migration context
-``mo_kind``         4x4      migration kind ``HIC_MK_*`` (ACQUIRE)
+``mo_kind``         4x4      migration kind ``HIC_MK_*`` (ACQUIRE), or
+                             ``HIC_MK_FENCED_PROMOTE`` (8) on the COMMIT of a promote
+                             whose frame is fenced
 ``mo_entry``        4x228    new entry payload (COMMIT)
 ==================  =======  ==============================================================
 
@@ -629,8 +631,8 @@ Status                Code  Meaning
                             kind, nothing done
 ``HIC_OS_CANCEL``     3     COMMIT found a dirty line or a source write in flight, lock kept
 ``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, or of the error entry of
-                            a failed promote that no host write reached, lock released, entry
-                            unchanged
+                            a failed promote or of a promote into a fenced frame that no host
+                            write reached, lock released, entry unchanged
 ``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, nothing done
 ``HIC_OS_LOCKED``     6     ACQUIRE found the page locked by another context, nothing done
 ====================  ====  ====================================================================
@@ -641,7 +643,14 @@ demote ``mres_ctx``, so the context releases a demote that has not started
 its copy and cancels its compressor task (copier task mode 6, ending with
 status 5) if the job has not been offered yet. A failed promote always
 sends a COMMIT of the error entry, and the lock lane turns it into an abort
-when the lock table recorded no host write into the promote's frame.
+when the lock table recorded no host write into the promote's frame. A
+promote whose frame is below ``bnd_frame`` sends its COMMIT with kind
+``HIC_MK_FENCED_PROMOTE``, which the lock lane turns into an abort in the
+same way. The context never decides this itself, because a full-line write
+can be redirected to a copied line after the copy task has ended, and only
+the dispatch stage sees every redirected write in order with the commit.
+An aborted fenced promote frees its frame after a grace period, and its held
+requests replay on the unchanged page.
 
 The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
 lane per bank, *no ready*.
@@ -1049,7 +1058,7 @@ An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
 is set. Both are set for a walker move whose context a demand promote took.
 Only ``md_requeue`` is set for a promote that committed with its frame below
-``bnd_frame`` (allowed once a host write was redirected to it). The walker
+``bnd_frame`` (allowed once a host write was redirected to it, Section 7.2). The walker
 moves such a page as a frame compact before the space is handed over, and
 one that committed in the error state (``md_status`` = ``HIC_MD_ERROR``) ends
 the command with status ERROR.

@@ -493,8 +493,6 @@ module hic_core #(
   wire [`HIC_CTX_W-1:0] ld_ctx;
   wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line;
   wire ld_ok;
-  wire lw_valid;
-  wire [`HIC_CTX_W-1:0] lw_ctx;
   wire gp_req;
   wire [3:0] gp_count;
 
@@ -1023,8 +1021,6 @@ module hic_core #(
       .ld_ctx           (ld_ctx),
       .ld_line          (ld_line),
       .ld_ok            (ld_ok),
-      .lw_valid         (lw_valid),
-      .lw_ctx           (lw_ctx),
       .gp_req           (gp_req),
       .gp_count         (gp_count),
       .hs_valid         (hs_valid),
@@ -1472,8 +1468,6 @@ module hic_core #(
       .ld_ctx           (ld_ctx),
       .ld_line          (ld_line),
       .ld_ok            (ld_ok),
-      .lw_valid         (lw_valid),
-      .lw_ctx           (lw_ctx),
       .gp_req           (gp_req),
       .gp_count         (gp_count),
       .gr_valid         (gr_valid),

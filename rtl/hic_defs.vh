@@ -262,6 +262,10 @@
 `define HIC_MK_EVACUATE     4'd6
 `define HIC_MK_CHUNK_COMPACT 4'd7
 
+// Kind field of the commit of a promote whose frame is fenced: the entry is
+// written only if a host write has reached the frame, else the commit aborts.
+`define HIC_MK_FENCED_PROMOTE 4'd8
+
 // Walker move results
 `define HIC_MD_W          2
 `define HIC_MD_MOVED      2'd0

@@ -83,10 +83,8 @@ module hic_lock #(
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     input  wire                           ld_ok,
 
-    // frame wanted by a demand promote, and redirected host writes
-    output wire                  fd_want,
-    output wire                  lw_valid,
-    output wire [`HIC_CTX_W-1:0] lw_ctx,
+    // frame wanted by a demand promote
+    output wire fd_want,
 
     // grace periods
     input  wire       gp_req,
@@ -245,8 +243,6 @@ module hic_lock #(
   reg                         write_wait_reg;
 
   wire [           Lanes-1:0] frame_wanted;
-  wire [           Lanes-1:0] redirect_write;
-  wire [      Lanes*CtxW-1:0] redirect_ctx;
   wire [           Lanes-1:0] record_hit;
   wire [Lanes*`HIC_ERR_W-1:0] lane_rec;
   wire [           Lanes-1:0] zero_hit;
@@ -497,8 +493,6 @@ module hic_lock #(
           .far_push        (far_push[lane]),
           .far_addr        (far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
           .frame_wanted    (frame_wanted[lane]),
-          .redirect_write  (redirect_write[lane]),
-          .redirect_ctx    (redirect_ctx[lane*CtxW+:CtxW]),
           .record_hit      (record_hit[lane]),
           .lane_rec        (lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]),
           .zero_hit        (zero_hit[lane]),
@@ -506,53 +500,6 @@ module hic_lock #(
       );
     end
   endgenerate
-
-  // ----------------------------------------------------------------------------
-  // Redirected write reports
-  // ----------------------------------------------------------------------------
-  // Several lanes can redirect writes of different contexts in one cycle, so
-  // the contexts are kept in a mask and reported one a cycle.
-  reg  [Entries-1:0] lw_pending_reg;
-  reg  [Entries-1:0] lw_set;
-  reg                lw_valid_reg;
-  reg  [   CtxW-1:0] lw_ctx_reg;
-  wire [Entries-1:0] lw_all = lw_pending_reg | lw_set;
-  wire               lw_found;
-  wire [   CtxW-1:0] lw_index;
-
-  always @(*) begin : b_lw_set
-    integer index;
-    lw_set = {Entries{1'b0}};
-    for (index = 0; index < Lanes; index = index + 1) begin
-      if (redirect_write[index]) begin
-        lw_set[redirect_ctx[index*CtxW+:CtxW]] = 1'b1;
-      end
-    end
-  end
-
-  hic_prio_enc #(
-      .N(Entries),
-      .W(CtxW)
-  ) u_lw_pick (
-      .in   (lw_all),
-      .found(lw_found),
-      .index(lw_index)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lw_pending_reg <= {Entries{1'b0}};
-      lw_valid_reg   <= 1'b0;
-      lw_ctx_reg     <= {CtxW{1'b0}};
-    end else begin
-      lw_pending_reg <= lw_all & ~({{(Entries - 1) {1'b0}}, lw_found} << lw_index);
-      lw_valid_reg   <= lw_found;
-      lw_ctx_reg     <= lw_index;
-    end
-  end
-
-  assign lw_valid = lw_valid_reg;
-  assign lw_ctx   = lw_ctx_reg;
 
   // ----------------------------------------------------------------------------
   // Frame wanted by a demand promote

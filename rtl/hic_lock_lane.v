@@ -108,10 +108,8 @@ module hic_lock_lane #(
     output wire                   far_push,
     output wire [`HIC_LINE_W-1:0] far_addr,
 
-    // host line asking for a frame, and host write sent to a destination frame
-    output wire                  frame_wanted,
-    output wire                  redirect_write,
-    output wire [`HIC_CTX_W-1:0] redirect_ctx,
+    // host line asking for a frame
+    output wire frame_wanted,
 
     // error record and events
     output wire                  record_hit,
@@ -258,6 +256,9 @@ module hic_lock_lane #(
 
   // a promote that failed commits the error state
   wire failed_promote = promote_kind(op_kind) && (new_entry[`HIC_E_STATE] == `HIC_ST_ERROR);
+
+  // a promote into a fenced frame commits only after a redirected write
+  wire fenced_promote = promote_kind(op_kind) && (mkind == `HIC_MK_FENCED_PROMOTE);
 
   // encode the entry found by the compare
   always @(*) begin : b_encode
@@ -418,6 +419,11 @@ module hic_lock_lane #(
             status = `HIC_OS_ABORT;
             unlock = 1'b1;
             fail   = 1'b1;
+          end else if (fenced_promote && !op_wrote) begin
+            // The frame of a promote is fenced, and no host write reached it,
+            // so the frame is given up and held requests replay on the page.
+            status = `HIC_OS_ABORT;
+            unlock = 1'b1;
           end else if (copy_kind(op_kind) && (op_dirty || op_writes)) begin
             status = `HIC_OS_CANCEL;
             cancel = 1'b1;
@@ -463,6 +469,7 @@ module hic_lock_lane #(
   wire promote_install = start_here;
   wire [KindW-1:0] promote_kind_value = (state == `HIC_ST_ZERO) ?
       `HIC_MK_PROMOTE_ZERO : `HIC_MK_PROMOTE;
+  wire redirect_write = dp_valid && host && write && (outcome == OutRedirect);
 
   assign act_install = install || promote_install;
   assign act_release = unlock;
@@ -481,8 +488,6 @@ module hic_lock_lane #(
   assign act_kind = promote_install ? promote_kind_value : mkind;
   assign act_dest = promote_install ? fd_frame : new_entry[`HIC_E_SLOT0];
   assign act_wtag = {tag[`HIC_TAG_PORT], tag[`HIC_WSLOT_W-1:0]};
-  assign redirect_write = dp_valid && host && write && (outcome == OutRedirect);
-  assign redirect_ctx = lock_ctx;
 
   // ----------------------------------------------------------------------------
   // Holds, jobs and counts

@@ -67,8 +67,6 @@ module hic_mig #(
     output wire [         `HIC_CTX_W-1:0] ld_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     output wire                           ld_ok,
-    input  wire                           lw_valid,
-    input  wire [         `HIC_CTX_W-1:0] lw_ctx,
 
     // grace periods
     output wire       gp_req,
@@ -442,7 +440,6 @@ module hic_mig #(
   wire                           td_valid;
   wire [         `HIC_JOB_W-1:0] td_task;
   wire [                    2:0] td_status;
-  wire                           td_redirect;
   wire [          `HIC_CS_W-1:0] td_cs_status;
   wire [   `HIC_BLOCK_LEN_W-1:0] td_cs_length;
   wire [                   31:0] task_bad;
@@ -548,7 +545,6 @@ module hic_mig #(
       .td_valid         (td_valid && !td_task[`HIC_JOB_W-1]),
       .td_ctx           (td_task[`HIC_CTX_W-1:0]),
       .td_status        (td_status),
-      .td_redirect      (td_redirect),
       .td_cs_status     (td_cs_status),
       .td_cs_length     (td_cs_length),
       .ca_valid         (ca_valid),
@@ -659,7 +655,6 @@ module hic_mig #(
       .td_valid     (td_valid),
       .td_task      (td_task),
       .td_status    (td_status),
-      .td_redirect  (td_redirect),
       .td_cs_status (td_cs_status),
       .td_cs_length (td_cs_length),
       .task_bad     (task_bad),
@@ -749,8 +744,6 @@ module hic_mig #(
       .ld_ctx       (ld_ctx),
       .ld_line      (ld_line),
       .ld_ok        (ld_ok),
-      .lw_valid     (lw_valid),
-      .lw_ctx       (lw_ctx),
       .pf_valid     (pf_valid),
       .pf_ready     (pf_ready),
       .pf_tag       (pf_tag),

@@ -35,7 +35,6 @@ module hic_mig_copy #(
     output reg                                td_valid,
     output reg  [             `HIC_JOB_W-1:0] td_task,
     output reg  [                        2:0] td_status,
-    output reg                                td_redirect,
     output reg  [              `HIC_CS_W-1:0] td_cs_status,
     output reg  [       `HIC_BLOCK_LEN_W-1:0] td_cs_length,
     output wire [                       31:0] task_bad,
@@ -137,8 +136,6 @@ module hic_mig_copy #(
     output reg  [         `HIC_CTX_W-1:0] ld_ctx,
     output reg  [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     output reg                            ld_ok,
-    input  wire                           lw_valid,
-    input  wire [         `HIC_CTX_W-1:0] lw_ctx,
 
     // forwarded trigger lines
     output wire                   pf_valid,
@@ -228,7 +225,6 @@ module hic_mig_copy #(
   reg  [           Tasks-1:0] t_werr;
   reg  [           Tasks-1:0] t_nospace;
   reg  [           Tasks-1:0] t_cancel;
-  reg  [           Tasks-1:0] t_redirect;
   reg  [           Tasks-1:0] t_trig;
   reg  [      `HIC_TAG_W-1:0] t_trig_tag                               [0:Tasks-1];
   reg  [           LineW-1:0] t_trig_line                              [0:Tasks-1];
@@ -873,9 +869,6 @@ module hic_mig_copy #(
   wire                  cr_go = lcr_valid && lcr_go;
   wire                  cr_nogo = lcr_valid && !lcr_go;
 
-  // A skipped first-pass claim of a promote or zero fill is a redirected write.
-  wire                  lc_redo_of_head = t_redo[{1'b0, cr_task}];
-
   assign co_pop       = lcr_valid;
   assign go_push      = cr_go && !cr_has_slot;
   assign go_push_data = {cr_task, cr_line};
@@ -1385,7 +1378,6 @@ module hic_mig_copy #(
       td_valid     <= 1'b0;
       td_task      <= {TaskW{1'b0}};
       td_status    <= StatusOk;
-      td_redirect  <= 1'b0;
       td_cs_status <= `HIC_CS_BLOCK;
       td_cs_length <= {`HIC_BLOCK_LEN_W{1'b0}};
     end else begin
@@ -1397,7 +1389,6 @@ module hic_mig_copy #(
                         t_bad[done_task] ? StatusReadError :
                         t_werr[done_task] ? StatusWriteError :
                         t_malformed[done_task] ? StatusMalformed : StatusOk;
-        td_redirect <= t_redirect[done_task];
         td_cs_status <= t_cs_status[done_task];
         td_cs_length <= t_length[done_task];
       end
@@ -1476,7 +1467,6 @@ module hic_mig_copy #(
       t_werr      <= {Tasks{1'b0}};
       t_nospace   <= {Tasks{1'b0}};
       t_cancel    <= {Tasks{1'b0}};
-      t_redirect  <= {Tasks{1'b0}};
       t_trig      <= {Tasks{1'b0}};
       for (i = 0; i < Tasks; i = i + 1) begin
         t_pending[i]    <= {PendW{1'b0}};
@@ -1518,7 +1508,6 @@ module hic_mig_copy #(
           t_werr[i] <= 1'b0;
           t_nospace[i] <= 1'b0;
           t_cancel[i] <= 1'b0;
-          t_redirect[i] <= 1'b0;
           t_trig[i] <= ts_trig;
           t_trig_tag[i] <= ts_tag;
           t_trig_line[i] <= ts_line;
@@ -1575,11 +1564,6 @@ module hic_mig_copy #(
           end
           if (gbr_fail_final && (wb_task == i[TaskW-1:0])) begin
             t_werr[i] <= 1'b1;
-          end
-          if ((cr_nogo && !lc_redo_of_head && ({1'b0, cr_task} == i[TaskW-1:0]) &&
-               ((t_mode[i] == ModePromote) || (t_mode[i] == ModeZero))) ||
-              (lw_valid && ({1'b0, lw_ctx} == i[TaskW-1:0]))) begin
-            t_redirect[i] <= 1'b1;
           end
           if (cn_valid && ({1'b0, ca_task} == i[TaskW-1:0])) begin
             if (cn_ok) begin

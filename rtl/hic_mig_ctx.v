@@ -112,7 +112,6 @@ module hic_mig_ctx #(
     input  wire                               td_valid,
     input  wire [             `HIC_CTX_W-1:0] td_ctx,
     input  wire [                        2:0] td_status,
-    input  wire                               td_redirect,
     input  wire [              `HIC_CS_W-1:0] td_cs_status,
     input  wire [       `HIC_BLOCK_LEN_W-1:0] td_cs_length,
     input  wire                               ca_valid,
@@ -202,7 +201,6 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] walker;
   reg  [               Ctxs-1:0] demand;
   reg  [               Ctxs-1:0] trig;
-  reg  [               Ctxs-1:0] redirect;
   reg  [               Ctxs-1:0] far_route;
   reg  [               Ctxs-1:0] skip;
   reg  [               Ctxs-1:0] fill_commit;
@@ -500,11 +498,14 @@ module hic_mig_ctx #(
   wire demote_failed = x_failed &&
       !((x_status == StatusNoSpace) && (cs_result[x] == `HIC_CS_INCOMP));
 
-  // A promote that holds a redirected write commits even into fenced frames,
-  // so the command block is told to move the page before the space is handed
-  // over.
+  // A promote into a fenced frame commits only if a host write reached the
+  // frame, which the dispatch stage decides because a write can be redirected
+  // after the copy task has ended. A page committed there is moved by the
+  // command block before the space is handed over.
   wire commit_fenced = !skip[x] && !force_release[x] &&
-      ((xk == `HIC_MK_PROMOTE) || (xk == `HIC_MK_PROMOTE_ZERO)) && redirect[x] && dst_frame_out;
+      ((xk == `HIC_MK_PROMOTE) || (xk == `HIC_MK_PROMOTE_ZERO)) && dst_frame_out &&
+      (status[x] != StatusNoSpace);
+  wire fenced_promote = commit_fenced && (status[x] == StatusOk);
 
   // disabled ranges
   reg in_disabled;
@@ -567,10 +568,9 @@ module hic_mig_ctx #(
           rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
         end
         rec_abort = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
-      end else if (x_failed || (dst_frame_out && !redirect[x])) begin
+      end else if (x_failed) begin
         op_release = 1'b1;
-        op_md = x_failed ? ((x_status == StatusNoSpace) ? `HIC_MD_NO_SPACE : `HIC_MD_ERROR) :
-            `HIC_MD_SKIPPED;
+        op_md = `HIC_MD_NO_SPACE;
         rec_ok = {1'b1, `HIC_POOL_FRAME, n_dst, {(ListW - IdxW) {1'b0}}, d0};
       end else begin
         op_release = 1'b0;
@@ -580,6 +580,7 @@ module hic_mig_ctx #(
         if (xk == `HIC_MK_PROMOTE) begin
           rec_ok = {1'b1, `HIC_POOL_CHUNK, e_chunks, slist & smask};
         end
+        rec_abort = {1'b1, `HIC_POOL_FRAME, 3'd1, {(ListW - IdxW) {1'b0}}, d0};
       end
     end else if (kind_copy) begin
       if (x_failed || dst_frame_out) begin
@@ -692,7 +693,7 @@ module hic_mig_ctx #(
         mo_code_reg <= s1_acquire ? `HIC_OP_ACQUIRE : op_release ? `HIC_OP_RELEASE : `HIC_OP_COMMIT;
         mo_page_reg <= page[x];
         mo_ctx_reg <= x;
-        mo_kind_reg <= xk;
+        mo_kind_reg <= (s1_commit && fenced_promote) ? `HIC_MK_FENCED_PROMOTE : xk;
         mo_entry_reg <= op_entry;
       end else if (mo_fire) begin
         mo_busy_reg <= 1'b0;
@@ -994,7 +995,6 @@ module hic_mig_ctx #(
       walker         <= {Ctxs{1'b0}};
       demand         <= {Ctxs{1'b0}};
       trig           <= {Ctxs{1'b0}};
-      redirect       <= {Ctxs{1'b0}};
       far_route      <= {Ctxs{1'b0}};
       skip           <= {Ctxs{1'b0}};
       fill_commit    <= {Ctxs{1'b0}};
@@ -1063,7 +1063,6 @@ module hic_mig_ctx #(
           trig[c]          <= ps_trig;
           trig_tag[c]      <= ps_tag;
           trig_line[c]     <= ps_line;
-          redirect[c]      <= 1'b0;
           far_route[c]     <= 1'b0;
           skip[c]          <= 1'b0;
           force_release[c] <= 1'b0;
@@ -1082,7 +1081,6 @@ module hic_mig_ctx #(
           walker[c]        <= ms_fire;
           demand[c]        <= 1'b0;
           trig[c]          <= 1'b0;
-          redirect[c]      <= 1'b0;
           far_route[c]     <= 1'b0;
           skip[c]          <= 1'b0;
           force_release[c] <= 1'b0;
@@ -1233,7 +1231,6 @@ module hic_mig_ctx #(
           // task end
           if (td_valid && (td_ctx == c[CtxW-1:0]) && (phase[c] == PhRun)) begin
             status[c]    <= td_status;
-            redirect[c]  <= redirect[c] || td_redirect;
             cs_result[c] <= td_cs_status;
             cs_len[c]    <= td_cs_length;
             phase[c]     <= PhCommit;

@@ -77,8 +77,6 @@ module hic_lock_tb;
   logic [`HIC_CTX_W-1:0] ld_ctx;
   logic [`HIC_LINE_IN_PAGE_W-1:0] ld_line;
   logic ld_ok;
-  wire lw_valid;
-  wire [`HIC_CTX_W-1:0] lw_ctx;
   logic gp_req;
   wire [3:0] gp_count;
   wire [Lanes-1:0] hs_valid;
@@ -243,7 +241,6 @@ module hic_lock_tb;
   logic [`HIC_OS_W-1:0] mres_seen[$];
   logic lcr_seen_go[$];
   logic [`HIC_ERR_W-1:0] err_seen[$];
-  logic [`HIC_CTX_W-1:0] lw_seen_ctx[$];
   int ps_seen = 0;
   logic [`HIC_TAG_W-1:0] ps_seen_tag;
   logic ps_seen_trig;
@@ -313,7 +310,6 @@ module hic_lock_tb;
       end
     end
     if (lcr_valid) lcr_seen_go.push_back(lcr_go);
-    if (lw_valid) lw_seen_ctx.push_back(lw_ctx);
     if (err_valid) err_seen.push_back(err_rec);
   end
 
@@ -448,7 +444,6 @@ module hic_lock_tb;
     mres_seen.delete();
     lcr_seen_go.delete();
     err_seen.delete();
-    lw_seen_ctx.delete();
   endtask
 
   // ----------------------------------------------------------------------------
@@ -499,8 +494,6 @@ module hic_lock_tb;
     host(write_tag(1, 5), 42, 3, 1'b0);
     wait_cycles(8);
     expect_demand("promote full write redirected", write_tag(1, 4), 777, 2);
-    if (lw_seen_ctx.size() != 1 || lw_seen_ctx[0] != 5'(ctx))
-      fail("promote: the redirected write was not reported for its context");
     expect_none("promote partial write held", write_tag(1, 5));
     claim(ctx, 1);
     claim(ctx, 2);
@@ -763,6 +756,48 @@ module hic_lock_tb;
     if (gp_count != start_count + 4'd1) fail("grace: period did not end after the read completed");
   endtask
 
+  // A promote whose frame is fenced commits only if a host write reached
+  // the frame, which a write after the last copy still does.
+  task automatic test_fenced_promote();
+    int ctx;
+    clear_seen();
+    fd_valid = 1'b1;
+    fd_frame = 28'd780;
+    host(read_tag(1, 40), 45, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    host(read_tag(1, 41), 45, 1);
+    wait_cycles(4);
+    operation(`HIC_OP_COMMIT, 45, ctx, `HIC_MK_FENCED_PROMOTE, make_entry(`HIC_ST_NEAR, 780));
+    wait_cycles(12);
+    expect_status("fenced promote without a write", `HIC_OS_ABORT);
+    if (entry_of(45) != make_entry(`HIC_ST_COMP, 9))
+      fail("fenced promote: the commit wrote the entry although no write reached the frame");
+    if (dj_seen_tag.size() != 1 || dj_seen_tag[0] != read_tag(1, 41))
+      fail("fenced promote: the held read did not replay on the compressed page");
+
+    clear_seen();
+    entries[48] = make_entry(`HIC_ST_COMP, 17);
+    fd_valid = 1'b1;
+    fd_frame = 28'd781;
+    host(read_tag(1, 42), 48, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    claim(ctx, 2);
+    written(ctx, 2);
+    wait_cycles(2);
+    host(write_tag(1, 9), 48, 2);
+    wait_cycles(6);
+    expect_demand("fenced promote write after the copy", write_tag(1, 9), 781, 2);
+    operation(`HIC_OP_COMMIT, 48, ctx, `HIC_MK_FENCED_PROMOTE, make_entry(`HIC_ST_NEAR, 781));
+    wait_cycles(12);
+    expect_status("fenced promote after a write", `HIC_OS_OK);
+    if (entry_of(48) != make_entry(`HIC_ST_NEAR, 781))
+      fail("fenced promote: a write reached the frame and the commit did not write the entry");
+  endtask
+
   initial begin
     string name;
     lc_valid = 1'b0;
@@ -808,6 +843,7 @@ module hic_lock_tb;
     test_hold_release();
     test_grace();
     test_grace_held();
+    test_fenced_promote();
     wait_cycles(40);
     if (errors == 0) $display("PASS lock %s", name);
     else $display("FAIL lock %s errors=%0d", name, errors);

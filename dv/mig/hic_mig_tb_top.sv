@@ -179,8 +179,6 @@ module hic_mig_tb_top;
       .ld_ctx(ld_ctx),
       .ld_line(ld_line),
       .ld_ok(ld_ok),
-      .lw_valid(1'b0),
-      .lw_ctx(5'd0),
       .gp_req(gp_req),
       .gp_count(gp_count),
       .gr_valid(gr_valid),
@@ -588,6 +586,10 @@ module hic_mig_tb_top;
                      mo_entry[l*EntryW+:3] == `HIC_ST_ERROR) begin
           // no host write reaches a frame here, so a failed promote aborts
           // and the page keeps its entry (HIC-MIG-08)
+          r.status = `HIC_OS_ABORT;
+          locked.delete(pg);
+        end else if (r.code == `HIC_OP_COMMIT && mo_kind[l*4+:4] == `HIC_MK_FENCED_PROMOTE) begin
+          // a promote into a fenced frame that no host write reached aborts
           r.status = `HIC_OS_ABORT;
           locked.delete(pg);
         end else if (r.code == `HIC_OP_COMMIT && mo_kind[l*4+:4] == `HIC_MK_DEMOTE &&
