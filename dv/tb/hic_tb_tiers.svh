@@ -485,13 +485,17 @@
     inject_rules.delete();
     expect_tiers(page, 1, M_COMP);
 
-    // the same after a full-line write was redirected: the page enters ERROR
+    // The same after a full-line write was redirected: the page enters ERROR.
+    // The read follows the write's response, because a read beside a write
+    // that waits for a frame is served by a decompress-only job (HIC-PG-04),
+    // which would take the injected errors.
     page  = CompFirst + 4;
     chunk = ref_table_slot(page, 0);
     add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
     ref_allow_errors(page);
     ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
     push_write(0, 2, longint'(page) * 4096 + 64 * 5, 0, BURST_INCR, 6, 0, 0);
+    wait_idle();
     push_read(1, 3, longint'(page) * 4096, 0);
     wait_idle();
     wait_status_idle();
@@ -529,9 +533,11 @@
     wait_idle();
     expect_tiers(page, 1, M_COMP);
     check_irq();
+
+    // each INIT is followed by the table check of the next command's FLUSH
     run_init("INIT of the malformed page", page, 1, 1 << CPL_OK, 1, 1);
-    run_init("INIT of the error page", CompFirst + 4, 1, 1 << CPL_OK, 1, 1);
     expect_tiers(page, 1, M_ZERO | M_NEAR);
+    run_init("INIT of the error page", CompFirst + 4, 1, 1 << CPL_OK, 1, 1);
     expect_tiers(CompFirst + 4, 1, M_ZERO | M_NEAR);
     finish_full();
   endtask
@@ -2096,13 +2102,17 @@
     int chunk;
     bringup_tiers();
     set_backpressure(100, 100, 40, 40);
+    // The read follows the write's response, because a read beside a write
+    // that waits for a frame is served by a decompress-only job (HIC-PG-04),
+    // which would take the injected errors before the promote starts.
     for (int i = 0; i < 4; i++) begin
       page  = CompFirst + 50 + i;
-      chunk = ref_table_slot(page, ref_table_state(page) == ST_COMP ? 0 : 0);
+      chunk = ref_table_slot(page, 0);
       add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
       ref_allow_errors(page);
       ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
       push_write(0, i, longint'(page) * 4096 + 64 * 3, 0, BURST_INCR, 6, 0, 0);
+      wait_idle();
       push_read(1, i, longint'(page) * 4096, 0);
       wait_idle();
       wait_status_idle();
@@ -2247,6 +2257,89 @@
     finish_full();
   endtask
 
+  int late_done;
+
+  // A grow fences the frames of eight promotes in flight. Each page gets a
+  // full-line write during its copy, one 22 to 43 cycles after its forwarded
+  // last line (around the end of its copy task and its commit) and one long
+  // after. The twelve frames above the new limit are first taken by promotes
+  // whose chunk reads fail, so the eight get fenced frames, and the spare
+  // frames come back for the moves of the grow.
+  task test_lock_fenced_promote_late();
+    localparam int FenceChunks = 24576;
+    localparam int FenceFirst = 1000;
+    localparam int FenceSpare = 12;
+    int low_frame;
+    int high_frame;
+    int page;
+    int chunk;
+    program_geometry_with(4096, FenceChunks, 16384, FAR_FRAMES);
+    low_frame  = 16384 / 8;
+    high_frame = FenceChunks / 8;
+    for (int i = 0; i < high_frame - low_frame - 512 - FenceSpare; i++)
+      void'(ref_load_page(i, ST_NEAR, CONTENT_PATTERN, 0, low_frame + 512 + FenceSpare + i));
+    for (int i = 0; i < FenceSpare + 8; i++)
+      void'(ref_load_page(FenceFirst + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % 3), -1));
+    ref_load_bitmaps();
+    layout_pages = 4096;
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    set_backpressure(100, 100, 30, 30);
+
+    // entries cached by decompress-only reads, so every start is a hit
+    policy_set(0, 0, 6, 64, 0, 256, 2000, 0);
+    for (int i = 0; i < FenceSpare + 8; i++)
+      push_read(i % 2, i, longint'(FenceFirst + i) * 4096, 0);
+    wait_idle();
+    policy_set(0, 0, 6, 64, 0, 256, 2000, 2);
+
+    // promotes that take the spare frames and abort
+    for (int i = 0; i < FenceSpare; i++) begin
+      page  = FenceFirst + i;
+      chunk = ref_table_slot(page, 0);
+      add_inject(chunk_line(chunk), chunk_line(chunk), DIR_READ, 2, 100);
+      ref_allow(page, cycle, cycle + 20000);
+      ref_expect_elog(`HIC_EC_MIG_RD, longint'(page) * 4096, 0, 0, 1);
+      push_read(1, 16 + i, longint'(page) * 4096, 0);
+    end
+    wait_cycles(40);
+
+    // promotes into fenced frames, triggered by a read of their last line
+    watch_lines(frame_line(low_frame), frame_line(low_frame + 512) - 1, 1'b0, 1'b1);
+    for (int i = 0; i < 8; i++) begin
+      r_done_by_id[0][8'(32 + i)] = 0;
+      push_read(0, 32 + i, longint'(FenceFirst + FenceSpare + i) * 4096 + 64 * 63, 0);
+    end
+    late_done = 0;
+    fork
+      run_cmd("RESIZE grow over promotes in flight", `HIC_CMD_RESIZE, 20480, 0, 0, 1 << CPL_OK);
+      for (int i = 0; i < 8; i++) begin
+        automatic int k = i;
+        fork
+          begin
+            automatic int target = FenceFirst + FenceSpare + k;
+            wait_cycles(40 + 5 * k);
+            push_write(1, k, longint'(target) * 4096 + 64 * 20, 0, BURST_INCR, 6, 0, 0);
+            while (r_done_by_id[0][8'(32 + k)] == 0) @(tick);
+            wait_cycles(22 + 3 * k);
+            push_write(1, 8 + k, longint'(target) * 4096 + 64 * 10, 0, BURST_INCR, 6, 0, 0);
+            wait_cycles(400);
+            push_write(1, 16 + k, longint'(target) * 4096 + 64 * 11, 0, BURST_INCR, 6, 0, 0);
+            late_done++;
+          end
+        join_none
+      end
+    join
+    while (late_done < 8) @(tick);
+    wait_idle();
+    inject_rules.delete();
+    check_pool_limit(20480);
+    if (!watch_hit) tb_fail("no promote copied a line into a fenced frame");
+    read_pages(FenceFirst + FenceSpare, 8, 63);
+    wait_idle();
+    expect_tiers(FenceFirst + FenceSpare, 8, M_NEAR | M_COMP);
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // Runner
   // --------------------------------------------------------------------------
@@ -2307,6 +2400,7 @@
       "lock_meta_wb_reuse":           test_lock_meta_wb_reuse();
       "lock_drain_demote_far":        test_lock_drain_demote_far();
       "lock_drain_error_page":        test_lock_drain_error_page();
+      "lock_fenced_promote_late":     test_lock_fenced_promote_late();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
