@@ -379,6 +379,31 @@ were shown with a failing case.
        a page being demoted until the release.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
+   * - DR-31
+     - A RESIZE grow fences the frame of a demand promote. After the
+       promote's copy task has ended, a full-line host write to the page is
+       redirected to a copied line of the frame and acknowledged. The context
+       judged the fence from its copy task's record of redirected writes,
+       which missed the write, so it released the lock and freed the frame,
+       the page stayed compressed and the write was lost.
+     - critical
+     - A promote whose frame is fenced sends a conditional COMMIT. The
+       dispatch stage commits it when the lock table recorded a host write
+       into the frame, and otherwise aborts it, so the frame is freed after
+       a grace period and held requests replay on the unchanged page. The
+       copy task's record of redirected writes is removed.
+     - ``lock_fenced_promote_write`` and ``lock_fenced_promote_late``,
+       ``lock`` unit test ``fenced_promote`` (built)
+   * - DR-32
+     - A promote that committed into fenced frames is queued for a frame
+       compact by its commit, and the table walk of the grow can find the
+       same page again. The second move acquires the page after the first
+       has moved it and moves it once more, so a grow with few frames above
+       the new limit ends with NO_SPACE although every page fits.
+     - major
+     - A frame compact whose page no longer holds a frame below the frame
+       bound when its lock is taken is released as skipped.
+     - ``lock_fenced_promote_late``
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -1058,10 +1058,12 @@ An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
 is set. Both are set for a walker move whose context a demand promote took.
 Only ``md_requeue`` is set for a promote that committed with its frame below
-``bnd_frame`` (allowed once a host write was redirected to it, Section 7.2). The walker
-moves such a page as a frame compact before the space is handed over, and
-one that committed in the error state (``md_status`` = ``HIC_MD_ERROR``) ends
-the command with status ERROR.
+``bnd_frame`` (allowed once a host write was redirected to it, Section 7.2).
+The walker moves such a page as a frame compact before the space is handed
+over, and one that committed in the error state (``md_status`` =
+``HIC_MD_ERROR``) ends the command with status ERROR. The table walk can queue
+the same page again, so a frame compact whose page no longer holds a frame
+below ``bnd_frame`` when its lock is taken is released as skipped.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning

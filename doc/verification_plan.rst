@@ -672,6 +672,16 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - FAR_DRAIN with a far page whose entry write-back failed twice.
      - HIC-CMD-11, HIC-MD-08
+   * - ``lock_fenced_promote_late``
+     - TC-HIC-106
+     - planned
+     - A grow RESIZE fences the frames of eight promotes in flight, whose
+       spare frames above the new limit were first taken by promotes that
+       fail. Each page gets a full-line write 22 to 43 cycles after its
+       forwarded last line, around the end of its copy task and its commit,
+       and one 400 cycles later. Every line reads back its last write, the
+       RESIZE ends with OK and a copy into a fenced frame was seen.
+     - HIC-CMD-06, HIC-CMD-07, HIC-MIG-01
    * - ``demote_3584``
      - TC-HIC-91
      - built

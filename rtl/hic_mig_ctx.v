@@ -310,6 +310,11 @@ module hic_mig_ctx #(
   wire [2:0] acq_chunks = acq_len[11:9] + {2'b00, (acq_len[8:0] != 9'd0)};
   wire acq_incomp = acq_res_entry[`HIC_E_INCOMP];
 
+  // A page committed into fenced frames is queued by its commit and may be
+  // found again by the table walk, so a frame compact whose page has already
+  // left the fenced frames is dropped instead of taking another frame.
+  wire acq_frame_low = ({acq_res_entry[`HIC_E_SLOT0], 3'b000} < {3'b000, bnd_frame});
+
   // The sweep judges the DRAM copy of the entry, which may be older than the
   // cached one, so a demote whose page is no longer cold is released here.
   wire [7:0] acq_heat;
@@ -1133,6 +1138,9 @@ module hic_mig_ctx #(
               end else if (kind[c] == `HIC_MK_PROMOTE) begin
                 need[c]  <= 3'd1;
                 phase[c] <= PhAlloc;
+              end else if ((kind[c] == `HIC_MK_FRAME_COMPACT) && !acq_frame_low) begin
+                skip[c]  <= 1'b1;
+                phase[c] <= PhCommit;
               end else begin
                 need[c]        <= 3'd1;
                 phase[c]       <= PhGrace;

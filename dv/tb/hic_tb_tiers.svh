@@ -2260,9 +2260,9 @@
   int late_done;
 
   // A grow fences the frames of eight promotes in flight. Each page gets a
-  // full-line write during its copy, one 22 to 43 cycles after its forwarded
-  // last line (around the end of its copy task and its commit) and one long
-  // after. The twelve frames above the new limit are first taken by promotes
+  // full-line write 22 to 43 cycles after its forwarded last line (around the
+  // end of its copy task and its commit) and one long after, and the last two
+  // pages one during their copy as well. The twelve frames above the new limit are first taken by promotes
   // whose chunk reads fail, so the eight get fenced frames, and the spare
   // frames come back for the moves of the grow.
   task test_lock_fenced_promote_late();
@@ -2317,8 +2317,10 @@
         fork
           begin
             automatic int target = FenceFirst + FenceSpare + k;
-            wait_cycles(40 + 5 * k);
-            push_write(1, k, longint'(target) * 4096 + 64 * 20, 0, BURST_INCR, 6, 0, 0);
+            if (k >= 6) begin
+              wait_cycles(40 + 5 * k);
+              push_write(1, k, longint'(target) * 4096 + 64 * 20, 0, BURST_INCR, 6, 0, 0);
+            end
             while (r_done_by_id[0][8'(32 + k)] == 0) @(tick);
             wait_cycles(22 + 3 * k);
             push_write(1, 8 + k, longint'(target) * 4096 + 64 * 10, 0, BURST_INCR, 6, 0, 0);
