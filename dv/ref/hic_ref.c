@@ -2373,6 +2373,8 @@ static int range_bad(uint32_t first, uint32_t count) {
   return count == 0 || (uint64_t)first + count > geo(GEO_HOST_PAGES);
 }
 
+static uint32_t cmd_outstanding(void);
+
 static void cmd_evaluate(cmd_t *c) {
   int bad = 0;
   c->status_mask = 1u << HIC_REF_CPL_OK;
@@ -2386,6 +2388,8 @@ static void cmd_evaluate(cmd_t *c) {
       break;
     case 0x02:
       bad = (c->arg[0] % 4096) != 0 || c->arg[0] > geo(GEO_MGD_CHUNKS);
+      // both bounds already at the limit, known only with no command ahead
+      if (!bad && !cmd_outstanding() && !X.gap && c->arg[0] == pool_limit()) c->count_hi = 0;
       break;
     case 0x03:
       bad = range_bad(c->arg[0], c->arg[1]) || X.nranges == 4;
@@ -2410,7 +2414,7 @@ static void cmd_evaluate(cmd_t *c) {
       break;
     }
     case 0x05:
-      bad = (uint64_t)c->arg[0] + c->arg[1] > pool_limit();
+      bad = c->arg[1] == 0 || (uint64_t)c->arg[0] + c->arg[1] > pool_limit();
       break;
     case 0x06:
       bad = !variant_f;
@@ -2470,8 +2474,7 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
       break;
     case 0x06:
       if (status == HIC_REF_CPL_OK) X.far_state = 0;
-      else if (status == HIC_REF_CPL_ERROR) X.far_state = 1;
-      else if (status == HIC_REF_CPL_NO_SPACE) X.far_state = -1;
+      else if (status == HIC_REF_CPL_ERROR || status == HIC_REF_CPL_NO_SPACE) X.far_state = 1;
       break;
     case 0x07:
       if (status == HIC_REF_CPL_OK) X.far_state = 1;
