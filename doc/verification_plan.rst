@@ -672,6 +672,16 @@ and passes in its make target, and "planned run" one that is not written yet.
      - planned
      - FAR_DRAIN with a far page whose entry write-back failed twice.
      - HIC-CMD-11, HIC-MD-08
+   * - ``lock_fenced_promote_write``
+     - TC-HIC-105
+     - built
+     - 24 demand promotes, each started by a read, and a grow whose new
+       limit lies just above the frame the first of them is seen copying
+       into, so that frame is fenced in flight. Host writes reach the pages
+       before the fence, during the copies and after them. Every line reads
+       back its last write, and the grow ends with OK or, with no room
+       above the limit, NO_SPACE.
+     - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
    * - ``demote_3584``
      - TC-HIC-91
      - built

@@ -412,6 +412,13 @@ package hic_tb_pkg;
   longint unsigned mig_writes;
   longint unsigned far_reads;
   longint unsigned far_writes;
+  // migration reads and write responses on a DRAM line range, for spans
+  bit mig_log_on;
+  longint unsigned mig_log_lo;
+  longint unsigned mig_log_hi;
+  longint unsigned mig_log_line[$];
+  longint unsigned mig_log_cycle[$];
+  bit mig_log_write[$];
 
   function automatic void tb_fail(string msg);
     tb_errors++;

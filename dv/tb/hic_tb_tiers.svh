@@ -2159,6 +2159,65 @@
     finish_full();
   endtask
 
+  // A grow fences the frames of the frame pool below its new limit
+  // (HIC-CMD-06 step 1). The limit is taken just above the frame that the
+  // first demand promote is seen copying into, so that promote and any other
+  // below it are fenced in flight. Host writes reach each page before the
+  // fence, while its promote copies and after the copy ends, so a promote
+  // released at its commit must not drop one (HIC-CMD-07). A frame pool with
+  // no room above the limit may end the grow with NO_SPACE.
+  localparam int FencedPages = 24;
+
+  task test_lock_fenced_promote_write();
+    int page;
+    int frame;
+    int limit;
+    int status;
+    int count;
+    longint unsigned start;
+    bringup_small(0, CONTENT_CHUNKS, 0, FencedPages);
+    raise_alloc_timeout();
+    set_backpressure(100, 100, 150, 250);
+
+    // before the fence
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = frame_line(16384 / 8);
+    mig_log_hi = frame_line(MGD_FRAMES) - 1;
+    mig_log_on = 1'b1;
+    for (int i = 0; i < FencedPages; i++) begin
+      page = 1000 + i;
+      push_read(i % 2, i, longint'(page) * 4096 + 64 * (i % 64), 0);
+      push_write((i + 1) % 2, i, longint'(page) * 4096 + 64 * ((i + 7) % 64), 0);
+    end
+    start = cycle;
+    while (mig_log_line.size() == 0 && cycle - start < 20000) @(tick);
+    mig_log_on = 1'b0;
+    if (mig_log_line.size() == 0) begin
+      tb_fail("no promote copy into the frame pool within 20000 cycles");
+      end_test();
+    end
+    frame = int'((mig_log_line[0] >> 6) - longint'(MGD_BASE));
+    limit = (8 * frame / 4096 + 1) * 4096;
+    $display("INFO first promote copy into frame %0d at cycle %0d, grow to %0d chunks", frame,
+             mig_log_cycle[0], limit);
+    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+
+    // during and after the copies
+    for (int round = 0; round < 600; round++) begin
+      wait_queue_room(4);
+      page = 1000 + $urandom_range(FencedPages - 1);
+      push_write(round % 2, 32 + round % 32, longint'(page) * 4096 + 64 * $urandom_range(63), 0);
+      wait_cycles(5 + $urandom_range(30));
+    end
+    wait_cpl("RESIZE grow over promotes in flight", CmdLimit, status, count);
+    check_pool_limit(status == CPL_OK ? limit : 16384);
+    wait_idle();
+    read_pages(1000, FencedPages, 63);
+    finish_full();
+  endtask
+
   task test_lock_shrink_decomp_read();
     int page;
     bringup_prf04();
@@ -2307,6 +2366,7 @@
       "lock_meta_wb_reuse":           test_lock_meta_wb_reuse();
       "lock_drain_demote_far":        test_lock_drain_demote_far();
       "lock_drain_error_page":        test_lock_drain_error_page();
+      "lock_fenced_promote_write":    test_lock_fenced_promote_write();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -579,6 +579,18 @@ module hic_tb_top;
         end
         if ((m_awvalid[mp] && m_awready[mp]) || (m_wvalid[mp] && m_wready[mp]))
           last_progress = cycle;
+        if (mig_log_on && m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11 &&
+            m_araddr[mp][39:6] >= mig_log_lo && m_araddr[mp][39:6] <= mig_log_hi) begin
+          mig_log_line.push_back(longint'(m_araddr[mp][39:6]));
+          mig_log_cycle.push_back(cycle);
+          mig_log_write.push_back(1'b0);
+        end
+        if (mig_log_on && m_bvalid[mp] && m_bready[mp] && m_bid[mp][7:6] == 2'b11 &&
+            dram_b_line[mp] >= mig_log_lo && dram_b_line[mp] <= mig_log_hi) begin
+          mig_log_line.push_back(longint'(dram_b_line[mp]));
+          mig_log_cycle.push_back(cycle);
+          mig_log_write.push_back(1'b1);
+        end
         if (m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11) begin
           mig_reads++;
           if (!watch_far && !watch_write && m_araddr[mp][39:6] >= watch_lo &&
