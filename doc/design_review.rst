@@ -70,7 +70,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        write to the new frame is handled the same way.
      - ``hic_msg_promote`` TC-HIC-61 at fault 3,
        ``lock_promote_err_after_write`` TC-HIC-82 and ``promote_err``
-       TC-HIC-34 (both planned)
+       TC-HIC-34 (both built)
    * - DR-04
      - A pool grow or shrink hands space to the other pool while a migration
        that was given a frame or chunk inside it commits behind the walker,
@@ -392,8 +392,9 @@ were shown with a failing case.
        into the frame, and otherwise aborts it, so the frame is freed after
        a grace period and held requests replay on the unchanged page. The
        copy task's record of redirected writes is removed.
-     - ``lock_fenced_promote_write`` and ``lock_fenced_promote_late``,
-       ``lock`` unit test ``fenced_promote`` (built)
+     - ``lock_fenced_promote_late`` TC-HIC-106 and ``lock`` unit test
+       ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
+       (built, does not pass yet)
    * - DR-32
      - A promote that committed into fenced frames is queued for a frame
        compact by its commit, and the table walk of the grow can find the
@@ -403,7 +404,7 @@ were shown with a failing case.
      - major
      - A frame compact whose page no longer holds a frame below the frame
        bound when its lock is taken is released as skipped.
-     - ``lock_fenced_promote_late``
+     - ``lock_fenced_promote_late`` TC-HIC-106 (built)
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -392,7 +392,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-04, HIC-PG-05, HIC-ORD-01
    * - ``promote_err``
      - TC-HIC-34
-     - planned
+     - built
      - Error responses on a chunk read and on a frame write, and a malformed
        block, each before and after a host write was redirected. A read
        error is injected twice on one chunk line, so it also fails the
@@ -623,12 +623,12 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-04
    * - ``lock_promote_err_after_write``
      - TC-HIC-82
-     - planned
+     - built
      - SLVERR on both reads of a chunk after a full-line write was redirected.
      - HIC-MIG-08, HIC-MIG-09
    * - ``lock_promote_err_no_write``
      - TC-HIC-83
-     - planned
+     - built
      - SLVERR on both reads of a chunk with reads of copied lines in flight,
        then a promote of another page.
      - HIC-MIG-03, HIC-MIG-08, HIC-MIG-09
@@ -674,7 +674,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-MD-08
    * - ``lock_fenced_promote_late``
      - TC-HIC-106
-     - planned
+     - built
      - A grow RESIZE fences the frames of eight promotes in flight, whose
        spare frames above the new limit were first taken by promotes that
        fail. Each page gets a full-line write 22 to 43 cycles after its
