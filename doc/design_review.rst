@@ -394,7 +394,7 @@ were shown with a failing case.
        copy task's record of redirected writes is removed.
      - ``lock_fenced_promote_late`` TC-HIC-106 and ``lock`` unit test
        ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
-       (built, does not pass yet)
+       (built, passes on variant N, not yet run on variant F)
    * - DR-32
      - A promote that committed into fenced frames is queued for a frame
        compact by its commit, and the table walk of the grow can find the
