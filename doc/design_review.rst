@@ -70,7 +70,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        write to the new frame is handled the same way.
      - ``hic_msg_promote`` TC-HIC-61 at fault 3,
        ``lock_promote_err_after_write`` TC-HIC-82 and ``promote_err``
-       TC-HIC-34 (both planned)
+       TC-HIC-34 (both built)
    * - DR-04
      - A pool grow or shrink hands space to the other pool while a migration
        that was given a frame or chunk inside it commits behind the walker,
@@ -379,6 +379,32 @@ were shown with a failing case.
        a page being demoted until the release.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
+   * - DR-31
+     - A RESIZE grow fences the frame of a demand promote. After the
+       promote's copy task has ended, a full-line host write to the page is
+       redirected to a copied line of the frame and acknowledged. The context
+       judged the fence from its copy task's record of redirected writes,
+       which missed the write, so it released the lock and freed the frame,
+       the page stayed compressed and the write was lost.
+     - critical
+     - A promote whose frame is fenced sends a conditional COMMIT. The
+       dispatch stage commits it when the lock table recorded a host write
+       into the frame, and otherwise aborts it, so the frame is freed after
+       a grace period and held requests replay on the unchanged page. The
+       copy task's record of redirected writes is removed.
+     - ``lock_fenced_promote_late`` TC-HIC-106 and ``lock`` unit test
+       ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
+       (built, passes on variant N, not yet run on variant F)
+   * - DR-32
+     - A promote that committed into fenced frames is queued for a frame
+       compact by its commit, and the table walk of the grow can find the
+       same page again. The second move acquires the page after the first
+       has moved it and moves it once more, so a grow with few frames above
+       the new limit ends with NO_SPACE although every page fits.
+     - major
+     - A frame compact whose page no longer holds a frame below the frame
+       bound when its lock is taken is released as skipped.
+     - ``lock_fenced_promote_late`` TC-HIC-106 (built)
 
 4 Compressor rate
 =================
