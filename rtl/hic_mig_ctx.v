@@ -221,7 +221,7 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] fenced;
   reg  [               Ctxs-1:0] abort_seen;
   reg  [               Ctxs-1:0] cancel_sent;
-  reg                            acq_busy_reg;
+  reg  [              Lanes-1:0] acq_busy_reg;
 
   wire [               Ctxs-1:0] idle_vec;
   genvar gi;
@@ -267,30 +267,16 @@ module hic_mig_ctx #(
     end
   end
 
-  // the one ACQUIRE in flight returns its entry on one lane
-  reg              acq_res_valid;
-  reg [EntryW-1:0] acq_res_entry;
-  always @(*) begin : b_acq_res_valid
-    integer l;
-    acq_res_valid = 1'b0;
-    acq_res_entry = {EntryW{1'b0}};
-    for (l = 0; l < Lanes; l = l + 1) begin
-      if (mres_valid[l] && (mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) &&
-          (mres_status[l*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_OK)) begin
-        acq_res_valid = 1'b1;
-        acq_res_entry = mres_entry[l*EntryW+:EntryW];
-      end
-    end
-  end
-
-  reg acq_res_any;
-  always @(*) begin : b_acq_any
+  // One ACQUIRE in flight per bank, answered on the lane of that bank
+  reg [Lanes-1:0] acq_res_ok;
+  reg [Lanes-1:0] acq_res_any;
+  always @(*) begin : b_acq_res
     integer lane;
-    acq_res_any = 1'b0;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      if (mres_valid[lane] && (mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE)) begin
-        acq_res_any = 1'b1;
-      end
+      acq_res_any[lane] = mres_valid[lane] &&
+          (mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE);
+      acq_res_ok[lane] = acq_res_any[lane] &&
+          (mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_OK);
     end
   end
 
@@ -308,39 +294,77 @@ module hic_mig_ctx #(
     end
   end
 
-  wire [11:0] acq_len = acq_res_entry[`HIC_E_LENGTH];
-  wire [2:0] acq_chunks = acq_len[11:9] + {2'b00, (acq_len[8:0] != 9'd0)};
-  wire acq_incomp = acq_res_entry[`HIC_E_INCOMP];
-
   // The sweep judges the DRAM copy of the entry, which may be older than the
   // cached one, so a demote whose page is no longer cold is released here.
-  wire [7:0] acq_heat;
+  wire [  Lanes-1:0] acq_hot;
+  wire [  Lanes-1:0] acq_incomp;
+  wire [3*Lanes-1:0] acq_chunks;
 
-  hic_heat_decay u_decay (
-      .heat   (acq_res_entry[`HIC_E_HEAT]),
-      .stamp  (acq_res_entry[`HIC_E_STAMP]),
-      .epoch  (epoch_low),
-      .decayed(acq_heat)
-  );
+  genvar gl;
+  generate
+    for (gl = 0; gl < Lanes; gl = gl + 1) begin : g_acq
+      wire [EntryW-1:0] lane_entry = mres_entry[gl*EntryW+:EntryW];
+      wire [      11:0] lane_len = lane_entry[`HIC_E_LENGTH];
+      wire [       7:0] lane_heat;
 
-  wire acq_hot = (acq_heat > pol_demote_th);
+      hic_heat_decay u_decay (
+          .heat   (lane_entry[`HIC_E_HEAT]),
+          .stamp  (lane_entry[`HIC_E_STAMP]),
+          .epoch  (epoch_low),
+          .decayed(lane_heat)
+      );
+
+      assign acq_hot[gl] = (lane_heat > pol_demote_th);
+      assign acq_incomp[gl] = lane_entry[`HIC_E_INCOMP];
+      assign acq_chunks[gl*3+:3] = lane_len[11:9] + {2'b00, (lane_len[8:0] != 9'd0)};
+    end
+  endgenerate
 
   wire far_demote_ok = (FAR_EN != 0) && (far_state == `HIC_FAR_ONLINE) && pol_en[2];
 
   // ----------------------------------------------------------------------------
   // Entry RAM: {destination frame of a demand promote, entry}
   // ----------------------------------------------------------------------------
-  reg hold_valid_reg;
-  reg [CtxW-1:0] hold_ctx_reg;
-  reg [EntryW-1:0] hold_entry_reg;
+  // Acquired entries wait in one holding register per lane while a promote
+  // start or an older entry takes the write port.
+  reg [Lanes-1:0] hold_valid_reg;
+  reg [Lanes*CtxW-1:0] hold_ctx_reg;
+  reg [Lanes*EntryW-1:0] hold_entry_reg;
   wire svc_fire;
   wire [CtxW-1:0] svc_ctx;
   wire [IdxW+EntryW-1:0] entry_rdata;
 
-  wire entry_wen = ps_valid || hold_valid_reg;
-  wire [CtxW-1:0] entry_waddr = ps_valid ? ps_ctx : hold_ctx_reg;
+  reg [`HIC_MC_BANK_W-1:0] hold_pick;
+  always @(*) begin : b_hold_pick
+    integer lane;
+    hold_pick = {`HIC_MC_BANK_W{1'b0}};
+    for (lane = Lanes - 1; lane >= 0; lane = lane - 1) begin
+      if (hold_valid_reg[lane]) begin
+        hold_pick = lane[`HIC_MC_BANK_W-1:0];
+      end
+    end
+  end
+
+  wire hold_write = (|hold_valid_reg) && !ps_valid;
+  wire entry_wen = ps_valid || hold_write;
+  wire [CtxW-1:0] entry_waddr = ps_valid ? ps_ctx : hold_ctx_reg[hold_pick*CtxW+:CtxW];
   wire [IdxW+EntryW-1:0] entry_wdata = ps_valid ? {ps_frame, ps_entry} :
-      {{IdxW{1'b0}}, hold_entry_reg};
+      {{IdxW{1'b0}}, hold_entry_reg[hold_pick*EntryW+:EntryW]};
+
+  // contexts whose acquired entry is not yet in the RAM
+  reg [Ctxs-1:0] hold_match;
+  always @(*) begin : b_hold_match
+    integer c;
+    integer lane;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      hold_match[c] = 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (hold_valid_reg[lane] && (hold_ctx_reg[lane*CtxW+:CtxW] == c[CtxW-1:0])) begin
+          hold_match[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   hic_ram_1r1w #(
       .WIDTH(IdxW + EntryW),
@@ -389,23 +413,26 @@ module hic_mig_ctx #(
   // ----------------------------------------------------------------------------
   // Service pipeline, stage 0
   // ----------------------------------------------------------------------------
-  reg             s1_valid_reg;
-  reg  [CtxW-1:0] s1_ctx_reg;
-  reg  [     1:0] s1_act_reg;
-  reg             mo_busy_reg;
-  wire            aq_free = !aq_valid;
-  wire            copy_alloc = ca_valid && aq_free;
+  reg              s1_valid_reg;
+  reg  [ CtxW-1:0] s1_ctx_reg;
+  reg  [      1:0] s1_act_reg;
+  reg  [Lanes-1:0] mo_busy_reg;
+  wire             aq_free = !aq_valid;
+  wire             copy_alloc = ca_valid && aq_free;
 
-  reg  [Ctxs-1:0] svc_want;
+  reg  [ Ctxs-1:0] svc_want;
   always @(*) begin : b_svc_want
     integer c;
+    reg [`HIC_MC_BANK_W-1:0] bank;
     for (c = 0; c < Ctxs; c = c + 1) begin
+      bank = page[c][`HIC_PG_BANK];
       case (phase[c])
-        PhAcquire: svc_want[c] = !mo_busy_reg && !acq_busy_reg;
-        PhAlloc:   svc_want[c] = aq_free && !ca_valid;
-        PhStart:   svc_want[c] = !(hold_valid_reg && (hold_ctx_reg == c[CtxW-1:0]));
-        PhCommit:  svc_want[c] = !mo_busy_reg && !free_pend[c] && !md_pend[c];
-        default:   svc_want[c] = 1'b0;
+        PhAcquire: svc_want[c] = !mo_busy_reg[bank] && !acq_busy_reg[bank] && !hold_valid_reg[bank];
+        PhAlloc: svc_want[c] = aq_free && !ca_valid;
+        PhStart: svc_want[c] = !hold_match[c];
+        PhCommit:
+        svc_want[c] = !mo_busy_reg[bank] && !free_pend[c] && !md_pend[c] && !hold_match[c];
+        default: svc_want[c] = 1'b0;
       endcase
       // an aborted demote goes to its release instead
       if (abort_seen[c] && (phase[c] != PhCommit)) begin
@@ -658,58 +685,56 @@ module hic_mig_ctx #(
 
   // A demand promote may take the context between its pick and this stage,
   // so the ACQUIRE is dropped here rather than issued for a locked context.
-  wire                      acq_live = (phase[x] == PhAcqWait) && !(ps_valid && (ps_ctx == x));
+  wire acq_live = (phase[x] == PhAcqWait) && !(ps_valid && (ps_ctx == x));
 
   // ----------------------------------------------------------------------------
-  // Stage 1: operation register
+  // Stage 1: operation registers, one per bank
   // ----------------------------------------------------------------------------
-  reg  [`HIC_MC_BANK_W-1:0] mo_bank_reg;
-  reg  [     `HIC_OP_W-1:0] mo_code_reg;
-  reg  [         PageW-1:0] mo_page_reg;
-  reg  [          CtxW-1:0] mo_ctx_reg;
-  reg  [     `HIC_MK_W-1:0] mo_kind_reg;
-  reg  [        EntryW-1:0] mo_entry_reg;
+  reg [Lanes*`HIC_OP_W-1:0] mo_code_reg;
+  reg [Lanes*PageW-1:0] mo_page_reg;
+  reg [Lanes*CtxW-1:0] mo_ctx_reg;
+  reg [Lanes*`HIC_MK_W-1:0] mo_kind_reg;
+  reg [Lanes*EntryW-1:0] mo_entry_reg;
 
-  wire                      s1_acquire = s1_valid_reg && (s1_act_reg == ActAcquire) && acq_live;
-  wire                      s1_commit = s1_valid_reg && (s1_act_reg == ActCommit);
-  wire                      s1_alloc = s1_valid_reg && (s1_act_reg == ActAlloc);
-  wire                      s1_start = s1_valid_reg && (s1_act_reg == ActStart);
-  wire                      mo_fire = mo_busy_reg && mo_ready[mo_bank_reg];
+  wire s1_acquire = s1_valid_reg && (s1_act_reg == ActAcquire) && acq_live;
+  wire s1_commit = s1_valid_reg && (s1_act_reg == ActCommit);
+  wire s1_alloc = s1_valid_reg && (s1_act_reg == ActAlloc);
+  wire s1_start = s1_valid_reg && (s1_act_reg == ActStart);
+  wire [`HIC_MC_BANK_W-1:0] s1_bank = page[x][`HIC_PG_BANK];
+  wire [            `HIC_OP_W-1:0] s1_code = s1_acquire ? `HIC_OP_ACQUIRE :
+      op_release ? `HIC_OP_RELEASE : `HIC_OP_COMMIT;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_mo
+    integer lane;
     if (!rst_n) begin
-      mo_busy_reg  <= 1'b0;
-      mo_bank_reg  <= {`HIC_MC_BANK_W{1'b0}};
-      mo_code_reg  <= `HIC_OP_ACQUIRE;
-      mo_page_reg  <= {PageW{1'b0}};
-      mo_ctx_reg   <= {CtxW{1'b0}};
-      mo_kind_reg  <= `HIC_MK_PROMOTE;
-      mo_entry_reg <= {EntryW{1'b0}};
+      mo_busy_reg  <= {Lanes{1'b0}};
+      mo_code_reg  <= {Lanes{`HIC_OP_ACQUIRE}};
+      mo_page_reg  <= {(Lanes * PageW) {1'b0}};
+      mo_ctx_reg   <= {(Lanes * CtxW) {1'b0}};
+      mo_kind_reg  <= {Lanes{`HIC_MK_PROMOTE}};
+      mo_entry_reg <= {(Lanes * EntryW) {1'b0}};
     end else begin
-      if (s1_acquire || s1_commit) begin
-        mo_busy_reg <= 1'b1;
-        mo_bank_reg <= page[x][`HIC_PG_BANK];
-        mo_code_reg <= s1_acquire ? `HIC_OP_ACQUIRE : op_release ? `HIC_OP_RELEASE : `HIC_OP_COMMIT;
-        mo_page_reg <= page[x];
-        mo_ctx_reg <= x;
-        mo_kind_reg <= xk;
-        mo_entry_reg <= op_entry;
-      end else if (mo_fire) begin
-        mo_busy_reg <= 1'b0;
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if ((s1_acquire || s1_commit) && (s1_bank == lane[`HIC_MC_BANK_W-1:0])) begin
+          mo_busy_reg[lane]                      <= 1'b1;
+          mo_code_reg[lane*`HIC_OP_W+:`HIC_OP_W] <= s1_code;
+          mo_page_reg[lane*PageW+:PageW]         <= page[x];
+          mo_ctx_reg[lane*CtxW+:CtxW]            <= x;
+          mo_kind_reg[lane*`HIC_MK_W+:`HIC_MK_W] <= xk;
+          mo_entry_reg[lane*EntryW+:EntryW]      <= op_entry;
+        end else if (mo_ready[lane]) begin
+          mo_busy_reg[lane] <= 1'b0;
+        end
       end
     end
   end
 
-  generate
-    for (gi = 0; gi < Lanes; gi = gi + 1) begin : g_mo
-      assign mo_valid[gi] = mo_busy_reg && (mo_bank_reg == gi);
-      assign mo_code[gi*`HIC_OP_W+:`HIC_OP_W] = mo_code_reg;
-      assign mo_page[gi*PageW+:PageW] = mo_page_reg;
-      assign mo_ctx[gi*CtxW+:CtxW] = mo_ctx_reg;
-      assign mo_kind[gi*`HIC_MK_W+:`HIC_MK_W] = mo_kind_reg;
-      assign mo_entry[gi*EntryW+:EntryW] = mo_entry_reg;
-    end
-  endgenerate
+  assign mo_valid = mo_busy_reg;
+  assign mo_code  = mo_code_reg;
+  assign mo_page  = mo_page_reg;
+  assign mo_ctx   = mo_ctx_reg;
+  assign mo_kind  = mo_kind_reg;
+  assign mo_entry = mo_entry_reg;
 
   // free records written with the operation that publishes them
   wire [2*RecW-1:0] rec_rdata;
@@ -987,10 +1012,11 @@ module hic_mig_ctx #(
 
   always @(posedge clk) begin : b_contexts
     integer c;
+    integer lane;
     if (!rst_n) begin
-      acq_busy_reg   <= 1'b0;
-      hold_valid_reg <= 1'b0;
-      hold_ctx_reg   <= {CtxW{1'b0}};
+      acq_busy_reg   <= {Lanes{1'b0}};
+      hold_valid_reg <= {Lanes{1'b0}};
+      hold_ctx_reg   <= {(Lanes * CtxW) {1'b0}};
       walker         <= {Ctxs{1'b0}};
       demand         <= {Ctxs{1'b0}};
       trig           <= {Ctxs{1'b0}};
@@ -1019,18 +1045,20 @@ module hic_mig_ctx #(
         dchunks[c] <= 3'd0;
       end
     end else begin
-      // the acquired entry waits one cycle when a promote start writes the RAM
-      if (acq_res_valid) begin
-        hold_valid_reg <= 1'b1;
-        hold_entry_reg <= acq_res_entry;
-      end else if (!ps_valid) begin
-        hold_valid_reg <= 1'b0;
-      end
-      if (s1_acquire) begin
-        acq_busy_reg <= 1'b1;
-        hold_ctx_reg <= x;
-      end else if (acq_res_any) begin
-        acq_busy_reg <= 1'b0;
+      // acquired entries, one holding register and one ACQUIRE per lane
+      for (lane = 0; lane < Lanes; lane = lane + 1) begin
+        if (acq_res_ok[lane]) begin
+          hold_valid_reg[lane]                <= 1'b1;
+          hold_ctx_reg[lane*CtxW+:CtxW]       <= mres_ctx[lane*CtxW+:CtxW];
+          hold_entry_reg[lane*EntryW+:EntryW] <= mres_entry[lane*EntryW+:EntryW];
+        end else if (hold_write && (hold_pick == lane[`HIC_MC_BANK_W-1:0])) begin
+          hold_valid_reg[lane] <= 1'b0;
+        end
+        if (s1_acquire && (s1_bank == lane[`HIC_MC_BANK_W-1:0])) begin
+          acq_busy_reg[lane] <= 1'b1;
+        end else if (acq_res_any[lane]) begin
+          acq_busy_reg[lane] <= 1'b0;
+        end
       end
 
       if (md_fire) begin
@@ -1113,15 +1141,15 @@ module hic_mig_ctx #(
           if (res_hit[c] && (phase[c] == PhAcqWait)) begin
             if (res_status[c] == `HIC_OS_OK) begin
               if (kind[c] == `HIC_MK_DEMOTE) begin
-                if (acq_hot) begin
+                if (acq_hot[page[c][`HIC_PG_BANK]]) begin
                   skip[c]  <= 1'b1;
                   phase[c] <= PhCommit;
-                end else if (acq_incomp && far_demote_ok) begin
+                end else if (acq_incomp[page[c][`HIC_PG_BANK]] && far_demote_ok) begin
                   far_route[c]   <= 1'b1;
                   need[c]        <= 3'd1;
                   phase[c]       <= PhGrace;
                   grace_stamp[c] <= gp_count;
-                end else if (acq_incomp) begin
+                end else if (acq_incomp[page[c][`HIC_PG_BANK]]) begin
                   skip[c]  <= 1'b1;
                   phase[c] <= PhCommit;
                 end else begin
@@ -1130,7 +1158,7 @@ module hic_mig_ctx #(
                 end
               end else if ((kind[c] == `HIC_MK_EVACUATE) ||
                            (kind[c] == `HIC_MK_CHUNK_COMPACT)) begin
-                need[c]  <= acq_chunks;
+                need[c]  <= acq_chunks[page[c][`HIC_PG_BANK]*3+:3];
                 phase[c] <= PhAlloc;
               end else if (kind[c] == `HIC_MK_PROMOTE) begin
                 need[c]  <= 3'd1;
@@ -1359,6 +1387,6 @@ module hic_mig_ctx #(
   assign gp_req = grace_wait_any || (!ff_empty && !ff_ripe);
 
   assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
-      !mo_busy_reg && !s1_valid_reg && !ts_valid;
+      !(|mo_busy_reg) && !(|acq_busy_reg) && !(|hold_valid_reg) && !s1_valid_reg && !ts_valid;
 
 endmodule

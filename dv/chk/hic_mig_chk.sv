@@ -144,8 +144,6 @@ module hic_mig_chk (
   assert property (cj_valid && !cj_ready |=> cj_valid && $stable(cj_ctx));
   ci_hold :
   assert property (ci_valid && !ci_ready |=> ci_valid && $stable(ci_ctx));
-  one_op_lane :
-  assert property ($onehot0(mo_valid));
 
   // ----------------------------------------------------------------------------
   // One transaction in flight per migration slot
@@ -215,19 +213,27 @@ module hic_mig_chk (
     end
   end
 
+  // one ACQUIRE in flight per bank
+  logic [Lanes-1:0] bank_acquiring;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      locked    <= '0;
-      acquiring <= '0;
+      locked         <= '0;
+      acquiring      <= '0;
+      bank_acquiring <= '0;
     end else begin
       locked <= (locked & ~lock_clear) | lock_set;
       for (int l = 0; l < Lanes; l++) begin
         if (mo_valid[l] && mo_ready[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+          acquire_one_per_bank : assert (!bank_acquiring[l]);
           acquiring[mo_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b1;
+          bank_acquiring[l] <= 1'b1;
         end
         if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
           acquire_answered : assert (acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]]);
+          acquire_same_bank : assert (bank_acquiring[l]);
           acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b0;
+          bank_acquiring[l] <= 1'b0;
         end
       end
     end

@@ -148,6 +148,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_lock.v" -match "*'epoch'*"
 // Every operation writes back a state of its own choosing, so the old state field of an entry is not read
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'e'*"
 
+// An ACQUIRE result is judged by its heat, stamp, length and incompressible flag only
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'lane_entry'*"
+
 // A page move needs only the length and slots of an entry, not its state, heat or stamp
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'entry'*"
 
