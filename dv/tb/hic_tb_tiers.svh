@@ -72,6 +72,9 @@
     apb_write(`HIC_REG_CMD_PUSH, 32'h1);
   endtask
 
+  longint unsigned cpl_cycles;
+  int cpl_count;
+
   // Waits for the head completion and checks it against the model. A
   // command queue that is not in service ends the test at once.
   task wait_cpl(string what, int limit, output int status, output int count);
@@ -108,6 +111,17 @@
     apb_write(`HIC_REG_CPL_POP, 32'h1);
     status = int'(d0[19:16]);
     count  = int'(d1);
+    cpl_cycles = cycle - start;
+    cpl_count = count;
+  endtask
+
+  // Walk rate of the last command, in pages moved per 1,000 cycles from its
+  // push to its completion record
+  task report_walk_rate(string label);
+    real rate;
+    rate = cpl_cycles == 0 ? 0.0 : 1000.0 * real'(cpl_count) / real'(cpl_cycles);
+    $display("INFO %s: %0d pages moved in %0d cycles", label, cpl_count, cpl_cycles);
+    $display("MEASURE walk_rate_%s=%0.2f", label, rate);
   endtask
 
   task run_cmd(string what, int op, int arg0, int arg1, int arg2, int status_mask,
@@ -731,9 +745,11 @@
     traffic_start(0, 2048, PrfHostPages);
     mixed_bursts(100, 2048, 2048);
     run_cmd("RESIZE to 12288", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
+    report_walk_rate("resize_shrink");
     check_pool_limit(12288);
     read_pages(2048, 300);
     run_cmd("RESIZE to 8192", `HIC_CMD_RESIZE, 8192, 0, 0, 1 << CPL_OK);
+    report_walk_rate("resize_shrink_second");
     check_pool_limit(8192);
     traffic_stop();
     ref_expect_no_chunks(8192, PrfChunks);
@@ -749,6 +765,7 @@
       push_write((i + 1) % 2, i, longint'(2048 + 3 * i + 2) * 4096 + 64 * 9, 0, BURST_INCR, 6, 0, 0);
     end
     run_cmd("RESIZE to 20480", `HIC_CMD_RESIZE, 20480, 0, 0, 1 << CPL_OK);
+    report_walk_rate("resize_grow");
     check_pool_limit(20480);
     run_cmd("RESIZE to 24576", `HIC_CMD_RESIZE, 24576, 0, 0, 1 << CPL_OK);
     check_pool_limit(24576);
@@ -819,6 +836,7 @@
     comp = ref_pages_in_state(CompFirst, 64, ST_COMP);
     traffic_start(300, 512, HOST_PAGES);
     run_cmd("RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, CompFirst, 64, 0, 1 << CPL_OK, comp, comp);
+    report_walk_rate("range_disable");
     traffic_stop();
     expect_tiers(CompFirst, 64, M_NEAR | M_ZERO);
 
@@ -860,6 +878,7 @@
     // Traffic may promote some of these pages before the walk reaches them,
     // so the count is at most the pages found here.
     run_cmd("COMPACT of chunks 0 to 4095", `HIC_CMD_COMPACT, 0, 4096, 0, 1 << CPL_OK, 0, moved);
+    report_walk_rate("compact");
     ref_expect_no_chunks(0, 4096);
     run_cmd("COMPACT of the whole pool", `HIC_CMD_COMPACT, 0, PrfLimit, 0, 1 << CPL_NO_SPACE);
     run_cmd("COMPACT past the limit", `HIC_CMD_COMPACT, PrfLimit - 8, 16, 0, 1 << CPL_BAD_COMMAND,
