@@ -379,6 +379,21 @@ were shown with a failing case.
        a page being demoted until the release.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
+   * - DR-31
+     - ``hic_mig`` admits one ACQUIRE at a time for all 32 contexts and has
+       one bank operation register for the four banks. An ACQUIRE or commit
+       that waits for a busy bank holds back the lock acquisition of every
+       other move, so a walk runs one lock acquisition at a time and a grow
+       took about 820 cycles a page.
+     - minor
+     - One ACQUIRE in flight per bank and one operation register per bank. A
+       bank carries one operation at a time, so a deeper queue would only
+       wait in ``hic_mig``. The acquired entry waits in a holding register of
+       its lane for the write port of the context RAM. The four held walker
+       moves of HIC-MIG-11 are unchanged.
+     - ``range_disable``, ``resize_shrink`` and ``compact`` report the walk
+       rate as MEASURE lines, and the migration checker asserts one ACQUIRE
+       per bank (built)
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -604,6 +604,17 @@ Signal              Width    Meaning
 ``mo_entry``        4x228    new entry payload (COMMIT)
 ==================  =======  ==============================================================
 
+Each lane has its own operation register in ``hic_mig``, so an operation that
+waits for a busy bank holds back no other bank. At most one ACQUIRE is in
+flight per bank, from its offer on ``mo_*`` to its result on ``mres_*``, and
+the four banks take theirs in parallel. A bank carries one operation at a
+time through its pipeline and retry slot (Section 4.6), so a second ACQUIRE
+for the same bank would only wait in ``hic_mig``. The entry returned by an
+ACQUIRE waits in a holding register of its lane until the write port of the
+context RAM is free, because a demand promote start writes that RAM first.
+The context is not served again until its entry is written, and its lane
+takes no new ACQUIRE while the holding register is full.
+
 The following table gives the operation results (``hic_lock`` to
 ``hic_mig``), one lane per bank, *no ready*.
 
@@ -1044,6 +1055,13 @@ Inside ``hic_mig``, the command and walker block (``hic_mig_cmd``) starts page
 moves in the context block (``hic_mig_ctx``) through the interface of the
 following table. ``ms_ready`` stays low while four walker migrations that hold
 host requests are in flight, or while no context may be taken (Section 7.1).
+
+The walker keeps at most eight moves started and not yet ended. A move of a
+kind that holds host requests counts toward the four of HIC-MIG-11 from its
+start to its end, including the wait for the fill of its entry. The moves in
+flight take their locks in parallel, one ACQUIRE per bank (Section 7.2), so
+a walk of pages that hold host requests is paced by the four held moves and
+the copy time of each, and a grow by the eight frame compacts in flight.
 
 An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
