@@ -391,9 +391,9 @@ were shown with a failing case.
        wait in ``hic_mig``. The acquired entry waits in a holding register of
        its lane for the write port of the context RAM. The four held walker
        moves of HIC-MIG-11 are unchanged.
-     - ``range_disable``, ``resize_shrink`` and ``compact`` report the walk
-       rate as MEASURE lines, and the migration checker asserts one ACQUIRE
-       per bank (built)
+     - ``range_disable`` (built), ``resize_shrink`` and ``compact`` (built,
+       do not pass yet) report the walk rate as MEASURE lines, and the
+       migration checker asserts one ACQUIRE per bank
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and
