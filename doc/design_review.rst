@@ -406,6 +406,23 @@ were shown with a failing case.
        bound when its lock is taken is released as skipped.
      - ``lock_fenced_promote_late`` TC-HIC-106 (built)
    * - DR-W1
+     - ``hic_mig`` admits one ACQUIRE at a time for all 32 contexts and has
+       one bank operation register for the four banks. An ACQUIRE or commit
+       that waits for a busy bank holds back the lock acquisition of every
+       other move, so a walk runs one lock acquisition at a time and a grow
+       took about 820 cycles a page.
+     - minor
+     - One ACQUIRE in flight per bank and one operation register per bank. A
+       bank carries one operation at a time, so a deeper queue would only
+       wait in ``hic_mig``. The acquired entry waits in a holding register of
+       its lane for the write port of the context RAM. The four held walker
+       moves of HIC-MIG-11 are unchanged.
+     - ``range_disable`` (built), ``resize_shrink`` and ``compact`` (built,
+       do not pass yet) report the walk rate as MEASURE lines, and the
+       migration checker asserts one ACQUIRE per bank
+
+4 Compressor rate
+=================
 
 The compressor was measured at about half its required rate, and the change
 that fixed it alters the engine's structure. It has not yet had an
@@ -449,24 +466,7 @@ introduced.
      - The output side is reset in the cycle of every job end as well as
        while it is idle.
      - ``comp_unit`` TC-HIC-54 ``text`` and ``back_to_back`` (built)
-=======
-     - ``hic_mig`` admits one ACQUIRE at a time for all 32 contexts and has
-       one bank operation register for the four banks. An ACQUIRE or commit
-       that waits for a busy bank holds back the lock acquisition of every
-       other move, so a walk runs one lock acquisition at a time and a grow
-       took about 820 cycles a page.
-     - minor
-     - One ACQUIRE in flight per bank and one operation register per bank. A
-       bank carries one operation at a time, so a deeper queue would only
-       wait in ``hic_mig``. The acquired entry waits in a holding register of
-       its lane for the write port of the context RAM. The four held walker
-       moves of HIC-MIG-11 are unchanged.
-     - ``range_disable`` (built), ``resize_shrink`` and ``compact`` (built,
-       do not pass yet) report the walk rate as MEASURE lines, and the
-       migration checker asserts one ACQUIRE per bank
 
-4 Compressor rate
-==========
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and
 checked in their unit testbenches only, because the promote path of the
