@@ -22,4 +22,12 @@ module fakeram7_128x64 (
     end
   end
 
+  // Testbench hook that reads a row without a port cycle
+  function [63:0] peek;
+    input [6:0] address;
+    begin
+      peek = storage[address];
+    end
+  endfunction
+
 endmodule

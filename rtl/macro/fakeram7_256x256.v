@@ -22,4 +22,13 @@ module fakeram7_256x256 (
     end
   end
 
+  // Testbench hook for error injection, never called by the design.
+  task flip_bits;
+    input [7:0] address;
+    input [255:0] mask;
+    begin
+      storage[address] = storage[address] ^ mask;
+    end
+  endtask
+
 endmodule
