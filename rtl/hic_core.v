@@ -319,6 +319,7 @@ module hic_core #(
   wire [DropW-1:0] port_err_drop;
   wire mc_err_valid;
   wire [`HIC_ERR_W-1:0] mc_err_rec;
+  wire mc_err_host;
   wire mc_err_drop;
   wire lk_err_valid;
   wire [`HIC_ERR_W-1:0] lk_err_rec;
@@ -855,6 +856,7 @@ module hic_core #(
       .cfg_host_pages(cfg_host_pages),
       .ir_valid      ({far_err_valid, lk_err_valid, mc_err_valid}),
       .ir_rec        ({far_err_rec, lk_err_rec, mc_err_rec}),
+      .ir_host       ({2'b11, mc_err_host}),
       .ir_drop       ({far_err_drop, lk_err_drop, {{(DropW - 1) {1'b0}}, mc_err_drop}}),
       .ir_res_valid  (res_err_valid),
       .ir_res_rec    (res_err_rec),
@@ -945,6 +947,7 @@ module hic_core #(
       .cfg_tt_base  (cfg_tt_base),
       .err_valid    (mc_err_valid),
       .err_rec      (mc_err_rec),
+      .err_host     (mc_err_host),
       .err_drop     (mc_err_drop),
       .ev_meta_hit  (ev_meta_hit),
       .ev_meta_miss (ev_meta_miss),

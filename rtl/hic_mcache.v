@@ -104,6 +104,7 @@ module hic_mcache #(
     // errors and events
     output wire                  err_valid,
     output wire [`HIC_ERR_W-1:0] err_rec,
+    output wire                  err_host,
     output wire                  err_drop,
     output wire [           2:0] ev_meta_hit,
     output wire [           2:0] ev_meta_miss,
@@ -245,6 +246,7 @@ module hic_mcache #(
   wire [Banks-1:0] bank_uncorr;
   wire [Banks-1:0] bank_err_valid;
   wire [Banks*ErrW-1:0] bank_err_rec;
+  wire [Banks-1:0] bank_err_host;
   wire [Banks-1:0] bank_busy;
   // status for the bound checker
   wire [Banks*`HIC_MC_WAYS-1:0] bank_hit_ways;
@@ -462,6 +464,7 @@ module hic_mcache #(
           .m_uncorr            (bank_uncorr[bank_index]),
           .m_err_valid         (bank_err_valid[bank_index]),
           .m_err_rec           (bank_err_rec[bank_index*ErrW+:ErrW]),
+          .m_err_host          (bank_err_host[bank_index]),
           .m_host_dispatch     (bank_host_dispatch[bank_index]),
           .m_command_busy      (bank_command_busy[bank_index]),
           .m_command_error     (bank_command_error[bank_index]),
@@ -716,11 +719,14 @@ module hic_mcache #(
   // --------------------------------------------------------------------------
   wire [5:0] err_sources = {wbuf_err_valid, mshr_err_valid, bank_err_valid};
   wire [6*ErrW-1:0] err_records = {wbuf_err_rec, mshr_err_rec, bank_err_rec};
+  // fill and write-back records never name a host line
+  wire [5:0] err_hosts = {2'b00, bank_err_host};
 
   // The interrupt logic sees only the record passed on, so a record whose
   // code raises ERROR goes ahead of the others of its cycle.
   reg [5:0] err_urgent;
   reg [ErrW-1:0] err_pick;
+  reg err_pick_host;
   reg [2:0] err_count;
 
   always @(*) begin : err_select
@@ -731,11 +737,13 @@ module hic_mcache #(
       err_urgent[lane] = err_sources[lane] && ((code == `HIC_EC_META_UNC) ||
           (code == `HIC_EC_META_FILL) || (code == `HIC_EC_META_WB));
     end
-    err_pick  = {ErrW{1'b0}};
-    err_count = 3'd0;
+    err_pick      = {ErrW{1'b0}};
+    err_pick_host = 1'b0;
+    err_count     = 3'd0;
     for (lane = 5; lane >= 0; lane = lane - 1) begin
       if (err_urgent[lane] || (err_sources[lane] && !(|err_urgent))) begin
-        err_pick = err_records[lane*ErrW+:ErrW];
+        err_pick      = err_records[lane*ErrW+:ErrW];
+        err_pick_host = err_hosts[lane];
       end
     end
     for (lane = 0; lane < 6; lane = lane + 1) begin
@@ -749,6 +757,7 @@ module hic_mcache #(
 
   reg err_valid_reg;
   reg [ErrW-1:0] err_rec_reg;
+  reg err_host_reg;
   reg [DropW-1:0] drop_backlog_reg;
   reg err_drop_reg;
 
@@ -760,11 +769,13 @@ module hic_mcache #(
     if (!rst_n) begin
       err_valid_reg    <= 1'b0;
       err_rec_reg      <= {ErrW{1'b0}};
+      err_host_reg     <= 1'b0;
       drop_backlog_reg <= {DropW{1'b0}};
       err_drop_reg     <= 1'b0;
     end else begin
       err_valid_reg    <= |err_sources;
       err_rec_reg      <= err_pick;
+      err_host_reg     <= err_pick_host;
       drop_backlog_reg <= drop_total - {{(DropW - 1) {1'b0}}, |drop_total};
       err_drop_reg     <= |drop_total;
     end
@@ -772,6 +783,7 @@ module hic_mcache #(
 
   assign err_valid = err_valid_reg && rst_n;
   assign err_rec   = err_rec_reg;
+  assign err_host  = err_host_reg;
   assign err_drop  = err_drop_reg && rst_n;
 
   // --------------------------------------------------------------------------

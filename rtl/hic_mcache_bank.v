@@ -163,6 +163,7 @@ module hic_mcache_bank #(
     output wire                  m_uncorr,
     output wire                  m_err_valid,
     output wire [`HIC_ERR_W-1:0] m_err_rec,
+    output wire                  m_err_host,
     output wire                  m_host_dispatch,
     output wire                  m_command_busy,
     output wire                  m_command_error,
@@ -878,12 +879,16 @@ module hic_mcache_bank #(
         out_park       = 1'b1;
         out_invalidate = 1'b1;
         out_uncorr     = 1'b1;
-      end else begin
+      end else if (can_mark) begin
         // A dirty copy cannot be refetched, so the page answers as broken
-        // and the entry turns into a pinned error entry when room allows.
+        // and the entry turns into a pinned error entry.
         out_dispatch = 1'b1;
         out_kind     = `HIC_LK_UNCORR;
-        if (can_mark) mark_error();
+        mark_error();
+      end else begin
+        // The write-back buffer takes this bank in one cycle of four, so the
+        // line replays until the entry can be marked and its record written.
+        out_park = 1'b1;
       end
     end else if (normal) begin
       out_park      = 1'b1;
@@ -940,10 +945,13 @@ module hic_mcache_bank #(
         out_uncorr      = 1'b1;
         out_retry       = 1'b1;
         out_retry_ready = 1'b1;
-      end else begin
+      end else if (can_mark) begin
         out_dispatch = 1'b1;
         out_kind     = `HIC_LK_UNCORR;
-        if (can_mark) mark_error();
+        mark_error();
+      end else begin
+        out_retry       = 1'b1;
+        out_retry_ready = 1'b1;
       end
     end else if (is_migration) begin
       out_retry = 1'b1;
@@ -1032,6 +1040,10 @@ module hic_mcache_bank #(
       end else if (s_wbuf_free_valid) begin
         out_wb         = 1'b1;
         out_wb_command = 1'b1;
+        if (repairable && wq_room) begin
+          out_wq_push = 1'b1;
+          out_corr    = 1'b1;
+        end
       end else begin
         out_retry       = 1'b1;
         out_retry_ready = 1'b1;
@@ -1086,18 +1098,25 @@ module hic_mcache_bank #(
   assign m_miss = s3_first_reg && normal && !hit_now;
   assign m_corr = out_corr;
   assign m_uncorr = out_uncorr;
+  // A record found by a migration or a FLUSH step has no host fields, and a
+  // FLUSH step carries only its set, so its page comes from the tag row.
+  wire [`HIC_TAG_W-1:0] err_tag = is_host ? s3_tag_reg : {`HIC_TAG_W{1'b0}};
+  wire [PageW-1:0] err_page = is_flush ? s3_victim_page : s3_page;
+  wire [LineW-1:0] err_line = is_host ? s3_line_reg : {err_page, {`HIC_LINE_IN_PAGE_W{1'b0}}};
+
   assign m_err_valid = out_err;
   assign m_err_rec = {
     out_err_code,
-    s3_tag_reg,
-    s3_tag_reg[`HIC_TAG_PORT],
-    s3_tag_reg[`HIC_TAG_WRITE],
-    `HIC_RESP_SLVERR,
-    s3_line_reg,
+    err_tag,
+    err_tag[`HIC_TAG_PORT],
+    err_tag[`HIC_TAG_WRITE],
+    is_host ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY,
+    err_line,
     {`HIC_LINE_IN_PAGE_W{1'b0}},
     23'd0,
     out_err_code == `HIC_EC_META_UNC
   };
+  assign m_err_host = is_host;
   assign m_host_dispatch = out_dispatch && is_host;
   assign m_command_error = out_command_error;
   assign m_command_busy = (retry_valid_reg && command_code(

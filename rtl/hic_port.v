@@ -139,6 +139,7 @@ module hic_port #(
     // tag of a failed host line resolved to its AXI ID
     input  wire [           3-1:0] ir_valid,
     input  wire [3*`HIC_ERR_W-1:0] ir_rec,
+    input  wire [           3-1:0] ir_host,
     input  wire [3*ERR_DROP_W-1:0] ir_drop,
     output wire [           3-1:0] ir_res_valid,
     output wire [3*`HIC_ERR_W-1:0] ir_res_rec,
@@ -626,8 +627,9 @@ module hic_port #(
 
       // far demand lines carry info bit 2, and META_UNC of the SRAM copy bit 0
       wire far_line = ((code == `HIC_EC_DEM_RD) || (code == `HIC_EC_DEM_WR)) && record[2];
-      wire host_line = (code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
-          (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]) || far_line;
+      // A record without a host request keeps ID 0 whatever its tag holds.
+      wire host_line = ir_host[lookup] && ((code == `HIC_EC_NOT_IMPL) || (code == `HIC_EC_PINNED) ||
+          (code == `HIC_EC_ALLOC_TO) || ((code == `HIC_EC_META_UNC) && record[0]) || far_line);
       reg [`HIC_ID_W-1:0] id;
       reg [`HIC_ERR_W-1:0] resolved;
       reg [`HIC_ERR_W-1:0] resolved_reg;
