@@ -18,7 +18,7 @@ UNIT_TESTS    += test-mcache
 MC_RUNS := hit_fill:1 miss_merge:1 mshr_full:1 evict:1 ecc_single:1 ecc_double:1 exokay:1 \
            fill_err:1 wb_retry:1 wb_error:1 pinned:1 wbuf:1 random:1 random:2 \
            random:3 reset:1 reset:2 mc_bank_forward:1 mc_bank_forward:2 op_miss:1 init:1 \
-           flush:1 replay:1 dirty_victim:1
+           flush:1 replay:1 dirty_victim:1 sram_error:1 sram_error:2
 
 MC_COMMON   := hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo hic_prefix_or \
                hic_prio_enc hic_rr_arb hic_ram_sp hic_ram_1r1w
@@ -37,7 +37,7 @@ MC_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 
 MC_VFLAGS := --binary --timing --assert -j $(MC_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
-             --top-module hic_mc_tb_top +incdir+$(RTL_DIR) -I$(MC_DIR) \
+             --top-module hic_mc_tb_top +incdir+$(RTL_DIR) -I$(MC_DIR) +define+HIC_SIM_HOOKS \
              $(MC_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is

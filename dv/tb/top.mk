@@ -27,7 +27,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_write_before_demote far_err_drain irq_full_log far_drain alloc_timeout \
              meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc \
              reset_mid_mig lock_write_before_copy meta_evict_mid_mig policy resize_fail \
-             lock_drain_demote_far lock_write_before_lock
+             lock_drain_demote_far lock_write_before_lock mc_sram_single mc_sram_double_clean \
+             mc_sram_double_dirty mc_sram_double_mig mc_sram_double_flush
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -43,7 +44,8 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_apb.sv \
               $(TB_DIR)/hic_tb_top.sv
 
-TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh $(TB_REF_DIR)/hic_ref.c \
+TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
+           $(TB_DIR)/hic_tb_sram.svh $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
 # Warnings waived for the testbench build:
@@ -56,7 +58,7 @@ TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
-             --top-module hic_tb_top -Irtl -I$(TB_DIR) \
+             --top-module hic_tb_top -Irtl -I$(TB_DIR) +define+HIC_SIM_HOOKS \
              $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is

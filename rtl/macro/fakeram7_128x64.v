@@ -22,6 +22,7 @@ module fakeram7_128x64 (
     end
   end
 
+`ifdef HIC_SIM_HOOKS
   // Testbench hook that reads a row without a port cycle
   function [63:0] peek;
     input [6:0] address;
@@ -29,5 +30,6 @@ module fakeram7_128x64 (
       peek = storage[address];
     end
   endfunction
+`endif
 
 endmodule

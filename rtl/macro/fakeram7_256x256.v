@@ -22,6 +22,7 @@ module fakeram7_256x256 (
     end
   end
 
+`ifdef HIC_SIM_HOOKS
   // Testbench hook for error injection, never called by the design.
   task flip_bits;
     input [7:0] address;
@@ -30,5 +31,6 @@ module fakeram7_256x256 (
       storage[address] = storage[address] ^ mask;
     end
   endtask
+`endif
 
 endmodule
