@@ -72,6 +72,7 @@ module hic_mcache_chk #(
     input logic [`HIC_DSRC_W-1:0] mbr_src,
     input logic                   err_valid,
     input logic [ `HIC_ERR_W-1:0] err_rec,
+    input logic                   err_host,
 
     // internal state
     input logic [$clog2(PARK_DEPTH+1)-1:0] inside_reg,
@@ -373,6 +374,18 @@ module hic_mcache_chk #(
   c_error_beside_other :
   cover property (|error_sources && (err_sources & ~error_sources) != '0);
 
+  // hic_port turns the ID field of a host record into an AXI ID, so a record
+  // without a host request must already hold the zero host fields.
+  a_record_without_host :
+  assert property (err_valid && !err_host |->
+      err_rec[`HIC_ERR_ID] == '0 && !err_rec[`HIC_ERR_PORT] && !err_rec[`HIC_ERR_WRITE]);
+
+  // Only PINNED and META_UNC of the SRAM copy name a host line.
+  a_host_record_code :
+  assert property (err_valid && err_host |->
+      err_rec[`HIC_ERR_CODE] == `HIC_EC_PINNED ||
+      (err_rec[`HIC_ERR_CODE] == `HIC_EC_META_UNC && err_rec[0]));
+
   // --------------------------------------------------------------------------
   // Park buffer
   // --------------------------------------------------------------------------
@@ -467,6 +480,7 @@ bind hic_mcache hic_mcache_chk #(
     .mbr_src            (mbr_src),
     .err_valid          (err_valid),
     .err_rec            (err_rec),
+    .err_host           (err_host),
     .inside_reg         (inside_reg),
     .park_occupied      (park_occupied),
     .park_waiting       (park_waiting),

@@ -96,6 +96,7 @@ module hic_port_chk #(
     input wire [    `HIC_TAG_W-1:0] fb_tag,
     input wire [             3-1:0] ir_valid,
     input wire [  3*`HIC_ERR_W-1:0] ir_rec,
+    input wire [             3-1:0] ir_host,
     input wire [  3*ERR_DROP_W-1:0] ir_drop,
     input wire [             3-1:0] ir_res_valid,
     input wire [  3*`HIC_ERR_W-1:0] ir_res_rec,
@@ -563,7 +564,7 @@ module hic_port_chk #(
     wire [ERR_DROP_W-1:0] drop = ir_drop[lane*ERR_DROP_W+:ERR_DROP_W];
     wire [ERR_DROP_W-1:0] result_drop = ir_res_drop[lane*ERR_DROP_W+:ERR_DROP_W];
     wire [`HIC_TAG_W-1:0] tag = record[`HIC_ERR_ID];
-    wire names_line = ir_valid[lane] && record_names_line(record);
+    wire names_line = ir_valid[lane] && ir_host[lane] && record_names_line(record);
 
     bit                  sampled_live;
     bit                  sampled_valid;
@@ -800,6 +801,7 @@ bind hic_port hic_port_chk #(
     .fb_tag(fb_tag),
     .ir_valid(ir_valid),
     .ir_rec(ir_rec),
+    .ir_host(ir_host),
     .ir_drop(ir_drop),
     .ir_res_valid(ir_res_valid),
     .ir_res_rec(ir_res_rec),

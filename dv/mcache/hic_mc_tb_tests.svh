@@ -1274,6 +1274,111 @@ endtask
 // ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
+// ----------------------------------------------------------------------------
+// sram_error: errors in the SRAM copy found by lookups, operations and FLUSH
+// ----------------------------------------------------------------------------
+task automatic sram_flip(int page, int bit_a, int bit_b = -1);
+  @(posedge clk);
+  sram_flip_mask = '0;
+  sram_flip_mask[bit_a] = 1'b1;
+  if (bit_b >= 0) sram_flip_mask[bit_b] = 1'b1;
+  sram_flip_page = page;
+  sram_flip_request = 1'b1;
+  while (sram_flip_request) @(posedge clk);
+  if (sram_flip_ways == 0) fail($sformatf("page %07x has no cached way to inject into", page));
+endtask
+
+// A double error in a dirty copy turns the entry into a pinned error entry
+// and writes one META_UNC record.
+function automatic void expect_broken(int page);
+  sram_broken[page] = 1'b1;
+  enter_error(page);
+  expect_uncorr++;
+  if (!expect_records.exists(EC_META_UNC)) expect_records[EC_META_UNC] = 0;
+  expect_records[EC_META_UNC]++;
+endfunction
+
+// A record found by an operation or a FLUSH step names no host request.
+function automatic void expect_record_without_host(string what, int page);
+  if (last_record[`HIC_ERR_CODE] != EC_META_UNC || last_record_host ||
+      last_record[`HIC_ERR_ID] != 0 || last_record[`HIC_ERR_PORT] ||
+      last_record[`HIC_ERR_WRITE] || last_record[`HIC_ERR_RESP] != 0 ||
+      last_record[`HIC_ERR_ADDR] != `HIC_ADDR_W'(page) << 12 || last_record[`HIC_ERR_INFO] != 1)
+    fail($sformatf("%s: record %021x host %0d, expected META_UNC of page %07x without host fields",
+                   what, last_record, last_record_host, page));
+endfunction
+
+task automatic test_sram_error();
+  int pages[5];
+  int id;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  bit [1:0] status;
+  int result;
+  int cycles;
+  quiet_knobs(20);
+  for (int i = 0; i < 5; i++) pages[i] = make_page(i % 4, 10 + i, 0);
+  for (int i = 0; i < 4; i++) begin
+    inject_error(pages[i], 1, i, 5);
+    lookup_once(i, pages[i], kind, reads, latency);
+  end
+  lookup_once(0, pages[4], kind, reads, latency);
+  wait_cycles(20);
+
+  // clean copy: a double error refetches, a single error is corrected
+  sram_flip(pages[4], 64 * 2 + 3, 64 * 2 + 40);
+  expect_uncorr++;
+  lookup_once(1, pages[4], kind, reads, latency);
+  expect_kind("lookup of a lost clean copy", kind, KIND_OK);
+  expect_equal("metadata reads of a lost clean copy", reads, 1);
+  sram_flip(pages[4], 64 * 1 + 7);
+  expect_corr++;
+  lookup_once(2, pages[4], kind, reads, latency);
+  expect_kind("lookup of a corrected copy", kind, KIND_OK);
+  expect_equal("metadata reads of a corrected copy", reads, 0);
+  lookup_once(3, pages[4], kind, reads, latency);
+  expect_kind("lookup after the correction", kind, KIND_OK);
+  wait_cycles(20);
+  expect_equal("ev_ecc_corr after the SRAM single error", total_corr, expect_corr);
+
+  // dirty copy found by a host lookup
+  sram_flip(pages[0], 9, 20);
+  expect_broken(pages[0]);
+  lookup_once(0, pages[0], kind, reads, latency);
+  expect_kind("lookup of a broken dirty copy", kind, KIND_UNCORR);
+  wait_cycles(10);
+  if (!last_record_host || last_record[`HIC_ERR_CODE] != EC_META_UNC ||
+      last_record[`HIC_ERR_INFO] != 1)
+    fail($sformatf("record %021x host %0d, expected META_UNC of a host line", last_record,
+                   last_record_host));
+
+  // dirty copy found by an ACQUIRE
+  sram_flip(pages[1], 64 + 2, 64 + 61);
+  expect_broken(pages[1]);
+  id = issue_op(OP_ACQUIRE, pages[1], 5'd3, 4'd1);
+  wait_op(id);
+  if (op_result[id] != OR_UNCORR)
+    fail($sformatf("ACQUIRE of a broken dirty copy ended %0d, expected UNCORR", op_result[id]));
+  wait_cycles(10);
+  expect_record_without_host("ACQUIRE", pages[1]);
+
+  // dirty copy found by FLUSH, which ends ERROR
+  sram_flip(pages[2], 128 + 0, 128 + 63);
+  expect_broken(pages[2]);
+  wait_idle();
+  run_command(1'b1, 0, 0, status, result, cycles);
+  expect_equal("FLUSH status after a broken dirty copy", status, 2);
+  expect_record_without_host("FLUSH", pages[2]);
+  wait_idle();
+  for (int i = 0; i < 3; i++) begin
+    lookup_once(i, pages[i], kind, reads, latency);
+    expect_kind("lookup of a page in the error state", kind, KIND_OK);
+  end
+  wait_idle();
+  final_checks();
+endtask
+
 task automatic run_test(string name);
   tag_base = $urandom_range(0, 1023);
   case (name)
@@ -1297,6 +1402,7 @@ task automatic run_test(string name);
     "flush":      test_flush();
     "replay":     test_replay();
     "dirty_victim": test_dirty_victim();
+    "sram_error": test_sram_error();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -56,6 +56,7 @@ module hic_mc_tb_top;
   logic [         PAGE_W-1:0] cfg_tt_base = '0;
   wire                        err_valid;
   wire  [     `HIC_ERR_W-1:0] err_rec;
+  wire                        err_host;
   wire  [                2:0] err_drop;
   wire  [                2:0] ev_meta_hit;
   wire  [                2:0] ev_meta_miss;
@@ -174,6 +175,7 @@ module hic_mc_tb_top;
       .cfg_tt_base  (cfg_tt_base),
       .err_valid    (err_valid),
       .err_rec      (err_rec),
+      .err_host     (err_host),
       .err_drop     (err_drop),
       .ev_meta_hit  (ev_meta_hit),
       .ev_meta_miss (ev_meta_miss),
@@ -315,6 +317,9 @@ module hic_mc_tb_top;
   longint                   pinned_dispatches = 0;
   longint                   clean_writebacks = 0;
   bit                       pinned_line_address = 1'b0;
+  bit          [`HIC_ERR_W-1:0] last_record;
+  bit                       last_record_host;
+  bit                       sram_broken                [int];
   longint                   kind_count                 [    4];
   longint                   error_entries = 0;
   longint                   lq_stall_cycles = 0;
@@ -501,7 +506,7 @@ module hic_mc_tb_top;
         end
       end
       KIND_UNCORR: begin
-        if (!fill_event_seen(page, since, cycle, 1'b0, ENTRY_DOUBLE))
+        if (!fill_event_seen(page, since, cycle, 1'b0, ENTRY_DOUBLE) && !sram_broken.exists(page))
           fail($sformatf("page %07x tag %02x UNCORR without a double-error fill", page, tag));
       end
       KIND_FILL_ERR: begin
@@ -676,6 +681,7 @@ module hic_mc_tb_top;
     dispatched = 0;
     records.delete();
     expect_records.delete();
+    sram_broken.delete();
     dropped = 0;
     pinned_dispatches = 0;
     mrr_valid <= 1'b0;
@@ -849,6 +855,8 @@ module hic_mc_tb_top;
         fail($sformatf("error record code %02x address %010x is not a page address", code, address
              ));
       if (code == EC_PINNED && address[11:6] != 0) pinned_line_address = 1'b1;
+      last_record = err_rec;
+      last_record_host = err_host;
     end
   endfunction
 
@@ -1205,6 +1213,69 @@ module hic_mc_tb_top;
       );
     $finish;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // SRAM error injection
+  // --------------------------------------------------------------------------
+  // The bank macros are reached by name, so this follows the default cache
+  // geometry: tag rows of three 128x64 macros, data in four 256x256 macros.
+  bit         sram_flip_request = 1'b0;
+  int         sram_flip_page;
+  bit [255:0] sram_flip_mask;
+  int         sram_flip_ways;
+
+  genvar sram_bank;
+  generate
+    for (sram_bank = 0; sram_bank < 4; sram_bank++) begin : g_sram_flip
+      always @(negedge clk) begin : flip
+        logic [  6:0] set;
+        logic [ 18:0] tag;
+        logic [191:0] tag_row;
+        logic [  9:0] entry;
+        if (sram_flip_request && sram_flip_page[1:0] == sram_bank) begin
+          set = sram_flip_page[2+:7];
+          tag = sram_flip_page[9+:19];
+          tag_row = {
+            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[2].g_128x64.u_macro.peek(
+                set
+            ),
+            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[1].g_128x64.u_macro.peek(
+                set
+            ),
+            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.peek(
+                set
+            )
+          };
+          sram_flip_ways = 0;
+          for (int way = 0; way < 8; way++) begin
+            if (tag_row[way*19+:19] == tag) begin
+              entry = {set, 3'(way)};
+              case (entry[9:8])
+                2'd0:
+                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[0].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                2'd1:
+                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[1].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                2'd2:
+                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[2].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                default:
+                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[3].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+              endcase
+              sram_flip_ways++;
+            end
+          end
+          sram_flip_request = 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   `include "hic_mc_tb_lock.svh"
   `include "hic_mc_tb_tests.svh"

@@ -159,6 +159,7 @@ typedef struct {
   uint8_t wb_fail_run;
   uint8_t wb_error_state;
   uint8_t pinned;
+  uint8_t sram_lost;
   uint8_t src;
   uint8_t written;
   uint8_t fetched;
@@ -166,6 +167,10 @@ typedef struct {
   uint32_t src_frame;
   uint8_t *bytes;
 } page_t;
+
+// A dirty SRAM copy with a double error, waiting for its first host line
+// or already turned into an error entry (Interface Specification, 7.2)
+enum { SRAM_FIND = 1, SRAM_LOST = 2 };
 
 // Source of a page's initial content
 enum { SRC_ZERO = 0, SRC_FRAME = 1, SRC_BYTES = 2 };
@@ -654,6 +659,17 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
     uint8_t state = pg ? pg->state : ST_ZERO;
     rl->line = line_get(rl->hline, 1);
     rl->ver = rl->line->count;
+    if (pg && pg->sram_lost == SRAM_FIND) {
+      // the first line to read the broken SRAM copy finds it and answers
+      // for it, and the page is in the error state from then on
+      rl->kind = K_ERR;
+      rl->resp = RESP_SLVERR;
+      erec_t *e = erec_add(EC_META_UNC, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
+      e->info = 1;
+      e->check_info = 1;
+      pg->sram_lost = SRAM_LOST;
+      continue;
+    }
     if (pg && entry_double(pg)) {
       rl->kind = K_ERR;
       rl->resp = RESP_SLVERR;
@@ -672,7 +688,7 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
       erec_add(EC_PINNED, b, rl->hline << 6, RESP_SLVERR, cycle, 1);
       continue;
     }
-    if (pg && pg->wb_error_state) state = ST_ERROR;
+    if (pg && (pg->wb_error_state || pg->sram_lost == SRAM_LOST)) state = ST_ERROR;
     if (!variant_f && state == ST_FAR) state = ST_ERROR;
     if (state >= ST_ERROR) {
       rl->kind = K_ERR;
@@ -1242,6 +1258,7 @@ int ref_load_page(int page, int tier, int kind, int param, int frame) {
   pg->corrupt = 0;
   pg->wb_fail_run = 0;
   pg->wb_error_state = 0;
+  pg->sram_lost = 0;
   e.state = (uint8_t)tier;
   if (tier == ST_NEAR) {
     uint32_t f = frame >= 0 ? (uint32_t)frame
@@ -1661,6 +1678,18 @@ int ref_check_tables(void) {
         page_compare(page, "in its far frame", page_bytes);
         break;
       default:
+        // A lost SRAM copy leaves what the page held used in the bitmaps.
+        if (pg && pg->sram_lost == SRAM_LOST) {
+          uint64_t clean_words[ENTRY_WORDS];
+          entry_t clean;
+          entry_image(pg, 0, clean_words);
+          entry_unpack(clean_words, &clean);
+          for (uint32_t k = 0; k < 7 && clean.state == ST_COMP && k < chunks_of(clean.length); k++)
+            if (clean.slot[k] < chunks) held[clean.slot[k]] = 1;
+          if (clean.state == ST_NEAR && clean.slot[0] < frames) held[chunks + clean.slot[0]] = 1;
+          if (clean.state == ST_FAR && clean.slot[0] < far_frames)
+            held[chunks + frames + clean.slot[0]] = 1;
+        }
         // An error entry keeps naming what the page held (HIC-MD-08).
         for (uint32_t k = 0; k < 7 && k < chunks_of(e.length); k++)
           if (e.slot[k] < chunks) held[e.slot[k]] = 1;
@@ -2135,6 +2164,9 @@ int ref_dram_wr(int mport, int id, uint64_t dline, const svBitVecVal *data,
     else if (pg->wb_fail_run >= 2 && seen.state != ST_ERROR)
       fail("write-back of page %u entry after a failed retry holds state %u, expected ERROR",
            page, seen.state);
+    else if (pg->sram_lost == SRAM_LOST && seen.state != ST_ERROR)
+      fail("write-back of page %u entry after a double error in its dirty SRAM copy holds "
+           "state %u, expected ERROR", page, seen.state);
     if (resp != RESP_OKAY) {
       if (pg != &clean) {
         if (pg->wb_fail_run < 255) pg->wb_fail_run++;
@@ -2213,6 +2245,7 @@ void ref_set_entry(int page, int state, int frame, int flip_a, int flip_b, svBit
   pg->frame = (uint32_t)frame;
   pg->wb_fail_run = 0;
   pg->wb_error_state = 0;
+  pg->sram_lost = 0;
   if (pg->pinned) pinned_total--;
   pg->pinned = 0;
   payload_set(pg->payload, 0, 3, (uint64_t)state);
@@ -2234,9 +2267,40 @@ void ref_entry_clean(int page, svBitVecVal *image) {
   if (pg) {
     page_t expect = *pg;
     if (pg->wb_error_state) payload_set(expect.payload, 0, 3, ST_ERROR);
+    // nothing of a lost entry is known but its new state
+    if (pg->sram_lost == SRAM_LOST) {
+      memset(expect.payload, 0, sizeof(expect.payload));
+      payload_set(expect.payload, 0, 3, ST_ERROR);
+    }
     entry_image(&expect, 0, words);
   }
   memcpy(image, words, 32);
+}
+
+// Flips one bit of a page's entry in DRAM, keeping everything else.
+void ref_flip_entry(int page, int flip) {
+  page_t *pg = page_touch((uint32_t)page);
+  uint64_t words[ENTRY_WORDS];
+  pg->flip[(flip >> 6) & 3] ^= 1ull << (flip & 63);
+  pg->fetched = 0;
+  entry_image(pg, 1, words);
+  entry_write((uint32_t)page, words);
+}
+
+// A double error injected into the dirty SRAM copy of a page's entry. The
+// first host line to read it finds it, unless a migration or command finds
+// it first, whose record names no host request (HIC-ERR-03).
+void ref_sram_double_dirty(int page, int host_finds) {
+  page_t *pg = page_touch((uint32_t)page);
+  if (host_finds) {
+    pg->sram_lost = SRAM_FIND;
+    return;
+  }
+  pg->sram_lost = SRAM_LOST;
+  erec_t *e = erec_add(EC_META_UNC, NULL, (uint64_t)page << 12, RESP_OKAY, 0, 1);
+  e->info = 1;
+  e->check_info = 1;
+  e->check_host = 1;
 }
 
 void ref_allow(int page, uint64_t lo, uint64_t hi) {
@@ -2454,6 +2518,7 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
           pg->written = 0;
           pg->corrupt = 0;
           pg->wb_error_state = 0;
+          pg->sram_lost = 0;
           memset(pg->payload, 0, sizeof(pg->payload));
           memset(pg->flip, 0, sizeof(pg->flip));
         }

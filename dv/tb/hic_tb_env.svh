@@ -5,6 +5,7 @@
 class hic_tb_env;
 
   `include "hic_tb_tiers.svh"
+  `include "hic_tb_sram.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);
@@ -1388,6 +1389,11 @@ class hic_tb_env;
       "cross_4k":       test_cross_4k();
       "w_early":        test_w_early();
       "apb_strobes":    test_apb_strobes();
+      "mc_sram_single": test_mc_sram_single();
+      "mc_sram_double_clean": test_mc_sram_double_clean();
+      "mc_sram_double_dirty": test_mc_sram_double_dirty();
+      "mc_sram_double_mig": test_mc_sram_double_mig();
+      "mc_sram_double_flush": test_mc_sram_double_flush();
       default:          run_pending(test_name);
     endcase
     end_test();

@@ -193,6 +193,14 @@ package hic_tb_pkg;
     input int state
   );
   import "DPI-C" function void ref_allow_errors(input int page);
+  import "DPI-C" context function void ref_flip_entry(
+    input int page,
+    input int flip
+  );
+  import "DPI-C" function void ref_sram_double_dirty(
+    input int page,
+    input int host_finds
+  );
   import "DPI-C" context function int ref_free_frames();
   import "DPI-C" function void ref_block_corrupt(input int page);
   import "DPI-C" context function void ref_mark_incompressible(
@@ -240,7 +248,8 @@ package hic_tb_pkg;
   localparam int CPL_ERROR = 2;
   localparam int CPL_BAD_COMMAND = 3;
 
-  // Model-only tally of demand lines
+  // Model-only tallies of metadata fills and demand lines
+  localparam int REF_CNT_META_FILLS = 12;
   localparam int REF_CNT_DEMAND = 14;
 
   // --------------------------------------------------------------------------
@@ -350,6 +359,16 @@ package hic_tb_pkg;
   int unsigned dram_wr_inflight[longint unsigned];
   longint unsigned dram_reads;
   longint unsigned dram_writes;
+
+  // --------------------------------------------------------------------------
+  // Metadata SRAM error injection
+  // --------------------------------------------------------------------------
+  // A test sets the request, and hic_tb_top inverts the masked bits of every
+  // cached way that holds the page and clears it, giving the ways changed.
+  bit sram_flip_request;
+  int sram_flip_page;
+  bit [255:0] sram_flip_mask;
+  int sram_flip_ways;
 
   // Lines the block must never touch downstream
   bit forbidden_lines[longint unsigned];

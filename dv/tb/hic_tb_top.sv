@@ -911,6 +911,69 @@ module hic_tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Metadata SRAM error injection
+  // --------------------------------------------------------------------------
+  // The bank macros are reached by name, so this follows the default cache
+  // geometry: 128 sets of 8 ways per bank, tag rows of three 128x64 macros
+  // and data in four 256x256 macros of 256 entries each.
+  localparam int McSetW = 7;
+  localparam int McTagW = 19;
+  localparam int McWays = 8;
+
+  genvar sram_bank;
+  generate
+    for (sram_bank = 0; sram_bank < 4; sram_bank++) begin : g_sram_flip
+      always @(negedge clk) begin : flip
+        logic [McSetW-1:0] set;
+        logic [McTagW-1:0] tag;
+        logic [     191:0] tag_row;
+        logic [       9:0] entry;
+        if (sram_flip_request && sram_flip_page[1:0] == sram_bank) begin
+          set = sram_flip_page[2+:McSetW];
+          tag = sram_flip_page[2+McSetW+:McTagW];
+          tag_row = {
+            u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[2].g_128x64.u_macro.peek(
+                set
+            ),
+            u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[1].g_128x64.u_macro.peek(
+                set
+            ),
+            u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.peek(
+                set
+            )
+          };
+          sram_flip_ways = 0;
+          for (int way = 0; way < McWays; way++) begin
+            if (tag_row[way*McTagW+:McTagW] == tag) begin
+              entry = {set, 3'(way)};
+              case (entry[9:8])
+                2'd0:
+                u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[0].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                2'd1:
+                u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[1].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                2'd2:
+                u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[2].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+                default:
+                u_dut.u_core.u_mcache.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[3].g_column[0].g_256x256.u_macro.flip_bits(
+                    entry[7:0], sram_flip_mask
+                );
+              endcase
+              sram_flip_ways++;
+            end
+          end
+          sram_flip_request = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Watchdog
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
