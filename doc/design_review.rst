@@ -379,6 +379,52 @@ were shown with a failing case.
        a page being demoted until the release.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
+   * - DR-31
+     - A migration's lock acquisition or a FLUSH step finds a double error
+       in a dirty SRAM copy. Its META_UNC record carries tag 0, which
+       ``hic_port`` resolves to the ID of whatever burst holds read slot 0 of
+       port 0, where the specification gives ID 0.
+     - minor
+     - The error lane of ``hic_mcache`` carries ``err_host`` beside the
+       record, and ``hic_port`` resolves the ID only when it is set. A record
+       without a host request leaves the bank with ID 0, port 0, no direction
+       and response 0. The metadata cache checker asserts these fields.
+     - ``mc_sram_double_mig``, ``mc_sram_double_flush``, ``mc sram_error``
+       (built)
+   * - DR-32
+     - A FLUSH step that finds a double error in a dirty SRAM copy names the
+       page built from its step line, which holds only the set and bank, so
+       the record gives another page's address.
+     - minor
+     - The record of a FLUSH step takes its page from the tag row read in
+       stage 2, as the write-back does. Found by reading while the tests
+       below were written, and fixed before they first ran.
+     - ``mc_sram_double_flush``, ``mc sram_error`` (built)
+   * - DR-33
+     - A host line or a lock acquisition finds a double error in a dirty SRAM
+       copy in a cycle in which the write-back buffer is not at its bank's
+       turn (three cycles in four). The line answers SLVERR, or the
+       acquisition UNCORR, but the entry is not marked, so no record is
+       written, ``CNT_ECC_UNCORR`` does not count, and the next line of the
+       page finds the error again. The record that is finally written names
+       a later line. Before the fix ``mc_sram_double_dirty`` counted 2 of 4
+       errors and logged line 9 of a burst whose line 8 found the error.
+     - major
+     - A finder that cannot mark the entry does not dispatch. A host line
+       replays from the park buffer and an operation from the retry slot
+       until the bank's turn comes, so the finder answers, marks the entry
+       and writes the record in one step.
+     - ``mc_sram_double_dirty``, ``mc sram_error`` (built)
+   * - DR-34
+     - FLUSH finds a single error in a dirty SRAM copy. It writes the
+       corrected entry back but neither counts the error nor rewrites the
+       copy, so ``CNT_ECC_CORR`` depends on whether a later access reads the
+       page.
+     - minor
+     - The FLUSH step pushes the corrected entry into the write queue and
+       counts it, as a host line does. Found by reading, fixed with the
+       test, which checks the count right after the FLUSH.
+     - ``mc_sram_single`` (built)
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -860,7 +860,7 @@ error response on a fill                     every request waiting on the fill a
                                              the entry is not installed
 single error in the SRAM copy                corrected and rewritten, host sees nothing          none                        ``CNT_ECC_CORR``
 double error in the SRAM copy, clean entry   entry dropped and fetched again                     none                        ``CNT_ECC_UNCORR``
-double error in the SRAM copy, dirty entry   entry state becomes ERROR, pinned as below          ``HIC_EC_META_UNC``         ``CNT_ECC_UNCORR``
+double error in the SRAM copy, dirty entry   entry becomes ERROR, pinned as below                ``HIC_EC_META_UNC``         ``CNT_ECC_UNCORR``
 error response on a write-back               retried once                                        none                        none
 error response on the retry                  entry state becomes ERROR, stays dirty and pinned   ``HIC_EC_META_WB``          none
 miss in a set whose eight ways are pinned    SLVERR for the request, nothing fetched             ``HIC_EC_PINNED``           none
@@ -868,6 +868,20 @@ miss in a set whose eight ways are pinned    SLVERR for the request, nothing fet
 
 **HIC-MD-04** A fill that fails is not installed, so a later access to the
 page fetches the entry again and may succeed.
+
+**HIC-MD-09** An error in the SRAM copy is found by the first operation that
+reads the entry: a host line, a migration's lock acquisition or commit, a
+heat update or a FLUSH step. A single error is corrected and counted once,
+whichever of them finds it. A double error in a clean copy is found only by a
+host line or a migration, which then waits for the fetch. A host line that
+finds a double error in a dirty copy answers SLVERR and writes the record,
+and every later line of the page answers SLVERR for the error state
+(``CNT_ERR_PAGE``). A migration that finds one does not start, or is
+released instead of committed, and a FLUSH that finds one completes with
+status ERROR. The entry written back
+holds the ERROR state and zeros in every other field, because none of its
+fields can be trusted, so the locations the page held stay used in the
+bitmaps until an INIT that clears them (HIC-MD-08).
 
 **HIC-MD-05** A dirty entry is never dropped. A pinned entry's write-back is
 retried every 1,024 cycles until it succeeds, which unpins its way. DRAM then
@@ -969,7 +983,9 @@ DISABLED, UNSUP, DECODE                         burst's  burst's              gi
                                                                                         received
 DEM_RD, DEM_WR                                  line's   line's               SLVERR    host line
 NOT_IMPL, PINNED, ALLOC_TO, META_UNC found in   line's   line's               SLVERR    host line
-the SRAM copy
+the SRAM copy by a host line
+META_UNC found in the SRAM copy by a migration  0        0                    0         host page
+or a command
 META_FILL, META_UNC found in a fetched entry    0        0                    SLVERR    host page of the
                                                                                         entry fetched
 META_WB                                         0        0                    0         host page

@@ -1113,7 +1113,12 @@ lanes of ``hic_mcache``, ``hic_lock`` and ``hic_far`` carry the request tag in
 the ID field and pass through ``hic_port`` on their way to ``hic_cfg``. It
 looks the tag up in the cycle a record arrives and hands the lane on one
 cycle later with the burst's ID in place of the tag. Records of a fetched
-entry and of the migration codes keep ID 0 and pass unchanged.
+entry and of the migration codes keep ID 0 and pass unchanged. A META_UNC
+record of the SRAM copy is looked up only when its finder was a host line,
+which the lane of ``hic_mcache`` says with ``err_host`` beside the record.
+A record found by a migration or a FLUSH step leaves the bank with ID 0,
+port 0, no direction and response 0, because tag 0 would otherwise name
+whatever burst holds read slot 0 of port 0.
 
 8.8 Command block ports
 -----------------------

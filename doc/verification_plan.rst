@@ -229,6 +229,47 @@ and passes in its make target, and "planned run" one that is not written yet.
      - 48 misses to different pages with long DRAM latency, 16 fills in
        flight at most and exactly 16 reached.
      - HIC-MD-02
+   * - ``mc_sram_single``
+     - TC-HIC-140
+     - built
+     - Single errors at eight positions of the SRAM copies of clean and dirty
+       entries, found by host reads, host writes and FLUSH. Each is counted
+       once in ``CNT_ECC_CORR`` by the time the finder completes, no entry is
+       fetched again, nothing reaches the host or the error log, and FLUSH
+       writes the entries back corrected.
+     - HIC-MD-09, HIC-MEM-08, HIC-ERR-06
+   * - ``mc_sram_double_clean``
+     - TC-HIC-141
+     - built
+     - Double errors in six clean SRAM copies, found by single reads, writes,
+       bursts and a WRAP burst. Each entry is fetched again (six table reads
+       at the DRAM port), every access completes with its data and
+       ``CNT_ECC_UNCORR`` counts six, with no record and no interrupt.
+     - HIC-MD-09, HIC-ERR-01
+   * - ``mc_sram_double_dirty``
+     - TC-HIC-142
+     - built
+     - Double errors in four dirty SRAM copies, found by reads and writes of
+       one and several lines on both ports. The finding line answers SLVERR
+       with a META_UNC record of its own ID, port and line, later lines of
+       the page answer SLVERR for the error state, ``IRQ_STATUS.ERROR`` is
+       set and DRAM ends with the error entry.
+     - HIC-MD-09, HIC-ERR-01, HIC-ERR-03, HIC-ERR-04
+   * - ``mc_sram_double_mig``
+     - TC-HIC-143
+     - built
+     - A double error in a dirty SRAM copy found by the lock acquisition of a
+       background demote, after a read with ID 0x5A on port 0. The record
+       carries ID 0, port 0, no direction and no response, the page answers
+       SLVERR and the other pages are demoted.
+     - HIC-MD-09, HIC-ERR-03
+   * - ``mc_sram_double_flush``
+     - TC-HIC-144
+     - built
+     - Double errors in two dirty SRAM copies found by FLUSH while port 0
+       reads run with nonzero IDs. FLUSH ends with status ERROR, each record
+       carries ID 0 and the page address, and both pages answer SLVERR.
+     - HIC-MD-09, HIC-CMD-13, HIC-ERR-03
    * - ``starvation``
      - TC-HIC-20
      - built
@@ -361,13 +402,16 @@ and passes in its make target, and "planned run" one that is not written yet.
      - built
      - EXOKAY on a fill is taken as a good response.
      - HIC-DN-06
-   * - ``mc_sram_ecc``
+   * - ``mc sram_error``
      - TC-HIC-30
-     - planned
-     - Metadata cache unit testbench: single and double errors injected in
-       the SRAM copy of clean and dirty entries through the RAM model's
-       injection input.
-     - HIC-MD-05, HIC-MEM-08
+     - built
+     - Errors inverted in the SRAM copy through the RAM models' testbench
+       hook. A double error in a clean copy is fetched again and a single
+       one corrected with no fetch. Double errors in dirty copies are found
+       by a lookup (UNCORR, record of a host line), an ACQUIRE (UNCORR,
+       record with no host fields) and a FLUSH (status ERROR, record with no
+       host fields and the page address), seeds 1 and 2.
+     - HIC-MD-05, HIC-MD-09, HIC-MEM-08, HIC-ERR-03
    * - ``mc_bank_forward``
      - TC-HIC-31
      - built
@@ -929,6 +973,8 @@ test cases.
      - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74, TC-HIC-95
    * - HIC-MD-08
      - TC-HIC-34, TC-HIC-46, TC-HIC-50, TC-HIC-51, TC-HIC-87, TC-HIC-90
+   * - HIC-MD-09
+     - TC-HIC-30, TC-HIC-140 to TC-HIC-144
    * - HIC-ERR-01 to HIC-ERR-04
      - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18, and every test that
        reads the error log, where the model compares the AXI ID, port,
@@ -1033,7 +1079,7 @@ drive it into its error path.
    * - SECDED decoder, DRAM copy
      - TC-HIC-12, TC-HIC-13, TC-HIC-14, TC-MC-05, TC-MC-06
    * - SECDED decoder, SRAM copy
-     - TC-HIC-30 (planned)
+     - TC-HIC-30, TC-HIC-140 to TC-HIC-144
    * - Fill error path
      - TC-HIC-14, TC-HIC-16, TC-MC-06, TC-MC-07
    * - Write-back retry and pin
