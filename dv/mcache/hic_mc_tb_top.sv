@@ -850,8 +850,9 @@ module hic_mc_tb_top;
       address = err_rec[`HIC_ERR_ADDR];
       if (!records.exists(code)) records[code] = 0;
       records[code]++;
-      // A pinned-set miss is logged per line, so it may carry the line address
-      if (code == EC_PINNED ? address[5:0] != 0 : address[11:0] != 0)
+      // A pinned-set miss and a broken SRAM copy found by a host line are
+      // logged per line, so they may carry the line address
+      if ((code == EC_PINNED || err_host) ? address[5:0] != 0 : address[11:0] != 0)
         fail($sformatf("error record code %02x address %010x is not a page address", code, address
              ));
       if (code == EC_PINNED && address[11:6] != 0) pinned_line_address = 1'b1;
