@@ -2886,6 +2886,15 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
       case EC_DEM_WR:
         addr_ok = addr == e->addr && write == e->write && resp == RESP_SLVERR;
         break;
+      case EC_META_UNC:
+        // A broken SRAM copy is marked by whichever line of the burst that
+        // reached it first gets the write-back buffer, so any of its lines
+        // may be named.
+        if (e->check_info && e->info == 1 && e->resp == RESP_SLVERR)
+          addr_ok = (addr & 0x3F) == 0 && (addr >> 12) == (e->addr >> 12);
+        else
+          addr_ok = addr == e->addr;
+        break;
       default:
         addr_ok = addr == e->addr;
         break;
