@@ -873,10 +873,11 @@ page fetches the entry again and may succeed.
 reads the entry: a host line, a migration's lock acquisition or commit, a
 heat update or a FLUSH step. A single error is corrected and counted once,
 whichever of them finds it. A double error in a clean copy is found only by a
-host line or a migration, which then waits for the fetch. A host line that
-finds a double error in a dirty copy answers SLVERR and writes the record,
-and every later line of the page answers SLVERR for the error state
-(``CNT_ERR_PAGE``). A migration that finds one does not start, or is
+host line or a migration, which then waits for the fetch. The host line that
+turns a dirty copy with a double error into the error entry answers SLVERR
+and writes the record. When the lines of one burst read the copy together,
+this may be any of them. Every other line of the page answers SLVERR for the
+error state (``CNT_ERR_PAGE``). A migration that finds one does not start, or is
 released instead of committed, and a FLUSH that finds one completes with
 status ERROR. The entry written back
 holds the ERROR state and zeros in every other field, because none of its
