@@ -250,10 +250,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-142
      - built
      - Double errors in four dirty SRAM copies, found by reads and writes of
-       one and several lines on both ports. The finding line answers SLVERR
-       with a META_UNC record of its own ID, port and line, later lines of
-       the page answer SLVERR for the error state, ``IRQ_STATUS.ERROR`` is
-       set and DRAM ends with the error entry.
+       one and several lines on both ports. Every line answers SLVERR, one
+       META_UNC record per page carries the burst's ID and port and one of
+       its lines, the other lines count in ``CNT_ERR_PAGE``,
+       ``IRQ_STATUS.ERROR`` is set and DRAM ends with the error entry.
      - HIC-MD-09, HIC-ERR-01, HIC-ERR-03, HIC-ERR-04
    * - ``mc_sram_double_mig``
      - TC-HIC-143
