@@ -406,14 +406,16 @@ were shown with a failing case.
        turn (three cycles in four). The line answers SLVERR, or the
        acquisition UNCORR, but the entry is not marked, so no record is
        written, ``CNT_ECC_UNCORR`` does not count, and the next line of the
-       page finds the error again. The record that is finally written names
-       a later line. Before the fix ``mc_sram_double_dirty`` counted 2 of 4
-       errors and logged line 9 of a burst whose line 8 found the error.
+       page finds the error again, so the record that is finally written may
+       name a later burst. Before the fix ``mc_sram_double_dirty`` counted 2
+       of 4 errors and missed a record.
      - major
      - A finder that cannot mark the entry does not dispatch. A host line
        replays from the park buffer and an operation from the retry slot
-       until the bank's turn comes, so the finder answers, marks the entry
-       and writes the record in one step.
+       until the bank's turn comes, so the line or operation that marks the
+       entry answers for it and writes the record in one step. Another line
+       of the same burst may mark it first, and the record then names that
+       line.
      - ``mc_sram_double_dirty``, ``mc sram_error`` (built)
    * - DR-34
      - FLUSH finds a single error in a dirty SRAM copy. It writes the
