@@ -22,4 +22,14 @@ module fakeram7_128x64 (
     end
   end
 
+`ifdef HIC_SIM_HOOKS
+  // Testbench hook that reads a row without a port cycle
+  function [63:0] peek;
+    input [6:0] address;
+    begin
+      peek = storage[address];
+    end
+  endfunction
+`endif
+
 endmodule

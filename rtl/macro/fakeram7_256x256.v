@@ -22,4 +22,15 @@ module fakeram7_256x256 (
     end
   end
 
+`ifdef HIC_SIM_HOOKS
+  // Testbench hook for error injection, never called by the design.
+  task flip_bits;
+    input [7:0] address;
+    input [255:0] mask;
+    begin
+      storage[address] = storage[address] ^ mask;
+    end
+  endtask
+`endif
+
 endmodule
