@@ -34,9 +34,8 @@ module hic_far #(
     output wire [`HIC_DATA_W-1:0] fr_data,
     output wire [            1:0] fr_resp,
 
-    // demand write completions
+    // demand write completions, taken every cycle
     output wire                  fb_valid,
-    input  wire                  fb_ready,
     output wire [`HIC_TAG_W-1:0] fb_tag,
     output wire [           1:0] fb_resp,
 
@@ -117,7 +116,7 @@ module hic_far #(
   localparam integer CountW = $clog2(QueueDepth + 1);
   localparam integer AddrReqW = IdW + LineW;
   localparam integer LineRetW = IdW + 2 + DataW;
-  localparam integer WriteRetW = IdW + 2;
+  localparam integer WriteRetW = `HIC_SLOT_W + 2;
 
   // AXI attributes
   localparam [3:0] QosDemand = 4'd8;
@@ -468,16 +467,19 @@ module hic_far #(
   // ----------------------------------------------------------------------------
   // Write responses
   // ----------------------------------------------------------------------------
-  wire                 b_empty;
-  wire                 b_full;
-  wire [          1:0] b_count;
-  wire [WriteRetW-1:0] b_head;
-  wire [      IdW-1:0] b_id = b_head[WriteRetW-1-:IdW];
-  wire                 b_mig = (b_id[IdW-1-:2] == `HIC_DID_MIG);
+  // Demand and migration responses are queued apart, and the ready of the B
+  // channel follows the class of the response shown. A demand response is
+  // taken in the cycle it is shown, because a migration response may wait
+  // behind the copier's downstream responses for many cycles.
+  wire                 bid_mig = (m_far_bid[IdW-1-:2] == `HIC_DID_MIG);
+  wire                 mb_empty;
+  wire                 mb_full;
+  wire [          1:0] mb_count;
+  wire [WriteRetW-1:0] mb_head;
   wire                 b_fire = m_far_bvalid && m_far_bready && b_found;
-  wire                 b_pop = (fb_valid && fb_ready) || (fqb_valid && fqb_ready);
+  wire                 mb_pop = fqb_valid && fqb_ready;
 
-  assign m_far_bready = rst_n && !b_full;
+  assign m_far_bready = rst_n && (!bid_mig || !mb_full);
 
   hic_fifo #(
       .WIDTH(WriteRetW),
@@ -485,22 +487,43 @@ module hic_far #(
   ) u_b_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (b_fire),
-      .push_data({m_far_bid, m_far_bresp}),
-      .full     (b_full),
-      .pop      (b_pop),
-      .pop_data (b_head),
-      .empty    (b_empty),
-      .count    (b_count)
+      .push     (b_fire && bid_mig),
+      .push_data({m_far_bid[`HIC_SLOT_W-1:0], m_far_bresp}),
+      .full     (mb_full),
+      .pop      (mb_pop),
+      .pop_data (mb_head),
+      .empty    (mb_empty),
+      .count    (mb_count)
   );
 
-  assign fb_valid  = rst_n && !b_empty && !b_mig;
-  assign fb_tag    = {b_id[`HIC_TAG_PORT-1], 1'b1, b_id[`HIC_SLOT_W-1:0]};
-  assign fb_resp   = b_head[1] ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  reg                   db_valid_reg;
+  reg                   db_port_reg;
+  reg [`HIC_SLOT_W-1:0] db_slot_reg;
+  reg                   db_failed_reg;
 
-  assign fqb_valid = rst_n && !b_empty && b_mig;
-  assign fqb_slot  = b_id[`HIC_SLOT_W-1:0];
-  assign fqb_resp  = b_head[1:0];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      db_valid_reg <= 1'b0;
+    end else begin
+      db_valid_reg <= b_fire && !bid_mig;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_fire && !bid_mig) begin
+      db_port_reg   <= m_far_bid[`HIC_TAG_PORT-1];
+      db_slot_reg   <= m_far_bid[`HIC_SLOT_W-1:0];
+      db_failed_reg <= m_far_bresp[1];
+    end
+  end
+
+  assign fb_valid = db_valid_reg && rst_n;
+  assign fb_tag = {db_port_reg, 1'b1, db_slot_reg};
+  assign fb_resp = db_failed_reg ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+
+  assign fqb_valid = rst_n && !mb_empty;
+  assign fqb_slot = mb_head[WriteRetW-1-:`HIC_SLOT_W];
+  assign fqb_resp = mb_head[1:0];
 
   // ----------------------------------------------------------------------------
   // Table update
@@ -611,10 +634,10 @@ module hic_far #(
   // Idle
   // ----------------------------------------------------------------------------
   assign far_idle = !(|ent_valid_reg) && ar_empty && aw_empty && w_empty && !wst_valid_reg &&
-      !mid_valid_reg && rl_empty && b_empty && !hold_valid_reg;
+      !mid_valid_reg && rl_empty && !db_valid_reg && mb_empty && !hold_valid_reg;
 
   // The queue limits are enforced by the grant and rready terms above
   wire unused_status = ^{m_far_rlast, fh_tag[`HIC_TAG_WRITE], ar_count, aw_full, w_full, rl_full,
-      b_count};
+      mb_count};
 
 endmodule

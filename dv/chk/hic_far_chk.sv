@@ -24,7 +24,6 @@ module hic_far_chk #(
     input wire [`HIC_DATA_W-1:0] fr_data,
     input wire [            1:0] fr_resp,
     input wire                   fb_valid,
-    input wire                   fb_ready,
     input wire [ `HIC_TAG_W-1:0] fb_tag,
     input wire [            1:0] fb_resp,
     input wire                   fqr_valid,
@@ -128,8 +127,12 @@ module hic_far_chk #(
   ) && $stable(
       fr_resp
   ));
-  fb_stable :
-  assert property (fb_valid && !fb_ready |=> fb_valid && $stable(fb_tag) && $stable(fb_resp));
+  demand_b_taken :
+  assert property (rst_n && m_far_bvalid && (m_far_bid[`HIC_ID_W-1] == `HIC_DID_DEMAND) |-> m_far_bready);
+  fb_after_b :
+  assert property (fb_valid |-> $past(
+      m_far_bvalid && m_far_bready && (m_far_bid[`HIC_ID_W-1] == `HIC_DID_DEMAND)
+  ) && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10) && !fb_resp[0]);
   fqr_stable :
   assert property (fqr_valid && !fqr_ready |=> fqr_valid && $stable(fqr_slot) && $stable(fqr_data));
   fqb_stable :
@@ -289,7 +292,6 @@ bind hic_far hic_far_chk #(
     .fr_data      (fr_data),
     .fr_resp      (fr_resp),
     .fb_valid     (fb_valid),
-    .fb_ready     (fb_ready),
     .fb_tag       (fb_tag),
     .fb_resp      (fb_resp),
     .fqr_valid    (fqr_valid),

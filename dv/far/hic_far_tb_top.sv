@@ -62,7 +62,7 @@ module hic_far_tb_top;
   logic [7:0] fr_tag;
   logic [DataW-1:0] fr_data;
   logic [1:0] fr_resp;
-  logic fb_valid, fb_ready = 0;
+  logic fb_valid;
   logic [7:0] fb_tag;
   logic [1:0] fb_resp;
   logic fq_valid = 0, fq_ready, fq_write = 0;
@@ -118,7 +118,6 @@ module hic_far_tb_top;
       .fr_data      (far_fr_data),
       .fr_resp      (far_fr_resp),
       .fb_valid     (fb_valid),
-      .fb_ready     (fb_ready),
       .fb_tag       (fb_tag),
       .fb_resp      (fb_resp),
       .fq_valid     (fq_valid),
@@ -526,7 +525,7 @@ module hic_far_tb_top;
       end
 
       // ---- demand write completions
-      if (fb_valid && fb_ready) begin
+      if (fb_valid) begin
         automatic int port = fb_tag[7];
         automatic int slot = fb_tag[4:0];
         automatic request_t request = demand_write[port][slot];
@@ -600,7 +599,6 @@ module hic_far_tb_top;
       end
 
       fr_ready  <= ($urandom_range(0, 99) < ready_pct);
-      fb_ready  <= ($urandom_range(0, 99) < ready_pct);
       fqr_ready <= ($urandom_range(0, 99) < ready_pct);
       fqb_ready <= ($urandom_range(0, 99) < ready_pct);
 
@@ -703,7 +701,7 @@ module hic_far_tb_top;
   always @(posedge clk) begin
     if (rst_n) begin
       if (fr_valid && fr_ready && !fr_tag[6] && fr_resp == `HIC_RESP_SLVERR) errors_expected++;
-      if (fb_valid && fb_ready && fb_resp == `HIC_RESP_SLVERR) errors_expected++;
+      if (fb_valid && fb_resp == `HIC_RESP_SLVERR) errors_expected++;
     end
   end
 
