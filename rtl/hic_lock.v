@@ -105,7 +105,6 @@ module hic_lock #(
     input wire [               1:0] br_valid,
     input wire [2*`HIC_WSLOT_W-1:0] br_slot,
     input wire                      fb_valid,
-    input wire                      fb_ready,
     input wire [    `HIC_TAG_W-1:0] fb_tag,
 
     // demand queue to hic_arb
@@ -230,8 +229,8 @@ module hic_lock #(
   wire [        FarAddrW-1:0] far_addr;
   wire [           Lanes-1:0] far_room;
   wire [           Lanes-1:0] far_write;
-  wire [                 1:0] done_valid;
-  wire [  2*`HIC_WSLOT_W-1:0] done_slot;
+  wire [                 3:0] done_valid;
+  wire [  4*`HIC_WSLOT_W-1:0] done_slot;
 
   wire [           Lanes-1:0] start_request;
   wire [           Lanes-1:0] start_grant;
@@ -696,7 +695,8 @@ module hic_lock #(
       .PAGE_W  (PageW),
       .WTAGS   (WriteTags),
       .WTAG_W  (WTagW),
-      .LSTATE_W(StateW)
+      .LSTATE_W(StateW),
+      .DONES   (4)
   ) u_table (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -867,19 +867,18 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Write completions, downstream and far
   // ----------------------------------------------------------------------------
-  // A far write completion is accepted only in a cycle without a downstream
-  // write response on its port. It is counted in the cycle hic_port frees its
-  // slot, so a reuse of the slot cannot be taken for it.
-  wire fb_done = fb_valid && fb_ready && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10);
+  // A far write completion is counted beside the downstream response of its
+  // port, in the cycle hic_port frees its slot, so a reuse of the slot cannot
+  // be taken for it. Lanes 0 and 1 are downstream, lanes 2 and 3 far.
+  wire fb_done = fb_valid && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10);
 
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_done
-      wire far_done = fb_done && (fb_tag[`HIC_TAG_PORT] == port);
-
-      assign done_valid[port] = br_valid[port] || far_done;
-      assign done_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] = br_valid[port] ?
-          br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] : fb_tag[`HIC_WSLOT_W-1:0];
+      assign done_valid[port] = br_valid[port];
+      assign done_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W] = br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W];
+      assign done_valid[2+port] = fb_done && (fb_tag[`HIC_TAG_PORT] == port);
+      assign done_slot[(2+port)*`HIC_WSLOT_W+:`HIC_WSLOT_W] = fb_tag[`HIC_WSLOT_W-1:0];
     end
   endgenerate
 
@@ -891,7 +890,8 @@ module hic_lock #(
       .INDEX_W    (IndexW),
       .PORT_TAGS  (PortTags),
       .WRITE_FIRST(`HIC_RD_SLOTS),
-      .LANES      (Lanes)
+      .LANES      (Lanes),
+      .DONES      (4)
   ) u_grace (
       .clk        (clk),
       .rst_n      (rst_n),

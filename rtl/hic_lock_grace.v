@@ -9,7 +9,8 @@ module hic_lock_grace #(
     parameter integer INDEX_W     = 8,
     parameter integer PORT_TAGS   = 96,
     parameter integer WRITE_FIRST = 64,
-    parameter integer LANES       = 4
+    parameter integer LANES       = 4,
+    parameter integer DONES       = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,13 +20,13 @@ module hic_lock_grace #(
     input wire [LANES*INDEX_W-1:0] count_index,
 
     // completions
-    input wire [               1:0] rr_valid,
-    input wire [ 2*`HIC_SLOT_W-1:0] rr_slot,
-    input wire [               1:0] br_valid,
-    input wire [2*`HIC_WSLOT_W-1:0] br_slot,
-    input wire                      fr_valid,
-    input wire                      fr_ready,
-    input wire [       INDEX_W-1:0] fr_index,
+    input wire [                   1:0] rr_valid,
+    input wire [     2*`HIC_SLOT_W-1:0] rr_slot,
+    input wire [             DONES-1:0] br_valid,
+    input wire [DONES*`HIC_WSLOT_W-1:0] br_slot,
+    input wire                          fr_valid,
+    input wire                          fr_ready,
+    input wire [           INDEX_W-1:0] fr_index,
 
     // grace periods
     input  wire       gp_req,
@@ -60,8 +61,20 @@ module hic_lock_grace #(
             (rr_slot[Port*`HIC_SLOT_W+:`HIC_SLOT_W] == Offset[`HIC_SLOT_W-1:0]);
       end else begin : g_write
         localparam integer Slot = Offset - WRITE_FIRST;
-        assign returned = br_valid[Port] &&
-            (br_slot[Port*`HIC_WSLOT_W+:`HIC_WSLOT_W] == Slot[`HIC_WSLOT_W-1:0]);
+        reg write_returned;
+
+        always @(*) begin : b_returned
+          integer lane;
+          write_returned = 1'b0;
+          for (lane = Port; lane < DONES; lane = lane + 2) begin
+            if (br_valid[lane] &&
+                (br_slot[lane*`HIC_WSLOT_W+:`HIC_WSLOT_W] == Slot[`HIC_WSLOT_W-1:0])) begin
+              write_returned = 1'b1;
+            end
+          end
+        end
+
+        assign returned = write_returned;
       end
 
       always @(*) begin : b_start
@@ -97,10 +110,12 @@ module hic_lock_grace #(
   // ----------------------------------------------------------------------------
   // Epoch counts
   // ----------------------------------------------------------------------------
-  // At most five completions finish per cycle, so the counts are taken from
-  // those events by index rather than from the whole tag mask. A forwarded
-  // line that names the tag of a read return in the same cycle counts once.
-  localparam integer Events = 5;
+  // Only the completions of this cycle can finish, so the counts are taken
+  // from those events by index rather than from the whole tag mask. A
+  // forwarded line that names the tag of a read return in the same cycle
+  // counts once.
+  localparam integer Events = 3 + DONES;
+  localparam integer ForwardEvent = 2 + DONES;
 
   wire [        Events-1:0] event_valid;
   wire [Events*INDEX_W-1:0] event_index;
@@ -109,22 +124,30 @@ module hic_lock_grace #(
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port_event
       localparam integer ReadBase = port * PORT_TAGS;
-      localparam integer WriteBase = port * PORT_TAGS + WRITE_FIRST;
 
       assign event_valid[port] = rr_valid[port];
       assign event_index[port*INDEX_W+:INDEX_W] =
           ReadBase[INDEX_W-1:0] + {{(INDEX_W - `HIC_SLOT_W) {1'b0}}, rr_slot[port*`HIC_SLOT_W+:`HIC_SLOT_W]};
-      assign event_valid[2+port] = br_valid[port];
-      assign event_index[(2+port)*INDEX_W+:INDEX_W] =
-          WriteBase[INDEX_W-1:0] + {{(INDEX_W - `HIC_WSLOT_W) {1'b0}}, br_slot[port*`HIC_WSLOT_W+:`HIC_WSLOT_W]};
+    end
+  endgenerate
+
+  genvar done_lane;
+  generate
+    for (done_lane = 0; done_lane < DONES; done_lane = done_lane + 1) begin : g_write_event
+      localparam integer WriteBase = (done_lane % 2) * PORT_TAGS + WRITE_FIRST;
+
+      assign event_valid[2+done_lane] = br_valid[done_lane];
+      assign event_index[(2+done_lane)*INDEX_W+:INDEX_W] =
+          WriteBase[INDEX_W-1:0] + {{(INDEX_W - `HIC_WSLOT_W) {1'b0}},
+          br_slot[done_lane*`HIC_WSLOT_W+:`HIC_WSLOT_W]};
     end
   endgenerate
 
   wire fr_doubled = (rr_valid[0] && (fr_index == event_index[0*INDEX_W+:INDEX_W])) ||
                     (rr_valid[1] && (fr_index == event_index[1*INDEX_W+:INDEX_W]));
 
-  assign event_valid[4] = fr_valid && fr_ready && !fr_doubled;
-  assign event_index[4*INDEX_W+:INDEX_W] = fr_index;
+  assign event_valid[ForwardEvent] = fr_valid && fr_ready && !fr_doubled;
+  assign event_index[ForwardEvent*INDEX_W+:INDEX_W] = fr_index;
 
   reg [CountW-1:0] arrivals;
   reg [CountW-1:0] leaving  [0:1];

@@ -13,7 +13,8 @@ module hic_lock_table #(
     parameter integer PAGE_W   = 28,
     parameter integer WTAGS    = 64,
     parameter integer WTAG_W   = 6,
-    parameter integer LSTATE_W = 2
+    parameter integer LSTATE_W = 2,
+    parameter integer DONES    = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -72,9 +73,9 @@ module hic_lock_table #(
     input  wire [LINE_W-1:0] ld_line,
     input  wire              ld_ok,
 
-    // completions of source writes
-    input wire [             1:0] br_valid,
-    input wire [2*(WTAG_W-1)-1:0] br_slot,
+    // completions of source writes, lane l on port l[0]
+    input wire [           DONES-1:0] br_valid,
+    input wire [DONES*(WTAG_W-1)-1:0] br_slot,
 
     // status
     output wire [ENTRIES-1:0] busy,
@@ -387,7 +388,7 @@ module hic_lock_table #(
   always @(*) begin : b_done
     integer index;
     src_done = {WTAGS{1'b0}};
-    for (index = 0; index < 2; index = index + 1) begin
+    for (index = 0; index < DONES; index = index + 1) begin
       if (br_valid[index]) begin
         src_done = src_done | ({{(WTAGS - 1) {1'b0}}, 1'b1} <<
             {index[0], br_slot[index*SlotW+:SlotW]});
@@ -432,13 +433,13 @@ module hic_lock_table #(
   // ----------------------------------------------------------------------------
   // Source writes finishing this cycle
   // ----------------------------------------------------------------------------
-  // At most one write response per port finishes a cycle, so each entry's
-  // count is decremented from these two lookups rather than from every tag.
-  wire [       1:0] done_hit;
-  wire [2*CtxW-1:0] done_ctx;
+  // At most DONES write responses finish a cycle, so each entry's count is
+  // decremented from these lookups rather than from every tag.
+  wire [     DONES-1:0] done_hit;
+  wire [DONES*CtxW-1:0] done_ctx;
 
   generate
-    for (tag = 0; tag < 2; tag = tag + 1) begin : g_done
+    for (tag = 0; tag < DONES; tag = tag + 1) begin : g_done
       wire [SlotW:0] done_tag = {tag[0], br_slot[tag*SlotW+:SlotW]};
 
       assign done_hit[tag] = br_valid[tag] && src_valid_reg[done_tag];
@@ -478,7 +479,7 @@ module hic_lock_table #(
             new_direct = act_direct[index];
           end
         end
-        for (index = 0; index < 2; index = index + 1) begin
+        for (index = 0; index < DONES; index = index + 1) begin
           if (done_hit[index] && done_ctx[index*CtxW+:CtxW] == entry) begin
             decrements = decrements + 1'b1;
           end
