@@ -470,6 +470,39 @@ module hic_port_wr #(
   wire pick_any;
   wire b_load = b_open && pick_any;
   wire [TxnW-1:0] pick_txn;
+  wire [Txns-1:0] rr_grant;
+
+  // A burst finished by a far completion takes the next B slot ahead of the
+  // round robin, so its response follows the far response within a fixed
+  // number of cycles whatever the downstream write traffic. One far
+  // completion arrives a cycle, so one register holds it. A burst that is not
+  // yet the head of its ID leaves the register and waits for the round robin.
+  reg far_next_valid_reg;
+  reg [TxnW-1:0] far_next_txn_reg;
+
+  wire [TxnW-1:0] far_txn = lane_txn[FarLane];
+  wire far_finish = lane_hit[FarLane] && txn_valid_reg[far_txn] && !txn_error_reg[far_txn] &&
+      (txn_done_count[far_txn] == txn_left_reg[far_txn]);
+  wire far_first = far_next_valid_reg && eligible[far_next_txn_reg];
+  wire [Txns-1:0] far_grant = {{(Txns - 1) {1'b0}}, 1'b1} << far_next_txn_reg;
+
+  assign pick_grant = far_first ? far_grant : rr_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_next_valid_reg <= 1'b0;
+    end else if (far_finish && (!far_next_valid_reg || b_open)) begin
+      far_next_valid_reg <= 1'b1;
+    end else if (b_open) begin
+      far_next_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (far_finish && (!far_next_valid_reg || b_open)) begin
+      far_next_txn_reg <= far_txn;
+    end
+  end
 
   hic_prio_enc #(
       .N      (Txns),
@@ -492,8 +525,8 @@ module hic_port_wr #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (eligible),
-      .advance(b_load),
-      .grant  (pick_grant)
+      .advance(b_load && !far_first),
+      .grant  (rr_grant)
   );
 
   // IDs of the live transactions, for the list tails
