@@ -94,6 +94,7 @@ module hic_cfg #(
     input  wire port_idle,
     input  wire mc_idle,
     input  wire mig_idle,
+    input  wire far_idle,
     output wire irq
 );
 
@@ -418,7 +419,7 @@ module hic_cfg #(
   assign cpl_ready = !cpl_full;
 
   // A command waiting in the queue keeps the block busy.
-  wire block_idle = port_idle && mc_idle && mig_idle && cmd_empty;
+  wire block_idle = port_idle && mc_idle && mig_idle && far_idle && cmd_empty;
 
   // ----------------------------------------------------------------------------
   // Error log capture

@@ -49,6 +49,7 @@ module hic_cfg_tb_top;
   logic                      far_err_valid = 1'b0;
   logic [    `HIC_ERR_W-1:0] far_err_rec = '0;
   logic                      mig_idle = 1'b1;
+  logic                      far_idle = 1'b1;
   wire                       irq;
 
   hic_cfg #(
@@ -126,6 +127,7 @@ module hic_cfg_tb_top;
       .port_idle        (1'b1),
       .mc_idle          (1'b1),
       .mig_idle         (mig_idle),
+      .far_idle         (far_idle),
       .irq              (irq)
   );
 
@@ -395,6 +397,10 @@ module hic_cfg_tb_top;
     mig_idle = 1'b0;
     read_expect(`HIC_REG_STATUS, 32'h60);
     mig_idle = 1'b1;
+    far_idle = 1'b0;
+    read_expect(`HIC_REG_STATUS, 32'h60);
+    far_idle = 1'b1;
+    read_expect(`HIC_REG_STATUS, 32'h64);
     write_expect(`HIC_REG_CTRL, 32'h1, 1'b0);
     read_expect(`HIC_REG_POOL_LIMIT, 32'd12288);
     if (cfg_pool_limit != 28'd16384) fail("programmed pool limit output changed at enable");
