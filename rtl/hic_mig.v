@@ -259,6 +259,7 @@ module hic_mig #(
   wire [    `HIC_MK_W-1:0] ms_kind;
   wire [  `HIC_PAGE_W-1:0] ms_page;
   wire                     md_valid;
+  wire [   `HIC_CTX_W-1:0] md_ctx;
   wire [  `HIC_PAGE_W-1:0] md_page;
   wire [    `HIC_MD_W-1:0] md_status;
   wire                     md_end;
@@ -276,6 +277,7 @@ module hic_mig #(
   wire                     ctx_ms_ready;
   wire [    `HIC_MK_W-1:0] ctx_ms_kind;
   wire [  `HIC_PAGE_W-1:0] ctx_ms_page;
+  wire [   `HIC_CTX_W-1:0] ctx_ms_ctx;
   wire                     walk_md_valid;
   wire                     walk_md_end;
 
@@ -361,11 +363,14 @@ module hic_mig #(
   // takes a lock only while the lock reserve is kept, counts against the
   // walker's hold limit and allocates its frame above the reserve. Its move
   // events are kept from the walker, except a frame compact it must run
-  // because the frame lies below the frame bound.
+  // because the frame lies below the frame bound. An event is matched by
+  // context, because a walker move of the same page can end in the same
+  // window.
   localparam integer FarMoves = 2;
 
   reg  [            FarMoves-1:0] far_busy_reg;
   reg  [FarMoves*`HIC_PAGE_W-1:0] far_page_reg;
+  reg  [ FarMoves*`HIC_CTX_W-1:0] far_ctx_reg;
   wire [            FarMoves-1:0] far_free = ~far_busy_reg;
   wire [            FarMoves-1:0] far_slot = far_free & ~(far_free << 1);
   reg  [            FarMoves-1:0] far_event;
@@ -375,7 +380,7 @@ module hic_mig #(
     integer index;
     for (index = 0; index < FarMoves; index = index + 1) begin
       far_event[index] = md_valid && md_end && far_busy_reg[index] &&
-          (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == md_page);
+          (far_ctx_reg[index*`HIC_CTX_W+:`HIC_CTX_W] == md_ctx);
       far_match[index] = far_busy_reg[index] &&
           (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == hc_promote_page);
     end
@@ -404,11 +409,13 @@ module hic_mig #(
     if (!rst_n) begin
       far_busy_reg <= {FarMoves{1'b0}};
       far_page_reg <= {(FarMoves * `HIC_PAGE_W) {1'b0}};
+      far_ctx_reg  <= {(FarMoves * `HIC_CTX_W) {1'b0}};
     end else begin
       for (index = 0; index < FarMoves; index = index + 1) begin
         if (far_start && far_slot[index]) begin
           far_busy_reg[index] <= 1'b1;
           far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] <= hc_promote_page;
+          far_ctx_reg[index*`HIC_CTX_W+:`HIC_CTX_W] <= ctx_ms_ctx;
         end else if (far_event[index]) begin
           far_busy_reg[index] <= 1'b0;
         end
@@ -486,7 +493,9 @@ module hic_mig #(
       .ms_ready         (ctx_ms_ready),
       .ms_kind          (ctx_ms_kind),
       .ms_page          (ctx_ms_page),
+      .ms_ctx           (ctx_ms_ctx),
       .md_valid         (md_valid),
+      .md_ctx           (md_ctx),
       .md_page          (md_page),
       .md_status        (md_status),
       .md_end           (md_end),

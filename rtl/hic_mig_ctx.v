@@ -42,7 +42,9 @@ module hic_mig_ctx #(
     output wire                     ms_ready,
     input  wire [    `HIC_MK_W-1:0] ms_kind,
     input  wire [  `HIC_PAGE_W-1:0] ms_page,
+    output wire [   `HIC_CTX_W-1:0] ms_ctx,
     output reg                      md_valid,
+    output reg  [   `HIC_CTX_W-1:0] md_ctx,
     output reg  [  `HIC_PAGE_W-1:0] md_page,
     output reg  [    `HIC_MD_W-1:0] md_status,
     output reg                      md_end,
@@ -887,10 +889,11 @@ module hic_mig_ctx #(
   wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
   assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
   wire ms_fire = ms_valid && ms_ready;
+  assign ms_ctx = new_ctx;
 
   // demote candidates in a disabled range or in the range of a running INIT
   // are dropped before they take a context
-  reg  cand_drop;
+  reg cand_drop;
   always @(*) begin : b_cand_drop
     integer r;
     cand_drop = ini_valid && (hc_demote_page >= ini_first) &&
@@ -968,6 +971,7 @@ module hic_mig_ctx #(
   always @(posedge clk) begin
     if (!rst_n) begin
       md_valid   <= 1'b0;
+      md_ctx     <= {CtxW{1'b0}};
       md_page    <= {PageW{1'b0}};
       md_status  <= `HIC_MD_MOVED;
       md_end     <= 1'b0;
@@ -976,6 +980,7 @@ module hic_mig_ctx #(
     end else begin
       md_valid <= md_fire;
       if (md_fire) begin
+        md_ctx     <= md_pick;
         md_page    <= md_pg[md_pick];
         md_status  <= md_result[md_pick];
         md_end     <= md_ends[md_pick];
