@@ -363,6 +363,7 @@ module hic_core #(
   wire st_gap;
   wire [1:0] st_far;
   wire mig_idle;
+  wire far_idle;
   wire mig_err_valid;
   wire [`HIC_ERR_W-1:0] mig_err_rec;
   wire [DropW-1:0] mig_err_drop;
@@ -475,7 +476,6 @@ module hic_core #(
   wire [`HIC_LINE_W-1:0] fh_line;
   wire [`HIC_TAG_W-1:0] fh_tag;
   wire fb_valid;
-  wire fb_ready;
   wire [`HIC_TAG_W-1:0] fb_tag;
   wire [1:0] fb_resp;
 
@@ -731,16 +731,13 @@ module hic_core #(
       .port_idle        (port_idle),
       .mc_idle          (mc_idle),
       .mig_idle         (mig_idle),
+      .far_idle         (far_idle),
       .irq              (irq)
   );
 
   // ==========================================================================
   // Host ports
   // ==========================================================================
-
-  // A far write completion waits for a cycle without a downstream write
-  // response on its port, because hic_lock counts one completion per port.
-  assign fb_ready = !br_valid[fb_tag[`HIC_TAG_PORT]];
 
   hic_port #(
       .ERR_DROP_W(DropW),
@@ -844,7 +841,7 @@ module hic_core #(
       .fr_tag        (fr_tag),
       .fr_data       (fr_data),
       .fr_resp       (fr_resp),
-      .fb_valid      (fb_valid && fb_ready),
+      .fb_valid      (fb_valid),
       .fb_tag        (fb_tag),
       .fb_resp       (fb_resp),
       .wd_req        (wd_req),
@@ -1037,7 +1034,6 @@ module hic_core #(
       .br_valid         (br_valid),
       .br_slot          (br_slot),
       .fb_valid         (fb_valid),
-      .fb_ready         (fb_ready),
       .fb_tag           (fb_tag),
       .dq_valid         (dq_valid),
       .dq_write         (dq_write),
@@ -1821,7 +1817,6 @@ module hic_core #(
           .fr_data      (far_fr_data),
           .fr_resp      (far_fr_resp),
           .fb_valid     (fb_valid),
-          .fb_ready     (fb_ready),
           .fb_tag       (fb_tag),
           .fb_resp      (fb_resp),
           .fq_valid     (fq_valid),
@@ -1840,7 +1835,7 @@ module hic_core #(
           .fqb_slot     (fqb_slot),
           .fqb_resp     (fqb_resp),
           .cfg_far_base (cfg_far_base),
-          .far_idle     (),
+          .far_idle     (far_idle),
           .err_valid    (far_err_valid),
           .err_rec      (far_err_rec),
           .err_drop     (far_err_drop),
@@ -1928,6 +1923,7 @@ module hic_core #(
       assign wd_slot = arb_wd_slot;
 
       // no far tier
+      assign far_idle = 1'b1;
       assign fq_ready = 1'b0;
       assign fqr_valid = 1'b0;
       assign fqr_slot = {`HIC_SLOT_W{1'b0}};
