@@ -1142,9 +1142,9 @@ Register       Field          Type  Reset  Description
 ``CTRL``       [0] ENABLE     RW    0      host bursts are served, setting it locks geometry
 ``STATUS``     [0] ENABLED    RO    0      copy of ``CTRL.ENABLE``
 ``STATUS``     [1] LOCKED     RO    0      geometry registers have become read-only
-``STATUS``     [2] IDLE       RO    1      no host burst, fill, write-back, migration or
-                                           command outstanding, and the command queue
-                                           empty
+``STATUS``     [2] IDLE       RO    1      no host burst, fill, write-back, migration,
+                                           far transaction or command outstanding, and
+                                           the command queue empty
 ``STATUS``     [3] CMD_BUSY   RO    0      a command is running
 ``STATUS``     [5:4] FAR      RO    0      far tier: 0 offline, 1 online, 2 draining (F)
 ``STATUS``     [6] GAP        RO    0      the pool bounds differ after a failed RESIZE
@@ -1665,3 +1665,12 @@ host masters keep ``RREADY`` and ``BREADY`` high unless stated.
        must complete with status OK.
 
 **HIC-PRF-05** The block meets every target at 333 MHz in the ASAP7 flow.
+
+**HIC-PRF-06** A far write response is never held behind DRAM traffic.
+``m_far_bready`` is high in every cycle that ``m_far_bvalid`` shows a demand
+response. Take a write burst on one host port whose last line to complete is
+written to the far port, and no older burst of its ID on that port still
+waits for its B. While the host holds ``BREADY`` high, the burst's B
+handshake comes at most 3 cycles after the ``m_far_`` B handshake of that
+line, whatever the DRAM write responses of either port do. This holds under
+the traffic of HIC-PRF-02 on both ports.

@@ -120,6 +120,15 @@ flops, one list per port and direction. A read burst starts returning only
 when all its lines have data, and its beats then go back to back. A returning
 line that is next in order bypasses the read buffer into the R register.
 
+A write burst whose lines have all completed and which heads its ID list is
+picked for the B register round robin. A burst finished by a far completion
+(``fb_*``) is picked ahead of the round robin in the next cycle instead, held
+in one register, because at most one far completion arrives a cycle. A burst
+there that does not head its ID list leaves the register and waits for the
+round robin. The far B of a burst's last line therefore reaches the host B
+handshake 3 cycles after the ``m_far_`` handshake while ``BREADY`` is high
+(Interface Specification, HIC-PRF-06).
+
 3.4 Lookup interface
 --------------------
 
@@ -521,8 +530,10 @@ Signal                     Width  Source              Counts
 ``hic_port`` drives ``port_idle`` (no accepted request outstanding),
 ``hic_mcache`` drives ``mc_idle`` (no miss handler or write-back busy, and no
 pinned entry waiting for its retry) and ``hic_mig`` drives ``mig_idle`` (no
-migration, job or command outstanding). ``STATUS.IDLE`` is the AND of the
-three and an empty command queue.
+migration, job or command outstanding). In variant F ``hic_far`` drives
+``far_idle`` (no far request queued, in flight or answered and not yet
+passed on), and variant N ties it high. ``STATUS.IDLE`` is the AND of the
+four and an empty command queue.
 
 7 Lock table and migrations
 ===========================
@@ -822,8 +833,11 @@ Signal              Width    Meaning
 downstream, redirects it, starts its promote or hands it to a decompress-only
 job, until its last completion. A request parked in the dispatch stage is not
 counted while it is held, and it is counted again from the dispatch of its
-replay. ``hic_lock`` observes the downstream returns ``rr_*`` and ``br_*``
-and the forwarded lines ``fr_*`` for this.
+replay. ``hic_lock`` observes the downstream returns ``rr_*`` and ``br_*``,
+the far write completions ``fb_*`` and the forwarded lines ``fr_*`` for
+this. A port can see a DRAM write response and a far write completion in one
+cycle, so the grace counts and the source-write counts of the lock table take
+four write completions a cycle, two per port.
 
 7.5 Cache and lock table
 ------------------------
@@ -1054,6 +1068,13 @@ moves such a page as a frame compact before the space is handed over, and
 one that committed in the error state (``md_status`` = ``HIC_MD_ERROR``) ends
 the command with status ERROR.
 
+In variant F ``hic_mig`` also starts far promotes of heat candidates on this
+interface, in cycles the walker leaves it free, and keeps up to two of them.
+Each is recorded with the context of its start (``ms_ctx``), and an event is
+kept from the walker exactly when its ``md_ctx`` names one of them. Events
+are never matched by page, because a walker move of the same page, started
+by a FAR_DRAIN after the candidate, can end in the same window.
+
 ==================  =======  ==============================================================
 Signal              Width    Meaning
 ==================  =======  ==============================================================
@@ -1061,7 +1082,9 @@ Signal              Width    Meaning
 ``ms_ready``        1        accepted, the context acquires the lock itself
 ``ms_kind``         4        ``HIC_MK_*``
 ``ms_page``         28       page, from the walker's hint
+``ms_ctx``          5        context that a start in this cycle takes
 ``md_valid``        1        move event, *no ready*
+``md_ctx``          5        context of the move
 ``md_page``         28       page
 ``md_status``       2        ``HIC_MD_MOVED``, ``HIC_MD_SKIPPED`` (changed or not a source),
                              ``HIC_MD_ERROR``, ``HIC_MD_NO_SPACE``
@@ -1177,12 +1200,14 @@ queue (``hic_lock_merge``, the same module that queues the decompress-only
 jobs). A lane takes new lookups only while its queue holds at most four
 lines, which leaves room for the lines already in its pipeline, and the four
 queues are served round robin into ``fh_*``. Far write completions
-(``fb_*``) go to ``hic_port`` and to the grace and copy counts of
-``hic_lock`` in the same cycle. ``hic_core`` holds a completion while a
-DRAM write response of the same host port is on ``br_*``, because
-``hic_port`` takes one write completion a cycle per port, and ``hic_lock``
-counts it in the cycle ``hic_port`` frees the slot, so a reused slot is
-never counted twice.
+(``fb_*``) have no ready. Each goes to ``hic_port`` and to the grace and
+copy counts of ``hic_lock`` in the cycle after its ``m_far_`` handshake,
+beside any DRAM write response of the same host port, so ``hic_lock``
+counts it in the cycle ``hic_port`` frees the slot and a reused slot is never
+counted twice. Demand and migration write responses are queued apart, and
+``m_far_bready`` follows the class of the response shown, so a demand
+response is taken at once even while migration responses wait for
+``hic_mig``.
 
 The following table gives the ports of ``hic_far`` besides ``clk``,
 ``rst_n`` and ``m_far_`` of the Interface Specification, Section 2.4.
@@ -1209,8 +1234,7 @@ Signal              Width    Meaning
 ``fr_tag``          8        host tag
 ``fr_data``         512      line data
 ``fr_resp``         2        OKAY or SLVERR
-``fb_valid``        1        demand write line completes, to ``hic_port``
-``fb_ready``        1        low while ``br_valid`` of the same host port is high
+``fb_valid``        1        demand write line completes, to ``hic_port``, *no ready*
 ``fb_tag``          8        host tag
 ``fb_resp``         2        OKAY or SLVERR
 ``fq_valid``        1        migration far line access (``hic_mig``)
@@ -1229,7 +1253,7 @@ Signal              Width    Meaning
 ``fqb_slot``        6        slot
 ``fqb_resp``        2        downstream response
 ``cfg_far_base``    28       ``FAR_BASE``
-``far_idle``        1        no far request is queued or in flight
+``far_idle``        1        no far request is queued or in flight (``STATUS.IDLE``)
 ``err_valid``       1        error record, *no ready*
 ``err_rec``         84       record
 ``err_drop``        3        records dropped this cycle

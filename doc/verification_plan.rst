@@ -743,6 +743,15 @@ and passes in its make target, and "planned run" one that is not written yet.
        FAR_DRAIN. Status ERROR, the page stays far, the tier stays online,
        ``HIC_EC_FAR`` and the ERROR interrupt.
      - HIC-CMD-11, HIC-MIG-08, HIC-REG-09
+   * - ``far_write_starve``
+     - TC-HIC-105
+     - built
+     - Variant F: both ports write near lines every cycle at 40 cycles of
+       DRAM latency while port 0 adds one single-line far write every 16
+       cycles, each on an ID with no older burst pending. The largest wait
+       from the far B handshake of the line to the host B handshake is
+       reported and fails above 3 cycles.
+     - HIC-PRF-06, HIC-PG-06
    * - ``random_mig``
      - TC-HIC-97
      - planned
@@ -1003,6 +1012,8 @@ test cases.
      - TC-HIC-52
    * - HIC-PRF-05
      - TC-HIC-65
+   * - HIC-PRF-06
+     - TC-HIC-105
 
 5 Negative tests
 ================

@@ -1719,6 +1719,95 @@
     finish_full();
   endtask
 
+  // Far write responses behind saturating near writes (HIC-PRF-06). Port 0
+  // mixes single-line far writes into its near writes, each on an ID of its
+  // own range that has no older burst pending, and each far line is written
+  // once, so its far response is known by line.
+  task test_far_write_starve();
+    localparam int FarBound = 3;
+    localparam int Window = 12000;
+    localparam int FarIds = 16;
+    localparam int FarIdBase = 240;
+    int page;
+    int id;
+    int far_line_index;
+    int measured;
+    int unmatched;
+    longint unsigned worst;
+    longint unsigned waited;
+    longint unsigned far_line;
+    longint unsigned line_of_id[FarIds];
+    longint unsigned expect_count[FarIds];
+    bit pending[FarIds];
+    bringup_tiers();
+    set_backpressure(100, 100, 40, 40);
+    far_lat_min = 20;
+    far_lat_max = 80;
+    far_ready_pct = 100;
+    if (!is_f()) begin
+      // variant N answers a far entry as an error page (HIC-MEM-10)
+      for (int i = 0; i < 8; i++) push_write(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+      finish_full();
+      return;
+    end
+    for (int i = 0; i < FarIds; i++) begin
+      pending[i] = 1'b0;
+      expect_count[i] = b_count_by_id[0][FarIdBase+i];
+    end
+    far_line_index = 0;
+    measured = 0;
+    unmatched = 0;
+    worst = 0;
+    for (int c = 0; c < Window; c++) begin
+      // near writes keep both write queues full
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? aw_q0.size() : aw_q1.size()) < 4) begin
+          page = 256 + $urandom_range(2047);
+          push_write(port, $urandom_range(FarIdBase - 1), longint'(page) * 4096 +
+                     64 * $urandom_range(63), 0, BURST_INCR, 6, 0, 0);
+        end
+      end
+
+      // one far write every 16 cycles on a free far ID
+      id = (c / 16) % FarIds;
+      if (c % 16 == 0 && !pending[id] && far_line_index < FarIds * 64) begin
+        page = FarFirst + far_line_index / 64;
+        far_line = far_frame_line(ref_table_slot(page, 0)) + longint'(far_line_index % 64);
+        push_write(0, FarIdBase + id, longint'(page) * 4096 + 64 * (far_line_index % 64), 0,
+                   BURST_INCR, 6, 0, 0);
+        line_of_id[id] = far_line;
+        pending[id] = 1'b1;
+        expect_count[id]++;
+        far_line_index++;
+      end
+
+      // responses of far writes
+      for (int i = 0; i < FarIds; i++) begin
+        if (pending[i] && b_count_by_id[0][FarIdBase+i] == expect_count[i]) begin
+          pending[i] = 1'b0;
+          if (!far_b_cycle_by_line.exists(line_of_id[i])) begin
+            unmatched++;
+          end else begin
+            waited = b_done_by_id[0][FarIdBase+i] - far_b_cycle_by_line[line_of_id[i]];
+            measured++;
+            if (waited > worst) worst = waited;
+          end
+        end
+      end
+      @(tick);
+    end
+    wait_idle();
+    $display("INFO %0d far writes measured, %0d without a far response", measured, unmatched);
+    $display("MEASURE far_write_b_wait_max=%0d", worst);
+    if (measured < 200) tb_fail($sformatf("only %0d far writes measured", measured));
+    if (unmatched != 0) tb_fail($sformatf("%0d far writes had no far response", unmatched));
+    if (worst > FarBound)
+      tb_fail($sformatf("far write B waited %0d cycles after its far response, bound %0d", worst,
+                        FarBound));
+    expect_tiers(FarFirst, FarIds, M_FAR);
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // Reconfiguration bound (HIC-PRF-04)
   // --------------------------------------------------------------------------
@@ -2283,6 +2372,7 @@
       "shrink_mid_alloc":             test_shrink_mid_alloc();
       "meta_evict_mid_mig":           test_meta_evict_mid_mig();
       "far_err_drain":                test_far_err_drain();
+      "far_write_starve":             test_far_write_starve();
       "random_mig":                   test_random_mig();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();

@@ -621,8 +621,11 @@ module hic_tb_top;
           watch_cycle = cycle;
         end
       end
+      if (far_bvalid && far_bready && far_aw_line_by_id.exists(int'(far_bid)))
+        far_b_cycle_by_line[far_aw_line_by_id[int'(far_bid)]] = cycle;
       if (far_awvalid && far_awready) begin
         far_writes++;
+        far_aw_line_by_id[int'(far_awid)] = longint'(far_awaddr[39:6]);
         if (watch_far && watch_write && far_awaddr[39:6] >= watch_lo &&
             far_awaddr[39:6] <= watch_hi && !watch_hit) begin
           watch_hit   = 1'b1;
@@ -742,6 +745,8 @@ module hic_tb_top;
         end
         if (s_bvalid[port] && s_bready[port]) begin
           last_progress = cycle;
+          b_done_by_id[port][s_bid[port]] = cycle;
+          b_count_by_id[port][s_bid[port]]++;
           wr_out[port]--;
           wr_lines_done++;
           errors += ref_b(port, int'(s_bid[port]), int'(s_bresp[port]), cycle);
