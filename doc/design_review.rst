@@ -379,6 +379,40 @@ were shown with a failing case.
        a page being demoted until the release.
      - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
        ``lock_write_before_lock`` (built, not run since the fix)
+   * - DR-31
+     - Both ports write near lines every cycle, so each port sees a DRAM
+       write response in nearly every cycle. A far write completion entered
+       ``hic_port`` only in a cycle without one on its port, because the lock
+       table counted one write completion a port a cycle. It, and every far
+       write response queued behind it in ``hic_far``, waited without bound,
+       and a migration response at the head of the shared queue held demand
+       responses behind the copier's DRAM responses as well.
+     - major
+     - ``hic_lock`` counts two write completions per port a cycle (DRAM and
+       far) in its grace and source-write counts, and ``fb_*`` has no ready.
+       ``hic_far`` takes a demand write response in the cycle it is shown and
+       queues migration responses apart. A burst finished by a far completion
+       takes the next B slot of its port (HIC-PRF-06, 3 cycles).
+     - ``far_write_starve`` (MEASURE ``far_write_b_wait_max``), ``far``
+       unit tests
+   * - DR-32
+     - ``STATUS.IDLE`` read 1 while a far write was still in flight, because
+       ``far_idle`` of ``hic_far`` was left open, so software could judge the
+       block idle, or take the tier offline, with far writes outstanding.
+     - major
+     - ``far_idle`` is part of ``STATUS.IDLE`` in variant F.
+     - ``cmd`` unit test ``status`` (``cfg_n`` and ``cfg_f``)
+   * - DR-33
+     - A far page is promoted from a heat candidate while a FAR_DRAIN walk
+       reaches the same page. ``hic_mig`` matched the end events of its heat
+       promotes by page, so the end event of the walker's move of that page
+       could be taken for the heat promote, leaving the walker waiting for a
+       move that had ended, and the heat promote's slot busy or freed early.
+     - major
+     - Every move start reports its context (``ms_ctx``) and every event its
+       context (``md_ctx``), and a heat promote keeps only the events of its
+       own context.
+     - ``lock_heat_far_drain``
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -670,8 +670,13 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``lock_drain_error_page``
      - TC-HIC-90
      - planned
-     - FAR_DRAIN with a far page whose entry write-back failed twice.
-     - HIC-CMD-11, HIC-MD-08
+     - FAR_DRAIN with a far page whose entry write-back failed twice. The
+       entry is fetched with a single-bit error, so the corrected copy is
+       dirty, and every write-back of its table line fails until the drain
+       has ended, so the walker's move meets the pinned error entry while
+       DRAM still holds the far entry. The page stays in the error state,
+       and the periodic write-back then stores the error state in DRAM.
+     - HIC-CMD-11, HIC-MD-05, HIC-MD-08
    * - ``demote_3584``
      - TC-HIC-91
      - built
@@ -746,12 +751,21 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``far_write_starve``
      - TC-HIC-105
      - built
-     - Variant F: both ports write near lines every cycle at 40 cycles of
-       DRAM latency while port 0 adds one single-line far write every 16
+     - Variant F: both ports present a near write every cycle at 8 cycles of
+       DRAM latency, so DRAM write responses arrive as densely as the write
+       slots allow, while port 0 adds one single-line far write every 16
        cycles, each on an ID with no older burst pending. The largest wait
        from the far B handshake of the line to the host B handshake is
        reported and fails above 3 cycles.
      - HIC-PRF-06, HIC-PG-06
+   * - ``lock_heat_far_drain``
+     - TC-HIC-106
+     - planned
+     - Variant F: far pages made hot with ``FAR_PROMOTE`` set, and a
+       FAR_DRAIN started as soon as the first heat promote copies, so the
+       walker meets pages held by heat promotes. The drain ends OK and every
+       page is near with its data.
+     - HIC-CMD-11, HIC-MIG-01
    * - ``random_mig``
      - TC-HIC-97
      - planned

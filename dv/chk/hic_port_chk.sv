@@ -845,3 +845,58 @@ bind hic_port hic_port_chk #(
     .err_free(err_free),
     .err_pop(err_pop)
 );
+
+// ----------------------------------------------------------------------------
+// Far-first B pick of one write channel
+// ----------------------------------------------------------------------------
+module hic_port_wr_chk #(
+    parameter integer TXNS = 32,
+    parameter integer TXN_W = 5
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             far_next_valid_reg,
+    input wire [TXN_W-1:0] far_next_txn_reg,
+    input wire [ TXNS-1:0] txn_valid_reg,
+    input wire [ TXNS-1:0] complete,
+    input wire [ TXNS-1:0] eligible,
+    input wire             b_open,
+    input wire             b_load,
+    input wire [TXN_W-1:0] pick_txn
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The held burst finished its last line a cycle before, so it is live and
+  // complete, and when it heads its ID list it is answered next.
+  far_next_live :
+  assert property (disable iff (!rst_n)
+                   far_next_valid_reg |-> txn_valid_reg[far_next_txn_reg] &&
+                   complete[far_next_txn_reg]);
+  far_next_first :
+  assert property (disable iff (!rst_n)
+                   far_next_valid_reg && eligible[far_next_txn_reg] && b_open |->
+                   b_load && (pick_txn == far_next_txn_reg));
+  far_next_consumed :
+  assert property (disable iff (!rst_n)
+                   far_next_valid_reg && b_open |=> !far_next_valid_reg ||
+                   ($past(far_next_txn_reg) != far_next_txn_reg));
+
+endmodule
+
+bind hic_port_wr hic_port_wr_chk #(
+    .TXNS (Txns),
+    .TXN_W(TxnW)
+) u_wr_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .far_next_valid_reg(far_next_valid_reg),
+    .far_next_txn_reg  (far_next_txn_reg),
+    .txn_valid_reg     (txn_valid_reg),
+    .complete          (complete),
+    .eligible          (eligible),
+    .b_open            (b_open),
+    .b_load            (b_load),
+    .pick_txn          (pick_txn)
+);

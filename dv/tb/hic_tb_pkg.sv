@@ -393,6 +393,7 @@ package hic_tb_pkg;
   longint unsigned ar_cycle_by_page[int];
   longint unsigned r_done_by_id[2][256];
   longint unsigned b_done_by_id[2][256];
+  longint unsigned dram_demand_writes;
   longint unsigned b_count_by_id[2][256];
   longint unsigned far_aw_line_by_id[int];
   longint unsigned far_b_cycle_by_line[longint unsigned];

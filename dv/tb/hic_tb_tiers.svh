@@ -1719,10 +1719,11 @@
     finish_full();
   endtask
 
-  // Far write responses behind saturating near writes (HIC-PRF-06). Port 0
-  // mixes single-line far writes into its near writes, each on an ID of its
-  // own range that has no older burst pending, and each far line is written
-  // once, so its far response is known by line.
+  // Far write responses behind saturating near writes (HIC-PRF-06). A short
+  // DRAM latency keeps the DRAM write responses of each port as dense as the
+  // write slots allow. Port 0 mixes single-line far writes into its near
+  // writes, each on an ID of its own range that has no older burst pending,
+  // and each far line is written once, so its far response is known by line.
   task test_far_write_starve();
     localparam int FarBound = 3;
     localparam int Window = 12000;
@@ -1736,11 +1737,12 @@
     longint unsigned worst;
     longint unsigned waited;
     longint unsigned far_line;
+    longint unsigned demand_writes_start;
     longint unsigned line_of_id[FarIds];
     longint unsigned expect_count[FarIds];
     bit pending[FarIds];
     bringup_tiers();
-    set_backpressure(100, 100, 40, 40);
+    set_backpressure(100, 100, 8, 8);
     far_lat_min = 20;
     far_lat_max = 80;
     far_ready_pct = 100;
@@ -1755,6 +1757,7 @@
       expect_count[i] = b_count_by_id[0][FarIdBase+i];
     end
     far_line_index = 0;
+    demand_writes_start = dram_demand_writes;
     measured = 0;
     unmatched = 0;
     worst = 0;
@@ -1796,6 +1799,8 @@
       end
       @(tick);
     end
+    $display("INFO %0.2f DRAM demand write responses a cycle over both ports",
+             real'(dram_demand_writes - demand_writes_start) / real'(Window));
     wait_idle();
     $display("INFO %0d far writes measured, %0d without a far response", measured, unmatched);
     $display("MEASURE far_write_b_wait_max=%0d", worst);
@@ -1805,6 +1810,35 @@
       tb_fail($sformatf("far write B waited %0d cycles after its far response, bound %0d", worst,
                         FarBound));
     expect_tiers(FarFirst, FarIds, M_FAR);
+    finish_full();
+  endtask
+
+  // A FAR_DRAIN starts while heat promotes of far pages copy. The walker
+  // meets pages whose heat promote holds the lock, and both moves of a page
+  // end close together, so each must keep its own end event. The drain ends
+  // OK and every page is near with its data.
+  task test_lock_heat_far_drain();
+    bit hit;
+    int frame;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, 8);
+    policy_set(4, 0, 0, 64, 4, 8, 40000, 4'b1010);
+    for (int page = 2000; page < 2008; page++) read_line_times(page, 6);
+    wait_idle();
+    frame = ref_table_slot(2000, 0);
+    watch_lines(far_frame_line(frame), far_frame_line(frame) + 63, 1'b1, 1'b0);
+    wait_watch("heat promote of far page 2000", 120000, hit);
+    if (!hit) end_test();
+    run_cmd("FAR_DRAIN beside heat promotes", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    policy_quiet();
+    flush_tables();
+    expect_tiers(2000, 8, M_NEAR);
+    read_pages(2000, 8, 63);
     finish_full();
   endtask
 
@@ -2314,6 +2348,7 @@
 
   task test_lock_drain_error_page();
     int page;
+    bit [255:0] clean;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
@@ -2323,7 +2358,11 @@
     bringup_tiers();
     set_backpressure(100, 100, 20, 40);
     page = FarFirst + 3;
-    add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
+    // A flipped bit makes the cached copy dirty once corrected, so its
+    // eviction writes it back, and every write-back of its table
+    // line fails until the drain has ended, so the entry stays pinned.
+    set_entry(page, ST_FAR, ref_table_slot(page, 0), 77);
+    add_inject(tt_line(page), tt_line(page), DIR_WRITE, -1, 100);
     ref_allow_errors(page);
     push_write(0, 1, longint'(page) * 4096, 0);
     wait_idle();
@@ -2333,6 +2372,11 @@
     run_cmd("FAR_DRAIN with a pinned far page", `HIC_CMD_FAR_DRAIN, 0, 0, 0,
             (1 << CPL_OK) | (1 << CPL_ERROR));
     expect_tiers(page, 1, M_ERROR);
+    inject_rules.delete();
+    wait_cycles(3000);
+    ref_entry_clean(page, clean);
+    if (!entry_matches(page, clean))
+      tb_fail("entry in DRAM does not hold the ERROR state after the periodic write-back");
     finish_full();
   endtask
 
@@ -2373,6 +2417,7 @@
       "meta_evict_mid_mig":           test_meta_evict_mid_mig();
       "far_err_drain":                test_far_err_drain();
       "far_write_starve":             test_far_write_starve();
+      "lock_heat_far_drain":          test_lock_heat_far_drain();
       "random_mig":                   test_random_mig();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();

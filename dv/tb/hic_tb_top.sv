@@ -567,6 +567,7 @@ module hic_tb_top;
         end
         if (m_bvalid[mp] && m_bready[mp]) begin
           last_progress = cycle;
+          if (!m_bid[mp][7]) dram_demand_writes++;
           errors += ref_dram_wr(
               mp,
               int'(m_bid[mp]),
