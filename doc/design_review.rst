@@ -413,6 +413,19 @@ were shown with a failing case.
        context (``md_ctx``), and a heat promote keeps only the events of its
        own context.
      - ``lock_heat_far_drain``
+   * - DR-34
+     - ``lock_drain_error_page`` found a far page near after a FAR_DRAIN,
+       where the page's entry write-back was meant to have failed twice. The
+       case is not a fault of the design. A far write leaves the entry clean
+       unless it is sampled for heat, so the eviction wrote nothing back, no
+       injected failure was used, no entry was pinned, and the drain promoted
+       a clean far page as HIC-CMD-11 requires.
+     - minor
+     - No RTL change. The test fetches the entry with a single-bit error, so
+       the corrected copy is dirty, and keeps every write-back of its table
+       line failing until the drain ends, so the walker's move meets the
+       pinned error entry while DRAM still holds the far entry.
+     - ``lock_drain_error_page``
 
 Where the table says "unit test", the run is part of ``make test`` through
 the unit testbench named. The fixes were made in the RTL of the units and

@@ -886,8 +886,8 @@ module hic_port_wr_chk #(
 endmodule
 
 bind hic_port_wr hic_port_wr_chk #(
-    .TXNS (Txns),
-    .TXN_W(TxnW)
+    .TXNS (SLOTS),
+    .TXN_W($clog2(SLOTS))
 ) u_wr_chk (
     .clk               (clk),
     .rst_n             (rst_n),

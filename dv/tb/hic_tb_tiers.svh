@@ -1657,6 +1657,26 @@
     set_backpressure(90, 90, 10, 60);
     apb_read(`HIC_REG_STATUS, value);
 
+    // STATUS.IDLE is low while a far write is outstanding
+    begin
+      longint unsigned far_writes_before;
+      int old_min;
+      int old_max;
+      old_min = far_lat_min;
+      old_max = far_lat_max;
+      far_lat_min = 600;
+      far_lat_max = 600;
+      far_writes_before = far_writes;
+      push_write(0, 9, longint'(FarFirst) * 4096, 0);
+      for (int c = 0; c < 2000 && far_writes == far_writes_before; c++) @(tick);
+      if (far_writes == far_writes_before) tb_fail("the far write never reached the far port");
+      apb_read(`HIC_REG_STATUS, value);
+      if (value[2]) tb_fail($sformatf("STATUS %08x reads IDLE with a far write outstanding", value));
+      wait_idle();
+      far_lat_min = old_min;
+      far_lat_max = old_max;
+    end
+
     // incompressible cold pages are being demoted to far as the drain starts
     policy_set(0, 255, 0, 64, 4, 8, 1000, 5);
     far_before = ref_pages_in_state(0, HOST_PAGES, ST_FAR);
