@@ -457,9 +457,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``far_drain``
      - TC-HIC-45
      - built
-     - Variant F: a drain with an incompressible cold page being demoted to
-       far as it starts, a far error during a drain, FAR_ONLINE after a
-       drain.
+     - Variant F: ``STATUS.IDLE`` read low while a far write waits 600
+       cycles for its far response, a drain with an incompressible cold page
+       being demoted to far as it starts, a far error during a drain,
+       FAR_ONLINE after a drain.
      - HIC-CMD-11, HIC-CMD-12
    * - ``init_flush``
      - TC-HIC-46
