@@ -423,8 +423,10 @@ were shown with a failing case.
      - minor
      - No RTL change. The test fetches the entry with a single-bit error, so
        the corrected copy is dirty, and keeps every write-back of its table
-       line failing until the drain ends, so the walker's move meets the
-       pinned error entry while DRAM still holds the far entry.
+       line failing until the drain has ended. The drain then ends with
+       status ERROR at its write-back step before any page moves
+       (HIC-CMD-15), the page stays in the error state, and the periodic
+       write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
 
 Where the table says "unit test", the run is part of ``make test`` through

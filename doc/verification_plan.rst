@@ -670,14 +670,14 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11
    * - ``lock_drain_error_page``
      - TC-HIC-90
-     - planned
+     - built
      - FAR_DRAIN with a far page whose entry write-back failed twice. The
        entry is fetched with a single-bit error, so the corrected copy is
        dirty, and every write-back of its table line fails until the drain
-       has ended, so the walker's move meets the pinned error entry while
-       DRAM still holds the far entry. The page stays in the error state,
-       and the periodic write-back then stores the error state in DRAM.
-     - HIC-CMD-11, HIC-MD-05, HIC-MD-08
+       has ended. The drain may end with status OK or ERROR (HIC-CMD-15), the
+       page stays in the error state, and the periodic write-back then
+       stores the error state in DRAM.
+     - HIC-CMD-11, HIC-CMD-15, HIC-MD-05, HIC-MD-08
    * - ``demote_3584``
      - TC-HIC-91
      - built
