@@ -27,15 +27,14 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_write_before_demote far_err_drain irq_full_log far_drain alloc_timeout \
              meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc \
              reset_mid_mig lock_write_before_copy meta_evict_mid_mig policy resize_fail \
-             lock_drain_demote_far lock_write_before_lock far_write_starve
+             lock_drain_demote_far lock_write_before_lock far_write_starve lock_drain_error_page
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := promote_err resize_shrink resize_grow compact reconfig_bound \
              random_mig lock_recopy_bound lock_promote_err_after_write \
              lock_promote_err_no_write lock_grow_redirected lock_grow_early_promote \
-             lock_shrink_decomp_read lock_resize_error_page lock_drain_error_page \
-             lock_heat_far_drain
+             lock_shrink_decomp_read lock_resize_error_page lock_heat_far_drain
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
