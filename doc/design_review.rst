@@ -412,7 +412,10 @@ were shown with a failing case.
      - Every move start reports its context (``ms_ctx``) and every event its
        context (``md_ctx``), and a heat promote keeps only the events of its
        own context.
-     - ``lock_heat_far_drain``
+     - ``lock_heat_far_drain`` (pending: its first run saw no heat promote,
+       because the sweep reads the DRAM copy of the table and the heat was
+       still in cached entries, and it has not run since a FLUSH was added);
+       ``mig`` unit tests
    * - DR-34
      - ``lock_drain_error_page`` found a far page near after a FAR_DRAIN,
        where the page's entry write-back was meant to have failed twice. The

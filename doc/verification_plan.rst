@@ -762,8 +762,9 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``lock_heat_far_drain``
      - TC-HIC-106
      - planned
-     - Variant F: far pages made hot with ``FAR_PROMOTE`` set, and a
-       FAR_DRAIN started as soon as the first heat promote copies, so the
+     - Variant F: far pages made hot with ``FAR_PROMOTE`` set and their heat
+       written back by a FLUSH, and a FAR_DRAIN started as soon as the first
+       heat promote copies, so the
        walker meets pages held by heat promotes. The drain ends OK and every
        page is near with its data.
      - HIC-CMD-11, HIC-MIG-01

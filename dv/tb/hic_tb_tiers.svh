@@ -1849,7 +1849,9 @@
     bringup_small(16, CONTENT_CHUNKS, 2, 0, 8);
     policy_set(4, 0, 0, 64, 4, 8, 40000, 4'b1010);
     for (int page = 2000; page < 2008; page++) read_line_times(page, 6);
-    wait_idle();
+    // The sweep reads the DRAM copy of the table, so the heat of the cached
+    // entries is written back first.
+    flush_tables();
     frame = ref_table_slot(2000, 0);
     watch_lines(far_frame_line(frame), far_frame_line(frame) + 63, 1'b1, 1'b0);
     wait_watch("heat promote of far page 2000", 120000, hit);
