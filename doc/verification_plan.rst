@@ -457,9 +457,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``far_drain``
      - TC-HIC-45
      - built
-     - Variant F: a drain with an incompressible cold page being demoted to
-       far as it starts, a far error during a drain, FAR_ONLINE after a
-       drain.
+     - Variant F: ``STATUS.IDLE`` low in every read during which a far write
+       stays outstanding, a drain with an incompressible cold page being
+       demoted to far as it starts, a far error during a drain, FAR_ONLINE
+       after a drain.
      - HIC-CMD-11, HIC-CMD-12
    * - ``init_flush``
      - TC-HIC-46

@@ -412,6 +412,7 @@ package hic_tb_pkg;
   longint unsigned mig_writes;
   longint unsigned far_reads;
   longint unsigned far_writes;
+  longint unsigned far_write_responses;
   // migration reads and write responses on a DRAM line range, for spans
   bit mig_log_on;
   longint unsigned mig_log_lo;

@@ -1641,9 +1641,36 @@
     finish_full();
   endtask
 
+  // Reads STATUS while far writes are in flight. A read during which one
+  // far write stays outstanding throughout must find IDLE low.
+  task expect_busy_far_writes(string what, int limit, output int checked);
+    bit [31:0] value;
+    longint unsigned start;
+    longint unsigned outstanding;
+    longint unsigned answered;
+    checked = 0;
+    start = cycle;
+    while (far_writes == far_write_responses && cycle - start < limit) @(tick);
+    while (far_writes != far_write_responses && cycle - start < limit) begin
+      outstanding = far_writes - far_write_responses;
+      answered = far_write_responses;
+      apb_read(`HIC_REG_STATUS, value);
+      if (far_write_responses - answered < outstanding) begin
+        checked++;
+        if (value[2]) begin
+          tb_fail($sformatf("%s: STATUS %08x reads IDLE with %0d far writes outstanding", what,
+                            value, outstanding));
+          return;
+        end
+      end
+    end
+    $display("INFO %s: %0d STATUS reads with a far write outstanding", what, checked);
+  endtask
+
   task test_far_drain();
     bit [31:0] value;
     int far_before;
+    int checked;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
@@ -1656,6 +1683,17 @@
     apb_write(`HIC_REG_CTRL, 32'h1);
     set_backpressure(90, 90, 10, 60);
     apb_read(`HIC_REG_STATUS, value);
+
+    // STATUS.IDLE stays low while far writes are in flight
+    far_lat_min = 1500;
+    far_lat_max = 2500;
+    for (int i = 0; i < 8; i++)
+      push_write(i % 2, i, longint'(FarFirst + i) * 4096 + 64 * (3 * i), 0, BURST_INCR, 6, 0, 0);
+    expect_busy_far_writes("demand far writes", 20000, checked);
+    if (checked == 0) tb_fail("no STATUS read overlapped a demand far write");
+    wait_idle();
+    far_lat_min = 40;
+    far_lat_max = 40;
 
     // incompressible cold pages are being demoted to far as the drain starts
     policy_set(0, 255, 0, 64, 4, 8, 1000, 5);

@@ -633,6 +633,7 @@ module hic_tb_top;
           watch_cycle = cycle;
         end
       end
+      if (far_bvalid && far_bready) far_write_responses++;
       if (far_awvalid && far_awready) begin
         far_writes++;
         if (watch_far && watch_write && far_awaddr[39:6] >= watch_lo &&
