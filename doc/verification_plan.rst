@@ -683,6 +683,22 @@ and passes in its make target, and "planned run" one that is not written yet.
        back its last write, and the grow ends with OK or, with no room
        above the limit, NO_SPACE.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
+   * - ``heat_far_promote``
+     - TC-HIC-106
+     - built
+     - Variant F: with ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, a far
+       page read seven times in one epoch stays far and one read twelve
+       times is promoted. Variant N: a far entry read under the same policy
+       answers as an error page and stays far.
+     - HIC-POL-03, HIC-MEM-10, HIC-MIG-01
+   * - ``heat_far_promote_drain``
+     - TC-HIC-107
+     - built
+     - Variant F: the last eight far pages of a FAR_DRAIN walk are made hot
+       while the drain runs, so their heat promotes meet the walker's moves
+       of the same pages. Every far page ends near. Variant N: FAR_DRAIN
+       completes with BAD_COMMAND.
+     - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
    * - ``demote_3584``
      - TC-HIC-91
      - built

@@ -1523,6 +1523,76 @@
     finish_full();
   endtask
 
+  // In variant N a far entry is answered as an error page (HIC-MEM-10) and
+  // POLICY_EN.FAR_PROMOTE does not exist, so reads leave the entry far.
+  task far_heat_as_error(bit drain);
+    bringup_tiers();
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 10);
+    for (int i = 0; i < 12; i++) push_read(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+    wait_idle();
+    if (drain)
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    policy_quiet();
+    flush_tables();
+    expect_state(PG_FAR, ST_FAR, "a far entry of variant N is never promoted");
+    finish_full();
+  endtask
+
+  // A far page is queued for promotion once its heat reaches PROMOTE_TH
+  // (Section 9.5). Seven reads stay below 8 and twelve pass it.
+  task test_heat_far_promote();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    if (!is_f()) begin
+      far_heat_as_error(1'b0);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, 4);
+    set_backpressure(100, 100, 20, 60);
+    policy_set(8, 0, 0, 64, 4, 8, 8000, 8);
+    wait_epochs(1, epoch_a);
+    read_line_times(2000, 7);
+    read_line_times(2001, 12);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the reads, so their heat decayed");
+    wait_epochs(2, epoch_b);
+    policy_quiet();
+    flush_tables();
+    expect_state(2000, ST_FAR, "seven reads stay below PROMOTE_TH 8");
+    expect_state(2001, ST_NEAR, "twelve reads pass PROMOTE_TH 8");
+    expect_state(2002, ST_FAR, "never read");
+    read_pages(2000, 4, 63);
+    finish_full();
+  endtask
+
+  // The last far pages of the walk are heated while FAR_DRAIN runs, so their
+  // heat promotes meet the walker's moves of the same pages (HIC-CMD-14).
+  localparam int DrainFarPages = 16;
+
+  task test_heat_far_promote_drain();
+    int status;
+    int count;
+    if (!is_f()) begin
+      far_heat_as_error(1'b1);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, DrainFarPages);
+    set_backpressure(100, 100, 20, 60);
+    far_lat_min = 100;
+    far_lat_max = 300;
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 8);
+    cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, 0, DrainFarPages);
+    for (int page = 2000 + DrainFarPages - 1; page >= 2000 + DrainFarPages / 2; page--)
+      read_line_times(page, 5);
+    wait_cpl("FAR_DRAIN beside heat promotes", CmdLimit, status, count);
+    $display("INFO %0d of %0d far pages promoted by the drain, the rest by heat", count,
+             DrainFarPages);
+    expect_tiers(2000, DrainFarPages, M_NEAR);
+    read_pages(2000, DrainFarPages, 63);
+    policy_quiet();
+    finish_full();
+  endtask
+
   // A threshold committed under traffic applies from the tick after the
   // commit. The tick is taken from the rise of irq with only POLICY
   // enabled. Reads accepted from that cycle on must promote, and reads
@@ -2405,6 +2475,8 @@
       "lock_drain_demote_far":        test_lock_drain_demote_far();
       "lock_drain_error_page":        test_lock_drain_error_page();
       "lock_fenced_promote_write":    test_lock_fenced_promote_write();
+      "heat_far_promote":             test_heat_far_promote();
+      "heat_far_promote_drain":       test_heat_far_promote_drain();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask
