@@ -699,6 +699,17 @@ and passes in its make target, and "planned run" one that is not written yet.
        of the same pages. Every far page ends near. Variant N: FAR_DRAIN
        completes with BAD_COMMAND.
      - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
+   * - ``mig_share_starve``
+     - TC-HIC-108
+     - built
+     - COMPACT of chunks 0 to 511 among 800 compressed pages, with the DRAM
+       latency and backpressure of HIC-PRF-04, while reads of the other
+       compressed pages, each page once, keep demand promotes asking for the
+       migration class. The span of each compacted page,
+       from the first migration read of its old chunks to the last write
+       response on its new ones, must stay within the one-pass bound of
+       HIC-MIG-14 (13,846 cycles), and the longest is reported.
+     - HIC-MIG-11, HIC-MIG-14, HIC-CMD-10
    * - ``demote_3584``
      - TC-HIC-91
      - built

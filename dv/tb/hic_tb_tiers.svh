@@ -868,6 +868,139 @@
     finish_full();
   endtask
 
+  // A chunk compact runs one pass, so HIC-MIG-14 bounds it by A + G + P + C
+  // with P = 4 * 64 * M + 2L, taken at the limits of HIC-PRF-04.
+  localparam int MigAcquire = 200;
+  localparam int MigGrace = 4000;
+  localparam int MigCommit = 250;
+  localparam int MigRequesters = 36;
+  localparam int MigLatency = 90;
+  localparam int MigBound = MigAcquire + MigGrace + MigCommit + 4 * 64 * MigRequesters +
+      2 * MigLatency;
+  localparam int StarveChunks = 512;
+  localparam int StarvePages = 800;
+
+  bit stream_on;
+  int stream_pages[$];
+
+  // Keeps eight single-line reads of compressed pages offered, each page
+  // once, so that demand promotes ask for every migration slot. The DRAM
+  // model has the latency and backpressure of HIC-PRF-04 on a smaller table.
+  task comp_read_stream();
+    int next;
+    next = 0;
+    while (stream_on) begin
+      @(tick);
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 4 && rd_out[port] < 8) begin
+          push_read(port, $urandom_range(255), longint'(stream_pages[next]) * 4096 +
+                    64 * $urandom_range(63), 0);
+          next = (next + 1) % stream_pages.size();
+        end
+      end
+    end
+  endtask
+
+  // The span of a compacted page runs from the first migration read of its
+  // old chunks to the last migration write response on its new ones. The
+  // commit and the lock acquisition are not seen at the ports, so the span
+  // is a lower bound of the time the lock is held.
+  task test_mig_share_starve();
+    int moved[$];
+    int old_slots[int];
+    longint unsigned first_read[longint unsigned];
+    longint unsigned last_write[longint unsigned];
+    longint unsigned start;
+    longint unsigned finish;
+    longint unsigned span;
+    longint unsigned worst;
+    longint unsigned line;
+    int slot;
+    int measured;
+    int worst_page;
+    bit below;
+    bringup_small(0, CONTENT_CHUNKS, 0, StarvePages);
+    set_backpressure(100, 88, 30, 90);
+    wait_status_idle();
+    for (int page = 1000; page < 1000 + StarvePages; page++) begin
+      if (ref_table_state(page) != ST_COMP) continue;
+      below = 1'b0;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(page, k);
+        if (k > 0 && slot == 0) break;
+        old_slots[page*8+k] = slot;
+        if (slot < StarveChunks) below = 1'b1;
+      end
+      if (below) moved.push_back(page);
+      else stream_pages.push_back(page);
+    end
+    stream_pages.shuffle();
+
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = chunk_line(0);
+    mig_log_hi = chunk_line(16384) - 1;
+    mig_log_on = 1'b1;
+    stream_on = 1'b1;
+    fork
+      comp_read_stream();
+    join_none
+    wait_cycles(3000);
+    run_cmd("COMPACT beside compressed-page reads", `HIC_CMD_COMPACT, 0, StarveChunks, 0,
+            1 << CPL_OK, 0, moved.size());
+    stream_on = 1'b0;
+    wait_idle();
+    mig_log_on = 1'b0;
+    ref_expect_no_chunks(0, StarveChunks);
+    flush_tables();
+
+    // first read and last write response of each chunk line
+    foreach (mig_log_line[i]) begin
+      line = mig_log_line[i];
+      if (!mig_log_write[i] && !first_read.exists(line)) first_read[line] = mig_log_cycle[i];
+      if (mig_log_write[i]) last_write[line] = mig_log_cycle[i];
+    end
+    worst = 0;
+    worst_page = -1;
+    measured = 0;
+    foreach (moved[i]) begin
+      start = 0;
+      finish = 0;
+      for (int k = 0; k < 7 && old_slots.exists(moved[i] * 8 + k); k++)
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(old_slots[moved[i]*8+k]) + n;
+          if (first_read.exists(line) && (start == 0 || first_read[line] < start))
+            start = first_read[line];
+        end
+      if (ref_table_state(moved[i]) != ST_COMP || start == 0) continue;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(moved[i], k);
+        if (k > 0 && slot == 0) break;
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(slot) + n;
+          if (last_write.exists(line) && last_write[line] > finish) finish = last_write[line];
+        end
+      end
+      if (finish < start) continue;
+      span = finish - start;
+      measured++;
+      if (span > worst) begin
+        worst = span;
+        worst_page = moved[i];
+      end
+    end
+    $display("INFO %0d of %0d compacted pages measured, longest span %0d cycles (page %0d)",
+             measured, moved.size(), worst, worst_page);
+    $display("MEASURE mig_span_max=%0d", worst);
+    $display("MEASURE mig_span_bound=%0d", MigBound);
+    if (measured == 0) tb_fail("no chunk compact was seen at the DRAM ports");
+    if (worst > MigBound)
+      tb_fail($sformatf("the compact of page %0d spanned %0d cycles, past the bound of %0d",
+                        worst_page, worst, MigBound));
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // INIT, FLUSH and the queues
   // --------------------------------------------------------------------------
@@ -2477,6 +2610,7 @@
       "lock_fenced_promote_write":    test_lock_fenced_promote_write();
       "heat_far_promote":             test_heat_far_promote();
       "heat_far_promote_drain":       test_heat_far_promote_drain();
+      "mig_share_starve":             test_mig_share_starve();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -35,7 +35,8 @@ TOP_TESTS_PENDING := promote_err resize_shrink resize_grow compact reconfig_boun
              random_mig lock_recopy_bound lock_promote_err_after_write \
              lock_promote_err_no_write lock_grow_redirected lock_grow_early_promote \
              lock_shrink_decomp_read lock_resize_error_page lock_drain_error_page \
-             lock_fenced_promote_write far_drain heat_far_promote heat_far_promote_drain
+             lock_fenced_promote_write far_drain heat_far_promote heat_far_promote_drain \
+             mig_share_starve
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
