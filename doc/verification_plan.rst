@@ -54,7 +54,10 @@ Start-up           geometry programmed over APB, translation table, bitmaps and 
                    pages as blocks of ``LZ4_compress_default``, then ``CTRL.ENABLE`` set
 Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
                    flop starts from a random value
-Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run
+Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run.
+                   ``random`` and ``random_mig`` also run on seeds 2 and 3, and
+                   ``make test-seeds TEST=<test> VARIANT=<n|f> SEEDS="..."`` runs any
+                   test over a list of seeds
 Result             each test prints one ``PASS`` or ``FAIL`` line, targets print ``MEASURE``
                    lines, and a test that times out or cannot run fails
 =================  ==========================================================================
@@ -123,7 +126,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - built
      - 2,500 random bursts over hot, near, zero, error and not-served pages on
        both ports, DRAM latency from 5 to 120 cycles, backpressure on every
-       channel.
+       channel, seeds 1, 2 and 3.
      - HIC-ORD-01 to HIC-ORD-07, HIC-AXI-05, HIC-DN-01 to HIC-DN-05,
        HIC-PG-01 to HIC-PG-03, HIC-MD-03, HIC-ERR-06
    * - ``hazard``
@@ -789,7 +792,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        commands, and a reset while a migration copies. The writes to
        compressed and zero pages outnumber the lock entries, so
        ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write must
-       complete OKAY.
+       complete OKAY. Seeds 1, 2 and 3.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
    * - ``reset_mid_mig``
      - TC-HIC-98

@@ -64,8 +64,9 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log
 # still fails the test.
-TB_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED) \
-               +verilator+error+limit+1000
+tb_seed_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
+                +verilator+error+limit+1000
+TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED))
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -102,19 +103,20 @@ tb-build: $(TB_BUILD)/tb_n/Vhic_tb_top $(TB_BUILD)/tb_f/Vhic_tb_top
 # ----------------------------------------------------------------------------
 # Each run prints one result line. A run without a PASS line (crash,
 # time-out, missing binary) fails, and so does a PASS in a log that holds a
-# failed assertion.
+# failed assertion. The fourth argument, a seed, names the log and replaces
+# TB_SEED.
 define tb_run
 	@mkdir -p $(TB_BUILD)/tb_$(1)/log
-	@log=$(TB_BUILD)/tb_$(1)/log/$(2).log; \
+	@log=$(TB_BUILD)/tb_$(1)/log/$(2)$(if $(4),_seed$(4)).log; \
 	timeout 600 $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
 	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
 	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
 	asserts=$$$$(grep -c "%Error" $$$$log); \
 	first=$$$$(grep -m1 "%Error" $$$$log | sed "s/.*Assertion failed in //;s/: .*//"); \
 	if [ -z "$$$$result" ]; then \
-	  echo "FAIL hic_top_$(1) $(2) seed=$(TB_SEED) no result, see $$$$log"; exit 1; \
+	  echo "FAIL hic_top_$(1) $(2) seed=$(or $(4),$(TB_SEED)) no result, see $$$$log"; exit 1; \
 	elif [ "$$$$asserts" -gt 0 ]; then \
-	  echo "FAIL hic_top_$(1) $(2) seed=$(TB_SEED) $$$$(echo $$$$result | cut -d' ' -f5-)" \
+	  echo "FAIL hic_top_$(1) $(2) seed=$(or $(4),$(TB_SEED)) $$$$(echo $$$$result | cut -d' ' -f5-)" \
 	    "assertions=$$$$asserts first=$$$$first"; exit 1; \
 	else \
 	  echo "$$$$result"; echo "$$$$result" | grep -q "^PASS"; \
@@ -129,6 +131,46 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval .PHONY: test-pending-n-$(t) test-pending
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-n-$(t): $(TB_BUILD)/tb_n/Vhic_tb_top ; $(call tb_run,n,$(t),$(TB_RUN_FLAGS))))
 $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vhic_tb_top ; $(call tb_run,f,$(t),$(TB_RUN_FLAGS))))
 
+# ----------------------------------------------------------------------------
+# Seeded runs
+# ----------------------------------------------------------------------------
+# Random tests run on more fixed seeds than TB_SEED, one target per test and
+# seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
+# TOP_SEED_RUNS_PENDING until it passes on both variants.
+TOP_SEED_RUNS         :=
+TOP_SEED_RUNS_PENDING := random:2 random:3 random_mig:2 random_mig:3
+
+seed_test = $(word 1,$(subst :, ,$(1)))
+seed_value = $(word 2,$(subst :, ,$(1)))
+seed_target = $(call seed_test,$(1))-seed$(call seed_value,$(1))
+
+define seed_rules
+.PHONY: $(2)-n-$(call seed_target,$(1)) $(2)-f-$(call seed_target,$(1))
+$(2)-n-$(call seed_target,$(1)): $(TB_BUILD)/tb_n/Vhic_tb_top
+	$(call tb_run,n,$(call seed_test,$(1)),$(call tb_seed_flags,$(call seed_value,$(1))),$(call seed_value,$(1)))
+$(2)-f-$(call seed_target,$(1)): $(TB_BUILD)/tb_f/Vhic_tb_top
+	$(call tb_run,f,$(call seed_test,$(1)),$(call tb_seed_flags,$(call seed_value,$(1))),$(call seed_value,$(1)))
+endef
+$(foreach r,$(TOP_SEED_RUNS),$(eval $(call seed_rules,$(r),test-top)))
+$(foreach r,$(TOP_SEED_RUNS_PENDING),$(eval $(call seed_rules,$(r),test-pending)))
+
+# Any top-level test over a list of seeds, outside CI:
+#   make test-seeds TEST=random_mig VARIANT=n SEEDS="1 2 3 4 5"
+TEST    ?= random
+VARIANT ?= n
+SEEDS   ?= 1 2 3
+
+.PHONY: test-seeds
+test-seeds: $(TB_BUILD)/tb_$(VARIANT)/Vhic_tb_top
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  $(MAKE) --no-print-directory TB_SEED=$$seed tb-seed-run || status=1; \
+	done; \
+	exit $$status
+
+.PHONY: tb-seed-run
+$(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED)))
+
 # Tests of over 30,000 cycles on seed 1, longest first. They start first, so
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
@@ -138,7 +180,8 @@ TOP_TESTS_LONG := demote lock_meta_wb_reuse policy resize_fail init_flush heat_p
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS))) \
-                  $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS))
+                  $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS)) \
+                  $(foreach r,$(TOP_SEED_RUNS),$(call seed_target,$(r)))
 
 # One make builds both testbenches side by side, each with TB_BUILD_JOBS
 # compile jobs, and runs the tests of a variant as soon as its testbench is
@@ -168,7 +211,8 @@ test-top-pending:
 	@$(MAKE) --no-print-directory -j2 tb-build
 	@rm -f $(TB_BUILD)/tb_pending_summary.txt
 	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
-	  $(foreach t,$(TOP_TESTS_PENDING),test-pending-n-$(t) test-pending-f-$(t)) \
+	  $(foreach t,$(TOP_TESTS_PENDING) $(foreach r,$(TOP_SEED_RUNS_PENDING),$(call seed_target,$(r))), \
+	    test-pending-n-$(t) test-pending-f-$(t)) \
 	  > $(TB_BUILD)/tb_pending_summary.txt 2>&1; status=$$?; \
 	grep -E "^(PASS|FAIL) " $(TB_BUILD)/tb_pending_summary.txt | sort -k2,2 -k3,3; \
 	grep -E "^MEASURE " $(TB_BUILD)/tb_pending_summary.txt | sort; \
