@@ -678,7 +678,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-MD-08
    * - ``lock_fenced_promote_write``
      - TC-HIC-105
-     - built
+     - planned
      - 24 demand promotes, each started by a read, and a grow whose new
        limit lies just above the frame the first of them is seen copying
        into, so that frame is fenced in flight. Host writes reach the pages
@@ -688,7 +688,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
    * - ``heat_far_promote``
      - TC-HIC-106
-     - built
+     - planned
      - Variant F: with ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, a far
        page read seven times in one epoch stays far and one read twelve
        times is promoted. Variant N: a far entry read under the same policy
@@ -696,15 +696,16 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-03, HIC-MEM-10, HIC-MIG-01
    * - ``heat_far_promote_drain``
      - TC-HIC-107
-     - built
+     - planned
      - Variant F: the last eight far pages of a FAR_DRAIN walk are made hot
        while the drain runs, so their heat promotes meet the walker's moves
-       of the same pages. Every far page ends near. Variant N: FAR_DRAIN
-       completes with BAD_COMMAND.
+       of the same pages. Every far page ends near, and at least one must
+       have been promoted by heat, or the case was not reached. Variant N:
+       FAR_DRAIN completes with BAD_COMMAND.
      - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
    * - ``mig_share_starve``
      - TC-HIC-108
-     - built
+     - planned
      - COMPACT of chunks 0 to 511 among 800 compressed pages, with the DRAM
        latency and backpressure of HIC-PRF-04, while reads of the other
        compressed pages, each page once, keep demand promotes asking for the

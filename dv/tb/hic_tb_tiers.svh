@@ -1720,6 +1720,8 @@
     wait_cpl("FAR_DRAIN beside heat promotes", CmdLimit, status, count);
     $display("INFO %0d of %0d far pages promoted by the drain, the rest by heat", count,
              DrainFarPages);
+    if (count >= DrainFarPages)
+      tb_fail("no far page was promoted by heat during the drain, so no walk met one");
     expect_tiers(2000, DrainFarPages, M_NEAR);
     read_pages(2000, DrainFarPages, 63);
     policy_quiet();
