@@ -868,6 +868,139 @@
     finish_full();
   endtask
 
+  // A chunk compact runs one pass, so HIC-MIG-14 bounds it by A + G + P + C
+  // with P = 4 * 64 * M + 2L, taken at the limits of HIC-PRF-04.
+  localparam int MigAcquire = 200;
+  localparam int MigGrace = 4000;
+  localparam int MigCommit = 250;
+  localparam int MigRequesters = 36;
+  localparam int MigLatency = 90;
+  localparam int MigBound = MigAcquire + MigGrace + MigCommit + 4 * 64 * MigRequesters +
+      2 * MigLatency;
+  localparam int StarveChunks = 512;
+  localparam int StarvePages = 800;
+
+  bit stream_on;
+  int stream_pages[$];
+
+  // Keeps eight single-line reads of compressed pages offered, each page
+  // once, so that demand promotes ask for every migration slot. The DRAM
+  // model has the latency and backpressure of HIC-PRF-04 on a smaller table.
+  task comp_read_stream();
+    int next;
+    next = 0;
+    while (stream_on) begin
+      @(tick);
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 4 && rd_out[port] < 8) begin
+          push_read(port, $urandom_range(255), longint'(stream_pages[next]) * 4096 +
+                    64 * $urandom_range(63), 0);
+          next = (next + 1) % stream_pages.size();
+        end
+      end
+    end
+  endtask
+
+  // The span of a compacted page runs from the first migration read of its
+  // old chunks to the last migration write response on its new ones. The
+  // commit and the lock acquisition are not seen at the ports, so the span
+  // is a lower bound of the time the lock is held.
+  task test_mig_share_starve();
+    int moved[$];
+    int old_slots[int];
+    longint unsigned first_read[longint unsigned];
+    longint unsigned last_write[longint unsigned];
+    longint unsigned start;
+    longint unsigned finish;
+    longint unsigned span;
+    longint unsigned worst;
+    longint unsigned line;
+    int slot;
+    int measured;
+    int worst_page;
+    bit below;
+    bringup_small(0, CONTENT_CHUNKS, 0, StarvePages);
+    set_backpressure(100, 88, 30, 90);
+    wait_status_idle();
+    for (int page = 1000; page < 1000 + StarvePages; page++) begin
+      if (ref_table_state(page) != ST_COMP) continue;
+      below = 1'b0;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(page, k);
+        if (k > 0 && slot == 0) break;
+        old_slots[page*8+k] = slot;
+        if (slot < StarveChunks) below = 1'b1;
+      end
+      if (below) moved.push_back(page);
+      else stream_pages.push_back(page);
+    end
+    stream_pages.shuffle();
+
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = chunk_line(0);
+    mig_log_hi = chunk_line(16384) - 1;
+    mig_log_on = 1'b1;
+    stream_on = 1'b1;
+    fork
+      comp_read_stream();
+    join_none
+    wait_cycles(3000);
+    run_cmd("COMPACT beside compressed-page reads", `HIC_CMD_COMPACT, 0, StarveChunks, 0,
+            1 << CPL_OK, 0, moved.size());
+    stream_on = 1'b0;
+    wait_idle();
+    mig_log_on = 1'b0;
+    ref_expect_no_chunks(0, StarveChunks);
+    flush_tables();
+
+    // first read and last write response of each chunk line
+    foreach (mig_log_line[i]) begin
+      line = mig_log_line[i];
+      if (!mig_log_write[i] && !first_read.exists(line)) first_read[line] = mig_log_cycle[i];
+      if (mig_log_write[i]) last_write[line] = mig_log_cycle[i];
+    end
+    worst = 0;
+    worst_page = -1;
+    measured = 0;
+    foreach (moved[i]) begin
+      start = 0;
+      finish = 0;
+      for (int k = 0; k < 7 && old_slots.exists(moved[i] * 8 + k); k++)
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(old_slots[moved[i]*8+k]) + n;
+          if (first_read.exists(line) && (start == 0 || first_read[line] < start))
+            start = first_read[line];
+        end
+      if (ref_table_state(moved[i]) != ST_COMP || start == 0) continue;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(moved[i], k);
+        if (k > 0 && slot == 0) break;
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(slot) + n;
+          if (last_write.exists(line) && last_write[line] > finish) finish = last_write[line];
+        end
+      end
+      if (finish < start) continue;
+      span = finish - start;
+      measured++;
+      if (span > worst) begin
+        worst = span;
+        worst_page = moved[i];
+      end
+    end
+    $display("INFO %0d of %0d compacted pages measured, longest span %0d cycles (page %0d)",
+             measured, moved.size(), worst, worst_page);
+    $display("MEASURE mig_span_max=%0d", worst);
+    $display("MEASURE mig_span_bound=%0d", MigBound);
+    if (measured == 0) tb_fail("no chunk compact was seen at the DRAM ports");
+    if (worst > MigBound)
+      tb_fail($sformatf("the compact of page %0d spanned %0d cycles, past the bound of %0d",
+                        worst_page, worst, MigBound));
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // INIT, FLUSH and the queues
   // --------------------------------------------------------------------------
@@ -1523,6 +1656,78 @@
     finish_full();
   endtask
 
+  // In variant N a far entry is answered as an error page (HIC-MEM-10) and
+  // POLICY_EN.FAR_PROMOTE does not exist, so reads leave the entry far.
+  task far_heat_as_error(bit drain);
+    bringup_tiers();
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 10);
+    for (int i = 0; i < 12; i++) push_read(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+    wait_idle();
+    if (drain)
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    policy_quiet();
+    flush_tables();
+    expect_state(PG_FAR, ST_FAR, "a far entry of variant N is never promoted");
+    finish_full();
+  endtask
+
+  // A far page is queued for promotion once its heat reaches PROMOTE_TH
+  // (Section 9.5). Seven reads stay below 8 and twelve pass it.
+  task test_heat_far_promote();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    if (!is_f()) begin
+      far_heat_as_error(1'b0);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, 4);
+    set_backpressure(100, 100, 20, 60);
+    policy_set(8, 0, 0, 64, 4, 8, 8000, 8);
+    wait_epochs(1, epoch_a);
+    read_line_times(2000, 7);
+    read_line_times(2001, 12);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the reads, so their heat decayed");
+    wait_epochs(2, epoch_b);
+    policy_quiet();
+    flush_tables();
+    expect_state(2000, ST_FAR, "seven reads stay below PROMOTE_TH 8");
+    expect_state(2001, ST_NEAR, "twelve reads pass PROMOTE_TH 8");
+    expect_state(2002, ST_FAR, "never read");
+    read_pages(2000, 4, 63);
+    finish_full();
+  endtask
+
+  // The last far pages of the walk are heated while FAR_DRAIN runs, so their
+  // heat promotes meet the walker's moves of the same pages (HIC-CMD-14).
+  localparam int DrainFarPages = 16;
+
+  task test_heat_far_promote_drain();
+    int status;
+    int count;
+    if (!is_f()) begin
+      far_heat_as_error(1'b1);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, DrainFarPages);
+    set_backpressure(100, 100, 20, 60);
+    far_lat_min = 100;
+    far_lat_max = 300;
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 8);
+    cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, 0, DrainFarPages);
+    for (int page = 2000 + DrainFarPages - 1; page >= 2000 + DrainFarPages / 2; page--)
+      read_line_times(page, 5);
+    wait_cpl("FAR_DRAIN beside heat promotes", CmdLimit, status, count);
+    $display("INFO %0d of %0d far pages promoted by the drain, the rest by heat", count,
+             DrainFarPages);
+    if (count >= DrainFarPages)
+      tb_fail("no far page was promoted by heat during the drain, so no walk met one");
+    expect_tiers(2000, DrainFarPages, M_NEAR);
+    read_pages(2000, DrainFarPages, 63);
+    policy_quiet();
+    finish_full();
+  endtask
+
   // A threshold committed under traffic applies from the tick after the
   // commit. The tick is taken from the rise of irq with only POLICY
   // enabled. Reads accepted from that cycle on must promote, and reads
@@ -1641,9 +1846,36 @@
     finish_full();
   endtask
 
+  // Reads STATUS while far writes are in flight. A read during which one
+  // far write stays outstanding throughout must find IDLE low.
+  task expect_busy_far_writes(string what, int limit, output int checked);
+    bit [31:0] value;
+    longint unsigned start;
+    longint unsigned outstanding;
+    longint unsigned answered;
+    checked = 0;
+    start = cycle;
+    while (far_writes == far_write_responses && cycle - start < limit) @(tick);
+    while (far_writes != far_write_responses && cycle - start < limit) begin
+      outstanding = far_writes - far_write_responses;
+      answered = far_write_responses;
+      apb_read(`HIC_REG_STATUS, value);
+      if (far_write_responses - answered < outstanding) begin
+        checked++;
+        if (value[2]) begin
+          tb_fail($sformatf("%s: STATUS %08x reads IDLE with %0d far writes outstanding", what,
+                            value, outstanding));
+          return;
+        end
+      end
+    end
+    $display("INFO %s: %0d STATUS reads with a far write outstanding", what, checked);
+  endtask
+
   task test_far_drain();
     bit [31:0] value;
     int far_before;
+    int checked;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
@@ -1657,25 +1889,16 @@
     set_backpressure(90, 90, 10, 60);
     apb_read(`HIC_REG_STATUS, value);
 
-    // STATUS.IDLE is low while a far write is outstanding
-    begin
-      longint unsigned far_writes_before;
-      int old_min;
-      int old_max;
-      old_min = far_lat_min;
-      old_max = far_lat_max;
-      far_lat_min = 600;
-      far_lat_max = 600;
-      far_writes_before = far_writes;
-      push_write(0, 9, longint'(FarFirst) * 4096, 0);
-      for (int c = 0; c < 2000 && far_writes == far_writes_before; c++) @(tick);
-      if (far_writes == far_writes_before) tb_fail("the far write never reached the far port");
-      apb_read(`HIC_REG_STATUS, value);
-      if (value[2]) tb_fail($sformatf("STATUS %08x reads IDLE with a far write outstanding", value));
-      wait_idle();
-      far_lat_min = old_min;
-      far_lat_max = old_max;
-    end
+    // STATUS.IDLE stays low while far writes are in flight
+    far_lat_min = 1500;
+    far_lat_max = 2500;
+    for (int i = 0; i < 8; i++)
+      push_write(i % 2, i, longint'(FarFirst + i) * 4096 + 64 * (3 * i), 0, BURST_INCR, 6, 0, 0);
+    expect_busy_far_writes("demand far writes", 20000, checked);
+    if (checked == 0) tb_fail("no STATUS read overlapped a demand far write");
+    wait_idle();
+    far_lat_min = 40;
+    far_lat_max = 40;
 
     // incompressible cold pages are being demoted to far as the drain starts
     policy_set(0, 255, 0, 64, 4, 8, 1000, 5);
@@ -2304,6 +2527,65 @@
     finish_full();
   endtask
 
+  // A grow fences the frames of the frame pool below its new limit
+  // (HIC-CMD-06 step 1). The limit is taken just above the frame that the
+  // first demand promote is seen copying into, so that promote and any other
+  // below it are fenced in flight. Host writes reach each page before the
+  // fence, while its promote copies and after the copy ends, so a promote
+  // released at its commit must not drop one (HIC-CMD-07). A frame pool with
+  // no room above the limit may end the grow with NO_SPACE.
+  localparam int FencedPages = 24;
+
+  task test_lock_fenced_promote_write();
+    int page;
+    int frame;
+    int limit;
+    int status;
+    int count;
+    longint unsigned start;
+    bringup_small(0, CONTENT_CHUNKS, 0, FencedPages);
+    raise_alloc_timeout();
+    set_backpressure(100, 100, 150, 250);
+
+    // before the fence
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = frame_line(16384 / 8);
+    mig_log_hi = frame_line(MGD_FRAMES) - 1;
+    mig_log_on = 1'b1;
+    for (int i = 0; i < FencedPages; i++) begin
+      page = 1000 + i;
+      push_read(i % 2, i, longint'(page) * 4096 + 64 * (i % 64), 0);
+      push_write((i + 1) % 2, i, longint'(page) * 4096 + 64 * ((i + 7) % 64), 0);
+    end
+    start = cycle;
+    while (mig_log_line.size() == 0 && cycle - start < 20000) @(tick);
+    mig_log_on = 1'b0;
+    if (mig_log_line.size() == 0) begin
+      tb_fail("no promote copy into the frame pool within 20000 cycles");
+      end_test();
+    end
+    frame = int'((mig_log_line[0] >> 6) - longint'(MGD_BASE));
+    limit = (8 * frame / 4096 + 1) * 4096;
+    $display("INFO first promote copy into frame %0d at cycle %0d, grow to %0d chunks", frame,
+             mig_log_cycle[0], limit);
+    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+
+    // during and after the copies
+    for (int round = 0; round < 600; round++) begin
+      wait_queue_room(4);
+      page = 1000 + $urandom_range(FencedPages - 1);
+      push_write(round % 2, 32 + round % 32, longint'(page) * 4096 + 64 * $urandom_range(63), 0);
+      wait_cycles(5 + $urandom_range(30));
+    end
+    wait_cpl("RESIZE grow over promotes in flight", CmdLimit, status, count);
+    check_pool_limit(status == CPL_OK ? limit : 16384);
+    wait_idle();
+    read_pages(1000, FencedPages, 63);
+    finish_full();
+  endtask
+
   task test_lock_shrink_decomp_read();
     int page;
     bringup_prf04();
@@ -2464,6 +2746,10 @@
       "lock_meta_wb_reuse":           test_lock_meta_wb_reuse();
       "lock_drain_demote_far":        test_lock_drain_demote_far();
       "lock_drain_error_page":        test_lock_drain_error_page();
+      "lock_fenced_promote_write":    test_lock_fenced_promote_write();
+      "heat_far_promote":             test_heat_far_promote();
+      "heat_far_promote_drain":       test_heat_far_promote_drain();
+      "mig_share_starve":             test_mig_share_starve();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

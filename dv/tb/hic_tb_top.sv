@@ -580,6 +580,18 @@ module hic_tb_top;
         end
         if ((m_awvalid[mp] && m_awready[mp]) || (m_wvalid[mp] && m_wready[mp]))
           last_progress = cycle;
+        if (mig_log_on && m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11 &&
+            m_araddr[mp][39:6] >= mig_log_lo && m_araddr[mp][39:6] <= mig_log_hi) begin
+          mig_log_line.push_back(longint'(m_araddr[mp][39:6]));
+          mig_log_cycle.push_back(cycle);
+          mig_log_write.push_back(1'b0);
+        end
+        if (mig_log_on && m_bvalid[mp] && m_bready[mp] && m_bid[mp][7:6] == 2'b11 &&
+            dram_b_line[mp] >= mig_log_lo && dram_b_line[mp] <= mig_log_hi) begin
+          mig_log_line.push_back(longint'(dram_b_line[mp]));
+          mig_log_cycle.push_back(cycle);
+          mig_log_write.push_back(1'b1);
+        end
         if (m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11) begin
           mig_reads++;
           if (!watch_far && !watch_write && m_araddr[mp][39:6] >= watch_lo &&
@@ -622,6 +634,7 @@ module hic_tb_top;
           watch_cycle = cycle;
         end
       end
+      if (far_bvalid && far_bready) far_write_responses++;
       if (far_bvalid && far_bready && far_aw_line_by_id.exists(int'(far_bid)))
         far_b_cycle_by_line[far_aw_line_by_id[int'(far_bid)]] = cycle;
       if (far_awvalid && far_awready) begin
