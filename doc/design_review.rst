@@ -401,7 +401,10 @@ were shown with a failing case.
        block idle, or take the tier offline, with far writes outstanding.
      - major
      - ``far_idle`` is part of ``STATUS.IDLE`` in variant F.
-     - ``cmd`` unit test ``status`` (``cfg_n`` and ``cfg_f``)
+     - ``cmd`` unit test ``status`` (``cfg_n`` and ``cfg_f``) drives
+       ``far_idle`` alone. ``far_drain`` reads ``STATUS.IDLE`` low during a
+       demand far write, which the outstanding host burst also keeps low, so
+       it does not tell the fix apart.
    * - DR-33
      - A far page is promoted from a heat candidate while a FAR_DRAIN walk
        reaches the same page. ``hic_mig`` matched the end events of its heat
