@@ -468,6 +468,61 @@ were shown with a failing case.
        counts it, as a host line does. Found by reading, fixed with the
        test, which checks the count right after the FLUSH.
      - ``mc_sram_single`` (built)
+   * - DR-F1
+     - Both ports write near lines every cycle, so each port sees a DRAM
+       write response in nearly every cycle. A far write completion entered
+       ``hic_port`` only in a cycle without one on its port, because the lock
+       table counted one write completion a port a cycle. It, and every far
+       write response queued behind it in ``hic_far``, waited without bound,
+       and a migration response at the head of the shared queue held demand
+       responses behind the copier's DRAM responses as well.
+     - major
+     - ``hic_lock`` counts two write completions per port a cycle (DRAM and
+       far) in its grace and source-write counts, and ``fb_*`` has no ready.
+       ``hic_far`` takes a demand write response in the cycle it is shown and
+       queues migration responses apart. A burst finished by a far completion
+       takes the next B slot of its port (HIC-PRF-06, 3 cycles).
+     - ``far_write_starve`` (MEASURE ``far_write_b_wait_max``), ``far``
+       unit tests
+   * - DR-F2
+     - ``STATUS.IDLE`` read 1 while a far write was still in flight, because
+       ``far_idle`` of ``hic_far`` was left open, so software could judge the
+       block idle, or take the tier offline, with far writes outstanding.
+     - major
+     - ``far_idle`` is part of ``STATUS.IDLE`` in variant F.
+     - ``cmd`` unit test ``status`` (``cfg_n`` and ``cfg_f``) drives
+       ``far_idle`` alone. ``far_drain`` reads ``STATUS.IDLE`` low during a
+       demand far write, which the outstanding host burst also keeps low, so
+       it does not tell the fix apart.
+   * - DR-F3
+     - A far page is promoted from a heat candidate while a FAR_DRAIN walk
+       reaches the same page. ``hic_mig`` matched the end events of its heat
+       promotes by page, so the end event of the walker's move of that page
+       could be taken for the heat promote, leaving the walker waiting for a
+       move that had ended, and the heat promote's slot busy or freed early.
+     - major
+     - Every move start reports its context (``ms_ctx``) and every event its
+       context (``md_ctx``), and a heat promote keeps only the events of its
+       own context.
+     - ``lock_heat_far_drain`` (pending: its first run saw no heat promote,
+       because the sweep reads the DRAM copy of the table and the heat was
+       still in cached entries, and it has not run since a FLUSH was added);
+       ``mig`` unit tests
+   * - DR-F4
+     - ``lock_drain_error_page`` found a far page near after a FAR_DRAIN,
+       where the page's entry write-back was meant to have failed twice. The
+       case is not a fault of the design. A far write leaves the entry clean
+       unless it is sampled for heat, so the eviction wrote nothing back, no
+       injected failure was used, no entry was pinned, and the drain promoted
+       a clean far page as HIC-CMD-11 requires.
+     - minor
+     - No RTL change. The test fetches the entry with a single-bit error, so
+       the corrected copy is dirty, and keeps every write-back of its table
+       line failing until the drain has ended. The drain then ends with
+       status ERROR at its write-back step before any page moves
+       (HIC-CMD-15), the page stays in the error state, and the periodic
+       write-back stores the error state in DRAM once the failures stop.
+     - ``lock_drain_error_page``
 
 4 Compressor rate
 =================

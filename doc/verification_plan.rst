@@ -54,7 +54,10 @@ Start-up           geometry programmed over APB, translation table, bitmaps and 
                    pages as blocks of ``LZ4_compress_default``, then ``CTRL.ENABLE`` set
 Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
                    flop starts from a random value
-Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run
+Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run.
+                   ``random`` and ``random_mig`` also run on seeds 2 and 3, and
+                   ``make test-seeds TEST=<test> VARIANT=<n|f> SEEDS="..."`` runs any
+                   test over a list of seeds
 Result             each test prints one ``PASS`` or ``FAIL`` line, targets print ``MEASURE``
                    lines, and a test that times out or cannot run fails
 =================  ==========================================================================
@@ -123,7 +126,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - built
      - 2,500 random bursts over hot, near, zero, error and not-served pages on
        both ports, DRAM latency from 5 to 120 cycles, backpressure on every
-       channel.
+       channel, seeds 1, 2 and 3.
      - HIC-ORD-01 to HIC-ORD-07, HIC-AXI-05, HIC-DN-01 to HIC-DN-05,
        HIC-PG-01 to HIC-PG-03, HIC-MD-03, HIC-ERR-06
    * - ``hazard``
@@ -501,9 +504,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``far_drain``
      - TC-HIC-45
      - built
-     - Variant F: a drain with an incompressible cold page being demoted to
-       far as it starts, a far error during a drain, FAR_ONLINE after a
-       drain.
+     - Variant F: ``STATUS.IDLE`` low in every read during which a far write
+       stays outstanding, a drain with an incompressible cold page being
+       demoted to far as it starts, a far error during a drain, FAR_ONLINE
+       after a drain.
      - HIC-CMD-11, HIC-CMD-12
    * - ``init_flush``
      - TC-HIC-46
@@ -720,9 +724,14 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11
    * - ``lock_drain_error_page``
      - TC-HIC-90
-     - planned
-     - FAR_DRAIN with a far page whose entry write-back failed twice.
-     - HIC-CMD-11, HIC-MD-08
+     - built
+     - FAR_DRAIN with a far page whose entry write-back failed twice. The
+       entry is fetched with a single-bit error, so the corrected copy is
+       dirty, and every write-back of its table line fails until the drain
+       has ended. The drain may end with status OK or ERROR (HIC-CMD-15), the
+       page stays in the error state, and the periodic write-back then
+       stores the error state in DRAM.
+     - HIC-CMD-11, HIC-CMD-15, HIC-MD-05, HIC-MD-08
    * - ``lock_fenced_promote_late``
      - TC-HIC-106
      - built
@@ -735,7 +744,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-01
    * - ``lock_fenced_promote_write``
      - TC-HIC-105
-     - built
+     - planned
      - 24 demand promotes, each started by a read, and a grow whose new
        limit lies just above the frame the first of them is seen copying
        into, so that frame is fenced in flight. Host writes reach the pages
@@ -743,6 +752,34 @@ and passes in its make target, and "planned run" one that is not written yet.
        back its last write, and the grow ends with OK or, with no room
        above the limit, NO_SPACE.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
+   * - ``heat_far_promote``
+     - TC-HIC-106
+     - planned
+     - Variant F: with ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, a far
+       page read seven times in one epoch stays far and one read twelve
+       times is promoted. Variant N: a far entry read under the same policy
+       answers as an error page and stays far.
+     - HIC-POL-03, HIC-MEM-10, HIC-MIG-01
+   * - ``heat_far_promote_drain``
+     - TC-HIC-107
+     - planned
+     - Variant F: the last eight far pages of a FAR_DRAIN walk are made hot
+       while the drain runs, so their heat promotes meet the walker's moves
+       of the same pages. Every far page ends near, and at least one must
+       have been promoted by heat, or the case was not reached. Variant N:
+       FAR_DRAIN completes with BAD_COMMAND.
+     - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
+   * - ``mig_share_starve``
+     - TC-HIC-108
+     - planned
+     - COMPACT of chunks 0 to 511 among 800 compressed pages, with the DRAM
+       latency and backpressure of HIC-PRF-04, while reads of the other
+       compressed pages, each page once, keep demand promotes asking for the
+       migration class. The span of each compacted page,
+       from the first migration read of its old chunks to the last write
+       response on its new ones, must stay within the one-pass bound of
+       HIC-MIG-14 (13,846 cycles), and the longest is reported.
+     - HIC-MIG-11, HIC-MIG-14, HIC-CMD-10
    * - ``demote_3584``
      - TC-HIC-91
      - built
@@ -814,6 +851,25 @@ and passes in its make target, and "planned run" one that is not written yet.
        FAR_DRAIN. Status ERROR, the page stays far, the tier stays online,
        ``HIC_EC_FAR`` and the ERROR interrupt.
      - HIC-CMD-11, HIC-MIG-08, HIC-REG-09
+   * - ``far_write_starve``
+     - TC-HIC-109
+     - built
+     - Variant F: both ports present a near write every cycle at 8 cycles of
+       DRAM latency, so DRAM write responses arrive as densely as the write
+       slots allow, while port 0 adds one single-line far write every 16
+       cycles, each on an ID with no older burst pending. The largest wait
+       from the far B handshake of the line to the host B handshake is
+       reported and fails above 3 cycles.
+     - HIC-PRF-06, HIC-PG-06
+   * - ``lock_heat_far_drain``
+     - TC-HIC-110
+     - planned
+     - Variant F: far pages made hot with ``FAR_PROMOTE`` set and their heat
+       written back by a FLUSH, and a FAR_DRAIN started as soon as the first
+       heat promote copies, so the
+       walker meets pages held by heat promotes. The drain ends OK and every
+       page is near with its data.
+     - HIC-CMD-11, HIC-MIG-01
    * - ``random_mig``
      - TC-HIC-97
      - planned
@@ -822,7 +878,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        commands, and a reset while a migration copies. The writes to
        compressed and zero pages outnumber the lock entries, so
        ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write must
-       complete OKAY.
+       complete OKAY. Seeds 1, 2 and 3.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
    * - ``reset_mid_mig``
      - TC-HIC-98
@@ -1076,6 +1132,8 @@ test cases.
      - TC-HIC-52
    * - HIC-PRF-05
      - TC-HIC-65
+   * - HIC-PRF-06
+     - TC-HIC-109
 
 5 Negative tests
 ================

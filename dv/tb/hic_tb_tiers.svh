@@ -893,6 +893,139 @@
     finish_full();
   endtask
 
+  // A chunk compact runs one pass, so HIC-MIG-14 bounds it by A + G + P + C
+  // with P = 4 * 64 * M + 2L, taken at the limits of HIC-PRF-04.
+  localparam int MigAcquire = 200;
+  localparam int MigGrace = 4000;
+  localparam int MigCommit = 250;
+  localparam int MigRequesters = 36;
+  localparam int MigLatency = 90;
+  localparam int MigBound = MigAcquire + MigGrace + MigCommit + 4 * 64 * MigRequesters +
+      2 * MigLatency;
+  localparam int StarveChunks = 512;
+  localparam int StarvePages = 800;
+
+  bit stream_on;
+  int stream_pages[$];
+
+  // Keeps eight single-line reads of compressed pages offered, each page
+  // once, so that demand promotes ask for every migration slot. The DRAM
+  // model has the latency and backpressure of HIC-PRF-04 on a smaller table.
+  task comp_read_stream();
+    int next;
+    next = 0;
+    while (stream_on) begin
+      @(tick);
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 4 && rd_out[port] < 8) begin
+          push_read(port, $urandom_range(255), longint'(stream_pages[next]) * 4096 +
+                    64 * $urandom_range(63), 0);
+          next = (next + 1) % stream_pages.size();
+        end
+      end
+    end
+  endtask
+
+  // The span of a compacted page runs from the first migration read of its
+  // old chunks to the last migration write response on its new ones. The
+  // commit and the lock acquisition are not seen at the ports, so the span
+  // is a lower bound of the time the lock is held.
+  task test_mig_share_starve();
+    int moved[$];
+    int old_slots[int];
+    longint unsigned first_read[longint unsigned];
+    longint unsigned last_write[longint unsigned];
+    longint unsigned start;
+    longint unsigned finish;
+    longint unsigned span;
+    longint unsigned worst;
+    longint unsigned line;
+    int slot;
+    int measured;
+    int worst_page;
+    bit below;
+    bringup_small(0, CONTENT_CHUNKS, 0, StarvePages);
+    set_backpressure(100, 88, 30, 90);
+    wait_status_idle();
+    for (int page = 1000; page < 1000 + StarvePages; page++) begin
+      if (ref_table_state(page) != ST_COMP) continue;
+      below = 1'b0;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(page, k);
+        if (k > 0 && slot == 0) break;
+        old_slots[page*8+k] = slot;
+        if (slot < StarveChunks) below = 1'b1;
+      end
+      if (below) moved.push_back(page);
+      else stream_pages.push_back(page);
+    end
+    stream_pages.shuffle();
+
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = chunk_line(0);
+    mig_log_hi = chunk_line(16384) - 1;
+    mig_log_on = 1'b1;
+    stream_on = 1'b1;
+    fork
+      comp_read_stream();
+    join_none
+    wait_cycles(3000);
+    run_cmd("COMPACT beside compressed-page reads", `HIC_CMD_COMPACT, 0, StarveChunks, 0,
+            1 << CPL_OK, 0, moved.size());
+    stream_on = 1'b0;
+    wait_idle();
+    mig_log_on = 1'b0;
+    ref_expect_no_chunks(0, StarveChunks);
+    flush_tables();
+
+    // first read and last write response of each chunk line
+    foreach (mig_log_line[i]) begin
+      line = mig_log_line[i];
+      if (!mig_log_write[i] && !first_read.exists(line)) first_read[line] = mig_log_cycle[i];
+      if (mig_log_write[i]) last_write[line] = mig_log_cycle[i];
+    end
+    worst = 0;
+    worst_page = -1;
+    measured = 0;
+    foreach (moved[i]) begin
+      start = 0;
+      finish = 0;
+      for (int k = 0; k < 7 && old_slots.exists(moved[i] * 8 + k); k++)
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(old_slots[moved[i]*8+k]) + n;
+          if (first_read.exists(line) && (start == 0 || first_read[line] < start))
+            start = first_read[line];
+        end
+      if (ref_table_state(moved[i]) != ST_COMP || start == 0) continue;
+      for (int k = 0; k < 7; k++) begin
+        slot = ref_table_slot(moved[i], k);
+        if (k > 0 && slot == 0) break;
+        for (int n = 0; n < 8; n++) begin
+          line = chunk_line(slot) + n;
+          if (last_write.exists(line) && last_write[line] > finish) finish = last_write[line];
+        end
+      end
+      if (finish < start) continue;
+      span = finish - start;
+      measured++;
+      if (span > worst) begin
+        worst = span;
+        worst_page = moved[i];
+      end
+    end
+    $display("INFO %0d of %0d compacted pages measured, longest span %0d cycles (page %0d)",
+             measured, moved.size(), worst, worst_page);
+    $display("MEASURE mig_span_max=%0d", worst);
+    $display("MEASURE mig_span_bound=%0d", MigBound);
+    if (measured == 0) tb_fail("no chunk compact was seen at the DRAM ports");
+    if (worst > MigBound)
+      tb_fail($sformatf("the compact of page %0d spanned %0d cycles, past the bound of %0d",
+                        worst_page, worst, MigBound));
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // INIT, FLUSH and the queues
   // --------------------------------------------------------------------------
@@ -1548,6 +1681,78 @@
     finish_full();
   endtask
 
+  // In variant N a far entry is answered as an error page (HIC-MEM-10) and
+  // POLICY_EN.FAR_PROMOTE does not exist, so reads leave the entry far.
+  task far_heat_as_error(bit drain);
+    bringup_tiers();
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 10);
+    for (int i = 0; i < 12; i++) push_read(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+    wait_idle();
+    if (drain)
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+    policy_quiet();
+    flush_tables();
+    expect_state(PG_FAR, ST_FAR, "a far entry of variant N is never promoted");
+    finish_full();
+  endtask
+
+  // A far page is queued for promotion once its heat reaches PROMOTE_TH
+  // (Section 9.5). Seven reads stay below 8 and twelve pass it.
+  task test_heat_far_promote();
+    bit [31:0] epoch_a;
+    bit [31:0] epoch_b;
+    if (!is_f()) begin
+      far_heat_as_error(1'b0);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, 4);
+    set_backpressure(100, 100, 20, 60);
+    policy_set(8, 0, 0, 64, 4, 8, 8000, 8);
+    wait_epochs(1, epoch_a);
+    read_line_times(2000, 7);
+    read_line_times(2001, 12);
+    apb_read(`HIC_REG_EPOCH, epoch_b);
+    if (epoch_b != epoch_a) tb_fail("an epoch ended during the reads, so their heat decayed");
+    wait_epochs(2, epoch_b);
+    policy_quiet();
+    flush_tables();
+    expect_state(2000, ST_FAR, "seven reads stay below PROMOTE_TH 8");
+    expect_state(2001, ST_NEAR, "twelve reads pass PROMOTE_TH 8");
+    expect_state(2002, ST_FAR, "never read");
+    read_pages(2000, 4, 63);
+    finish_full();
+  endtask
+
+  // The last far pages of the walk are heated while FAR_DRAIN runs, so their
+  // heat promotes meet the walker's moves of the same pages (HIC-CMD-14).
+  localparam int DrainFarPages = 16;
+
+  task test_heat_far_promote_drain();
+    int status;
+    int count;
+    if (!is_f()) begin
+      far_heat_as_error(1'b1);
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, DrainFarPages);
+    set_backpressure(100, 100, 20, 60);
+    far_lat_min = 100;
+    far_lat_max = 300;
+    policy_set(4, 0, 0, 64, 4, 8, 8000, 8);
+    cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, 0, DrainFarPages);
+    for (int page = 2000 + DrainFarPages - 1; page >= 2000 + DrainFarPages / 2; page--)
+      read_line_times(page, 5);
+    wait_cpl("FAR_DRAIN beside heat promotes", CmdLimit, status, count);
+    $display("INFO %0d of %0d far pages promoted by the drain, the rest by heat", count,
+             DrainFarPages);
+    if (count >= DrainFarPages)
+      tb_fail("no far page was promoted by heat during the drain, so no walk met one");
+    expect_tiers(2000, DrainFarPages, M_NEAR);
+    read_pages(2000, DrainFarPages, 63);
+    policy_quiet();
+    finish_full();
+  endtask
+
   // A threshold committed under traffic applies from the tick after the
   // commit. The tick is taken from the rise of irq with only POLICY
   // enabled. Reads accepted from that cycle on must promote, and reads
@@ -1666,9 +1871,36 @@
     finish_full();
   endtask
 
+  // Reads STATUS while far writes are in flight. A read during which one
+  // far write stays outstanding throughout must find IDLE low.
+  task expect_busy_far_writes(string what, int limit, output int checked);
+    bit [31:0] value;
+    longint unsigned start;
+    longint unsigned outstanding;
+    longint unsigned answered;
+    checked = 0;
+    start = cycle;
+    while (far_writes == far_write_responses && cycle - start < limit) @(tick);
+    while (far_writes != far_write_responses && cycle - start < limit) begin
+      outstanding = far_writes - far_write_responses;
+      answered = far_write_responses;
+      apb_read(`HIC_REG_STATUS, value);
+      if (far_write_responses - answered < outstanding) begin
+        checked++;
+        if (value[2]) begin
+          tb_fail($sformatf("%s: STATUS %08x reads IDLE with %0d far writes outstanding", what,
+                            value, outstanding));
+          return;
+        end
+      end
+    end
+    $display("INFO %s: %0d STATUS reads with a far write outstanding", what, checked);
+  endtask
+
   task test_far_drain();
     bit [31:0] value;
     int far_before;
+    int checked;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
@@ -1681,6 +1913,17 @@
     apb_write(`HIC_REG_CTRL, 32'h1);
     set_backpressure(90, 90, 10, 60);
     apb_read(`HIC_REG_STATUS, value);
+
+    // STATUS.IDLE stays low while far writes are in flight
+    far_lat_min = 1500;
+    far_lat_max = 2500;
+    for (int i = 0; i < 8; i++)
+      push_write(i % 2, i, longint'(FarFirst + i) * 4096 + 64 * (3 * i), 0, BURST_INCR, 6, 0, 0);
+    expect_busy_far_writes("demand far writes", 20000, checked);
+    if (checked == 0) tb_fail("no STATUS read overlapped a demand far write");
+    wait_idle();
+    far_lat_min = 40;
+    far_lat_max = 40;
 
     // incompressible cold pages are being demoted to far as the drain starts
     policy_set(0, 255, 0, 64, 4, 8, 1000, 5);
@@ -1741,6 +1984,131 @@
     wait_idle();
     run_cmd("FAR_DRAIN again", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
     expect_tiers(page, 1, M_NEAR);
+    finish_full();
+  endtask
+
+  // Far write responses behind saturating near writes (HIC-PRF-06). A short
+  // DRAM latency keeps the DRAM write responses of each port as dense as the
+  // write slots allow. Port 0 mixes single-line far writes into its near
+  // writes, each on an ID of its own range that has no older burst pending,
+  // and each far line is written once, so its far response is known by line.
+  task test_far_write_starve();
+    localparam int FarBound = 3;
+    localparam int Window = 12000;
+    localparam int FarIds = 16;
+    localparam int FarIdBase = 240;
+    int page;
+    int id;
+    int far_line_index;
+    int measured;
+    int unmatched;
+    longint unsigned worst;
+    longint unsigned waited;
+    longint unsigned far_line;
+    longint unsigned demand_writes_start;
+    longint unsigned line_of_id[FarIds];
+    longint unsigned expect_count[FarIds];
+    bit pending[FarIds];
+    bringup_tiers();
+    set_backpressure(100, 100, 8, 8);
+    far_lat_min = 20;
+    far_lat_max = 80;
+    far_ready_pct = 100;
+    if (!is_f()) begin
+      // variant N answers a far entry as an error page (HIC-MEM-10)
+      for (int i = 0; i < 8; i++) push_write(i % 2, i, longint'(PG_FAR) * 4096 + 64 * i, 0);
+      finish_full();
+      return;
+    end
+    for (int i = 0; i < FarIds; i++) begin
+      pending[i] = 1'b0;
+      expect_count[i] = b_count_by_id[0][FarIdBase+i];
+    end
+    far_line_index = 0;
+    demand_writes_start = dram_demand_writes;
+    measured = 0;
+    unmatched = 0;
+    worst = 0;
+    for (int c = 0; c < Window; c++) begin
+      // near writes keep both write queues full
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? aw_q0.size() : aw_q1.size()) < 4) begin
+          page = 256 + $urandom_range(2047);
+          push_write(port, $urandom_range(FarIdBase - 1), longint'(page) * 4096 +
+                     64 * $urandom_range(63), 0, BURST_INCR, 6, 0, 0);
+        end
+      end
+
+      // one far write every 16 cycles on a free far ID
+      id = (c / 16) % FarIds;
+      if (c % 16 == 0 && !pending[id] && far_line_index < FarIds * 64) begin
+        page = FarFirst + far_line_index / 64;
+        far_line = far_frame_line(ref_table_slot(page, 0)) + longint'(far_line_index % 64);
+        push_write(0, FarIdBase + id, longint'(page) * 4096 + 64 * (far_line_index % 64), 0,
+                   BURST_INCR, 6, 0, 0);
+        line_of_id[id] = far_line;
+        pending[id] = 1'b1;
+        expect_count[id]++;
+        far_line_index++;
+      end
+
+      // responses of far writes
+      for (int i = 0; i < FarIds; i++) begin
+        if (pending[i] && b_count_by_id[0][FarIdBase+i] == expect_count[i]) begin
+          pending[i] = 1'b0;
+          if (!far_b_cycle_by_line.exists(line_of_id[i])) begin
+            unmatched++;
+          end else begin
+            waited = b_done_by_id[0][FarIdBase+i] - far_b_cycle_by_line[line_of_id[i]];
+            measured++;
+            if (waited > worst) worst = waited;
+          end
+        end
+      end
+      @(tick);
+    end
+    $display("INFO %0.2f DRAM demand write responses a cycle over both ports",
+             real'(dram_demand_writes - demand_writes_start) / real'(Window));
+    wait_idle();
+    $display("INFO %0d far writes measured, %0d without a far response", measured, unmatched);
+    $display("MEASURE far_write_b_wait_max=%0d", worst);
+    if (measured < 200) tb_fail($sformatf("only %0d far writes measured", measured));
+    if (unmatched != 0) tb_fail($sformatf("%0d far writes had no far response", unmatched));
+    if (worst > FarBound)
+      tb_fail($sformatf("far write B waited %0d cycles after its far response, bound %0d", worst,
+                        FarBound));
+    expect_tiers(FarFirst, FarIds, M_FAR);
+    finish_full();
+  endtask
+
+  // A FAR_DRAIN starts while heat promotes of far pages copy. The walker
+  // meets pages whose heat promote holds the lock, and both moves of a page
+  // end close together, so each must keep its own end event. The drain ends
+  // OK and every page is near with its data.
+  task test_lock_heat_far_drain();
+    bit hit;
+    int frame;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, 8);
+    policy_set(4, 0, 0, 64, 4, 8, 40000, 4'b1010);
+    for (int page = 2000; page < 2008; page++) read_line_times(page, 6);
+    // The sweep reads the DRAM copy of the table, so the heat of the cached
+    // entries is written back first.
+    flush_tables();
+    frame = ref_table_slot(2000, 0);
+    watch_lines(far_frame_line(frame), far_frame_line(frame) + 63, 1'b1, 1'b0);
+    wait_watch("heat promote of far page 2000", 120000, hit);
+    if (!hit) end_test();
+    run_cmd("FAR_DRAIN beside heat promotes", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    policy_quiet();
+    flush_tables();
+    expect_tiers(2000, 8, M_NEAR);
+    read_pages(2000, 8, 63);
     finish_full();
   endtask
 
@@ -2313,6 +2681,7 @@
 
   task test_lock_drain_error_page();
     int page;
+    bit [255:0] clean;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
@@ -2322,7 +2691,11 @@
     bringup_tiers();
     set_backpressure(100, 100, 20, 40);
     page = FarFirst + 3;
-    add_inject(tt_line(page), tt_line(page), DIR_WRITE, 2, 100);
+    // A flipped bit makes the cached copy dirty once corrected, so its
+    // eviction writes it back, and every write-back of its table
+    // line fails until the drain has ended, so the entry stays pinned.
+    set_entry(page, ST_FAR, ref_table_slot(page, 0), 77);
+    add_inject(tt_line(page), tt_line(page), DIR_WRITE, -1, 100);
     ref_allow_errors(page);
     push_write(0, 1, longint'(page) * 4096, 0);
     wait_idle();
@@ -2332,6 +2705,11 @@
     run_cmd("FAR_DRAIN with a pinned far page", `HIC_CMD_FAR_DRAIN, 0, 0, 0,
             (1 << CPL_OK) | (1 << CPL_ERROR));
     expect_tiers(page, 1, M_ERROR);
+    inject_rules.delete();
+    wait_cycles(3000);
+    ref_entry_clean(page, clean);
+    if (!entry_matches(page, clean))
+      tb_fail("entry in DRAM does not hold the ERROR state after the periodic write-back");
     finish_full();
   endtask
 
@@ -2456,6 +2834,8 @@
       "shrink_mid_alloc":             test_shrink_mid_alloc();
       "meta_evict_mid_mig":           test_meta_evict_mid_mig();
       "far_err_drain":                test_far_err_drain();
+      "far_write_starve":             test_far_write_starve();
+      "lock_heat_far_drain":          test_lock_heat_far_drain();
       "random_mig":                   test_random_mig();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
@@ -2482,6 +2862,9 @@
       "lock_drain_error_page":        test_lock_drain_error_page();
       "lock_fenced_promote_late":     test_lock_fenced_promote_late();
       "lock_fenced_promote_write":    test_lock_fenced_promote_write();
+      "heat_far_promote":             test_heat_far_promote();
+      "heat_far_promote_drain":       test_heat_far_promote_drain();
+      "mig_share_starve":             test_mig_share_starve();
       default:                        tb_fail($sformatf("unknown test %s", name));
     endcase
   endtask

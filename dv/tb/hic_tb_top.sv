@@ -567,6 +567,7 @@ module hic_tb_top;
         end
         if (m_bvalid[mp] && m_bready[mp]) begin
           last_progress = cycle;
+          if (!m_bid[mp][7]) dram_demand_writes++;
           errors += ref_dram_wr(
               mp,
               int'(m_bid[mp]),
@@ -633,8 +634,12 @@ module hic_tb_top;
           watch_cycle = cycle;
         end
       end
+      if (far_bvalid && far_bready) far_write_responses++;
+      if (far_bvalid && far_bready && far_aw_line_by_id.exists(int'(far_bid)))
+        far_b_cycle_by_line[far_aw_line_by_id[int'(far_bid)]] = cycle;
       if (far_awvalid && far_awready) begin
         far_writes++;
+        far_aw_line_by_id[int'(far_awid)] = longint'(far_awaddr[39:6]);
         if (watch_far && watch_write && far_awaddr[39:6] >= watch_lo &&
             far_awaddr[39:6] <= watch_hi && !watch_hit) begin
           watch_hit   = 1'b1;
@@ -754,6 +759,8 @@ module hic_tb_top;
         end
         if (s_bvalid[port] && s_bready[port]) begin
           last_progress = cycle;
+          b_done_by_id[port][s_bid[port]] = cycle;
+          b_count_by_id[port][s_bid[port]]++;
           wr_out[port]--;
           wr_lines_done++;
           errors += ref_b(port, int'(s_bid[port]), int'(s_bresp[port]), cycle);
