@@ -392,7 +392,7 @@ were shown with a failing case.
        into the frame, and otherwise aborts it, so the frame is freed after
        a grace period and held requests replay on the unchanged page. The
        copy task's record of redirected writes is removed.
-     - ``lock_fenced_promote_late`` TC-HIC-106 and ``lock`` unit test
+     - ``lock_fenced_promote_late`` TC-HIC-111 and ``lock`` unit test
        ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
        (built, passes on variant N, not yet run on variant F)
    * - DR-32
@@ -404,8 +404,8 @@ were shown with a failing case.
      - major
      - A frame compact whose page no longer holds a frame below the frame
        bound when its lock is taken is released as skipped.
-     - ``lock_fenced_promote_late`` TC-HIC-106 (built)
-   * - DR-W1
+     - ``lock_fenced_promote_late`` TC-HIC-111 (built)
+   * - DR-33
      - ``hic_mig`` admits one ACQUIRE at a time for all 32 contexts and has
        one bank operation register for the four banks. An ACQUIRE or commit
        that waits for a busy bank holds back the lock acquisition of every
@@ -420,7 +420,7 @@ were shown with a failing case.
      - ``range_disable`` (built), ``resize_shrink`` and ``compact`` (built,
        do not pass yet) report the walk rate as MEASURE lines, and the
        migration checker asserts one ACQUIRE per bank
-   * - DR-M1
+   * - DR-34
      - A migration's lock acquisition or a FLUSH step finds a double error
        in a dirty SRAM copy. Its META_UNC record carries tag 0, which
        ``hic_port`` resolves to the ID of whatever burst holds read slot 0 of
@@ -432,7 +432,7 @@ were shown with a failing case.
        and response 0. The metadata cache checker asserts these fields.
      - ``mc_sram_double_mig``, ``mc_sram_double_flush``, ``mc sram_error``
        (built)
-   * - DR-M2
+   * - DR-35
      - A FLUSH step that finds a double error in a dirty SRAM copy names the
        page built from its step line, which holds only the set and bank, so
        the record gives another page's address.
@@ -441,7 +441,7 @@ were shown with a failing case.
        stage 2, as the write-back does. Found by reading while the tests
        below were written, and fixed before they first ran.
      - ``mc_sram_double_flush``, ``mc sram_error`` (built)
-   * - DR-M3
+   * - DR-36
      - A host line or a lock acquisition finds a double error in a dirty SRAM
        copy in a cycle in which the write-back buffer is not at its bank's
        turn (three cycles in four). The line answers SLVERR, or the
@@ -458,7 +458,7 @@ were shown with a failing case.
        of the same burst may mark it first, and the record then names that
        line.
      - ``mc_sram_double_dirty``, ``mc sram_error`` (built)
-   * - DR-M4
+   * - DR-37
      - FLUSH finds a single error in a dirty SRAM copy. It writes the
        corrected entry back but neither counts the error nor rewrites the
        copy, so ``CNT_ECC_CORR`` depends on whether a later access reads the
@@ -468,7 +468,7 @@ were shown with a failing case.
        counts it, as a host line does. Found by reading, fixed with the
        test, which checks the count right after the FLUSH.
      - ``mc_sram_single`` (built)
-   * - DR-F1
+   * - DR-38
      - Both ports write near lines every cycle, so each port sees a DRAM
        write response in nearly every cycle. A far write completion entered
        ``hic_port`` only in a cycle without one on its port, because the lock
@@ -484,7 +484,7 @@ were shown with a failing case.
        takes the next B slot of its port (HIC-PRF-06, 3 cycles).
      - ``far_write_starve`` (MEASURE ``far_write_b_wait_max``), ``far``
        unit tests
-   * - DR-F2
+   * - DR-39
      - ``STATUS.IDLE`` read 1 while a far write was still in flight, because
        ``far_idle`` of ``hic_far`` was left open, so software could judge the
        block idle, or take the tier offline, with far writes outstanding.
@@ -494,7 +494,7 @@ were shown with a failing case.
        ``far_idle`` alone. ``far_drain`` reads ``STATUS.IDLE`` low during a
        demand far write, which the outstanding host burst also keeps low, so
        it does not tell the fix apart.
-   * - DR-F3
+   * - DR-40
      - A far page is promoted from a heat candidate while a FAR_DRAIN walk
        reaches the same page. ``hic_mig`` matched the end events of its heat
        promotes by page, so the end event of the walker's move of that page
@@ -508,7 +508,7 @@ were shown with a failing case.
        because the sweep reads the DRAM copy of the table and the heat was
        still in cached entries, and it has not run since a FLUSH was added);
        ``mig`` unit tests
-   * - DR-F4
+   * - DR-41
      - ``lock_drain_error_page`` found a far page near after a FAR_DRAIN,
        where the page's entry write-back was meant to have failed twice. The
        case is not a fault of the design. A far write leaves the entry clean
@@ -541,7 +541,7 @@ introduced.
      - Severity
      - Fix
      - Test or run
-   * - DR-31
+   * - DR-42
      - Back-to-back demotes on one engine: the match choice of a page runs
        only after its input pass, and every 63rd job clears the hash table
        for 512 cycles, so an engine takes 519 cycles for a zero page and up
@@ -553,7 +553,7 @@ introduced.
        encoder that sends two short sequences a cycle keep the output side
        within one page time.
      - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built)
-   * - DR-32
+   * - DR-43
      - An entry written by job ``t`` survives until its tag comes round
        again and gives a later job a false candidate.
      - major
@@ -561,7 +561,7 @@ introduced.
        one row of each bank, so every row is rewritten within 512 jobs.
      - ``comp_unit`` TC-HIC-54 ``wrap``: 1,100 jobs on one engine, built from
        eight pages, every block predicted by the reference model (built)
-   * - DR-33
+   * - DR-44
      - A job handed to the output side in the first idle cycle after the
        previous status finds the encoder still stopped from that job, and
        the engine hangs.

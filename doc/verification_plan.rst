@@ -733,7 +733,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        stores the error state in DRAM.
      - HIC-CMD-11, HIC-CMD-15, HIC-MD-05, HIC-MD-08
    * - ``lock_fenced_promote_late``
-     - TC-HIC-106
+     - TC-HIC-111
      - built
      - A grow RESIZE fences the frames of eight promotes in flight, whose
        spare frames above the new limit were first taken by promotes that
@@ -993,9 +993,9 @@ test cases.
    * - HIC-MEM-07
      - TC-HIC-13, and every test through the model's entry encoder
    * - HIC-MEM-08
-     - TC-HIC-12 to TC-HIC-14, TC-MC-05, TC-HIC-30
+     - TC-HIC-12 to TC-HIC-14, TC-MC-05, TC-HIC-30, TC-HIC-140
    * - HIC-MEM-09, HIC-MEM-10
-     - TC-HIC-07
+     - TC-HIC-07, TC-HIC-106
    * - HIC-MEM-11
      - TC-HIC-35, TC-HIC-54
    * - HIC-MEM-12
@@ -1018,13 +1018,13 @@ test cases.
    * - HIC-PG-06
      - TC-HIC-44
    * - HIC-PG-07, HIC-MIG-01
-     - TC-HIC-32, TC-HIC-64
+     - TC-HIC-32, TC-HIC-64, TC-HIC-106, TC-HIC-107, TC-HIC-110, TC-HIC-111
    * - HIC-MIG-02
      - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-102
    * - HIC-MIG-03
-     - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86
+     - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105
    * - HIC-MIG-04
-     - TC-HIC-33, TC-HIC-61, TC-HIC-81
+     - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105
    * - HIC-MIG-05
      - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93
    * - HIC-MIG-06
@@ -1034,11 +1034,13 @@ test cases.
    * - HIC-MIG-08 to HIC-MIG-10
      - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83
    * - HIC-MIG-11
-     - TC-HIC-52
+     - TC-HIC-52, TC-HIC-108
    * - HIC-MIG-12
      - TC-HIC-42
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
+   * - HIC-MIG-14
+     - TC-HIC-108
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02
@@ -1065,7 +1067,7 @@ test cases.
    * - HIC-ERR-05
      - TC-HIC-23, TC-HIC-104
    * - HIC-ERR-06
-     - TC-HIC-03, TC-HIC-12, TC-HIC-13, TC-HIC-23
+     - TC-HIC-03, TC-HIC-12, TC-HIC-13, TC-HIC-23, TC-HIC-140
    * - HIC-ERR-07
      - TC-HIC-23
    * - HIC-REG-01, HIC-REG-02
@@ -1085,25 +1087,25 @@ test cases.
    * - HIC-REG-09
      - TC-HIC-49, TC-HIC-103, TC-HIC-104
    * - HIC-POL-01 to HIC-POL-04
-     - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103
+     - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103, TC-HIC-106
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13
-     - TC-HIC-46, TC-HIC-51, and the final check of every test
+     - TC-HIC-46, TC-HIC-51, TC-HIC-144 and the final check of every test
    * - HIC-CMD-05
      - every built test (start-up)
    * - HIC-CMD-06, HIC-CMD-07
-     - TC-HIC-39, TC-HIC-40, TC-HIC-61, TC-HIC-84 to TC-HIC-86
+     - TC-HIC-39, TC-HIC-40, TC-HIC-61, TC-HIC-84 to TC-HIC-86, TC-HIC-105, TC-HIC-111
    * - HIC-CMD-08
      - TC-HIC-41, TC-HIC-61, TC-HIC-87
    * - HIC-CMD-09
      - TC-HIC-42
    * - HIC-CMD-10
-     - TC-HIC-43
+     - TC-HIC-43, TC-HIC-108
    * - HIC-CMD-11, HIC-CMD-12
-     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99
+     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99, TC-HIC-107, TC-HIC-110
    * - HIC-CMD-14
-     - TC-HIC-39, TC-HIC-42, TC-HIC-47
+     - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15
      - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
