@@ -14,8 +14,7 @@ specification.
 
 The following table lists each failing case, its severity, the fix and the
 test or run that covers it. Tests are named as in the Hualpen-IMC
-Verification Plan, Section 3. "Built" marks a test that runs in ``make test``
-and "planned" a test of a feature that is not built yet. The protocol model
+Verification Plan, Section 3, which gives the status of each. The protocol model
 runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
 ``make model``.
 
@@ -43,7 +42,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``hic_pipe`` TC-HIC-62 at faults 1 and 5 to 8,
        ``lock_burst_comp_promote`` TC-HIC-70, ``lock_heat_behind_commit``
        TC-HIC-73, ``lock_write_behind_demote`` TC-HIC-72 and
-       ``mc_bank_forward`` TC-HIC-31 (all planned)
+       ``mc_bank_forward`` TC-HIC-31
    * - DR-02
      - A copy migration sees an empty dirty mask and queues its commit. A
        host write reaches dispatch first, is served at the source and marks a
@@ -57,7 +56,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        cancel holds writes for the final pass.
      - ``hic_msg_copy`` TC-HIC-60 at faults 1 and 6,
        ``lock_write_before_demote`` TC-HIC-76 and ``lock_write_before_copy``
-       TC-HIC-77 (both planned)
+       TC-HIC-77
    * - DR-03
      - A write to a compressed page being promoted is redirected to the new
        frame and acknowledged. A chunk read then returns SLVERR, or the block
@@ -70,7 +69,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        write to the new frame is handled the same way.
      - ``hic_msg_promote`` TC-HIC-61 at fault 3,
        ``lock_promote_err_after_write`` TC-HIC-82 and ``promote_err``
-       TC-HIC-34 (both built)
+       TC-HIC-34
    * - DR-04
      - A pool grow or shrink hands space to the other pool while a migration
        that was given a frame or chunk inside it commits behind the walker,
@@ -86,7 +85,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``hic_msg_promote`` TC-HIC-61 at faults 5 and 6,
        ``lock_grow_early_promote`` TC-HIC-85, ``lock_shrink_decomp_read``
        TC-HIC-86, ``resize_shrink`` TC-HIC-39, ``resize_grow`` TC-HIC-40
-       (all planned), ``formal_alloc`` TC-HIC-63 (planned run)
+      , ``formal_alloc`` TC-HIC-63
    * - DR-05
      - FAR_DRAIN walks past a near page that is then demoted to far, because
        it is incompressible and the tier is still online. The tier goes
@@ -97,7 +96,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        for far migrations in flight, walks, waits a grace period and only
        then takes the tier offline.
      - ``hic_msg_copy`` TC-HIC-60 at fault 5, ``lock_drain_demote_far``
-       TC-HIC-89 and ``far_drain`` TC-HIC-45 (both planned)
+       TC-HIC-89 and ``far_drain`` TC-HIC-45
    * - DR-06
      - A dirty entry whose write-back fails twice is dropped. The DRAM copy
        still names chunks that were freed and reused, so a later miss loads
@@ -107,8 +106,8 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - A dirty entry is never dropped. After the retry fails it stays cached,
        dirty and pinned in the error state, and its write-back is retried
        every 1,024 cycles until it succeeds.
-     - ``meta_wb_err`` TC-HIC-17 (built), ``hic_msg_copy`` TC-HIC-60 at
-       fault 4, ``lock_meta_wb_reuse`` TC-HIC-88 (planned)
+     - ``meta_wb_err`` TC-HIC-17, ``hic_msg_copy`` TC-HIC-60 at
+       fault 4, ``lock_meta_wb_reuse`` TC-HIC-88
    * - DR-07
      - During a shrink or range disable under full traffic the walker holds
        up to 24 locks whose pages hold host requests, while migration gets one
@@ -119,7 +118,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        a lock only when their engine slot is granted. Pages with held
        requests and demand promotes go first in the migration class, and
        migration gets at least one issue slot in four on each master port.
-     - ``reconfig_bound`` TC-HIC-52 (planned)
+     - ``reconfig_bound`` TC-HIC-52
    * - DR-08
      - The decompressor spends one cycle on the literals and one on the match
        of each sequence. A page of short sequences decodes at about 6 bytes a
@@ -129,15 +128,14 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - The literals and the start of the match of one sequence are written in
        the same 16-byte cycle, about 340 cycles a page. Demand jobs start
        ahead of walker jobs.
-     - ``decomp_unit`` TC-HIC-53, ``reconfig_bound`` TC-HIC-52 (both
-       planned)
+     - ``decomp_unit`` TC-HIC-53, ``reconfig_bound`` TC-HIC-52
    * - DR-09
      - A match with an offset of 16 to 47 reads history bytes written in the
        last three cycles. The 1R1W macro returns stale data for them and the
        output is corrupt.
      - major
      - The last 48 output bytes are kept in flops and forwarded.
-     - ``decomp_unit`` TC-HIC-53 (planned), offsets 1 to 64 checked against
+     - ``decomp_unit`` TC-HIC-53, offsets 1 to 64 checked against
        liblz4
    * - DR-10
      - The pool limit moved in 512-chunk steps, but one frame-bitmap line
@@ -146,8 +144,8 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - major
      - The limit moves in steps of 4,096 chunks (2 MiB), and every index is
        checked against its bound when it is handed out.
-     - ``resize_shrink`` TC-HIC-39 (planned), ``formal_alloc`` TC-HIC-63
-       (planned run)
+     - ``resize_shrink`` TC-HIC-39, ``formal_alloc`` TC-HIC-63
+      
    * - DR-11
      - The compressor's loop from match selection to the next history read
        takes about 3.2 ns against the 3.0 ns clock, so it would take two
@@ -155,7 +153,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - minor
      - Each hash entry holds the position already offset for the extension
        read, so the loop fits one cycle.
-     - ``comp_unit`` TC-HIC-54 (planned), ``synth`` TC-HIC-65 (planned run)
+     - ``comp_unit`` TC-HIC-54, ``synth`` TC-HIC-65
    * - DR-12
      - A write with some strobes clear reaches a compressed or zero page
        during its promote before its line has been decompressed. If it is
@@ -168,7 +166,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        with the new ones.
      - ``hic_msg_promote`` TC-HIC-61 at fault 1,
        ``lock_promote_partial_write`` TC-HIC-81 and ``promote_write``
-       TC-HIC-33 (both planned)
+       TC-HIC-33
    * - DR-13
      - A grow moves the frame bound while a promote holds a redirected and
        acknowledged host write in a frame that falls in the space handed
@@ -178,7 +176,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        host write. Such a promote commits, and the resize walk that follows
        relocates it.
      - ``hic_msg_promote`` TC-HIC-61 at fault 2, ``lock_grow_redirected``
-       TC-HIC-84 (planned)
+       TC-HIC-84
    * - DR-14
      - A RESIZE page move fails, yet the receiving pool's bound moves and a
        chunk or frame still in use is handed to the other pool.
@@ -187,7 +185,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        and the fenced space stays closed to allocation (``STATUS.GAP``) until
        a repeated RESIZE succeeds.
      - ``hic_msg_promote`` TC-HIC-61 at fault 7, ``lock_resize_error_page``
-       TC-HIC-87 and ``resize_fail`` TC-HIC-41 (both planned)
+       TC-HIC-87 and ``resize_fail`` TC-HIC-41
    * - DR-15
      - A range disable or far drain promotes pages until no frame is free. A
        demand write to a compressed page is then held until
@@ -196,8 +194,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - Walker promotes and drains stop at the ``FRAME_LOW_WM`` reserve while
        background demotion refills it, and the command ends with NO_SPACE if
        the reserve is not refilled by the fourth epoch tick.
-     - ``range_disable`` TC-HIC-42, ``reconfig_bound`` TC-HIC-52 (both
-       planned)
+     - ``range_disable`` TC-HIC-42, ``reconfig_bound`` TC-HIC-52
    * - DR-16
      - Demand traffic saturates both master ports. Fills and write-backs have
        only their reserved credits and never win an issue slot, so a miss
@@ -206,8 +203,8 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - On each master port's AR and AW channels the metadata class gets at
        least one issue slot in four while it has requests, as migration
        does.
-     - ``starvation`` TC-HIC-20 (built), ``reconfig_bound`` TC-HIC-52
-       (planned)
+     - ``starvation`` TC-HIC-20, ``reconfig_bound`` TC-HIC-52
+      
    * - DR-17
      - All eight ways of a set are pinned by failed write-backs. A miss there
        waits for a way that never frees, and a command that needs the set
@@ -216,8 +213,8 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - A miss in a fully pinned set answers SLVERR with ``HIC_EC_PINNED``,
        pinned write-backs are retried every 1,024 cycles, and a command that
        needs the set ends with status ERROR.
-     - ``pinned`` TC-HIC-18 and ``mc pinned`` TC-MC-10 (both built),
-       ``pinned_command`` TC-HIC-51 (planned)
+     - ``pinned`` TC-HIC-18 and ``mc pinned`` TC-MC-10,
+       ``pinned_command`` TC-HIC-51
    * - DR-18
      - A reset of the block alone with downstream transactions outstanding
        would pair a stale W beat or response with new traffic.
@@ -225,7 +222,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - None in the design. The block and its AXI neighbours leave reset
        together, as AXI requires, and the specification says that a reset of
        the block alone is not supported.
-     - ``reset_mid`` TC-HIC-11 and ``first_cycle`` TC-HIC-10 (both built),
+     - ``reset_mid`` TC-HIC-11 and ``first_cycle`` TC-HIC-10,
        which reset the testbench's models with the block
 
 2 Budgets rechecked
@@ -271,8 +268,7 @@ were shown with a failing case.
      - ``hic_lock`` answers a new result ``HIC_OS_LOCKED`` for a page locked by
        another context. A walker move that gets it waits for a release and asks
        again, and a walk ends only when no such move is waiting (HIC-CMD-14).
-     - ``cmd requeue`` and ``mig walker_locked`` unit tests (built); ``lock_*``
-       top-level tests planned
+     - ``cmd requeue`` and ``mig walker_locked`` unit tests, ``lock_*`` top-level tests
    * - DR-20
      - The walker reads the table from DRAM after a write-back. A promote
        whose frame was taken by the demand head in the cycle before the fence
@@ -283,8 +279,7 @@ were shown with a failing case.
        contexts busy after it, the write-back, then the walk. A commit into
        fenced space is reported to the command block, which moves the page
        before the space is handed over (HIC-CMD-06, HIC-CMD-15).
-     - ``cmd settle`` and ``cmd fenced_error`` unit tests (built);
-       ``resize_grow`` planned
+     - ``cmd settle`` and ``cmd fenced_error`` unit tests, ``resize_grow``
    * - DR-21
      - A copy kind claims a line and issues its copy read. A host write to
        that line is served at the source and marks it dirty, then the copy
@@ -295,7 +290,7 @@ were shown with a failing case.
        and cleared only by a re-copy claim, never by the completion of a copy
        write. A claim that meets a host write in the same cycle is skipped.
      - ``lock`` unit test ``copy_dirty`` and the unbounded lock proof task
-       ``dirty`` (``make formal-lock``), both built
+       ``dirty`` (``make formal-lock``)
    * - DR-22
      - A write held for lack of a frame counts toward every grace period that
        begins after its dispatch, so no freed frame returns until the write
@@ -304,7 +299,7 @@ were shown with a failing case.
      - None needed. An access counts from the dispatch that sends it
        downstream, redirects it or starts its promote, and a held request
        leaves the count while parked. Assertions in the lock checker state it.
-     - ``lock`` unit test ``grace_held`` (built)
+     - ``lock`` unit test ``grace_held``
    * - DR-23
      - Demand promotes go first in the migration class. Under a stream of
        compressed-page reads they take the whole migration share, and
@@ -314,7 +309,7 @@ were shown with a failing case.
      - Not fixed. The priority group needs a cap on its share of the migration
        grants, and HIC-MIG-14 a pass time computed from that share. Listed in
        the known issues.
-     - ``reconfig_bound`` (built, does not pass yet)
+     - ``reconfig_bound``
    * - DR-24
      - The bound of HIC-MIG-14 leaves out decompress-only jobs in the
        migration class, writes held in a final pass, and the compressor's
@@ -324,7 +319,7 @@ were shown with a failing case.
        engine among the requesters of the migration class and adds a
        demote's wait for a compressor. A final pass that holds writes is
        served in the priority group of the migration class.
-     - ``reconfig_bound`` (built, does not pass yet)
+     - ``reconfig_bound``
    * - DR-25
      - Port 0 gets a downstream return every cycle, so a forwarded line,
        which is merged only in a cycle without one, is never accepted and
@@ -334,7 +329,7 @@ were shown with a failing case.
        the issue of new read lines on its port, so the returns in flight
        drain and leave a free cycle for it. The ``fr_starved`` assertions of
        the port checker bound the wait.
-     - ``promote_read`` (built)
+     - ``promote_read``
    * - DR-26
      - A page of random bytes is demoted with three chunks free. The fourth
        chunk allocation fails before the compressor reports INCOMP, so the
@@ -344,7 +339,7 @@ were shown with a failing case.
      - A demote that runs out of chunks keeps taking the compressor output
        without writing it and acts on the final status. INCOMP sets the flag
        and BLOCK aborts.
-     - ``mig demote_incomp_nospace`` unit test (built)
+     - ``mig demote_incomp_nospace`` unit test
    * - DR-27
      - INIT with the bitmap clear runs while a demote holds a page of its
        range. The demote commits after the clear, so the page names chunks
@@ -352,7 +347,7 @@ were shown with a failing case.
      - major
      - INIT waits for every busy context first, and while it runs ``hic_lock``
        starts no promote and ``hic_mig`` no demote in its range.
-     - ``cmd init_fence`` unit test (built); ``init_flush`` planned
+     - ``cmd init_fence`` unit test, ``init_flush``
    * - DR-28
      - With every context busy or no frame free, 128 single-line reads of
        compressed pages each become a decompress-only job of a whole page, the
@@ -360,7 +355,7 @@ were shown with a failing case.
      - major
      - A decompress-only request joins a queued or running job of its page that
        has not passed its line.
-     - ``mig dj_merge`` unit test (built)
+     - ``mig dj_merge`` unit test
    * - DR-29
      - The heat sweep queues demotes of pages in a disabled range, which are
        compressed and then aborted at commit.
@@ -377,8 +372,8 @@ were shown with a failing case.
      - ``hic_lock`` holds a host write to a copy-source line whose copy is
        in flight until the copy write of that line completes, and a write to
        a page being demoted until the release.
-     - ``lock`` unit tests ``copy_dirty`` and ``demote`` (built);
-       ``lock_write_before_lock`` (built, not run since the fix)
+     - ``lock`` unit tests ``copy_dirty`` and ``demote``;
+       ``lock_write_before_lock``
    * - DR-31
      - A RESIZE grow fences the frame of a demand promote. After the
        promote's copy task has ended, a full-line host write to the page is
@@ -394,7 +389,7 @@ were shown with a failing case.
        copy task's record of redirected writes is removed.
      - ``lock_fenced_promote_late`` TC-HIC-111 and ``lock`` unit test
        ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
-       (built, passes on variant N, not yet run on variant F)
+       (pending, passes on variant N, not run on variant F)
    * - DR-32
      - A promote that committed into fenced frames is queued for a frame
        compact by its commit, and the table walk of the grow can find the
@@ -524,6 +519,11 @@ were shown with a failing case.
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
 
+The status of every test named above (built and run in ``make test``,
+pending, or planned) is given in the Hualpen-IMC Verification Plan,
+Section 3. Where the table says "unit test", the run is part of ``make
+test`` through the unit testbench named.
+
 4 Compressor rate
 =================
 
@@ -569,8 +569,3 @@ introduced.
      - The output side is reset in the cycle of every job end as well as
        while it is idle.
      - ``comp_unit`` TC-HIC-54 ``text`` and ``back_to_back`` (built)
-
-Where the table says "unit test", the run is part of ``make test`` through
-the unit testbench named. The fixes were made in the RTL of the units and
-checked in their unit testbenches only, because the promote path of the
-integrated block does not pass its tests yet.

@@ -90,8 +90,9 @@ would take longer than the 600-second limit of a run.
 ============
 
 The following table lists the test cases. Status "built" marks a test that
-is in the testbench and runs in ``make test``, and every other test is
-"planned". The top-level tests built are those of ``TOP_TESTS`` in
+is in the testbench and runs in ``make test``, "pending" a test that is in
+the testbench but does not pass yet and runs in ``make test-top-pending``,
+and every other test is "planned". The top-level tests built are those of ``TOP_TESTS`` in
 ``dv/tb/top.mk``, run on both variants. Tests named ``mc`` run in the metadata
 cache unit testbench, which runs those of ``MC_RUNS`` in
 ``dv/mcache/mcache.mk``, and observe the ports of that unit. A run is a check
@@ -463,14 +464,14 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PG-05, HIC-REG-06, HIC-POL-04
    * - ``resize_shrink``
      - TC-HIC-39
-     - planned
+     - pending
      - Shrinks by every legal step under traffic, with migrations and
        decompress-only reads in flight and free-cache indices above the new
        limit.
      - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05
    * - ``resize_grow``
      - TC-HIC-40
-     - planned
+     - pending
      - Grows under traffic, including a promote holding a redirected write
        whose frame falls in the space handed over.
      - HIC-CMD-06, HIC-CMD-07
@@ -490,7 +491,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-09, HIC-MIG-12
    * - ``compact``
      - TC-HIC-43
-     - planned
+     - pending
      - COMPACT of chunk ranges under traffic, and with no room. Traffic may
        promote pages of the range first, so the count is at most the pages
        found there before, and no page may hold a chunk of the range after.
@@ -576,7 +577,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-05, HIC-MD-06, HIC-MD-08, HIC-CMD-04, HIC-CMD-13, HIC-CMD-15
    * - ``reconfig_bound``
      - TC-HIC-52
-     - planned
+     - pending
      - The three reconfigurations of HIC-PRF-04 under full traffic, one after
        the other. Each fails on its own when a host request waits more than
        4,000 cycles, and reports ``MEASURE max_wait_<operation>``, with the
@@ -667,7 +668,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03
    * - ``lock_recopy_bound``
      - TC-HIC-80
-     - planned
+     - pending
      - Writes to one line of a page in every cycle of a promote from far.
      - HIC-MIG-05, HIC-MIG-13
    * - ``lock_promote_partial_write``
@@ -689,25 +690,25 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03, HIC-MIG-08, HIC-MIG-09
    * - ``lock_grow_redirected``
      - TC-HIC-84
-     - planned
+     - pending
      - A pool grow while a promote into the frames handed over holds a
        redirected, acknowledged write.
      - HIC-CMD-07
    * - ``lock_grow_early_promote``
      - TC-HIC-85
-     - planned
+     - pending
      - A pool grow while a promote locked before the fence is still copying
        into the frames handed over.
      - HIC-CMD-06
    * - ``lock_shrink_decomp_read``
      - TC-HIC-86
-     - planned
+     - pending
      - A pool shrink with a decompress-only read of a chunk above the new
        limit in flight and the DRAM read delayed.
      - HIC-CMD-06, HIC-MIG-03
    * - ``lock_resize_error_page``
      - TC-HIC-87
-     - planned
+     - pending
      - A pool grow with a page in the error state in the frames handed over.
      - HIC-CMD-08, HIC-MD-08
    * - ``lock_meta_wb_reuse``
@@ -744,7 +745,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-01
    * - ``lock_fenced_promote_write``
      - TC-HIC-105
-     - planned
+     - pending
      - 24 demand promotes, each started by a read, and a grow whose new
        limit lies just above the frame the first of them is seen copying
        into, so that frame is fenced in flight. Host writes reach the pages
@@ -754,7 +755,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
    * - ``heat_far_promote``
      - TC-HIC-106
-     - planned
+     - pending
      - Variant F: with ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, a far
        page read seven times in one epoch stays far and one read twelve
        times is promoted. Variant N: a far entry read under the same policy
@@ -762,7 +763,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-03, HIC-MEM-10, HIC-MIG-01
    * - ``heat_far_promote_drain``
      - TC-HIC-107
-     - planned
+     - pending
      - Variant F: the last eight far pages of a FAR_DRAIN walk are made hot
        while the drain runs, so their heat promotes meet the walker's moves
        of the same pages. Every far page ends near, and at least one must
@@ -771,7 +772,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
    * - ``mig_share_starve``
      - TC-HIC-108
-     - planned
+     - pending
      - COMPACT of chunks 0 to 511 among 800 compressed pages, with the DRAM
        latency and backpressure of HIC-PRF-04, while reads of the other
        compressed pages, each page once, keep demand promotes asking for the
@@ -863,7 +864,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PRF-06, HIC-PG-06
    * - ``lock_heat_far_drain``
      - TC-HIC-110
-     - planned
+     - pending
      - Variant F: far pages made hot with ``FAR_PROMOTE`` set and their heat
        written back by a FLUSH, and a FAR_DRAIN started as soon as the first
        heat promote copies, so the
@@ -872,7 +873,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-MIG-01
    * - ``random_mig``
      - TC-HIC-97
-     - planned
+     - pending
      - Demand traffic over every tier with background demotion and promotion
        and random RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and FLUSH
        commands, and a reset while a migration copies. The writes to

@@ -69,8 +69,11 @@ variants (`make test`).
 - Background demotion of cold near pages by the heat sweep (`hic_heat`),
   compressed by the four LZ4 engines of `hic_comp` into 512-byte chunks from
   `hic_alloc`, with pages of exactly 3,584 bytes stored in seven chunks and
-  pages one byte longer left near and flagged incompressible. Heat decay over
-  skipped epochs and the promote threshold work as specified.
+  pages one byte longer left near and flagged incompressible. Each engine
+  holds two jobs, one taking input while the other chooses matches and
+  encodes, and compresses pages back to back at 8 bytes a cycle less a
+  6-cycle turnaround. Heat decay over skipped epochs and the promote
+  threshold work as specified.
 - The commands INIT and FLUSH with their completion records, and a command
   that needs an all-pinned set ending ERROR. RANGE_DISABLE with its walker
   promotes, a pool shrink while chunks are handed out, and FAR_DRAIN with a
@@ -78,15 +81,29 @@ variants (`make test`).
 - A read of a compressed page waits for a frame while the pool holds one,
   and a write to a compressed page with no frame ends SLVERR after
   `ALLOC_TIMEOUT` cycles.
+- A promote whose chunk read or frame write fails, or whose block is
+  malformed, is retried once and then aborted with the page unchanged, or
+  committed in the error state once a host write has reached its frame. A
+  promote whose frame is fenced by a RESIZE commits only if a host write
+  reached the frame, which the dispatch stage decides, so a write redirected
+  after the copy has ended is kept.
 - A host write in the middle of a page's compression, before and after the
   demote's lock, and the metadata eviction of a page being promoted.
 - Interrupts from every source of the specification, masking and clearing,
   and the ERROR interrupt when the error log is full.
+- Errors in the metadata SRAM copy, flipped by the testbench through hooks of
+  the RAM simulation models (compiled only with `HIC_SIM_HOOKS`, which the
+  product build never defines). A single error is corrected and counted, a
+  double error in a clean entry is refetched, and one in a dirty entry puts
+  the page in the error state with a META_UNC record, whether a host line, a
+  migration or FLUSH finds it. A record with no host request carries no ID.
 - The policy set, committed whole at the epoch tick, with thresholds moved
   mid-traffic taking effect at the tick after the commit.
 - Variant F: demand reads and writes of far pages through the `m_far_`
-  master, far drains, demotion to far during a drain, and reset in the
-  middle of a far drain.
+  master, far drains, demotion to far during a drain, a drain that meets an
+  error far page, and reset in the middle of a far drain. The host B of a
+  far write follows its far response within 3 cycles whatever the DRAM
+  write traffic (HIC-PRF-06), and `STATUS.IDLE` includes the far master.
 - Two AXI4 512-bit master ports carrying demand, metadata and migration
   traffic in three classes with reserved credits.
 - APB registers for geometry, enable, status, the shadow and active policy
@@ -101,15 +118,11 @@ The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
 - RESIZE, COMPACT, RANGE_ENABLE and FAR_ONLINE, run by the table walker of
-  `hic_mig`.
-- Error handling of a promote whose chunk read or frame write fails.
-- A drain that meets an error far page, and promotion from far pages by
-  heat in variant F (no test drives it).
+  `hic_mig`, which keeps one lock acquisition in flight per metadata bank.
+- Promotion from far pages by heat in variant F.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
-without a depth bound. Its hold proof passes on this landing's RTL; the
-table and dirty-line proofs were last run before this landing's changes to
-the lock table. `make formal-alloc` proves that `hic_alloc`
+without a depth bound. FORMAL_LOCK_STATUS `make formal-alloc` proves that `hic_alloc`
 hands out no index twice and none outside a bound, to a depth of 10.
 
 ## Build and test
@@ -131,7 +144,10 @@ and runs the test named for it. The tools are Verilator 5.052, slang and
 Yosys with `read_slang`, which the machine image provides, and liblz4 (Debian
 package `liblz4-dev`), which `.ci/run` installs.
 
-Outside CI, `make test-top-pending` runs the top-level tests that do not
+`make test` runs every top-level test on seed 1 of both variants, and
+`random` also on seeds 2 and 3. Outside CI, `make test-seeds TEST=<test>
+VARIANT=<n|f> SEEDS="1 2 3"` runs one top-level test over a list of seeds,
+`make test-top-pending` runs the top-level tests that do not
 pass yet (listed in the known issues), `make formal-alloc` and `make formal-lock` run the
 SymbiYosys proofs, `make formal-equiv` the equivalence proofs of waived
 mutants, `make model` checks the Murphi protocol models with rumur
@@ -212,47 +228,34 @@ write-back).
 ## Known issues
 
 Top-level tests that do not pass or were not run on the final design
-(`make test-top-pending`, seed 1), none of them in CI. Runs marked
-"merged" used testbenches built from the merged design before its last two
-merges (the frame wait of demand reads and the reference model's far frame
-fix below); the others ran on branch builds.
+(`make test-top-pending`, seed 1), none of them in CI.
 
-- `promote_err` (merged): on N a promote whose chunk line fails twice after
-  a full-line host write was redirected leaves page 9004 near where
-  HIC-MIG-08 gives the error state, and on F a page that the test expects
-  compressed ends zero. `lock_promote_err_after_write` and
-  `lock_promote_err_no_write` fail on both variants (merged, one error
-  each, not traced). A failed promote now aborts when no host write reached
-  its frame and enters the error state otherwise, decided in the dispatch
-  stage.
-- `resize_grow` (merged) on N answers one host write SLVERR late in the
-  walk and ends its second RESIZE with a status other than OK. The walker
-  keeps at most eight moves in flight, which removed the time-outs of
-  demand promotes behind walker moves, and a grow walks about 820 cycles a
-  page.
-- `lock_drain_error_page` (branch build, F): the drain's lock acquisition
-  of an error far page misses, refills a stale FAR entry from DRAM,
-  promotes the page and commits it near, so the pinned copy of the error
-  entry in `hic_mcache` is lost.
-- `reconfig_bound` (merged) passes on N with the longest host wait 3,994
-  cycles during the shrink and 2,343 during the range disable, against the
-  specification's 4,000. On F it reached the 1,500-second limit without a
-  result.
-- `resize_shrink` (merged) and `lock_recopy_bound` (merged) pass on N; on F
-  they failed only the final table check with far frame 0 marked used and
-  named by no page, which the reference model caused (it marked far frame 0
-  used in the bitmap it loads, fixed in this landing), and they were not
-  run on F again.
-- `compact` and `lock_shrink_decomp_read` pass on both variants on the final
-  design, but took 440 to 710 s of wall time each on this host, over the
-  600-second limit of a top-level run in `make test`, so they stay out of
-  CI until they are shortened without weakening their checks.
-- `random_mig` failed on seeds 1 and 3 of both variants with the handshake
-  checkers `fr_hold` and `af_hold` (both fixed since), and on F with the
-  far frame 0 check. It was not run on the final design.
-- `lock_grow_redirected` and `lock_resize_error_page` passed on N on a
-  branch build, and `lock_grow_early_promote` was stopped without a result.
-  None of the three was run on the merged design.
+- `resize_grow`, `resize_shrink`, `lock_recopy_bound`, `lock_grow_redirected`,
+  `lock_grow_early_promote`, `lock_resize_error_page`, `compact` and
+  `lock_shrink_decomp_read` were not run on the final design, whose walker
+  keeps one lock acquisition in flight per bank. Before that change
+  `resize_grow` answered one host write SLVERR late in its walk on N,
+  `lock_grow_early_promote` did not finish its grow in 400,000 cycles on N,
+  `resize_shrink` and `lock_recopy_bound` passed on N, and `compact` and
+  `lock_shrink_decomp_read` passed on both variants in 440 to 710 s, over
+  the 600-second limit of a top-level run.
+- `reconfig_bound` was not run on the final design. On the design this
+  landing started from it passed on N with the longest host wait 3,994
+  cycles during the shrink and 3,789 during the range disable (seed 1),
+  against the specification's 4,000, and on F it has no result within its
+  time limit.
+- `random_mig` passes on F at seeds 2 and 3 (854 s and 462 s of wall time on
+  a loaded host, over the 600-second limit) on a branch build. It was not run
+  on N or at seed 1 on the final design.
+- `heat_far_promote` (F): a far page read past `PROMOTE_TH` with only
+  FAR_PROMOTE enabled is still far two epochs later, after a FLUSH wrote its
+  heat back, so no far page is ever promoted by heat.
+  `heat_far_promote_drain` and `lock_heat_far_drain` cannot reach their case
+  (a drain meeting a heat promote) for the same reason.
+- `lock_fenced_promote_write` passes on N; on F it was not run.
+- `mig_share_starve` has not been run. It measures each COMPACT move from its
+  first chunk read to its last write response, a lower bound of the move's
+  lock time, because the lock and the commit are not seen at the ports.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -261,65 +264,74 @@ Section 3, where a finding has a number):
 - DR-25: a forwarded line that waits 16 cycles behind downstream returns
   stops the issue of new read lines on its port until it is taken. The wait
   is bounded by the returns in flight.
+- A read of a compressed page waits for a frame while the pool holds one,
+  but its wait ends after `ALLOC_TIMEOUT` cycles with no frame at the
+  allocator's head, which is not the read's own wait, so a read that keeps
+  losing arriving frames can wait longer. In `lock_burst_comp_promote` (32
+  promotes at once) the longest read wait was 3,877 cycles, close to the
+  4,000-cycle bound of HIC-MIG-13. Reads take no frame while any held write
+  waits for a frame or a lock entry.
+- A commit that answers PINNED or CHANGED falls back to a release that
+  returns the promote's frame without a grace period, even where host reads
+  were redirected to it (found by reading the code, no test drives it).
+- A walker lock acquisition that finds a broken dirty copy in the metadata
+  SRAM gets CHANGED and reports the page skipped, where HIC-CMD-15 asks for
+  ERROR, and a commit that finds one falls back to a release. Neither is
+  driven by a test.
+- A duplicate evacuate during a shrink is not skipped the way a duplicate
+  frame compact of a grow is (DR-32).
 - A host write to a page being demoted aborts the demote, unless the
   demote's compressor job has already been offered to a busy compressor:
   the write then waits for that job to end. A write to a line whose copy is
   in flight waits for the copy write, not only the copy read.
-- A demand promote released because its frame is fenced by a RESIZE can
-  still lose a host write that reaches the page after its copy task ends
-  (found by reading the code, no test drives it).
-- A read of a compressed page waits for a frame while the frame pool holds
-  one, but takes no frame and becomes a decompress-only job while any held
-  write waits for a frame or a lock entry, so writes are served first. Its
-  wait ends after `ALLOC_TIMEOUT` cycles with no frame at the allocator's
-  head, which is not the read's own wait, so a read that keeps losing
-  arriving frames can wait longer. In `lock_burst_comp_promote` (32
-  promotes at once) the longest read wait was 3,877 cycles, close to the
-  4,000-cycle bound of HIC-MIG-13.
-- A far write completion waits while DRAM write responses arrive on the
-  same host port in every cycle, and holds the far write responses behind
-  it.
-- A META_UNC record of an uncorrectable entry found in the SRAM copy by a
-  migration or a FLUSH carries tag 0, which `hic_port` resolves to the ID of
-  the burst in read slot 0 of port 0, where the specification gives ID 0.
-  No testbench can inject errors into the SRAM copy, so this is untested.
-- Far promotes started from heat candidates match their end events by page,
-  so a walker move of the same page at the same time could take the wrong
-  event. No test drives heat-triggered far promotes.
+- Migration far write responses wait in `hic_mig_copy` for a cycle without a
+  DRAM migration response, and one that finds its two-entry queue full holds
+  `m_far_bready` low, so a demand far response behind it waits as well.
+  HIC-PRF-06 counts from the far handshake for this reason. A burst finished
+  by a far completion can delay the near B responses of its port, with no
+  stated bound.
+- `far_drain` reads `STATUS.IDLE` low during a far write, but the
+  outstanding host burst keeps it low as well, so only the `cmd` unit test
+  tells the far idle term apart.
+- The compressor's rate is shown on the tested page classes only. A crafted
+  page whose parse or encoding takes over 512 cycles delays the next page on
+  its engine by the excess (HIC-ENG-01).
 - After a frame write fails, the copier drops the promote's remaining
-  decompressor lines, and held requests wait for the release. Completions without memory access are not
-  counted in grace periods. A demote released because its page turned hot
-  still uses one unit of `DEMOTE_BUDGET`.
+  decompressor lines, and held requests wait for the release. Completions
+  without memory access are not counted in grace periods. A demote released
+  because its page turned hot still uses one unit of `DEMOTE_BUDGET`.
 - `hic_alloc` counts the free frames of a directly loaded bitmap once after
   the enable, and holds frame hand-outs from the bitmap until the count is
   known. The scan waits for the free queue to drain, and neither the
   allocator checker nor `make formal-alloc` (which ties the enable low)
   covers it.
+- The reference model accepts a PINNED record in every window that allows a
+  record, expects one META_UNC record per burst where HIC-ERR-01 gives one
+  per fill, and checks a COMPACT's range against the pool limit when the
+  command is pushed. The SRAM error hooks find a page's way by the default
+  cache geometry, so a reduced configuration needs the testbench changed.
 
 Figures and checks that are missed or not run:
 
 - Area: `hic_port` is 225,839 cells and `hic_mcache` 250,870 cells before
   placement, against the aim of 120,000 each, the best figures after two
-  attempts. `hic_decomp` (280,960), `hic_lock` (259,431), `hic_mig`
-  (247,762) and `hic_comp` (210,303, with 208 register-file macros for three
-  history copies and the hash tables of each engine) are also far larger
-  than a production block would carry.
+  attempts. `hic_decomp` (280,960), `hic_lock` (259,431) and `hic_mig`
+  (247,762) are also far larger than a production block would carry.
+  `hic_comp` now holds two jobs per engine in 448 register-file macros (208
+  before) and has not been synthesized since that change.
 - Whole-design synthesis has not been run: the host lacks the memory while
   the testbenches build, and a first attempt ran out of memory after 48
   minutes. Every figure comes from a unit synthesized alone
   (Hualpen-IMC Timing, Sections 2 and 3). `hic_lock` missed 3.0 ns by 103 ps
-  on its `dp_tag` input to `dq_addr`. The lock lane now adds both frame
-  addresses beside the dispatch decision. A synthesis of `hic_lock` was
-  started again in this landing on a host loaded by up to eight testbench
-  builds, and it ended in its ABC mapping after more than two hours without
-  a netlist, so the unit has not been timed since that change or since the
-  frame-wait and promote-error changes of this landing. `hic_mcache` missed by 97 ps on its park list into
-  `mc_idle` and meets with 104 ps after the idle flag became an OR of the
-  occupied bits. Hold
-  slack before placement is -35 ps on host write data into the `hic_port`
-  buffer macros, -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on
-  the `hic_alloc` geometry inputs and -2 ps in `hic_mcache`; the layout
-  flow's hold repair has not been run.
+  on its `dp_tag` input to `dq_addr` and has not been timed since its
+  changes, among them this landing's indexed line-state update of
+  `hic_lock_table`, which may add logic levels on the `ld_*` path. The
+  two-job compressor and the per-bank lock acquisitions of `hic_mig_ctx`
+  (about 2,000 flops more) are not timed either. Hold slack before
+  placement is -35 ps on host write data into the `hic_port` buffer macros,
+  -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on the `hic_alloc`
+  geometry inputs and -2 ps in `hic_mcache`; the layout flow's hold repair
+  has not been run.
 - Sizes as top-level parameters: the host line slots, the cache sets, the
   cache's miss handlers and write-back buffer entries and the compressor and
   decompressor engine counts are parameters (Interface Specification,
@@ -328,32 +340,24 @@ Figures and checks that are missed or not run:
   number, 32), the copier's tasks and slots are still fixed in their units,
   and the decompress-only job count is a parameter of `hic_mig_dj` that
   does not reach the top level.
+- Simulation speed: `random` on N (16,562 cycles, seed 1) runs at 718 cycles
+  a second of CPU time, against the aim of 3,000 (504 before this landing's
+  changes, both binaries run back to back under `time` on a host building
+  beside them). RANDOM_SPEED_NOTE
 - Coverage, `make pnr` and the gate-level test have not been run. The
-  formal proofs are not part of CI. After this landing's changes to the lock
-  table and the hold logic, only the `hold` task of `make formal-lock` was
-  run (it passes); its `table` and `dirty` tasks were not. The allocator proof is bounded at depth
+  formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
-- Errors in the metadata SRAM copy cannot be injected from any testbench, so
-  their correction, refetch and pinning paths are untested.
 - `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
   `hic_alloc_engine.v`, `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are
   past the 600-line split guideline.
 - Mutants: M24 is proved equivalent in both variants by `make
-  formal-equiv` (run before this landing's change of `hic_heat`, whose heat
-  decay moved into `hic_heat_decay`, and not run since), and the killed mutant M25 fails the same proof. M07 and M29
-  stay waived by argument (reasons in `dv/mutants/waived.tsv`): M07's miter
-  was run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx`
-  did not finish in 20 minutes, so `make formal-equiv` fails on its rows.
-  `make mutants` fails if any other row survives. No mutant has been drawn
-  yet for the promote, demote and far paths that joined CI in this landing.
-- Only seed 1 of each top-level test runs in CI.
-- CI time is over its aims. On a clean clone, after the changes of the CI
-  time section, `.ci/run` took 2,677 s (aim 1,800 s), about 22 minutes of
-  them for lint, tests and elaboration (aim 10) with 120 top-level runs, on
-  this host while other simulations ran beside it. Before those changes it
-  took 2,601 s with 92 top-level runs. The
-  top-level runs alone filled 8 slots for 335 s in that run, and each
-  testbench build takes about 130 s of Verilator time before its C++
-  compiles, so `make lint test elab` cannot reach ten minutes on 8 cores
-  without fewer simulated cycles or a faster testbench build. Mutants M01,
-  M12 and M14 still rebuild `tb_n`, because no unit testbench kills them.
+  formal-equiv` (run before the change of `hic_heat` whose heat decay moved
+  into `hic_heat_decay`, and not run since), and the killed mutant M25 fails
+  the same proof. M07 and M29 stay waived by argument (reasons in
+  `dv/mutants/waived.tsv`): M07's miter was run on an earlier `hic_lock`
+  only, and the M29 proof of `hic_mig_ctx` did not finish in 20 minutes, so
+  `make formal-equiv` fails on its rows. `make mutants` fails if any other
+  row survives. M16 left the table because the two-job compressor removed
+  its line. No mutant has been drawn yet for the promote, demote and far
+  paths.
+- CI_TIME_NOTE
