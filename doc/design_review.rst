@@ -388,8 +388,7 @@ were shown with a failing case.
        a grace period and held requests replay on the unchanged page. The
        copy task's record of redirected writes is removed.
      - ``lock_fenced_promote_late`` TC-HIC-111 and ``lock`` unit test
-       ``fenced_promote`` (built), ``lock_fenced_promote_write`` TC-HIC-105
-       (pending, passes on variant N, not run on variant F)
+       ``fenced_promote`` and ``lock_fenced_promote_write`` TC-HIC-105 (built)
    * - DR-32
      - A promote that committed into fenced frames is queued for a frame
        compact by its commit, and the table walk of the grow can find the

@@ -745,7 +745,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-01
    * - ``lock_fenced_promote_write``
      - TC-HIC-105
-     - pending
+     - built
      - 24 demand promotes, each started by a read, and a grow whose new
        limit lies just above the frame the first of them is seen copying
        into, so that frame is fenced in flight. Host writes reach the pages

@@ -16,6 +16,11 @@ hold: read_slang --top hic_lock_hold_fv -I. hic_prefix_or.v hic_rr_arb.v hic_ram
 table: prep -top hic_lock_table_fv
 dirty: prep -top hic_lock_dirty_fv
 hold: prep -top hic_lock_hold_fv
+# The x bits that techmap gives out-of-range part-selects become free
+# inputs, so a proof holds for every value they could take.
+flatten
+techmap
+setundef -anyseq
 
 [files]
 rtl/hic_defs.vh

@@ -122,7 +122,8 @@ all pass yet (see the known issues).
 - Promotion from far pages by heat in variant F.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
-without a depth bound. FORMAL_LOCK_STATUS `make formal-alloc` proves that `hic_alloc`
+without a depth bound, and its three proofs pass on this landing's RTL.
+`make formal-alloc` proves that `hic_alloc`
 hands out no index twice and none outside a bound, to a depth of 10.
 
 ## Build and test
@@ -157,47 +158,47 @@ with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 ### CI time
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
-in thirty, on 8 cores. The last clean-clone run of `.ci/run` before the
-changes below took 2,601 s: 1,165 s for lint, tests and elaboration, and
-1,436 s for the mutants. The following table gives where that time went, from
-the logs of that run.
+in thirty on 8 cores, and a later machine may have only 2 cores, where the
+run must stay well inside its 120-minute limit. The clean-clone run of this
+landing's design took CI_TOTAL s on 8 cores: 1,388 s for lint, tests and
+elaboration (335 tests, CI_TOPRUNS top-level runs) and CI_MUTANTS s for the
+mutants, with a few simulations and the lock proofs running beside it at
+low priority. Each testbench built in 394 s and 408 s of wall time with 4
+compile jobs (Verilator 100 s and 98 s of CPU time), against 818 s with 8
+jobs before, because the lock table checker's loops are no longer unrolled
+into one 27 MB C++ file. The run was not repeated on 2 cores.
 
-| Step | Wall time on 8 cores |
+The following table gives the ten costliest blocks of a `random` run on N
+(seed 1, `perf` on a build with `--prof-cfuncs`, on the design this landing
+started from), as a share of the run's CPU time.
+
+| Block | Share |
 |---|---|
-| `tb_n` and `tb_f` built side by side, 8 compile jobs each, beside lint and the unit testbenches | 818 s and 822 s (Verilator 131 s and 136 s, C++ 669 s each) |
-| 92 top-level runs, 8 at a time | 335 s, of which the last 95 s ran only the three `heat_*` tests, listed last |
-| Verilator `-Wall` lint of each variant | 119 s and 124 s |
-| every unit testbench, built and run beside the top-level builds | done 651 s after the start |
-| mutant baseline (builds reused) | 47 s |
-| four mutants against a top-level test, each rebuilding `tb_n` | 809 to 1,273 s each, 3,888 s in all |
-| 23 mutants against unit testbenches | 121 to 423 s each, 6,456 s in all |
+| Verilator's assertion control, two calls per assertion per evaluation (mostly the lock table checker's 4,096 line checks and 496 page pairs) | 18.7% |
+| `hic_lock_table` line update, 2,048 blocks | 5.2% |
+| lock table checker, line and dirty checks | 4.7% |
+| `hic_lock_hold`, per-tag hold state | 2.2% |
+| `hic_port_rd` completion decode | 1.6% |
+| lock table checker, written and fresh shadow | 1.6% |
+| `hic_entry_dec` raw payload bits | 1.4% |
+| `hic_prefix_or` | 1.4% |
+| `hic_decomp_parse` window fill | 1.4% |
+| `hic_comp_emit` byte merge | 1.0% |
 
-A top-level run simulates 500 to 900 cycles per second of CPU time, the
-short runs the fewest (`make test-top-n-<test>` on a prebuilt `tb_n`, one or
-two at a time on a host loaded about threefold). Variant N's 46 runs took
-1,725 s of CPU time for 1.49 million cycles there, and `init_flush` once
-reached the 600 s wall-clock limit of its make rule and passed in 335 s when
-run again directly. The 92 runs simulate 2.95 million cycles, 39 % of
-them in the 8 runs of `init_flush` and the three `heat_*` tests, and filled
-the 8 run slots of the CI run for 335 s. Verilating the testbench takes 118
-to 130 s of CPU time. A one-line change to the RTL (mutant M01, verilated
-alone with the 4 compile groups of `TB_BUILD_JOBS=4`) changes 4 of the 108
-generated C++ files and 2 of the 8 compile groups, and no header.
+The lock table's line states and dirty bits are now written by index, the
+lock table checker states its page-pair rule once over a function and checks
+only the rows that changed, and the decompressor's byte merge uses masks.
+The calls of the profiling build took another 15.7%, and a `demote` run
+ranks the same blocks. Most of the remaining time is the whole design
+evaluated every cycle.
 
-The following changes cut that time without removing a test or a check.
-
-| Change | Saving |
-|---|---|
-| `make test-top` builds both testbenches in one make with 4 compile jobs each (`TB_BUILD_JOBS`), runs the tests of a variant as soon as its testbench is built, and starts the runs of over 30,000 cycles first (`TOP_TESTS_LONG`) | up to the 95 s tail of the `heat_*` tests |
-| Every Verilator build compiles through ccache (Debian package `ccache`) into `build/ccache` | the Verilator runtime is compiled once per run, and a mutant build compiles only the C++ groups that its line changes (107 of 192 compiles were cache hits in a run of three unit-testbench mutants with their baselines) |
-| Mutant M03 (`hic_ram_1r1w.v`) runs against the unit testbench of `hic_mig`, which kills it | one of the four top-level rebuilds |
-| A mutant tree starts from the unit testbench builds of the test run, so make rebuilds only the testbenches that contain the mutated file | two of the four `test-cmd` builds for each `hic_cfg` mutant |
-| Mutants against a top-level test start first | their rebuilds no longer start behind unit mutants |
-
-M01, M12 and M14 still rebuild `tb_n`. `hic_port_rd.v` has no unit
-testbench, and the unit testbenches of `hic_arb` (`test-arb-mig`) and
-`hic_cfg` (`test-cmd`) do not kill M12 and M14 (`make mutants
-MUTANT_IDS="M12 M14"` with those targets). M03 survives `test-far`.
+The build and run steps keep the measures of earlier landings: both
+testbenches are built by one make, the runs of over 30,000 cycles start
+first (`TOP_TESTS_LONG`), every Verilator build compiles through ccache
+(Debian package `ccache`) into `build/ccache`, mutants run against the unit
+testbench of their unit where it kills them and reuse the builds of the test
+run, and mutants against a top-level test start first. M01, M12 and M14
+still rebuild `tb_n`, because no unit testbench kills them.
 
 ## Measured results
 
@@ -207,23 +208,30 @@ measured in this landing, with the make target that measured each.
 | Target | Required | Measured | Target that measured it |
 |---|---|---|---|
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
-| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.49 (N), 2.48 (F) | `make test-top`, test `throughput` |
+| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 3,994 (shrink) and 2,343 (range disable) on N, on the merged design before its last two merges; the far drain on F not measured (time limit) | `make test-top-pending`, test `reconfig_bound` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone meets it but `hic_lock` (-103 ps), whose path is changed in the RTL and not yet synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 3,994 (shrink) and 3,789 (range disable) on N, seed 1, on the design this landing started from; not run on the final design, and the far drain on F not measured | `make test-top-pending`, test `reconfig_bound` |
+| compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
+| host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone met it before this landing but `hic_lock` (-103 ps); `hic_lock`, `hic_comp` and `hic_mig` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
-port completed in 118 cycles (116 in variant F) (`make test-top`, test `starvation`). Each
-compressor engine takes 519 to 1,083 cycles a page alone, and the four
-together 17.6 bytes a cycle over the corpus (`make test-comp`, test
-`throughput`, and `make test-corpus`). Each decompressor engine stays within
-the bound of HIC-ENG-02 on every page class, and the four together give 18.1
-bytes a cycle (`make test-decomp`, test `throughput`). A metadata miss whose
-victim is dirty dispatches 61 cycles after its lookup with a 40-cycle DRAM,
-because the victim's write-back and the fill are issued together (`make
-test-mcache`, test `dirty_victim`; 105 cycles when the fill waited for the
-write-back).
+port completed in 114 cycles (118 in variant F) (`make test-top`, test
+`starvation`). A compressor job takes 519 (zero page) to 892 (text) cycles
+from start to status, and the four engines compress the corpus at 31.1 bytes
+a cycle including fill and drain (`make test-comp`, test `latency`, and `make
+test-corpus`). Each decompressor engine stays within the bound of HIC-ENG-02
+on every page class, and the four together give 18.1 bytes a cycle (`make
+test-decomp`, test `throughput`). A metadata miss whose victim is dirty
+dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
+victim's write-back and the fill are issued together (`make test-mcache`,
+test `dirty_victim`). RANGE_DISABLE walks 3.90 pages per 1,000 cycles on N
+and 3.85 on F with one lock acquisition in flight per metadata bank, against
+3.06 on N with one for the whole engine (`make test-top`, test
+`range_disable`, MEASURE `walk_rate_range_disable`). The walk rates of a
+shrink and of COMPACT are printed by `resize_shrink` and `compact`, which
+were not run on the final design.
 
 ## Known issues
 
@@ -252,7 +260,6 @@ Top-level tests that do not pass or were not run on the final design
   heat back, so no far page is ever promoted by heat.
   `heat_far_promote_drain` and `lock_heat_far_drain` cannot reach their case
   (a drain meeting a heat promote) for the same reason.
-- `lock_fenced_promote_write` passes on N; on F it was not run.
 - `mig_share_starve` has not been run. It measures each COMPACT move from its
   first chunk read to its last write response, a lower bound of the move's
   lock time, because the lock and the commit are not seen at the ports.
@@ -343,7 +350,9 @@ Figures and checks that are missed or not run:
 - Simulation speed: `random` on N (16,562 cycles, seed 1) runs at 718 cycles
   a second of CPU time, against the aim of 3,000 (504 before this landing's
   changes, both binaries run back to back under `time` on a host building
-  beside them). RANDOM_SPEED_NOTE
+  beside them). The build options `--threads`, `--output-split-cfuncs` and
+  `--x-assign` were not measured, and C++ at `-O2` had not finished a
+  build after 94 minutes, so `-O1` stays.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
