@@ -550,8 +550,10 @@ introduced.
        taken in while the previous one is parsed. Tagged hash entries with
        one row scrubbed a job replace the clear. A two-link parse and an
        encoder that sends two short sequences a cycle keep the output side
-       within one page time.
-     - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built)
+       within one page time. The two-link parse loop misses the clock by
+       1,222 ps (Hualpen-IMC Timing, Section 2) and is open.
+     - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built),
+       ``make synth UNIT=hic_comp`` (fails at 3.0 ns)
    * - DR-43
      - An entry written by job ``t`` survives until its tag comes round
        again and gives a later job a false candidate.

@@ -55,7 +55,7 @@ Unit                Make target                               Cells     Flops   
 ``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
 ``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
 ``hic_cfg``         ``make synth UNIT=hic_cfg``               24,442    5,242   none
-``hic_comp``        ``make synth UNIT=hic_comp``              210,303   23,396  208 fakeregfile_128x64                      26,951
+``hic_comp``        ``make synth UNIT=hic_comp``              320,286   32,372  448 fakeregfile_128x64                      39,908
 ``hic_decomp``      ``make synth UNIT=hic_decomp``            280,960   20,667  16 fakeregfile_128x64                       31,512
 ``hic_alloc``       ``make synth UNIT=hic_alloc``             78,594    12,542  none                                        11,054
 ``hic_heat``        ``make synth UNIT=hic_heat``              6,866     1,336   none
@@ -65,14 +65,11 @@ Unit                Make target                               Cells     Flops   
 ``hic_lock_table``  ``make synth UNIT=hic_lock_table``        124,469   8,941   none                                        14,556
 ==================  ========================================  ========  ======  ==========================================  ==========
 
-The ``hic_comp`` figures are those of the earlier engine, which chose the
-matches of a page only after its input pass. The engine of the Hualpen-IMC
+The ``hic_comp`` figures are those of the engine of the Hualpen-IMC
 Microarchitecture, Section 8.2, which holds two page slots, chains two
-candidates a cycle and encodes two sequences a cycle, has not been
-synthesized yet. By the mapping of the RAM wrapper it holds 448
-fakeregfile_128x64 macros, and its loop from the candidate rows through two
-candidate choices back to the candidate row address replaces the loop of
-design review finding DR-11 as the path to watch.
+candidates a cycle and encodes two sequences a cycle. The earlier engine,
+which chose the matches of a page only after its input pass, mapped to
+210,303 cells, 23,396 flops and 208 macros and met the clock with 241 ps.
 
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
 ``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
@@ -94,8 +91,9 @@ Unit                Setup    Hold   Worst setup path
 ``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
 ``hic_mig_cmd``     799             register to register
 ``hic_cfg``         1,019           register to register
-``hic_comp``        241             history RAM, candidate compare and next-match choice back to the
-                                    history RAM address (the loop of design review finding DR-11)
+``hic_comp``        -1,222   21     candidate rows through the two chained candidate choices back to
+                                    the candidate row address of ``u_parse`` (reg2reg, 4,122 ps
+                                    against 2,900 ps); in2reg +662, reg2out +1,485
 ``hic_decomp``      901             parser ``remaining_reg``
 ``hic_alloc``       140      -14    register to register
 ``hic_heat``        746             register to register

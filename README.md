@@ -160,8 +160,8 @@ with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
 run must stay well inside its 120-minute limit. The clean-clone run of this
-landing's design took CI_TOTAL s on 8 cores: 1,388 s for lint, tests and
-elaboration (335 tests, CI_TOPRUNS top-level runs) and CI_MUTANTS s for the
+landing's design took 2,378 s on 8 cores: about 1,390 s for lint, tests
+and elaboration (335 tests, 160 top-level runs) and about 990 s for the 26
 mutants, with a few simulations and the lock proofs running beside it at
 low priority. Each testbench built in 394 s and 408 s of wall time with 4
 compile jobs (Verilator 100 s and 98 s of CPU time), against 818 s with 8
@@ -213,7 +213,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 3,994 (shrink) and 3,789 (range disable) on N, seed 1, on the design this landing started from; not run on the final design, and the far drain on F not measured | `make test-top-pending`, test `reconfig_bound` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | every unit synthesized alone met it before this landing but `hic_lock` (-103 ps); `hic_lock`, `hic_comp` and `hic_mig` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_comp` -1,222 ps on its two-link parse loop; `hic_lock` -103 ps before this landing; every other unit met it before this landing, and `hic_lock` and `hic_mig` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -324,8 +324,14 @@ Figures and checks that are missed or not run:
   placement, against the aim of 120,000 each, the best figures after two
   attempts. `hic_decomp` (280,960), `hic_lock` (259,431) and `hic_mig`
   (247,762) are also far larger than a production block would carry.
-  `hic_comp` now holds two jobs per engine in 448 register-file macros (208
-  before) and has not been synthesized since that change.
+  `hic_comp` holds two jobs per engine in 448 register-file macros (208
+  before) and maps to 320,286 cells and 32,372 flops (210,303 and 23,396
+  before).
+- `hic_comp` misses 3.0 ns by 1,222 ps: its loop from the candidate rows
+  through the two chained candidate choices back to the candidate row
+  address takes 4,122 ps at the slow corner (`make synth UNIT=hic_comp`,
+  first run of the two-job engine). The engine it replaced met the clock
+  with 241 ps at half the sustained rate.
 - Whole-design synthesis has not been run: the host lacks the memory while
   the testbenches build, and a first attempt ran out of memory after 48
   minutes. Every figure comes from a unit synthesized alone
@@ -333,8 +339,8 @@ Figures and checks that are missed or not run:
   on its `dp_tag` input to `dq_addr` and has not been timed since its
   changes, among them this landing's indexed line-state update of
   `hic_lock_table`, which may add logic levels on the `ld_*` path. The
-  two-job compressor and the per-bank lock acquisitions of `hic_mig_ctx`
-  (about 2,000 flops more) are not timed either. Hold slack before
+  per-bank lock acquisitions of `hic_mig_ctx` (about 2,000 flops more) are
+  not timed either. Hold slack before
   placement is -35 ps on host write data into the `hic_port` buffer macros,
   -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on the `hic_alloc`
   geometry inputs and -2 ps in `hic_mcache`; the layout flow's hold repair
@@ -369,4 +375,6 @@ Figures and checks that are missed or not run:
   row survives. M16 left the table because the two-job compressor removed
   its line. No mutant has been drawn yet for the promote, demote and far
   paths.
-- CI_TIME_NOTE
+- CI time is over its aims: 2,378 s for `.ci/run` on 8 cores (aim 1,800)
+  and about 1,390 s of it for lint, tests and elaboration (aim 600). It was
+  not measured on 2 cores.
