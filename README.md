@@ -165,8 +165,8 @@ and elaboration (335 tests, 160 top-level runs) and about 990 s for the 26
 mutants, with a few simulations and the lock proofs running beside it at
 low priority. Each testbench built in 394 s and 408 s of wall time with 4
 compile jobs (Verilator 100 s and 98 s of CPU time), against 818 s with 8
-jobs before, because the lock table checker's loops are no longer unrolled
-into one 27 MB C++ file. The run was not repeated on 2 cores.
+jobs in the run of the last landing. The lock table checker's loops are no
+longer unrolled, which made one 27 MB C++ file. The run was not repeated on 2 cores.
 
 The following table gives the ten costliest blocks of a `random` run on N
 (seed 1, `perf` on a build with `--prof-cfuncs`, on the design this landing
