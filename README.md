@@ -238,7 +238,8 @@ were not run on the final design.
 Top-level tests that do not pass or were not run on the final design
 (`make test-top-pending`, seed 1), none of them in CI.
 
-- `resize_grow`, `resize_shrink`, `lock_recopy_bound`, `lock_grow_redirected`,
+- `lock_grow_redirected` passes on N on the final design and was not run
+  on F. `resize_grow`, `resize_shrink`, `lock_recopy_bound`,
   `lock_grow_early_promote`, `lock_resize_error_page`, `compact` and
   `lock_shrink_decomp_read` were not run on the final design, whose walker
   keeps one lock acquisition in flight per bank. Before that change
