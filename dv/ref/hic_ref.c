@@ -1558,6 +1558,19 @@ static int bit_get(uint64_t base_line, uint32_t index) {
 }
 
 // Called after a FLUSH completed on an idle block, so DRAM must be exact.
+// Marks in held what the page's entry named before any error was injected.
+static void hold_clean_entry(const page_t *pg, uint8_t *held, uint32_t chunks, uint32_t frames,
+                             uint32_t far_frames) {
+  uint64_t clean_words[ENTRY_WORDS];
+  entry_t clean;
+  entry_image(pg, 0, clean_words);
+  entry_unpack(clean_words, &clean);
+  for (uint32_t k = 0; k < 7 && clean.state == ST_COMP && k < chunks_of(clean.length); k++)
+    if (clean.slot[k] < chunks) held[clean.slot[k]] = 1;
+  if (clean.state == ST_NEAR && clean.slot[0] < frames) held[chunks + clean.slot[0]] = 1;
+  if (clean.state == ST_FAR && clean.slot[0] < far_frames) held[chunks + frames + clean.slot[0]] = 1;
+}
+
 int ref_check_tables(void) {
   uint64_t before = M.errors;
   uint32_t host_pages = geo(GEO_HOST_PAGES);
@@ -1592,17 +1605,7 @@ int ref_check_tables(void) {
       if (!(injected && entry_double(flipped)))
         fail("table check: entry of page %u has an uncorrectable error", page);
       // what the entry named before the errors stays used in the bitmaps
-      if (injected && entry_double(flipped)) {
-        uint64_t clean_words[ENTRY_WORDS];
-        entry_t clean;
-        entry_image(flipped, 0, clean_words);
-        entry_unpack(clean_words, &clean);
-        for (uint32_t k = 0; k < 7 && clean.state == ST_COMP && k < chunks_of(clean.length); k++)
-          if (clean.slot[k] < chunks) held[clean.slot[k]] = 1;
-        if (clean.state == ST_NEAR && clean.slot[0] < frames) held[chunks + clean.slot[0]] = 1;
-        if (clean.state == ST_FAR && clean.slot[0] < far_frames)
-          held[chunks + frames + clean.slot[0]] = 1;
-      }
+      if (injected && entry_double(flipped)) hold_clean_entry(flipped, held, chunks, frames, far_frames);
       continue;
     }
     if (e.ecc == 1 && !(injected && !flipped->fetched))
@@ -1679,17 +1682,7 @@ int ref_check_tables(void) {
         break;
       default:
         // A lost SRAM copy leaves what the page held used in the bitmaps.
-        if (pg && pg->sram_lost == SRAM_LOST) {
-          uint64_t clean_words[ENTRY_WORDS];
-          entry_t clean;
-          entry_image(pg, 0, clean_words);
-          entry_unpack(clean_words, &clean);
-          for (uint32_t k = 0; k < 7 && clean.state == ST_COMP && k < chunks_of(clean.length); k++)
-            if (clean.slot[k] < chunks) held[clean.slot[k]] = 1;
-          if (clean.state == ST_NEAR && clean.slot[0] < frames) held[chunks + clean.slot[0]] = 1;
-          if (clean.state == ST_FAR && clean.slot[0] < far_frames)
-            held[chunks + frames + clean.slot[0]] = 1;
-        }
+        if (pg && pg->sram_lost == SRAM_LOST) hold_clean_entry(pg, held, chunks, frames, far_frames);
         // An error entry keeps naming what the page held (HIC-MD-08).
         for (uint32_t k = 0; k < 7 && k < chunks_of(e.length); k++)
           if (e.slot[k] < chunks) held[e.slot[k]] = 1;
