@@ -124,62 +124,77 @@ module hic_comp_emit #(
       (first_ends ? first_remain[4:0] : 5'd16);
   wire item_last = pair ? second_last : (first_ends && first_last);
 
+  // Byte of a sequence at an index from its token, and whether it is a
+  // literal to be taken from history
+  function [8:0] sequence_byte;
+    input [12:0] index;
+    input [7:0] token;
+    input [4:0] header;
+    input [12:0] literals;
+    input [7:0] literal_tail;
+    input [11:0] offset;
+    input [4:0] trailer;
+    input [7:0] match_tail;
+    reg [12:0] literal_end;
+    reg [12:0] trailer_index;
+    begin
+      literal_end   = {8'd0, header} + literals;
+      trailer_index = index - literal_end;
+      if (index == 13'd0) begin
+        sequence_byte = {1'b0, token};
+      end else if (index < {8'd0, header} - 13'd1) begin
+        sequence_byte = {1'b0, 8'hFF};
+      end else if (index < {8'd0, header}) begin
+        sequence_byte = {1'b0, literal_tail};
+      end else if (index < literal_end) begin
+        sequence_byte = {1'b1, 8'd0};
+      end else if (trailer_index == 13'd0) begin
+        sequence_byte = {1'b0, offset[7:0]};
+      end else if (trailer_index == 13'd1) begin
+        sequence_byte = {5'd0, offset[11:8]};
+      end else if (trailer_index < {8'd0, trailer} - 13'd1) begin
+        sequence_byte = {1'b0, 8'hFF};
+      end else begin
+        sequence_byte = {1'b0, match_tail};
+      end
+    end
+  endfunction
+
   reg [127:0] item_bytes;
-  reg [15:0] first_mask;
-  reg [15:0] second_mask;
-  reg [12:0] index;
-  reg [12:0] literal_end;
-  reg [12:0] trailer_index;
+  reg [ 15:0] first_mask;
+  reg [ 15:0] second_mask;
+  reg [  8:0] lane_byte;
 
   always @(*) begin
     for (lane = 0; lane < ChunkBytes; lane = lane + 1) begin
       first_mask[lane]  = 1'b0;
       second_mask[lane] = 1'b0;
       if (pair && (lane[12:0] >= first_total)) begin
-        index         = lane[12:0] - first_total;
-        literal_end   = {8'd0, second_header} + second_literals;
-        trailer_index = index - literal_end;
-        if (index == 13'd0) begin
-          item_bytes[lane*8+:8] = second_token;
-        end else if (index < {8'd0, second_header} - 13'd1) begin
-          item_bytes[lane*8+:8] = 8'hFF;
-        end else if (index < {8'd0, second_header}) begin
-          item_bytes[lane*8+:8] = second_literal_tail;
-        end else if (index < literal_end) begin
-          item_bytes[lane*8+:8] = 8'd0;
-          second_mask[lane]     = 1'b1;
-        end else if (trailer_index == 13'd0) begin
-          item_bytes[lane*8+:8] = second_offset[7:0];
-        end else if (trailer_index == 13'd1) begin
-          item_bytes[lane*8+:8] = {4'd0, second_offset[11:8]};
-        end else if (trailer_index < {8'd0, second_trailer} - 13'd1) begin
-          item_bytes[lane*8+:8] = 8'hFF;
-        end else begin
-          item_bytes[lane*8+:8] = second_match_tail;
-        end
+        lane_byte = sequence_byte(
+          lane[12:0] - first_total,
+          second_token,
+          second_header,
+          second_literals,
+          second_literal_tail,
+          second_offset,
+          second_trailer,
+          second_match_tail
+        );
+        second_mask[lane] = lane_byte[8];
       end else begin
-        index         = position_reg + lane[12:0];
-        literal_end   = {8'd0, first_header} + first_literals;
-        trailer_index = index - literal_end;
-        if (index == 13'd0) begin
-          item_bytes[lane*8+:8] = first_token;
-        end else if (index < {8'd0, first_header} - 13'd1) begin
-          item_bytes[lane*8+:8] = 8'hFF;
-        end else if (index < {8'd0, first_header}) begin
-          item_bytes[lane*8+:8] = first_literal_tail;
-        end else if (index < literal_end) begin
-          item_bytes[lane*8+:8] = 8'd0;
-          first_mask[lane]      = 1'b1;
-        end else if (trailer_index == 13'd0) begin
-          item_bytes[lane*8+:8] = first_offset[7:0];
-        end else if (trailer_index == 13'd1) begin
-          item_bytes[lane*8+:8] = {4'd0, first_offset[11:8]};
-        end else if (trailer_index < {8'd0, first_trailer} - 13'd1) begin
-          item_bytes[lane*8+:8] = 8'hFF;
-        end else begin
-          item_bytes[lane*8+:8] = first_match_tail;
-        end
+        lane_byte = sequence_byte(
+          position_reg + lane[12:0],
+          first_token,
+          first_header,
+          first_literals,
+          first_literal_tail,
+          first_offset,
+          first_trailer,
+          first_match_tail
+        );
+        first_mask[lane] = lane_byte[8];
       end
+      item_bytes[lane*8+:8] = lane_byte[7:0];
     end
   end
 

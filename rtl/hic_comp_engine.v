@@ -390,7 +390,7 @@ module hic_comp_engine #(
   localparam integer SeqW = 85;
   localparam integer QueueDepth = 8;
   localparam integer QueueCountW = $clog2(QueueDepth + 1);
-  localparam integer QueueRoomCount = QueueDepth - 2;
+  localparam integer QueueRoomCount = QueueDepth - 3;
   localparam [QueueCountW-1:0] QueueRoom = QueueRoomCount[QueueCountW-1:0];
 
   wire [ 1:0] parse_count;
@@ -430,8 +430,9 @@ module hic_comp_engine #(
   // Sequence coding and queues
   // --------------------------------------------------------------------------
   // Sequences are registered, coded and written alternately to two queues,
-  // so two can be written and two read in one cycle. The parse goes on only
-  // while each queue has room for the registered sequence and one more.
+  // so two can be written and two read in one cycle. A sequence is pushed
+  // two cycles after the parse decides it, so the parse goes on only while
+  // each queue has room for the two sequences in flight and one more.
   reg  [              1:0] code_valid_reg;
   reg  [              1:0] code_last_reg;
   reg  [             23:0] code_literal_start_reg;

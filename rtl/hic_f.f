@@ -44,6 +44,7 @@ rtl/hic_mig_cmd.v
 rtl/hic_mig.v
 rtl/hic_comp_hash.v
 rtl/hic_comp_hist.v
+rtl/hic_comp_scan.v
 rtl/hic_comp_parse.v
 rtl/hic_comp_code.v
 rtl/hic_comp_emit.v

@@ -51,8 +51,10 @@ module hic_comp_engine_chk (
       count_high == count_low + 4'd1);
   oldest_first :
   assert property ((pop_turn ? count_high : count_low) >= (pop_turn ? count_low : count_high));
+  // The parse decides only while the queues have room, and its sequences
+  // leave it one cycle after the decision
   parse_waits :
-  assert property (!parse_ready |-> parse_count == 2'd0);
+  assert property (!$past(parse_ready) |-> parse_count == 2'd0);
   pops_valid :
   assert property ((emit_pop >= 2'd1 |-> emit_valid[0]) and(emit_pop == 2'd2 |-> emit_valid[1]));
   pop_count_legal :
