@@ -550,10 +550,10 @@ introduced.
        taken in while the previous one is parsed. Tagged hash entries with
        one row scrubbed a job replace the clear. A two-link parse and an
        encoder that sends two short sequences a cycle keep the output side
-       within one page time. The two-link parse loop misses the clock by
-       1,222 ps (Hualpen-IMC Timing, Section 2) and is open.
+       within one page time. The two-link parse loop first missed the clock
+       and is closed by DR-45.
      - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built),
-       ``make synth UNIT=hic_comp`` (fails at 3.0 ns)
+       ``make synth UNIT=hic_comp`` (meets 3.0 ns)
    * - DR-43
      - An entry written by job ``t`` survives until its tag comes round
        again and gives a later job a false candidate.
@@ -570,3 +570,22 @@ introduced.
      - The output side is reset in the cycle of every job end as well as
        while it is idle.
      - ``comp_unit`` TC-HIC-54 ``text`` and ``back_to_back`` (built)
+   * - DR-45
+     - The two-link parse reads four candidate rows, searches them for the
+       first candidate from the cursor, searches again from the end of that
+       match and adds the next row address after both. The loop from the
+       candidate row macros back to their address takes 4,122 ps against
+       2,900 ps, so the engine would need two cycles a step and fall to
+       about 4 bytes a cycle on pages of short matches.
+     - major
+     - Both links are found by log-depth scans of the window that do not
+       depend on the cursor, and the cursor offset or the end of a long match
+       only selects a result. The next row address is selected among sets
+       formed from the registered base row, and the sequence fields are
+       formed a cycle after the choice, with one more queue entry kept free
+       for it. The parse itself is unchanged, so the reference model still
+       predicts every block. The loop now takes 1,692 ps (Hualpen-IMC
+       Timing, Section 5).
+     - ``comp_unit`` TC-HIC-54, every run on four engines, with 518 cycles
+       a page on every class and a corpus ratio of 1.0499; ``make synth
+       UNIT=hic_comp`` (meets 3.0 ns with 326 ps)

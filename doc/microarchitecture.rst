@@ -990,18 +990,33 @@ candidate row gives each position its source and a length code: the match
 length less 4 for a match of 4 to 7 bytes, or long for 8 bytes or more.
 Position 4,084 is limited to 7 bytes, because a match ends by byte 4,090.
 
-The parse reads four candidate rows (32 positions) a cycle and follows a
-chain of two links from its cursor. The first link takes the first candidate
-from the cursor, and when that is a short match the second link takes the
-first candidate after its end, so two short sequences are chosen in one
-cycle. A long match reads 16 bytes of source and current history a cycle from
-its ninth byte. In the cycle in which it ends, one more short sequence can
-follow it from the same window. A window with no candidate after the cursor
-moves the cursor to its end.
+The parse reads four candidate rows (32 positions) a cycle, starting at the
+row of its cursor, and follows a chain of two links. The first link takes the
+first candidate from the cursor, and when that is a short match the second
+link takes the first candidate after its end, so two short sequences are
+chosen in one cycle. A long match reads 16 bytes of source and current
+history a cycle from its ninth byte. In the cycle in which it ends, one more
+short sequence can follow it from the same window. A window with no
+candidate after the cursor moves the cursor to its end.
 
-Sequences are registered, their field lengths are coded (token, length
-extensions and total length), and they are written alternately to two
-sequence queues of 8 entries, so two can be written and read in one cycle.
+Neither link is searched from the cursor. Two log-depth scans
+(``hic_comp_scan``) work on the window alone: the first gives, for every
+lane, the first candidate at or after it, and the second gives, for each of
+the eight lanes of the first row, the first candidate and the candidate that
+follows its match. The cursor's offset in its row then selects one of eight
+pairs, and the end of a long match selects one of the first scan's results.
+The next window lies one to four rows on, so the four bank addresses of each
+advance are formed from the registered base row and the chain only selects
+one set. The loop from the candidate rows back to their read address is thus
+two scans and a few selects long (Hualpen-IMC Timing, Section 5).
+
+The chosen links are registered, and their literal counts, offsets and match
+lengths are formed from those registers in the next cycle. Sequences are then
+registered again, their field lengths are coded (token, length extensions
+and total length), and they are written alternately to two sequence queues
+of 8 entries, so two can be written and read in one cycle. A sequence
+reaches its queue two cycles after it is chosen, so the parse chooses only
+while each queue has at most 5 entries.
 The encoder sends an item of up to 16 bytes a cycle. An item is either up to
 16 bytes of one sequence or two whole sequences that together fit in 16
 bytes. The literals of an item come from two history reads, one for each

@@ -55,7 +55,7 @@ Unit                Make target                               Cells     Flops   
 ``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
 ``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
 ``hic_cfg``         ``make synth UNIT=hic_cfg``               24,442    5,242   none
-``hic_comp``        ``make synth UNIT=hic_comp``              320,286   32,372  448 fakeregfile_128x64                      39,908
+``hic_comp``        ``make synth UNIT=hic_comp``              341,393   32,704  448 fakeregfile_128x64                      42,312
 ``hic_decomp``      ``make synth UNIT=hic_decomp``            280,960   20,667  16 fakeregfile_128x64                       31,512
 ``hic_alloc``       ``make synth UNIT=hic_alloc``             78,594    12,542  none                                        11,054
 ``hic_heat``        ``make synth UNIT=hic_heat``              6,866     1,336   none
@@ -67,14 +67,15 @@ Unit                Make target                               Cells     Flops   
 
 The ``hic_comp`` figures are those of the engine of the Hualpen-IMC
 Microarchitecture, Section 8.2, which holds two page slots, chains two
-candidates a cycle and encodes two sequences a cycle. The earlier engine,
-which chose the matches of a page only after its input pass, mapped to
-210,303 cells, 23,396 flops and 208 macros and met the clock with 241 ps.
+candidates a cycle and encodes two sequences a cycle, with the parse of
+Section 5. The earlier engine, which chose the matches of a page only after
+its input pass, mapped to 210,303 cells, 23,396 flops and 208 macros and met
+the clock with 241 ps.
 
 ``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
 ``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
 Yosys kept before technology mapping. The mapped units of
-variant N other than ``hic_lock`` add up to 1,432,181 cells.
+variant N other than ``hic_lock`` add up to 1,563,271 cells.
 
 The following table gives the worst setup slack of each unit, its worst hold
 slack where the run recorded it, and the path that sets the setup slack. A
@@ -91,9 +92,9 @@ Unit                Setup    Hold   Worst setup path
 ``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
 ``hic_mig_cmd``     799             register to register
 ``hic_cfg``         1,019           register to register
-``hic_comp``        -1,222   21     candidate rows through the two chained candidate choices back to
-                                    the candidate row address of ``u_parse`` (reg2reg, 4,122 ps
-                                    against 2,900 ps); in2reg +662, reg2out +1,485
+``hic_comp``        326      21     first stage of the hash multiply into ``u_hash.mul1_low_reg``
+                                    (reg2reg, 2,615 ps against 2,941 ps); the parse loop of
+                                    Section 5 has 1,208 ps
 ``hic_decomp``      901             parser ``remaining_reg``
 ``hic_alloc``       140      -14    register to register
 ``hic_heat``        746             register to register
@@ -226,6 +227,33 @@ count of the 32 park entries with zero, and the count was built as a chain
 of adders. The flag now takes the OR of the occupied bits, and the count
 is kept only in the bound checker. After that change the unit meets the clock
 with 104 ps on the same path (``make synth UNIT=hic_mcache``).
+
+The first synthesis of the two-slot ``hic_comp`` engine missed the clock by
+1,222 ps on the parse loop of ``hic_comp_parse``: from the candidate row
+macros through the first link choice and the second, which started where the
+first match ended, back to the candidate row address (4,122 ps against
+2,900 ps). Each choice was a priority search over the 32 window lanes, and
+the row address was added after both. The window is now scanned for links
+without the cursor, by two log-depth scans, and the cursor only selects one
+of eight results. The row address is selected among five sets formed from
+the registered base row, and the literal counts, offsets and lengths of the
+chosen sequences are formed in the next cycle (Hualpen-IMC
+Microarchitecture, Section 8.2). The parse and its sequences are unchanged.
+The following table gives the loops of one engine after the change, timed
+with ``report_checks`` on the netlist of ``make synth UNIT=hic_comp``.
+
+==================================  =========  =======
+Loop                                Arrival    Slack
+==================================  =========  =======
+candidate rows to candidate rows    1,692      1,208
+history to history                  1,992      909
+candidate rows to history           1,803      1,097
+==================================  =========  =======
+
+The unit then meets the clock with 326 ps on a path of the hash multiply,
+which the change did not touch. The compressor unit tests (``make
+test-comp``) and the corpus (``make test-corpus``) pass after it, with 518
+cycles a page on every class and a ratio of 1.0499.
 
 6 Hold slack before placement
 =============================
