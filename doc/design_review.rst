@@ -586,6 +586,8 @@ introduced.
        for it. The parse itself is unchanged, so the reference model still
        predicts every block. The loop now takes 1,692 ps (Hualpen-IMC
        Timing, Section 5).
-     - ``comp_unit`` TC-HIC-54, every run on four engines, with 518 cycles
-       a page on every class and a corpus ratio of 1.0499; ``make synth
-       UNIT=hic_comp`` (meets 3.0 ns with 326 ps)
+     - ``comp_unit`` TC-HIC-54, every run on one and four engines, with
+       518 cycles a page on every class and a corpus ratio of 1.0499;
+       ``demote``, ``demote_3584``, ``demote_3585`` and
+       ``write_mid_compress`` on both variants; ``make synth UNIT=hic_comp``
+       (meets 3.0 ns with 326 ps)
