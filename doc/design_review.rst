@@ -551,7 +551,7 @@ introduced.
        one row scrubbed a job replace the clear. A two-link parse and an
        encoder that sends two short sequences a cycle keep the output side
        within one page time. The two-link parse loop first missed the clock
-       and is closed by DR-45.
+       and is closed by DR-52.
      - ``comp_unit`` TC-HIC-54 rate runs on one and four engines (built),
        ``make synth UNIT=hic_comp`` (meets 3.0 ns)
    * - DR-43
@@ -570,7 +570,7 @@ introduced.
      - The output side is reset in the cycle of every job end as well as
        while it is idle.
      - ``comp_unit`` TC-HIC-54 ``text`` and ``back_to_back`` (built)
-   * - DR-45
+   * - DR-52
      - The two-link parse reads four candidate rows, searches them for the
        first candidate from the cursor, searches again from the end of that
        match and adds the next row address after both. The loop from the
