@@ -405,14 +405,17 @@ module hic_port_rd #(
 
     for (entry = 0; entry < Txns; entry = entry + 1) begin
       txn_done_count[entry] = {(LineW + 1) {1'b0}};
-      txn_first_done[entry] = 1'b0;
-      for (lane = 0; lane < Lanes; lane = lane + 1) begin
-        if (lane_hit[lane] && (lane_txn[lane] == entry[TxnW-1:0])) begin
-          txn_done_count[entry] = txn_done_count[entry] + 1'b1;
-          txn_first_done[entry] = txn_first_done[entry] | lane_first[lane];
-        end
+    end
+    txn_done_any   = {Txns{1'b0}};
+    txn_first_done = {Txns{1'b0}};
+
+    // Each lane adds to its own transaction by index
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      if (lane_hit[lane]) begin
+        txn_done_count[lane_txn[lane]] = txn_done_count[lane_txn[lane]] + 1'b1;
+        txn_done_any[lane_txn[lane]]   = 1'b1;
+        txn_first_done[lane_txn[lane]] = txn_first_done[lane_txn[lane]] | lane_first[lane];
       end
-      txn_done_any[entry] = (txn_done_count[entry] != {(LineW + 1) {1'b0}});
     end
 
     for (entry = 0; entry < Slots; entry = entry + 1) begin
