@@ -13,12 +13,13 @@ module hic_rr_arb_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); grant_one_hot :
-  assert property ($onehot0(grant));
-  grant_requested :
-  assert property ((grant & ~req) == '0);
-  grant_when_asked :
-  assert property (|req |-> |grant);
+  default disable iff (!rst_n);
+
+  // At most one grant, only to a requester, and one whenever any requests.
+  // One assertion holds all three to keep the assertion count per arbiter low.
+  grant_rules :
+  assert property ($onehot0(grant) && (grant & ~req) == '0 && (req == '0 || grant != '0))
+  else $error("arbiter grant %b for requests %b", grant, req);
 
 endmodule
 
