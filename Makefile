@@ -147,7 +147,7 @@ test:
 
 # A top-level mutant rebuilds the whole testbench, which takes up to 17
 # minutes while the other mutants build beside it, so the limit covers that.
-MUTANT_JOBS    ?= 8
+MUTANT_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
 MUTANT_TIMEOUT ?= 1800
 
 # Variant N half of the top-level tests. The mutants run it to save one

@@ -9,10 +9,12 @@ TB_DIR        := dv/tb
 TB_REF_DIR    := dv/ref
 TB_SEED       ?= 1
 TB_BUILD      ?= $(BUILD_DIR)
-TB_JOBS       ?= 8
-TB_BUILD_JOBS ?= 4
+TB_CORES      := $(shell nproc 2>/dev/null || echo 2)
+TB_JOBS       ?= $(TB_CORES)
+TB_BUILD_JOBS ?= $(shell echo $$((($(TB_CORES) + 1) / 2)))
 TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
+TB_VFLAGS_EXTRA ?=
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
 
 TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsupported \
@@ -62,7 +64,8 @@ TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) +define+HIC_SIM_HOOKS \
-             $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+             $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+             $(TB_VFLAGS_EXTRA)
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log
