@@ -139,15 +139,36 @@ module hic_comp_chk #(
   // --------------------------------------------------------------------------
   // Engines
   // --------------------------------------------------------------------------
-  for (genvar first = 0; first < 2 * ENGINES; first++) begin : g_first
-    for (genvar second = first + 1; second < 2 * ENGINES; second++) begin : g_second
-      engine_context_unique :
-      assert property (bound[first] && bound[second] |->
-          ctx[first*CTX_W+:CTX_W] != ctx[second*CTX_W+:CTX_W]);
+  // Each rule walks every engine slot inside one assertion, which costs far
+  // less in Verilator than one assertion per slot pair.
+  function automatic logic context_shared(input logic [2*ENGINES-1:0] held,
+                                          input logic [2*ENGINES*CTX_W-1:0] contexts);
+    context_shared = 1'b0;
+    for (int first = 0; first < 2 * ENGINES; first++) begin
+      for (int second = first + 1; second < 2 * ENGINES; second++) begin
+        if (held[first] && held[second] &&
+            contexts[first*CTX_W+:CTX_W] == contexts[second*CTX_W+:CTX_W]) begin
+          context_shared = 1'b1;
+        end
+      end
     end
-    engine_job_live :
-    assert property (bound[first] |-> live[ctx[first*CTX_W+:CTX_W]]);
-  end
+  endfunction
+
+  function automatic logic job_dead(input logic [2*ENGINES-1:0] held,
+                                    input logic [2*ENGINES*CTX_W-1:0] contexts,
+                                    input logic [Contexts-1:0] jobs);
+    job_dead = 1'b0;
+    for (int slot = 0; slot < 2 * ENGINES; slot++) begin
+      if (held[slot] && !jobs[contexts[slot*CTX_W+:CTX_W]]) job_dead = 1'b1;
+    end
+  endfunction
+
+  engine_context_unique :
+  assert property (!context_shared(bound, ctx))
+  else $error("two engine slots hold one context, bound %b", bound);
+  engine_job_live :
+  assert property (!job_dead(bound, ctx, live))
+  else $error("an engine slot holds a context with no live job, bound %b", bound);
 
 endmodule
 

@@ -691,12 +691,30 @@ module hic_lock_table_chk #(
     end
   end
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_commit
-    never_clean_when_written :
-    assert property (busy_reg[entry] && dirty_reg[entry*LINES+:LINES] == '0 &&
-                     writes_reg[entry*CountW+:CountW] == '0 |->
-        (written_reg[entry*LINES+:LINES] & ~fresh_reg[entry*LINES+:LINES]) == '0);
-  end
+  // One assertion walks every entry, which costs far less in Verilator than
+  // one assertion per entry.
+  function automatic int uncopied_entry(
+      input logic [ENTRIES-1:0] busy, input logic [ENTRIES*LINES-1:0] dirty,
+      input logic [ENTRIES*CountW-1:0] writes, input logic [ENTRIES*LINES-1:0] written,
+      input logic [ENTRIES*LINES-1:0] fresh);
+    uncopied_entry = -1;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (busy[entry] && dirty[entry*LINES+:LINES] == '0 && writes[entry*CountW+:CountW] == '0 &&
+          (written[entry*LINES+:LINES] & ~fresh[entry*LINES+:LINES]) != '0) begin
+        uncopied_entry = entry;
+      end
+    end
+  endfunction
+
+  never_clean_when_written :
+  assert property (uncopied_entry(busy_reg, dirty_reg, writes_reg, written_reg, fresh_reg) < 0)
+  else
+    $error(
+        "entry %0d could commit with a written line not copied again",
+        uncopied_entry(
+            busy_reg, dirty_reg, writes_reg, written_reg, fresh_reg
+        )
+    );
 
 endmodule
 
@@ -771,73 +789,73 @@ endmodule
 bind hic_lock hic_lock_chk #(
     .ERR_DROP_W(ERR_DROP_W)
 ) u_hic_lock_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .dp_valid    (dp_valid),
-    .dp_tag      (dp_tag),
-    .dp_line     (dp_line),
-    .dp_kind     (dp_kind),
-    .dp_entry    (dp_entry),
-    .dp_op       (dp_op),
-    .dp_miss     (dp_miss),
-    .dp_ready    (dp_ready),
-    .cq_valid    (cq_valid),
-    .dq_valid    (dq_valid),
-    .dq_addr     (dq_addr),
-    .dq_tag      (dq_tag),
-    .dq_write    (dq_write),
-    .dq_ready    (dq_ready),
-    .pc_valid    (pc_valid),
-    .pc_tag      (pc_tag),
-    .pc_resp     (pc_resp),
-    .pc_zero     (pc_zero),
-    .lr_valid    (lr_valid),
-    .lr_ready    (lr_ready),
-    .lr_line     (lr_line),
-    .lr_tag      (lr_tag),
-    .lr_full     (lr_full),
-    .mres_valid  (mres_valid),
-    .mres_status (mres_status),
-    .mres_code   (mres_code),
-    .dw_valid    (dw_valid),
-    .fd_valid    (fd_valid),
-    .fd_frame    (fd_frame),
-    .fd_pop      (fd_pop),
-    .fd_want     (fd_want),
-    .frame_retry (frame_retry),
-    .was_coming  (frame_coming_reg),
-    .ps_valid    (ps_valid),
-    .ps_frame    (ps_frame),
-    .dj_valid    (dj_valid),
-    .dj_ready    (dj_ready),
-    .dj_tag      (dj_tag),
-    .dj_page     (dj_page),
-    .lc_valid    (lc_valid),
-    .lc_ready    (lc_ready),
-    .lcr_valid   (lcr_valid),
-    .cfg_mgd_base(cfg_mgd_base),
-    .err_valid   (err_valid),
-    .err_rec     (err_rec),
-    .err_drop    (err_drop),
-    .ev_zero_rd  (ev_zero_rd),
-    .ev_err_page (ev_err_page),
-    .hold_valid  (hold_valid),
-    .count_valid (count_valid),
-    .released    (released),
-    .job_push    (job_push),
-    .far_push    (far_push),
-    .far_addr    (far_addr),
-    .start_lane  (start_lane),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dp_valid      (dp_valid),
+    .dp_tag        (dp_tag),
+    .dp_line       (dp_line),
+    .dp_kind       (dp_kind),
+    .dp_entry      (dp_entry),
+    .dp_op         (dp_op),
+    .dp_miss       (dp_miss),
+    .dp_ready      (dp_ready),
+    .cq_valid      (cq_valid),
+    .dq_valid      (dq_valid),
+    .dq_addr       (dq_addr),
+    .dq_tag        (dq_tag),
+    .dq_write      (dq_write),
+    .dq_ready      (dq_ready),
+    .pc_valid      (pc_valid),
+    .pc_tag        (pc_tag),
+    .pc_resp       (pc_resp),
+    .pc_zero       (pc_zero),
+    .lr_valid      (lr_valid),
+    .lr_ready      (lr_ready),
+    .lr_line       (lr_line),
+    .lr_tag        (lr_tag),
+    .lr_full       (lr_full),
+    .mres_valid    (mres_valid),
+    .mres_status   (mres_status),
+    .mres_code     (mres_code),
+    .dw_valid      (dw_valid),
+    .fd_valid      (fd_valid),
+    .fd_frame      (fd_frame),
+    .fd_pop        (fd_pop),
+    .fd_want       (fd_want),
+    .frame_retry   (frame_retry),
+    .was_coming    (frame_coming_reg),
+    .ps_valid      (ps_valid),
+    .ps_frame      (ps_frame),
+    .dj_valid      (dj_valid),
+    .dj_ready      (dj_ready),
+    .dj_tag        (dj_tag),
+    .dj_page       (dj_page),
+    .lc_valid      (lc_valid),
+    .lc_ready      (lc_ready),
+    .lcr_valid     (lcr_valid),
+    .cfg_mgd_base  (cfg_mgd_base),
+    .err_valid     (err_valid),
+    .err_rec       (err_rec),
+    .err_drop      (err_drop),
+    .ev_zero_rd    (ev_zero_rd),
+    .ev_err_page   (ev_err_page),
+    .hold_valid    (hold_valid),
+    .count_valid   (count_valid),
+    .released      (released),
+    .job_push      (job_push),
+    .far_push      (far_push),
+    .far_addr      (far_addr),
+    .start_lane    (start_lane),
     .writes_waiting(write_wait_reg),
-    .act_install (act_install),
-    .busy        (busy),
-    .hit         (hit),
-    .held_reg    (u_hold.held_reg),
-    .wake_reg    (u_hold.wake_reg),
-    .wait_reg    (u_hold.wait_reg),
-    .hold_ctx_reg(u_hold.ctx_reg),
-    .frame_wait  (u_hold.for_frame),
-    .counted_reg (u_grace.counted_reg)
+    .act_install   (act_install),
+    .busy          (busy),
+    .hit           (hit),
+    .held_reg      (u_hold.held_reg),
+    .wake_reg      (u_hold.wake_reg),
+    .wait_reg      (u_hold.wait_reg),
+    .hold_ctx_reg  (u_hold.ctx_reg),
+    .frame_wait    (u_hold.for_frame),
+    .counted_reg   (u_grace.counted_reg)
 );
 
 bind hic_lock_table hic_lock_table_chk #(
