@@ -354,7 +354,7 @@ module hic_lock_chk #(
   // A request waiting for a line or for the release of its entry is parked
   // on a busy entry, whose copy or commit wakes it.
   always_ff @(posedge clk) begin
-    if (rst_n && running) begin
+    if (rst_n && running && (held_reg & ~wake_reg) != '0) begin
       for (int tag = 0; tag < Tags; tag++) begin
         if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] inside {2'd0, 2'd1}) begin
           held_on_busy_entry :
@@ -394,10 +394,9 @@ module hic_lock_chk #(
     fd_valid_before      <= fd_valid;
     frame_arrived_before <= fd_valid && !fd_valid_before && running;
     frame_retry_before   <= frame_retry && running;
-    if (rst_n && running) begin
+    if (rst_n && running && (any_release_before || frame_arrived_before || frame_retry_before)) begin
       for (int tag = 0; tag < Tags; tag++) begin
-        if ((any_release_before || frame_arrived_before || frame_retry_before) && held_reg[tag] &&
-            wait_reg[tag*2+:2] == 2'd2) begin
+        if (held_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
           alloc_wait_woken :
           assert (wake_reg[tag])
           else $error("tag index %0d waits for a frame after a release or a frame", tag);
