@@ -427,25 +427,23 @@ module hic_port_wr #(
     end
 
     for (entry = 0; entry < Txns; entry = entry + 1) begin
-      txn_done_count[entry]  = {(LineW + 1) {1'b0}};
-      txn_done_slverr[entry] = 1'b0;
-      txn_done_decerr[entry] = 1'b0;
-      for (lane = 0; lane < Lanes; lane = lane + 1) begin
-        if (lane_hit[lane] && (lane_txn[lane] == entry[TxnW-1:0])) begin
-          txn_done_count[entry]  = txn_done_count[entry] + 1'b1;
-          txn_done_slverr[entry] = txn_done_slverr[entry] | (lane_resp[lane] == `HIC_RESP_SLVERR);
-          txn_done_decerr[entry] = txn_done_decerr[entry] | (lane_resp[lane] == `HIC_RESP_DECERR);
-        end
-      end
-      txn_done_any[entry] = (txn_done_count[entry] != {(LineW + 1) {1'b0}});
+      txn_done_count[entry] = {(LineW + 1) {1'b0}};
     end
+    txn_done_any    = {Txns{1'b0}};
+    txn_done_slverr = {Txns{1'b0}};
+    txn_done_decerr = {Txns{1'b0}};
+    slot_done       = {Slots{1'b0}};
 
-    for (entry = 0; entry < Slots; entry = entry + 1) begin
-      slot_done[entry] = 1'b0;
-      for (lane = 0; lane < Lanes; lane = lane + 1) begin
-        if (lane_hit[lane] && (lane_slot[lane] == entry[SlotW-1:0])) begin
-          slot_done[entry] = 1'b1;
-        end
+    // Each lane adds to its own transaction and marks its own slot by index
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin
+      if (lane_hit[lane]) begin
+        txn_done_count[lane_txn[lane]] = txn_done_count[lane_txn[lane]] + 1'b1;
+        txn_done_any[lane_txn[lane]] = 1'b1;
+        txn_done_slverr[lane_txn[lane]] = txn_done_slverr[lane_txn[lane]] |
+            (lane_resp[lane] == `HIC_RESP_SLVERR);
+        txn_done_decerr[lane_txn[lane]] = txn_done_decerr[lane_txn[lane]] |
+            (lane_resp[lane] == `HIC_RESP_DECERR);
+        slot_done[lane_slot[lane]] = 1'b1;
       end
     end
   end
