@@ -14,7 +14,6 @@ TB_JOBS       ?= $(TB_CORES)
 TB_BUILD_JOBS ?= $(shell echo $$((($(TB_CORES) + 1) / 2)))
 TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
-TB_VFLAGS_EXTRA ?=
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
 
 TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsupported \
@@ -60,6 +59,9 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
 #                            written with blocking assignments
 #   BLKSEQ                   the same, inside clocked testbench blocks
 TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
+
+# Added Verilator options, for example --prof-cfuncs for a profiling build
+TB_VFLAGS_EXTRA ?=
 
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
