@@ -9,8 +9,9 @@ TB_DIR        := dv/tb
 TB_REF_DIR    := dv/ref
 TB_SEED       ?= 1
 TB_BUILD      ?= $(BUILD_DIR)
-TB_JOBS       ?= 8
-TB_BUILD_JOBS ?= 4
+TB_CORES      := $(shell nproc 2>/dev/null || echo 2)
+TB_JOBS       ?= $(TB_CORES)
+TB_BUILD_JOBS ?= $(shell echo $$((($(TB_CORES) + 1) / 2)))
 TB_VERILATOR  ?= verilator
 TB_CC         ?= cc
 TB_VLT_ROOT   := $(shell $(TB_VERILATOR) --getenv VERILATOR_ROOT)
@@ -59,10 +60,14 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
 #   BLKSEQ                   the same, inside clocked testbench blocks
 TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 
+# Added Verilator options, for example --prof-cfuncs for a profiling build
+TB_VFLAGS_EXTRA ?=
+
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) +define+HIC_SIM_HOOKS \
-             $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+             $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+             $(TB_VFLAGS_EXTRA)
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log
