@@ -517,6 +517,41 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
+   * - DR-45
+     - A demand promote copies its page while host reads of copied lines are
+       redirected to its frame. Its commit finds the dirty copy of the entry
+       broken (or its set pinned), answers CHANGED (or PINNED), and the
+       context falls back to a release whose free record skipped the grace
+       period. The frame went straight to a write that waited for one, whose
+       zero promote wrote lines that the redirected reads had not yet read.
+     - critical
+     - The free record of a release that follows a refused commit waits for
+       a grace period, as the frame of any other aborted promote does.
+     - ``lock_commit_pinned_release``
+   * - DR-46
+     - A RANGE_DISABLE walk reaches a compressed page whose dirty SRAM copy
+       has a double error. The walker's ACQUIRE turned it into the error
+       entry but got CHANGED, reported the page skipped, and the command
+       ended OK where HIC-CMD-15 asks for ERROR.
+     - major
+     - The lock lane answers an ACQUIRE that finds a broken dirty copy with
+       PINNED, which the walker reports as an error, so the walk stops and
+       the command ends with status ERROR. A commit that finds one is
+       released instead, as HIC-MD-09 states, and its walker move reports
+       an error as before.
+     - ``mc_sram_double_walk``
+   * - DR-47
+     - A host write reaches a page whose demote has offered its compressor
+       job while every engine is busy. The demote was meant to abort
+       (HIC-MIG-05), but an offered job could not be cancelled, so the write
+       was held until an engine had taken the job and finished it, at least
+       one job time (512 cycles of input) and a wait that no bound states.
+     - major
+     - The copier withdraws an offered job that no engine has taken when
+       its demote is cancelled, and cancels a job until it starts. The
+       write then waits only for the release. A job that has started still
+       runs to its end.
+     - ``lock_write_offered_demote``
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

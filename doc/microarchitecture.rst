@@ -655,7 +655,9 @@ Status                Code  Meaning
 ``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, or of the error entry of
                             a failed promote or of a promote into a fenced frame that no host
                             write reached, lock released, entry unchanged
-``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, nothing done
+``HIC_OS_PINNED``     5     the entry is pinned or its set is all pinned, or an ACQUIRE found a
+                            dirty copy with a double error and made it the pinned error entry,
+                            nothing else done
 ``HIC_OS_LOCKED``     6     ACQUIRE found the page locked by another context, nothing done
 ====================  ====  ====================================================================
 
@@ -663,7 +665,9 @@ A result with ``mres_code`` of ``HIC_OP_HOST`` and status ``HIC_OS_ABORT``
 comes from no operation. It reports that a host write reached the page of
 demote ``mres_ctx``, so the context releases a demote that has not started
 its copy and cancels its compressor task (copier task mode 6, ending with
-status 5) if the job has not been offered yet. A failed promote always
+status 5) if the job has not started. A job offered to the compressor
+that no engine has taken is withdrawn (``cj_valid`` falls without
+``cj_ready``), so the write waits for no compressor job. A failed promote always
 sends a COMMIT of the error entry, and the lock lane turns it into an abort
 when the lock table recorded no host write into the promote's frame. A
 promote whose frame is below ``bnd_frame`` sends its COMMIT with kind
@@ -673,6 +677,13 @@ can be redirected to a copied line after the copy task has ended, and only
 the dispatch stage sees every redirected write in order with the commit.
 An aborted fenced promote frees its frame after a grace period, and its held
 requests replay on the unchanged page.
+
+A COMMIT that answers ``HIC_OS_PINNED`` or ``HIC_OS_CHANGED`` is followed by a
+RELEASE, and a walker move then reports ``HIC_MD_ERROR``. The destinations of
+that release are freed after a grace period, because host reads may already
+have been redirected to a promote's frame. A walker ACQUIRE that answers
+``HIC_OS_PINNED`` also reports ``HIC_MD_ERROR``, which ends the command with
+status ERROR (HIC-CMD-15 of the interface specification).
 
 The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
 lane per bank, *no ready*.

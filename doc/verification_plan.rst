@@ -274,6 +274,16 @@ and passes in its make target, and "planned run" one that is not written yet.
        reads run with nonzero IDs. FLUSH ends with status ERROR, each record
        carries ID 0 and the page address, and both pages answer SLVERR.
      - HIC-MD-09, HIC-CMD-13, HIC-ERR-03
+   * - ``mc_sram_double_walk``
+     - TC-HIC-145
+     - built
+     - A RANGE_DISABLE over 40 compressed pages. After the walk's first chunk
+       read, a read fetches the last page's entry with a single error, so
+       the copy is dirty, and a double error is then put into it. The
+       walker's lock acquisition finds it, the command ends with status
+       ERROR and a count below 40, one META_UNC record carries ID 0, and the
+       page answers SLVERR.
+     - HIC-MD-09, HIC-CMD-15, HIC-ERR-03
    * - ``starvation``
      - TC-HIC-20
      - built
@@ -753,6 +763,27 @@ and passes in its make target, and "planned run" one that is not written yet.
        back its last write, and the grow ends with OK or, with no room
        above the limit, NO_SPACE.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
+   * - ``lock_commit_pinned_release``
+     - TC-HIC-146
+     - built
+     - One free frame and a DRAM latency of 300 cycles. A read starts a
+       promote, a full-line write to a zero page waits for a frame, and
+       every copied line is read at once, so 44 reads are redirected to the
+       frame. A double error is then put into the dirty entry, so the commit
+       is refused and the promote released. Every read returns the page's
+       data, no frame line is written while a read of it is in flight, and
+       the zero page ends near.
+     - HIC-MIG-03, HIC-MD-09
+   * - ``lock_write_offered_demote``
+     - TC-HIC-147
+     - built
+     - 24 cold compressible pages and a demote budget of 24. Once four
+       demotes read their frames, a full-line write goes to each of the
+       other pages, so the demotes that wait for an engine are aborted.
+       Every write completes in under 512 cycles, the input time of one
+       compressor job, and ``MEASURE offered_demote_write_wait`` gives the
+       longest.
+     - HIC-MIG-05, HIC-MIG-13
    * - ``heat_far_promote``
      - TC-HIC-106
      - pending

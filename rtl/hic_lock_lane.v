@@ -389,9 +389,11 @@ module hic_lock_lane #(
       report = (op != `HIC_OP_HEAT);
       case (op)
         `HIC_OP_ACQUIRE: begin
+          // A broken dirty copy has just been made a pinned error entry, so
+          // the move ends as it does for a pinned set.
           if (miss) begin
             status = `HIC_OS_MISS;
-          end else if (kind == `HIC_LK_PINNED) begin
+          end else if ((kind == `HIC_LK_PINNED) || (kind == `HIC_LK_UNCORR)) begin
             status = `HIC_OS_PINNED;
           end else if (!entry_ok || state > `HIC_ST_FAR) begin
             status = `HIC_OS_CHANGED;

@@ -1265,18 +1265,23 @@ module hic_mig_copy #(
   wire xj_load = !xj_valid_reg && (|xj_want);
   wire cj_load = !cj_valid_reg && (|cj_want);
 
-  // A demote task is cancelled only before its compressor job is offered.
+  // A demote task is cancelled until its compressor job starts. An offer
+  // that no engine has taken is withdrawn, so a host write that aborted the
+  // demote does not wait for a busy compressor.
+  wire xj_fire = xj_valid && xj_ready;
+  wire cj_fire = cj_valid && cj_ready;
+
   reg [Tasks-1:0] cancel_ok;
   always @(*) begin : b_cancel_ok
     integer i;
     for (i = 0; i < Tasks; i = i + 1) begin
       cancel_ok[i] = t_active[i] && t_job_pend[i] && (t_mode[i] == ModeDemote) &&
-          !(cj_load && ({1'b0, cj_pick} == i[TaskW-1:0])) &&
-          !(cj_valid_reg && ({1'b0, cj_ctx_reg} == i[TaskW-1:0]));
+          !(cj_fire && ({1'b0, cj_ctx_reg} == i[TaskW-1:0]));
     end
   end
-  wire xj_fire = xj_valid && xj_ready;
-  wire cj_fire = cj_valid && cj_ready;
+
+  wire cj_withdraw = ts_cancel && cj_valid_reg && !cj_ready && ({1'b0, cj_ctx_reg} == ts_task);
+  wire cj_load_cancel = ts_cancel && ({1'b0, cj_pick} == ts_task);
 
   hic_rr_arb #(
       .N(Tasks)
@@ -1311,10 +1316,10 @@ module hic_mig_copy #(
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
       end
-      if (cj_load) begin
+      if (cj_load && !cj_load_cancel) begin
         cj_valid_reg <= 1'b1;
         cj_ctx_reg   <= cj_pick;
-      end else if (cj_fire) begin
+      end else if (cj_fire || cj_withdraw) begin
         cj_valid_reg <= 1'b0;
       end
     end

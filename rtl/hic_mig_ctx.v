@@ -582,9 +582,12 @@ module hic_mig_ctx #(
     if (skip[x] || force_release[x]) begin
       op_release = 1'b1;
       op_md      = force_release[x] ? `HIC_MD_ERROR : `HIC_MD_SKIPPED;
+      // A commit refused for a pinned set or a broken entry comes after the
+      // copy, when host reads may already be redirected to the destination,
+      // so its free waits for a grace period.
       if (n_dst != 3'd0) begin
         rec_ok = {
-          1'b0,
+          force_release[x],
           far_route[x] ? `HIC_POOL_FAR : kind_move || kind_demote ? `HIC_POOL_CHUNK : `HIC_POOL_FRAME,
           n_dst,
           dlist & dmask

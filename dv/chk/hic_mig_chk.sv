@@ -78,6 +78,9 @@ module hic_mig_chk (
     input wire                  cj_valid,
     input wire                  cj_ready,
     input wire [`HIC_CTX_W-1:0] cj_ctx,
+    input wire                  ctx_ts_valid,
+    input wire [           2:0] ctx_ts_mode,
+    input wire [`HIC_JOB_W-1:0] ctx_ts_task,
     input wire                  ci_valid,
     input wire                  ci_ready,
     input wire [`HIC_CTX_W-1:0] ci_ctx,
@@ -140,8 +143,12 @@ module hic_mig_chk (
   assert property (xj_valid && !xj_ready |=> xj_valid && $stable(xj_job));
   xi_hold :
   assert property (xi_valid && !xi_ready |=> xi_valid && $stable(xi_job));
+  // A job offer is withdrawn only by the cancel of its own demote task.
+  wire cj_cancel = ctx_ts_valid && (ctx_ts_mode == 3'd6) && (ctx_ts_task == {1'b0, cj_ctx});
   cj_hold :
-  assert property (cj_valid && !cj_ready |=> cj_valid && $stable(cj_ctx));
+  assert property (cj_valid && !cj_ready && !cj_cancel |=> cj_valid && $stable(cj_ctx));
+  cj_withdraw :
+  assert property (cj_valid && !cj_ready && cj_cancel |=> !cj_valid);
   ci_hold :
   assert property (ci_valid && !ci_ready |=> ci_valid && $stable(ci_ctx));
 
@@ -408,6 +415,9 @@ bind hic_mig hic_mig_chk u_hic_mig_chk (
     .cj_valid       (cj_valid),
     .cj_ready       (cj_ready),
     .cj_ctx         (cj_ctx),
+    .ctx_ts_valid   (ctx_ts_valid),
+    .ctx_ts_mode    (ctx_ts_mode),
+    .ctx_ts_task    (ctx_ts_task),
     .ci_valid       (ci_valid),
     .ci_ready       (ci_ready),
     .ci_ctx         (ci_ctx),

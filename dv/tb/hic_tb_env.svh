@@ -1394,6 +1394,7 @@ class hic_tb_env;
       "mc_sram_double_dirty": test_mc_sram_double_dirty();
       "mc_sram_double_mig": test_mc_sram_double_mig();
       "mc_sram_double_flush": test_mc_sram_double_flush();
+      "mc_sram_double_walk": test_mc_sram_double_walk();
       default:          run_pending(test_name);
     endcase
     end_test();

@@ -243,3 +243,43 @@
     foreach (pages[i]) expect_error_entry(pages[i], "after the FLUSH");
     finish_checks();
   endtask
+
+  // A RANGE_DISABLE whose walk reaches a page whose dirty copy has a double
+  // error. The copy turns dirty after the command's write-back step, so the
+  // walker's ACQUIRE is the first to read it, and the command ends ERROR.
+  task test_mc_sram_double_walk();
+    int target;
+    int status;
+    int count;
+    bit hit;
+    bringup_small(8, CONTENT_CHUNKS, 2, 40, 0, 1'b0);
+    target = 1039;
+    ref_flip_entry(target, 64 * 3 + 12);
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
+    set_backpressure(100, 100, 40, 40);
+
+    watch_lines(chunk_line(0), chunk_line(16384) - 1, 1'b0, 1'b0);
+    cmd_push(`HIC_CMD_RANGE_DISABLE, 8'h5D, 1000, 40, 0, 1 << CPL_ERROR, 0, 39);
+    wait_watch("first chunk read of the walk", 100000, hit);
+
+    // a fill corrects the DRAM copy and installs it dirty
+    push_read(1, 8'h3C, longint'(target) * 4096 + 64 * 6, 0);
+    wait_idle();
+    expect_counter(`HIC_CNT_ECC_CORR, 1, "ECC_CORR after the fill");
+    sram_flip(target, 64 + 2, 64 + 47);
+    ref_sram_double_dirty(target, 0);
+
+    wait_cpl("RANGE_DISABLE reaching the broken copy", CmdLimit, status, count);
+    $display("INFO %0d pages promoted before the walk stopped", count);
+    wait_status_idle();
+    push_read(0, 8'h61, longint'(target) * 4096, 0);
+    push_write(1, 8'h62, longint'(target) * 4096 + 64 * 7, 0);
+    wait_idle();
+    expect_counter(`HIC_CNT_ECC_UNCORR, 1, "ECC_UNCORR");
+    expect_irq_error(1'b1, "after the META_UNC record");
+    wait_cycles(200);
+    expect_error_entry(target, "after the walk found the double error");
+    run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 1000, 40, 0, 1 << CPL_OK, 0, 0);
+    finish_full();
+  endtask

@@ -2535,6 +2535,158 @@
     finish_full();
   endtask
 
+  // A promote whose commit finds a broken dirty copy of its entry falls
+  // back to a release while host reads redirected to its frame are still at
+  // DRAM. The only free frame is the promote's, and a write to a zero page
+  // waits for it, so the frame is written again as soon as it is freed.
+  task test_lock_commit_pinned_release();
+    int target;
+    int zero_page;
+    int copied;
+    int next;
+    longint unsigned frame_base;
+    longint unsigned start;
+    bit found;
+    bit seen[64];
+    program_geometry_with(4096, 20480, 16384, FAR_FRAMES);
+    for (int i = 0; i < 511; i++) void'(ref_load_page(i, ST_NEAR, CONTENT_PATTERN, 0, -1));
+    target = 1000;
+    zero_page = 1200;
+    void'(ref_load_page(target, ST_COMP, CONTENT_CHUNKS, 3, -1));
+    ref_load_bitmaps();
+    layout_pages = 4096;
+    ref_flip_entry(target, 64 + 5);
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    apb_write(`HIC_REG_IRQ_ENABLE, 32'h2);
+    raise_alloc_timeout();
+    set_backpressure(100, 100, 300, 300);
+
+    // promote start, then a write that waits for the frame
+    mig_log_lo = frame_line(16384 / 8);
+    mig_log_hi = frame_line(20480 / 8) - 1;
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_on = 1'b1;
+    push_read(0, 1, longint'(target) * 4096, 0);
+    start = cycle;
+    found = 1'b0;
+    while (!found && cycle - start < 20000) begin
+      @(tick);
+      foreach (mig_log_line[i]) begin
+        if (mig_log_write[i] && !found) begin
+          found = 1'b1;
+          frame_base = mig_log_line[i] & ~longint'(63);
+        end
+      end
+    end
+    if (!found) begin
+      tb_fail("no copy write of the promote within 20,000 cycles");
+      end_test();
+    end
+    push_write(1, 2, longint'(zero_page) * 4096, 0, BURST_INCR, 6, 0, 0);
+
+    // Each line is read as soon as its copy write has answered, so the read
+    // is redirected to the frame without a hold.
+    foreach (seen[i]) seen[i] = 1'b0;
+    copied = 0;
+    next = 0;
+    while (copied < 52 && cycle - start < 40000) begin
+      @(tick);
+      while (next < mig_log_line.size()) begin
+        if (mig_log_write[next] && (mig_log_line[next] & ~longint'(63)) == frame_base &&
+            !seen[mig_log_line[next] & 63]) begin
+          seen[mig_log_line[next] & 63] = 1'b1;
+          copied++;
+          if (copied <= 44)
+            push_read(copied % 2, 8 + copied, longint'(target) * 4096 + 64 * (mig_log_line[next] & 63),
+                      0);
+        end
+        next++;
+      end
+    end
+    mig_log_on = 1'b0;
+    if (copied < 52) begin
+      tb_fail($sformatf("only %0d lines of the promote copied within 40,000 cycles", copied));
+      end_test();
+    end
+
+    // the commit is the first to read the broken copy
+    sram_flip(target, 64 * 2 + 3, 64 * 2 + 40);
+    ref_sram_double_dirty(target, 0);
+    wait_idle();
+    wait_status_idle();
+    set_backpressure(100, 100, 20, 40);
+    push_read(0, 60, longint'(zero_page) * 4096, 63);
+    push_read(1, 61, longint'(target) * 4096, 0);
+    wait_idle();
+    expect_counter(`HIC_CNT_ECC_UNCORR, 1, "ECC_UNCORR");
+    expect_tiers(zero_page, 1, M_NEAR);
+    wait_cycles(200);
+    expect_error_entry(target, "after the commit found the double error");
+    finish_full();
+  endtask
+
+  // Writes to every page of a demote batch once four compressor jobs read
+  // their frames, so a demote whose job waits for an engine is among them.
+  // Each write aborts its demote or meets none, and no write may wait for a
+  // compressor job, which takes at least 512 cycles to read a page.
+  task test_lock_write_offered_demote();
+    int frame_page[int];
+    bit running[int];
+    int page;
+    int frame;
+    int written;
+    longint unsigned start;
+    bringup_small(24, CONTENT_CHUNKS, 2, 0);
+    set_backpressure(100, 100, 30, 30);
+    for (int i = 0; i < 24; i++) frame_page[ref_table_slot(i, 0)] = i;
+    watch_lines(frame_line(POOL_FRAMES), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b0);
+    watch_log_line.delete();
+    watch_log_cycle.delete();
+    watch_log_on = 1'b1;
+    policy_set(0, 255, 0, 24, 4, 8, 2000, 1, 1'b0);
+
+    // four engines busy
+    start = cycle;
+    while (running.size() < 4 && cycle - start < 100000) begin
+      @(tick);
+      while (watch_log_line.size() > 0) begin
+        frame = int'((watch_log_line.pop_front() >> 6) - longint'(MGD_BASE));
+        void'(watch_log_cycle.pop_front());
+        if (frame_page.exists(frame)) running[frame_page[frame]] = 1'b1;
+      end
+    end
+    watch_log_on = 1'b0;
+    if (running.size() < 4) begin
+      tb_fail($sformatf("%0d demotes read their frames within 100,000 cycles, expected 4",
+                        running.size()));
+      end_test();
+    end
+    wait_cycles(50);
+
+    max_write_wait = 0;
+    wait_measure = 1'b1;
+    written = 0;
+    for (page = 0; page < 24; page++) begin
+      if (running.exists(page)) continue;
+      push_write(page % 2, 8'h40 + page, longint'(page) * 4096 + 64 * (page % 64), 0, BURST_INCR, 6,
+                 0, 0);
+      written++;
+    end
+    wait_idle();
+    wait_measure = 1'b0;
+    $display("INFO %0d writes beside %0d running demotes, longest write wait %0d cycles", written,
+             running.size(), max_write_wait);
+    $display("MEASURE offered_demote_write_wait=%0d", max_write_wait);
+    if (max_write_wait >= 512)
+      tb_fail($sformatf("a write waited %0d cycles, as long as a compressor job", max_write_wait));
+    policy_quiet();
+    wait_idle();
+    wait_cycles(3000);
+    finish_full();
+  endtask
+
   task test_lock_grow_redirected();
     bringup_prf04();
     set_backpressure(100, 100, 60, 60);
@@ -2862,6 +3014,8 @@
       "lock_drain_error_page":        test_lock_drain_error_page();
       "lock_fenced_promote_late":     test_lock_fenced_promote_late();
       "lock_fenced_promote_write":    test_lock_fenced_promote_write();
+      "lock_commit_pinned_release":   test_lock_commit_pinned_release();
+      "lock_write_offered_demote":    test_lock_write_offered_demote();
       "heat_far_promote":             test_heat_far_promote();
       "heat_far_promote_drain":       test_heat_far_promote_drain();
       "mig_share_starve":             test_mig_share_starve();

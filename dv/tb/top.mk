@@ -31,7 +31,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_promote_err_after_write lock_promote_err_no_write lock_fenced_promote_late \
              mc_sram_single mc_sram_double_clean mc_sram_double_dirty mc_sram_double_mig \
              mc_sram_double_flush far_write_starve lock_drain_error_page \
-             lock_fenced_promote_write
+             lock_fenced_promote_write lock_commit_pinned_release mc_sram_double_walk \
+             lock_write_offered_demote
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
