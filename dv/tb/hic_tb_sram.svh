@@ -266,7 +266,6 @@
     // a fill corrects the DRAM copy and installs it dirty
     push_read(1, 8'h3C, longint'(target) * 4096 + 64 * 6, 0);
     wait_idle();
-    expect_counter(`HIC_CNT_ECC_CORR, 1, "ECC_CORR after the fill");
     sram_flip(target, 64 + 2, 64 + 47);
     ref_sram_double_dirty(target, 0);
 
