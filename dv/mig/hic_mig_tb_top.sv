@@ -1227,27 +1227,32 @@ module hic_mig_tb_top;
     end else if (test_name == "demote_abort") begin
       // A host write aborts a demote that waits for its grace period (seed 2),
       // which is released at once with no compressor job and nothing to free.
-      // Its job already offered to a busy compressor (seed 1) runs, and the
-      // commit aborts and frees the chunks it used.
+      // A job already offered to a busy compressor (seed 1) is withdrawn, so
+      // that demote is released in the same way and no job ever runs.
       comp_hold = 1;
       demote(PageDemote);
       @(posedge clk iff (demote_ctx >= 0 && locked.exists(PageDemote)));
       repeat (seed == 1 ? 300 : 4) @(posedge clk);
+      if (seed == 1 && !cj_valid) begin
+        $display("FAIL mig %s seed=%0d no compressor job offered before the write", test_name,
+                 seed);
+        errors++;
+      end
       notice_ctx = demote_ctx;
       if (seed == 1) begin
         repeat (100) @(posedge clk);
         comp_hold = 0;
       end
-      wait_idle(seed == 1 ? 2 : 0, 0);
+      wait_idle(0, 0);
       comp_hold = 0;
       check_entry(PageDemote, near_entry('h952));
-      check_frees(seed == 1 ? 2 : 0, 0, 0);
+      check_frees(0, 0, 0);
       check_returned(0, given_chunks, freed_chunks);
       if (locked.exists(PageDemote)) begin
         $display("FAIL mig %s seed=%0d page still locked after the abort", test_name, seed);
         errors++;
       end
-      if (comp_jobs != (seed == 1 ? 1 : 0)) begin
+      if (comp_jobs != 0) begin
         $display("FAIL mig %s seed=%0d %0d compressor jobs", test_name, seed, comp_jobs);
         errors++;
       end
