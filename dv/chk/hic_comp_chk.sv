@@ -83,8 +83,10 @@ module hic_comp_chk #(
   outputs_known :
   assert property (!$isunknown({cj_ready, ci_ready, co_valid, cs_valid}));
 
+  // The copier withdraws the offer of a demote cancelled by a host write, so
+  // an offer may fall without a handshake but is never replaced.
   cj_hold :
-  assert property (cj_valid && !cj_ready |=> cj_valid && $stable(cj_ctx));
+  assert property (cj_valid && !cj_ready |=> !cj_valid || $stable(cj_ctx));
   cj_new_context :
   assert property (cj_valid && cj_ready |-> !live[cj_ctx]);
 
