@@ -522,8 +522,9 @@ were shown with a failing case.
        redirected to its frame. Its commit finds the dirty copy of the entry
        broken (or its set pinned), answers CHANGED (or PINNED), and the
        context falls back to a release whose free record skipped the grace
-       period. The frame went straight to a write that waited for one, whose
-       zero promote wrote lines that the redirected reads had not yet read.
+       period. The frame could go straight to a write that waited for one,
+       whose zero promote could write lines that the redirected reads had
+       not yet read.
      - critical
      - The free record of a release that follows a refused commit waits for
        a grace period, as the frame of any other aborted promote does.
