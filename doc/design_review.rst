@@ -553,6 +553,18 @@ were shown with a failing case.
        write then waits only for the release. A job that has started still
        runs to its end.
      - ``lock_write_offered_demote``
+   * - DR-48
+     - A promote's entry is evicted during its copy, and the write-backs of
+       the eight entries that then fill its set fail twice, so every way is
+       pinned. Full-line host writes have been redirected to the frame. The
+       commit answers PINNED and the promote is released, so the page stays
+       compressed in DRAM and, once a way is unpinned, reads return the data
+       from before those writes.
+     - critical
+     - Not fixed. The entry cannot be written while every way of its set is
+       pinned, and waiting for a write-back retry to unpin one has no bound
+       while DRAM keeps failing. Found by reading the code.
+     - none yet
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
