@@ -528,7 +528,9 @@ were shown with a failing case.
      - critical
      - The free record of a release that follows a refused commit waits for
        a grace period, as the frame of any other aborted promote does.
-     - ``lock_commit_pinned_release``
+     - ``lock_commit_pinned_release``, which fails on the RTL before the
+       fix with 30 frame lines written while a redirected read of them was
+       at DRAM
    * - DR-46
      - A RANGE_DISABLE walk reaches a compressed page whose dirty SRAM copy
        has a double error. The walker's ACQUIRE turned it into the error
@@ -540,7 +542,8 @@ were shown with a failing case.
        the command ends with status ERROR. A commit that finds one is
        released instead, as HIC-MD-09 states, and its walker move reports
        an error as before.
-     - ``mc_sram_double_walk``
+     - ``mc_sram_double_walk``, which ends OK with count 39 on the RTL
+       before the fix
    * - DR-47
      - A host write reaches a page whose demote has offered its compressor
        job while every engine is busy. The demote was meant to abort
@@ -552,7 +555,8 @@ were shown with a failing case.
        its demote is cancelled, and cancels a job until it starts. The
        write then waits only for the release. A job that has started still
        runs to its end.
-     - ``lock_write_offered_demote``
+     - ``lock_write_offered_demote``, whose longest write wait is 88 cycles
+       and was 1,411 cycles on the RTL before the fix
    * - DR-48
      - A promote's entry is evicted during its copy, and the write-backs of
        the eight entries that then fill its set fail twice, so every way is
