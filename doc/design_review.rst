@@ -517,7 +517,7 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
-   * - DR-45
+   * - DR-48
      - A demand promote copies its page while host reads of copied lines are
        redirected to its frame. Its commit finds the dirty copy of the entry
        broken (or its set pinned), answers CHANGED (or PINNED), and the
@@ -531,7 +531,7 @@ were shown with a failing case.
      - ``lock_commit_pinned_release``, which fails on the RTL before the
        fix with 30 frame lines written while a redirected read of them was
        at DRAM
-   * - DR-46
+   * - DR-49
      - A RANGE_DISABLE walk reaches a compressed page whose dirty SRAM copy
        has a double error. The walker's ACQUIRE turned it into the error
        entry but got CHANGED, reported the page skipped, and the command
@@ -544,7 +544,7 @@ were shown with a failing case.
        an error as before.
      - ``mc_sram_double_walk``, which ends OK with count 39 on the RTL
        before the fix
-   * - DR-47
+   * - DR-50
      - A host write reaches a page whose demote has offered its compressor
        job while every engine is busy. The demote was meant to abort
        (HIC-MIG-05), but an offered job could not be cancelled, so the write
@@ -557,7 +557,7 @@ were shown with a failing case.
        runs to its end.
      - ``lock_write_offered_demote``, whose longest write wait is 88 cycles
        and was 1,411 cycles on the RTL before the fix
-   * - DR-48
+   * - DR-51
      - A promote's entry is evicted during its copy, and the write-backs of
        the eight entries that then fill its set fail twice, so every way is
        pinned. Full-line host writes have been redirected to the frame. The
