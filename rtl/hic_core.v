@@ -415,6 +415,8 @@ module hic_core #(
   // heat samples, updates and candidates
   wire [Banks-1:0] hs_valid;
   wire [Banks*`HIC_PAGE_W-1:0] hs_page;
+  wire [Banks-1:0] hot_valid;
+  wire [Banks*`HIC_PAGE_W-1:0] hot_page;
   wire [Banks-1:0] ho_valid;
   wire [Banks-1:0] ho_ready;
   wire [Banks*`HIC_PAGE_W-1:0] ho_page;
@@ -1025,6 +1027,8 @@ module hic_core #(
       .gp_count         (gp_count),
       .hs_valid         (hs_valid),
       .hs_page          (hs_page),
+      .hot_valid        (hot_valid),
+      .hot_page         (hot_page),
       .fr_valid         (fr_valid),
       .fr_ready         (fr_ready),
       .fr_tag           (fr_tag),
@@ -1747,6 +1751,8 @@ module hic_core #(
       .rst_n           (rst_n),
       .hs_valid        (hs_valid),
       .hs_page         (hs_page),
+      .hot_valid       (hot_valid),
+      .hot_page        (hot_page),
       .ho_valid        (ho_valid),
       .ho_ready        (ho_ready),
       .ho_page         (ho_page),

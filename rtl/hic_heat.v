@@ -17,6 +17,10 @@ module hic_heat #(
     input wire [            `HIC_MC_BANKS-1:0] hs_valid,
     input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hs_page,
 
+    // far pages made hot by a heat update, from hic_lock
+    input wire [            `HIC_MC_BANKS-1:0] hot_valid,
+    input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hot_page,
+
     // heat updates to hic_mcache
     output wire [            `HIC_MC_BANKS-1:0] ho_valid,
     input  wire [            `HIC_MC_BANKS-1:0] ho_ready,
@@ -301,6 +305,70 @@ module hic_heat #(
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // Hot far pages
+  // ----------------------------------------------------------------------------
+  // Each lane keeps its latest hot page until the promote queue takes it. A
+  // sweep line goes first, and a newer page of the lane replaces a waiting one,
+  // because the next heat update of a page that is still hot offers it again.
+  wire                   hot_on = far_en && cfg_enable && pol_en[EnFarPromote];
+  reg  [      Lanes-1:0] hot_wait_reg;
+  reg  [Lanes*PageW-1:0] hot_page_reg;
+  wire [      Lanes-1:0] hot_grant;
+  reg  [      PageW-1:0] hot_pick_page;
+  wire                   sweep_promote = |promote_pick;
+  wire                   promote_full = (promote_level == QUEUE_DEPTH[LevelW-1:0]);
+  wire                   hot_push = hot_on && (|hot_wait_reg) && !sweep_promote && !promote_full;
+
+  hic_rr_arb #(
+      .N(Lanes)
+  ) u_hot_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (hot_wait_reg),
+      .advance(hot_push),
+      .grant  (hot_grant)
+  );
+
+  always @(*) begin : b_hot_pick
+    integer index;
+    hot_pick_page = {PageW{1'b0}};
+    for (index = 0; index < Lanes; index = index + 1) begin
+      hot_pick_page = hot_pick_page |
+          (hot_page_reg[index*PageW+:PageW] & {PageW{hot_grant[index]}});
+    end
+  end
+
+  always @(posedge clk) begin : b_hot_wait
+    integer index;
+    if (!rst_n) begin
+      hot_wait_reg <= {Lanes{1'b0}};
+    end else begin
+      for (index = 0; index < Lanes; index = index + 1) begin
+        if (!hot_on) begin
+          hot_wait_reg[index] <= 1'b0;
+        end else if (hot_valid[index]) begin
+          hot_wait_reg[index] <= 1'b1;
+        end else if (hot_push && hot_grant[index]) begin
+          hot_wait_reg[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_hot_page
+    integer index;
+    for (index = 0; index < Lanes; index = index + 1) begin
+      if (hot_valid[index]) begin
+        hot_page_reg[index*PageW+:PageW] <= hot_page[index*PageW+:PageW];
+      end
+    end
+  end
+
+  wire [      1:0] promote_push_pick = sweep_promote ? promote_pick :
+      (hot_pick_page[0] ? 2'b10 : 2'b01);
+  wire [PairW-1:0] promote_push_pair = sweep_promote ? rs_pair_reg : hot_pick_page[PageW-1:1];
+
+  // ----------------------------------------------------------------------------
   // Candidate queues
   // ----------------------------------------------------------------------------
   // A queue record holds both pages of a table line, and a full queue drops
@@ -332,9 +400,9 @@ module hic_heat #(
           .clk      (clk),
           .rst_n    (rst_n),
           .flush    (!cfg_enable),
-          .push     (|promote_pick),
-          .push_pick(promote_pick),
-          .push_pair(rs_pair_reg),
+          .push     (sweep_promote || hot_push),
+          .push_pick(promote_push_pick),
+          .push_pair(promote_push_pair),
           .out_valid(hc_promote_valid),
           .out_ready(hc_promote_ready),
           .out_page (hc_promote_page),
@@ -346,10 +414,11 @@ module hic_heat #(
       assign hc_promote_page  = {PageW{1'b0}};
       assign promote_dropped  = 1'b0;
       assign promote_level    = {LevelW{1'b0}};
+      wire unused_push = ^{promote_push_pick, promote_push_pair};
     end
   endgenerate
 
   wire unused_inputs = ^{epoch[31:8], epoch_tick, swr_resp[0], demote_dropped, promote_dropped,
-      promote_pick, hc_promote_ready, promote_level};
+      hc_promote_ready};
 
 endmodule

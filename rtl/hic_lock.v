@@ -94,6 +94,10 @@ module hic_lock #(
     output wire [            `HIC_MC_BANKS-1:0] hs_valid,
     output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hs_page,
 
+    // far pages made hot by a heat update
+    output wire [            `HIC_MC_BANKS-1:0] hot_valid,
+    output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hot_page,
+
     // completions observed
     input wire                      fr_valid,
     input wire                      fr_ready,
@@ -482,6 +486,8 @@ module hic_lock #(
           .pc_zero         (pc_zero[lane]),
           .hs_valid        (hs_valid[lane]),
           .hs_page         (hs_page[lane*PageW+:PageW]),
+          .hot_valid       (hot_valid[lane]),
+          .hot_page        (hot_page[lane*PageW+:PageW]),
           .mres_valid      (mres_valid[lane]),
           .mres_ctx        (mres_ctx[lane*CtxW+:CtxW]),
           .mres_code       (mres_code[lane*`HIC_OP_W+:`HIC_OP_W]),

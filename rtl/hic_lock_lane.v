@@ -96,6 +96,8 @@ module hic_lock_lane #(
     output wire                      pc_zero,
     output wire                      hs_valid,
     output wire [   `HIC_PAGE_W-1:0] hs_page,
+    output wire                      hot_valid,
+    output wire [   `HIC_PAGE_W-1:0] hot_page,
     output wire                      mres_valid,
     output wire [    `HIC_CTX_W-1:0] mres_ctx,
     output wire [     `HIC_OP_W-1:0] mres_code,
@@ -524,6 +526,12 @@ module hic_lock_lane #(
     entry[`HIC_PAYLOAD_W-1:32], epoch_low, heated, entry[15:0]
   };
 
+  // The sweep reads the DRAM copy of the table, which lags the cached heat
+  // and decays before a pass comes round, so a far page that this update
+  // makes hot is offered to hic_heat here.
+  wire hot_far = (FAR_EN != 0) && dp_valid && (op == `HIC_OP_HEAT) && entry_write &&
+      (state == `HIC_ST_FAR) && (heated >= pol_promote_th);
+
   // ----------------------------------------------------------------------------
   // Output registers
   // ----------------------------------------------------------------------------
@@ -547,6 +555,8 @@ module hic_lock_lane #(
   reg pc_zero_reg;
   reg hs_valid_reg;
   reg [PageW-1:0] hs_page_reg;
+  reg hot_valid_reg;
+  reg [PageW-1:0] hot_page_reg;
   reg mres_valid_reg;
   reg [CtxW-1:0] mres_ctx_reg;
   reg [`HIC_OP_W-1:0] mres_code_reg;
@@ -567,6 +577,8 @@ module hic_lock_lane #(
       pc_zero_reg     <= 1'b0;
       hs_valid_reg    <= 1'b0;
       hs_page_reg     <= {PageW{1'b0}};
+      hot_valid_reg   <= 1'b0;
+      hot_page_reg    <= {PageW{1'b0}};
       mres_valid_reg  <= 1'b0;
       mres_ctx_reg    <= {CtxW{1'b0}};
       mres_code_reg   <= `HIC_OP_HOST;
@@ -578,6 +590,7 @@ module hic_lock_lane #(
       dq_valid_reg   <= demand;
       pc_valid_reg   <= complete;
       hs_valid_reg   <= sample;
+      hot_valid_reg  <= hot_far;
       mres_valid_reg <= report;
       dw_valid_reg   <= entry_write;
       if (demand) begin
@@ -592,6 +605,9 @@ module hic_lock_lane #(
       end
       if (sample) begin
         hs_page_reg <= page;
+      end
+      if (hot_far) begin
+        hot_page_reg <= page;
       end
       if (report) begin
         mres_ctx_reg    <= host ? lock_ctx : ctx;
@@ -615,6 +631,8 @@ module hic_lock_lane #(
   assign pc_zero     = pc_zero_reg;
   assign hs_valid    = hs_valid_reg;
   assign hs_page     = hs_page_reg;
+  assign hot_valid   = hot_valid_reg;
+  assign hot_page    = hot_page_reg;
   assign mres_valid  = mres_valid_reg;
   assign mres_ctx    = mres_ctx_reg;
   assign mres_code   = mres_code_reg;

@@ -11,6 +11,8 @@ module hic_heat_chk #(
     input wire clk,
     input wire rst_n,
 
+    input wire [            `HIC_MC_BANKS-1:0] hot_valid,
+    input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] hot_page,
     input wire [            `HIC_MC_BANKS-1:0] ho_valid,
     input wire [            `HIC_MC_BANKS-1:0] ho_ready,
     input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] ho_page,
@@ -76,6 +78,21 @@ module hic_heat_chk #(
   end
 
   // ----------------------------------------------------------------------------
+  // Hot far pages
+  // ----------------------------------------------------------------------------
+  for (genvar lane = 0; lane < `HIC_MC_BANKS; lane++) begin : g_hot
+    wire [PageW-1:0] page = hot_page[lane*PageW+:PageW];
+
+    hot_lane_bank :
+    assert property (hot_valid[lane] |-> page[1:0] == lane[1:0]);
+    hot_page_in_range :
+    assert property (hot_valid[lane] |-> page < cfg_host_pages);
+  end
+
+  hot_far_only :
+  assert property (hot_valid != '0 |-> FAR_EN != 0);
+
+  // ----------------------------------------------------------------------------
   // Sweep reads
   // ----------------------------------------------------------------------------
   wire [`HIC_LINE_W-1:0] table_first = {cfg_tt_base, 6'd0};
@@ -136,6 +153,8 @@ bind hic_heat hic_heat_chk #(
 ) u_heat_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .hot_valid       (hot_valid),
+    .hot_page        (hot_page),
     .ho_valid        (ho_valid),
     .ho_ready        (ho_ready),
     .ho_page         (ho_page),

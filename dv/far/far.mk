@@ -15,7 +15,7 @@ FAR_TIMEOUT    ?= 300
 UNIT_TESTS     += test-far
 
 # Every run is a test name and its fixed seed
-FAR_RUNS := smoke:1 random:1 random:2 random:3 errors:1 errors:2 reset:1 reset:2
+FAR_RUNS := smoke:1 random:1 random:2 random:3 errors:1 errors:2 reset:1 reset:2 b_stall:1 b_stall:2
 
 FAR_COMMON   := hic_fifo hic_prefix_or hic_prio_enc hic_ram_1r1w
 FAR_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(FAR_COMMON))) \
@@ -85,11 +85,12 @@ test-far:
 # the far tier's policy
 # ----------------------------------------------------------------------------
 HEAT_BUILD    := $(BUILD_DIR)/heat_tb
-HEAT_RUNS     := sweep:1 sweep:2 sweep:3 disabled:1 sampling:1 reset:1 reset:2
+HEAT_RUNS     := sweep:1 sweep:2 sweep:3 disabled:1 sampling:1 reset:1 reset:2 hot:1 hot:2
 
 UNIT_TESTS    += test-heat
 
-HEAT_COMMON   := hic_fifo hic_secded_dec hic_entry_dec hic_heat_decay
+HEAT_COMMON   := hic_fifo hic_secded_dec hic_entry_dec hic_heat_decay hic_prefix_or \
+                 hic_rr_arb
 HEAT_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(HEAT_COMMON))) \
                  $(RTL_DIR)/hic_heat_queue.v $(RTL_DIR)/hic_heat.v
 HEAT_CHECKERS := dv/chk/hic_heat_chk.sv dv/chk/hic_fifo_chk.sv

@@ -25,6 +25,8 @@ module hic_heat_tb_top;
   // ----------------------------------------------------------------------------
   logic [Lanes-1:0] hs_valid = '0;
   logic [Lanes*PageW-1:0] hs_page = '0;
+  logic [Lanes-1:0] hot_valid = '0;
+  logic [Lanes*PageW-1:0] hot_page = '0;
   logic [Lanes-1:0] ho_valid, ho_ready = '0;
   logic [Lanes*PageW-1:0] ho_page;
   logic sw_valid, sw_ready = 0;
@@ -53,6 +55,8 @@ module hic_heat_tb_top;
       .rst_n           (rst_n),
       .hs_valid        (hs_valid),
       .hs_page         (hs_page),
+      .hot_valid       (hot_valid),
+      .hot_page        (hot_page),
       .ho_valid        (ho_valid),
       .ho_ready        (ho_ready),
       .ho_page         (ho_page),
@@ -182,6 +186,17 @@ module hic_heat_tb_top;
   int reads_allowed = 0;
 
   // ----------------------------------------------------------------------------
+  // Hot far pages, each offered once and spaced per lane
+  // ----------------------------------------------------------------------------
+  bit hot_on = 0;
+  int hot_pct = 20;
+  int hot_gap = 16;
+  int hot_offered = 0;
+  int hot_taken = 0;
+  longint hot_outstanding[int];
+  longint hot_lane_free[Lanes];
+
+  // ----------------------------------------------------------------------------
   // Sampling statistics
   // ----------------------------------------------------------------------------
   int samples_offered = 0;
@@ -248,9 +263,29 @@ module hic_heat_tb_top;
         else seen_demote[hc_demote_page]++;
       end
       if (hc_promote_valid && hc_promote_ready) begin
-        if (hc_promote_page >= HostPages) fail("promote page out of range");
-        else seen_promote[hc_promote_page]++;
+        if (hc_promote_page >= HostPages) begin
+          fail("promote page out of range");
+        end else if (hot_outstanding.exists(hc_promote_page)) begin
+          hot_outstanding.delete(hc_promote_page);
+          hot_taken++;
+        end else begin
+          seen_promote[hc_promote_page]++;
+        end
       end
+      // ---- hot far pages
+      for (int lane = 0; lane < Lanes; lane++) begin
+        automatic int page = $urandom_range(0, HostPages / 4 - 1) * 4 + lane;
+        hot_valid[lane] <= 1'b0;
+        if (hot_on && page < HostPages && !hot_outstanding.exists(page) &&
+            cycle >= hot_lane_free[lane] && $urandom_range(0, 99) < hot_pct) begin
+          hot_valid[lane] <= 1'b1;
+          hot_page[lane*PageW+:PageW] <= page;
+          hot_outstanding[page] = cycle;
+          hot_offered++;
+          hot_lane_free[lane] = cycle + hot_gap;
+        end
+      end
+
       hc_demote_ready <= ($urandom_range(0, 99) < 70);
       hc_promote_ready <= ($urandom_range(0, 99) < 70);
       ho_ready <= exact_sampling ? '1 : Lanes'($urandom);
@@ -357,6 +392,31 @@ module hic_heat_tb_top;
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
         sweep_pass(0);
+      end
+      // Hot pages are offered at most once every hot_gap cycles per lane, so
+      // none is replaced while it waits, and every one must reach the promote
+      // queue. A sweep pass runs beside them, so both sources push.
+      "hot": begin
+        cfg_enable = 1'b1;
+        pol_en = 4'b1000;
+        hot_on = 1'b1;
+        sweep_pass(0);
+        repeat (3000) @(posedge clk);
+        hot_on = 1'b0;
+        repeat (200) @(posedge clk);
+        if (hot_offered < 100) fail($sformatf("only %0d hot pages offered", hot_offered));
+        if (hot_outstanding.size() != 0)
+          fail($sformatf("%0d of %0d hot pages never reached the promote queue",
+                         hot_outstanding.size(), hot_offered));
+        // with FAR_PROMOTE off a hot page is not queued
+        pol_en = 4'b0001;
+        hot_on = 1'b1;
+        hot_taken = 0;
+        repeat (500) @(posedge clk);
+        hot_on = 1'b0;
+        repeat (200) @(posedge clk);
+        if (hot_taken != 0) fail($sformatf("%0d hot pages queued with FAR_PROMOTE off", hot_taken));
+        hot_outstanding.delete();
       end
       default: fail("unknown test");
     endcase

@@ -81,6 +81,8 @@ module hic_lock_tb;
   wire [3:0] gp_count;
   wire [Lanes-1:0] hs_valid;
   wire [Lanes*`HIC_PAGE_W-1:0] hs_page;
+  wire [Lanes-1:0] hot_valid;
+  wire [Lanes*`HIC_PAGE_W-1:0] hot_page;
   logic fr_valid;
   logic fr_ready;
   logic [`HIC_TAG_W-1:0] fr_tag;
