@@ -387,10 +387,12 @@ module hic_mig #(
   wire far_own = |far_event;
 
   // A candidate whose page is being promoted already is dropped, so the
-  // move events name one move per page.
+  // move events name one move per page. Candidates still start while a
+  // FAR_DRAIN runs, because a drain walk that finds the page locked waits for
+  // the promote and moves the page itself if it stays far.
   wire far_in_init = ini_valid && (hc_promote_page >= ini_first) &&
       ({1'b0, hc_promote_page} < {1'b0, ini_first} + {1'b0, ini_count});
-  wire far_drop = (FAR_EN == 0) || !pol_en[3] || (far_state != `HIC_FAR_ONLINE) || far_in_init ||
+  wire far_drop = (FAR_EN == 0) || !pol_en[3] || (far_state == `HIC_FAR_OFFLINE) || far_in_init ||
       (|far_match);
   wire far_open = (al_frames > pol_frame_low_wm) && (|far_free) && !ms_valid;
 
