@@ -208,7 +208,9 @@ module hic_far #(
 
   wire dem_ok = fh_valid && !(|dem_clash) && free_found &&
       (fh_write ? (write_room && !fw_busy[fh_port]) : !ar_full);
-  wire mig_ok = fq_valid && !(|mig_clash) && free_found && (fq_write ? write_room : !ar_full);
+  wire mig_b_room;
+  wire mig_ok = fq_valid && !(|mig_clash) && free_found &&
+      (fq_write ? (write_room && mig_b_room) : !ar_full);
 
   reg prefer_mig_reg;
   wire grant_dem = rst_n && dem_ok && (!mig_ok || !prefer_mig_reg);
@@ -467,27 +469,45 @@ module hic_far #(
   // ----------------------------------------------------------------------------
   // Write responses
   // ----------------------------------------------------------------------------
-  // Demand and migration responses are queued apart, and the ready of the B
-  // channel follows the class of the response shown. A demand response is
-  // taken in the cycle it is shown, because a migration response may wait
-  // behind the copier's downstream responses for many cycles.
-  wire                 bid_mig = (m_far_bid[IdW-1-:2] == `HIC_DID_MIG);
-  wire                 mb_empty;
-  wire                 mb_full;
-  wire [          1:0] mb_count;
-  wire [WriteRetW-1:0] mb_head;
-  wire                 b_fire = m_far_bvalid && m_far_bready && b_found;
-  wire                 mb_pop = fqb_valid && fqb_ready;
+  // Demand and migration responses are queued apart. A migration write is
+  // granted only with a queue place kept for its response, so the B channel
+  // never waits for the copier, which takes a far response only in a cycle
+  // without a DRAM one, and a demand response is never stuck behind it.
+  localparam integer MigBDepth = ENTRIES;
+  localparam integer MigBCountW = $clog2(MigBDepth + 1);
 
+  wire                  bid_mig = (m_far_bid[IdW-1-:2] == `HIC_DID_MIG);
+  wire                  mb_empty;
+  wire                  mb_full;
+  wire [MigBCountW-1:0] mb_count;
+  wire [ WriteRetW-1:0] mb_head;
+  wire                  b_fire = m_far_bvalid && m_far_bready && b_found;
+  wire                  mb_pop = fqb_valid && fqb_ready;
+  wire                  mb_push = b_fire && bid_mig;
+  reg  [MigBCountW-1:0] mig_writes_reg;
+
+  assign mig_b_room = ({1'b0, mig_writes_reg} + {1'b0, mb_count}) <
+      MigBDepth[MigBCountW:0];
   assign m_far_bready = rst_n && (!bid_mig || !mb_full);
+
+  // migration writes granted and not yet answered
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mig_writes_reg <= {MigBCountW{1'b0}};
+    end else if (grant_mig && fq_write && !mb_push) begin
+      mig_writes_reg <= mig_writes_reg + 1'b1;
+    end else if (mb_push && !(grant_mig && fq_write)) begin
+      mig_writes_reg <= mig_writes_reg - 1'b1;
+    end
+  end
 
   hic_fifo #(
       .WIDTH(WriteRetW),
-      .DEPTH(2)
+      .DEPTH(MigBDepth)
   ) u_b_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (b_fire && bid_mig),
+      .push     (mb_push),
       .push_data({m_far_bid[`HIC_SLOT_W-1:0], m_far_bresp}),
       .full     (mb_full),
       .pop      (mb_pop),
@@ -637,7 +657,6 @@ module hic_far #(
       !mid_valid_reg && rl_empty && !db_valid_reg && mb_empty && !hold_valid_reg;
 
   // The queue limits are enforced by the grant and rready terms above
-  wire unused_status = ^{m_far_rlast, fh_tag[`HIC_TAG_WRITE], ar_count, aw_full, w_full, rl_full,
-      mb_count};
+  wire unused_status = ^{m_far_rlast, fh_tag[`HIC_TAG_WRITE], ar_count, aw_full, w_full, rl_full};
 
 endmodule

@@ -129,6 +129,10 @@ module hic_far_chk #(
   ));
   demand_b_taken :
   assert property (rst_n && m_far_bvalid && (m_far_bid[`HIC_ID_W-1] == `HIC_DID_DEMAND) |-> m_far_bready);
+  // a migration response has its queue place kept from the grant of its write
+  migration_b_taken :
+  assert property (rst_n && m_far_bvalid && (m_far_bid[`HIC_ID_W-1-:2] == `HIC_DID_MIG) |->
+                   m_far_bready);
   fb_after_b :
   assert property (fb_valid |-> $past(
       m_far_bvalid && m_far_bready && (m_far_bid[`HIC_ID_W-1] == `HIC_DID_DEMAND)

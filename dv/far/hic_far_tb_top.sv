@@ -32,6 +32,9 @@ module hic_far_tb_top;
   int requests = 2000;
   int error_pct = 0;
   int ready_pct = 70;
+  // runs of cycles in which the copier takes no far write response
+  int fqb_stall_len = 0;
+  int fqb_stall_left = 0;
   int max_latency = 40;
   int reset_at = -1;
 
@@ -600,7 +603,13 @@ module hic_far_tb_top;
 
       fr_ready  <= ($urandom_range(0, 99) < ready_pct);
       fqr_ready <= ($urandom_range(0, 99) < ready_pct);
-      fqb_ready <= ($urandom_range(0, 99) < ready_pct);
+      if (fqb_stall_left > 0) begin
+        fqb_ready <= 1'b0;
+        fqb_stall_left--;
+      end else begin
+        fqb_ready <= ($urandom_range(0, 99) < ready_pct);
+        if (fqb_stall_len > 0 && $urandom_range(0, 99) < 2) fqb_stall_left = fqb_stall_len;
+      end
 
       // ---- far memory: address channels
       if (m_far_arvalid && m_far_arready) begin
@@ -733,6 +742,13 @@ module hic_far_tb_top;
         requests  = 3000;
         reset_at  = 3000;
         ready_pct = 70;
+      end
+      // m_far_bready must stay high for every response, the migration ones
+      // included, while the copier leaves its responses untaken
+      "b_stall": begin
+        requests      = 3000;
+        ready_pct     = 80;
+        fqb_stall_len = 300;
       end
       default: begin
         $display("FAIL far %s seed=%0d unknown test", test_name, seed);
