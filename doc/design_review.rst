@@ -498,10 +498,8 @@ were shown with a failing case.
      - Every move start reports its context (``ms_ctx``) and every event its
        context (``md_ctx``), and a heat promote keeps only the events of its
        own context.
-     - ``lock_heat_far_drain`` (pending: its first run saw no heat promote,
-       because the sweep reads the DRAM copy of the table and the heat was
-       still in cached entries, and it has not run since a FLUSH was added);
-       ``mig`` unit tests
+     - ``lock_heat_far_drain``, ``heat_far_promote_drain``; ``mig`` unit
+       tests
    * - DR-41
      - ``lock_drain_error_page`` found a far page near after a FAR_DRAIN,
        where the page's entry write-back was meant to have failed twice. The
@@ -517,6 +515,40 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
+   * - DR-45
+     - ``heat_far_promote`` read a far page twelve times in one epoch with
+       ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, and the page was still
+       far two epochs later. Far candidates came only from the sweep, which
+       reads the DRAM copy of the table. That copy holds the heat only after
+       a write-back, and one pass over 4,096 pages takes 32,768 cycles, so by
+       the time the sweep reached the page its heat had decayed below the
+       threshold. No far page was promoted by heat.
+     - major
+     - The heat update that writes a far entry with a new heat at or above
+       ``PROMOTE_TH`` reports the page to ``hic_heat`` (``hot_*``), which
+       queues it beside the sweep's candidates.
+     - ``heat_far_promote``; heat unit test ``hot``
+   * - DR-46
+     - A FAR_DRAIN never met a heat promote, because ``hic_mig`` dropped
+       every heat candidate while the tier was draining, so the case of
+       DR-40 could not occur and hot far pages waited for the walk.
+     - minor
+     - Heat candidates are dropped only while the tier is offline. The drain
+       waits only for the far migrations in flight when it fenced, and its
+       walk waits for a page locked by a heat promote (HIC-CMD-14).
+     - ``heat_far_promote_drain``, ``lock_heat_far_drain``
+   * - DR-47
+     - Migration far write responses wait in ``hic_mig_copy`` for a cycle
+       without a DRAM migration response. With the two-entry queue of
+       ``hic_far`` full, a migration response held ``m_far_bready`` low, and
+       a demand far response behind it at the far controller waited as long
+       as the DRAM responses went on.
+     - major
+     - A migration far write is granted only while the migration writes in
+       flight and the responses queued are fewer than the 16 places of the
+       queue, so every response is taken when it is shown.
+     - far unit test ``b_stall`` with the checker ``migration_b_taken``;
+       ``far_write_starve``
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

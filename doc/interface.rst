@@ -1696,8 +1696,7 @@ host masters keep ``RREADY`` and ``BREADY`` high unless stated.
 **HIC-PRF-05** The block meets every target at 333 MHz in the ASAP7 flow.
 
 **HIC-PRF-06** A far write response is never held behind DRAM traffic.
-``m_far_bready`` is high in every cycle that ``m_far_bvalid`` shows a demand
-response. Take a write burst on one host port whose last line to complete is
+``m_far_bready`` is high in every cycle that ``m_far_bvalid`` is high. Take a write burst on one host port whose last line to complete is
 written to the far port, and no older burst of its ID on that port still
 waits for its B. While the host holds ``BREADY`` high, the burst's B
 handshake comes at most 3 cycles after the ``m_far_`` B handshake of that

@@ -685,9 +685,12 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 
 The following table gives the heat update interface (``hic_heat`` to
-``hic_mcache``), one lane per bank, valid/ready, and the samples it draws
-from (``hic_lock`` to ``hic_heat``), *no ready*. A sample is a host line
-that dispatched on an unlocked near, compressed or far page.
+``hic_mcache``), one lane per bank, valid/ready, and the samples and hot far
+pages it draws from (``hic_lock`` to ``hic_heat``), *no ready*. A sample is a
+host line that dispatched on an unlocked near, compressed or far page. In
+variant F a heat update that writes a far entry whose new heat is at or above
+``PROMOTE_TH`` reports its page on ``hot_*`` in the cycle after the dispatch
+stage. In variant N ``hot_valid`` stays low.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -697,6 +700,8 @@ Signal              Width    Meaning
 ``ho_page``         4x28     host page
 ``hs_valid``        4        demand line dispatched
 ``hs_page``         4x28     its page
+``hot_valid``       4        a heat update made a far page hot (F)
+``hot_page``        4x28     its page
 ==================  =======  ==============================================================
 
 The following table gives the range interface of the cache (``hic_mig`` to
@@ -1152,6 +1157,10 @@ below ``bnd_frame`` when its lock is taken is released as skipped.
 
 In variant F ``hic_mig`` also starts far promotes of heat candidates on this
 interface, in cycles the walker leaves it free, and keeps up to two of them.
+Candidates are dropped while the tier is offline, and they still start while
+a FAR_DRAIN runs. The drain waits only for the far migrations in flight when
+it fenced, and its walk waits for a page locked by a heat promote and moves
+the page itself if the promote leaves it far (HIC-CMD-14).
 Each is recorded with the context of its start (``ms_ctx``), and an event is
 kept from the walker exactly when its ``md_ctx`` names one of them. Events
 are never matched by page, because a walker move of the same page, started
@@ -1291,10 +1300,12 @@ queues are served round robin into ``fh_*``. Far write completions
 copy counts of ``hic_lock`` in the cycle after its ``m_far_`` handshake,
 beside any DRAM write response of the same host port, so ``hic_lock``
 counts it in the cycle ``hic_port`` frees the slot and a reused slot is never
-counted twice. Demand and migration write responses are queued apart, and
-``m_far_bready`` follows the class of the response shown, so a demand
-response is taken at once even while migration responses wait for
-``hic_mig``.
+counted twice. Demand and migration write responses are queued apart.
+Migration responses wait for ``hic_mig`` in a 16-entry queue, and a migration
+write is granted only while the migration writes in flight and the responses
+queued are fewer than 16. Every response therefore has a place when it is
+shown, and ``m_far_bready`` is high whenever the block is out of reset, so a
+demand response is never held behind a migration response.
 
 The following table gives the ports of ``hic_far`` besides ``clk``,
 ``rst_n`` and ``m_far_`` of the Interface Specification, Section 2.4.
@@ -1376,8 +1387,21 @@ demote            NEAR, decayed heat at or below ``DEMOTE_TH``, ``POLICY_EN.DEMO
 promote (F)       FAR, decayed heat at or above ``PROMOTE_TH``, ``POLICY_EN.FAR_PROMOTE``
 ================  ==========================================================================
 
+Far pages reach the promote queue mainly from ``hot_*``, because the DRAM
+copy that the sweep reads holds the heat only after a write-back, and a pass
+over a large table spans several epochs, by which time the heat has decayed.
+Each lane of ``hot_*`` keeps its latest page in a register until the promote
+queue takes it, and a newer page of the lane replaces it. A round-robin
+arbiter offers one waiting page a cycle, in cycles where no sweep line is
+pushed and the queue has room, as a record with one page picked. A hot page is
+offered again by every heat update that finds it still hot, so the queue can
+hold a page more than once. ``hic_mig`` drops a candidate whose page it is
+promoting already, and a later one finds the page near when it takes the
+lock. The registers are cleared while ``cfg_enable`` or
+``POLICY_EN.FAR_PROMOTE`` is 0.
+
 The following table gives the ports of ``hic_heat`` besides ``clk``,
-``rst_n``, ``hs_*`` and ``ho_*`` of Section 7.2 and ``pol_promote_th``,
+``rst_n``, ``hs_*``, ``hot_*`` and ``ho_*`` of Section 7.2 and ``pol_promote_th``,
 ``pol_demote_th``, ``pol_sample_rate``, ``pol_en``, ``epoch`` and
 ``epoch_tick`` of Section 8.7. The sweep port has the form of ``wm_*`` in
 Section 8.8 and connects to the heat group of ``hic_meta_mux``.

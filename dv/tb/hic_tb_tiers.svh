@@ -2085,30 +2085,47 @@
   // meets pages whose heat promote holds the lock, and both moves of a page
   // end close together, so each must keep its own end event. The drain ends
   // OK and every page is near with its data.
+  // Far pages are made hot one after another, and FAR_DRAIN is pushed when
+  // the first heat promote writes its frame, so the drain waits for it and
+  // later heat promotes start while the walk runs (HIC-CMD-11, HIC-CMD-14).
+  // The copy is seen as a DRAM write into the managed region, which nothing
+  // else writes here.
+  localparam int HotFarPages = 8;
+  bit heating;
+
   task test_lock_heat_far_drain();
     bit hit;
-    int frame;
+    int status;
+    int count;
     if (!is_f()) begin
       bringup_tiers();
       run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
       finish_full();
       return;
     end
-    bringup_small(16, CONTENT_CHUNKS, 2, 0, 8);
+    bringup_small(16, CONTENT_CHUNKS, 2, 0, HotFarPages);
+    far_lat_min = 100;
+    far_lat_max = 400;
     policy_set(4, 0, 0, 64, 4, 8, 40000, 4'b1010);
-    for (int page = 2000; page < 2008; page++) read_line_times(page, 6);
-    // The sweep reads the DRAM copy of the table, so the heat of the cached
-    // entries is written back first.
-    flush_tables();
-    frame = ref_table_slot(2000, 0);
-    watch_lines(far_frame_line(frame), far_frame_line(frame) + 63, 1'b1, 1'b0);
-    wait_watch("heat promote of far page 2000", 120000, hit);
+    watch_lines(frame_line(0), frame_line(MGD_FRAMES) - 1, 1'b0, 1'b1);
+    heating = 1'b1;
+    fork
+      begin
+        for (int page = 2000; page < 2000 + HotFarPages; page++) read_line_times(page, 6);
+        heating = 1'b0;
+      end
+    join_none
+    wait_watch("heat promote copy of far page 2000", 60000, hit);
     if (!hit) end_test();
-    run_cmd("FAR_DRAIN beside heat promotes", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_OK);
+    cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, 0, HotFarPages - 1);
+    wait_cpl("FAR_DRAIN beside heat promotes", CmdLimit, status, count);
+    wait (!heating);
+    $display("INFO %0d of %0d far pages promoted by the drain, the rest by heat", count,
+             HotFarPages);
     policy_quiet();
     flush_tables();
-    expect_tiers(2000, 8, M_NEAR);
-    read_pages(2000, 8, 63);
+    expect_tiers(2000, HotFarPages, M_NEAR);
+    read_pages(2000, HotFarPages, 63);
     finish_full();
   endtask
 
