@@ -755,7 +755,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-03, HIC-MIG-04
    * - ``heat_far_promote``
      - TC-HIC-106
-     - pending
+     - built
      - Variant F: with ``PROMOTE_TH`` 8 and only FAR_PROMOTE enabled, a far
        page read seven times in one epoch stays far and one read twelve
        times is promoted. Variant N: a far entry read under the same policy
@@ -763,7 +763,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-POL-03, HIC-MEM-10, HIC-MIG-01
    * - ``heat_far_promote_drain``
      - TC-HIC-107
-     - pending
+     - built
      - Variant F: the last eight far pages of a FAR_DRAIN walk are made hot
        while the drain runs, so their heat promotes meet the walker's moves
        of the same pages. Every far page ends near, and at least one must
@@ -864,12 +864,13 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PRF-06, HIC-PG-06
    * - ``lock_heat_far_drain``
      - TC-HIC-110
-     - pending
-     - Variant F: far pages made hot with ``FAR_PROMOTE`` set and their heat
-       written back by a FLUSH, and a FAR_DRAIN started as soon as the first
-       heat promote copies, so the
-       walker meets pages held by heat promotes. The drain ends OK and every
-       page is near with its data.
+     - built
+     - Variant F: eight far pages made hot one after another with
+       ``FAR_PROMOTE`` set, and a FAR_DRAIN pushed as soon as the first heat
+       promote writes its frame, so the drain waits for it and the walker
+       meets pages held by later heat promotes. The drain ends OK having
+       moved at most seven pages, and every page is near with its data.
+       Variant N: FAR_DRAIN completes with BAD_COMMAND.
      - HIC-CMD-11, HIC-MIG-01
    * - ``random_mig``
      - TC-HIC-97

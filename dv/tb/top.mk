@@ -31,14 +31,14 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_promote_err_after_write lock_promote_err_no_write lock_fenced_promote_late \
              mc_sram_single mc_sram_double_clean mc_sram_double_dirty mc_sram_double_mig \
              mc_sram_double_flush far_write_starve lock_drain_error_page \
-             lock_fenced_promote_write
+             lock_fenced_promote_write heat_far_promote heat_far_promote_drain \
+             lock_heat_far_drain
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := resize_shrink resize_grow compact reconfig_bound \
              random_mig lock_recopy_bound lock_grow_redirected lock_grow_early_promote \
-             lock_shrink_decomp_read lock_resize_error_page lock_heat_far_drain \
-             heat_far_promote heat_far_promote_drain mig_share_starve
+             lock_shrink_decomp_read lock_resize_error_page mig_share_starve
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -181,7 +181,8 @@ TOP_TESTS_LONG := lock_fenced_promote_write demote lock_meta_wb_reuse policy res
              demote_3585 lock_read_before_free hazard promote_write far_access \
              lock_heat_behind_commit reset_mid_drain irq lock_promote_partial_write \
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
-             lock_fill_match commands throughput
+             lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
+             heat_far_promote_drain
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS))) \
                   $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS)) \
                   $(foreach r,$(TOP_SEED_RUNS),$(call seed_target,$(r)))
