@@ -486,8 +486,7 @@ module hic_far #(
   wire                  mb_push = b_fire && bid_mig;
   reg  [MigBCountW-1:0] mig_writes_reg;
 
-  assign mig_b_room = ({1'b0, mig_writes_reg} + {1'b0, mb_count}) <
-      MigBDepth[MigBCountW:0];
+  assign mig_b_room   = ({1'b0, mig_writes_reg} + {1'b0, mb_count}) < MigBDepth[MigBCountW:0];
   assign m_far_bready = rst_n && (!bid_mig || !mb_full);
 
   // migration writes granted and not yet answered

@@ -364,8 +364,7 @@ module hic_heat #(
     end
   end
 
-  wire [      1:0] promote_push_pick = sweep_promote ? promote_pick :
-      (hot_pick_page[0] ? 2'b10 : 2'b01);
+  wire [1:0] promote_push_pick = sweep_promote ? promote_pick : (hot_pick_page[0] ? 2'b10 : 2'b01);
   wire [PairW-1:0] promote_push_pair = sweep_promote ? rs_pair_reg : hot_pick_page[PageW-1:1];
 
   // ----------------------------------------------------------------------------

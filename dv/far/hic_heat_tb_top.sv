@@ -276,8 +276,11 @@ module hic_heat_tb_top;
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int page = $urandom_range(0, HostPages / 4 - 1) * 4 + lane;
         hot_valid[lane] <= 1'b0;
-        if (hot_on && page < HostPages && !hot_outstanding.exists(page) &&
-            cycle >= hot_lane_free[lane] && $urandom_range(0, 99) < hot_pct) begin
+        if (hot_on && page < HostPages && !hot_outstanding.exists(
+                page
+            ) && cycle >= hot_lane_free[lane] && $urandom_range(
+                0, 99
+            ) < hot_pct) begin
           hot_valid[lane] <= 1'b1;
           hot_page[lane*PageW+:PageW] <= page;
           hot_outstanding[page] = cycle;
@@ -406,8 +409,11 @@ module hic_heat_tb_top;
         repeat (200) @(posedge clk);
         if (hot_offered < 100) fail($sformatf("only %0d hot pages offered", hot_offered));
         if (hot_outstanding.size() != 0)
-          fail($sformatf("%0d of %0d hot pages never reached the promote queue",
-                         hot_outstanding.size(), hot_offered));
+          fail($sformatf(
+               "%0d of %0d hot pages never reached the promote queue",
+               hot_outstanding.size(),
+               hot_offered
+               ));
         // with FAR_PROMOTE off a hot page is not queued
         pol_en = 4'b0001;
         hot_on = 1'b1;
