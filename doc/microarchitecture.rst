@@ -1401,9 +1401,9 @@ lock. The registers are cleared while ``cfg_enable`` or
 ``POLICY_EN.FAR_PROMOTE`` is 0.
 
 The following table gives the ports of ``hic_heat`` besides ``clk``,
-``rst_n``, ``hs_*``, ``hot_*`` and ``ho_*`` of Section 7.2 and ``pol_promote_th``,
-``pol_demote_th``, ``pol_sample_rate``, ``pol_en``, ``epoch`` and
-``epoch_tick`` of Section 8.7. The sweep port has the form of ``wm_*`` in
+``rst_n``, ``hs_*``, ``hot_*`` and ``ho_*`` of Section 7.2 and
+``pol_promote_th``, ``pol_demote_th``, ``pol_sample_rate``, ``pol_en``,
+``epoch`` and ``epoch_tick`` of Section 8.7. The sweep port has the form of ``wm_*`` in
 Section 8.8 and connects to the heat group of ``hic_meta_mux``.
 
 ======================  =======  ==========================================================
