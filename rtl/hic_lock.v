@@ -86,6 +86,9 @@ module hic_lock #(
     // frame wanted by a demand promote
     output wire fd_want,
 
+    // contexts that host requests are held on
+    output wire [`HIC_LK_ENTRIES-1:0] ctx_waited,
+
     // grace periods
     input  wire       gp_req,
     output wire [3:0] gp_count,
@@ -353,7 +356,7 @@ module hic_lock #(
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_can_start
       assign lane_can_start[lane] = spare_valid && !initing_reg[lane] &&
           (dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] ? fd_valid :
-          (frame_coming || (fd_valid && !write_wait_reg)));
+          ((frame_coming && !flag_expired[lane]) || (fd_valid && !write_wait_reg)));
     end
   endgenerate
 
@@ -523,34 +526,21 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // Reads waiting for a frame
   // ----------------------------------------------------------------------------
-  // A frame is coming while the pool holds one, no write waits for a frame
-  // or entry, and the head has not stayed empty for ALLOC_TIMEOUT cycles with
-  // a frame wanted. When that ends, the parked reads replay and become
-  // decompress-only jobs.
-  reg  [31:0] empty_cycles_reg;
-  reg         overdue_reg;
-  reg         frame_coming_reg;
-  wire [31:0] frame_limit = (cfg_alloc_timeout == 32'd0) ? 32'd1 : cfg_alloc_timeout;
-  wire [31:0] empty_cycles_next = empty_cycles_reg + 32'd1;
+  // A frame is coming while the pool holds one and no write waits for a
+  // frame or entry. When that ends, the parked reads replay and become
+  // decompress-only jobs. Each read also ends its own wait at its deadline in
+  // hic_lock_hold.
+  reg frame_coming_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      empty_cycles_reg <= 32'd0;
-      overdue_reg      <= 1'b0;
       frame_coming_reg <= 1'b0;
     end else begin
       frame_coming_reg <= frame_coming;
-      if (fd_valid || !fd_want_reg) begin
-        empty_cycles_reg <= 32'd0;
-        overdue_reg      <= 1'b0;
-      end else if (!overdue_reg) begin
-        empty_cycles_reg <= empty_cycles_next;
-        overdue_reg      <= (empty_cycles_next >= frame_limit);
-      end
     end
   end
 
-  assign frame_coming = fd_free && !overdue_reg && !write_wait_reg;
+  assign frame_coming = fd_free && !write_wait_reg;
   assign frame_retry  = frame_coming_reg && !frame_coming;
 
   // A read whose start finds the head empty parks for the frame.
@@ -748,6 +738,7 @@ module hic_lock #(
       .alloc_wait       (alloc_wait),
       .write_wait       (write_wait),
       .cfg_alloc_timeout(cfg_alloc_timeout),
+      .ctx_waited       (ctx_waited),
       .admit            (dp_ready),
       .lr_valid         (lr_valid),
       .lr_ready         (lr_ready),

@@ -46,6 +46,9 @@ module hic_lock_hold #(
     output wire               write_wait,
     input  wire [       31:0] cfg_alloc_timeout,
 
+    // contexts that host requests are held on
+    output wire [ENTRIES-1:0] ctx_waited,
+
     // replays into the bank pipelines
     input  wire [            LANES-1:0] admit,
     output wire [            LANES-1:0] lr_valid,
@@ -193,55 +196,79 @@ module hic_lock_hold #(
         end
       end
 
-      // allocation time-out of a write
-      if (IsWrite != 0) begin : g_deadline
-        reg [31:0] deadline_reg;
-        reg        armed_reg;
-        reg        expired_bit_reg;
-        reg        keep;
+      // Allocation deadline, armed at the first park for a frame. A write
+      // keeps it while it parks for a frame again and answers SLVERR once it
+      // expires. A read keeps it through every park, so a read that loses each
+      // arriving frame still stops waiting on time.
+      reg [31:0] deadline_reg;
+      reg        armed_reg;
+      reg        expired_bit_reg;
+      reg        keep;
 
-        always @(*) begin : b_keep
-          integer index;
-          keep = 1'b0;
-          for (index = 0; index < LANES; index = index + 1) begin
-            if (disp_valid[index] && disp_index[index*INDEX_W+:INDEX_W] == tag) begin
-              keep = disp_keep[index];
-            end
+      always @(*) begin : b_keep
+        integer index;
+        keep = 1'b0;
+        for (index = 0; index < LANES; index = index + 1) begin
+          if (disp_valid[index] && disp_index[index*INDEX_W+:INDEX_W] == tag) begin
+            keep = (IsWrite != 0) ? disp_keep[index] : park;
           end
         end
+      end
 
-        assign expired_bits[tag] = expired_bit_reg;
-        assign armed_bits[tag] = armed_reg;
+      assign expired_bits[tag] = expired_bit_reg;
+      assign armed_bits[tag]   = armed_reg && (IsWrite != 0);
 
-        assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
+      assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
 
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            deadline_reg    <= 32'd0;
-            armed_reg       <= 1'b0;
-            expired_bit_reg <= 1'b0;
-          end else if (consume && !keep) begin
-            armed_reg       <= 1'b0;
-            expired_bit_reg <= 1'b0;
-          end else begin
-            if (park && park_wait == WaitAlloc && !armed_reg && !expired_bit_reg) begin
-              deadline_reg <= now_reg + timeout;
-              armed_reg    <= 1'b1;
-            end else if (expiring) begin
-              armed_reg <= 1'b0;
-            end
-            if (expiring) begin
-              expired_bit_reg <= 1'b1;
-            end
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          deadline_reg    <= 32'd0;
+          armed_reg       <= 1'b0;
+          expired_bit_reg <= 1'b0;
+        end else if (consume && !keep) begin
+          armed_reg       <= 1'b0;
+          expired_bit_reg <= 1'b0;
+        end else begin
+          if (park && park_wait == WaitAlloc && !armed_reg && !expired_bit_reg) begin
+            deadline_reg <= now_reg + timeout;
+            armed_reg    <= 1'b1;
+          end else if (expiring) begin
+            armed_reg <= 1'b0;
+          end
+          if (expiring) begin
+            expired_bit_reg <= 1'b1;
           end
         end
-      end else begin : g_no_deadline
-        assign expiring          = 1'b0;
-        assign expired_bits[tag] = 1'b0;
-        assign armed_bits[tag]   = 1'b0;
       end
     end
   endgenerate
+
+  // ----------------------------------------------------------------------------
+  // Contexts with held requests
+  // ----------------------------------------------------------------------------
+  reg [ENTRIES-1:0] waited;
+  reg [ENTRIES-1:0] ctx_waited_reg;
+
+  always @(*) begin : b_waited
+    integer index;
+    waited = {ENTRIES{1'b0}};
+    for (index = 0; index < TAGS; index = index + 1) begin
+      if (held_reg[index] && (wait_reg[index*2+:2] == WaitLine ||
+                              wait_reg[index*2+:2] == WaitEntry)) begin
+        waited[ctx_reg[index*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_waited_reg <= {ENTRIES{1'b0}};
+    end else begin
+      ctx_waited_reg <= waited;
+    end
+  end
+
+  assign ctx_waited = ctx_waited_reg;
 
   // ----------------------------------------------------------------------------
   // Flags seen by the dispatch stage

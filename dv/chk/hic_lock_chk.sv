@@ -704,18 +704,29 @@ endmodule
 // Held requests
 // ----------------------------------------------------------------------------
 module hic_lock_hold_chk #(
-    parameter integer TAGS    = 192,
-    parameter integer INDEX_W = 8,
-    parameter integer LANES   = 4
+    parameter integer TAGS        = 192,
+    parameter integer INDEX_W     = 8,
+    parameter integer PORT_TAGS   = 96,
+    parameter integer WRITE_FIRST = 64,
+    parameter integer LANES       = 4
 ) (
     input wire                     clk,
     input wire                     rst_n,
     input wire [        LANES-1:0] hold_valid,
     input wire [LANES*INDEX_W-1:0] hold_index,
+    input wire [      LANES*2-1:0] hold_wait,
+    input wire [        LANES-1:0] disp_valid,
+    input wire [LANES*INDEX_W-1:0] disp_index,
+    input wire [             31:0] cfg_alloc_timeout,
     input wire [         TAGS-1:0] held_reg,
     input wire [         TAGS-1:0] wake_reg,
+    input wire [       TAGS*2-1:0] wait_reg,
     input wire [         TAGS-1:0] picked
 );
+
+  // A request is released from its wait for a frame within ALLOC_TIMEOUT
+  // plus this many cycles of its first park for one (HIC-PG-04, HIC-PG-05).
+  localparam longint FrameSlack = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -737,6 +748,78 @@ module hic_lock_hold_chk #(
   assert property ((picked & ~(held_reg & wake_reg)) == '0);
   held_kept :
   assert property ((($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
+
+  // ----------------------------------------------------------------------------
+  // Wait for a frame
+  // ----------------------------------------------------------------------------
+  // A request is timed from its first park for a frame. While it is parked
+  // for a frame and not yet woken, that time must stay within ALLOC_TIMEOUT
+  // plus FrameSlack. A read keeps its deadline through a hold behind another
+  // lock, so its episode ends only at a dispatch that does not park it. A
+  // write loses its deadline at any dispatch that does not park it for a
+  // frame, and its episode ends there too. The largest wait is read by the
+  // testbench.
+  longint unsigned now;
+  longint unsigned frame_since[TAGS];
+  longint unsigned frame_limit[TAGS];
+  bit              in_episode[TAGS];
+  longint unsigned max_frame_wait;
+
+  function automatic bit is_write(int tag);
+    return (tag % PORT_TAGS) >= WRITE_FIRST;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      max_frame_wait <= 0;
+      for (int tag = 0; tag < TAGS; tag++) in_episode[tag] <= 1'b0;
+    end else begin
+      automatic longint unsigned longest = max_frame_wait;
+      now <= now + 1;
+
+      // parked and not released
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (in_episode[tag] && held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
+          if (now - frame_since[tag] > longest) longest = now - frame_since[tag];
+          frame_wait_bound :
+          assert (now - frame_since[tag] <= frame_limit[tag])
+          else
+            $error(
+                "tag index %0d waits %0d cycles for a frame, limit %0d",
+                tag,
+                now - frame_since[tag],
+                frame_limit[tag]
+            );
+        end
+      end
+      max_frame_wait <= longest;
+
+      // first park for a frame, and the dispatch that ends the episode
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic int tag = int'(disp_index[lane*INDEX_W+:INDEX_W]);
+        automatic bit parked = 1'b0;
+        automatic bit for_frame = 1'b0;
+        for (int other = 0; other < LANES; other++) begin
+          if (hold_valid[other] &&
+              hold_index[other*INDEX_W+:INDEX_W] == disp_index[lane*INDEX_W+:INDEX_W]) begin
+            parked = 1'b1;
+            for_frame = (hold_wait[other*2+:2] == 2'd2);
+          end
+        end
+        if (disp_valid[lane] && tag < TAGS) begin
+          if (parked && for_frame && !in_episode[tag]) begin
+            in_episode[tag]  <= 1'b1;
+            frame_since[tag] <= now;
+            frame_limit[tag] <= longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout) +
+                FrameSlack;
+          end else if (!parked || (is_write(tag) && !for_frame)) begin
+            in_episode[tag] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
 endmodule
 
@@ -871,17 +954,24 @@ bind hic_lock_table hic_lock_table_chk #(
 );
 
 bind hic_lock_hold hic_lock_hold_chk #(
-    .TAGS   (TAGS),
-    .INDEX_W(INDEX_W),
-    .LANES  (LANES)
+    .TAGS       (TAGS),
+    .INDEX_W    (INDEX_W),
+    .PORT_TAGS  (PORT_TAGS),
+    .WRITE_FIRST(WRITE_FIRST),
+    .LANES      (LANES)
 ) u_hic_lock_hold_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .hold_valid(hold_valid),
-    .hold_index(hold_index),
-    .held_reg  (held_reg),
-    .wake_reg  (wake_reg),
-    .picked    (picked)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hold_valid       (hold_valid),
+    .hold_index       (hold_index),
+    .hold_wait        (hold_wait),
+    .disp_valid       (disp_valid),
+    .disp_index       (disp_index),
+    .cfg_alloc_timeout(cfg_alloc_timeout),
+    .held_reg         (held_reg),
+    .wake_reg         (wake_reg),
+    .wait_reg         (wait_reg),
+    .picked           (picked)
 );
 
 bind hic_lock_grace hic_lock_grace_chk #(

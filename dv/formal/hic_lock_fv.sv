@@ -555,6 +555,7 @@ module hic_lock_hold_fv (
       .alloc_wait       (),
       .write_wait       (),
       .cfg_alloc_timeout(32'd3),
+      .ctx_waited       (),
       .admit            (admit),
       .lr_valid         (lr_valid),
       .lr_ready         (lr_ready),

@@ -49,6 +49,7 @@ module hic_lock_tb;
   wire fd_free = 1'b0;
   wire fd_pop;
   wire fd_want;
+  wire [`HIC_LK_ENTRIES-1:0] ctx_waited;
   wire ps_valid;
   wire [`HIC_CTX_W-1:0] ps_ctx;
   wire [`HIC_MK_W-1:0] ps_kind;
