@@ -441,6 +441,7 @@ module hic_core #(
   wire fd_free;
   wire fd_pop;
   wire fd_want;
+  wire [`HIC_LK_ENTRIES-1:0] ctx_waited;
   wire ps_valid;
   wire [`HIC_CTX_W-1:0] ps_ctx;
   wire [`HIC_MK_W-1:0] ps_kind;
@@ -550,6 +551,7 @@ module hic_core #(
   wire [`HIC_JOB_W-1:0] xj_job;
   wire [`HIC_BLOCK_LEN_W-1:0] xj_length;
   wire xj_demand;
+  wire xj_spare;
   wire xi_valid;
   wire xi_ready;
   wire [`HIC_JOB_W-1:0] xi_job;
@@ -993,6 +995,7 @@ module hic_core #(
       .fd_free          (fd_free),
       .fd_pop           (fd_pop),
       .fd_want          (fd_want),
+      .ctx_waited       (ctx_waited),
       .ps_valid         (ps_valid),
       .ps_ctx           (ps_ctx),
       .ps_kind          (ps_kind),
@@ -1467,6 +1470,7 @@ module hic_core #(
       .ld_ctx           (ld_ctx),
       .ld_line          (ld_line),
       .ld_ok            (ld_ok),
+      .ctx_waited       (ctx_waited),
       .gp_req           (gp_req),
       .gp_count         (gp_count),
       .gr_valid         (gr_valid),
@@ -1509,6 +1513,7 @@ module hic_core #(
       .xj_job           (xj_job),
       .xj_length        (xj_length),
       .xj_demand        (xj_demand),
+      .xj_spare         (xj_spare),
       .xi_valid         (xi_valid),
       .xi_ready         (xi_ready),
       .xi_job           (xi_job),
@@ -1656,6 +1661,7 @@ module hic_core #(
       .xj_job   (xj_job),
       .xj_length(xj_length),
       .xj_demand(xj_demand),
+      .xj_spare (xj_spare),
       .xi_valid (xi_valid),
       .xi_ready (xi_ready),
       .xi_job   (xi_job),

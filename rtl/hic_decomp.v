@@ -16,6 +16,7 @@ module hic_decomp #(
     input  wire [      `HIC_JOB_W-1:0] xj_job,
     input  wire [`HIC_BLOCK_LEN_W-1:0] xj_length,
     input  wire                        xj_demand,
+    output wire                        xj_spare,
 
     // block lines
     input  wire                   xi_valid,
@@ -66,6 +67,7 @@ module hic_decomp #(
 
   // A walker job never takes the last free engine, which stays for a demand job.
   assign xj_ready = rst_n && (xj_demand ? free_any : free_second);
+  assign xj_spare = rst_n && free_second;
   wire job_take = xj_valid && xj_ready;
 
   wire [Engines-1:0] start = job_take ? free_lowest : {Engines{1'b0}};

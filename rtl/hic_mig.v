@@ -67,6 +67,7 @@ module hic_mig #(
     output wire [         `HIC_CTX_W-1:0] ld_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     output wire                           ld_ok,
+    input  wire [    `HIC_LK_ENTRIES-1:0] ctx_waited,
 
     // grace periods
     output wire       gp_req,
@@ -117,6 +118,7 @@ module hic_mig #(
     output wire [         `HIC_JOB_W-1:0] xj_job,
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
+    input  wire                           xj_spare,
     output wire                           xi_valid,
     input  wire                           xi_ready,
     output wire [         `HIC_JOB_W-1:0] xi_job,
@@ -440,7 +442,7 @@ module hic_mig #(
   wire                           ctx_ts_src_far;
   wire                           ctx_ts_dst_far;
   wire                           ctx_ts_redo;
-  wire                           ctx_ts_hold;
+  wire                           ctx_ts_demand;
   wire                           ctx_ts_trig;
   wire [         `HIC_TAG_W-1:0] ctx_ts_tag;
   wire [`HIC_LINE_IN_PAGE_W-1:0] ctx_ts_line;
@@ -547,7 +549,7 @@ module hic_mig #(
       .ts_src_far       (ctx_ts_src_far),
       .ts_dst_far       (ctx_ts_dst_far),
       .ts_redo          (ctx_ts_redo),
-      .ts_hold          (ctx_ts_hold),
+      .ts_demand        (ctx_ts_demand),
       .ts_trig          (ctx_ts_trig),
       .ts_tag           (ctx_ts_tag),
       .ts_line          (ctx_ts_line),
@@ -657,7 +659,8 @@ module hic_mig #(
       .ts_src_far   (ctx_ts_valid && ctx_ts_src_far),
       .ts_dst_far   (ctx_ts_valid && ctx_ts_dst_far),
       .ts_redo      (ctx_ts_valid && ctx_ts_redo),
-      .ts_hold      (ctx_ts_valid ? ctx_ts_hold : 1'b1),
+      .ts_demand    (ctx_ts_valid ? ctx_ts_demand : 1'b1),
+      .ctx_waited   (ctx_waited),
       .ts_trig      (ctx_ts_valid && ctx_ts_trig),
       .ts_tag       (ctx_ts_tag),
       .ts_line      (ctx_ts_line),
@@ -727,6 +730,7 @@ module hic_mig #(
       .xj_job       (xj_job),
       .xj_length    (xj_length),
       .xj_demand    (xj_demand),
+      .xj_spare     (xj_spare),
       .xi_valid     (xi_valid),
       .xi_ready     (xi_ready),
       .xi_job       (xi_job),

@@ -28,7 +28,8 @@ module hic_mig_copy #(
     input  wire                               ts_src_far,
     input  wire                               ts_dst_far,
     input  wire                               ts_redo,
-    input  wire                               ts_hold,
+    input  wire                               ts_demand,
+    input  wire [        `HIC_LK_ENTRIES-1:0] ctx_waited,
     input  wire                               ts_trig,
     input  wire [             `HIC_TAG_W-1:0] ts_tag,
     input  wire [    `HIC_LINE_IN_PAGE_W-1:0] ts_line,
@@ -108,6 +109,7 @@ module hic_mig_copy #(
     output wire [         `HIC_JOB_W-1:0] xj_job,
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
+    input  wire                           xj_spare,
     output wire                           xi_valid,
     input  wire                           xi_ready,
     output wire [         `HIC_JOB_W-1:0] xi_job,
@@ -213,7 +215,7 @@ module hic_mig_copy #(
   reg  [           Tasks-1:0] t_rd_en;
   reg  [           Tasks-1:0] t_job_pend;
   reg  [           Tasks-1:0] t_job_done;
-  reg  [           Tasks-1:0] t_hold;
+  reg  [           Tasks-1:0] t_demand;
   reg  [           Tasks-1:0] t_redo;
   reg  [           Tasks-1:0] t_src_chunks;
   reg  [           Tasks-1:0] t_dst_chunks;
@@ -233,6 +235,10 @@ module hic_mig_copy #(
   reg  [            IdxW-1:0] t_cur_chunk                              [0:Tasks-1];
 
   assign task_bad = t_bad[Tasks-1:32];
+
+  // Urgent work: demand promotes, decompress-only jobs and every migration
+  // that host requests are held on right now. The rest is background work.
+  wire [Tasks-1:0] t_urgent = t_demand | {{(Tasks - `HIC_LK_ENTRIES) {1'b0}}, ctx_waited};
 
   // ----------------------------------------------------------------------------
   // Slot state
@@ -649,7 +655,7 @@ module hic_mig_copy #(
   // Address generator, stage 0: pick the next slot user
   // ----------------------------------------------------------------------------
   // counter reads: promote and decompress-only chunk reads, demote frame reads,
-  // chunk moves; held pages and demand jobs win
+  // chunk moves
   reg [Tasks-1:0] rd_want;
   always @(*) begin : b_rd_want
     integer i;
@@ -659,8 +665,7 @@ module hic_mig_copy #(
     end
   end
 
-  wire [Tasks-1:0] rd_urgent = rd_want & t_hold;
-  wire [Tasks-1:0] rd_pick_req = (|rd_urgent) ? rd_urgent : rd_want;
+  wire [Tasks-1:0] rd_pick_req;
   wire [Tasks-1:0] rd_grant;
   reg  [TaskW-1:0] rd_task;
 
@@ -682,9 +687,40 @@ module hic_mig_copy #(
 
   wire read_credit = ({1'b0, rq_count} + {4'd0, ag_valid_reg}) < ReadLimit;
   wire go_is_zero = (t_mode[{1'b0, go_head[GoW-1:LineW]}] == ModeZero);
-  wire go_can = !go_empty && !xo_take && (go_is_zero ? any_free : (read_room && read_credit));
-  wire rd_can = (|rd_want) && !xo_take && !go_can && read_room && read_credit &&
-      !dq_full && !cq_full && !yq_full;
+  wire go_head_urgent = t_urgent[{1'b0, go_head[GoW-1:LineW]}];
+  wire rd_ok = read_room && read_credit && !dq_full && !cq_full && !yq_full;
+
+  // An urgent read goes ahead of a claimed copy line of background work,
+  // except on every fourth such choice, so that copies keep their bound.
+  reg  [1:0] go_skips_reg;
+  wire       go_turn = (go_skips_reg == 2'd3);
+  wire       rd_ahead = (|(rd_pick_req & t_urgent)) && !go_empty && !go_head_urgent && !go_turn &&
+      rd_ok;
+
+  wire go_can = !go_empty && !xo_take && !rd_ahead &&
+      (go_is_zero ? any_free : (read_room && read_credit));
+  wire rd_can = (|rd_want) && !xo_take && !go_can && rd_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      go_skips_reg <= 2'd0;
+    end else if (go_pop) begin
+      go_skips_reg <= 2'd0;
+    end else if (rd_ahead && !xo_take) begin
+      go_skips_reg <= go_skips_reg + 2'd1;
+    end
+  end
+
+  hic_mig_share #(
+      .N(Tasks)
+  ) u_read_share (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .want   (rd_want),
+      .demand (t_urgent),
+      .advance(rd_can),
+      .req    (rd_pick_req)
+  );
 
   hic_rr_arb #(
       .N(Tasks)
@@ -795,7 +831,7 @@ module hic_mig_copy #(
     end
   end
 
-  wire [31:0] cl_urgent = cl_want & t_hold[31:0];
+  wire [31:0] cl_pick_req;
   wire [31:0] cl_grant;
   reg [`HIC_CTX_W-1:0] cl_task;
   always @(*) begin : b_cl_task
@@ -817,12 +853,23 @@ module hic_mig_copy #(
   wire lc_from_slot = lc_free && slot_claim_room && !kq_empty;
   wire lc_from_gen = lc_free && claim_room && kq_empty && (|cl_want);
 
+  hic_mig_share #(
+      .N(32)
+  ) u_claim_share (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .want   (cl_want),
+      .demand (t_urgent[31:0]),
+      .advance(lc_from_gen),
+      .req    (cl_pick_req)
+  );
+
   hic_rr_arb #(
       .N(32)
   ) u_claim_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    ((|cl_urgent) ? cl_urgent : cl_want),
+      .req    (cl_pick_req),
       .advance(lc_from_gen),
       .grant  (cl_grant)
   );
@@ -1236,11 +1283,12 @@ module hic_mig_copy #(
     end
   end
 
-  wire [     Tasks-1:0] xj_urgent = xj_want & t_hold;
+  wire [     Tasks-1:0] xj_pick_req;
   wire [     Tasks-1:0] xj_grant;
   wire [          31:0] cj_grant;
   reg                   xj_valid_reg;
   reg  [     TaskW-1:0] xj_job_reg;
+  reg                   xj_demand_reg;
   reg                   cj_valid_reg;
   reg  [`HIC_CTX_W-1:0] cj_ctx_reg;
   reg  [     TaskW-1:0] xj_pick;
@@ -1262,7 +1310,10 @@ module hic_mig_copy #(
     end
   end
 
-  wire xj_load = !xj_valid_reg && (|xj_want);
+  // Background jobs are offered only while two engines are free, so one never
+  // waits in the start register ahead of an urgent job.
+  wire [Tasks-1:0] xj_want_ready = xj_spare ? xj_want : (xj_want & t_urgent);
+  wire xj_load = !xj_valid_reg && (|xj_want_ready);
   wire cj_load = !cj_valid_reg && (|cj_want);
 
   // A demote task is cancelled only before its compressor job is offered.
@@ -1278,12 +1329,23 @@ module hic_mig_copy #(
   wire xj_fire = xj_valid && xj_ready;
   wire cj_fire = cj_valid && cj_ready;
 
+  hic_mig_share #(
+      .N(Tasks)
+  ) u_xj_share (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .want   (xj_want_ready),
+      .demand (t_urgent),
+      .advance(xj_load),
+      .req    (xj_pick_req)
+  );
+
   hic_rr_arb #(
       .N(Tasks)
   ) u_xj_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    ((|xj_urgent) ? xj_urgent : xj_want),
+      .req    (xj_pick_req),
       .advance(xj_load),
       .grant  (xj_grant)
   );
@@ -1302,12 +1364,14 @@ module hic_mig_copy #(
     if (!rst_n) begin
       xj_valid_reg <= 1'b0;
       xj_job_reg   <= {TaskW{1'b0}};
+      xj_demand_reg <= 1'b0;
       cj_valid_reg <= 1'b0;
       cj_ctx_reg   <= {`HIC_CTX_W{1'b0}};
     end else begin
       if (xj_load) begin
         xj_valid_reg <= 1'b1;
         xj_job_reg   <= xj_pick;
+        xj_demand_reg <= t_urgent[xj_pick];
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
       end
@@ -1323,7 +1387,7 @@ module hic_mig_copy #(
   assign xj_valid  = xj_valid_reg;
   assign xj_job    = xj_job_reg;
   assign xj_length = t_length[xj_job_reg];
-  assign xj_demand = t_hold[xj_job_reg];
+  assign xj_demand = xj_demand_reg;
   assign cj_valid  = cj_valid_reg;
   assign cj_ctx    = cj_ctx_reg;
 
@@ -1459,7 +1523,7 @@ module hic_mig_copy #(
       t_rd_en     <= {Tasks{1'b0}};
       t_job_pend  <= {Tasks{1'b0}};
       t_job_done  <= {Tasks{1'b0}};
-      t_hold      <= {Tasks{1'b0}};
+      t_demand    <= {Tasks{1'b0}};
       t_redo      <= {Tasks{1'b0}};
       t_mal_retry <= {Tasks{1'b0}};
       t_malformed <= {Tasks{1'b0}};
@@ -1496,7 +1560,7 @@ module hic_mig_copy #(
           t_job_pend[i]   <= (ts_mode == ModePromote) || (ts_mode == ModeRead) ||
               (ts_mode == ModeDemote);
           t_job_done[i] <= 1'b0;
-          t_hold[i] <= ts_hold;
+          t_demand[i] <= ts_demand;
           t_redo[i] <= ts_redo;
           t_src_chunks[i] <= ts_src_chunks;
           t_dst_chunks[i] <= ts_dst_chunks;

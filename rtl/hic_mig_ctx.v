@@ -107,7 +107,7 @@ module hic_mig_ctx #(
     output reg                                ts_src_far,
     output reg                                ts_dst_far,
     output reg                                ts_redo,
-    output reg                                ts_hold,
+    output reg                                ts_demand,
     output reg                                ts_trig,
     output reg  [             `HIC_TAG_W-1:0] ts_tag,
     output reg  [    `HIC_LINE_IN_PAGE_W-1:0] ts_line,
@@ -860,8 +860,7 @@ module hic_mig_ctx #(
       ts_dst_chunks <= kind_move;
       ts_src_far <= (xk == `HIC_MK_PROMOTE_FAR);
       ts_dst_far <= far_route[x];
-      ts_hold       <= demand[x] || kind_move || (walker[x] && (xk == `HIC_MK_PROMOTE)) ||
-          (xk == `HIC_MK_PROMOTE_FAR) || (pass[x] == 2'd2);
+      ts_demand <= demand[x];
       if (xk == `HIC_MK_PROMOTE) begin
         ts_mode  <= ModePromote;
         ts_lines <= e_lines;

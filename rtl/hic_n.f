@@ -36,6 +36,7 @@ rtl/hic_decomp.v
 rtl/hic_arb_credit.v
 rtl/hic_arb_port.v
 rtl/hic_arb.v
+rtl/hic_mig_share.v
 rtl/hic_mig_ctx.v
 rtl/hic_mig_copy.v
 rtl/hic_mig_dj.v
