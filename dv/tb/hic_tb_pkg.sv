@@ -420,6 +420,24 @@ package hic_tb_pkg;
   longint unsigned max_write_wait;
   longint unsigned max_burst_read_wait;
   bit wait_measure;
+  longint unsigned max_frame_wait;
+
+  // Classes of the cycles of a host line, from its lookup to its completion
+  localparam int WAIT_LOOKUP = 0;
+  localparam int WAIT_LOCK = 1;
+  localparam int WAIT_ENGINE = 2;
+  localparam int WAIT_FRAME = 3;
+  localparam int WAIT_COPIER = 4;
+  localparam int WAIT_DOWNSTREAM = 5;
+  localparam int WAIT_CLASSES = 6;
+  localparam string WaitClassName[WAIT_CLASSES] = '{
+      "lookup", "lock", "engine", "frame", "copier", "downstream"
+  };
+  longint unsigned wait_worst_total;
+  longint unsigned wait_worst_part[WAIT_CLASSES];
+  bit wait_worst_write;
+  // longest lock hold of a migration so far, by migration kind
+  longint unsigned max_lock_hold[16];
 
   // Migration traffic seen on a watched DRAM or far line range
   longint unsigned watch_lo = 1;

@@ -894,14 +894,17 @@
   endtask
 
   // A chunk compact runs one pass, so HIC-MIG-14 bounds it by A + G + P + C
-  // with P = 4 * 64 * M + 2L, taken at the limits of HIC-PRF-04.
+  // with P = (4 / S) * 4 * 64 * M + 2L, taken at the limits of HIC-PRF-04. A
+  // compacted page that no read waits on is background work, with one grant
+  // in four and at most 24 requesters (HIC-MIG-11).
   localparam int MigAcquire = 200;
   localparam int MigGrace = 4000;
   localparam int MigCommit = 250;
-  localparam int MigRequesters = 36;
+  localparam int MigShare = 1;
+  localparam int MigRequesters = 24;
   localparam int MigLatency = 90;
-  localparam int MigBound = MigAcquire + MigGrace + MigCommit + 4 * 64 * MigRequesters +
-      2 * MigLatency;
+  localparam int MigBound = MigAcquire + MigGrace + MigCommit +
+      (4 / MigShare) * 4 * 64 * MigRequesters + 2 * MigLatency;
   localparam int StarveChunks = 512;
   localparam int StarvePages = 800;
 
@@ -2119,14 +2122,25 @@
   task bound_run(string what, string label, int op, int arg0, int arg1, inout string over,
                  inout longint unsigned overall);
     longint unsigned worst;
+    string parts;
     max_burst_read_wait = 0;
     max_write_wait = 0;
+    wait_worst_total = 0;
+    for (int kind = 0; kind < 16; kind++) max_lock_hold[kind] = 0;
     wait_measure = 1'b1;
     run_cmd(what, op, arg0, arg1, 0, 1 << CPL_OK);
     wait_measure = 1'b0;
     worst = max_burst_read_wait > max_write_wait ? max_burst_read_wait : max_write_wait;
     $display("INFO %s: largest read wait %0d, write wait %0d cycles", what, max_burst_read_wait,
              max_write_wait);
+    parts = "";
+    for (int c = 0; c < WAIT_CLASSES; c++)
+      parts = $sformatf("%s %s %0d", parts, WaitClassName[c], wait_worst_part[c]);
+    $display("INFO %s: longest line inside the block, a %s of %0d cycles:%s", what,
+             wait_worst_write ? "write" : "read", wait_worst_total, parts);
+    $display("INFO %s: longest lock hold by migration kind 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+             what, max_lock_hold[0], max_lock_hold[1], max_lock_hold[2], max_lock_hold[3],
+             max_lock_hold[4], max_lock_hold[5], max_lock_hold[6], max_lock_hold[7]);
     $display("MEASURE max_wait_%s=%0d", label, worst);
     if (worst > overall) overall = worst;
     if (worst > BoundCycles) over = $sformatf("%s %s waited %0d;", over, what, worst);
@@ -2260,15 +2274,73 @@
   // --------------------------------------------------------------------------
   // Protocol model counterexamples (Hualpen-IMC Protocol Models, Section 10)
   // --------------------------------------------------------------------------
+  // Every near frame but one per frame bitmap line is filled, so that each
+  // refill of the frame pool hands out a single frame.
+  task fill_frames_but_one_per_line(int first_page);
+    bit used[];
+    bit kept[];
+    int page;
+    used = new[MGD_FRAMES];
+    kept = new[MGD_FRAMES / 512];
+    for (int p = 0; p < NEAR_PAGES; p++) used[near_frame(p)] = 1'b1;
+    page = first_page;
+    for (int frame = POOL_FRAMES; frame < MGD_FRAMES; frame++) begin
+      if (used[frame]) continue;
+      if (!kept[frame / 512]) begin
+        kept[frame / 512] = 1'b1;
+        continue;
+      end
+      while ((page >= CompFirst && page < CompFirst + CompCount) ||
+             (page >= FarFirst && page < FarFirst + FarCount))
+        page++;
+      void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, frame));
+      page++;
+    end
+  endtask
+
+  // 64 promotes start at once against a frame pool that refills one frame at
+  // a time. Each compressed page is read by two two-line bursts, one on each
+  // port, and every read must end its wait for a frame on time (HIC-PG-04).
   task test_lock_burst_comp_promote();
-    bringup_tiers();
+    localparam int Pages = 64;
+    localparam int Timeout = 1000;
+    localparam int FrameSlack = 16;
+    // Decompression of every page after the wait, four engines, each page at
+    // the bound of HIC-ENG-02 with at most 1,025 sequences, plus two DRAM
+    // latencies of 40 cycles for its chunk reads.
+    localparam int JobCycles = 256 + 1025 + 16 + 80;
+    localparam int ServiceCycles = (Pages / 4) * JobCycles;
+    longint unsigned frame_wait;
+    int near_after;
+    bringup_tiers(3, 1'b0);
+    fill_frames_but_one_per_line(NEAR_PAGES);
+    ref_load_bitmaps();
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    apb_write(`HIC_REG_ALLOC_TIMEOUT, Timeout);
     set_backpressure(100, 100, 20, 40);
-    for (int i = 0; i < 32; i++) begin
+    max_burst_read_wait = 0;
+    wait_measure = 1'b1;
+    for (int i = 0; i < Pages; i++) begin
       push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 60), 1);
       push_read((i + 1) % 2, 64 + i, longint'(CompFirst + i) * 4096 + 64 * 62, 1);
     end
     wait_idle();
-    expect_tiers(CompFirst, 32, M_NEAR);
+    wait_measure = 1'b0;
+    frame_wait = max_frame_wait;
+    flush_tables();
+    near_after = ref_pages_in_state(CompFirst, Pages, ST_NEAR);
+    $display("INFO %0d of %0d pages promoted, the others served by decompress-only jobs",
+             near_after, Pages);
+    $display("MEASURE max_read_wait=%0d", max_burst_read_wait);
+    $display("MEASURE max_frame_wait=%0d", frame_wait);
+    if (max_burst_read_wait > Timeout + FrameSlack + ServiceCycles)
+      tb_fail($sformatf("a read waited %0d cycles, bound %0d", max_burst_read_wait,
+                        Timeout + FrameSlack + ServiceCycles));
+    if (frame_wait > Timeout + FrameSlack)
+      tb_fail($sformatf("a request waited %0d cycles for a frame, bound %0d", frame_wait,
+                        Timeout + FrameSlack));
+    if (near_after == 0) tb_fail("no page was promoted");
+    expect_tiers(CompFirst, Pages, M_NEAR | M_COMP);
     finish_full();
   endtask
 

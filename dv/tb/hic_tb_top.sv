@@ -788,6 +788,9 @@ module hic_tb_top;
 
   always @(irq) irq_pin = irq;
 
+  // largest wait for a frame, timed by the hold checker
+  always @(posedge clk) max_frame_wait = u_dut.u_core.u_lock.u_hold.u_hic_lock_hold_chk.max_frame_wait;
+
   // AxQOS of each downstream class (HIC-DN-05)
   function automatic logic [3:0] class_qos(logic [7:0] id);
     return !id[7] ? 4'd8 : (id[6] ? 4'd4 : 4'd12);

@@ -45,6 +45,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_dram.sv \
               $(TB_DIR)/hic_tb_far.sv \
               $(TB_DIR)/hic_tb_apb.sv \
+              $(TB_DIR)/hic_tb_wait.sv \
               $(TB_DIR)/hic_tb_top.sv
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
