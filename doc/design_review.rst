@@ -306,10 +306,11 @@ were shown with a failing case.
        background demotes and frame compacts starve for far longer than the
        bound of HIC-MIG-14.
      - major
-     - Not fixed. The priority group needs a cap on its share of the migration
-       grants, and HIC-MIG-14 a pass time computed from that share. Listed in
-       the known issues.
-     - ``reconfig_bound``
+     - The copier grants line reads, line claims and decompressor job starts
+       in turns of four while both groups ask, three to the urgent group and
+       one to the background group (HIC-MIG-11). HIC-MIG-14 computes the
+       pass time from the share and the requesters of each group.
+     - ``mig_share_starve``, ``reconfig_bound``
    * - DR-24
      - The bound of HIC-MIG-14 leaves out decompress-only jobs in the
        migration class, writes held in a final pass, and the compressor's
@@ -517,6 +518,37 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
+   * - DR-45
+     - 64 reads of compressed pages wait for frames that a slow refill hands
+       out one at a time. The time-out ran on the allocator's head and every
+       arriving frame restarted it, so a read that lost each frame waited
+       past ``ALLOC_TIMEOUT`` without a bound (3,877 cycles seen with 32
+       promotes).
+     - major
+     - Every request parked for a frame has its own deadline of
+       ``ALLOC_TIMEOUT`` cycles from its first park for a frame, and no
+       request waits for a frame longer than ``ALLOC_TIMEOUT + 16`` cycles
+       (HIC-PG-04).
+     - ``lock_burst_comp_promote`` (64 promotes, one frame per refill) and
+       the ``frame_wait_bound`` assertion of the hold checker
+   * - DR-46
+     - During a shrink under full traffic, demand promotes and
+       decompress-only jobs shared the engines, the copier and the migration
+       class with walker evacuations of the same priority, whether or not a
+       host request waited on them, and a background job in the job start
+       register blocked it until two engines were free. The bound of
+       HIC-PRF-04 was met by six cycles (3,994). A grouping that kept walker
+       work behind demand work regardless of held requests moved the wait
+       to the range disable (5,926 cycles, 5,495 of them for an engine),
+       because walker promotes that hold host reads lost the decompressors.
+     - major
+     - A migration is urgent while a host request is held on it, and demand
+       promotes and decompress-only jobs are always urgent. Urgent work goes
+       first at the copier, the claims and the job start within the shares
+       of DR-23, and a background job is offered to the decompressors only
+       while two engines are free.
+     - ``reconfig_bound``, which logs where the cycles of the longest host
+       line of each operation went
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -635,11 +635,19 @@ soon as the decompressor produces it.
 A frame is free while the frame pool holds one, even when it has not yet been
 fetched from the frame bitmap. A read that finds a free frame but none ready
 to hand out waits for one and then starts its promote. It is served by a
-decompress-only job instead once the frame pool is empty, once the block has
-handed out no frame for ``ALLOC_TIMEOUT`` cycles while requests wait for one,
-or while a held write waits for a frame or lock entry (HIC-PG-05). Held
-writes are served first because a read can always be served without a
-promote.
+decompress-only job instead once the frame pool is empty, while a held write
+waits for a frame or lock entry (HIC-PG-05), or once the read itself has
+waited ``ALLOC_TIMEOUT`` cycles since it first waited for a frame. Every read
+has its own deadline, so a read that loses each arriving frame to other
+requests still stops waiting on time. Held writes are served first because a
+read can always be served without a promote.
+
+No read or write waits for a frame longer than ``ALLOC_TIMEOUT + 16`` cycles
+from the cycle it first waits for one. By then it has been released to
+replay, after which a read is served by its promote or by a decompress-only
+job, and a write is answered as HIC-PG-05 gives. A read that is held behind
+the lock of another migration in between waits for that migration, not for a
+frame, and keeps its deadline.
 
 **HIC-PG-05** A write to a compressed or zero page always needs a promote.
 When no frame or lock entry is free, the write is held. A held write that has
@@ -784,9 +792,20 @@ second attempt answers SLVERR for its lines, writes one record with
 **HIC-MIG-11** At most four migrations started by the table walker that hold
 host requests (evacuate, chunk compact, the promotes of a range disable or
 far drain, and the final pass of any copy) are in flight at once. The walker
-takes a lock only when an engine can start the page at once. Within the
-migration class, pages with held requests and demand-triggered promotes are
-served first.
+takes a lock only when an engine can start the page at once.
+
+Within the migration class, work is served in two groups. The urgent group
+holds demand-triggered promotes, decompress-only jobs and every migration on
+which a host request is held at that moment, whether it was started by the
+walker or not. The background group holds the rest. A migration moves between
+the groups as requests are held on it and released. Line reads, line claims
+and decompressor job starts are granted in turns of four while both groups
+ask, three to the urgent group and one to the background group. A group
+alone is granted every turn. A line read of the urgent group also goes ahead
+of a claimed copy line of the background group, except on every fourth such
+choice. A background job is offered to the decompressors only while two
+engines are free (HIC-ENG-12), so it never waits at the job start ahead of
+an urgent job.
 
 **HIC-MIG-12** Walker migrations that allocate a frame (range-disable
 promotes, far-drain promotes and frame compacts) leave ``FRAME_LOW_WM``
@@ -808,19 +827,24 @@ the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
 together with its own compressor job. A copy migration runs at most three
 passes, because the pass after the second cancelled commit holds host writes
 and its commit cannot be cancelled. Every other kind runs one pass. A pass is
-bounded by ``P = 4 * 64 * M + 2L``, where ``M`` is the number of requesters
-of the migration class, which share it round robin at one issue slot in four
-on each master port, and ``L`` is the DRAM latency. The requesters are the
-migrations with copy work and the decompress-only jobs that hold one of the
-four decompressor engines, so ``M`` is at most 36. A demote reads its frame
-only while its compressor job runs. At most 24 demotes are in flight and the
-block has four compressors, so a demote waits for at most five jobs ahead of
-its own and ``K = 6 * (max(P, 1100) + 8) + 512``, where 1,100 cycles covers
-a compressor job whose input is not held back and 512 cycles one clear of
-its hash table. Under the conditions of HIC-PRF-04 (``G`` at most 4,000,
-``L`` at most 90 plus backpressure, ``A`` at most 200 and ``C`` at most 250),
-``P`` is at most 9,396 cycles, and ``B`` is at most 41,200 cycles for a copy
-migration and 61,400 cycles for a demote.
+bounded by ``P = (4 / S) * 4 * 64 * M + 2L``, where ``S`` is the number of
+grants in four given to the migration's group (HIC-MIG-11), ``M`` is the
+number of requesters in that group, which share its grants round robin, and
+``L`` is the DRAM latency. The migration class has one issue slot in four on
+each master port. The urgent group has ``S = 3`` and at most 36 requesters
+(32 migrations and the decompress-only jobs that hold one of the four
+decompressor engines). The background group has ``S = 1`` and at most 24
+requesters, because a migration that is not demand-triggered takes a lock
+only while more than eight entries are free. A demote reads its frame only
+while its compressor job runs. At most 24 demotes are in flight and the block
+has four compressors, so a demote waits for at most five jobs ahead of its
+own and ``K = 6 * (max(P, 1100) + 8) + 512``, where 1,100 cycles covers a
+compressor job whose input is not held back and 512 cycles one clear of its
+hash table. Under the conditions of HIC-PRF-04 (``G`` at most 4,000, ``L``
+at most 90 plus backpressure, ``A`` at most 200 and ``C`` at most 250), ``P``
+is at most 12,468 cycles in the urgent group and 24,756 cycles in the
+background group. ``B`` is then at most 29,206 cycles for one pass and
+87,300 cycles for a copy migration, and 153,600 cycles for a demote.
 
 7 Metadata cache and errors
 ===========================
@@ -1193,16 +1217,16 @@ Register            Bits       Field
 ``FAR_BASE``        [27:0]     far region base page on the far port (F)
 ``FAR_FRAMES``      [27:0]     far frames (F)
 ``ALLOC_TIMEOUT``   [31:0]     cycles a write may wait for a frame or lock entry, and
-                               the limit of a read's wait for a frame (HIC-PG-04)
+                               cycles a read may wait for a frame (HIC-PG-04)
 ==================  =========  ==============================================================
 
 **HIC-REG-05** Once geometry is locked, ``POOL_LIMIT`` reads the limit set by
 the last RESIZE that completed with status OK, or the programmed value if
 there was none.
 
-**HIC-REG-06** ``ALLOC_TIMEOUT`` can be written at any time. A held write uses
-the value at the moment it is held, and reads waiting for a frame use the
-current value.
+**HIC-REG-06** ``ALLOC_TIMEOUT`` can be written at any time. A held write, and
+a read waiting for a frame, use the value at the moment it first waits for a
+frame.
 
 9.5 Policy set and epochs
 -------------------------
@@ -1623,7 +1647,8 @@ cycles before its first job, and no later job waits for a clear.
 **HIC-ENG-12** ``hic_decomp`` holds four engines, and each runs one job at a
 time. A demand job (``xj_demand`` high) is accepted while an engine is free,
 and a walker job only while at least two are free, so one engine is always
-kept for a demand job. Among finished lines waiting for the output lane, lines
+kept for a demand job. ``xj_spare`` is high while at least two engines are
+free. Among finished lines waiting for the output lane, lines
 of demand jobs are presented first. Input lines of a job may be sent from the
 cycle in which its start is accepted, and lines of different jobs may
 interleave.

@@ -751,12 +751,23 @@ A read that would start a promote while ``fd_valid`` is low and ``fd_free``
 is high is parked in ``hic_lock_hold`` with the frame wait, the wait of a
 write that finds no frame. A rising ``fd_valid``, a lock release or the end
 of the wait replays it, and a read that finds the frame taken by another
-lane parks again. The wait ends when ``fd_free`` falls, or when ``fd_valid``
-has stayed low for ``ALLOC_TIMEOUT`` cycles with ``fd_want`` high, and the
-replayed read then becomes a decompress-only job. A write starts only with
-``fd_valid`` high and keeps its own time-out (HIC-PG-05). The parked read
-holds no lock entry, frame or grace count, so the refill it waits for never
-waits on it.
+lane parks again. The wait ends for every parked read when ``fd_free``
+falls, and for one read when its own deadline passes. The replayed read then
+becomes a decompress-only job. A write starts only with ``fd_valid`` high.
+The parked read holds no lock entry, frame or grace count, so the refill it
+waits for never waits on it.
+
+Every tag of ``hic_lock_hold`` has an allocation deadline, set to
+``ALLOC_TIMEOUT`` cycles after the dispatch that first parks it for a frame.
+A write keeps its deadline while it parks for a frame again, and answers
+SLVERR once it has passed (HIC-PG-05). A read keeps its deadline through
+every park, because a read that lost the frame may next wait for the lock of
+the promote that took the page. A passed deadline wakes the request, and its
+replay finds ``flag_expired`` set, so the read no longer parks for a frame
+and takes one only when ``fd_valid`` is already high. The deadline is
+cleared by the first dispatch that does not park the request. The deadline
+replaced a time-out on the allocator's head, which every arriving frame
+restarted, so a read that kept losing frames could wait without a bound.
 
 Writes waiting for a frame go ahead of reads. While the allocation time-out
 of any held write is armed (registered, one cycle late), a read takes no
@@ -930,7 +941,35 @@ Signal              Width    Meaning
 ``gbr_resp``        2        AXI response
 ==================  =======  ==============================================================
 
-8.2 Compressor
+The copier in ``hic_mig_copy`` sets the order of the migration class, because
+``hic_arb`` keeps the order of ``gr_*`` and ``gw_*`` in its queues. A task is
+urgent while ``t_demand`` is set (a demand promote or a decompress-only job,
+from the task start) or while ``ctx_waited`` from ``hic_lock_hold`` has the
+bit of its context. ``ctx_waited`` is registered and has a bit set for every
+context on which a host request is held for a line or for the release. Three
+arbiters of the copier, the line read generator, the claim generator and the
+decompressor job start, pass their requests through ``hic_mig_share``. It
+grants the urgent group unless the background group also asks and its 2-bit
+turn is 3. The turn advances only on a grant made while both groups ask.
+
+The following table gives what each group may pass at each point of the
+copier.
+
+====================  ==========================================  ==========================================
+Point                 Urgent task                                 Background task
+====================  ==========================================  ==========================================
+go queue              may go ahead of a background head, three    waits behind urgent reads at most three
+                      times in a row                              times
+line read             three grants in four                        one grant in four
+line claim            three grants in four                        one grant in four
+decompressor start    any free engine (``xj_demand`` high)        only while ``xj_spare`` is high
+====================  ==========================================  ==========================================
+
+``xj_demand`` is registered with the job in the start register, so a job
+never sits in that register with a reserve it cannot pass. Behind the
+generator an urgent read waits only for the reads the copier's read queue
+holds and the two of the migration queue of its master port in ``hic_arb``.
+
 --------------
 
 A compressor job is one page. Its 64 lines are given in order, and its
@@ -1035,7 +1074,8 @@ Signal              Width    Meaning
 ``xj_ready``        1        an engine can take it
 ``xj_job``          6        job id
 ``xj_length``       12       block length in bytes
-``xj_demand``       1        demand job, starts ahead of walker jobs
+``xj_demand``       1        urgent job, may take the last free engine
+``xj_spare``        1        at least two engines are free
 ``xi_valid``        1        input line, valid/ready
 ``xi_ready``        1        accepted
 ``xi_job``          6        job id

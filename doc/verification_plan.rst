@@ -581,7 +581,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - The three reconfigurations of HIC-PRF-04 under full traffic, one after
        the other. Each fails on its own when a host request waits more than
        4,000 cycles, and reports ``MEASURE max_wait_<operation>``, with the
-       largest of all as ``MEASURE max_wait``.
+       largest of all as ``MEASURE max_wait``. For the longest host line of
+       each operation inside the block, a log line gives its cycles in
+       lookup, behind a lock, waiting for an engine, for a frame, for the
+       copier and downstream (``hic_tb_wait``, bound into ``hic_core``).
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
@@ -611,9 +614,15 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
      - built
-     - A two-line INCR read of a compressed page with both lines back to back
-       in the bank.
-     - HIC-MIG-07, HIC-PG-04
+     - Two-line INCR reads of 64 compressed pages, two to a page on both
+       ports, with both lines back to back in the bank, against a frame pool
+       with one free frame per bitmap line, so that every refill hands out
+       one frame, and ``ALLOC_TIMEOUT`` at 1,000. Fails when the hold
+       checker times a wait for a frame past ``ALLOC_TIMEOUT + 16``, or when
+       a read waits longer than that plus the decompression of all 64 pages
+       on four engines at the bound of HIC-ENG-02. Reports ``MEASURE
+       max_read_wait`` and ``MEASURE max_frame_wait``.
+     - HIC-MIG-07, HIC-PG-04, HIC-PG-05
    * - ``lock_write_behind_commit``
      - TC-HIC-71
      - built
@@ -779,7 +788,8 @@ and passes in its make target, and "planned run" one that is not written yet.
        migration class. The span of each compacted page,
        from the first migration read of its old chunks to the last write
        response on its new ones, must stay within the one-pass bound of
-       HIC-MIG-14 (13,846 cycles), and the longest is reported.
+       HIC-MIG-14 for the background group (29,206 cycles), and the longest
+       is reported.
      - HIC-MIG-11, HIC-MIG-14, HIC-CMD-10
    * - ``demote_3584``
      - TC-HIC-91
