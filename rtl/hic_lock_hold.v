@@ -216,7 +216,7 @@ module hic_lock_hold #(
       end
 
       assign expired_bits[tag] = expired_bit_reg;
-      assign armed_bits[tag]   = armed_reg && (IsWrite != 0);
+      assign armed_bits[tag] = armed_reg && (IsWrite != 0);
 
       assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
 

@@ -243,25 +243,25 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   // Slot state
   // ----------------------------------------------------------------------------
-  reg  [Slots-1:0] s_busy;
-  reg  [Slots-1:0] s_rd_done;
-  reg  [Slots-1:0] s_failed;
-  reg  [Slots-1:0] s_retried;
-  reg  [Slots-1:0] s_zero;
-  reg  [Slots-1:0] s_claimed;
-  reg  [Slots-1:0] s_src_far;
-  reg  [Slots-1:0] s_dst_far;
-  reg  [TaskW-1:0] s_task         [0:Slots-1];
-  reg  [LineW-1:0] s_line         [0:Slots-1];
-  reg  [AddrW-1:0] s_src_addr     [0:Slots-1];
-  reg  [AddrW-1:0] s_dst_addr     [0:Slots-1];
+  reg [Slots-1:0] s_busy;
+  reg [Slots-1:0] s_rd_done;
+  reg [Slots-1:0] s_failed;
+  reg [Slots-1:0] s_retried;
+  reg [Slots-1:0] s_zero;
+  reg [Slots-1:0] s_claimed;
+  reg [Slots-1:0] s_src_far;
+  reg [Slots-1:0] s_dst_far;
+  reg [TaskW-1:0] s_task[0:Slots-1];
+  reg [LineW-1:0] s_line[0:Slots-1];
+  reg [AddrW-1:0] s_src_addr[0:Slots-1];
+  reg [AddrW-1:0] s_dst_addr[0:Slots-1];
 
   // free slot search and free count
   wire [Slots-1:0] free_prefix;
   wire [Slots-1:0] free_onehot;
-  reg  [SlotW-1:0] free_slot;
-  reg  [  SlotW:0] free_count_reg;
-  reg  [  SlotW:0] free_count;
+  reg [SlotW-1:0] free_slot;
+  reg [SlotW:0] free_count_reg;
+  reg [SlotW:0] free_count;
 
   hic_prefix_or #(
       .N(Slots)
@@ -692,10 +692,9 @@ module hic_mig_copy #(
 
   // An urgent read goes ahead of a claimed copy line of background work,
   // except on every fourth such choice, so that copies keep their bound.
-  reg  [1:0] go_skips_reg;
-  wire       go_turn = (go_skips_reg == 2'd3);
-  wire       rd_ahead = (|(rd_pick_req & t_urgent)) && !go_empty && !go_head_urgent && !go_turn &&
-      rd_ok;
+  reg [1:0] go_skips_reg;
+  wire go_turn = (go_skips_reg == 2'd3);
+  wire rd_ahead = (|(rd_pick_req & t_urgent)) && !go_empty && !go_head_urgent && !go_turn && rd_ok;
 
   wire go_can = !go_empty && !xo_take && !rd_ahead &&
       (go_is_zero ? any_free : (read_room && read_credit));
@@ -1363,14 +1362,14 @@ module hic_mig_copy #(
   always @(posedge clk) begin
     if (!rst_n) begin
       xj_valid_reg <= 1'b0;
-      xj_job_reg   <= {TaskW{1'b0}};
+      xj_job_reg <= {TaskW{1'b0}};
       xj_demand_reg <= 1'b0;
       cj_valid_reg <= 1'b0;
-      cj_ctx_reg   <= {`HIC_CTX_W{1'b0}};
+      cj_ctx_reg <= {`HIC_CTX_W{1'b0}};
     end else begin
       if (xj_load) begin
         xj_valid_reg <= 1'b1;
-        xj_job_reg   <= xj_pick;
+        xj_job_reg <= xj_pick;
         xj_demand_reg <= t_urgent[xj_pick];
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
