@@ -613,7 +613,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-ENG-01, HIC-PRF-03, HIC-MEM-11
    * - ``lock_burst_comp_promote``
      - TC-HIC-70
-     - pending
+     - built
      - Two-line INCR reads of 64 compressed pages, two to a page on both
        ports, with both lines back to back in the bank, against a frame pool
        with one free frame per bitmap line, so that every refill hands out

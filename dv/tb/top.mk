@@ -25,7 +25,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_promote_partial_write heat_promote heat_decay heat_demote \
              demote write_mid_compress lock_meta_wb_reuse lock_write_behind_demote \
              lock_write_before_demote far_err_drain irq_full_log far_drain alloc_timeout \
-             meta_evict_mig policy_tick range_disable shrink_mid_alloc \
+             meta_evict_mig policy_tick lock_burst_comp_promote range_disable shrink_mid_alloc \
              reset_mid_mig lock_write_before_copy meta_evict_mid_mig policy resize_fail \
              lock_drain_demote_far lock_write_before_lock promote_err \
              lock_promote_err_after_write lock_promote_err_no_write lock_fenced_promote_late \
@@ -38,8 +38,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 TOP_TESTS_PENDING := resize_shrink resize_grow compact reconfig_bound \
              random_mig lock_recopy_bound lock_grow_redirected lock_grow_early_promote \
              lock_shrink_decomp_read lock_resize_error_page lock_heat_far_drain \
-             heat_far_promote heat_far_promote_drain mig_share_starve \
-             lock_burst_comp_promote
+             heat_far_promote heat_far_promote_drain mig_share_starve
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
