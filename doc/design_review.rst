@@ -518,7 +518,7 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
-   * - DR-45
+   * - DR-53
      - 64 reads of compressed pages wait for frames that a slow refill hands
        out one at a time. The time-out ran on the allocator's head and every
        arriving frame restarted it, so a read that lost each frame waited
@@ -531,7 +531,7 @@ were shown with a failing case.
        (HIC-PG-04).
      - ``lock_burst_comp_promote`` (64 promotes, one frame per refill) and
        the ``frame_wait_bound`` assertion of the hold checker
-   * - DR-46
+   * - DR-54
      - During a shrink under full traffic, demand promotes and
        decompress-only jobs shared the engines, the copier and the migration
        class with walker evacuations of the same priority, whether or not a
