@@ -517,6 +517,18 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
+   * - DR-45
+     - A shrink RESIZE walks the DRAM copy of the table. A page that the
+       walk reads with a chunk above the new limit is promoted and demoted
+       again into chunks below it before its evacuate takes the lock. The
+       evacuate allocated new chunks and moved the page once more, so the
+       count of pages moved was too high and a shrink with little room below
+       the limit could end with NO_SPACE although every page fits.
+     - major
+     - An evacuate whose page holds no used chunk at or above ``bnd_chunk``
+       when its lock is taken is released as skipped, as a frame compact is
+       for DR-32.
+     - ``mig evacuate_left`` unit test (seeds 1 and 2)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

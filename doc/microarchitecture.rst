@@ -1148,7 +1148,11 @@ The walker moves such a page as a frame compact before the space is handed
 over, and one that committed in the error state (``md_status`` =
 ``HIC_MD_ERROR``) ends the command with status ERROR. The table walk can queue
 the same page again, so a frame compact whose page no longer holds a frame
-below ``bnd_frame`` when its lock is taken is released as skipped.
+below ``bnd_frame`` when its lock is taken is released as skipped. The walk
+reads the DRAM copy of the table, and a page can leave the fenced chunks
+between that read and its lock (a promote and a demote), so an evacuate whose
+page holds no used chunk at or above ``bnd_chunk`` when its lock is taken is
+released as skipped as well.
 
 In variant F ``hic_mig`` also starts far promotes of heat candidates on this
 interface, in cycles the walker leaves it free, and keeps up to two of them.

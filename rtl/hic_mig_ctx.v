@@ -300,8 +300,10 @@ module hic_mig_ctx #(
   wire [  Lanes-1:0] acq_incomp;
   wire [3*Lanes-1:0] acq_chunks;
   wire [  Lanes-1:0] acq_frame_low;
+  wire [  Lanes-1:0] acq_chunk_high;
 
   genvar gl;
+  genvar gk;
   generate
     for (gl = 0; gl < Lanes; gl = gl + 1) begin : g_acq
       wire [EntryW-1:0] lane_entry = mres_entry[gl*EntryW+:EntryW];
@@ -324,6 +326,20 @@ module hic_mig_ctx #(
       // already left the fenced frames is dropped instead of taking another
       // frame.
       assign acq_frame_low[gl] = ({lane_entry[`HIC_E_SLOT0], 3'b000} < {3'b000, bnd_frame});
+
+      // The walk reads the DRAM copy of the table, so a page can reach it
+      // with chunks above the bound that it has since left. Such an evacuate
+      // is dropped at the lock instead of taking chunks for a second move.
+      wire [`HIC_E_SLOTS-1:0] slot_high;
+
+      for (gk = 0; gk < `HIC_E_SLOTS; gk = gk + 1) begin : g_slot
+        localparam [2:0] SlotIndex = gk;
+        wire [IdxW-1:0] slot_index = lane_entry[`HIC_E_SLOT_LSB+gk*IdxW+:IdxW];
+
+        assign slot_high[gk] = (SlotIndex < acq_chunks[gl*3+:3]) && (slot_index >= bnd_chunk);
+      end
+
+      assign acq_chunk_high[gl] = |slot_high;
     end
   endgenerate
 
@@ -1167,6 +1183,10 @@ module hic_mig_ctx #(
                   phase[c]       <= PhGrace;
                   grace_stamp[c] <= gp_count;
                 end
+              end else if ((kind[c] == `HIC_MK_EVACUATE) &&
+                           !acq_chunk_high[page[c][`HIC_PG_BANK]]) begin
+                skip[c]  <= 1'b1;
+                phase[c] <= PhCommit;
               end else if ((kind[c] == `HIC_MK_EVACUATE) ||
                            (kind[c] == `HIC_MK_CHUNK_COMPACT)) begin
                 need[c]  <= acq_chunks[page[c][`HIC_PG_BANK]*3+:3];

@@ -492,6 +492,11 @@ module hic_mig_tb_top;
   wread_t wreads[$];
   int wm_hold = 10;
 
+  // An entry that changes in the cycle the walk reads its line, as a cached
+  // entry does when its DRAM copy is older
+  int swap_page = -1;
+  logic [EntryW-1:0] swap_entry;
+
   always @(posedge clk) begin
     wmr_valid   <= 0;
     mc_cmd_done <= rst_n && mc_cmd_valid;
@@ -510,6 +515,10 @@ module hic_mig_tb_top;
         entry_encode(tt.exists(even + 1) ? tt[even+1] : '0),
         entry_encode(tt.exists(even) ? tt[even] : '0)
       };
+      if (swap_page >= 0 && (swap_page == even || swap_page == even + 1)) begin
+        tt[swap_page] = swap_entry;
+        swap_page = -1;
+      end
       void'(wreads.pop_front());
     end
   end
@@ -912,9 +921,13 @@ module hic_mig_tb_top;
   localparam int PageRead = 'h20;
   localparam int PageZero = 'h30;
   localparam int PageDemote = 'h40;
+  localparam int PageHigh = 'h50;
+  localparam int PageLeft = 'h61;
   localparam int SeedPromote = 'h1234;
   localparam int SeedRead = 'h777;
   localparam int SeedDemote = 'h4321;
+  localparam int SeedHigh = 'h5150;
+  localparam int SeedLeft = 'h6161;
 
   task automatic check_errors(logic [7:0] code, int page, int count);
     int hit = 0;
@@ -1329,6 +1342,54 @@ module hic_mig_tb_top;
         errors++;
       end
       check_errors(`HIC_EC_MIG_RD, PagePromote, 1);
+    end else if (test_name == "evacuate_left") begin
+      // A shrink to 0x3000 chunks. The walk reads PageLeft with chunks above
+      // the new limit, but the page holds chunks below it by the time its
+      // evacuate takes the lock, so only PageHigh is moved.
+      place_block(SeedHigh, 600, 'h3200, 'h3201);
+      place_block(SeedLeft, 900, 'h3100, 'h3101);
+      place_block(SeedLeft, 900, 'h60, 'h61);
+      tt[PageHigh] = comp_entry(600, 'h3200, 'h3201);
+      tt[PageLeft] = comp_entry(900, 'h3100, 'h3101);
+      swap_page = PageLeft;
+      swap_entry = comp_entry(900, 'h60, 'h61);
+      cmd_rec = {24'd0, 32'd0, 32'h3000, 8'h5b, `HIC_CMD_RESIZE};
+      cmd_valid <= 1;
+      do @(posedge clk); while (!cmd_ready);
+      cmd_valid <= 0;
+      begin
+        automatic int waited = 0;
+        while (!cpl_valid && waited < Timeout) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      if (!cpl_valid || cpl_rec[19:16] != `HIC_CPL_OK || cpl_rec[63:32] != 1) begin
+        $display("FAIL mig %s seed=%0d completion valid %0d status %0d count %0d, expected 1",
+                 test_name, seed, cpl_valid, cpl_rec[19:16], cpl_rec[63:32]);
+        errors++;
+      end
+      wait_idle(2, 0);
+      if (swap_page >= 0) begin
+        $display("FAIL mig %s seed=%0d the walk never read page %0h", test_name, seed, PageLeft);
+        errors++;
+      end
+      check_entry(PageLeft, comp_entry(900, 'h60, 'h61));
+      if (given_chunks.size() != 2) begin
+        $display("FAIL mig %s seed=%0d %0d chunks allocated, expected 2", test_name, seed,
+                 given_chunks.size());
+        errors++;
+      end else begin
+        check_entry(PageHigh, comp_entry(600, given_chunks[0], given_chunks[1]));
+        for (int li = 0; li < 10; li++) begin
+          if (mem[chunk_line(given_chunks[li/8], li%8)] !== block_line(SeedHigh, li)) begin
+            $display("FAIL mig %s seed=%0d moved block line %0d wrong", test_name, seed, li);
+            errors++;
+          end
+        end
+      end
+      check_frees(2, 0, 0);
+      check_errors(8'h00, 0, 0);
     end else if (test_name == "dj_merge") begin
       // a read of a line the running job has not produced yet joins it, and a
       // read of a line it has passed opens a second job
