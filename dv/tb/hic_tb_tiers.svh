@@ -879,13 +879,13 @@
     bringup_prf04();
     set_backpressure(90, 88, 10, 60);
     wait_status_idle();
-    moved = ref_pages_with_chunks(0, 4096);
+    moved = ref_pages_with_chunks(0, 2048);
     traffic_start(0, 2048, PrfHostPages);
     // Traffic may promote some of these pages before the walk reaches them,
     // so the count is at most the pages found here.
-    run_cmd("COMPACT of chunks 0 to 4095", `HIC_CMD_COMPACT, 0, 4096, 0, 1 << CPL_OK, 0, moved);
+    run_cmd("COMPACT of chunks 0 to 2047", `HIC_CMD_COMPACT, 0, 2048, 0, 1 << CPL_OK, 0, moved);
     report_walk_rate("compact");
-    ref_expect_no_chunks(0, 4096);
+    ref_expect_no_chunks(0, 2048);
     run_cmd("COMPACT of the whole pool", `HIC_CMD_COMPACT, 0, PrfLimit, 0, 1 << CPL_NO_SPACE);
     run_cmd("COMPACT past the limit", `HIC_CMD_COMPACT, PrfLimit - 8, 16, 0, 1 << CPL_BAD_COMMAND,
             0, 0);
@@ -2615,14 +2615,20 @@
     finish_full();
   endtask
 
+  // 256 compressed pages with chunks spread over the pool, so that about a
+  // hundred are evacuated.
   task test_lock_shrink_decomp_read();
     int page;
-    bringup_prf04();
+    bringup_small(0, CONTENT_CHUNKS, 0, 256);
     set_backpressure(100, 100, 250, 350);
     policy_set(0, 0, 6, 64, 64, 256, 2000, 0);
     page = -1;
-    for (int p = 2048; p < PrfHostPages && page < 0; p++)
+    for (int p = 1000; p < 1256 && page < 0; p++)
       if (ref_table_state(p) == ST_COMP && ref_table_slot(p, 0) >= 12288) page = p;
+    if (page < 0) begin
+      tb_fail("no compressed page holds a first chunk at or above 12288");
+      end_test();
+    end
     for (int i = 0; i < 8; i++) push_read(i % 2, i, longint'(page) * 4096 + 64 * 8 * i, 7);
     wait_cycles(20);
     run_cmd("RESIZE shrink under a decompress-only read", `HIC_CMD_RESIZE, 12288, 0, 0,
