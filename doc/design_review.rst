@@ -517,7 +517,7 @@ were shown with a failing case.
        (HIC-CMD-15), the page stays in the error state, and the periodic
        write-back stores the error state in DRAM once the failures stop.
      - ``lock_drain_error_page``
-   * - DR-45
+   * - DR-55
      - A shrink RESIZE walks the DRAM copy of the table. A page that the
        walk reads with a chunk above the new limit is promoted and demoted
        again into chunks below it before its evacuate takes the lock. The
