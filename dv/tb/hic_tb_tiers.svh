@@ -2258,6 +2258,163 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Random mix with a reset at a random cycle of a migration
+  // --------------------------------------------------------------------------
+  int burst_generation;
+  int burst_pages;
+  int burst_write_pct;
+
+  // Random bursts from a thread of their own, so that commands, heat
+  // migrations and the reset all meet demand traffic. A thread ends when the
+  // generation moves on, which also stops one left waiting for queue room.
+  task burst_thread();
+    int generation;
+    int page;
+    generation = burst_generation;
+    forever begin
+      wait_queue_room(8);
+      if (generation != burst_generation) break;
+      page = $urandom_range(burst_pages - 1);
+      random_burst($urandom_range(1), $urandom_range(99) < burst_write_pct, page, 31, 8);
+    end
+  endtask
+
+  task bursts_start(int pages, int write_pct);
+    burst_pages = pages;
+    burst_write_pct = write_pct;
+    burst_generation++;
+    fork
+      burst_thread();
+    join_none
+  endtask
+
+  task bursts_stop();
+    burst_generation++;
+  endtask
+
+  // Fewer compressed pages than HIC-PRF-04, so that a shrink or COMPACT
+  // moves a few hundred pages and the test fits its run time.
+  localparam int MixHostPages = 4096;
+
+  task bringup_mix();
+    int kind;
+    program_geometry_with(MixHostPages, PrfChunks, PrfLimit, PrfFarFrames);
+    for (int page = 0; page < MixHostPages; page++) begin
+      kind = page < 512 ? 1 : page % 8;
+      case (kind)
+        1, 4, 5, 6: void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+        2: void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 1 + $urandom_range(2), -1));
+        3:
+        if (is_f())
+          void'(ref_load_page(page, ST_FAR, CONTENT_CHUNKS, 1 + $urandom_range(6), -1));
+        default: ;
+      endcase
+    end
+    ref_load_bitmaps();
+    layout_pages = MixHostPages;
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    raise_alloc_timeout();
+    policy_set(0, 200, 2, 8, 16, 64, 3000, is_f() ? 15 : 3);
+  endtask
+
+  // One command of each kind in random order, with demand traffic running.
+  // A shrink that does not complete OK ends the resizes of the run.
+  int mix_limit;
+
+  task mix_command(int kind);
+    int status;
+    int count;
+    int first;
+    case (kind)
+      0: begin
+        if (mix_limit > PrfLimit) return;
+        mix_limit = (mix_limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
+        run_cmd_status($sformatf("RESIZE to %0d", mix_limit), `HIC_CMD_RESIZE, mix_limit, 0, 0,
+                       (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
+        if (status != CPL_OK) mix_limit = PrfLimit + 1;
+      end
+      1: begin
+        first = 512 + 64 * $urandom_range((MixHostPages - 512) / 64 - 1);
+        run_cmd($sformatf("RANGE_DISABLE %0d", first), `HIC_CMD_RANGE_DISABLE, first, 64, 0,
+                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+        wait_cycles($urandom_range(2000));
+        run_cmd($sformatf("RANGE_ENABLE %0d", first), `HIC_CMD_RANGE_ENABLE, first, 64, 0,
+                1 << CPL_OK, 0, 0);
+      end
+      2: begin
+        first = 2048 * $urandom_range(5);
+        run_cmd($sformatf("COMPACT %0d", first), `HIC_CMD_COMPACT, first, 2048, 0,
+                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+      end
+      default: run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+    endcase
+  endtask
+
+  task mix_commands(int rounds);
+    int order[4];
+    int pick;
+    int swap;
+    for (int i = 0; i < 4; i++) order[i] = i;
+    for (int i = 3; i > 0; i--) begin
+      pick = $urandom_range(i);
+      swap = order[i];
+      order[i] = order[pick];
+      order[pick] = swap;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      wait_cycles(500 + $urandom_range(2500));
+      mix_command(order[round % 4]);
+    end
+  endtask
+
+  // The reset falls on a random cycle after the first migration read, at
+  // the next cycle that carries a migration transfer, with a walker command
+  // running beside the heat migrations.
+  task reset_in_migration();
+    bit hit;
+    longint unsigned transfers;
+    longint unsigned start;
+    cmd_push(`HIC_CMD_RANGE_DISABLE, $urandom_range(255), 512 + 256 * $urandom_range(13), 256, 0,
+             (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+    watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
+    wait_watch("migration before the reset", 200000, hit);
+    if (!hit) end_test();
+    wait_cycles($urandom_range(3000));
+    transfers = mig_reads + mig_writes;
+    start = cycle;
+    while (mig_reads + mig_writes == transfers) begin
+      @(tick);
+      if (cycle - start > 100000) begin
+        tb_fail("no migration transfer within 100000 cycles before the reset");
+        end_test();
+      end
+    end
+    $display("INFO reset at cycle %0d, %0d migration reads and %0d writes so far", cycle,
+             mig_reads, mig_writes);
+    bursts_stop();
+    reset_block(5 + $urandom_range(10), 1'b1);
+    wait_idle();
+    epoch_now = EPOCH_CYCLES_RESET;
+    policy_en_now = 2;
+  endtask
+
+  task test_random_reset_mig();
+    mix_limit = PrfLimit;
+    bringup_mix();
+    set_backpressure(85, 85, 5, 120);
+    bursts_start(MixHostPages, 40);
+    mix_commands(4);
+    reset_in_migration();
+
+    bringup_mix();
+    bursts_start(MixHostPages, 40);
+    mix_limit = PrfLimit;
+    mix_commands(3);
+    bursts_stop();
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Protocol model counterexamples (Hualpen-IMC Protocol Models, Section 10)
   // --------------------------------------------------------------------------
   task test_lock_burst_comp_promote();
@@ -2839,6 +2996,7 @@
       "random_mig":                   test_random_mig();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
+      "random_reset_mig":             test_random_reset_mig();
       "lock_burst_comp_promote":      test_lock_burst_comp_promote();
       "lock_write_behind_commit":     test_lock_write_behind_commit();
       "lock_write_behind_demote":     test_lock_write_behind_demote();

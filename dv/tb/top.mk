@@ -38,7 +38,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 TOP_TESTS_PENDING := resize_shrink resize_grow compact reconfig_bound \
              random_mig lock_recopy_bound lock_grow_redirected lock_grow_early_promote \
              lock_shrink_decomp_read lock_resize_error_page lock_heat_far_drain \
-             heat_far_promote heat_far_promote_drain mig_share_starve
+             heat_far_promote heat_far_promote_drain mig_share_starve random_reset_mig
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
