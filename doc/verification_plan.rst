@@ -894,6 +894,21 @@ and passes in its make target, and "planned run" one that is not written yet.
        (variant N) under full traffic, with an access in the first cycle
        after it.
      - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
+   * - ``random_reset_mig``
+     - TC-HIC-145
+     - pending
+     - Random bursts on both ports with backpressure run from their own
+       thread over 4,096 pages of every tier, beside heat demotes and
+       promotes and one RESIZE shrink, RANGE_DISABLE with its RANGE_ENABLE,
+       COMPACT of 2,048 chunks and FLUSH in random order. A RANGE_DISABLE of
+       256 pages is then pushed, and the reset falls on the first cycle with
+       a migration transfer after a random delay of up to 3,000 cycles from
+       the first migration read. The testbench models are reset with the
+       block, the tables and pages are loaded again and traffic and three
+       commands resume. Every read is checked, and the tables at the end.
+       ``ALLOC_TIMEOUT`` is raised as in ``random_mig``. Seeds 1, 2 and 3.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-01 to HIC-RST-03,
+       HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1110,7 +1125,7 @@ test cases.
    * - HIC-CMD-15
      - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
-     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99
+     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-145
    * - HIC-RST-03
      - TC-HIC-10, TC-HIC-11
    * - HIC-RST-04

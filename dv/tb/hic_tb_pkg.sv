@@ -420,6 +420,11 @@ package hic_tb_pkg;
   longint unsigned max_write_wait;
   longint unsigned max_burst_read_wait;
   bit wait_measure;
+  // when nonzero, only requests accepted up to this cycle are measured
+  longint unsigned measure_cutoff;
+  // longest wait of a measured request still pending, taken on request
+  bit pending_scan;
+  longint unsigned oldest_pending_wait;
 
   // Migration traffic seen on a watched DRAM or far line range
   longint unsigned watch_lo = 1;

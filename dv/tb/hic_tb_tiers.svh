@@ -2121,12 +2121,25 @@
     longint unsigned worst;
     max_burst_read_wait = 0;
     max_write_wait = 0;
+    measure_cutoff = 0;
     wait_measure = 1'b1;
     run_cmd(what, op, arg0, arg1, 0, 1 << CPL_OK);
+    $display("INFO %s: largest read wait %0d, write wait %0d cycles up to the completion", what,
+             max_burst_read_wait, max_write_wait);
+
+    // Requests held by the last page moves can complete after the completion
+    // is read. Those accepted until then are measured for one bound more, and
+    // any still pending count with the wait they have so far.
+    measure_cutoff = cycle;
+    wait_cycles(BoundCycles);
+    pending_scan = 1'b1;
+    while (pending_scan) @(tick);
     wait_measure = 1'b0;
+    measure_cutoff = 0;
     worst = max_burst_read_wait > max_write_wait ? max_burst_read_wait : max_write_wait;
-    $display("INFO %s: largest read wait %0d, write wait %0d cycles", what, max_burst_read_wait,
-             max_write_wait);
+    if (oldest_pending_wait > worst) worst = oldest_pending_wait;
+    $display("INFO %s: largest read wait %0d, write wait %0d, pending wait %0d cycles", what,
+             max_burst_read_wait, max_write_wait, oldest_pending_wait);
     $display("MEASURE max_wait_%s=%0d", label, worst);
     if (worst > overall) overall = worst;
     if (worst > BoundCycles) over = $sformatf("%s %s waited %0d;", over, what, worst);

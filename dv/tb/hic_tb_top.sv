@@ -532,6 +532,10 @@ module hic_tb_top;
   longint unsigned wr_ready_q[2][256][$];
   longint unsigned rd_ar_q[2][256][$];
 
+  function automatic bit measured(longint unsigned start);
+    return measure_cutoff == 0 || start <= measure_cutoff;
+  endfunction
+
   always @(posedge clk) begin
     int errors;
     bit [39:0] page_seen[$];
@@ -722,6 +726,22 @@ module hic_tb_top;
         end
       end
 
+      // oldest measured request still pending
+      if (pending_scan) begin
+        oldest_pending_wait = 0;
+        for (int port = 0; port < 2; port++) begin
+          for (int id = 0; id < 256; id++) begin
+            if (rd_ar_q[port][id].size() > 0 && measured(rd_ar_q[port][id][0]) &&
+                cycle - rd_ar_q[port][id][0] > oldest_pending_wait)
+              oldest_pending_wait = cycle - rd_ar_q[port][id][0];
+            if (wr_ready_q[port][id].size() > 0 && measured(wr_ready_q[port][id][0]) &&
+                cycle - wr_ready_q[port][id][0] > oldest_pending_wait)
+              oldest_pending_wait = cycle - wr_ready_q[port][id][0];
+          end
+        end
+        pending_scan = 1'b0;
+      end
+
       // host responses
       for (int port = 0; port < 2; port++) begin
         if (s_rvalid[port] && !rvalid_seen[port]) begin
@@ -740,7 +760,8 @@ module hic_tb_top;
               cycle
           );
           if (s_rlast[port] && rd_ar_q[port][s_rid[port]].size() > 0) begin
-            if (wait_measure && cycle - rd_ar_q[port][s_rid[port]][0] > max_burst_read_wait)
+            if (wait_measure && measured(rd_ar_q[port][s_rid[port]][0]) &&
+                cycle - rd_ar_q[port][s_rid[port]][0] > max_burst_read_wait)
               max_burst_read_wait = cycle - rd_ar_q[port][s_rid[port]][0];
             void'(rd_ar_q[port][s_rid[port]].pop_front());
           end
@@ -753,7 +774,8 @@ module hic_tb_top;
         end
         if (s_bvalid[port] && s_bready[port] && wr_ready_q[port][s_bid[port]].size() > 0) begin
           // a write waits from the later of its AW and last W to its B
-          if (wait_measure && cycle - wr_ready_q[port][s_bid[port]][0] > max_write_wait)
+          if (wait_measure && measured(wr_ready_q[port][s_bid[port]][0]) &&
+              cycle - wr_ready_q[port][s_bid[port]][0] > max_write_wait)
             max_write_wait = cycle - wr_ready_q[port][s_bid[port]][0];
           void'(wr_ready_q[port][s_bid[port]].pop_front());
         end
