@@ -581,7 +581,10 @@ and passes in its make target, and "planned run" one that is not written yet.
      - The three reconfigurations of HIC-PRF-04 under full traffic, one after
        the other. Each fails on its own when a host request waits more than
        4,000 cycles, and reports ``MEASURE max_wait_<operation>``, with the
-       largest of all as ``MEASURE max_wait``.
+       largest of all as ``MEASURE max_wait``. A request accepted before the
+       completion record is read counts for an operation even when it
+       completes up to 4,000 cycles after it, and one still pending then
+       counts with the wait it has so far.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
