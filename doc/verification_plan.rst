@@ -898,7 +898,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        after it.
      - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
    * - ``random_reset_mig``
-     - TC-HIC-145
+     - TC-HIC-148
      - pending
      - Random bursts on both ports with backpressure run from their own
        thread over 4,096 pages of every tier, beside heat demotes and
@@ -1128,7 +1128,7 @@ test cases.
    * - HIC-CMD-15
      - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
-     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-145
+     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-148
    * - HIC-RST-03
      - TC-HIC-10, TC-HIC-11
    * - HIC-RST-04
