@@ -438,6 +438,11 @@ package hic_tb_pkg;
   bit wait_worst_write;
   // longest lock hold of a migration so far, by migration kind
   longint unsigned max_lock_hold[16];
+  // when nonzero, only requests accepted up to this cycle are measured
+  longint unsigned measure_cutoff;
+  // longest wait of a measured request still pending, taken on request
+  bit pending_scan;
+  longint unsigned oldest_pending_wait;
 
   // Migration traffic seen on a watched DRAM or far line range
   longint unsigned watch_lo = 1;

@@ -40,7 +40,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 # listed in the README's known issues.
 TOP_TESTS_PENDING := resize_shrink resize_grow compact reconfig_bound \
              random_mig lock_recopy_bound lock_grow_redirected lock_grow_early_promote \
-             lock_shrink_decomp_read lock_resize_error_page mig_share_starve
+             lock_shrink_decomp_read lock_resize_error_page mig_share_starve random_reset_mig
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
