@@ -762,13 +762,22 @@
     finish_full();
   endtask
 
+  // The compressed pages above the hot pages in the layout of HIC-PRF-04,
+  // whose state follows P mod 3 in variant N and P mod 4 in variant F
+  function int prf_comp_page(int index);
+    int period;
+    period = is_f() ? 4 : 3;
+    return 2048 + (2 - 2048 % period + period) % period + period * index;
+  endfunction
+
   task test_resize_grow();
     bringup_prf04();
     set_backpressure(90, 88, 30, 90);
     traffic_start(0, 2048, PrfHostPages);
     for (int i = 0; i < 16; i++) begin
-      push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 7);
-      push_write((i + 1) % 2, i, longint'(2048 + 3 * i + 2) * 4096 + 64 * 9, 0, BURST_INCR, 6, 0, 0);
+      push_read(i % 2, i, longint'(prf_comp_page(i)) * 4096, 7);
+      push_write((i + 1) % 2, i, longint'(prf_comp_page(i)) * 4096 + 64 * 9, 0, BURST_INCR, 6, 0,
+                 0);
     end
     run_cmd("RESIZE to 20480", `HIC_CMD_RESIZE, 20480, 0, 0, 1 << CPL_OK);
     report_walk_rate("resize_grow");
@@ -2539,20 +2548,21 @@
     bringup_prf04();
     set_backpressure(100, 100, 60, 60);
     for (int i = 0; i < 24; i++) begin
-      push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 0);
-      push_write((i + 1) % 2, i, longint'(2048 + 3 * i + 2) * 4096 + 64 * 30, 0, BURST_INCR, 6, 0, 0);
+      push_read(i % 2, i, longint'(prf_comp_page(i)) * 4096, 0);
+      push_write((i + 1) % 2, i, longint'(prf_comp_page(i)) * 4096 + 64 * 30, 0, BURST_INCR, 6, 0,
+                 0);
     end
     run_cmd("RESIZE grow under promotes", `HIC_CMD_RESIZE, PrfLimit + 4096, 0, 0, 1 << CPL_OK);
-    read_pages(2048 + 2, 1, 63);
+    read_pages(prf_comp_page(0), 1, 63);
     finish_full();
   endtask
 
   task test_lock_grow_early_promote();
     bringup_prf04();
     set_backpressure(100, 100, 150, 250);
-    for (int i = 0; i < 24; i++) push_read(i % 2, i, longint'(2048 + 3 * i + 2) * 4096, 63);
+    for (int i = 0; i < 24; i++) push_read(i % 2, i, longint'(prf_comp_page(i)) * 4096, 63);
     wait_cycles(50);
-    run_cmd("RESIZE grow while promotes copy", `HIC_CMD_RESIZE, PrfLimit + 8192, 0, 0, 1 << CPL_OK);
+    run_cmd("RESIZE grow while promotes copy", `HIC_CMD_RESIZE, PrfLimit + 4096, 0, 0, 1 << CPL_OK);
     finish_full();
   endtask
 
@@ -2637,6 +2647,7 @@
     run_cmd("RESIZE grow over an error page's frame", `HIC_CMD_RESIZE, PrfLimit + 4096, 0, 0,
             1 << CPL_ERROR);
     apb_read(`HIC_REG_STATUS, value);
+    if (!value[6]) tb_fail("STATUS.GAP clear after a grow that failed on an error page");
     check_pool_limit(PrfLimit);
     finish_full();
   endtask
