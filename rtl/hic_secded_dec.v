@@ -4,57 +4,64 @@
 
 module hic_secded_dec (
     input  wire [63:0] codeword,
-    output reg  [56:0] data,
-    output reg  [ 6:0] syndrome,
-    output reg         single_error,
-    output reg         double_error
+    output wire [56:0] data,
+    output wire [ 6:0] syndrome,
+    output wire        single_error,
+    output wire        double_error
 );
 
   localparam integer CheckBits = 6;
   localparam integer CodeBits = 64;
 
-  integer        position;
-  integer        data_bit;
-  integer        check;
+  // positions covered by each check bit
+  localparam [CodeBits-1:0] Cover0 = 64'hAAAA_AAAA_AAAA_AAAA;
+  localparam [CodeBits-1:0] Cover1 = 64'hCCCC_CCCC_CCCC_CCCC;
+  localparam [CodeBits-1:0] Cover2 = 64'hF0F0_F0F0_F0F0_F0F0;
+  localparam [CodeBits-1:0] Cover3 = 64'hFF00_FF00_FF00_FF00;
+  localparam [CodeBits-1:0] Cover4 = 64'hFFFF_0000_FFFF_0000;
+  localparam [CodeBits-1:0] Cover5 = 64'hFFFF_FFFF_0000_0000;
 
-  reg     [63:0] corrected;
-  reg     [ 5:0] hamming;
-  reg            parity;
+  wire [CheckBits-1:0] hamming;
+  wire                 parity;
+  localparam integer DataBits = 57;
 
-  always @* begin
-    // syndrome
-    hamming = {CheckBits{1'b0}};
-    for (check = 0; check < CheckBits; check = check + 1) begin
+  // codeword position of a data bit, skipping the power-of-two positions
+  function automatic integer data_position(input integer index);
+    integer position;
+    integer count;
+    begin
+      count = 0;
+      data_position = 0;
       for (position = 1; position < CodeBits; position = position + 1) begin
-        if ((position & (1 << check)) != 0) begin
-          hamming[check] = hamming[check] ^ codeword[position];
+        if ((position & (position - 1)) != 0) begin
+          if (count == index) data_position = position;
+          count = count + 1;
         end
       end
     end
-    parity = ^codeword;
-    syndrome = {parity, hamming};
+  endfunction
 
-    // classify
-    single_error = parity;
-    double_error = !parity && (hamming != {CheckBits{1'b0}});
+  // syndrome
+  assign hamming[0] = ^(codeword & Cover0);
+  assign hamming[1] = ^(codeword & Cover1);
+  assign hamming[2] = ^(codeword & Cover2);
+  assign hamming[3] = ^(codeword & Cover3);
+  assign hamming[4] = ^(codeword & Cover4);
+  assign hamming[5] = ^(codeword & Cover5);
+  assign parity = ^codeword;
+  assign syndrome = {parity, hamming};
 
-    // flip the failing position
-    corrected = codeword;
-    for (position = 1; position < CodeBits; position = position + 1) begin
-      if (parity && hamming == position[CheckBits-1:0]) begin
-        corrected[position] = ~codeword[position];
-      end
+  // classify
+  assign single_error = parity;
+  assign double_error = !parity && (hamming != {CheckBits{1'b0}});
+
+  // extract data, flipping the failing position
+  genvar data_bit;
+  generate
+    for (data_bit = 0; data_bit < DataBits; data_bit = data_bit + 1) begin : g_data
+      localparam integer Position = data_position(data_bit);
+      assign data[data_bit] = codeword[Position] ^ (parity && (hamming == Position[CheckBits-1:0]));
     end
-
-    // extract data
-    data = 57'd0;
-    data_bit = 0;
-    for (position = 1; position < CodeBits; position = position + 1) begin
-      if ((position & (position - 1)) != 0) begin
-        data[data_bit] = corrected[position];
-        data_bit = data_bit + 1;
-      end
-    end
-  end
+  endgenerate
 
 endmodule

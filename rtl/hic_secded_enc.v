@@ -4,39 +4,52 @@
 
 module hic_secded_enc (
     input  wire [56:0] data,
-    output reg  [63:0] codeword
+    output wire [63:0] codeword
 );
 
   localparam integer CheckBits = 6;
   localparam integer CodeBits = 64;
 
-  integer position;
-  integer data_bit;
-  integer check;
+  // positions covered by each check bit
+  localparam [CodeBits-1:0] Cover0 = 64'hAAAA_AAAA_AAAA_AAAA;
+  localparam [CodeBits-1:0] Cover1 = 64'hCCCC_CCCC_CCCC_CCCC;
+  localparam [CodeBits-1:0] Cover2 = 64'hF0F0_F0F0_F0F0_F0F0;
+  localparam [CodeBits-1:0] Cover3 = 64'hFF00_FF00_FF00_FF00;
+  localparam [CodeBits-1:0] Cover4 = 64'hFFFF_0000_FFFF_0000;
+  localparam [CodeBits-1:0] Cover5 = 64'hFFFF_FFFF_0000_0000;
 
-  always @* begin
-    codeword = {CodeBits{1'b0}};
+  wire [CodeBits-1:0] spread;
+  wire [CheckBits-1:0] check;
+  wire [CodeBits-1:1] hamming_word;
 
-    // data into non-power-of-two positions
-    data_bit = 0;
-    for (position = 1; position < CodeBits; position = position + 1) begin
-      if ((position & (position - 1)) != 0) begin
-        codeword[position] = data[data_bit];
-        data_bit = data_bit + 1;
-      end
-    end
+  // data into non-power-of-two positions
+  assign spread = {
+    data[56:26], 1'b0, data[25:11], 1'b0, data[10:4], 1'b0, data[3:1], 1'b0, data[0], 3'b000
+  };
 
-    // hamming check bits
-    for (check = 0; check < CheckBits; check = check + 1) begin
-      for (position = 1; position < CodeBits; position = position + 1) begin
-        if ((position & (1 << check)) != 0 && position != (1 << check)) begin
-          codeword[1<<check] = codeword[1<<check] ^ codeword[position];
-        end
-      end
-    end
+  // hamming check bits
+  assign check[0] = ^(spread & Cover0);
+  assign check[1] = ^(spread & Cover1);
+  assign check[2] = ^(spread & Cover2);
+  assign check[3] = ^(spread & Cover3);
+  assign check[4] = ^(spread & Cover4);
+  assign check[5] = ^(spread & Cover5);
 
-    // overall parity
-    codeword[0] = ^codeword[CodeBits-1:1];
-  end
+  assign hamming_word = {
+    spread[63:33],
+    check[5],
+    spread[31:17],
+    check[4],
+    spread[15:9],
+    check[3],
+    spread[7:5],
+    check[2],
+    spread[3],
+    check[1],
+    check[0]
+  };
+
+  // overall parity
+  assign codeword = {hamming_word, ^hamming_word};
 
 endmodule
