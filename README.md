@@ -72,21 +72,33 @@ variants (`make test`).
   pages one byte longer left near and flagged incompressible. Each engine
   holds two jobs, one taking input while the other chooses matches and
   encodes, and compresses pages back to back at 8 bytes a cycle less a
-  6-cycle turnaround. Heat decay over skipped epochs and the promote
-  threshold work as specified.
+  6-cycle turnaround. A host write aborts a demote, and a compressor job
+  that the demote has offered and no engine has taken is withdrawn. Heat
+  decay over skipped epochs and the promote threshold work as specified.
 - The commands INIT and FLUSH with their completion records, and a command
   that needs an all-pinned set ending ERROR. RANGE_DISABLE with its walker
-  promotes, a pool shrink while chunks are handed out, and FAR_DRAIN with a
-  far error during the drain.
-- A read of a compressed page waits for a frame while the pool holds one,
-  and a write to a compressed page with no frame ends SLVERR after
-  `ALLOC_TIMEOUT` cycles.
+  promotes, ending ERROR when its walk meets a broken dirty entry in the
+  metadata SRAM, a pool shrink while chunks are handed out, and FAR_DRAIN
+  with a far error during the drain.
+- RESIZE in both directions for the cases of `lock_resize_error_page`,
+  `lock_grow_redirected` and `lock_shrink_decomp_read`, and COMPACT
+  (`compact`). A shrink skips the evacuate of a page that has already left
+  the fenced chunks.
+- Every read or write that waits for a frame has its own deadline of
+  `ALLOC_TIMEOUT` cycles from its first wait. A read of a compressed page
+  waits for a frame while the pool holds one, and a write to a compressed
+  page with no frame ends SLVERR at its deadline.
+- Urgent migration work (demand promotes, decompress-only jobs and every
+  migration with a host request held on it) takes three of every four
+  turns at the copier's line reads, claims and decompressor starts, and
+  background work the fourth, so neither starves the other (DR-23).
 - A promote whose chunk read or frame write fails, or whose block is
   malformed, is retried once and then aborted with the page unchanged, or
   committed in the error state once a host write has reached its frame. A
   promote whose frame is fenced by a RESIZE commits only if a host write
   reached the frame, which the dispatch stage decides, so a write redirected
-  after the copy has ended is kept.
+  after the copy has ended is kept. A release that follows a commit refused
+  with PINNED or CHANGED frees its frame only after the grace period.
 - A host write in the middle of a page's compression, before and after the
   demote's lock, and the metadata eviction of a page being promoted.
 - Interrupts from every source of the specification, masking and clearing,
@@ -104,6 +116,9 @@ variants (`make test`).
   error far page, and reset in the middle of a far drain. The host B of a
   far write follows its far response within 3 cycles whatever the DRAM
   write traffic (HIC-PRF-06), and `STATUS.IDLE` includes the far master.
+  A heat update that lifts a far page to `PROMOTE_TH` queues it for
+  promotion beside the sweep's candidates, also while a FAR_DRAIN runs, and
+  `m_far_bready` never waits for a migration far write response.
 - Two AXI4 512-bit master ports carrying demand, metadata and migration
   traffic in three classes with reserved credits.
 - APB registers for geometry, enable, status, the shadow and active policy
@@ -117,9 +132,9 @@ variants (`make test`).
 The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
-- RESIZE, COMPACT, RANGE_ENABLE and FAR_ONLINE, run by the table walker of
+- RESIZE under the traffic of `resize_grow`, `resize_shrink` and
+  `reconfig_bound`, RANGE_ENABLE and FAR_ONLINE, run by the table walker of
   `hic_mig`, which keeps one lock acquisition in flight per metadata bank.
-- Promotion from far pages by heat in variant F.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and its three proofs pass on this landing's RTL.
