@@ -1200,21 +1200,15 @@ Signal              Width    Meaning
 
 Inside ``hic_mig``, the command and walker block (``hic_mig_cmd``) starts page
 moves in the context block (``hic_mig_ctx``) through the interface of the
-following table. ``ms_ready`` stays low while no context may be taken
-(Section 7.1).
+following table. ``ms_ready`` stays low while four walker migrations that hold
+host requests are in flight, or while no context may be taken (Section 7.1).
 
 The walker keeps at most eight moves started and not yet ended. A move of a
-kind that holds host requests counts toward the four of HIC-MIG-11 from the
-issue of its ACQUIRE to its end, and it issues the ACQUIRE only while fewer
-than four such moves are counted. A move whose ACQUIRE misses or finds the
-page locked holds no lock while it waits for the fill or the release, so it
-leaves the count and takes its turn again afterwards. The moves in flight
-take their locks in parallel, one ACQUIRE per bank (Section 7.2), so a walk
-of pages that hold host requests is paced by the four held moves and the
-copy time of each, and a grow by the eight frame compacts in flight. The
-walker also has only eight table reads in flight, so with a DRAM latency of
-about 300 cycles it reads about 20 table lines per 1,000 cycles whatever it
-moves.
+kind that holds host requests counts toward the four of HIC-MIG-11 from its
+start to its end, including the wait for the fill of its entry. The moves in
+flight take their locks in parallel, one ACQUIRE per bank (Section 7.2), so
+a walk of pages that hold host requests is paced by the four held moves and
+the copy time of each, and a grow by the eight frame compacts in flight.
 
 An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``

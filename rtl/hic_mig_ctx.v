@@ -443,13 +443,6 @@ module hic_mig_ctx #(
   wire             aq_free = !aq_valid;
   wire             copy_alloc = ca_valid && aq_free;
 
-  // Walker moves that hold host requests count toward the four of HIC-MIG-11
-  // from their ACQUIRE to their end. A move that waits for the fill of its
-  // entry or for another lock holds nothing, so it leaves room for the next.
-  reg  [      3:0] hold_count;
-  reg  [      3:0] hold_count_reg;
-  wire             hold_room = (hold_count_reg < WalkerHoldLimit[3:0]);
-
   reg  [ Ctxs-1:0] svc_want;
   always @(*) begin : b_svc_want
     integer c;
@@ -457,9 +450,7 @@ module hic_mig_ctx #(
     for (c = 0; c < Ctxs; c = c + 1) begin
       bank = page[c][`HIC_PG_BANK];
       case (phase[c])
-        PhAcquire:
-        svc_want[c] = !mo_busy_reg[bank] && !acq_busy_reg[bank] && !hold_valid_reg[bank] &&
-            (!walker[c] || (kind[c] == `HIC_MK_FRAME_COMPACT) || hold_room);
+        PhAcquire: svc_want[c] = !mo_busy_reg[bank] && !acq_busy_reg[bank] && !hold_valid_reg[bank];
         PhAlloc: svc_want[c] = aq_free && !ca_valid;
         PhStart: svc_want[c] = !hold_match[c];
         PhCommit:
@@ -925,31 +916,30 @@ module hic_mig_ctx #(
   reg  [CtxW-1:0] new_ctx;
   reg  [     5:0] idle_count;
   reg  [     5:0] idle_count_reg;
-  reg             hold_phase;
+  reg  [     2:0] hold_count;
+  reg  [     2:0] hold_count_reg;
 
   always @(*) begin : b_new_ctx
     integer c;
     new_ctx    = {CtxW{1'b0}};
     idle_count = 6'd0;
-    hold_count = 4'd0;
+    hold_count = 3'd0;
     for (c = 0; c < Ctxs; c = c + 1) begin
       if (idle_onehot[c]) begin
         new_ctx = c[CtxW-1:0];
       end
       idle_count = idle_count + {5'd0, idle_vec[c]};
-      hold_phase = (phase[c] != PhIdle) && (phase[c] != PhAcquire) && (phase[c] != PhLockWait) &&
-          ((phase[c] != PhFillWait) || fill_commit[c]);
-      if (hold_phase && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
-        hold_count = hold_count + 4'd1;
+      if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
+        hold_count = hold_count + 3'd1;
       end
     end
   end
 
-  // Background starts keep eight lock entries for demand promotes. The
-  // service pipeline issues at most one ACQUIRE every other cycle, so the
-  // registered hold count already holds the previous one.
+  // background starts keep eight lock entries for demand promotes, and one
+  // start a cycle keeps the registered counts exact enough
   wire starts_open = (idle_count_reg > `HIC_LK_DEMAND_RESERVE) && !ps_valid;
-  assign ms_ready = starts_open;
+  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
+  assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
   wire ms_fire = ms_valid && ms_ready;
   assign ms_ctx = new_ctx;
 
@@ -980,11 +970,11 @@ module hic_mig_ctx #(
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_count_reg  <= 6'd0;
-      hold_count_reg  <= 4'd0;
+      hold_count_reg  <= 3'd0;
       budget_used_reg <= 16'd0;
     end else begin
       idle_count_reg <= idle_count - {5'd0, ms_fire || hc_fire};
-      hold_count_reg <= hold_count;
+      hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding};
       if (epoch_tick) begin
         budget_used_reg <= 16'd0;
       end else if (hc_fire && (budget_used_reg != 16'hFFFF)) begin
