@@ -84,8 +84,8 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        commit.
      - ``hic_msg_promote`` TC-HIC-61 at faults 5 and 6,
        ``lock_grow_early_promote`` TC-HIC-85, ``lock_shrink_decomp_read``
-       TC-HIC-86, ``resize_shrink`` TC-HIC-39, ``resize_grow`` TC-HIC-40
-      , ``formal_alloc`` TC-HIC-63
+       TC-HIC-86, ``resize_shrink`` TC-HIC-39, ``resize_grow`` TC-HIC-40,
+       ``formal_alloc`` TC-HIC-63
    * - DR-05
      - FAR_DRAIN walks past a near page that is then demoted to far, because
        it is incompressible and the tier is still online. The tier goes

@@ -501,7 +501,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-09, HIC-MIG-12
    * - ``compact``
      - TC-HIC-43
-     - pending
+     - built
      - COMPACT of chunk ranges under traffic, and with no room. Traffic may
        promote pages of the range first, so the count is at most the pages
        found there before, and no page may hold a chunk of the range after.
@@ -690,7 +690,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03
    * - ``lock_recopy_bound``
      - TC-HIC-80
-     - pending
+     - built
      - Writes to one line of a page in every cycle of a promote from far.
      - HIC-MIG-05, HIC-MIG-13
    * - ``lock_promote_partial_write``
@@ -712,25 +712,25 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03, HIC-MIG-08, HIC-MIG-09
    * - ``lock_grow_redirected``
      - TC-HIC-84
-     - pending
+     - built
      - A pool grow while a promote into the frames handed over holds a
        redirected, acknowledged write.
      - HIC-CMD-07
    * - ``lock_grow_early_promote``
      - TC-HIC-85
-     - pending
+     - built
      - A pool grow while a promote locked before the fence is still copying
        into the frames handed over.
      - HIC-CMD-06
    * - ``lock_shrink_decomp_read``
      - TC-HIC-86
-     - pending
+     - built
      - A pool shrink with a decompress-only read of a chunk above the new
        limit in flight and the DRAM read delayed.
      - HIC-CMD-06, HIC-MIG-03
    * - ``lock_resize_error_page``
      - TC-HIC-87
-     - pending
+     - built
      - A pool grow with a page in the error state in the frames handed over.
      - HIC-CMD-08, HIC-MD-08
    * - ``lock_meta_wb_reuse``
@@ -815,7 +815,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-CMD-14, HIC-MIG-01
    * - ``mig_share_starve``
      - TC-HIC-108
-     - pending
+     - built
      - COMPACT of chunks 0 to 511 among 800 compressed pages, with the DRAM
        latency and backpressure of HIC-PRF-04, while reads of the other
        compressed pages, each page once, keep demand promotes asking for the

@@ -80,10 +80,12 @@ variants (`make test`).
   promotes, ending ERROR when its walk meets a broken dirty entry in the
   metadata SRAM, a pool shrink while chunks are handed out, and FAR_DRAIN
   with a far error during the drain.
-- RESIZE in both directions for the cases of `lock_resize_error_page`,
-  `lock_grow_redirected` and `lock_shrink_decomp_read`, and COMPACT
-  (`compact`). A shrink skips the evacuate of a page that has already left
-  the fenced chunks.
+- RESIZE in both directions in the cases of `lock_resize_error_page`,
+  `lock_grow_redirected`, `lock_grow_early_promote` and
+  `lock_shrink_decomp_read`, COMPACT alone (`compact`) and beside a stream
+  of compressed-page reads (`mig_share_starve`), and the dirty-line re-copy
+  of `lock_recopy_bound`. A shrink skips the evacuate of a page that has
+  already left the fenced chunks.
 - Every read or write that waits for a frame has its own deadline of
   `ALLOC_TIMEOUT` cycles from its first wait. A read of a compressed page
   waits for a frame while the pool holds one, and a write to a compressed
@@ -225,15 +227,17 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 3,994 (shrink) and 3,789 (range disable) on N, seed 1, on the design this landing started from; not run on the final design, and the far drain on F not measured | `make test-top-pending`, test `reconfig_bound` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 2,861 (shrink) and 1,595 (range disable) on N, seed 1; @RBF_ROW@ | `make test-top-pending`, test `reconfig_bound` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_comp` -1,222 ps on its two-link parse loop; `hic_lock` -103 ps before this landing; every other unit met it before this landing, and `hic_lock` and `hic_mig` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_comp` +326 ps (its parse loop 1,692 ps against 2,900 ps); `hic_lock` -103 ps in an earlier landing; every other unit met it when last synthesized, and `hic_lock`, `hic_mig`, `hic_heat` and `hic_far` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
+| lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 1,138 (N) and 881 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
 port completed in 114 cycles (118 in variant F) (`make test-top`, test
-`starvation`). A compressor job takes 519 (zero page) to 892 (text) cycles
+`starvation`). A compressor job takes 519 (zero page) to 894 (text) cycles
 from start to status, and the four engines compress the corpus at 31.1 bytes
 a cycle including fill and drain (`make test-comp`, test `latency`, and `make
 test-corpus`). Each decompressor engine stays within the bound of HIC-ENG-02
@@ -241,12 +245,15 @@ on every page class, and the four together give 18.1 bytes a cycle (`make
 test-decomp`, test `throughput`). A metadata miss whose victim is dirty
 dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
 victim's write-back and the fill are issued together (`make test-mcache`,
-test `dirty_victim`). RANGE_DISABLE walks 3.90 pages per 1,000 cycles on N
-and 3.85 on F with one lock acquisition in flight per metadata bank, against
-3.06 on N with one for the whole engine (`make test-top`, test
-`range_disable`, MEASURE `walk_rate_range_disable`). The walk rates of a
-shrink and of COMPACT are printed by `resize_shrink` and `compact`, which
-were not run on the final design.
+test `dirty_victim`). Under traffic, RANGE_DISABLE walks 3.29 pages per
+1,000 cycles on N and 4.07 on F, COMPACT 3.72 on N and 7.63 on F, and a
+shrink RESIZE 4.22 and then 4.68 on N (seed 1, MEASURE `walk_rate_*` of
+`make test-top`, tests `range_disable` and `compact`, and of `make
+test-top-pending`, test `resize_shrink`). RANGE_DISABLE walked 3.90 pages per
+1,000 cycles on N in the last landing, before the migration class gave
+urgent work three turns in four. A host write that aborts a demote
+whose compressor job was offered but not taken completes 88 cycles after
+it is issued (`make test-top`, test `lock_write_offered_demote`).
 
 ## Known issues
 
