@@ -176,38 +176,33 @@ with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
-run must stay well inside its 120-minute limit. The clean-clone run of this
-landing's design took 2,378 s on 8 cores: about 1,390 s for lint, tests
-and elaboration (335 tests, 160 top-level runs) and about 990 s for the 26
-mutants, with a few simulations and the lock proofs running beside it at
-low priority. Each testbench built in 394 s and 408 s of wall time with 4
-compile jobs (Verilator 100 s and 98 s of CPU time), against 818 s with 8
-jobs in the run of the last landing. The lock table checker's loops are no
-longer unrolled, which made one 27 MB C++ file. The run was not repeated on 2 cores.
+run must stay well inside its 120-minute limit. @CIRUN@
 
 The following table gives the ten costliest blocks of a `random` run on N
-(seed 1, `perf` on a build with `--prof-cfuncs`, on the design this landing
-started from), as a share of the run's CPU time.
+(seed 1, `perf` on a build with `make TB_VFLAGS_EXTRA=--prof-cfuncs`, on the
+design this landing started from), as a share of the run's CPU time without
+the 15.5% that the profiling calls took.
 
 | Block | Share |
 |---|---|
-| Verilator's assertion control, two calls per assertion per evaluation (mostly the lock table checker's 4,096 line checks and 496 page pairs) | 18.7% |
-| `hic_lock_table` line update, 2,048 blocks | 5.2% |
-| lock table checker, line and dirty checks | 4.7% |
-| `hic_lock_hold`, per-tag hold state | 2.2% |
-| `hic_port_rd` completion decode | 1.6% |
-| lock table checker, written and fresh shadow | 1.6% |
-| `hic_entry_dec` raw payload bits | 1.4% |
-| `hic_prefix_or` | 1.4% |
-| `hic_decomp_parse` window fill | 1.4% |
-| `hic_comp_emit` byte merge | 1.0% |
+| `hic_entry_dec` raw payload bits | 12.3% |
+| `hic_secded_dec` | 9.4% |
+| Verilator's assertion control (2.1% in the normal build) | 9.4% |
+| `hic_lock_hold`, per-tag hold state | 8.7% |
+| `hic_secded_enc` | 7.2% |
+| `hic_mig_copy` | 2.7% |
+| `hic_port_rd` completion decode | 2.5% |
+| `hic_comp_emit` | 2.2% |
+| `fakeregfile_128x64` model | 1.7% |
+| `hic_lock_table` | 1.7% |
 
-The lock table's line states and dirty bits are now written by index, the
-lock table checker states its page-pair rule once over a function and checks
-only the rows that changed, and the decompressor's byte merge uses masks.
-The calls of the profiling build took another 15.7%, and a `demote` run
-ranks the same blocks. Most of the remaining time is the whole design
-evaluated every cycle.
+Since then the raw payload of `hic_entry_dec` is taken as five part-selects
+per word, the SECDED encoder and decoder compute their check bits over
+constant masks (proved equal to the earlier modules with a Yosys SAT miter),
+the host ports count completions into their transactions by index, and the
+FIFO, arbiter, compressor and lock table checkers state their rules as one
+assertion over a vector each. `hic_lock_hold`, which loops over every tag
+each cycle, is unchanged. A `range_disable` run ranks the same blocks.
 
 The build and run steps keep the measures of earlier landings: both
 testbenches are built by one make, the runs of over 30,000 cycles start
@@ -215,7 +210,9 @@ first (`TOP_TESTS_LONG`), every Verilator build compiles through ccache
 (Debian package `ccache`) into `build/ccache`, mutants run against the unit
 testbench of their unit where it kills them and reuse the builds of the test
 run, and mutants against a top-level test start first. M01, M12 and M14
-still rebuild `tb_n`, because no unit testbench kills them.
+still rebuild `tb_n`, because no unit testbench kills them. The make job
+counts, the simulation jobs and the compile jobs of each testbench now
+follow `nproc` (half of it for each of the two testbench builds).
 
 ## Measured results
 
@@ -227,7 +224,7 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 2,861 (shrink) and 1,595 (range disable) on N, seed 1; @RBF_ROW@ | `make test-top-pending`, test `reconfig_bound` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 2,861 (shrink) and 1,595 (range disable) on N, seed 1; 3,406 (shrink) and 1,522 (range disable) on F, seed 1, where the far drain did not complete in 400,000 cycles, so it is not measured | `make test-top-pending`, test `reconfig_bound` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_comp` +326 ps (its parse loop 1,692 ps against 2,900 ps); `hic_lock` -103 ps in an earlier landing; every other unit met it when last synthesized, and `hic_lock`, `hic_mig`, `hic_heat` and `hic_far` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
@@ -257,75 +254,87 @@ it is issued (`make test-top`, test `lock_write_offered_demote`).
 
 ## Known issues
 
-Top-level tests that do not pass or were not run on the final design
-(`make test-top-pending`, seed 1), none of them in CI.
+Top-level tests that do not pass or stay out of CI (`make test-top-pending`,
+seed 1). Unless a line says otherwise, the figures come from the binaries of
+this landing's design run one by one outside make.
 
-- `lock_grow_redirected` passes on N on the final design and was not run
-  on F. `resize_grow`, `resize_shrink`, `lock_recopy_bound`,
-  `lock_grow_early_promote`, `lock_resize_error_page`, `compact` and
-  `lock_shrink_decomp_read` were not run on the final design, whose walker
-  keeps one lock acquisition in flight per bank. Before that change
-  `resize_grow` answered one host write SLVERR late in its walk on N,
-  `lock_grow_early_promote` did not finish its grow in 400,000 cycles on N,
-  `resize_shrink` and `lock_recopy_bound` passed on N, and `compact` and
-  `lock_shrink_decomp_read` passed on both variants in 440 to 710 s, over
-  the 600-second limit of a top-level run.
-- `reconfig_bound` was not run on the final design. On the design this
-  landing started from it passed on N with the longest host wait 3,994
-  cycles during the shrink and 3,789 during the range disable (seed 1),
-  against the specification's 4,000, and on F it has no result within its
-  time limit.
-- `random_mig` passes on F at seeds 2 and 3 (854 s and 462 s of wall time on
-  a loaded host, over the 600-second limit) on a branch build. It was not run
-  on N or at seed 1 on the final design.
-- `heat_far_promote` (F): a far page read past `PROMOTE_TH` with only
-  FAR_PROMOTE enabled is still far two epochs later, after a FLUSH wrote its
-  heat back, so no far page is ever promoted by heat.
-  `heat_far_promote_drain` and `lock_heat_far_drain` cannot reach their case
-  (a drain meeting a heat promote) for the same reason.
-- `mig_share_starve` has not been run. It measures each COMPACT move from its
-  first chunk read to its last write response, a lower bound of the move's
-  lock time, because the lock and the commit are not seen at the ports.
+- `reconfig_bound` passes on N at seed 1 (340,122 cycles, 449 s of wall
+  time on a loaded host), with the longest host wait 2,861 cycles during the
+  shrink and 1,595 during the range disable, against the specification's
+  4,000. On F (seed 1) the shrink's longest wait was 3,406 cycles and the
+  range disable's 1,522, and the FAR_DRAIN had not completed 400,000 cycles
+  after it was pushed, so the test fails there and the far drain is not
+  measured. It has run on no other seed, so it stays out of CI. With an
+  intermediate walker change that let moves wait for their fills outside the
+  four held moves (not landed), the shrink's longest wait on N was 4,449.
+- `resize_grow` fails on N: its first grow ends OK after moving 349 pages
+  in 303,745 cycles (1.15 pages per 1,000 cycles, MEASURE
+  `walk_rate_resize_grow`), and the second grow, to 24,576 chunks, ends
+  with status ERROR and count 0 while eleven host writes to compressed pages
+  end SLVERR with code ALLOC_TO. On the design this landing started from one
+  write ended so during the first grow on N, and the test passed on F in
+  392,392 cycles (over 1,000 s). It was not run on F on this landing's
+  design.
+- `resize_shrink` passes on N (342,926 cycles, 491 s of wall time on a
+  loaded host, close to the 600-second limit of a top-level run) and was
+  not run on F on this landing's design (it passed on F before, in 243,317
+  cycles and 893 s on a loaded host).
+- `random_mig` passed on F at seeds 1 to 3 (579,018, 441,220 and 445,992
+  cycles) and on N at seeds 1 and 2 (604,481 and 402,189 cycles) on the
+  design this landing started from, in 976 to 1,707 s of wall time on a
+  loaded host, over the 600-second limit of a top-level run. N seed 3 was
+  not run. The new `random_reset_mig` (random bursts beside commands and
+  heat migrations, with a reset at a random cycle of a migration) passed on
+  N at seed 1 on that design (567,805 cycles, 1,647 s) and was not run on F
+  or on other seeds.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
 
-- DR-23: the priority group of the migration class has no cap on its share.
+- DR-51: a promote whose entry is evicted during its copy, in a set whose
+  eight ways all become pinned because their write-backs fail twice, gets
+  PINNED at its commit and is released. Full-line writes already redirected
+  to its frame are then lost. Found by reading the code, no test drives it.
+- The default `ALLOC_TIMEOUT` of 2,048 cycles is below the 4,000-cycle bound
+  of HIC-MIG-13, so a write that waits for a frame or a lock entry during a
+  reconfiguration can end SLVERR (the `resize_grow` failure above), and
+  `reconfig_bound` keeps the default.
+- Waiting for a decompressor is most of the longest wait of the shrink
+  (2,040 of 2,847 cycles on the design of the shared-turn change), because
+  the decompressor ranks its output lines by the demand flag that a job had
+  when it started, so a walker job that becomes urgent later keeps its low
+  output priority. The pass bound of HIC-MIG-14 for background work is
+  derived on paper and no assertion checks it.
+- The walker has eight table reads in flight (metadata sources 48 to 55),
+  about 20 table lines per 1,000 cycles at 300 cycles of DRAM latency, and
+  four held moves under traffic set the pace of a shrink and of COMPACT. A
+  chunk compact that finds its page already moved is not skipped, because
+  the context does not know the compact range.
 - DR-25: a forwarded line that waits 16 cycles behind downstream returns
   stops the issue of new read lines on its port until it is taken. The wait
   is bounded by the returns in flight.
-- A read of a compressed page waits for a frame while the pool holds one,
-  but its wait ends after `ALLOC_TIMEOUT` cycles with no frame at the
-  allocator's head, which is not the read's own wait, so a read that keeps
-  losing arriving frames can wait longer. In `lock_burst_comp_promote` (32
-  promotes at once) the longest read wait was 3,877 cycles, close to the
-  4,000-cycle bound of HIC-MIG-13. Reads take no frame while any held write
-  waits for a frame or a lock entry.
-- A commit that answers PINNED or CHANGED falls back to a release that
-  returns the promote's frame without a grace period, even where host reads
-  were redirected to it (found by reading the code, no test drives it).
-- A walker lock acquisition that finds a broken dirty copy in the metadata
-  SRAM gets CHANGED and reports the page skipped, where HIC-CMD-15 asks for
-  ERROR, and a commit that finds one falls back to a release. Neither is
-  driven by a test.
-- A duplicate evacuate during a shrink is not skipped the way a duplicate
-  frame compact of a grow is (DR-32).
-- A host write to a page being demoted aborts the demote, unless the
-  demote's compressor job has already been offered to a busy compressor:
-  the write then waits for that job to end. A write to a line whose copy is
-  in flight waits for the copy write, not only the copy read.
-- Migration far write responses wait in `hic_mig_copy` for a cycle without a
-  DRAM migration response, and one that finds its two-entry queue full holds
-  `m_far_bready` low, so a demand far response behind it waits as well.
-  HIC-PRF-06 counts from the far handshake for this reason. A burst finished
-  by a far completion can delay the near B responses of its port, with no
-  stated bound.
+- In `lock_burst_comp_promote` (64 promotes against a pool that returns
+  frames one at a time) every frame wait stays within its bound (1,000
+  cycles against 1,016), and the longest read wait is 4,871 cycles on N and
+  4,660 on F. The test is outside the conditions of HIC-PRF-04, so the
+  4,000-cycle bound of HIC-MIG-13 does not apply, but no bound is stated for
+  it.
+- A write to a line whose copy is in flight waits for the copy write, not
+  only the copy read. A demote whose compressor job has started runs it to
+  its end before the host write that aborted it completes.
+- A burst finished by a far completion can delay the near B responses of
+  its port, with no stated bound.
 - `far_drain` reads `STATUS.IDLE` low during a far write, but the
   outstanding host burst keeps it low as well, so only the `cmd` unit test
   tells the far idle term apart.
+- A compressed page's demand promote compares the stored heat, not the
+  decayed heat, with `PROMOTE_TH`. A hot far page is offered for promotion
+  again on every heat update, and each extra offer costs a lock acquisition
+  that finds the page near. Each heat lane keeps only its latest hot page.
 - The compressor's rate is shown on the tested page classes only. A crafted
   page whose parse or encoding takes over 512 cycles delays the next page on
-  its engine by the excess (HIC-ENG-01).
+  its engine by the excess (HIC-ENG-01). Each sequence queue takes five of
+  its eight entries before the parse waits.
 - After a frame write fails, the copier drops the promote's remaining
   decompressor lines, and held requests wait for the release. Completions
   without memory access are not counted in grace periods. A demote released
@@ -340,6 +349,17 @@ Section 3, where a finding has a number):
   per fill, and checks a COMPACT's range against the pool limit when the
   command is pushed. The SRAM error hooks find a page's way by the default
   cache geometry, so a reduced configuration needs the testbench changed.
+- Test gaps: `lock_commit_pinned_release` drives a commit refused with
+  CHANGED, not PINNED. The far unit test `b_stall` was not run against the
+  earlier `hic_far`. The folded assertions of the compressor and lock table
+  checkers had no negative test run. `lock_grow_early_promote` and
+  `resize_grow` place their promotes' frames above the new limit, so only
+  `lock_fenced_promote_write` drives a fenced frame. On F,
+  `lock_recopy_bound` never sees its page promoted during its writes, so
+  it does not check the copy bound of HIC-MIG-14. `resize_shrink` reports
+  its longest read wait (6,956 cycles on N) without a bound, and
+  `random_mig` runs with host backpressure and a raised `ALLOC_TIMEOUT`,
+  outside the conditions of HIC-PRF-04.
 
 Figures and checks that are missed or not run:
 
@@ -347,27 +367,20 @@ Figures and checks that are missed or not run:
   placement, against the aim of 120,000 each, the best figures after two
   attempts. `hic_decomp` (280,960), `hic_lock` (259,431) and `hic_mig`
   (247,762) are also far larger than a production block would carry.
-  `hic_comp` holds two jobs per engine in 448 register-file macros (208
-  before) and maps to 320,286 cells and 32,372 flops (210,303 and 23,396
-  before).
-- `hic_comp` misses 3.0 ns by 1,222 ps: its loop from the candidate rows
-  through the two chained candidate choices back to the candidate row
-  address takes 4,122 ps at the slow corner (`make synth UNIT=hic_comp`,
-  first run of the two-job engine). The engine it replaced met the clock
-  with 241 ps at half the sustained rate.
+  `hic_comp` holds two jobs per engine in 448 register-file macros and maps
+  to 341,393 cells and 32,704 flops. `hic_lock_hold` now keeps a 32-bit
+  deadline for each of the 192 host line slots.
 - Whole-design synthesis has not been run: the host lacks the memory while
   the testbenches build, and a first attempt ran out of memory after 48
   minutes. Every figure comes from a unit synthesized alone
   (Hualpen-IMC Timing, Sections 2 and 3). `hic_lock` missed 3.0 ns by 103 ps
   on its `dp_tag` input to `dq_addr` and has not been timed since its
-  changes, among them this landing's indexed line-state update of
-  `hic_lock_table`, which may add logic levels on the `ld_*` path. The
-  per-bank lock acquisitions of `hic_mig_ctx` (about 2,000 flops more) are
-  not timed either. Hold slack before
-  placement is -35 ps on host write data into the `hic_port` buffer macros,
-  -21 ps on `hic_lock`'s `dq_ready` to `dp_ready`, -14 ps on the `hic_alloc`
-  geometry inputs and -2 ps in `hic_mcache`; the layout flow's hold repair
-  has not been run.
+  changes (the indexed line-state update, the per-request frame deadlines,
+  the far hot-page lanes). `hic_mig`, `hic_heat` and `hic_far` have changed
+  since their last synthesis too. Hold slack before placement is -35 ps on
+  host write data into the `hic_port` buffer macros, -21 ps on `hic_lock`'s
+  `dq_ready` to `dp_ready`, -14 ps on the `hic_alloc` geometry inputs and
+  -2 ps in `hic_mcache`; the layout flow's hold repair has not been run.
 - Sizes as top-level parameters: the host line slots, the cache sets, the
   cache's miss handlers and write-back buffer entries and the compressor and
   decompressor engine counts are parameters (Interface Specification,
@@ -376,28 +389,28 @@ Figures and checks that are missed or not run:
   number, 32), the copier's tasks and slots are still fixed in their units,
   and the decompress-only job count is a parameter of `hic_mig_dj` that
   does not reach the top level.
-- Simulation speed: `random` on N (16,562 cycles, seed 1) runs at 718 cycles
-  a second of CPU time, against the aim of 3,000 (504 before this landing's
-  changes, both binaries run back to back under `time` on a host building
-  beside them). The build options `--threads`, `--output-split-cfuncs` and
-  `--x-assign` were not measured, and C++ at `-O2` had not finished a
-  build after 94 minutes, so `-O1` stays.
+- Simulation speed: `random` on N (16,562 cycles, seed 1) runs at about
+  2,900 cycles a second of CPU time (5.45 and 5.94 s), against the aim of
+  3,000, and the binary of the last landing at about 1,200 (13.54 and
+  13.94 s), the two run back to back twice. `--threads 2` and
+  `--output-split-cfuncs` were not measured, and a C++ build at `-O2` was
+  stopped after 19 minutes, so `-O1` stays. `random_mig`, `resize_grow`,
+  `resize_shrink` and `reconfig_bound` run close to or over the 600-second
+  limit of a top-level run.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
-- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`, `hic_mcache_bank.v`, `hic_alloc.v`,
-  `hic_alloc_engine.v`, `hic_lock.v`, `hic_port.v` and `hic_port_rd.v` are
-  past the 600-line split guideline.
+- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`,
+  `hic_mcache_bank.v`, `hic_alloc.v`, `hic_alloc_engine.v`, `hic_lock.v`,
+  `hic_port.v` and `hic_port_rd.v` are past the 600-line split guideline.
 - Mutants: M24 is proved equivalent in both variants by `make
-  formal-equiv` (run before the change of `hic_heat` whose heat decay moved
-  into `hic_heat_decay`, and not run since), and the killed mutant M25 fails
-  the same proof. M07 and M29 stay waived by argument (reasons in
-  `dv/mutants/waived.tsv`): M07's miter was run on an earlier `hic_lock`
-  only, and the M29 proof of `hic_mig_ctx` did not finish in 20 minutes, so
-  `make formal-equiv` fails on its rows. `make mutants` fails if any other
-  row survives. M16 left the table because the two-job compressor removed
-  its line. No mutant has been drawn yet for the promote, demote and far
-  paths.
-- CI time is over its aims: 2,378 s for `.ci/run` on 8 cores (aim 1,800)
-  and about 1,390 s of it for lint, tests and elaboration (aim 600). It was
-  not measured on 2 cores.
+  formal-equiv` (run before the changes of `hic_heat` that moved its heat
+  decay into `hic_heat_decay` and added the hot-page lanes, and not run
+  since), and the killed mutant M25 fails the same proof. M07 and M29 stay
+  waived by argument (reasons in `dv/mutants/waived.tsv`): M07's miter was
+  run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx` did
+  not finish in 20 minutes, so `make formal-equiv` fails on its rows. `make
+  mutants` fails if any other row survives. M16 left the table because the
+  two-job compressor removed its line. No mutant has been drawn yet for the
+  promote, demote and far paths.
+- @CI@
