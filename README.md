@@ -421,7 +421,7 @@ Figures and checks that are missed or not run:
   mutants` fails if any other row survives. M16 left the table because the
   two-job compressor removed its line. No mutant has been drawn yet for the
   promote, demote and far paths.
-- CI time: `.ci/run` took 1,897 s on 8 cores, within the 30-minute aim,
+- CI time: `.ci/run` took 1,897 s on 8 cores against the aim of 1,800,
   with 1,018 s for lint, tests and elaboration against the aim of 600. On 2
   cores its 13,440 s of CPU time give an estimate of at least 112 minutes,
   over the aim of 100 and close to the 120-minute limit. The three mutants
