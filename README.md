@@ -135,8 +135,9 @@ The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
 - RESIZE under the traffic of `resize_grow`, `resize_shrink` and
-  `reconfig_bound`, RANGE_ENABLE and FAR_ONLINE, run by the table walker of
-  `hic_mig`, which keeps one lock acquisition in flight per metadata bank.
+  `reconfig_bound`, FAR_DRAIN under the full traffic of `reconfig_bound`,
+  RANGE_ENABLE and FAR_ONLINE, run by the table walker of `hic_mig`, which
+  keeps one lock acquisition in flight per metadata bank.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and its three proofs pass on this landing's RTL.
