@@ -943,6 +943,27 @@ module hic_mig_tb_top;
     end
   endtask
 
+  task automatic push_command(logic [`HIC_CMD_REC_W-1:0] rec);
+    cmd_rec = rec;
+    cmd_valid <= 1;
+    do @(posedge clk); while (!cmd_ready);
+    cmd_valid <= 0;
+  endtask
+
+  // one completion with status OK and the given count
+  task automatic expect_completion(int count);
+    int waited = 0;
+    while (!cpl_valid && waited < Timeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cpl_valid || cpl_rec[19:16] != `HIC_CPL_OK || cpl_rec[63:32] != 32'(count)) begin
+      $display("FAIL mig %s seed=%0d completion valid %0d status %0d count %0d, expected %0d",
+               test_name, seed, cpl_valid, cpl_rec[19:16], cpl_rec[63:32], count);
+      errors++;
+    end
+  endtask
+
   task automatic wait_idle(int chunks, int frames);
     int waited = 0;
     repeat (20) @(posedge clk);
@@ -1320,24 +1341,10 @@ module hic_mig_tb_top;
       fail_addr = chunk_line(9, 0);
       fail_left = 2;
       bad_input_ok = 1;
-      cmd_rec = {24'd0, 32'd1, 32'(PagePromote), 8'h5a, `HIC_CMD_RANGE_DISABLE};
-      cmd_valid <= 1;
-      do @(posedge clk); while (!cmd_ready);
-      cmd_valid <= 0;
+      push_command({24'd0, 32'd1, 32'(PagePromote), 8'h5a, `HIC_CMD_RANGE_DISABLE});
       @(posedge clk iff wm_valid);
       start_promote(PagePromote, 3, 'h950, 0, 8'h21, 5);
-      begin
-        automatic int waited = 0;
-        while (!cpl_valid && waited < Timeout) begin
-          @(posedge clk);
-          waited++;
-        end
-      end
-      if (!cpl_valid || cpl_rec[19:16] != `HIC_CPL_OK || cpl_rec[63:32] != 1) begin
-        $display("FAIL mig %s seed=%0d completion valid %0d status %0d count %0d", test_name, seed,
-                 cpl_valid, cpl_rec[19:16], cpl_rec[63:32]);
-        errors++;
-      end
+      expect_completion(1);
       wait_idle(2, 1);
       if (tt[PagePromote][2:0] != `HIC_ST_NEAR) begin
         $display("FAIL mig %s seed=%0d page not promoted by the walker", test_name, seed);
@@ -1360,22 +1367,8 @@ module hic_mig_tb_top;
       tt[PageLeft] = comp_entry(900, 'h3100, 'h3101);
       swap_page = PageLeft;
       swap_entry = comp_entry(900, 'h60, 'h61);
-      cmd_rec = {24'd0, 32'd0, 32'h3000, 8'h5b, `HIC_CMD_RESIZE};
-      cmd_valid <= 1;
-      do @(posedge clk); while (!cmd_ready);
-      cmd_valid <= 0;
-      begin
-        automatic int waited = 0;
-        while (!cpl_valid && waited < Timeout) begin
-          @(posedge clk);
-          waited++;
-        end
-      end
-      if (!cpl_valid || cpl_rec[19:16] != `HIC_CPL_OK || cpl_rec[63:32] != 1) begin
-        $display("FAIL mig %s seed=%0d completion valid %0d status %0d count %0d, expected 1",
-                 test_name, seed, cpl_valid, cpl_rec[19:16], cpl_rec[63:32]);
-        errors++;
-      end
+      push_command({24'd0, 32'd0, 32'h3000, 8'h5b, `HIC_CMD_RESIZE});
+      expect_completion(1);
       wait_idle(2, 0);
       if (swap_page >= 0) begin
         $display("FAIL mig %s seed=%0d the walk never read page %0h", test_name, seed, PageLeft);
