@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/hic_secded_check.v
 rtl/hic_secded_enc.v
 rtl/hic_secded_dec.v
 rtl/hic_entry_enc.v

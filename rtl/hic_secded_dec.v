@@ -13,14 +13,6 @@ module hic_secded_dec (
   localparam integer CheckBits = 6;
   localparam integer CodeBits = 64;
 
-  // positions covered by each check bit
-  localparam [CodeBits-1:0] Cover0 = 64'hAAAA_AAAA_AAAA_AAAA;
-  localparam [CodeBits-1:0] Cover1 = 64'hCCCC_CCCC_CCCC_CCCC;
-  localparam [CodeBits-1:0] Cover2 = 64'hF0F0_F0F0_F0F0_F0F0;
-  localparam [CodeBits-1:0] Cover3 = 64'hFF00_FF00_FF00_FF00;
-  localparam [CodeBits-1:0] Cover4 = 64'hFFFF_0000_FFFF_0000;
-  localparam [CodeBits-1:0] Cover5 = 64'hFFFF_FFFF_0000_0000;
-
   wire [CheckBits-1:0] hamming;
   wire                 parity;
   localparam integer DataBits = 57;
@@ -42,12 +34,11 @@ module hic_secded_dec (
   endfunction
 
   // syndrome
-  assign hamming[0] = ^(codeword & Cover0);
-  assign hamming[1] = ^(codeword & Cover1);
-  assign hamming[2] = ^(codeword & Cover2);
-  assign hamming[3] = ^(codeword & Cover3);
-  assign hamming[4] = ^(codeword & Cover4);
-  assign hamming[5] = ^(codeword & Cover5);
+  hic_secded_check u_check (
+      .word (codeword),
+      .check(hamming)
+  );
+
   assign parity = ^codeword;
   assign syndrome = {parity, hamming};
 

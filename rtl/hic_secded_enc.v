@@ -10,14 +10,6 @@ module hic_secded_enc (
   localparam integer CheckBits = 6;
   localparam integer CodeBits = 64;
 
-  // positions covered by each check bit
-  localparam [CodeBits-1:0] Cover0 = 64'hAAAA_AAAA_AAAA_AAAA;
-  localparam [CodeBits-1:0] Cover1 = 64'hCCCC_CCCC_CCCC_CCCC;
-  localparam [CodeBits-1:0] Cover2 = 64'hF0F0_F0F0_F0F0_F0F0;
-  localparam [CodeBits-1:0] Cover3 = 64'hFF00_FF00_FF00_FF00;
-  localparam [CodeBits-1:0] Cover4 = 64'hFFFF_0000_FFFF_0000;
-  localparam [CodeBits-1:0] Cover5 = 64'hFFFF_FFFF_0000_0000;
-
   wire [CodeBits-1:0] spread;
   wire [CheckBits-1:0] check;
   wire [CodeBits-1:1] hamming_word;
@@ -28,12 +20,10 @@ module hic_secded_enc (
   };
 
   // hamming check bits
-  assign check[0] = ^(spread & Cover0);
-  assign check[1] = ^(spread & Cover1);
-  assign check[2] = ^(spread & Cover2);
-  assign check[3] = ^(spread & Cover3);
-  assign check[4] = ^(spread & Cover4);
-  assign check[5] = ^(spread & Cover5);
+  hic_secded_check u_check (
+      .word (spread),
+      .check(check)
+  );
 
   assign hamming_word = {
     spread[63:33],

@@ -20,7 +20,7 @@ MC_RUNS := hit_fill:1 miss_merge:1 mshr_full:1 evict:1 ecc_single:1 ecc_double:1
            random:3 reset:1 reset:2 mc_bank_forward:1 mc_bank_forward:2 op_miss:1 init:1 \
            flush:1 replay:1 dirty_victim:1 sram_error:1 sram_error:2
 
-MC_COMMON   := hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo hic_prefix_or \
+MC_COMMON   := hic_secded_check hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo hic_prefix_or \
                hic_prio_enc hic_rr_arb hic_ram_sp hic_ram_1r1w
 MC_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(MC_COMMON))) \
                $(wildcard $(RTL_DIR)/hic_mcache*.v)
