@@ -1124,13 +1124,30 @@ module hic_mig_copy #(
     if (FAR_EN != 0) begin : g_far
       wire far_write = !ws_empty && ws_head_far;
       wire far_read = !rq_empty && rq_head_far;
-      assign fq_valid = far_write || far_read;
-      assign fq_write = far_write;
-      assign fq_addr  = far_write ? ws_head[DataW+1+:AddrW] : rq_head[AddrW:1];
-      assign fq_slot  = far_write ? ws_head[WriteW-1-:SlotW] : rq_head[ReadReqW-1:AddrW+1];
+      reg  stall_reg;
+      reg  stall_write_reg;
+
+      // A stalled request keeps its kind, so a write that reaches the
+      // head behind a stalled read waits for it.
+      wire pick_write = stall_reg ? stall_write_reg : far_write;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stall_reg       <= 1'b0;
+          stall_write_reg <= 1'b0;
+        end else begin
+          stall_reg       <= fq_valid && !fq_ready;
+          stall_write_reg <= pick_write;
+        end
+      end
+
+      assign fq_valid = pick_write ? far_write : far_read;
+      assign fq_write = pick_write;
+      assign fq_addr  = pick_write ? ws_head[DataW+1+:AddrW] : rq_head[AddrW:1];
+      assign fq_slot  = pick_write ? ws_head[WriteW-1-:SlotW] : rq_head[ReadReqW-1:AddrW+1];
       assign fq_data  = ws_head[DataW-1:0];
-      assign ws_pop   = (gw_valid && gw_ready) || (far_write && fq_ready);
-      assign rq_pop   = (gr_valid && gr_ready) || (far_read && !far_write && fq_ready);
+      assign ws_pop   = (gw_valid && gw_ready) || (pick_write && far_write && fq_ready);
+      assign rq_pop   = (gr_valid && gr_ready) || (!pick_write && far_read && fq_ready);
     end else begin : g_near
       assign fq_valid = 1'b0;
       assign fq_write = 1'b0;
