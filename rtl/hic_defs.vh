@@ -250,6 +250,7 @@
 `define HIC_OS_ABORT      3'd4
 `define HIC_OS_PINNED     3'd5
 `define HIC_OS_LOCKED     3'd6
+`define HIC_OS_WAIT       3'd7
 
 // Migration kinds
 `define HIC_MK_W            4

@@ -153,7 +153,7 @@ module hic_lock_hold #(
       // wake events of a parked request
       wire wake_event = held_reg[tag] && !wake_reg[tag] && (
           (wait_now == WaitLine && line_written && ld_ctx == ctx && ld_line == line) ||
-          (on_entry && released[ctx]) ||
+          (on_entry && (released[ctx] || failed[ctx])) ||
           (wait_now == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
                                      expired_bits[tag] || expiring)));
 
@@ -185,7 +185,8 @@ module hic_lock_hold #(
       end
 
       // A promote released without a commit has failed, so the requests it
-      // held answer SLVERR when they replay.
+      // held answer SLVERR when they replay. A failed promote whose commit
+      // waits for a way of a pinned set fails them without a release.
       always @(posedge clk) begin
         if (!rst_n) begin
           failed_reg[tag] <= 1'b0;

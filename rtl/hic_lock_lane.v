@@ -262,6 +262,9 @@ module hic_lock_lane #(
   // a promote into a fenced frame commits only after a redirected write
   wire fenced_promote = promote_kind(op_kind) && (mkind == `HIC_MK_FENCED_PROMOTE);
 
+  // a promote whose frame a host write reached keeps its lock in a pinned set
+  wire pinned_wait = lane_hit[ctx] && promote_kind(op_kind) && op_wrote;
+
   // encode the entry found by the compare
   always @(*) begin : b_encode
     integer index;
@@ -410,9 +413,19 @@ module hic_lock_lane #(
         `HIC_OP_COMMIT: begin
           if (miss) begin
             status = `HIC_OS_MISS;
+          end else if ((kind == `HIC_LK_PINNED) && pinned_wait) begin
+            // The frame holds acknowledged host writes and the old entry does
+            // not, so the lock stays and the commit is issued again once a
+            // way of the set is free. Requests held on a failed copy answer
+            // SLVERR now instead of waiting for that way.
+            status = `HIC_OS_WAIT;
+            fail   = failed_promote;
           end else if (kind == `HIC_LK_PINNED) begin
             status = `HIC_OS_PINNED;
-          end else if (!entry_ok || !lane_hit[ctx]) begin
+          end else if (!entry_ok || !lane_hit[ctx] || (state == `HIC_ST_ERROR)) begin
+            // An entry in the error state is never replaced by a commit. A
+            // pinned entry that lives only in the write-back buffer arrives
+            // here with no way, so its entry write would land in another way.
             status = `HIC_OS_CHANGED;
           end else if (op_kind == `HIC_MK_DEMOTE && op_abort) begin
             status = `HIC_OS_ABORT;

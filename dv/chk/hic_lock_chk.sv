@@ -77,6 +77,9 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS-1:0] start_lane,
     input wire writes_waiting,
     input wire [`HIC_MC_BANKS-1:0] act_install,
+    input wire [`HIC_MC_BANKS-1:0] act_release,
+    input wire [`HIC_MC_BANKS-1:0] op_wrote,
+    input wire [`HIC_MC_BANKS*`HIC_MK_W-1:0] op_kind,
     input wire [`HIC_LK_ENTRIES-1:0] busy,
     input wire [`HIC_MC_BANKS*`HIC_LK_ENTRIES-1:0] hit,
 
@@ -261,6 +264,15 @@ module hic_lock_chk #(
         pc_valid[lane] && resp == `HIC_RESP_SLVERR);
     admission_bound :
     assert property (!dq_ready[lane] |-> issued_without_room + 32'(dq_valid[lane]) <= Admission);
+
+    // A promote whose frame holds a host write leaves its lock only by a
+    // commit that writes the entry, or on a page already in the error state,
+    // so no acknowledged write is left behind in a released frame.
+    written_promote_commits :
+    assert property (act_release[lane] && op_wrote[lane] &&
+        (op_kind[lane*`HIC_MK_W+:`HIC_MK_W] == `HIC_MK_PROMOTE ||
+         op_kind[lane*`HIC_MK_W+:`HIC_MK_W] == `HIC_MK_PROMOTE_ZERO) &&
+        dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_STATE_W] != `HIC_ST_ERROR |=> dw_valid[lane]);
 
     // compare result and dispatch stay in step
     dispatch_after_compare :
@@ -930,6 +942,9 @@ bind hic_lock hic_lock_chk #(
     .start_lane    (start_lane),
     .writes_waiting(write_wait_reg),
     .act_install   (act_install),
+    .act_release   (act_release),
+    .op_wrote      (op_wrote),
+    .op_kind       (op_kind),
     .busy          (busy),
     .hit           (hit),
     .held_reg      (u_hold.held_reg),

@@ -142,6 +142,7 @@ module hic_lock_tb;
     logic [`HIC_CTX_W-1:0] ctx;
     logic [`HIC_MK_W-1:0] mkind;
     logic [`HIC_PAYLOAD_W-1:0] new_entry;
+    logic [`HIC_LK_W-1:0] kind;
   } request_t;
 
   logic [`HIC_PAYLOAD_W-1:0] entries[int];
@@ -179,7 +180,7 @@ module hic_lock_tb;
       dp_valid[lane] = stage3_valid[lane];
       dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] = stage3[lane].tag;
       dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W] = stage3[lane].line;
-      dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] = `HIC_LK_OK;
+      dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] = stage3[lane].kind;
       dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W] = entry;
       dp_op[lane*`HIC_OP_W+:`HIC_OP_W] = stage3[lane].op;
       dp_ctx[lane*`HIC_CTX_W+:`HIC_CTX_W] = stage3[lane].ctx;
@@ -210,6 +211,7 @@ module hic_lock_tb;
         replay.ctx = '0;
         replay.mkind = '0;
         replay.new_entry = '0;
+        replay.kind = `HIC_LK_OK;
         stage2[lane] <= replay;
         stage2_valid[lane] <= rst_n;
       end else if (waiting[lane].size() > 0 && dp_ready[lane]) begin
@@ -335,11 +337,13 @@ module hic_lock_tb;
     request.ctx = '0;
     request.mkind = '0;
     request.new_entry = '0;
+    request.kind = `HIC_LK_OK;
     waiting[page%Lanes].push_back(request);
   endtask
 
   task automatic operation(int code, int page, int ctx, int mkind = 0,
-                           logic [`HIC_PAYLOAD_W-1:0] new_entry = '0);
+                           logic [`HIC_PAYLOAD_W-1:0] new_entry = '0,
+                           logic [`HIC_LK_W-1:0] kind = `HIC_LK_OK);
     request_t request;
     request.op = 3'(code);
     request.tag = '0;
@@ -348,6 +352,7 @@ module hic_lock_tb;
     request.ctx = 5'(ctx);
     request.mkind = 4'(mkind);
     request.new_entry = new_entry;
+    request.kind = kind;
     waiting[page%Lanes].push_back(request);
   endtask
 
@@ -800,6 +805,111 @@ module hic_lock_tb;
       fail("fenced promote: a write reached the frame and the commit did not write the entry");
   endtask
 
+  // DR-51: the entry of a promote was evicted and every way of its set is
+  // pinned, so its commit dispatches as PINNED. Once a host write has
+  // reached the frame the lock stays and the page is served from the frame
+  // until the commit is issued again. A failed promote answers its held
+  // requests at once. A commit never replaces an entry in the error state.
+  task automatic test_pinned_commit();
+    int ctx;
+    clear_seen();
+    entries[49] = make_entry(`HIC_ST_COMP, 21);
+    fd_valid = 1'b1;
+    fd_frame = 28'd783;
+    host(read_tag(0, 13), 49, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    host(write_tag(1, 11), 49, 4);
+    wait_cycles(6);
+    expect_demand("pinned commit full write redirected", write_tag(1, 11), 783, 4);
+    operation(`HIC_OP_COMMIT, 49, ctx, 0, make_entry(`HIC_ST_NEAR, 783), `HIC_LK_PINNED);
+    wait_cycles(8);
+    expect_status("pinned commit after a redirected write", `HIC_OS_WAIT);
+    if (entry_of(49) != make_entry(`HIC_ST_COMP, 21))
+      fail("pinned commit: the entry was written although the set is pinned");
+    host(read_tag(0, 14), 49, 4);
+    host(write_tag(1, 12), 49, 4);
+    wait_cycles(8);
+    expect_demand("pinned commit read of the written line", read_tag(0, 14), 783, 4);
+    expect_demand("pinned commit second write", write_tag(1, 12), 783, 4);
+    operation(`HIC_OP_COMMIT, 49, ctx, 0, make_entry(`HIC_ST_NEAR, 783));
+    wait_cycles(8);
+    expect_status("pinned commit issued again", `HIC_OS_OK);
+    if (entry_of(49) != make_entry(`HIC_ST_NEAR, 783))
+      fail("pinned commit: the commit issued again did not write the entry");
+
+    // failed promote with a redirected write
+    clear_seen();
+    entries[50] = make_entry(`HIC_ST_COMP, 25);
+    fd_valid = 1'b1;
+    fd_frame = 28'd784;
+    host(read_tag(0, 15), 50, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    host(write_tag(1, 13), 50, 6);
+    host(read_tag(0, 16), 50, 9);
+    wait_cycles(8);
+    expect_demand("pinned failed promote write redirected", write_tag(1, 13), 784, 6);
+    expect_none("pinned failed promote read held", read_tag(0, 16));
+    operation(`HIC_OP_COMMIT, 50, ctx, `HIC_MK_PROMOTE, make_entry(`HIC_ST_ERROR, 784),
+              `HIC_LK_PINNED);
+    wait_cycles(12);
+    expect_status("pinned failed promote", `HIC_OS_WAIT);
+    expect_completion("pinned failed promote held read", read_tag(0, 16), `HIC_RESP_SLVERR,
+                      1'b0);
+    if (entry_of(50) != make_entry(`HIC_ST_COMP, 25))
+      fail("pinned failed promote: the entry was written although the set is pinned");
+    operation(`HIC_OP_COMMIT, 50, ctx, `HIC_MK_PROMOTE, make_entry(`HIC_ST_ERROR, 784));
+    wait_cycles(8);
+    expect_status("pinned failed promote issued again", `HIC_OS_OK);
+    if (entry_of(50) != make_entry(`HIC_ST_ERROR, 784))
+      fail("pinned failed promote: the error entry was not written");
+
+    // the page's own entry became a pinned error entry during the copy
+    clear_seen();
+    entries[51] = make_entry(`HIC_ST_COMP, 29);
+    fd_valid = 1'b1;
+    fd_frame = 28'd785;
+    host(read_tag(0, 17), 51, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    host(write_tag(1, 14), 51, 1);
+    wait_cycles(6);
+    entries[51] = make_entry(`HIC_ST_ERROR, 0);
+    operation(`HIC_OP_COMMIT, 51, ctx, 0, make_entry(`HIC_ST_NEAR, 785));
+    wait_cycles(8);
+    expect_status("commit on an error entry", `HIC_OS_CHANGED);
+    if (entry_of(51) != make_entry(`HIC_ST_ERROR, 0))
+      fail("commit on an error entry: the entry was replaced");
+    operation(`HIC_OP_RELEASE, 51, ctx);
+    wait_cycles(8);
+    expect_status("release after a commit on an error entry", `HIC_OS_OK);
+    host(read_tag(0, 18), 51, 1);
+    wait_cycles(8);
+    expect_completion("read of the error page", read_tag(0, 18), `HIC_RESP_SLVERR, 1'b0);
+
+    // without a host write in the frame the promote is still released
+    clear_seen();
+    entries[52] = make_entry(`HIC_ST_COMP, 33);
+    fd_valid = 1'b1;
+    fd_frame = 28'd786;
+    host(read_tag(0, 19), 52, 0);
+    wait_cycles(6);
+    ctx = int'(ps_seen_ctx);
+    fd_valid = 1'b0;
+    operation(`HIC_OP_COMMIT, 52, ctx, 0, make_entry(`HIC_ST_NEAR, 786), `HIC_LK_PINNED);
+    wait_cycles(8);
+    expect_status("pinned commit without a write", `HIC_OS_PINNED);
+    operation(`HIC_OP_RELEASE, 52, ctx);
+    wait_cycles(8);
+    expect_status("release after a pinned commit", `HIC_OS_OK);
+    if (entry_of(52) != make_entry(`HIC_ST_COMP, 33))
+      fail("pinned commit without a write: the entry was changed");
+  endtask
+
   initial begin
     string name;
     lc_valid = 1'b0;
@@ -845,6 +955,7 @@ module hic_lock_tb;
     test_grace();
     test_grace_held();
     test_fenced_promote();
+    test_pinned_commit();
     wait_cycles(40);
     if (errors == 0) $display("PASS lock %s", name);
     else $display("FAIL lock %s errors=%0d", name, errors);
