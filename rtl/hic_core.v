@@ -411,6 +411,7 @@ module hic_core #(
   wire [Banks*`HIC_PAYLOAD_W-1:0] mres_entry;
   wire [Banks-1:0] fe_valid;
   wire [Banks*`HIC_PAGE_W-1:0] fe_page;
+  wire [Banks-1:0] wf_valid;
 
   // heat samples, updates and candidates
   wire [Banks-1:0] hs_valid;
@@ -918,6 +919,7 @@ module hic_core #(
       .dw_entry     (dw_entry),
       .fe_valid     (fe_valid),
       .fe_page      (fe_page),
+      .wf_valid     (wf_valid),
       .mc_cmd_valid (mc_cmd_valid),
       .mc_cmd_ready (mc_cmd_ready),
       .mc_cmd_flush (mc_cmd_flush),
@@ -1441,6 +1443,7 @@ module hic_core #(
       .mres_entry       (mres_entry),
       .fe_valid         (fe_valid),
       .fe_page          (fe_page),
+      .wf_valid         (wf_valid),
       .ps_valid         (ps_valid),
       .ps_ctx           (ps_ctx),
       .ps_kind          (ps_kind),

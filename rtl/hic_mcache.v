@@ -63,9 +63,10 @@ module hic_mcache #(
     input wire [               `HIC_MC_BANKS-1:0] dw_valid,
     input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dw_entry,
 
-    // fill events
+    // fill events and ways made clean by a write-back
     output wire [            `HIC_MC_BANKS-1:0] fe_valid,
     output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+    output wire [            `HIC_MC_BANKS-1:0] wf_valid,
 
     // range commands
     input  wire                   mc_cmd_valid,
@@ -713,6 +714,20 @@ module hic_mcache #(
           bank_fe_page[event_lane*PageW+:PageW] : failed_page_reg[event_lane];
     end
   endgenerate
+
+  // A clean way is the only kind that leaves a pinned set, so a commit that
+  // waits for a way of such a set is issued again on this event.
+  reg [Banks-1:0] wf_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wf_valid_reg <= {Banks{1'b0}};
+    end else begin
+      wf_valid_reg <= clean_valid;
+    end
+  end
+
+  assign wf_valid = wf_valid_reg;
 
   // --------------------------------------------------------------------------
   // Error records

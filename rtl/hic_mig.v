@@ -26,6 +26,7 @@ module hic_mig #(
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
     input  wire [               `HIC_MC_BANKS-1:0] fe_valid,
     input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+    input  wire [               `HIC_MC_BANKS-1:0] wf_valid,
 
     // demand promote starts
     input wire                           ps_valid,
@@ -481,6 +482,7 @@ module hic_mig #(
       .mres_entry       (mres_entry),
       .fe_valid         (fe_valid),
       .fe_page          (fe_page),
+      .wf_valid         (wf_valid),
       .ps_valid         (ps_valid),
       .ps_ctx           (ps_ctx),
       .ps_kind          (ps_kind),

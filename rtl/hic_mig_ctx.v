@@ -25,6 +25,7 @@ module hic_mig_ctx #(
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
     input  wire [               `HIC_MC_BANKS-1:0] fe_valid,
     input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] fe_page,
+    input  wire [               `HIC_MC_BANKS-1:0] wf_valid,
 
     // demand promote starts
     input wire                           ps_valid,
@@ -150,6 +151,7 @@ module hic_mig_ctx #(
   localparam [3:0] PhOpWait = 4'd9;
   localparam [3:0] PhFillWait = 4'd10;
   localparam [3:0] PhLockWait = 4'd11;
+  localparam [3:0] PhWayWait = 4'd12;
 
   // ACQUIRE found the page locked by another context
   localparam [`HIC_OS_W-1:0] OsLocked = 3'd6;
@@ -221,6 +223,7 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] fenced;
   reg  [               Ctxs-1:0] abort_seen;
   reg  [               Ctxs-1:0] cancel_sent;
+  reg  [               Ctxs-1:0] way_freed;
   reg  [              Lanes-1:0] acq_busy_reg;
 
   wire [               Ctxs-1:0] idle_vec;
@@ -1066,6 +1069,7 @@ module hic_mig_ctx #(
       fenced         <= {Ctxs{1'b0}};
       abort_seen     <= {Ctxs{1'b0}};
       cancel_sent    <= {Ctxs{1'b0}};
+      way_freed      <= {Ctxs{1'b0}};
       for (c = 0; c < Ctxs; c = c + 1) begin
         phase[c]   <= PhIdle;
         kind[c]    <= `HIC_MK_PROMOTE;
@@ -1231,6 +1235,10 @@ module hic_mig_ctx #(
                 fill_commit[c] <= 1'b1;
                 phase[c]       <= PhFillWait;
               end
+              `HIC_OS_WAIT: begin
+                phase[c] <= (way_freed[c] || wf_valid[page[c][`HIC_PG_BANK]]) ?
+                    PhCommit : PhWayWait;
+              end
               `HIC_OS_CANCEL: begin
                 pass[c]        <= (pass[c] == 2'd2) ? 2'd2 : pass[c] + 2'd1;
                 phase[c]       <= PhGrace;
@@ -1273,6 +1281,17 @@ module hic_mig_ctx #(
           end
           if ((phase[c] == PhLockWait) && (lane_release[page[c][`HIC_PG_BANK]] || epoch_tick)) begin
             phase[c] <= PhAcquire;
+          end
+          if ((phase[c] == PhWayWait) && (wf_valid[page[c][`HIC_PG_BANK]] || epoch_tick)) begin
+            phase[c] <= PhCommit;
+          end
+
+          // A way freed after the commit was sent is not seen by that commit,
+          // so a commit answered WAIT is issued again at once.
+          if (svc_fire && (svc_pick == c[CtxW-1:0])) begin
+            way_freed[c] <= 1'b0;
+          end else if ((phase[c] == PhOpWait) && wf_valid[page[c][`HIC_PG_BANK]]) begin
+            way_freed[c] <= 1'b1;
           end
 
           // grace wait, then allocate or start

@@ -246,6 +246,29 @@ module hic_mig_chk (
     end
   end
 
+  // A commit answered WAIT keeps the lock of a frame that holds host writes,
+  // so its context never falls back to a release.
+  logic [Ctxs-1:0] commit_waiting;
+  logic [Ctxs-1:0] commit_waiting_set;
+
+  always_comb begin
+    commit_waiting_set = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_COMMIT &&
+          mres_status[l*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_WAIT) begin
+        commit_waiting_set[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_waiting <= '0;
+    end else begin
+      commit_waiting <= (commit_waiting | commit_waiting_set) & ~lock_clear;
+    end
+  end
+
   // A promote may take the context of an ACQUIRE in flight, which then finds
   // the context busy and installs nothing (no_double_lock).
   promote_free_ctx :
@@ -280,6 +303,8 @@ module hic_mig_chk (
                        !locked[ctx]);
       commit_locked :
       assert property (mo_valid[lane] && code != `HIC_OP_ACQUIRE |-> locked[ctx]);
+      waiting_commit_kept :
+      assert property (mo_valid[lane] && code == `HIC_OP_RELEASE |-> !commit_waiting[ctx]);
     end
   endgenerate
 

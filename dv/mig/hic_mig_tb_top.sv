@@ -37,6 +37,7 @@ module hic_mig_tb_top;
   logic [Lanes*EntryW-1:0] mres_entry = '0;
   logic [Lanes-1:0] fe_valid = '0;
   logic [Lanes*28-1:0] fe_page = '0;
+  logic [Lanes-1:0] wf_valid = '0;
   logic ps_valid = 0, ps_trig = 0;
   logic [4:0] ps_ctx = 0;
   logic [3:0] ps_kind = 0;
@@ -146,6 +147,7 @@ module hic_mig_tb_top;
       .mres_entry(mres_entry),
       .fe_valid(fe_valid),
       .fe_page(fe_page),
+      .wf_valid(wf_valid),
       .ps_valid(ps_valid),
       .ps_ctx(ps_ctx),
       .ps_kind(ps_kind),
@@ -542,6 +544,12 @@ module hic_mig_tb_top;
   int miss_left = 0;
   int pin_left = 0;
   int commit_misses = 0;
+  int wait_left = 0;
+  bit wait_window = 0;
+  int commits_seen = 0;
+  int releases_seen = 0;
+  longint wf_due = -1;
+  int wf_bank = 0;
   int locked_results = 0;
   int demote_ctx = -1;
   int notice_ctx = -1;
@@ -549,6 +557,14 @@ module hic_mig_tb_top;
   localparam logic [2:0] OsLocked = 3'd6;
   longint fill_due = -1;
   int fill_page = 0;
+
+  always @(posedge clk) begin
+    wf_valid <= '0;
+    if (rst_n && wf_due >= 0 && cycle >= wf_due) begin
+      wf_valid[wf_bank] <= 1'b1;
+      wf_due = -1;
+    end
+  end
 
   always @(posedge clk) begin
     fe_valid <= '0;
@@ -580,6 +596,21 @@ module hic_mig_tb_top;
           end else begin
             locked[pg] = 1;
             if (mo_kind[l*4+:4] == `HIC_MK_DEMOTE) demote_ctx = r.ctx;
+          end
+        end
+        if (r.code == `HIC_OP_COMMIT) commits_seen++;
+        if (r.code == `HIC_OP_RELEASE) releases_seen++;
+        if (r.code == `HIC_OP_ACQUIRE) begin
+          // answered above
+        end else if (r.code == `HIC_OP_COMMIT && wait_left > 0) begin
+          // The set is all pinned and a host write reached the frame, so the
+          // lock is kept and nothing is written (HIC-MD-10). The window case
+          // frees a way before the result arrives.
+          wait_left--;
+          r.status = `HIC_OS_WAIT;
+          if (wait_window) begin
+            wf_due  = cycle + 1;
+            wf_bank = pg % Lanes;
           end
         end else if (r.code == `HIC_OP_COMMIT && miss_left > 0) begin
           // the entry was evicted: its fill is written some cycles later
@@ -1227,6 +1258,43 @@ module hic_mig_tb_top;
       check_frame('h950, SeedPromote, 0);
       if (commit_misses != 1) begin
         $display("FAIL mig %s seed=%0d %0d commit misses", test_name, seed, commit_misses);
+        errors++;
+      end
+      check_errors(8'h00, 0, 0);
+    end else if (test_name == "commit_wait") begin
+      // The commit of a promote whose frame holds a host write finds its set
+      // all pinned. The lock is kept and the commit is issued again only
+      // after a way of its own bank is made clean, at once when that happens
+      // between the commit and its result (seed 2).
+      wait_left = 1;
+      wait_window = (seed == 2);
+      start_promote(PagePromote, 3, 'h950, 1, 8'h21, 5);
+      @(posedge clk iff (wait_left == 0));
+      repeat (400) @(posedge clk);
+      if (seed != 2) begin
+        if (commits_seen != 1 || releases_seen != 0 || !locked.exists(PagePromote)) begin
+          $display("FAIL mig %s seed=%0d before a way is free: %0d commits, %0d releases",
+                   test_name, seed, commits_seen, releases_seen);
+          errors++;
+        end
+        wf_bank = (PagePromote + 1) % Lanes;
+        wf_due  = cycle;
+        repeat (200) @(posedge clk);
+        if (commits_seen != 1) begin
+          $display("FAIL mig %s seed=%0d a way freed in another bank issued the commit",
+                   test_name, seed);
+          errors++;
+        end
+        wf_bank = PagePromote % Lanes;
+        wf_due  = cycle;
+      end
+      wait_idle(2, 0);
+      check_forward(8'h21, page_line(SeedPromote, 5));
+      check_entry(PagePromote, near_entry('h950));
+      check_frame('h950, SeedPromote, 0);
+      if (commits_seen != 2 || releases_seen != 0) begin
+        $display("FAIL mig %s seed=%0d %0d commits and %0d releases, expected 2 and 0",
+                 test_name, seed, commits_seen, releases_seen);
         errors++;
       end
       check_errors(8'h00, 0, 0);
