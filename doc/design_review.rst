@@ -598,10 +598,20 @@ were shown with a failing case.
        compressed in DRAM and, once a way is unpinned, reads return the data
        from before those writes.
      - critical
-     - Not fixed. The entry cannot be written while every way of its set is
-       pinned, and waiting for a write-back retry to unpin one has no bound
-       while DRAM keeps failing. Found by reading the code.
-     - none yet
+     - Once the lock table records a host write into a promote's frame, the
+       lock lane answers such a commit ``HIC_OS_WAIT`` instead of PINNED.
+       The lock stays, the page is served at its frame whenever its entry
+       can be cached, and the context issues the commit again when a
+       write-back in that bank makes a way clean. A failed promote answers
+       its held requests with SLVERR at once. While DRAM keeps failing the
+       write-backs the promote stays locked, an error condition reported by
+       the META_WB records and interrupt of the pinned entries (HIC-MD-10).
+       Found by reading the code.
+     - lock unit test ``test_pinned_commit`` (``make test-lock``), which
+       fails on the RTL before the fix with status PINNED for the commit;
+       ``mig commit_wait`` unit test (seeds 1 and 2); the
+       ``written_promote_commits`` assertion of the lock checker;
+       ``lock_pinned_redirect_write``
    * - DR-53
      - 64 reads of compressed pages wait for frames that a slow refill hands
        out one at a time. The time-out ran on the allocator's head and every
@@ -645,6 +655,23 @@ were shown with a failing case.
        when its lock is taken is released as skipped, as a frame compact is
        for DR-32.
      - ``mig evacuate_left`` unit test (seeds 1 and 2)
+   * - DR-56
+     - A promote's entry is evicted dirty during its copy and both of its
+       write-backs fail. A commit that reaches the bank after the failed
+       retry and before the pin puts the entry back in a way is dispatched
+       with the error entry of the write-back buffer and no way. The lock
+       lane did not look at the state of the entry, so it wrote the new
+       entry into the way chosen as victim, which holds another page's
+       entry, and two pages named one frame. Once the entry was pinned in a
+       way, a commit also wrote over the error entry and revived a page that
+       META_WB had reported.
+     - critical
+     - A commit that finds its page in the error state answers CHANGED,
+       writes nothing and is followed by a release (HIC-MD-11). Found by
+       reading the code.
+     - lock unit test ``test_pinned_commit``, whose error-entry case ends
+       with status OK and the entry written on the RTL before the fix; no
+       top-level test drives the window between the failed retry and the pin
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -396,6 +396,10 @@ a test must accept every order.
      - the request waits, with no error
    * - miss and a set with every way pinned
      - SLVERR (HIC-MD-06)
+   * - commit of a promote whose frame holds a host write and a set with
+       every way pinned
+     - the lock stays and the commit is made once a way is clean, with host
+       lines of the page answered as HIC-MD-10 gives
    * - ``CTRL`` write and a burst handshake in one cycle
      - either value (HIC-ORD-08)
    * - ``POLICY_COMMIT`` and an epoch tick in one cycle
@@ -844,7 +848,9 @@ hash table. Under the conditions of HIC-PRF-04 (``G`` at most 4,000, ``L``
 at most 90 plus backpressure, ``A`` at most 200 and ``C`` at most 250), ``P``
 is at most 12,468 cycles in the urgent group and 24,756 cycles in the
 background group. ``B`` is then at most 29,206 cycles for one pass and
-87,300 cycles for a copy migration, and 153,600 cycles for a demote.
+87,300 cycles for a copy migration, and 153,600 cycles for a demote. A
+promote whose commit waits for a way of a pinned set (HIC-MD-10) is outside
+this bound until a way of that set is clean.
 
 7 Metadata cache and errors
 ===========================
@@ -923,6 +929,41 @@ is written back before its way is reused, so a corrected entry reaches DRAM
 when it is evicted. A miss to a page whose entry write-back is in flight waits
 for that write to complete before it fetches the entry. A metadata write-back
 of a page in migration is handled like any other.
+
+**HIC-MD-10** A promote whose frame has received a host write (HIC-MIG-04)
+never ends with its page left compressed or zero. When its commit finds the
+page's entry evicted and all eight ways of the set pinned, nothing is written
+and the lock stays. The frame keeps every line copied or written, and the
+commit is made again after the next write-back in the page's bank that leaves
+a way clean. Once DRAM accepts the pinned write-backs again, the promote
+therefore commits within the 1,024-cycle retry period, one write-back and one
+commit (``C`` of HIC-MIG-14, which includes the fill of the entry). Until
+then the following holds.
+
+- A host line of the page that finds the set still pinned answers SLVERR with
+  ``HIC_EC_PINNED`` (HIC-MD-06). One that finds a way free fetches the entry
+  and is served as during the promote (Section 6.2), so a read returns the
+  frame's data.
+- A promote that failed after the host write (HIC-MIG-08) answers every
+  request it holds with SLVERR at once, and commits the error state once a way
+  is free.
+
+While DRAM keeps failing the pinned write-backs the promote stays locked. This
+is an error condition. It is reported by the ``HIC_EC_META_WB`` record and the
+``IRQ_STATUS.ERROR`` cause of each pinned entry (Section 8.1), and
+``STATUS.IDLE`` stays low. The bound of HIC-MIG-14 does not apply to that
+promote, and a command that waits for the migrations in flight (INIT, and a
+RESIZE whose fenced space holds the frame) waits for it too. A promote whose
+frame no host write has reached is released instead, and its page keeps its
+old entry.
+
+**HIC-MD-11** A commit never replaces an entry in the error state. A migration
+whose page enters the error state while it holds the lock (its entry's
+write-back retry failed, or its dirty SRAM copy has a double error) is
+released instead of committed. The page answers SLVERR until INIT, and the
+requests the migration held answer SLVERR when they replay. Writes already
+redirected to a promote's frame are given up with the rest of the page, so no
+read returns data from before them.
 
 7.3 Space of pages in the error state
 -------------------------------------

@@ -650,7 +650,7 @@ Status                Code  Meaning
 ``HIC_OS_MISS``       1     entry not cached, its fill has been started, issue again after
                             ``fe_valid`` names the page
 ``HIC_OS_CHANGED``    2     ACQUIRE found the page in the error state or not a source of the
-                            kind, nothing done
+                            kind, or COMMIT found the page in the error state, nothing done
 ``HIC_OS_CANCEL``     3     COMMIT found a dirty line or a source write in flight, lock kept
 ``HIC_OS_ABORT``      4     COMMIT of a demote whose abort bit is set, or of the error entry of
                             a failed promote or of a promote into a fenced frame that no host
@@ -659,6 +659,8 @@ Status                Code  Meaning
                             dirty copy with a double error and made it the pinned error entry,
                             nothing else done
 ``HIC_OS_LOCKED``     6     ACQUIRE found the page locked by another context, nothing done
+``HIC_OS_WAIT``       7     COMMIT of a promote whose frame a host write reached found its set
+                            all pinned, lock kept, nothing else done
 ====================  ====  ====================================================================
 
 A result with ``mres_code`` of ``HIC_OP_HOST`` and status ``HIC_OS_ABORT``
@@ -685,6 +687,23 @@ have been redirected to a promote's frame. A walker ACQUIRE that answers
 ``HIC_OS_PINNED`` also reports ``HIC_MD_ERROR``, which ends the command with
 status ERROR (HIC-CMD-15 of the interface specification).
 
+The lock lane answers ``HIC_OS_PINNED`` to a promote only while the lock table
+records no host write into its frame. Once one is recorded, the frame holds
+the only copy of that write, so a COMMIT that finds the set all pinned answers
+``HIC_OS_WAIT`` instead and the lock stays. The context then waits for
+``wf_valid`` of its bank and issues the same COMMIT again. A way made clean
+between the pick of the COMMIT and its result is not seen by that COMMIT, so
+the context remembers it and issues the COMMIT again at once. The epoch tick
+also ends the wait. A failed promote answered ``HIC_OS_WAIT`` fails the
+requests it holds in the same dispatch (``act_fail`` without a release),
+which wakes them to answer SLVERR.
+
+A COMMIT never writes over an entry in the error state, and the lane answers
+``HIC_OS_CHANGED`` for it. Such an entry is a pinned entry of a failed
+write-back or a broken dirty copy. A pinned entry that lives only in the
+write-back buffer reaches the lane with no way, so an entry write would land
+in the victim way, which holds another page's entry.
+
 The following table gives the fill events (``hic_mcache`` to ``hic_mig``), one
 lane per bank, *no ready*.
 
@@ -693,6 +712,8 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``fe_valid``        4        a fill was written to the cache
 ``fe_page``         4x28     its page
+``wf_valid``        4        a write-back made a way of the bank clean (registered), the only
+                             event that frees a way of an all-pinned set
 ==================  =======  ==============================================================
 
 The following table gives the heat update interface (``hic_heat`` to
