@@ -661,10 +661,10 @@ were shown with a failing case.
        retry and before the pin puts the entry back in a way is dispatched
        with the error entry of the write-back buffer and no way. The lock
        lane did not look at the state of the entry, so it wrote the new
-       entry into the way chosen as victim, which holds another page's
-       entry, and two pages named one frame. Once the entry was pinned in a
-       way, a commit also wrote over the error entry and revived a page that
-       META_WB had reported.
+       entry into the way chosen as victim, which can hold another page's
+       entry, and two pages could name one frame. Once the entry was pinned
+       in a way, a commit also wrote over the error entry and revived a page
+       that META_WB had reported.
      - critical
      - A commit that finds its page in the error state answers CHANGED,
        writes nothing and is followed by a release (HIC-MD-11). Found by

@@ -952,8 +952,8 @@ While DRAM keeps failing the pinned write-backs the promote stays locked. This
 is an error condition. It is reported by the ``HIC_EC_META_WB`` record and the
 ``IRQ_STATUS.ERROR`` cause of each pinned entry (Section 8.1), and
 ``STATUS.IDLE`` stays low. The bound of HIC-MIG-14 does not apply to that
-promote, and a command that waits for the migrations in flight (INIT, and a
-RESIZE whose fenced space holds the frame) waits for it too. A promote whose
+promote. A command that waits for the migrations in flight (INIT) or whose
+walk reaches the page (HIC-CMD-14) waits for it too. A promote whose
 frame no host write has reached is released instead, and its page keeps its
 old entry.
 

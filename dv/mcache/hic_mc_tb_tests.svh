@@ -528,6 +528,8 @@ task automatic test_pinned();
   bit [1:0] kind;
   int reads;
   int latency;
+  int pinned_before;
+  int freed_before;
   quiet_knobs(20);
   bank = $urandom_range(0, 3);
   set  = $urandom_range(0, 127);
@@ -551,7 +553,10 @@ task automatic test_pinned();
   expect_kind("miss in a set of eight pinned ways", kind, KIND_PINNED);
   expect_equal("metadata reads of a miss in a pinned set", reads, 0);
 
-  // Write-backs succeed, the ways unpin and the set serves misses again
+  // Write-backs succeed, the ways unpin and the set serves misses again.
+  // Every unpinned way is reported on wf_valid of its bank.
+  pinned_before = set_pinned.exists(key) ? set_pinned[key] : 0;
+  freed_before  = wf_seen[bank];
   for (int way = 0; way < DIRTY_PAGES; way++)
     fail_write_always[table_line(make_page(bank, set, way))] = 1'b0;
   waited = 0;
@@ -564,6 +569,9 @@ task automatic test_pinned();
   expect_equal("pinned entries left 4,000 cycles after the DRAM accepts writes", set_pinned.exists(
                key) ? set_pinned[key] : 0, 0);
   wait_cycles(20);
+  if (wf_seen[bank] - freed_before < pinned_before)
+    fail($sformatf("%0d ways of bank %0d reported clean while %0d pinned ways unpinned",
+                   wf_seen[bank] - freed_before, bank, pinned_before));
   lookup_once(1, fresh, kind, reads, latency);
   expect_kind("miss in the set once its ways are unpinned", kind, KIND_OK);
   wait_idle();

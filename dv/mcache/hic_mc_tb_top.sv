@@ -97,6 +97,16 @@ module hic_mc_tb_top;
   logic [LANES*PAYLOAD_W-1:0] dw_entry = '0;
   wire  [          LANES-1:0] fe_valid;
   wire  [   LANES*PAGE_W-1:0] fe_page;
+  wire  [          LANES-1:0] wf_valid;
+  int                         wf_seen      [LANES];
+
+  // ways made clean, counted per bank
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n) wf_seen[lane] <= 0;
+      else if (wf_valid[lane]) wf_seen[lane] <= wf_seen[lane] + 1;
+    end
+  end
   logic                       mc_cmd_valid = 1'b0;
   wire                        mc_cmd_ready;
   logic                       mc_cmd_flush = 1'b0;
@@ -147,6 +157,7 @@ module hic_mc_tb_top;
       .dw_entry     (dw_entry),
       .fe_valid     (fe_valid),
       .fe_page      (fe_page),
+      .wf_valid     (wf_valid),
       .mc_cmd_valid (mc_cmd_valid),
       .mc_cmd_ready (mc_cmd_ready),
       .mc_cmd_flush (mc_cmd_flush),
