@@ -746,8 +746,8 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``fd_valid``        1        a frame is available to a demand promote
 ``fd_frame``        28       the frame
-``fd_free``         1        the frame pool holds a free frame, or the count scan after
-                             ``cfg_enable`` has not ended (registered)
+``fd_free``         1        the frame pool holds a free frame, or a count scan has not
+                             ended (registered)
 ``fd_pop``          1        taken (from ``hic_lock``)
 ``fd_want``         1        a demand promote wants a frame (from ``hic_lock``,
                              registered), for a line that would start one and while a
@@ -1168,7 +1168,9 @@ the allocator's bitmap engine (32 to 47) and the table walker and heat sweep
 bitmap plus the frames in the free cache, whose bits are set. An INIT clear
 sets it to the size of the pool. When ``cfg_enable`` rises and no INIT clear
 has set it, the allocator reads every line of the frame pool once and loads
-the count with the clear bits found. Until that scan ends ``al_busy`` is
+the count with the clear bits found. A bound move that shrinks the frame pool
+(the fence of a grow) starts the same scan, because the free frames of the
+fenced lines are known only from their bits. Until a scan ends ``al_busy`` is
 asserted, frame refills, bit clears and walker frame requests are held, and
 frees are counted as they are queued.
 

@@ -352,8 +352,9 @@ module hic_alloc #(
   reg count_known_reg;
   reg scan_active_reg;
   reg scan_more_reg;
+  reg rescan_reg;
   reg [LineNumW-1:0] scan_line_reg;
-  wire scan_wanted = enable_reg && !count_known_reg && !scan_active_reg;
+  wire scan_wanted = (rescan_reg || (enable_reg && !count_known_reg)) && !scan_active_reg;
   wire count_hold = scan_wanted || scan_active_reg;
 
   wire op_idle = (op_state_reg == OpIdle);
@@ -917,12 +918,10 @@ module hic_alloc #(
   // ----------------------------------------------------------------------------
   // Free frame count
   // ----------------------------------------------------------------------------
-  // The count is exact from an INIT clear or a count scan on. Frames of a shrinking frame pool
-  // are dropped from it by the size of the pool, because the bitmap bits they
-  // held are not read back.
+  // The count is exact from an INIT clear or a count scan on. A frame pool
+  // that shrinks is counted again by a scan, because the free frames of the
+  // fenced lines are not known without reading their bitmap bits.
   wire [IdxW-1:0] frame_pool_size = (frame_hi > frame_lo) ? frame_hi - frame_lo : {IdxW{1'b0}};
-  wire [IdxW-1:0] new_frame_size = (frame_hi > new_frame_lo) ?
-      frame_hi - new_frame_lo : {IdxW{1'b0}};
   // A frame returned to the bitmap is counted one cycle late, which keeps the
   // free input off this path and errs toward refusing a walker frame.
   reg frame_freed;
@@ -948,8 +947,9 @@ module hic_alloc #(
   end
 
   // Count scan
-  // When the block is enabled with bitmaps that no INIT clear wrote, every
-  // line of the frame pool is read once by a refill that takes no frame, and
+  // When the block is enabled with bitmaps that no INIT clear wrote, and
+  // after every bound move that shrinks the frame pool, every line of the
+  // frame pool is read once by a refill that takes no frame, and
   // the count is the sum of the free bits in the pool. The scan starts with
   // no frame refill or bit clear in flight and holds both until it ends, so a
   // queued free is counted on its queue entry and never also by the scan.
@@ -968,8 +968,14 @@ module hic_alloc #(
       count_known_reg <= 1'b0;
       scan_active_reg <= 1'b0;
       scan_more_reg   <= 1'b0;
+      rescan_reg      <= 1'b0;
       scan_wait_reg   <= {WaitW{1'b0}};
     end else begin
+      if (scan_start) begin
+        rescan_reg <= 1'b0;
+      end else if (frame_shrinks) begin
+        rescan_reg <= 1'b1;
+      end
       if ((op_state_reg == OpClearSettle && engine_idle) || scan_end) begin
         count_known_reg <= 1'b1;
       end
@@ -1011,8 +1017,6 @@ module hic_alloc #(
       frame_free_reg <= frame_free_step + scan_free;
     end else if (frame_grows) begin
       frame_free_reg <= frame_free_step + (frame_lo - new_frame_lo);
-    end else if (frame_shrinks && frame_free_step > new_frame_size) begin
-      frame_free_reg <= new_frame_size;
     end else begin
       frame_free_reg <= frame_free_step;
     end

@@ -155,6 +155,7 @@ task automatic test_grow();
   join
   settle_answers();
   wait_idle();
+  check_frame_count("after the frame fence");
   foreach (owned[Frame][index]) if (index < new_limit / 8) below.push_back(index);
   foreach (below[entry]) free(Frame, below[entry]);
   flush_and_check("after frame fence");
