@@ -1128,7 +1128,7 @@ Offset  Name                   Type    Reset         Description
 0x028   ``POOL_LIMIT``         RWL     0             pool limit in chunks
 0x02C   ``FAR_BASE``           RWL     0             far region base page (F)
 0x030   ``FAR_FRAMES``         RWL     0             far frames (F)
-0x034   ``ALLOC_TIMEOUT``      RW      0x0000_0800   limit of a wait for a frame
+0x034   ``ALLOC_TIMEOUT``      RW      0x0000_1000   limit of a wait for a frame
 0x040   ``PROMOTE_TH``         RW      0             shadow promote threshold
 0x044   ``DEMOTE_TH``          RW      0             shadow demote threshold
 0x048   ``SAMPLE_RATE``        RW      6             shadow heat sample rate
@@ -1226,7 +1226,8 @@ there was none.
 
 **HIC-REG-06** ``ALLOC_TIMEOUT`` can be written at any time. A held write, and
 a read waiting for a frame, use the value at the moment it first waits for a
-frame.
+frame. The reset value of 4,096 cycles lies above the bound of HIC-MIG-13, so
+under the conditions of HIC-PRF-04 no held write reaches its time-out.
 
 9.5 Policy set and epochs
 -------------------------

@@ -117,7 +117,7 @@ module hic_cfg #(
   localparam integer IrqError = 1;
   localparam integer IrqElogOvf = 2;
   localparam integer IrqPolicy = 3;
-  localparam [31:0] AllocTimeoutReset = 32'h0000_0800;
+  localparam [31:0] AllocTimeoutReset = 32'h0000_1000;
   localparam integer Counters = `HIC_CNTS;
   localparam integer CounterW = 32;
   localparam integer IncrementW = `HIC_MC_BANK_W + 1;

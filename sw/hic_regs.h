@@ -113,7 +113,7 @@
 
 #define HIC_PAGE_FIELD_MASK       0x0FFFFFFFu
 #define HIC_CHUNK_COUNT_MASK      0x0FFFFFFFu
-#define HIC_ALLOC_TIMEOUT_RESET   0x00000800u
+#define HIC_ALLOC_TIMEOUT_RESET   0x00001000u
 
 /* ----------------------------------------------------------------------------
  * Policy set

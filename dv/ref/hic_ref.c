@@ -2389,7 +2389,7 @@ static void ctl_reset(void) {
   memcpy(X.shadow, policy_reset, sizeof(X.shadow));
   memcpy(X.active, policy_reset, sizeof(X.active));
   X.epoch_steady = 1;
-  X.alloc_timeout = 0x800;
+  X.alloc_timeout = 0x1000;
 }
 
 void ref_mark_release(uint64_t cycle) { X.release_cycle = cycle; }
