@@ -645,6 +645,32 @@ were shown with a failing case.
        when its lock is taken is released as skipped, as a frame compact is
        for DR-32.
      - ``mig evacuate_left`` unit test (seeds 1 and 2)
+   * - DR-56
+     - ``ALLOC_TIMEOUT`` reset to 2,048 cycles, below the 4,000-cycle bound of
+       HIC-MIG-13. A write to a compressed or zero page that waits between
+       2,048 and 4,000 cycles for a frame or lock entry during a
+       reconfiguration under the conditions of HIC-PRF-04 answered SLVERR
+       with ``HIC_EC_ALLOC_TO``, an error the host did not cause, although
+       its wait stayed within the bound.
+     - major
+     - The reset value is 4,096 cycles (``0x0000_1000``), above the bound, in
+       the register table, ``hic_cfg``, the register header and the reference
+       model (HIC-REG-06).
+     - ``cfg reset_values`` unit test, ``resize_grow`` TC-HIC-40
+   * - DR-57
+     - A grow fences frames of the frame pool. The free frame count kept the
+       fenced frames that were free, because their bitmap bits are not read
+       back, so after a grow ``al_frames`` exceeded the frames the pool
+       held. The walker's frame reserve (HIC-MIG-12) could then fail to pause
+       it, and a read of a compressed page could wait for a frame that the
+       pool did not hold instead of being served decompress-only
+       (HIC-PG-04).
+     - major
+     - A bound move that shrinks the frame pool starts the count scan of the
+       frame bitmap, which holds frame refills, bit clears, walker frames and
+       further bound moves until the count is exact again.
+     - ``alloc grow`` unit test (count checked after the fence),
+       ``resize_grow`` TC-HIC-40
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -474,16 +474,19 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PG-05, HIC-REG-06, HIC-POL-04
    * - ``resize_shrink``
      - TC-HIC-39
-     - pending
+     - built
      - Shrinks by every legal step under traffic, with migrations and
        decompress-only reads in flight and free-cache indices above the new
-       limit.
+       limit. The layout of HIC-PRF-04 is cut to its first 4,096 pages, so
+       each walk reads half the table.
      - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05
    * - ``resize_grow``
      - TC-HIC-40
-     - pending
-     - Grows under traffic, including a promote holding a redirected write
-       whose frame falls in the space handed over.
+     - built
+     - Grows twice under traffic, including a promote holding a redirected
+       write whose frame falls in the space handed over. The layout of
+       HIC-PRF-04 is cut to its first 4,096 pages, so every page fits in a
+       frame above the reserve after both grows (HIC-MIG-12).
      - HIC-CMD-06, HIC-CMD-07
    * - ``resize_fail``
      - TC-HIC-41

@@ -303,14 +303,15 @@
   endtask
 
   // The configuration of the Interface Specification, HIC-PRF-04.
-  // An error page may be placed first, holding a given frame.
-  task bringup_prf04(int error_page = -1, int error_frame = -1);
+  // An error page may be placed first, holding a given frame. A test whose
+  // walks need not cover the whole table may stop the layout early.
+  task bringup_prf04(int error_page = -1, int error_frame = -1, int host_pages = PrfHostPages);
     int kind;
-    program_geometry_with(PrfHostPages, PrfChunks, PrfLimit, PrfFarFrames);
+    program_geometry_with(host_pages, PrfChunks, PrfLimit, PrfFarFrames);
     if (error_page >= 0) void'(ref_load_page(error_page, ST_ERROR, 0, 0, error_frame));
     for (int page = 0; page < 2048; page++)
       void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
-    for (int page = 2048; page < PrfHostPages; page++) begin
+    for (int page = 2048; page < host_pages; page++) begin
       kind = is_f() ? page % 4 : page % 3;
       if (page == error_page) continue;
       case (kind)
@@ -321,7 +322,7 @@
       endcase
     end
     ref_load_bitmaps();
-    layout_pages = PrfHostPages;
+    layout_pages = host_pages;
     apb_write(`HIC_REG_CTRL, 32'h1);
   endtask
 
@@ -745,10 +746,15 @@
     if (value != expected) tb_fail($sformatf("POOL_LIMIT %0d, expected %0d", value, expected));
   endtask
 
+  // The resize tests lay out half the table of HIC-PRF-04. Every walk reads
+  // the whole table, and the first 4,096 pages already hold each page kind
+  // around the hot pages.
+  localparam int ResizeHostPages = 4096;
+
   task test_resize_shrink();
-    bringup_prf04();
+    bringup_prf04(-1, -1, ResizeHostPages);
     set_backpressure(90, 88, 30, 90);
-    traffic_start(0, 2048, PrfHostPages);
+    traffic_start(0, 2048, ResizeHostPages);
     mixed_bursts(100, 2048, 2048);
     run_cmd("RESIZE to 12288", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
     report_walk_rate("resize_shrink");
@@ -770,10 +776,16 @@
     return 2048 + (2 - 2048 % period + period) % period + period * index;
   endfunction
 
+  // A random write to a zero or compressed page takes a frame by its promote,
+  // and so does a random read of a compressed page. With the 8,192 pages of
+  // HIC-PRF-04 the promotes can take more frames than the 5,120 left after
+  // the second grow, which is the shortage of HIC-MIG-12 (NO_SPACE) and
+  // HIC-PG-05 (writes answered SLVERR). With 4,096 pages every page fits in
+  // a frame above the reserve after both grows.
   task test_resize_grow();
-    bringup_prf04();
+    bringup_prf04(-1, -1, ResizeHostPages);
     set_backpressure(90, 88, 30, 90);
-    traffic_start(0, 2048, PrfHostPages);
+    traffic_start(0, 2048, ResizeHostPages);
     for (int i = 0; i < 16; i++) begin
       push_read(i % 2, i, longint'(prf_comp_page(i)) * 4096, 7);
       push_write((i + 1) % 2, i, longint'(prf_comp_page(i)) * 4096 + 64 * 9, 0, BURST_INCR, 6, 0,
@@ -783,6 +795,7 @@
     report_walk_rate("resize_grow");
     check_pool_limit(20480);
     run_cmd("RESIZE to 24576", `HIC_CMD_RESIZE, 24576, 0, 0, 1 << CPL_OK);
+    report_walk_rate("resize_grow_second");
     check_pool_limit(24576);
     traffic_stop();
     finish_full();
