@@ -412,9 +412,9 @@ were shown with a failing case.
        wait in ``hic_mig``. The acquired entry waits in a holding register of
        its lane for the write port of the context RAM. The four held walker
        moves of HIC-MIG-11 are unchanged.
-     - ``range_disable`` (built), ``resize_shrink`` and ``compact`` (built,
-       do not pass yet) report the walk rate as MEASURE lines, and the
-       migration checker asserts one ACQUIRE per bank
+     - ``range_disable``, ``resize_shrink``, ``resize_grow`` and ``compact``
+       (built) report the walk rate as MEASURE lines, and the migration
+       checker asserts one ACQUIRE per bank
    * - DR-34
      - A migration's lock acquisition or a FLUSH step finds a double error
        in a dirty SRAM copy. Its META_UNC record carries tag 0, which
