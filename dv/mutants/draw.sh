@@ -115,11 +115,10 @@ fi
 last_id=$(tail -n +2 "$table" | cut -f1 | sed 's/^M0*//' | sort -n | tail -n 1)
 next_id=$((${last_id:-0} + 1))
 
+# A unit that already has rows is topped up to its share of each class.
+# Lines already in the table are not drawn again, so rows that left the
+# table are replaced by new lines and the rows kept stay as they are.
 for unit in "$@"; do
-  if cut -f2 "$table" | grep -qx "$unit"; then
-    echo "draw: $unit already has rows, nothing added"
-    continue
-  fi
   read -r _ control_count data_count files < <(grep "^$unit " <<<"$share_table")
   test=test-top-n
   [ "$unit" = hic_far ] && test=test-top
@@ -130,10 +129,14 @@ for unit in "$@"; do
   for class in control data; do
     wanted=$control_count
     [ "$class" = data ] && wanted=$data_count
+    held=$(awk -F'\t' -v u="$unit" -v c="$class" '$2 == u && $8 == c' "$table" | wc -l)
+    wanted=$((wanted - held))
     drawn=0
     # shellcheck disable=SC2086
     while IFS=$'\t' read -r file line line_class text; do
       [ "$drawn" -lt "$wanted" ] || break
+      FILE=$file TEXT=$text awk -F'\t' '$3 == ENVIRON["FILE"] && $5 == ENVIRON["TEXT"] { found = 1 }
+        END { exit !found }' "$table" && continue
       faults=$(faults_of "$line_class" "$text")
       [ -n "$faults" ] || continue
       fault=$(shuf -n 1 --random-source=<(seeded "$unit-$file-$line") <<<"$faults")
@@ -146,6 +149,6 @@ for unit in "$@"; do
       drawn=$((drawn + 1))
     done < <(logic_lines $files | awk -F'\t' -v c="$class" '$3 == c' |
       shuf --random-source=<(seeded "$unit-$class"))
-    echo "draw: $unit $class $drawn of $wanted"
+    echo "draw: $unit $class $drawn drawn, $held held, of $((wanted + held))"
   done
 done
