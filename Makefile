@@ -108,8 +108,17 @@ elab-%:
 # side, and their logs are printed whole when both have ended.
 TEST_LOG      := $(BUILD_DIR)/test/test.log
 
-test-unit: $(UNIT_TESTS)
+# Each unit target also leaves its output in UNIT_LOG_DIR, where the mutant
+# run takes its baseline from when no source has changed since.
+UNIT_LOG_DIR  := $(BUILD_DIR)/test/unit
+
+test-unit: $(addprefix unit-log-,$(UNIT_TESTS))
 	@test -n "$(UNIT_TESTS)" || echo "test-unit: no unit testbench fragment in dv/"
+
+unit-log-%:
+	@mkdir -p $(UNIT_LOG_DIR)
+	@$(MAKE) --no-print-directory $* > $(UNIT_LOG_DIR)/$*.log 2>&1; status=$$?; \
+	cat $(UNIT_LOG_DIR)/$*.log; exit $$status
 
 test:
 	@mkdir -p $(BUILD_DIR)/test

@@ -994,6 +994,37 @@ and passes in its make target, and "planned run" one that is not written yet.
      - ``make synth`` of the full design at 333 MHz, with the compressor's
        match loop reported.
      - HIC-PRF-05
+   * - ``arb_issue_order``
+     - TC-HIC-149
+     - built
+     - Arbiter unit testbench (``make test-arb-mig``, seed 1): metadata and
+       migration reads and writes offered every cycle beside demand on every
+       lane, all demand to master port 0, with a DRAM latency of 3 cycles so
+       that no class runs out of credits. On the AR and AW channels of port
+       0 every metadata issue must fall at one position of four and every
+       migration issue at the position two away from it, and each class
+       must issue at least 100 times.
+     - HIC-DN-07
+   * - ``cfg_elog_stamp``
+     - TC-HIC-150
+     - built
+     - Register block unit testbench (``make test-cmd``, seed 1): six error
+       records at random gaps on two lanes. Each stamp in ``ELOG_DATA3``
+       must differ from the one before by exactly the cycles between their
+       arrivals, and the first must lie within 2 cycles of the cycles since
+       reset. The same is checked again after a second reset.
+     - HIC-ERR-02
+   * - ``port_rd_unit``
+     - TC-HIC-151
+     - built
+     - Host read channel unit testbench (``make test-port-rd``, seeds 1 and
+       2): 1,500 INCR and WRAP bursts of up to 16 beats on four IDs, with
+       lookups completed after 1 to 40 cycles through the return lane or as
+       zero lines through the completion lanes, and backpressure on the
+       lookup stream and R. Every beat is checked for its line's data and
+       response, RLAST, ID order and back-to-back beats, and bursts above
+       ``HOST_PAGES`` for DECERR on every beat and no lookup.
+     - HIC-AXI-01, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
 
 4 Requirement coverage
 ======================

@@ -88,14 +88,15 @@ test-alloc:
 # Arbiter migration class
 # ----------------------------------------------------------------------------
 # The migration class of hic_arb runs under saturated demand on every lane,
-# with the arbiter checker bound.
+# with the arbiter checker bound, and the issue order of the metadata and
+# migration classes beside it.
 UNIT_TESTS    += test-arb-mig
 
 AM_RTL      := $(addprefix $(RTL_DIR)/,hic_fifo.v hic_prefix_or.v hic_rr_arb.v \
                hic_arb_credit.v hic_arb_port.v hic_arb.v)
 AM_CHECKERS := dv/chk/hic_arb_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 AM_SOURCES  := $(AL_DIR)/hic_arb_mig_tb.sv
-AM_SEEDS    := 1 2
+AM_RUNS     := migration:1 migration:2 issue_order:1
 
 $(AL_BUILD)/arb/Vhic_arb_mig_tb: $(AM_SOURCES) $(AM_RTL) $(AM_CHECKERS) $(RTL_DIR)/hic_defs.vh
 	@mkdir -p $(AL_BUILD)/arb
@@ -110,19 +111,19 @@ test-arb-mig:
 	  tail -n 20 $(AL_BUILD)/log/arb_build.log; \
 	  echo "FAIL arb build, see $(AL_BUILD)/log/arb_build.log"; exit 1; fi
 	@status=0; \
-	for seed in $(AM_SEEDS); do \
-	  log=$(AL_BUILD)/log/arb_migration.$$seed.log; \
-	  timeout $(AL_TIMEOUT) $(AL_BUILD)/arb/Vhic_arb_mig_tb +seed=$$seed +verilator+seed+$$seed \
-	    $(AL_RUN_FLAGS) > $$log 2>&1; \
+	for run in $(AM_RUNS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(AL_BUILD)/log/arb_$$test.$$seed.log; \
+	  timeout $(AL_TIMEOUT) $(AL_BUILD)/arb/Vhic_arb_mig_tb +test=$$test +seed=$$seed \
+	    +verilator+seed+$$seed $(AL_RUN_FLAGS) > $$log 2>&1; \
 	  grep -E '^MEASURE' $$log; \
 	  if grep -q '%Error' $$log; then \
-	    echo "FAIL arb migration seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
+	    echo "FAIL arb $$test seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
 	      "first: $$(grep -m1 '%Error' $$log | sed 's/.*Assertion failed in //')"; \
 	    status=1; \
 	  elif grep -q '^PASS' $$log; then \
 	    grep -E '^PASS' $$log; \
 	  else \
-	    grep -E '^FAIL' $$log || echo "FAIL arb migration seed=$$seed no result, see $$log"; \
+	    grep -E '^FAIL' $$log || echo "FAIL arb $$test seed=$$seed no result, see $$log"; \
 	    status=1; \
 	  fi; \
 	done; \

@@ -11,6 +11,7 @@ module hic_arb_mig_tb;
   localparam int DataW = `HIC_DATA_W;
   localparam int StrbW = `HIC_STRB_W;
   localparam int Cycles = 30000;
+  localparam int OrderCycles = 5000;
   localparam int MigWaitLimit = 2000;
 
   logic clk = 1'b0;
@@ -18,6 +19,9 @@ module hic_arb_mig_tb;
   always #500 clk = !clk;
 
   int seed = 1;
+  string test_name = "migration";
+  bit issue_order = 1'b0;
+  int latency = 40;
   int errors = 0;
   string first_error = "";
   longint cycle = 0;
@@ -238,7 +242,7 @@ module hic_arb_mig_tb;
   // DRAM model per master port
   // ----------------------------------------------------------------------------
   // Addresses are accepted every cycle, W beats are paired with AW in order,
-  // and responses return after 40 cycles in issue order.
+  // and responses return after a fixed latency in issue order.
   typedef struct {
     longint due;
     logic [`HIC_ID_W-1:0] id;
@@ -277,14 +281,14 @@ module hic_arb_mig_tb;
         if (rvalid[port] && rready[port]) void'(reads[port].pop_front());
         if (bvalid[port] && bready[port]) void'(writes[port].pop_front());
         if (arvalid[port] && arready[port]) begin
-          entry.due  = cycle + 40;
+          entry.due  = cycle + latency;
           entry.id   = arid[port];
           entry.line = longint'(araddr[port] >> 6);
           reads[port].push_back(entry);
           if (arid[port][7:6] == `HIC_DID_MIG && arqos[port] != 4'h4) fail("migration AR QOS");
         end
         if (awvalid[port] && awready[port]) begin
-          entry.due  = cycle + 40;
+          entry.due  = cycle + latency;
           entry.id   = awid[port];
           entry.line = longint'(awaddr[port] >> 6);
           aw_waiting[port].push_back(entry);
@@ -301,7 +305,7 @@ module hic_arb_mig_tb;
               if (wstrb[port][byte_index]) value[byte_index*8+:8] = wdata[port][byte_index*8+:8];
             end
             memory[entry.line] = value;
-            entry.due = cycle + 40;
+            entry.due = cycle + latency;
             writes[port].push_back(entry);
           end
         end
@@ -312,7 +316,16 @@ module hic_arb_mig_tb;
   // ----------------------------------------------------------------------------
   // Demand load on every lane
   // ----------------------------------------------------------------------------
-  // Reads and writes go to lines below 1M, migration lines lie above it.
+  // Reads and writes go to lines below 1M, migration lines lie above it. In
+  // the issue_order test every demand line hashes to master port 0 (line
+  // bits 0 and 6 equal), so no lane waits on port 1 and demand on port 0
+  // never runs dry.
+  function automatic logic [LineW-1:0] demand_line();
+    logic [LineW-1:0] line = LineW'($urandom_range(1_000_000));
+    if (issue_order) line[0] = line[6];
+    return line;
+  endfunction
+
   bit rd_busy[2][64];
   bit wr_busy[2][32];
   int demand_lines = 0;
@@ -346,7 +359,7 @@ module hic_arb_mig_tb;
           else rd_busy[port][slot] = 1'b1;
           dq_valid[lane] <= 1'b1;
           dq_write[lane] <= write;
-          dq_addr[lane*LineW+:LineW] <= LineW'($urandom_range(1_000_000));
+          dq_addr[lane*LineW+:LineW] <= demand_line();
           dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] <= {port[0], write, 6'(slot)};
         end
       end
@@ -392,7 +405,7 @@ module hic_arb_mig_tb;
       end
       if (gr_valid && gr_ready) gr_valid <= 1'b0;
       if (gw_valid && gw_ready) gw_valid <= 1'b0;
-      if ((!gr_valid || gr_ready) && $urandom_range(3) == 0) begin
+      if ((!gr_valid || gr_ready) && (issue_order || $urandom_range(3) == 0)) begin
         automatic int slot = $urandom_range(63);
         if (!slot_busy[slot]) begin
           automatic longint line = 2_000_000 + $urandom_range(63);
@@ -405,7 +418,7 @@ module hic_arb_mig_tb;
           gr_slot <= 6'(slot);
         end
       end
-      if ((!gw_valid || gw_ready) && $urandom_range(3) == 0) begin
+      if ((!gw_valid || gw_ready) && (issue_order || $urandom_range(3) == 0)) begin
         automatic int slot = $urandom_range(63);
         automatic longint line = 3_000_000 + slot;
         if (!slot_busy[slot]) begin
@@ -425,24 +438,150 @@ module hic_arb_mig_tb;
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Metadata traffic and issue order
+  // ----------------------------------------------------------------------------
+  // The issue_order test offers metadata and migration requests every cycle
+  // beside the saturating demand load, with a short DRAM latency so credits
+  // never run out. Demand then always waits on master port 0, so there
+  // metadata may win only the position it owns and migration only its own,
+  // two issues apart in every four on each channel.
+  bit meta_rd_busy[64];
+  bit meta_wr_busy[64];
+  longint meta_rd_line[64];
+  int meta_reads = 0;
+  int meta_writes = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mr_valid <= 1'b0;
+      mw_valid <= 1'b0;
+      foreach (meta_rd_busy[source]) meta_rd_busy[source] = 1'b0;
+      foreach (meta_wr_busy[source]) meta_wr_busy[source] = 1'b0;
+    end else if (issue_order) begin
+      if (mrr_valid) begin
+        if (!meta_rd_busy[mrr_src]) fail($sformatf("metadata read return on source %0d", mrr_src));
+        else if (mrr_data != line_value(meta_rd_line[mrr_src]))
+          fail($sformatf("metadata read data of source %0d", mrr_src));
+        meta_rd_busy[mrr_src] = 1'b0;
+        meta_reads++;
+      end
+      if (mbr_valid) begin
+        if (!meta_wr_busy[mbr_src]) fail($sformatf("metadata write return on source %0d", mbr_src));
+        meta_wr_busy[mbr_src] = 1'b0;
+        meta_writes++;
+      end
+      if (mr_valid && mr_ready) mr_valid <= 1'b0;
+      if (mw_valid && mw_ready) mw_valid <= 1'b0;
+      if (!mr_valid || mr_ready) begin
+        automatic int source = $urandom_range(63);
+        if (!meta_rd_busy[source]) begin
+          automatic longint line = 4_000_000 + $urandom_range(4095);
+          meta_rd_busy[source] = 1'b1;
+          meta_rd_line[source] = line;
+          mr_valid <= 1'b1;
+          mr_addr <= LineW'(line);
+          mr_src <= 6'(source);
+        end
+      end
+      if (!mw_valid || mw_ready) begin
+        automatic int source = $urandom_range(63);
+        if (!meta_wr_busy[source]) begin
+          meta_wr_busy[source] = 1'b1;
+          mw_valid <= 1'b1;
+          mw_addr <= LineW'(5_000_000 + source);
+          mw_src <= 6'(source);
+        end
+      end
+    end
+  end
+
+  // Per channel of master port 0 (AR, AW): handshakes so far, and the
+  // position modulo four of the first metadata and migration issues, -1
+  // until seen.
+  int issues[2];
+  int meta_issues[2];
+  int mig_issues[2];
+  int meta_phase[2];
+  int mig_phase[2];
+  string channel_name[2] = '{"m0 AR", "m0 AW"};
+
+  task automatic issue_seen(int channel, logic [`HIC_ID_W-1:0] id);
+    int phase = issues[channel] % 4;
+    if (id[7:6] == `HIC_DID_META) begin
+      meta_issues[channel]++;
+      if (meta_phase[channel] < 0) meta_phase[channel] = phase;
+      else if (phase != meta_phase[channel])
+        fail($sformatf("%s: metadata issue %0d at position %0d, earlier ones at %0d",
+                       channel_name[channel], issues[channel], phase, meta_phase[channel]));
+    end else if (id[7:6] == `HIC_DID_MIG) begin
+      mig_issues[channel]++;
+      if (mig_phase[channel] < 0) mig_phase[channel] = phase;
+      else if (phase != mig_phase[channel])
+        fail($sformatf("%s: migration issue %0d at position %0d, earlier ones at %0d",
+                       channel_name[channel], issues[channel], phase, mig_phase[channel]));
+    end
+    if (meta_phase[channel] >= 0 && mig_phase[channel] >= 0 &&
+        (meta_phase[channel] + 4 - mig_phase[channel]) % 4 != 2)
+      fail($sformatf("%s: metadata at position %0d and migration at %0d of four",
+                     channel_name[channel], meta_phase[channel], mig_phase[channel]));
+    issues[channel]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (issues[channel]) begin
+        issues[channel] = 0;
+        meta_issues[channel] = 0;
+        mig_issues[channel] = 0;
+        meta_phase[channel] = -1;
+        mig_phase[channel] = -1;
+      end
+    end else if (issue_order) begin
+      if (arvalid[0] && arready[0]) issue_seen(0, arid[0]);
+      if (awvalid[0] && awready[0]) issue_seen(1, awid[0]);
+    end
+  end
+
   always @(posedge clk) cycle++;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
+    if (test_name == "issue_order") begin
+      issue_order = 1'b1;
+      latency = 3;
+    end else if (test_name != "migration") begin
+      fail($sformatf("unknown test %s", test_name));
+    end
     dq_valid = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    repeat (Cycles) @(posedge clk);
+    repeat (issue_order ? OrderCycles : Cycles) @(posedge clk);
     if (mig_reads < 100 || mig_writes < 100) begin
       fail($sformatf("only %0d migration reads and %0d writes completed", mig_reads, mig_writes));
     end
-    if (mig_wait_max > MigWaitLimit) fail($sformatf("a migration access waited %0d cycles", mig_wait_max));
-    $display("MEASURE arb migration reads=%0d writes=%0d wait_max=%0d demand_lines_per_cycle=%0.2f",
-             mig_reads, mig_writes, mig_wait_max, real'(demand_lines) / Cycles);
-    if (errors == 0) $display("PASS arb migration seed=%0d", seed);
-    else $display("FAIL arb migration seed=%0d %0d errors, first: %s", seed, errors, first_error);
+    if (issue_order) begin
+      for (int channel = 0; channel < 2; channel++) begin
+        if (meta_issues[channel] < 100 || mig_issues[channel] < 100)
+          fail($sformatf("%s: only %0d metadata and %0d migration issues of %0d",
+                         channel_name[channel], meta_issues[channel], mig_issues[channel],
+                         issues[channel]));
+      end
+      if (meta_reads < 100 || meta_writes < 100)
+        fail($sformatf("only %0d metadata reads and %0d writes completed", meta_reads, meta_writes));
+      $display("MEASURE arb issue_order ar_issues=%0d aw_issues=%0d metadata_reads=%0d writes=%0d",
+               issues[0], issues[1], meta_reads, meta_writes);
+    end else begin
+      if (mig_wait_max > MigWaitLimit)
+        fail($sformatf("a migration access waited %0d cycles", mig_wait_max));
+      $display("MEASURE arb migration reads=%0d writes=%0d wait_max=%0d demand_lines_per_cycle=%0.2f",
+               mig_reads, mig_writes, mig_wait_max, real'(demand_lines) / Cycles);
+    end
+    if (errors == 0) $display("PASS arb %s seed=%0d", test_name, seed);
+    else $display("FAIL arb %s seed=%0d %0d errors, first: %s", test_name, seed, errors, first_error);
     $finish;
   end
 

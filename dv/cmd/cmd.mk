@@ -20,7 +20,7 @@ CMD_RUNS := cmd:n:bad:1 cmd:n:init_flush:1 cmd:n:resize:1 cmd:n:resize:2 cmd:n:r
             cmd:n:requeue:1 cmd:n:requeue:2 cmd:n:fenced_error:1 cmd:n:settle:1 cmd:n:init_fence:1 \
             cmd:f:bad:1 cmd:f:resize:3 cmd:f:far:1 cmd:f:far:2 \
             cfg:n:reset_values:1 cfg:n:queues:1 cfg:n:irq:1 cfg:n:policy:1 cfg:n:status:1 \
-            cfg:f:queues:2 cfg:f:status:1
+            cfg:n:elog_stamp:1 cfg:f:queues:2 cfg:f:status:1
 
 CMD_RTL      := $(addprefix $(RTL_DIR)/,hic_secded_dec.v hic_entry_dec.v hic_fifo.v \
                   hic_prefix_or.v hic_mig_cmd_walk.v hic_mig_cmd.v)

@@ -141,8 +141,12 @@ module hic_cfg_tb_top;
   int far_pulses = 0;
   longint unsigned tick_cycles[$];
 
+  // cycles since the last reset ended
+  longint unsigned run_cycle = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    run_cycle <= rst_n ? run_cycle + 1 : 0;
     if (rst_n && cfg_far_online) far_pulses++;
     if (rst_n && epoch_tick) tick_cycles.push_back(cycle);
   end
@@ -412,6 +416,68 @@ module hic_cfg_tb_top;
       fail($sformatf("%0d far online pulses, expected %0d", far_pulses, FAR_EN != 0));
   endtask
 
+  // Cycle stamps of the error log. Records are injected at random gaps on
+  // the migration and far lanes, and each stamp must advance by exactly the
+  // cycles between two injections. A second reset restarts the count.
+  task automatic inject_error(bit far_lane, bit [7:0] code, output longint unsigned at);
+    @(negedge clk);
+    if (far_lane) begin
+      far_err_valid = 1'b1;
+      far_err_rec = '0;
+      far_err_rec[`HIC_ERR_CODE] = code;
+    end else begin
+      mig_err_valid = 1'b1;
+      mig_err_rec = '0;
+      mig_err_rec[`HIC_ERR_CODE] = code;
+    end
+    at = run_cycle;
+    @(negedge clk);
+    far_err_valid = 1'b0;
+    mig_err_valid = 1'b0;
+  endtask
+
+  task automatic check_stamps(int count, string phase);
+    longint unsigned injected[$];
+    bit [31:0] stamps[$];
+    bit [31:0] value;
+    bit error;
+    for (int n = 0; n < count; n++) begin
+      longint unsigned at;
+      wait_cycles($urandom_range(3, 400));
+      inject_error(n[0], 8'(`HIC_EC_DEM_RD + n), at);
+      injected.push_back(at);
+    end
+    wait_cycles(4);
+    read_expect(`HIC_REG_ELOG_STATUS, 32'(count), 32'h1F);
+    for (int n = 0; n < count; n++) begin
+      read_expect(`HIC_REG_ELOG_DATA0, 32'(`HIC_EC_DEM_RD + n), 32'hFF);
+      apb(1'b0, `HIC_REG_ELOG_DATA3, 0, 0, value, error);
+      if (error) fail("ELOG_DATA3 read answered PSLVERR");
+      stamps.push_back(value);
+      write_expect(`HIC_REG_ELOG_POP, 32'h1, 1'b0);
+    end
+    // the first stamp counts from the end of reset, within the capture delay
+    if (stamps[0] > injected[0] + 2 || stamps[0] + 2 < injected[0])
+      fail($sformatf("%s: first stamp %0d, injected %0d cycles after reset", phase, stamps[0],
+                     injected[0]));
+    for (int n = 1; n < count; n++) begin
+      if (longint'(stamps[n] - stamps[n-1]) != longint'(injected[n] - injected[n-1]))
+        fail($sformatf("%s: stamps %0d and %0d for records injected %0d cycles apart", phase,
+                       stamps[n-1], stamps[n], injected[n] - injected[n-1]));
+    end
+  endtask
+
+  task automatic test_elog_stamp();
+    check_stamps(6, "first reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles($urandom_range(2, 50));
+    @(negedge clk);
+    rst_n = 1'b1;
+    read_expect(`HIC_REG_ELOG_STATUS, 32'h0, 32'h1F);
+    check_stamps(6, "second reset");
+  endtask
+
   // --------------------------------------------------------------------------
   // Main
   // --------------------------------------------------------------------------
@@ -429,6 +495,7 @@ module hic_cfg_tb_top;
       "irq": test_irq();
       "policy": test_policy();
       "status": test_status();
+      "elog_stamp": test_elog_stamp();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(4);

@@ -122,8 +122,7 @@ seed_builds() {
 
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local tree=$out/$id top=hic_top_n start status found note=""
-  [ "$unit" = hic_far ] && top=hic_top_f
+  local tree=$out/$id start status found note=""
   start=$(date +%s)
   make_tree "$tree"
 
@@ -137,14 +136,8 @@ run_mutant() {
     NR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
     { print }' "$out/source/$file" > "$tree/$file"
 
-  if ! (cd "$tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -f "rtl/hic_${top#hic_top_}.f" -f rtl/macro.f \
-    >"$tree/build.log" 2>&1); then
-    printf '%s\t%s\t%s\tdoes not build\t%s\t%s\n' "$id" "$unit" "$test" \
-      $(($(date +%s) - start)) "$note"
-    return
-  fi
-
+  # The draw lints every fault on the whole design. Here a fault that no
+  # longer builds fails the build of its test, which is reported below.
   # A unit testbench that the mutated file is not part of is reused as built.
   case $(build_group "$test") in
     top-*) ;;
@@ -208,19 +201,35 @@ export root out limit test_jobs reuse
 # goes missing. Tests that already fail there cannot judge a mutant. The
 # groups build in parallel, and the targets of one group run one after the
 # other in its tree.
+#
+# The test target keeps the log of each unit testbench target in test/unit/
+# of the build folder. A log there that is newer than every file of the copy
+# serves as the baseline of its target, so the target does not run twice on
+# the same sources.
+fresh_log() {
+  local log=$reuse/test/unit/$1.log
+  [ -n "$reuse" ] && [ -s "$log" ] &&
+    [ -z "$(find "$out/source" -type f -newer "$log" -print -quit)" ]
+}
+
 baseline_group() {
   local group=$1 test tree=$out/baseline/$1
   shift
-  make_tree "$tree"
   for test in "$@"; do
-    seed_builds "$tree" "$test"
-    run_test "$tree" "$test" || true
-    cp "$tree/test.log" "$out/baseline/$test.log"
+    if fresh_log "$test"; then
+      cp "$reuse/test/unit/$test.log" "$out/baseline/$test.log"
+      echo "mutants: $test baseline taken from the test run"
+    else
+      [ -d "$tree" ] || make_tree "$tree"
+      seed_builds "$tree" "$test"
+      run_test "$tree" "$test" || true
+      cp "$tree/test.log" "$out/baseline/$test.log"
+    fi
     passed_tests "$out/baseline/$test.log" >"$out/baseline/$test.passed"
   done
   rm -rf "$tree/build"
 }
-export -f baseline_group
+export -f baseline_group fresh_log
 
 mkdir -p "$out/baseline"
 tests=$(cut -f7 "$rows" | sort -u)
