@@ -154,8 +154,9 @@ test:
 # Mutants
 # ----------------------------------------------------------------------------
 
-# A top-level mutant rebuilds the whole testbench, which takes up to 17
-# minutes while the other mutants build beside it, so the limit covers that.
+# A mutant rebuilds the testbench of its test. The limit covers a top-level
+# rebuild (up to 17 minutes beside the other mutants), which a row whose
+# unit has no testbench of its own still needs.
 MUTANT_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
 MUTANT_TIMEOUT ?= 1800
 

@@ -443,9 +443,11 @@ module hic_arb_mig_tb;
   // ----------------------------------------------------------------------------
   // The issue_order test offers metadata and migration requests every cycle
   // beside the saturating demand load, with a short DRAM latency so credits
-  // never run out. Demand then always waits on master port 0, so there
-  // metadata may win only the position it owns and migration only its own,
-  // two issues apart in every four on each channel.
+  // never run out. Once the demand queues have filled, demand always waits
+  // on the AR channel of master port 0, so there metadata may win only the
+  // position it owns and migration only its own, two issues apart in every
+  // four. Demand writes wait for their data, so the AW channel has gaps and
+  // is not checked.
   bit meta_rd_busy[64];
   bit meta_wr_busy[64];
   longint meta_rd_line[64];
@@ -496,50 +498,51 @@ module hic_arb_mig_tb;
     end
   end
 
-  // Per channel of master port 0 (AR, AW): handshakes so far, and the
-  // position modulo four of the first metadata and migration issues, -1
-  // until seen.
-  int issues[2];
-  int meta_issues[2];
-  int mig_issues[2];
-  int meta_phase[2];
-  int mig_phase[2];
-  string channel_name[2] = '{"m0 AR", "m0 AW"};
+  // AR channel of master port 0: handshakes since reset, and the position
+  // modulo four of the first metadata and migration issues after the queues
+  // have filled, -1 until seen.
+  localparam int FillCycles = 200;
+  int issues;
+  int meta_issues;
+  int mig_issues;
+  int meta_phase;
+  int mig_phase;
+  bit apart_failed;
 
-  task automatic issue_seen(int channel, logic [`HIC_ID_W-1:0] id);
-    int phase = issues[channel] % 4;
+  task automatic issue_seen(logic [`HIC_ID_W-1:0] id);
+    int phase = issues % 4;
+    issues++;
+    if (cycle < FillCycles) return;
     if (id[7:6] == `HIC_DID_META) begin
-      meta_issues[channel]++;
-      if (meta_phase[channel] < 0) meta_phase[channel] = phase;
-      else if (phase != meta_phase[channel])
-        fail($sformatf("%s: metadata issue %0d at position %0d, earlier ones at %0d",
-                       channel_name[channel], issues[channel], phase, meta_phase[channel]));
+      meta_issues++;
+      if (meta_phase < 0) meta_phase = phase;
+      else if (phase != meta_phase)
+        fail($sformatf("metadata issue %0d at position %0d, earlier ones at %0d", issues - 1,
+                       phase, meta_phase));
     end else if (id[7:6] == `HIC_DID_MIG) begin
-      mig_issues[channel]++;
-      if (mig_phase[channel] < 0) mig_phase[channel] = phase;
-      else if (phase != mig_phase[channel])
-        fail($sformatf("%s: migration issue %0d at position %0d, earlier ones at %0d",
-                       channel_name[channel], issues[channel], phase, mig_phase[channel]));
+      mig_issues++;
+      if (mig_phase < 0) mig_phase = phase;
+      else if (phase != mig_phase)
+        fail($sformatf("migration issue %0d at position %0d, earlier ones at %0d", issues - 1,
+                       phase, mig_phase));
     end
-    if (meta_phase[channel] >= 0 && mig_phase[channel] >= 0 &&
-        (meta_phase[channel] + 4 - mig_phase[channel]) % 4 != 2)
-      fail($sformatf("%s: metadata at position %0d and migration at %0d of four",
-                     channel_name[channel], meta_phase[channel], mig_phase[channel]));
-    issues[channel]++;
+    if (!apart_failed && meta_phase >= 0 && mig_phase >= 0 && (meta_phase + 4 - mig_phase) % 4 != 2) begin
+      fail($sformatf("metadata at position %0d and migration at %0d of four", meta_phase,
+                     mig_phase));
+      apart_failed = 1'b1;
+    end
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (issues[channel]) begin
-        issues[channel] = 0;
-        meta_issues[channel] = 0;
-        mig_issues[channel] = 0;
-        meta_phase[channel] = -1;
-        mig_phase[channel] = -1;
-      end
-    end else if (issue_order) begin
-      if (arvalid[0] && arready[0]) issue_seen(0, arid[0]);
-      if (awvalid[0] && awready[0]) issue_seen(1, awid[0]);
+      issues = 0;
+      meta_issues = 0;
+      mig_issues = 0;
+      meta_phase = -1;
+      mig_phase = -1;
+      apart_failed = 1'b0;
+    end else if (issue_order && arvalid[0] && arready[0]) begin
+      issue_seen(arid[0]);
     end
   end
 
@@ -564,16 +567,13 @@ module hic_arb_mig_tb;
       fail($sformatf("only %0d migration reads and %0d writes completed", mig_reads, mig_writes));
     end
     if (issue_order) begin
-      for (int channel = 0; channel < 2; channel++) begin
-        if (meta_issues[channel] < 100 || mig_issues[channel] < 100)
-          fail($sformatf("%s: only %0d metadata and %0d migration issues of %0d",
-                         channel_name[channel], meta_issues[channel], mig_issues[channel],
-                         issues[channel]));
-      end
+      if (meta_issues < 100 || mig_issues < 100)
+        fail($sformatf("only %0d metadata and %0d migration issues of %0d on m0 AR", meta_issues,
+                       mig_issues, issues));
       if (meta_reads < 100 || meta_writes < 100)
         fail($sformatf("only %0d metadata reads and %0d writes completed", meta_reads, meta_writes));
-      $display("MEASURE arb issue_order ar_issues=%0d aw_issues=%0d metadata_reads=%0d writes=%0d",
-               issues[0], issues[1], meta_reads, meta_writes);
+      $display("MEASURE arb issue_order ar_issues=%0d metadata=%0d migration=%0d", issues,
+               meta_issues, mig_issues);
     end else begin
       if (mig_wait_max > MigWaitLimit)
         fail($sformatf("a migration access waited %0d cycles", mig_wait_max));
