@@ -1000,10 +1000,12 @@ and passes in its make target, and "planned run" one that is not written yet.
      - Arbiter unit testbench (``make test-arb-mig``, seed 1): metadata and
        migration reads and writes offered every cycle beside demand on every
        lane, all demand to master port 0, with a DRAM latency of 3 cycles so
-       that no class runs out of credits. On the AR and AW channels of port
-       0 every metadata issue must fall at one position of four and every
-       migration issue at the position two away from it, and each class
-       must issue at least 100 times.
+       that no class runs out of credits. From cycle 200, when the demand
+       queues have filled, every metadata issue on the AR channel of port 0
+       must fall at one position of four and every migration issue at the
+       position two away from it, and each class must issue at least 100
+       times. The AW channel is not checked, because demand writes leave
+       gaps while their data is fetched.
      - HIC-DN-07
    * - ``cfg_elog_stamp``
      - TC-HIC-150
