@@ -15,7 +15,7 @@ module hic_port_rd_tb;
   localparam int DataW = `HIC_DATA_W;
   localparam int LineW = `HIC_LINE_W;
   localparam int TagW = `HIC_TAG_W;
-  localparam int WatchdogCycles = 400_000;
+  localparam int WatchdogCycles = 200_000;
 
   bit clk = 1'b0;
   always #500 clk = ~clk;
@@ -326,8 +326,20 @@ module hic_port_rd_tb;
   // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
+  // A port that stops answering fails the run at the watchdog, so a hang is
+  // a failed check rather than a time-out.
+  task automatic finish();
+    finish();
+  endtask
+
   initial begin
-    longint start;
+    wait (cycle == WatchdogCycles);
+    fail($sformatf("watchdog: %0d of %0d bursts accepted, %0d answered", accepted, bursts,
+                   answered));
+    finish();
+  end
+
+  initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -336,17 +348,12 @@ module hic_port_rd_tb;
     @(negedge clk);
     rst_n = 1'b1;
     drive_bursts(bursts);
-    start = cycle;
-    while ((answered < accepted || !idle) && cycle - start < WatchdogCycles) @(posedge clk);
+    while (answered < accepted || !idle) @(posedge clk);
     if (answered != accepted) fail($sformatf("%0d of %0d bursts answered", answered, accepted));
     if (!idle) fail("port not idle after the last burst");
     if (lookups != expected_lookups)
       fail($sformatf("%0d lookups for %0d lines", lookups, expected_lookups));
-    $display("MEASURE port_rd %s bursts=%0d beats=%0d cycles=%0d", test_name, accepted, beats,
-             cycle);
-    if (errors == 0) $display("PASS port_rd %s seed=%0d", test_name, seed);
-    else $display("FAIL port_rd %s seed=%0d %0d errors", test_name, seed, errors);
-    $finish;
+    finish();
   end
 
 endmodule
