@@ -258,7 +258,12 @@ module hic_port_rd_tb;
       s_arlen = `HIC_LEN_W'(burst.len);
       s_arburst = burst.wrap ? `HIC_BURST_WRAP : `HIC_BURST_INCR;
       @(posedge clk);
-      while (!s_arready) @(posedge clk);
+      while (!s_arready && cycle < WatchdogCycles) @(posedge clk);
+      if (!s_arready) begin
+        fail($sformatf("watchdog: AR held off, %0d of %0d bursts accepted", accepted, count));
+        s_arvalid = 1'b0;
+        return;
+      end
       expected[s_arid].push_back(burst);
       if (!burst.decode_error) expected_lookups += burst.len + 1;
       accepted++;
@@ -326,20 +331,8 @@ module hic_port_rd_tb;
   // ----------------------------------------------------------------------------
   // Main
   // ----------------------------------------------------------------------------
-  // A port that stops answering fails the run at the watchdog, so a hang is
-  // a failed check rather than a time-out.
-  task automatic finish();
-    finish();
-  endtask
-
   initial begin
-    wait (cycle == WatchdogCycles);
-    fail($sformatf("watchdog: %0d of %0d bursts accepted, %0d answered", accepted, bursts,
-                   answered));
-    finish();
-  end
-
-  initial begin
+    longint start;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -348,12 +341,18 @@ module hic_port_rd_tb;
     @(negedge clk);
     rst_n = 1'b1;
     drive_bursts(bursts);
-    while (answered < accepted || !idle) @(posedge clk);
+    start = cycle;
+    while ((answered < accepted || !idle) && cycle - start < WatchdogCycles &&
+           cycle < WatchdogCycles) @(posedge clk);
     if (answered != accepted) fail($sformatf("%0d of %0d bursts answered", answered, accepted));
     if (!idle) fail("port not idle after the last burst");
     if (lookups != expected_lookups)
       fail($sformatf("%0d lookups for %0d lines", lookups, expected_lookups));
-    finish();
+    $display("MEASURE port_rd %s bursts=%0d beats=%0d cycles=%0d", test_name, accepted, beats,
+             cycle);
+    if (errors == 0) $display("PASS port_rd %s seed=%0d", test_name, seed);
+    else $display("FAIL port_rd %s seed=%0d %0d errors", test_name, seed, errors);
+    $finish;
   end
 
 endmodule
