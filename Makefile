@@ -108,8 +108,17 @@ elab-%:
 # side, and their logs are printed whole when both have ended.
 TEST_LOG      := $(BUILD_DIR)/test/test.log
 
-test-unit: $(UNIT_TESTS)
+# Each unit target also leaves its output in UNIT_LOG_DIR, where the mutant
+# run takes its baseline from when no source has changed since.
+UNIT_LOG_DIR  := $(BUILD_DIR)/test/unit
+
+test-unit: $(addprefix unit-log-,$(UNIT_TESTS))
 	@test -n "$(UNIT_TESTS)" || echo "test-unit: no unit testbench fragment in dv/"
+
+unit-log-%:
+	@mkdir -p $(UNIT_LOG_DIR)
+	@$(MAKE) --no-print-directory $* > $(UNIT_LOG_DIR)/$*.log 2>&1; status=$$?; \
+	cat $(UNIT_LOG_DIR)/$*.log; exit $$status
 
 test:
 	@mkdir -p $(BUILD_DIR)/test
@@ -145,8 +154,9 @@ test:
 # Mutants
 # ----------------------------------------------------------------------------
 
-# A top-level mutant rebuilds the whole testbench, which takes up to 17
-# minutes while the other mutants build beside it, so the limit covers that.
+# A mutant rebuilds the testbench of its test. The limit covers a top-level
+# rebuild (up to 17 minutes beside the other mutants), which a row whose
+# unit has no testbench of its own still needs.
 MUTANT_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
 MUTANT_TIMEOUT ?= 1800
 
