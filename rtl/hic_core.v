@@ -554,6 +554,7 @@ module hic_core #(
   wire [`HIC_BLOCK_LEN_W-1:0] xj_length;
   wire xj_demand;
   wire xj_spare;
+  wire [`HIC_JOBS-1:0] xj_urgent;
   wire xi_valid;
   wire xi_ready;
   wire [`HIC_JOB_W-1:0] xi_job;
@@ -1518,6 +1519,7 @@ module hic_core #(
       .xj_length        (xj_length),
       .xj_demand        (xj_demand),
       .xj_spare         (xj_spare),
+      .xj_urgent        (xj_urgent),
       .xi_valid         (xi_valid),
       .xi_ready         (xi_ready),
       .xi_job           (xi_job),
@@ -1666,6 +1668,7 @@ module hic_core #(
       .xj_length(xj_length),
       .xj_demand(xj_demand),
       .xj_spare (xj_spare),
+      .xj_urgent(xj_urgent),
       .xi_valid (xi_valid),
       .xi_ready (xi_ready),
       .xi_job   (xi_job),

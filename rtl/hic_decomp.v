@@ -17,6 +17,7 @@ module hic_decomp #(
     input  wire [`HIC_BLOCK_LEN_W-1:0] xj_length,
     input  wire                        xj_demand,
     output wire                        xj_spare,
+    input  wire [       `HIC_JOBS-1:0] xj_urgent,
 
     // block lines
     input  wire                   xi_valid,
@@ -163,7 +164,7 @@ module hic_decomp #(
   endgenerate
 
   // ----------------------------------------------------------------------------
-  // Output line register, demand engines first
+  // Output line register, urgent engines first
   // ----------------------------------------------------------------------------
   reg                            xo_valid_reg;
   reg  [         `HIC_JOB_W-1:0] xo_job_reg;
@@ -303,7 +304,16 @@ module hic_decomp #(
   // ----------------------------------------------------------------------------
   // Engine state
   // ----------------------------------------------------------------------------
+  // A walker job that takes over held host requests after its start is
+  // raised here, so its lines stop waiting behind background lines.
+  reg [Engines-1:0] raise;
   integer slot;
+  always @(*) begin
+    for (slot = 0; slot < Engines; slot = slot + 1) begin
+      raise[slot] = busy_reg[slot] && xj_urgent[job_reg[slot*`HIC_JOB_W+:`HIC_JOB_W]];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg   <= {Engines{1'b0}};
@@ -315,8 +325,13 @@ module hic_decomp #(
           busy_reg[slot]                       <= 1'b1;
           demand_reg[slot]                     <= xj_demand;
           job_reg[slot*`HIC_JOB_W+:`HIC_JOB_W] <= xj_job;
-        end else if (end_grant[slot]) begin
-          busy_reg[slot] <= 1'b0;
+        end else begin
+          if (end_grant[slot]) begin
+            busy_reg[slot] <= 1'b0;
+          end
+          if (raise[slot]) begin
+            demand_reg[slot] <= 1'b1;
+          end
         end
       end
     end

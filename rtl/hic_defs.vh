@@ -277,6 +277,7 @@
 // Engines and pools
 // ----------------------------------------------------------------------------
 `define HIC_JOB_W         6
+`define HIC_JOBS          64
 `define HIC_BLOCK_LEN_W   12
 `define HIC_BLOCK_MAX     3584
 `define HIC_CHUNK_BYTES   512

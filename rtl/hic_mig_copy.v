@@ -110,6 +110,7 @@ module hic_mig_copy #(
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
     input  wire                           xj_spare,
+    output wire [          `HIC_JOBS-1:0] xj_urgent,
     output wire                           xi_valid,
     input  wire                           xi_ready,
     output wire [         `HIC_JOB_W-1:0] xi_job,
@@ -1354,12 +1355,25 @@ module hic_mig_copy #(
       .grant  (xj_grant)
   );
 
+  wire [31:0] cj_pick_req;
+
+  hic_mig_share #(
+      .N(32)
+  ) u_cj_share (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .want   (cj_want),
+      .demand (t_urgent[31:0]),
+      .advance(cj_load),
+      .req    (cj_pick_req)
+  );
+
   hic_rr_arb #(
       .N(32)
   ) u_cj_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cj_want),
+      .req    (cj_pick_req),
       .advance(cj_load),
       .grant  (cj_grant)
   );
@@ -1378,6 +1392,8 @@ module hic_mig_copy #(
         xj_demand_reg <= t_urgent[xj_pick];
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
+      end else if (xj_valid_reg && t_urgent[xj_job_reg]) begin
+        xj_demand_reg <= 1'b1;
       end
       if (cj_load && !cj_load_cancel) begin
         cj_valid_reg <= 1'b1;
@@ -1392,6 +1408,7 @@ module hic_mig_copy #(
   assign xj_job    = xj_job_reg;
   assign xj_length = t_length[xj_job_reg];
   assign xj_demand = xj_demand_reg;
+  assign xj_urgent = t_urgent;
   assign cj_valid  = cj_valid_reg;
   assign cj_ctx    = cj_ctx_reg;
 

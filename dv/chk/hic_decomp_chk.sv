@@ -35,7 +35,13 @@ module hic_decomp_chk #(
     input wire [ENGINES-1:0] busy_reg,
     input wire [ENGINES-1:0] start,
     input wire               in_valid_reg,
-    input wire [ENGINES-1:0] in_hit
+    input wire [ENGINES-1:0] in_hit,
+
+    input wire [`HIC_JOBS-1:0] xj_urgent,
+    input wire [  ENGINES-1:0] demand_reg,
+    input wire [  ENGINES-1:0] out_demand,
+    input wire [  ENGINES-1:0] out_grant,
+    input wire [  ENGINES-1:0] raise
 );
 
   localparam int Jobs = 1 << `HIC_JOB_W;
@@ -121,6 +127,15 @@ module hic_decomp_chk #(
   assert property (xs_valid |-> !(xo_valid && xo_job == xs_job));
 
   // ----------------------------------------------------------------------------
+  // Urgent lines first
+  // ----------------------------------------------------------------------------
+  urgent_first :
+  assert property ((|(out_grant & ~demand_reg)) |-> !(|out_demand));
+
+  urgent_raised :
+  assert property (|raise |=> (demand_reg & $past(raise)) == $past(raise));
+
+  // ----------------------------------------------------------------------------
   // Cover points
   // ----------------------------------------------------------------------------
   cover_walker_refused :
@@ -129,6 +144,8 @@ module hic_decomp_chk #(
   cover property (&busy_reg);
   cover_output_stall :
   cover property (xo_valid && !xo_ready);
+  cover_raised :
+  cover property (|(raise & ~demand_reg));
 
 endmodule
 
@@ -158,5 +175,10 @@ bind hic_decomp hic_decomp_chk #(
     .busy_reg    (busy_reg),
     .start       (start),
     .in_valid_reg(in_valid_reg),
-    .in_hit      (in_hit)
+    .in_hit      (in_hit),
+    .xj_urgent   (xj_urgent),
+    .demand_reg  (demand_reg),
+    .out_demand  (out_demand),
+    .out_grant   (out_grant),
+    .raise       (raise)
 );

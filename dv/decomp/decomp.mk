@@ -15,8 +15,8 @@ UNIT_TESTS    += test-decomp
 
 # Every run is a test name and its fixed seed
 DX_RUNS := lz4_default:1 lz4_default:2 lz4_hc:1 lz4_hc:2 text:1 offsets:1 long_literals:1 \
-           back_to_back:1 backpressure:1 backpressure:2 malformed:1 demand_order:1 random:1 \
-           random:2 random:3 throughput:1 reset:1 reset:2
+           back_to_back:1 backpressure:1 backpressure:2 malformed:1 demand_order:1 \
+           raised_order:1 random:1 random:2 random:3 throughput:1 reset:1 reset:2
 
 DX_COMMON   := hic_fifo hic_prefix_or hic_rr_arb hic_ram_1r1w
 DX_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(DX_COMMON))) \

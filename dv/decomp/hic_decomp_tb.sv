@@ -86,6 +86,7 @@ module hic_decomp_tb #(
   logic [         `HIC_JOB_W-1:0] xj_job = '0;
   logic [   `HIC_BLOCK_LEN_W-1:0] xj_length = '0;
   logic                           xj_demand = 1'b0;
+  logic [          `HIC_JOBS-1:0] xj_urgent = '0;
   wire                            xj_spare;
   logic                           xi_valid = 1'b0;
   wire                            xi_ready;
@@ -112,6 +113,7 @@ module hic_decomp_tb #(
       .xj_length(xj_length),
       .xj_demand(xj_demand),
       .xj_spare (xj_spare),
+      .xj_urgent(xj_urgent),
       .xi_valid (xi_valid),
       .xi_ready (xi_ready),
       .xi_job   (xi_job),

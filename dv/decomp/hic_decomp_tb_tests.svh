@@ -218,6 +218,68 @@ task automatic test_demand_order();
 endtask
 
 // --------------------------------------------------------------------------
+// Walker job raised to urgent while it runs
+// --------------------------------------------------------------------------
+task automatic test_raised_order();
+  int walkers[ENGINES-1];
+  int raised;
+  int waiting;
+  bit feeding;
+
+  output_hold = 1'b1;
+  for (int w = 0; w < ENGINES - 1; w++) begin
+    pending.push_back(page_job(w % CLASSES, 0, seed * 1000 + w, 1'b0));
+  end
+  waiting = 0;
+  while (active_count < ENGINES - 1 && waiting < 1000) begin
+    drive_cycle();
+    waiting++;
+  end
+  if (active_count != ENGINES - 1) begin
+    fail("walker jobs not taken");
+    return;
+  end
+  foreach (walkers[w]) begin
+    for (int id = 0; id < JOBS; id++) begin
+      if (active[id] && spec_of[id].seed == seed * 1000 + w) walkers[w] = id;
+    end
+  end
+
+  // Every walker fills its output while the output is stalled.
+  feeding = 1'b1;
+  while (feeding && waiting < 5000) begin
+    drive_cycle();
+    waiting++;
+    feeding = 1'b0;
+    foreach (walkers[w]) if (lines_sent[walkers[w]] < block_lines[walkers[w]]) feeding = 1'b1;
+  end
+  repeat (600) drive_cycle();
+
+  // The last walker takes over a host request and leaves first.
+  raised = walkers[ENGINES-2];
+  xj_urgent[raised] = 1'b1;
+  repeat (2) drive_cycle();
+  xo_order.delete();
+  xo_order_demand.delete();
+  output_hold = 1'b0;
+  // An engine queues two lines while its output is stalled, and the line
+  // in the output register leaves first.
+  repeat (8) drive_cycle();
+  if (xo_order.size() < 3) begin
+    fail($sformatf("only %0d lines left after the output stall", xo_order.size()));
+  end else begin
+    for (int i = 1; i < 3; i++) begin
+      if (xo_order[i] != raised) begin
+        fail($sformatf("line %0d after the stall belongs to job %0d, not raised job %0d", i,
+                       xo_order[i], raised));
+      end
+    end
+  end
+  run_until_idle(200000);
+  xj_urgent = '0;
+endtask
+
+// --------------------------------------------------------------------------
 // Random mix
 // --------------------------------------------------------------------------
 task automatic test_random();
@@ -327,6 +389,7 @@ task automatic run_test(string name);
     "backpressure": test_backpressure();
     "malformed": test_malformed();
     "demand_order": test_demand_order();
+    "raised_order": test_raised_order();
     "random": test_random();
     "throughput": test_throughput();
     "reset": test_reset();

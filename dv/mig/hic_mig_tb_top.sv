@@ -223,6 +223,7 @@ module hic_mig_tb_top;
       .xj_length(xj_length),
       .xj_demand(xj_demand),
       .xj_spare(xj_ready),
+      .xj_urgent(),
       .xi_valid(xi_valid),
       .xi_ready(xi_ready),
       .xi_job(xi_job),
