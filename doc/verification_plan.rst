@@ -599,6 +599,15 @@ and passes in its make target, and "planned run" one that is not written yet.
        operation even when it completes up to 4,000 cycles after it, and one
        still pending then counts with the wait it has so far.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
+   * - ``reconfig_bound_resize``, ``reconfig_bound_disable``,
+       ``reconfig_bound_drain``
+     - TC-HIC-52
+     - pending
+     - One run of ``reconfig_bound`` each, from its own bring-up, with the
+       same traffic, checks and ``MEASURE`` lines, so that each fits the run
+       time of a top-level test. ``reconfig_bound_drain`` checks in variant N
+       that FAR_DRAIN ends with BAD_COMMAND.
+     - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
      - built
@@ -606,7 +615,8 @@ and passes in its make target, and "planned run" one that is not written yet.
        ``LZ4_compress_default`` and the HC levels, every offset from 1 to 64
        with match lengths across the 16-byte boundary, each malformed reason,
        back-to-back jobs on four engines, cycles per page for generated page
-       classes.
+       classes, and a running walker job raised to urgent whose queued lines
+       then leave ahead of the other walker jobs (``raised_order``).
      - HIC-ENG-02, HIC-ENG-03
    * - ``comp_unit``
      - TC-HIC-54

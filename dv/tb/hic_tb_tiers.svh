@@ -2185,7 +2185,15 @@
     if (worst > BoundCycles) over = $sformatf("%s %s waited %0d;", over, what, worst);
   endtask
 
-  task test_reconfig_bound();
+  // The specification makes three runs. reconfig_bound makes them one after
+  // the other on one bring-up, and each reconfig_bound_<operation> test makes
+  // one from its own bring-up, which keeps each within the run time of a
+  // top-level test.
+  localparam int BoundResize = 0;
+  localparam int BoundDisable = 1;
+  localparam int BoundDrain = 2;
+
+  task bound_test(int first, int last);
     string over;
     longint unsigned worst;
     over  = "";
@@ -2194,16 +2202,45 @@
     set_backpressure(100, 88, 30, 90);
     traffic_start(0, 2048, PrfHostPages);
     wait_cycles(2000);
-    bound_run("RESIZE 16384 to 12288", "resize", `HIC_CMD_RESIZE, 12288, 0, over, worst);
-    bound_run("RANGE_DISABLE 2048 to 3071", "range_disable", `HIC_CMD_RANGE_DISABLE, 2048, 1024,
-              over, worst);
-    if (is_f()) bound_run("FAR_DRAIN", "far_drain", `HIC_CMD_FAR_DRAIN, 0, 0, over, worst);
+    for (int operation = first; operation <= last; operation++) begin
+      case (operation)
+        BoundResize:
+        bound_run("RESIZE 16384 to 12288", "resize", `HIC_CMD_RESIZE, 12288, 0, over, worst);
+        BoundDisable:
+        bound_run("RANGE_DISABLE 2048 to 3071", "range_disable", `HIC_CMD_RANGE_DISABLE, 2048,
+                  1024, over, worst);
+        default:
+        if (is_f()) bound_run("FAR_DRAIN", "far_drain", `HIC_CMD_FAR_DRAIN, 0, 0, over, worst);
+      endcase
+    end
     $display("MEASURE max_wait=%0d", worst);
     if (over != "")
       tb_fail($sformatf("host requests waited past the bound of %0d cycles:%s", BoundCycles,
                         over));
     traffic_stop();
     finish_full();
+  endtask
+
+  task test_reconfig_bound();
+    bound_test(BoundResize, BoundDrain);
+  endtask
+
+  task test_reconfig_bound_resize();
+    bound_test(BoundResize, BoundResize);
+  endtask
+
+  task test_reconfig_bound_disable();
+    bound_test(BoundDisable, BoundDisable);
+  endtask
+
+  task test_reconfig_bound_drain();
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    bound_test(BoundDrain, BoundDrain);
   endtask
 
   // --------------------------------------------------------------------------
@@ -3254,6 +3291,9 @@
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
       "reconfig_bound":               test_reconfig_bound();
+      "reconfig_bound_resize":        test_reconfig_bound_resize();
+      "reconfig_bound_disable":       test_reconfig_bound_disable();
+      "reconfig_bound_drain":         test_reconfig_bound_drain();
       "heat_promote":                 test_heat_promote();
       "heat_decay":                   test_heat_decay();
       "heat_demote":                  test_heat_demote();

@@ -39,7 +39,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := resize_shrink resize_grow reconfig_bound random_mig random_reset_mig
+TOP_TESTS_PENDING := resize_shrink resize_grow reconfig_bound random_mig random_reset_mig \
+                     reconfig_bound_resize reconfig_bound_disable reconfig_bound_drain
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
