@@ -645,6 +645,41 @@ were shown with a failing case.
        when its lock is taken is released as skipped, as a frame compact is
        for DR-32.
      - ``mig evacuate_left`` unit test (seeds 1 and 2)
+   * - DR-56
+     - A walker promote of a RANGE_DISABLE starts its decompressor job as
+       background work, and a host read of the page then comes to wait on it.
+       The copier made the task urgent, but the decompressor ranked output
+       lines by the flag the job had at its start, and the job start register
+       kept the flag it was loaded with, so the held read waited behind the
+       output of other walker jobs and for two free engines.
+     - minor
+     - The copier gives the decompressors its urgent set (``xj_urgent``), and
+       an engine whose job becomes urgent is raised for the rest of the job.
+       A job in the start register is raised the same way. Compressor job
+       starts pass through the same urgent and background shares as the
+       other copier arbiters. Demand work and walker work that holds host
+       requests now go ahead of background work at the engines, the copier
+       and the migration class, with the 3:1 turns of DR-23 kept.
+     - ``decomp_unit`` ``raised_order``, and the ``urgent_first`` and
+       ``urgent_raised`` assertions of the decompressor checker
+   * - DR-57
+     - FAR_DRAIN under the traffic of HIC-PRF-04 in variant F. The walk keeps
+       the four held moves of HIC-MIG-11, and each far promote takes 900 to
+       2,100 cycles, most of it in its copy, so the drain moves about 2.7 far
+       pages per 1,000 cycles. POLICY_EN keeps its reset value, so nothing is
+       demoted while demand promotes of compressed pages take about 58 frames
+       per 20,000 cycles. From bring-up the 1,536 far pages must move at 5.1
+       pages per 1,000 cycles to finish before the free frames fall to
+       ``FRAME_LOW_WM``. After the shrink and range disable of one sequential
+       run they must move at about 10, above the 7.8 that the far port's two
+       beats a line allow. The drain had moved 1,100 pages when its 400,000
+       cycles ran out. The walk does not hang: no end event is lost and every
+       started move ends.
+     - major
+     - Not fixed. Which stage of the copier limits a far promote's copy (the
+       far port used 5 to 10 of its 16 entries on average) was not found in
+       time.
+     - ``reconfig_bound_drain`` and ``reconfig_bound`` (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -962,11 +962,12 @@ The copier in ``hic_mig_copy`` sets the order of the migration class, because
 urgent while ``t_demand`` is set (a demand promote or a decompress-only job,
 from the task start) or while ``ctx_waited`` from ``hic_lock_hold`` has the
 bit of its context. ``ctx_waited`` is registered and has a bit set for every
-context on which a host request is held for a line or for the release. Three
+context on which a host request is held for a line or for the release. Four
 arbiters of the copier, the line read generator, the claim generator and the
-decompressor job start, pass their requests through ``hic_mig_share``. It
-grants the urgent group unless the background group also asks and its 2-bit
-turn is 3. The turn advances only on a grant made while both groups ask.
+decompressor and compressor job starts, pass their requests through
+``hic_mig_share``. It grants the urgent group unless the background group
+also asks and its 2-bit turn is 3. The turn advances only on a grant made
+while both groups ask.
 
 The following table gives what each group may pass at each point of the
 copier.
@@ -979,10 +980,18 @@ go queue              may go ahead of a background head, three    waits behind u
 line read             three grants in four                        one grant in four
 line claim            three grants in four                        one grant in four
 decompressor start    any free engine (``xj_demand`` high)        only while ``xj_spare`` is high
+decompressor output   every line, ahead of background lines       only while no urgent engine has a line
+compressor start      three grants in four                        one grant in four
 ====================  ==========================================  ==========================================
 
-``xj_demand`` is registered with the job in the start register, so a job
-never sits in that register with a reserve it cannot pass. Behind the
+``xj_demand`` is registered with the job in the start register and is set
+there if the task becomes urgent while it waits, so a job never sits in that
+register with a reserve it cannot pass. The copier also gives the
+decompressors its urgent set on ``xj_urgent``, one bit a job id. An engine
+whose job id has its bit set is raised to urgent for the rest of its job, so
+a walker job that a host request comes to wait on after its start no longer
+queues its output lines behind background jobs. Urgency is never lowered
+while the job runs. Behind the
 generator an urgent read waits only for the reads the copier's read queue
 holds and the two of the migration queue of its master port in ``hic_arb``.
 
@@ -1107,6 +1116,7 @@ Signal              Width    Meaning
 ``xj_length``       12       block length in bytes
 ``xj_demand``       1        urgent job, may take the last free engine
 ``xj_spare``        1        at least two engines are free
+``xj_urgent``       64       urgent job ids, raises a running job's output lines
 ``xi_valid``        1        input line, valid/ready
 ``xi_ready``        1        accepted
 ``xi_job``          6        job id
