@@ -655,11 +655,11 @@ were shown with a failing case.
      - minor
      - The copier gives the decompressors its urgent set (``xj_urgent``), and
        an engine whose job becomes urgent is raised for the rest of the job.
-       A job in the start register is raised the same way. Compressor job
-       starts pass through the same urgent and background shares as the
-       other copier arbiters. Demand work and walker work that holds host
-       requests now go ahead of background work at the engines, the copier
-       and the migration class, with the 3:1 turns of DR-23 kept.
+       A job in the start register is raised the same way. Demand work and
+       walker work that holds host requests now go ahead of background work
+       at the decompressors, the copier and the migration class, with the
+       3:1 turns of DR-23 kept. Compressor jobs are all heat demotes, so
+       their round robin is unchanged and so is ``K`` of HIC-MIG-14.
      - ``decomp_unit`` ``raised_order``, and the ``urgent_first`` and
        ``urgent_raised`` assertions of the decompressor checker
    * - DR-57

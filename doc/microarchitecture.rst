@@ -962,12 +962,11 @@ The copier in ``hic_mig_copy`` sets the order of the migration class, because
 urgent while ``t_demand`` is set (a demand promote or a decompress-only job,
 from the task start) or while ``ctx_waited`` from ``hic_lock_hold`` has the
 bit of its context. ``ctx_waited`` is registered and has a bit set for every
-context on which a host request is held for a line or for the release. Four
+context on which a host request is held for a line or for the release. Three
 arbiters of the copier, the line read generator, the claim generator and the
-decompressor and compressor job starts, pass their requests through
-``hic_mig_share``. It grants the urgent group unless the background group
-also asks and its 2-bit turn is 3. The turn advances only on a grant made
-while both groups ask.
+decompressor job start, pass their requests through ``hic_mig_share``. It
+grants the urgent group unless the background group also asks and its 2-bit
+turn is 3. The turn advances only on a grant made while both groups ask.
 
 The following table gives what each group may pass at each point of the
 copier.
@@ -981,7 +980,6 @@ line read             three grants in four                        one grant in f
 line claim            three grants in four                        one grant in four
 decompressor start    any free engine (``xj_demand`` high)        only while ``xj_spare`` is high
 decompressor output   every line, ahead of background lines       only while no urgent engine has a line
-compressor start      three grants in four                        one grant in four
 ====================  ==========================================  ==========================================
 
 ``xj_demand`` is registered with the job in the start register and is set

@@ -1355,25 +1355,12 @@ module hic_mig_copy #(
       .grant  (xj_grant)
   );
 
-  wire [31:0] cj_pick_req;
-
-  hic_mig_share #(
-      .N(32)
-  ) u_cj_share (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .want   (cj_want),
-      .demand (t_urgent[31:0]),
-      .advance(cj_load),
-      .req    (cj_pick_req)
-  );
-
   hic_rr_arb #(
       .N(32)
   ) u_cj_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cj_pick_req),
+      .req    (cj_want),
       .advance(cj_load),
       .grant  (cj_grant)
   );
