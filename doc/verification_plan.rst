@@ -599,14 +599,19 @@ and passes in its make target, and "planned run" one that is not written yet.
        operation even when it completes up to 4,000 cycles after it, and one
        still pending then counts with the wait it has so far.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
-   * - ``reconfig_bound_resize``, ``reconfig_bound_disable``,
-       ``reconfig_bound_drain``
+   * - ``reconfig_bound_disable``
+     - TC-HIC-52
+     - built
+     - The RANGE_DISABLE run of ``reconfig_bound`` from its own bring-up, with
+       the same traffic, checks and ``MEASURE`` lines, so that it fits the run
+       time of a top-level test.
+     - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
+   * - ``reconfig_bound_resize``, ``reconfig_bound_drain``
      - TC-HIC-52
      - pending
-     - One run of ``reconfig_bound`` each, from its own bring-up, with the
-       same traffic, checks and ``MEASURE`` lines, so that each fits the run
-       time of a top-level test. ``reconfig_bound_drain`` checks in variant N
-       that FAR_DRAIN ends with BAD_COMMAND.
+     - The RESIZE and FAR_DRAIN runs of ``reconfig_bound`` in the same way.
+       ``reconfig_bound_drain`` checks in variant N that FAR_DRAIN ends with
+       BAD_COMMAND.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
