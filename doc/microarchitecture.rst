@@ -1000,10 +1000,17 @@ go queue              may go ahead of a background head, three    waits behind u
 line read             three grants in four                        one grant in four
 line claim            three grants in four                        one grant in four
 decompressor start    any free engine (``xj_demand`` high)        only while ``xj_spare`` is high
+decompressor output   every line, ahead of background lines       only while no urgent engine has a line
 ====================  ==========================================  ==========================================
 
-``xj_demand`` is registered with the job in the start register, so a job
-never sits in that register with a reserve it cannot pass. Behind the
+``xj_demand`` is registered with the job in the start register and is set
+there if the task becomes urgent while it waits, so a job never sits in that
+register with a reserve it cannot pass. The copier also gives the
+decompressors its urgent set on ``xj_urgent``, one bit a job id. An engine
+whose job id has its bit set is raised to urgent for the rest of its job, so
+a walker job that a host request comes to wait on after its start no longer
+queues its output lines behind background jobs. Urgency is never lowered
+while the job runs. Behind the
 generator an urgent read waits only for the reads the copier's read queue
 holds and the two of the migration queue of its master port in ``hic_arb``.
 
@@ -1128,6 +1135,7 @@ Signal              Width    Meaning
 ``xj_length``       12       block length in bytes
 ``xj_demand``       1        urgent job, may take the last free engine
 ``xj_spare``        1        at least two engines are free
+``xj_urgent``       64       urgent job ids, raises a running job's output lines
 ``xi_valid``        1        input line, valid/ready
 ``xi_ready``        1        accepted
 ``xi_job``          6        job id

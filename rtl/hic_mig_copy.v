@@ -110,6 +110,7 @@ module hic_mig_copy #(
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
     input  wire                           xj_spare,
+    output wire [          `HIC_JOBS-1:0] xj_urgent,
     output wire                           xi_valid,
     input  wire                           xi_ready,
     output wire [         `HIC_JOB_W-1:0] xi_job,
@@ -1395,6 +1396,8 @@ module hic_mig_copy #(
         xj_demand_reg <= t_urgent[xj_pick];
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
+      end else if (xj_valid_reg && t_urgent[xj_job_reg]) begin
+        xj_demand_reg <= 1'b1;
       end
       if (cj_load && !cj_load_cancel) begin
         cj_valid_reg <= 1'b1;
@@ -1409,6 +1412,7 @@ module hic_mig_copy #(
   assign xj_job    = xj_job_reg;
   assign xj_length = t_length[xj_job_reg];
   assign xj_demand = xj_demand_reg;
+  assign xj_urgent = t_urgent;
   assign cj_valid  = cj_valid_reg;
   assign cj_ctx    = cj_ctx_reg;
 
