@@ -171,9 +171,11 @@ mutants:
 
 UNIT          ?= hic_top_n
 SYN_PARAMS    ?=
-SYN_OUT       := $(BUILD_DIR)/synth/$(UNIT)
+SYN_OUT       ?= $(BUILD_DIR)/synth/$(UNIT)
 SYN_LIB_DIR   := $(BUILD_DIR)/synth/lib
 SYN_LIST      := $(RTL_DIR)/$(if $(filter hic_top_n,$(UNIT)),hic_n.f,hic_f.f)
+SYN_BLACKBOX  ?=
+SYN_NETLISTS  ?= $(SYN_OUT)/netlist.v
 ASAP7_LIB     := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Slow corner standard cells, as named by the platform configuration
@@ -189,14 +191,65 @@ $(SYN_LIB_DIR)/%.lib:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_LIB_DIR)
 	if [ -f $(ASAP7_LIB)/$*.lib.gz ]; then \
-	  zcat $(ASAP7_LIB)/$*.lib.gz > $@; else cp $(ASAP7_LIB)/$*.lib $@; fi
+	  zcat $(ASAP7_LIB)/$*.lib.gz > $@.tmp; else cp $(ASAP7_LIB)/$*.lib $@.tmp; fi
+	mv $@.tmp $@
 
 synth: $(SYN_LIBS)
 	@mkdir -p $(SYN_OUT)
 	SYN_TOP=$(UNIT) SYN_LIST="$(SYN_LIST)" SYN_OUT=$(SYN_OUT) \
 	  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_MACROS="$(MACROS)" SYN_PARAMS="$(SYN_PARAMS)" \
+	  SYN_BLACKBOX="$(SYN_BLACKBOX)" \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	$(MAKE) --no-print-directory synth-sta UNIT=$(UNIT) SYN_OUT=$(SYN_OUT) \
+	  SYN_NETLISTS="$(SYN_NETLISTS)"
+
+synth-sta: $(SYN_LIBS)
 	set -o pipefail; SYN_TOP=$(UNIT) SYN_OUT=$(SYN_OUT) SYN_LIBS="$(SYN_LIBS)" \
-	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_NETLISTS="$(SYN_NETLISTS)" \
 	  sta -no_splash -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log
+
+# ----------------------------------------------------------------------------
+# Whole-variant timing
+# ----------------------------------------------------------------------------
+
+# A flat synthesis of a variant does not fit in memory, so every unit is
+# synthesized alone with the parameters that hic_core gives it, the top
+# level is synthesized with the units as blackboxes, and OpenSTA times the
+# linked netlists. Run it with -j2 to map two units at once.
+VARIANT       ?= f
+TOP_UNITS     := hic_cfg hic_port hic_mcache hic_lock hic_mig hic_comp \
+                 hic_decomp hic_alloc hic_heat hic_arb \
+                 $(if $(filter f,$(VARIANT)),hic_far)
+TOP_OUT       := $(BUILD_DIR)/synth/top_$(VARIANT)
+TOP_NETLISTS  := $(foreach unit,$(TOP_UNITS),$(TOP_OUT)/$(unit)/netlist.v)
+SYN_SOURCES   := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_DIR)/hic_f.f) \
+                 $(RTL_DIR)/hic_defs.vh
+
+# Unit parameters set by hic_core that differ from the unit defaults
+TOP_PARAMS_f_hic_cfg   := FAR_EN=1
+TOP_PARAMS_f_hic_mig   := FAR_EN=1
+TOP_PARAMS_f_hic_alloc := FAR_EN=1
+TOP_PARAMS_f_hic_heat  := FAR_EN=1 HOLD_CYCLES=0
+TOP_PARAMS_n_hic_lock  := FAR_EN=0
+TOP_PARAMS_n_hic_heat  := HOLD_CYCLES=0
+
+.PHONY: synth-sta synth-top synth-units
+
+synth-units: $(TOP_NETLISTS)
+
+$(TOP_OUT)/%/netlist.v: $(SYN_SOURCES) syn/synth.tcl | $(SYN_LIBS)
+	$(MAKE) --no-print-directory synth UNIT=$* SYN_OUT=$(TOP_OUT)/$* \
+	  SYN_PARAMS="$(TOP_PARAMS_$(VARIANT)_$*)"
+
+$(TOP_OUT)/hic_top_$(VARIANT)/netlist.v: $(SYN_SOURCES) syn/synth.tcl | $(SYN_LIBS)
+	@mkdir -p $(dir $@)
+	SYN_TOP=hic_top_$(VARIANT) SYN_LIST="$(RTL_DIR)/hic_$(VARIANT).f" \
+	  SYN_OUT=$(dir $@) SYN_LIBS="$(SYN_LIBS)" \
+	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_MACROS="$(MACROS)" \
+	  SYN_PARAMS="" SYN_BLACKBOX="$(TOP_UNITS)" \
+	  yosys -q -l $(dir $@)yosys.log -c syn/synth.tcl
+
+synth-top: $(TOP_NETLISTS) $(TOP_OUT)/hic_top_$(VARIANT)/netlist.v
+	$(MAKE) --no-print-directory synth-sta UNIT=hic_top_$(VARIANT) \
+	  SYN_OUT=$(TOP_OUT) SYN_NETLISTS="$^"

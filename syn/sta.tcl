@@ -20,8 +20,11 @@ foreach lib $::env(SYN_LIBS) {
 foreach lib $::env(SYN_MACRO_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
-link_design $top
+set netlists [expr {[info exists ::env(SYN_NETLISTS)] ? $::env(SYN_NETLISTS) : "$out/netlist.v"}]
+foreach netlist $netlists {
+  read_verilog $netlist
+}
+link_design -no_black_boxes $top
 read_sdc [file join [file dirname [info script]] hic.sdc]
 
 # The reset net is not buffered before placement, so its fanout delay would

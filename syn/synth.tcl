@@ -8,6 +8,7 @@ set lists  $::env(SYN_LIST)
 set libs   $::env(SYN_LIBS)
 set macros $::env(SYN_MACROS)
 set params [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
+set units  [expr {[info exists ::env(SYN_BLACKBOX)] ? $::env(SYN_BLACKBOX) : ""}]
 
 # Cells the platform configuration keeps out of synthesis
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
@@ -27,7 +28,7 @@ set read_args [list --top $top --keep-hierarchy]
 foreach list $lists {
   lappend read_args -f $list
 }
-foreach macro $macros {
+foreach macro [concat $macros $units] {
   lappend read_args --blackboxed-module $macro
 }
 foreach param $params {
@@ -40,7 +41,10 @@ yosys hierarchy -check -top $top
 # Generic synthesis
 # ----------------------------------------------------------------------------
 
-yosys synth -top $top -flatten -noabc
+# Each module is synthesized and mapped once, however often it is placed, and
+# the design is flattened only after mapping. This keeps ABC's problems small
+# and gives a cell count per module.
+yosys synth -top $top -noabc
 yosys opt_clean -purge
 
 # ----------------------------------------------------------------------------
@@ -69,6 +73,22 @@ yosys abc {*}$liberty_args {*}$dont_use_args -constr $out/abc.constr
 yosys setundef -zero
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
+yosys tee -q -o $out/modules.txt stat {*}$liberty_args -top $top
+
+yosys flatten
+yosys opt_clean -purge
+
+# OpenSTA reads no parameters on instances, so the parameters of the unit
+# blackboxes are dropped once the units are synthesized to these values.
+foreach unit $units {
+  yosys tee -q -o $out/params.txt dump t:$unit
+  set dump [open $out/params.txt]
+  set found [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $dump]]
+  close $dump
+  foreach {match name} $found {
+    yosys setparam -unset $name t:$unit
+  }
+}
 
 # Flops take the names of the registers they hold, for readable timing reports.
 yosys autoname t:*DFF*
