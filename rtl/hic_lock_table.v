@@ -328,52 +328,90 @@ module hic_lock_table #(
   // ----------------------------------------------------------------------------
   // Line state update
   // ----------------------------------------------------------------------------
-  // Each source names at most one line, so the table is written by index.
-  // The writes are made in rising priority (copy write, claim, host action,
-  // install), so the later one wins on a line named twice in a cycle.
+  // Each source names at most one line. Its line is decoded once to a mask,
+  // and every row applies the masks of the sources that name it. The writes
+  // are made in rising priority (copy write, claim, host action, install), so
+  // the later one wins on a line named twice in a cycle.
+  function automatic [RowW-1:0] field_mask;
+    input [LINES-1:0] onehot;
+    integer line;
+    begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        field_mask[line*StateW+:StateW] = {StateW{onehot[line]}};
+      end
+    end
+  endfunction
+
+  wire [LINES-1:0] line_one = {{(LINES - 1) {1'b0}}, 1'b1};
+  wire [LINES-1:0] copy_onehot = line_one << ld_line;
+  wire [LINES-1:0] claim_onehot = line_one << lc_line;
+  wire [RowW-1:0] copy_field = field_mask(copy_onehot);
+  wire [RowW-1:0] claim_field = field_mask(claim_onehot);
+  wire [LANES*LINES-1:0] act_onehot;
+  wire [LANES*RowW-1:0] act_field;
+
   wire [ENTRIES-1:0] written;
+  wire [ENTRIES*RowW-1:0] line_next;
+  wire [ENTRIES*LINES-1:0] dirty_next;
 
   generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_act_line
+      assign act_onehot[lane*LINES+:LINES] = line_one << act_line[lane*LineW+:LineW];
+      assign act_field[lane*RowW+:RowW]    = field_mask(act_onehot[lane*LINES+:LINES]);
+    end
+
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_written
       wire [RowW-1:0] row = line_reg[entry*RowW+:RowW];
       assign written[entry] = ld_valid && ld_ok && ld_ctx == entry &&
           row[ld_line*StateW+:StateW] == LineInFlight;
     end
+
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row
+      reg [ RowW-1:0] row_next;
+      reg [LINES-1:0] row_dirty_next;
+
+      always @(*) begin : b_row
+        integer index;
+        row_next       = line_reg[entry*RowW+:RowW];
+        row_dirty_next = dirty_reg[entry*LINES+:LINES];
+        if (written[entry]) begin
+          row_next = (row_next & ~copy_field) | (copy_field & {LINES{LineCopied}});
+        end
+        if (claim_go && lc_ctx == entry) begin
+          row_next = (row_next & ~claim_field) | (claim_field & {LINES{LineInFlight}});
+        end
+        if (claim_clean && lc_ctx == entry) begin
+          row_dirty_next = row_dirty_next & ~claim_onehot;
+        end
+        for (index = 0; index < LANES; index = index + 1) begin
+          if (act_ctx[index*CtxW+:CtxW] == entry) begin
+            if (act_redirect[index]) begin
+              row_next = (row_next & ~act_field[index*RowW+:RowW]) |
+                  (act_field[index*RowW+:RowW] & {LINES{LineRedirected}});
+            end
+            if (act_dirty[index]) begin
+              row_dirty_next = row_dirty_next | act_onehot[index*LINES+:LINES];
+            end
+          end
+        end
+        if (installed[entry]) begin
+          row_next       = {LINES{LineIdle}};
+          row_dirty_next = {LINES{1'b0}};
+        end
+      end
+
+      assign line_next[entry*RowW+:RowW]    = row_next;
+      assign dirty_next[entry*LINES+:LINES] = row_dirty_next;
+    end
   endgenerate
 
-  always @(posedge clk) begin : b_lines
-    integer index;
+  always @(posedge clk) begin
     if (!rst_n) begin
       line_reg  <= {ENTRIES * LINES{LineIdle}};
       dirty_reg <= {ENTRIES * LINES{1'b0}};
     end else begin
-      for (index = 0; index < ENTRIES; index = index + 1) begin
-        if (written[index]) begin
-          line_reg[index[CtxW-1:0]*RowW+ld_line*StateW+:StateW] <= LineCopied;
-        end
-      end
-      if (claim_go) begin
-        line_reg[lc_ctx*RowW+lc_line*StateW+:StateW] <= LineInFlight;
-      end
-      if (claim_clean) begin
-        dirty_reg[lc_ctx*LINES+{{(32-LineW) {1'b0}}, lc_line}] <= 1'b0;
-      end
-      for (index = 0; index < LANES; index = index + 1) begin
-        if (act_redirect[index]) begin
-          line_reg[act_ctx[index*CtxW+:CtxW]*RowW+act_line[index*LineW+:LineW]*StateW+:StateW] <=
-              LineRedirected;
-        end
-        if (act_dirty[index]) begin
-          dirty_reg[act_ctx[index*CtxW+:CtxW]*LINES+{{(32 - LineW) {1'b0}}, act_line[index*LineW+:LineW]}]
-              <= 1'b1;
-        end
-      end
-      for (index = 0; index < ENTRIES; index = index + 1) begin
-        if (installed[index]) begin
-          line_reg[index*RowW+:RowW]    <= {LINES{LineIdle}};
-          dirty_reg[index*LINES+:LINES] <= {LINES{1'b0}};
-        end
-      end
+      line_reg  <= line_next;
+      dirty_reg <= dirty_next;
     end
   end
 
