@@ -238,7 +238,19 @@ module hic_mig_copy #(
 
   // Urgent work: demand promotes, decompress-only jobs and every migration
   // that host requests are held on right now. The rest is background work.
-  wire [Tasks-1:0] t_urgent = t_demand | {{(Tasks - `HIC_LK_ENTRIES) {1'b0}}, ctx_waited};
+  // The held contexts only order the picks, so they are registered here to
+  // keep the lock unit's output off the read, claim and job picks.
+  reg [`HIC_LK_ENTRIES-1:0] waited_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waited_reg <= {`HIC_LK_ENTRIES{1'b0}};
+    end else begin
+      waited_reg <= ctx_waited;
+    end
+  end
+
+  wire [Tasks-1:0] t_urgent = t_demand | {{(Tasks - `HIC_LK_ENTRIES) {1'b0}}, waited_reg};
 
   // ----------------------------------------------------------------------------
   // Slot state
