@@ -120,23 +120,30 @@ module hic_alloc #(
   // both are registered to keep input delay off the hand-out paths. An
   // exclusion therefore acts on hand-outs from the second cycle after it is
   // raised.
-  reg [`HIC_PAGE_W-1:0] cbmp_base_reg;
-  reg [`HIC_PAGE_W-1:0] fbmp_base_reg;
-  reg [       IdxW-1:0] mgd_chunks_reg;
-  reg [       IdxW-1:0] pool_limit_reg;
-  reg [       IdxW-1:0] far_frames_reg;
-  reg                   excl_valid_reg;
-  reg [       IdxW-1:0] excl_first_reg;
-  reg [       IdxW-1:0] excl_end_reg;
+  reg  [`HIC_PAGE_W-1:0] cbmp_base_reg;
+  reg  [`HIC_PAGE_W-1:0] fbmp_base_reg;
+  reg  [       IdxW-1:0] mgd_chunks_reg;
+  reg  [       IdxW-1:0] pool_limit_reg;
+  reg  [       IdxW-1:0] far_frames_reg;
+  reg                    excl_valid_reg;
+  reg  [       IdxW-1:0] excl_first_reg;
+  reg  [       IdxW-1:0] excl_end_reg;
+
+  // far bitmap end lines, closed and open
+  reg  [   LineNumW-1:0] far_closed_end_reg;
+  reg  [   LineNumW-1:0] far_open_end_reg;
+  wire [         IdxW:0] cfg_far_first_bit = {4'b0, cfg_mgd_chunks[IdxW-1:3]};
 
   always @(posedge clk) begin
-    cbmp_base_reg  <= cfg_cbmp_base;
-    fbmp_base_reg  <= cfg_fbmp_base;
-    mgd_chunks_reg <= cfg_mgd_chunks;
-    pool_limit_reg <= cfg_pool_limit;
-    far_frames_reg <= cfg_far_frames;
-    excl_first_reg <= ax_first;
-    excl_end_reg   <= ax_first + ax_count;
+    cbmp_base_reg      <= cfg_cbmp_base;
+    fbmp_base_reg      <= cfg_fbmp_base;
+    mgd_chunks_reg     <= cfg_mgd_chunks;
+    pool_limit_reg     <= cfg_pool_limit;
+    far_frames_reg     <= cfg_far_frames;
+    excl_first_reg     <= ax_first;
+    excl_end_reg       <= ax_first + ax_count;
+    far_closed_end_reg <= lines_of(cfg_far_first_bit);
+    far_open_end_reg   <= lines_of(cfg_far_first_bit + {1'b0, cfg_far_frames});
   end
 
   always @(posedge clk) begin
@@ -618,7 +625,7 @@ module hic_alloc #(
   reg excl_was_reg;
 
   wire [LineNumW-1:0] far_first_line = line_of(far_first_bit);
-  wire [LineNumW-1:0] far_end_line = lines_of(far_first_bit + {1'b0, far_hi});
+  wire [LineNumW-1:0] far_end_line = far_open ? far_open_end_reg : far_closed_end_reg;
   wire [LineNumW-1:0] chunk_end_line = lines_of({1'b0, chunk_bound});
   wire [LineNumW-1:0] frame_top = lines_of({1'b0, frame_hi});
   wire [LineNumW-1:0] frame_first_line = line_of({1'b0, frame_lo});
