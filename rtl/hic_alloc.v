@@ -129,9 +129,11 @@ module hic_alloc #(
   reg  [       IdxW-1:0] excl_first_reg;
   reg  [       IdxW-1:0] excl_end_reg;
 
-  // far bitmap end lines, closed and open
+  // bitmap end lines of the geometry
   reg  [   LineNumW-1:0] far_closed_end_reg;
   reg  [   LineNumW-1:0] far_open_end_reg;
+  reg  [   LineNumW-1:0] frame_top_reg;
+  reg  [   LineNumW-1:0] limit_end_reg;
   wire [         IdxW:0] cfg_far_first_bit = {4'b0, cfg_mgd_chunks[IdxW-1:3]};
 
   always @(posedge clk) begin
@@ -144,6 +146,8 @@ module hic_alloc #(
     excl_end_reg       <= ax_first + ax_count;
     far_closed_end_reg <= lines_of(cfg_far_first_bit);
     far_open_end_reg   <= lines_of(cfg_far_first_bit + {1'b0, cfg_far_frames});
+    frame_top_reg      <= lines_of(cfg_far_first_bit);
+    limit_end_reg      <= lines_of({1'b0, cfg_pool_limit});
   end
 
   always @(posedge clk) begin
@@ -158,6 +162,7 @@ module hic_alloc #(
   // Bounds
   // ----------------------------------------------------------------------------
   reg  [      IdxW-1:0] chunk_bound_reg;
+  reg  [  LineNumW-1:0] bound_end_reg;
   reg                   chunk_bound_set_reg;
   reg                   frame_bound_set_reg;
   reg                   far_open_reg;
@@ -626,8 +631,8 @@ module hic_alloc #(
 
   wire [LineNumW-1:0] far_first_line = line_of(far_first_bit);
   wire [LineNumW-1:0] far_end_line = far_open ? far_open_end_reg : far_closed_end_reg;
-  wire [LineNumW-1:0] chunk_end_line = lines_of({1'b0, chunk_bound});
-  wire [LineNumW-1:0] frame_top = lines_of({1'b0, frame_hi});
+  wire [LineNumW-1:0] chunk_end_line = chunk_bound_set_reg ? bound_end_reg : limit_end_reg;
+  wire [LineNumW-1:0] frame_top = frame_top_reg;
   wire [LineNumW-1:0] frame_first_line = line_of({1'b0, frame_lo});
 
   wire [LineNumW-1:0] hint_chunk = hint_known_reg[Chunk] ? hint_reg[Chunk] : {LineNumW{1'b0}};
@@ -843,6 +848,7 @@ module hic_alloc #(
   always @(posedge clk) begin
     if (bound_move && ab_pool == PoolChunk) begin
       chunk_bound_reg <= ab_bound;
+      bound_end_reg   <= lines_of({1'b0, ab_bound});
     end
     if (bound_move && ab_pool == PoolFrame) begin
       frame_lo_reg <= new_frame_lo;
