@@ -5,14 +5,37 @@ Hualpen-IMC Timing
 1 Method
 ========
 
-Each unit is synthesized alone by ``make synth UNIT=<unit>``. Yosys maps the
-unit to the ASAP7 RVT standard cells with ABC, and OpenSTA times the netlist
-against ``syn/hic.sdc`` with the slow-corner libraries (SS, 0.63 V, 100 C).
-The RAM macros are blackboxes timed from their own Liberty models. The netlist
-is not placed, so the clock is ideal, wires carry no load and no net is
-buffered beyond what ABC inserts. Paths from ``rst_n`` are not timed before
-placement because the reset net is not buffered yet. Reports are written to
+1.1 Units
+---------
+
+Each unit is synthesized alone by ``make synth UNIT=<unit>``. Yosys reads the
+RTL with slang, synthesizes every module on its own and maps it to the ASAP7
+RVT standard cells with ABC. The unit is flattened only after mapping, and
+OpenSTA times the netlist against ``syn/hic.sdc`` with the slow-corner
+libraries (SS, 0.63 V, 100 C). Mapping module by module keeps each ABC run
+small, and it gives the cell count of every module. No logic is optimized
+across a module boundary, so a count can differ from that of the earlier flat
+runs. The RAM macros are blackboxes timed from their own Liberty models. The
+netlist is not placed, so the clock is ideal, wires carry no load and no net
+is buffered beyond what ABC inserts. Paths from ``rst_n`` are not timed before
+placement because the reset net is not buffered yet.
+
+The following table lists the reports that a run writes to
 ``build/synth/<unit>/``, or below ``BUILD_DIR`` when it is given.
+
+==================  ========================================================
+Report              Contents
+==================  ========================================================
+``area.txt``        cells and area of the flattened netlist
+``modules.txt``     cells of every module after mapping, before flattening
+``paths_max.txt``   five worst setup paths of each path group
+``paths_min.txt``   five worst hold paths
+``summary.txt``     worst setup slack, total negative slack, worst hold slack
+==================  ========================================================
+
+The counts of ``modules.txt`` add up to more than the flattened netlist,
+because flattening removes the logic whose outputs the parent module leaves
+unconnected.
 
 The following table gives the constraints. Times are in picoseconds, the unit
 of the ASAP7 libraries.
@@ -28,104 +51,177 @@ Input drive           BUFx2
 Output load           4 fF
 ====================  =========  =========
 
+Every unit port carries the 900 ps budget of a chip port. Most unit inputs
+are driven by flops of another unit, so a unit path from an input is
+pessimistic, and the whole-variant run of Section 1.2 times it as it is.
+
+1.2 Whole variant
+-----------------
+
+A flat synthesis of a variant does not fit the memory of the host (Section
+3). ``make synth-top VARIANT=f`` (or ``VARIANT=n``) therefore synthesizes every
+unit of ``hic_core`` alone, with the parameters that ``hic_core`` gives it,
+to ``build/synth/top_<variant>/<unit>/``. It then synthesizes
+``hic_top_<variant>`` with the units as blackboxes, which leaves the logic of
+``hic_core``, ``hic_meta_mux`` and the far-tier glue, and OpenSTA links the
+top-level netlist with all unit netlists and times it against the same SDC.
+Paths that cross units are then timed through both units, and only the chip
+ports carry the 900 ps budgets. A unit netlist is made again only when an RTL
+file is newer, and ``make -j2 synth-top`` maps two units at once. The link
+fails if a unit netlist is missing.
+
+The following table gives the unit parameters that differ from the unit
+defaults. The top-level size parameters keep their defaults.
+
+=============  ==================================  ==========================
+Unit           Variant F                           Variant N
+=============  ==================================  ==========================
+``hic_cfg``    ``FAR_EN=1``
+``hic_mig``    ``FAR_EN=1``
+``hic_alloc``  ``FAR_EN=1``
+``hic_heat``   ``FAR_EN=1 HOLD_CYCLES=0``          ``HOLD_CYCLES=0``
+``hic_lock``                                       ``FAR_EN=0``
+``hic_far``    defaults                            not present
+=============  ==================================  ==========================
+
 2 Unit results
 ==============
 
-Every unit was synthesized alone, with the file list of variant F, and no
-figure below covers the wiring of ``hic_core`` or ``hic_meta_mux``. Section 3
-gives the reason. ``hic_arb`` was synthesized again after the migration class
-was added. The first mapping of ``hic_lock`` did not finish (Section 4). The
-two submodules that held the serial counts were synthesized alone, before and
-after the change of Section 5. ``hic_mcache`` was synthesized twice more at
-the lowest scheduling priority on a loaded host: after its set count became a
-parameter, and after the fix of its ``mc_idle`` path (Section 5). Its figures
-below are from the second of these.
+The units of the following tables were synthesized in this landing with the
+parameters of variant F, by the unit step of ``make synth-top VARIANT=f``
+(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_arb`` and ``hic_far``
+these are the unit defaults, so ``make synth UNIT=<unit>`` maps the same
+netlist. ``hic_heat`` was also run with its defaults (``make synth
+UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
+gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_port``,
+``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not synthesized again,
+and their rows give the flat runs of earlier landings.
 
-The following table gives the size of each unit after mapping and the make
-target that measured it. Area counts the standard cells only, because the
-macro models carry no area.
+The following table gives the size of each unit after mapping. Area counts
+the standard cells only, because the macro models carry no area.
 
-==================  ========================================  ========  ======  ==========================================  ==========
-Unit                Make target                               Cells     Flops   Macros                                      Area (um2)
-==================  ========================================  ========  ======  ==========================================  ==========
-``hic_port``        ``make synth UNIT=hic_port``              225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
-``hic_mcache``      ``make synth UNIT=hic_mcache``            250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
-                                                                                11 fakeregfile_32x46
-``hic_lock``        ``make synth UNIT=hic_lock``              259,431   27,381  8 fakeregfile_128x64                        32,795
-``hic_mig``         ``make synth UNIT=hic_mig``               247,762   41,470  20 fakeregfile_32x46, 16 fakeregfile_64x64  34,425
-``hic_mig_cmd``     ``make synth UNIT=hic_mig_cmd``           18,634    2,937   none
-``hic_cfg``         ``make synth UNIT=hic_cfg``               24,442    5,242   none
-``hic_comp``        ``make synth UNIT=hic_comp``              341,393   32,704  448 fakeregfile_128x64                      42,312
-``hic_decomp``      ``make synth UNIT=hic_decomp``            280,960   20,667  16 fakeregfile_128x64                       31,512
-``hic_alloc``       ``make synth UNIT=hic_alloc``             78,594    12,542  none                                        11,054
-``hic_heat``        ``make synth UNIT=hic_heat``              6,866     1,336   none
-``hic_arb``         ``make synth UNIT=hic_arb``               106,545   20,653  none                                        15,058
-``hic_far``         ``make synth UNIT=hic_far``               55,975    11,376  none
-``hic_lock_grace``  ``make synth UNIT=hic_lock_grace``        3,574     408     none                                        478
-``hic_lock_table``  ``make synth UNIT=hic_lock_table``        124,469   8,941   none                                        14,556
-==================  ========================================  ========  ======  ==========================================  ==========
-
-The ``hic_comp`` figures are those of the engine of the Hualpen-IMC
-Microarchitecture, Section 8.2, which holds two page slots, chains two
-candidates a cycle and encodes two sequences a cycle, with the parse of
-Section 5. The earlier engine, which chose the matches of a page only after
-its input pass, mapped to 210,303 cells, 23,396 flops and 208 macros and met
-the clock with 241 ps.
-
-``hic_mig`` contains ``hic_mig_cmd``, and ``hic_lock`` contains
-``hic_lock_grace`` and ``hic_lock_table``. The flops of ``hic_lock`` are the generic flops that
-Yosys kept before technology mapping. The mapped units of
-variant N other than ``hic_lock`` add up to 1,563,271 cells.
+==================  ===========  ========  ======  ==========================================  ==========
+Unit                Run          Cells     Flops   Macros                                      Area (um2)
+==================  ===========  ========  ======  ==========================================  ==========
+``hic_lock``        this         308,881   34,542  8 fakeregfile_128x64                        39,949
+``hic_mig``         this         291,164   47,799  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,472
+``hic_heat``        this         8,669     1,690   none                                        1,349
+``hic_far``         this         59,459    11,522  none                                        8,696
+``hic_alloc``       this         84,832    13,069  none                                        11,883
+``hic_cfg``         this         24,880    5,244   none                                        3,762
+``hic_arb``         this         108,237   20,669  none                                        15,567
+``hic_port``        earlier      225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
+``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
+                                                   11 fakeregfile_32x46
+``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
+``hic_decomp``      earlier      280,960   20,667  16 fakeregfile_128x64                       31,512
+==================  ===========  ========  ======  ==========================================  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
-slack where the run recorded it, and the path that sets the setup slack. A
-negative slack misses the 3.0 ns clock.
+slack and the path that sets the setup slack. A negative slack misses the
+3.0 ns clock.
 
-==================  =======  =====  ==================================================================
+==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
-==================  =======  =====  ==================================================================
-``hic_port``        167      -35    input into ``u_rd0.head_of_id``
-``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (timed against a
-                                    chip-port output budget, Section 6)
-``hic_lock``        -103     -21    ``dp_tag`` input through the tag lookup and the line address adder
-                                    into ``dq_addr`` (in2reg; reg2reg +644)
-``hic_mig``         138             ``xo_job`` input to ``co_ready`` output
-``hic_mig_cmd``     799             register to register
-``hic_cfg``         1,019           register to register
-``hic_comp``        326      21     first stage of the hash multiply into ``u_hash.mul1_low_reg``
-                                    (reg2reg, 2,615 ps against 2,941 ps); the parse loop of
-                                    Section 5 has 1,208 ps
-``hic_decomp``      901             parser ``remaining_reg``
-``hic_alloc``       140      -14    register to register
-``hic_heat``        746             register to register
-``hic_arb``         625      28     ``m1_rid`` input to ``rr_valid`` output
-``hic_far``         373             register to register
-``hic_lock_grace``  1,073    37     ``fr_index`` input into ``count_reg[1]``
-``hic_lock_table``  409      12     ``view_line`` input to ``view_state`` output
-==================  =======  =====  ==================================================================
+==================  =======  =====  ===================================================================
+``hic_lock``        -836     -21    ``dp_tag`` input through the lane decision into ``u_hold.wake_reg``
+``hic_mig``         -483     -35    ``ctx_waited`` input through the copy picks into ``u_copy.s_line``
+``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
+``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
+``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
+``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
+``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
+``hic_port``        167      -35    input into ``u_rd0.head_of_id`` (earlier landing)
+``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
+``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
+``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
+==================  =======  =====  ===================================================================
 
-The following table gives the worst path of each group for ``hic_arb``.
+2.1 Worst path of each group
+----------------------------
 
-=========  ======  ========================================  =========================================
-Group      Slack   Start                                     End
-=========  ======  ========================================  =========================================
-in2out     625     ``m1_rid[7]``                             ``rr_valid[0]``
-reg2out    1,261   ``u_port1.g_lane[1].u_wr_queue``          ``wd_slot[8]``
-                   read pointer
-in2reg     1,275   ``dq_addr[40]``                           ``u_port0.u_rd_credit.outstanding_reg``
-reg2reg    2,082   ``u_port0.g_lane[2].rd_count``            ``u_port0.u_rd_credit.outstanding_reg``
-=========  ======  ========================================  =========================================
+The following table gives the worst setup path of each path group for the
+units synthesized in this landing. Register names are those of the RTL.
+
+=============  =======  ======  ==========================================  ==========================================
+Unit           Group    Slack   Start                                       End
+=============  =======  ======  ==========================================  ==========================================
+``hic_lock``   in2out   -257    ``dp_tag[14]``                              ``fd_pop``
+``hic_lock``   in2reg   -836    ``dp_tag[14]``                              ``u_hold.wake_reg``
+``hic_lock``   reg2out  319     ``u_table.busy_reg[19]``                    ``fd_pop``
+``hic_lock``   reg2reg  -261    ``u_table.busy_reg[19]``                    ``u_hold.wake_reg``
+``hic_mig``    in2out   -218    ``ctx_waited[30]``                          ``co_ready``
+``hic_mig``    in2reg   -483    ``ctx_waited[30]``                          ``u_copy.s_line[43]``
+``hic_mig``    reg2out  316     ``u_copy.t_rd_next[22]``                    ``co_ready``
+``hic_mig``    reg2reg  51      ``u_copy.t_rd_next[22]``                    ``u_copy.s_line[43]``
+``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
+``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
+``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
+``hic_heat``   reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
+``hic_far``    in2out   475     ``fq_addr[23]``                             ``fh_ready``
+``hic_far``    in2reg   408     ``fh_addr[15]``                             ``u_ar_queue.storage``
+``hic_far``    reg2out  1,273   ``ent_valid_reg``                           ``fh_ready``
+``hic_far``    reg2reg  1,203   ``ent_valid_reg``                           ``u_ar_queue.storage``
+``hic_alloc``  in2out   206     ``af_index[1]``                             ``af_ready``
+``hic_alloc``  in2reg   400     ``ab_bound[3]``                             ``frame_free_reg``
+``hic_alloc``  reg2out  -223    ``hint_known_reg``                          ``aq_ready``
+``hic_alloc``  reg2reg  -42     ``u_engine.take_position_reg``              ``frame_free_reg``
+``hic_cfg``    in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
+``hic_cfg``    reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
+``hic_cfg``    reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
+``hic_arb``    in2out   726     ``m1_rid[6]``                               ``rr_data[913]``
+``hic_arb``    in2reg   1,165   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
+``hic_arb``    reg2out  1,236   ``u_port1.g_lane[0].u_wr_queue``            ``wd_slot[6]``
+                                read pointer
+``hic_arb``    reg2reg  1,852   ``u_port1.g_lane[1].u_wr_queue``            ``u_port1.g_lane[0].u_wr_queue.count``
+                                read pointer
+=============  =======  ======  ==========================================  ==========================================
+
+2.2 Cells per submodule
+-----------------------
+
+The following table gives the cells of the submodules of ``hic_lock``,
+``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
+submodules below it. The own logic of a unit is the logic outside its
+submodules.
+
+=============  ===========================================  ========
+Unit           Submodule                                    Cells
+=============  ===========================================  ========
+``hic_lock``   ``u_table`` (``hic_lock_table``)             121,425
+``hic_lock``   ``u_hold`` (``hic_lock_hold``)               108,055
+``hic_lock``   ``u_jobs`` (``hic_lock_merge``)              43,786
+``hic_lock``   ``g_far`` far queues                         12,717
+``hic_lock``   ``g_lane[0..3]`` (``hic_lock_lane``), each   3,186
+``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,789
+``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       94
+``hic_lock``   own logic                                    6,283
+``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,391
+``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,493
+``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  31,957
+``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    27,827
+``hic_mig``    own logic                                    2,600
+``hic_heat``   ``g_half[0..1]`` entry decoders, each        1,183
+``hic_heat``   ``g_promote`` and ``u_demote_queue``, each   1,213
+``hic_heat``   ``u_hot_arb`` (``hic_rr_arb``)               51
+``hic_heat``   own logic                                    4,896
+``hic_far``    ``u_low_half`` (``hic_ram_1r1w``)            20,901
+``hic_far``    ``u_w_queue`` (``hic_fifo``)                 10,742
+``hic_far``    ``u_line_queue`` (``hic_fifo``)              9,740
+``hic_far``    AW, AR and B queues (``hic_fifo``)           2,388
+``hic_far``    priority encoders                            76
+``hic_far``    own logic                                    15,615
+=============  ===========================================  ========
 
 3 Whole variant
 ===============
 
-There is no whole-variant result. ``make synth UNIT=hic_top_n`` was run once
-and did not finish. After 48 minutes it was still in the generic optimization
-of the flattened design (``opt -full``, before technology mapping), with 4.4
-GB resident, when the host ran out of memory and the kernel stopped it. Its
-mapping would also have held the logic of ``hic_lock``, whose mapping alone
-had not finished at that time (Section 4), so it was not started again. Every
-figure in Section 2 therefore comes from a unit synthesized alone.
+A flat ``make synth UNIT=hic_top_n`` was run once in an earlier landing and
+did not finish. After 48 minutes it was still in the generic optimization of
+the flattened design, with 4.4 GB resident, when the host ran out of memory
+and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
+
+pending
 
 A layout trial of a reduced block sets the top-level parameters of the
 Interface Specification, Section 2.6, and ``make elab`` and ``make synth``
@@ -168,79 +264,106 @@ parameters.
 4 ``hic_lock``
 ==============
 
-The first synthesis of ``hic_lock`` did not finish. Before mapping it had 323,131
-generic cells and 27,381 flops, and ABC receives it as 628,971 AND nodes with
-1,174 logic levels. Of the 27,599 outputs of that netlist, 18 lie 575 to 602
-two-input gates deep and 224 lie 125 to 150 gates deep, and every other
-output lies less than 125 deep. By their number and width, the 18 are the
-two 9-bit epoch counts of ``hic_lock_grace`` and the 224 are the 7-bit write
-counts of the 32 entries of ``hic_lock_table``. Both counts are built as long
-serial chains of conditional increments (Section 5).
+The first synthesis of ``hic_lock`` in an earlier landing did not finish.
+ABC received the flat unit as 628,971 AND nodes with 1,174 logic levels,
+because the epoch counts of ``hic_lock_grace`` and the write counts of
+``hic_lock_table`` were long serial chains of conditional increments. Both
+counts now take only the events of the cycle (Section 5), and the unit then
+mapped to 259,431 cells and missed the clock by 103 ps on its ``dp_tag``
+input to ``dq_addr``.
 
-The mapping ran for 39 minutes without finishing, and then the host ran out
-of memory and the kernel stopped Yosys. Its ABC process ran on for 68
-minutes, 37 of them on the CPU of the loaded host, and had not finished when
-it was stopped. ABC's SAT sweep (``&fraig -x``), the second step of its
-script, had not finished after five minutes when it was run alone on the
-same input. The likely cause was the depth of the two chains.
-``hic_lock_grace`` alone had 4,757 cells and missed the clock by 7,424 ps on
-its chain, and the ABC mapping of ``hic_lock_table`` alone had not finished
-after 22 minutes. With the counts changed (Section 5), ``hic_lock_table``
-maps in about seven minutes of ABC time and meets the clock (Section 2).
-The whole of ``hic_lock`` was synthesized again after both changes. Its ABC
-step took 68 minutes, and the unit maps to 259,431 cells. It misses the clock
-by 103 ps on one input path (Section 5), and its worst hold slack is -21 ps
-on ``dq_ready`` to ``dp_ready``.
+The first run of this landing was stopped after 19 minutes in technology
+mapping, with 12.7 GB resident and the host out of memory. The line states
+and dirty bits of ``hic_lock_table`` (32 entries of 64 lines) were written
+by index, each of 37 writes a cycle as a part-select at a variable offset
+into the whole 4,096-bit row set, and Yosys maps each such write to a
+demultiplexer over every bit. The table now decodes the line of each source
+once to a 64-bit mask, and every row applies the masks of the sources that
+name it, in the same priority. The change was checked against the indexed
+form with Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``) at 4
+entries of 8 lines, where all 1,474 compared signals were proven equal, and
+the table and dirty-bit proofs of ``make formal-lock`` pass. The unit then
+mapped in 41 minutes to 308,881 cells.
+
+The unit misses the clock by 836 ps. The failing paths start at ``dp_tag``
+and at the entry busy bits of ``hic_lock_table``, go through the dispatch
+decision of a lane (tag lookup of the held requests, promote start and its
+frame) and end at the wake bits of the 192 held-request slots of
+``hic_lock_hold``, which are set at the park when the wait is for a frame
+(``park_wait``), and at ``fd_pop``. The register-to-register part misses by
+261 ps. No fix has been made yet, because a run of the unit takes about 45
+minutes. The wake bit of a request that parks for a frame can be set one
+cycle after the park from registered events, so that the decision no longer
+reaches it, and ``fd_pop`` can be taken from the start arbitration alone.
 
 5 Failing paths and fixes
 =========================
+
+5.1 This landing
+----------------
+
+The following table lists the paths that missed 3.0 ns in this landing, the
+change made and the figure after it.
+
+==============  ==========================================  ======  ==========================================  ======
+Unit            Path                                        Slack   Change                                      After
+==============  ==========================================  ======  ==========================================  ======
+``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 not rerun
+                groups of the copy picks into                       ``hic_mig_copy``
+                ``u_copy.s_line``
+``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none
+                promote drop to ``hc_demote_ready``
+``hic_alloc``   ``far_open_reg`` through the far end line   -633    far end lines registered from the           -541
+                and the refill checks to ``aq_ready``               geometry inputs
+``hic_alloc``   ``mgd_chunks_reg`` through the frame pool   -541    frame top and chunk end lines registered    -223
+                top and the refill checks to ``aq_ready``           with their sources
+``hic_lock``    ``dp_tag`` through the lane decision into   -836    none yet (Section 4)
+                ``u_hold.wake_reg``
+==============  ==========================================  ======  ==========================================  ======
+
+The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
+``hic_mig_copy`` between urgent and background work, so registering them
+costs one cycle of priority and no cycle on any transfer. They already leave
+``hic_lock`` from a flop, so the unit path was timed against the 900 ps port
+budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
+that are registered every cycle, so the sums are now registered beside them
+from the same inputs and the checks see the same values in the same cycle.
+The ``hc_promote_page`` path misses by 0.3 ps between two port budgets, and
+in the block it runs from the promote queue of ``hic_heat``.
+
+5.2 Earlier landings
+--------------------
 
 The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two
 epoch counts, which a loop of 192 conditional increments over the finished
 tags built as one serial chain. At most five tags finish in a cycle (two read
 returns, two write responses and one forwarded line), so the counts are now
-taken from those five events, reading ``counted_reg`` and ``epoch_of_reg``
-at each event's index and counting a forwarded line that names the tag of a
-read return in the same cycle once. The unit then meets the clock with
-1,073 ps to spare (Section 2). The write counts of ``hic_lock_table`` had
-the same form, a loop of 64 conditional increments per entry. At most two
-source writes complete in a cycle, one per port, so each entry is now
-decremented by the number of those two that name it. The lock unit tests
-(``make test-lock``) and the table proof (``make formal-lock``) pass after
-both changes.
+taken from those five events. The write counts of ``hic_lock_table`` had the
+same form, and each entry is now decremented by the number of the two source
+writes of the cycle that name it.
 
-``hic_lock`` as a whole then misses the clock by 103 ps (total -380 ps) on
-paths from the ``dp_tag`` input, which select a held request by its tag and
-add the line to its frame in the same cycle to form ``dq_addr``. The input
-carries the 900 ps budget of a chip port, and the path has not been timed
-inside the core. Registering the selected frame and line and adding them a
-cycle later would cost one cycle on every demand access, and the near read
-has no spare stage in its 6-cycle budget. Each lane therefore now forms both
-frame addresses (entry frame and redirect destination, each plus the managed
-base) in parallel with the dispatch decision, and the outcome only selects
-one of the two sums, at no cycle cost. ``hic_lock`` has not been synthesized
-again since this change, so Section 2 still gives the figures from before it.
+``hic_lock`` then missed the clock by 103 ps on paths from the ``dp_tag``
+input, which selected a held request by its tag and added the line to its
+frame in the same cycle to form ``dq_addr``. Each lane now forms both frame
+addresses (entry frame and redirect destination, each plus the managed base)
+in parallel with the dispatch decision, and the outcome only selects one of
+the two sums. In this landing no ``dq_addr`` path is among the failing ones.
 
 The second synthesis of ``hic_mcache`` missed the clock by 97 ps on the path
 from the park list to ``mc_idle``. The idle flag compared the occupancy
 count of the 32 park entries with zero, and the count was built as a chain
-of adders. The flag now takes the OR of the occupied bits, and the count
-is kept only in the bound checker. After that change the unit meets the clock
-with 104 ps on the same path (``make synth UNIT=hic_mcache``).
+of adders. The flag now takes the OR of the occupied bits, and the unit meets
+the clock with 104 ps on the same path.
 
 The first synthesis of the two-slot ``hic_comp`` engine missed the clock by
 1,222 ps on the parse loop of ``hic_comp_parse``: from the candidate row
 macros through the first link choice and the second, which started where the
 first match ended, back to the candidate row address (4,122 ps against
-2,900 ps). Each choice was a priority search over the 32 window lanes, and
-the row address was added after both. The window is now scanned for links
-without the cursor, by two log-depth scans, and the cursor only selects one
-of eight results. The row address is selected among five sets formed from
-the registered base row, and the literal counts, offsets and lengths of the
-chosen sequences are formed in the next cycle (Hualpen-IMC
-Microarchitecture, Section 8.2). The parse and its sequences are unchanged.
-The following table gives the loops of one engine after the change, timed
-with ``report_checks`` on the netlist of ``make synth UNIT=hic_comp``.
+2,900 ps). The window is now scanned for links without the cursor, by two
+log-depth scans, and the cursor only selects one of eight results
+(Hualpen-IMC Microarchitecture, Section 8.2). The following table gives the
+loops of one engine after the change, timed with ``report_checks`` on the
+netlist of ``make synth UNIT=hic_comp``.
 
 ==================================  =========  =======
 Loop                                Arrival    Slack
@@ -250,56 +373,23 @@ history to history                  1,992      909
 candidate rows to history           1,803      1,097
 ==================================  =========  =======
 
-The unit then meets the clock with 326 ps on a path of the hash multiply,
-which the change did not touch. The compressor unit tests (``make
-test-comp``) and the corpus (``make test-corpus``) pass after it, with 518
-cycles a page on every class and a ratio of 1.0499.
+The first synthesis of ``hic_port`` missed 3.0 ns by 238 ps, on a serial OR
+chain inside the round-robin pick of the next of 64 read transactions. The
+arbiter now finds the lowest request with log-depth prefix ORs. A later build
+missed by 51 ps through the forwarded-line mux into the per-ID order list,
+which a tail bit per entry replaced. The first ``hic_decomp`` build missed by
+632 ps on the replication offset of short matches, which now has a pipeline
+stage of its own. The first ``hic_alloc`` build missed by 864 ps until its
+geometry inputs and two internal paths were registered, and the first
+``hic_mig_cmd`` build missed by 20 ps on an input-to-output path to
+``wm_addr``, which is now registered.
 
 6 Hold slack before placement
 =============================
 
-Before placement the worst hold slack of ``hic_port`` is -35 ps, on host
-write data that goes straight from the input ports into the write buffer
-macros against the 50 ps minimum input delay with an ideal clock. The worst
-hold slack of ``hic_alloc`` is -14 ps, from the ``cfg_cbmp_base`` input into
-a flop, of the same kind. Both are listed as measured. They have to be closed
-by the hold repair of the layout flow, which has not been run. The runs of
-the other units in Section 2 that give no hold figure did not record one.
-
-The worst ``hic_mcache`` path ends at ``mc_idle``, which is timed against
-the 900 ps output budget of a chip port. In the block it only feeds the
-``STATUS`` register in ``hic_cfg``, so the budget is pessimistic there. The
-worst hold slack of ``hic_mcache`` is -2 ps, of the same kind as those above.
-
-7 History
-=========
-
-The following table lists, for the first synthesis of the first two units,
-the worst path in each group that had less than 600 ps of slack.
-
-==============  ===========================  ==================================  =====  ==============================================
-Unit            Start                        End                                 Slack  Logic
-==============  ===========================  ==================================  =====  ==============================================
-``hic_port``    ``rr_slot``                  ``u_rd1.u_order.tail_valid_reg``    122    read return slot decode into the order queue
-``hic_port``    ``u_rd1.txn_error_reg[59]``  ``u_rd1.u_order.next_valid_reg``    219    pick of the next read transaction and the
-                                                                                        order queue update
-``hic_mcache``  ``u_park.occupied``          ``mc_idle``                         39     park list occupancy count into the idle flag
-``hic_mcache``  ``u_park.occupied``          ``u_park.kind_reg``                 496    free entry search of the park list
-==============  ===========================  ==================================  =====  ==============================================
-
-The first synthesis of ``hic_port`` missed 3.0 ns by 238 ps. About 1.2 ns of
-that path was a serial OR chain inside the round-robin pick of the next of 64
-read transactions, because the arbiter isolated the lowest request with a
-borrow chain. The arbiter now finds it with log-depth prefix ORs, and the
-same path has 219 ps of slack.
-
-The second landing re-timed ``hic_port`` after its priority encoders became
-one common module on ``hic_prefix_or``. That build first missed by 51 ps on a
-path through the new forwarded-line mux into the per-ID order list. Replacing
-the per-ID tail table with a tail bit per entry removed the path and 6,464
-flops, and the unit now meets the clock with 167 ps. The first ``hic_decomp``
-build missed by 632 ps on the replication offset of short matches, which
-now has a pipeline stage of its own, and the first ``hic_alloc`` build missed
-by 864 ps until its geometry inputs and two internal paths were registered.
-The first ``hic_mig_cmd`` build missed by 20 ps on an input-to-output path to
-``wm_addr``, which is now registered.
+Before placement the worst hold slack is -35 ps in ``hic_port`` (host write
+data from the input ports into the write buffer macros), -35 ps in ``hic_mig``, -21 ps
+in ``hic_lock`` (``dq_ready`` to ``dp_ready``), -14 ps in ``hic_alloc``
+(``cfg_cbmp_base`` into a flop) and -2 ps in ``hic_mcache``. Each runs
+against the 50 ps minimum input delay with an ideal clock, and they have to
+be closed by the hold repair of the layout flow, which has not been run.
