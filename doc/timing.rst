@@ -221,7 +221,37 @@ did not finish. After 48 minutes it was still in the generic optimization of
 the flattened design, with 4.4 GB resident, when the host ran out of memory
 and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
 
-pending
+``make synth-top VARIANT=f`` did not run to the end in this landing. The
+top level (``hic_core`` with ``hic_meta_mux`` and the far-tier glue) mapped to
+24,661 cells and 2,824 flops, and seven of the eleven unit netlists were
+made: ``hic_cfg``, ``hic_lock``, ``hic_mig``, ``hic_alloc``, ``hic_heat``,
+``hic_arb`` and ``hic_far``. ``hic_port`` was still mapping when the landing
+closed, and ``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not started,
+because at most two units were mapped at once on a shared host and a large
+unit takes 20 to 45 minutes. Variant N was not started.
+
+The seven netlists and the top level were linked and timed once by hand with
+the same script and SDC, with the four missing units as empty blackboxes, so
+the paths that enter or leave them are not timed. That run used the
+``hic_mig`` netlist from before the change of Section 5. The following table
+gives its worst path of each group.
+
+=========  ======  ==============================================  ==========================================
+Group      Slack   Start                                           End
+=========  ======  ==============================================  ==========================================
+reg2reg    -497    ``u_alloc`` frame cache read pointer            ``u_lock.u_hold.wake_reg``
+in2reg     179     ``m0_bid[6]``                                   ``u_mig.u_copy.t_pending``
+in2out     894     ``m1_rid[6]``                                   ``m0_rready``
+reg2out    1,584   ``u_far.u_w_queue`` read pointer                ``m_far_wdata[210]``
+=========  ======  ==============================================  ==========================================
+
+The worst hold slack of that run is -2 ps, and its total negative slack is
+-1,481 ns. The failing path runs through 30 cells of ``hic_alloc``, from the
+head of the frame cache to the frame offered to ``hic_lock``, and through 50
+cells of ``hic_lock`` to the same wake bits as in Section 4, so the lock unit
+misses by 497 ps when its inputs are timed from their flops. The five worst
+register paths of the run all end there.
+
 
 A layout trial of a reduced block sets the top-level parameters of the
 Interface Specification, Section 2.6, and ``make elab`` and ``make synth``
