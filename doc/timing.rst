@@ -89,13 +89,14 @@ Unit           Variant F                           Variant N
 
 The units of the following tables were synthesized in this landing with the
 parameters of variant F, by the unit step of ``make synth-top VARIANT=f``
-(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_arb`` and ``hic_far``
+(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_arb``, ``hic_far`` and ``hic_port``
 these are the unit defaults, so ``make synth UNIT=<unit>`` maps the same
 netlist. ``hic_heat`` was also run with its defaults (``make synth
 UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
-gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_port``,
-``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not synthesized again,
-and their rows give the flat runs of earlier landings.
+gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
+``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
+give the flat runs of earlier landings. ``hic_port`` met the clock with 167 ps
+in the flat run of an earlier landing.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.
@@ -104,13 +105,13 @@ the standard cells only, because the macro models carry no area.
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
 ``hic_lock``        this         308,881   34,542  8 fakeregfile_128x64                        39,949
-``hic_mig``         this         291,164   47,799  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,472
+``hic_mig``         this         291,094   47,831  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,476
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
 ``hic_arb``         this         108,237   20,669  none                                        15,567
-``hic_port``        earlier      225,839   36,928  26 fakeregfile_32x46, 16 fakeregfile_64x64  31,500
+``hic_port``        this         252,452   37,587  26 fakeregfile_32x46, 16 fakeregfile_64x64  34,207
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
 ``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
@@ -125,13 +126,13 @@ slack and the path that sets the setup slack. A negative slack misses the
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        -836     -21    ``dp_tag`` input through the lane decision into ``u_hold.wake_reg``
-``hic_mig``         -483     -35    ``ctx_waited`` input through the copy picks into ``u_copy.s_line``
+``hic_mig``         -314     -35    ``xj_spare`` input through the job pick into ``u_copy.xj_demand_reg``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
 ``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
-``hic_port``        167      -35    input into ``u_rd0.head_of_id`` (earlier landing)
+``hic_port``        -534     -35    ``rr_valid`` input into ``u_rd1.txn_left_reg``
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
 ``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
@@ -150,10 +151,14 @@ Unit           Group    Slack   Start                                       End
 ``hic_lock``   in2reg   -836    ``dp_tag[14]``                              ``u_hold.wake_reg``
 ``hic_lock``   reg2out  319     ``u_table.busy_reg[19]``                    ``fd_pop``
 ``hic_lock``   reg2reg  -261    ``u_table.busy_reg[19]``                    ``u_hold.wake_reg``
-``hic_mig``    in2out   -218    ``ctx_waited[30]``                          ``co_ready``
-``hic_mig``    in2reg   -483    ``ctx_waited[30]``                          ``u_copy.s_line[43]``
-``hic_mig``    reg2out  316     ``u_copy.t_rd_next[22]``                    ``co_ready``
-``hic_mig``    reg2reg  51      ``u_copy.t_rd_next[22]``                    ``u_copy.s_line[43]``
+``hic_mig``    in2out   -5      ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
+``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
+``hic_mig``    reg2reg  41      ``u_copy.t_rd_next[44]``                    ``u_copy.s_line[20]``
+``hic_port``   in2out   862     ``rr_valid[1]``                             ``fr_ready``
+``hic_port``   in2reg   -534    ``rr_valid[1]``                             ``u_rd1.txn_left_reg[52]``
+``hic_port``   reg2out  1,471   ``u_wr0.u_order_queue`` read pointer        ``s0_wready``
+``hic_port``   reg2reg  -125    ``u_rd0.txn_error_reg``                     ``u_rd0.u_order.next_valid_reg``
 ``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
@@ -196,8 +201,8 @@ Unit           Submodule                                    Cells
 ``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,789
 ``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       94
 ``hic_lock``   own logic                                    6,283
-``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,391
-``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,493
+``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,351
+``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,463
 ``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  31,957
 ``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    27,827
 ``hic_mig``    own logic                                    2,600
@@ -225,8 +230,8 @@ and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
 top level (``hic_core`` with ``hic_meta_mux`` and the far-tier glue) mapped to
 24,661 cells and 2,824 flops, and seven of the eleven unit netlists were
 made: ``hic_cfg``, ``hic_lock``, ``hic_mig``, ``hic_alloc``, ``hic_heat``,
-``hic_arb`` and ``hic_far``. ``hic_port`` was still mapping when the landing
-closed, and ``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not started,
+``hic_arb`` and ``hic_far``. ``hic_port`` was mapped after the timing run
+below, and ``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not started,
 because at most two units were mapped at once on a shared host and a large
 unit takes 20 to 45 minutes. Variant N was not started.
 
@@ -315,16 +320,19 @@ entries of 8 lines, where all 1,474 compared signals were proven equal, and
 the table and dirty-bit proofs of ``make formal-lock`` pass. The unit then
 mapped in 41 minutes to 308,881 cells.
 
-The unit misses the clock by 836 ps. The failing paths start at ``dp_tag``
-and at the entry busy bits of ``hic_lock_table``, go through the dispatch
-decision of a lane (tag lookup of the held requests, promote start and its
-frame) and end at the wake bits of the 192 held-request slots of
-``hic_lock_hold``, which are set at the park when the wait is for a frame
-(``park_wait``), and at ``fd_pop``. The register-to-register part misses by
-261 ps. No fix has been made yet, because a run of the unit takes about 45
-minutes. The wake bit of a request that parks for a frame can be set one
-cycle after the park from registered events, so that the decision no longer
-reaches it, and ``fd_pop`` can be taken from the start arbitration alone.
+The unit misses the clock by 836 ps. The failing paths were traced by net
+name in OpenSTA. From ``dp_tag`` the path reads the deadline flag of the held
+request by its tag (``flag_expired``) and decides a promote start in the
+lane, and from the busy bits of ``hic_lock_table`` it searches the spare
+context and checks it against the acquires of the cycle. Both then go through
+the start request, the start arbitration, the lane actions, the release
+decode of ``hic_lock_table`` (``released``) and the wake of the requests
+held on the released entry, into the wake bits of the 192 held-request slots
+of ``hic_lock_hold``. The in2out path ends at ``fd_pop`` after the start
+arbitration. The register-to-register part misses by 261 ps. No fix has been
+made yet, because one run of the unit takes about 45 minutes. Waking the
+requests of a released entry from a registered copy of ``released`` would
+cut the path at the table, at one cycle on those wakes only.
 
 5 Failing paths and fixes
 =========================
@@ -338,15 +346,23 @@ change made and the figure after it.
 ==============  ==========================================  ======  ==========================================  ======
 Unit            Path                                        Slack   Change                                      After
 ==============  ==========================================  ======  ==========================================  ======
-``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 not rerun
+``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
-``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none
+``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none                                        -5
                 promote drop to ``hc_demote_ready``
+``hic_mig``     ``xj_spare`` input through the job pick     -314    none
+                into ``u_copy.xj_demand_reg``
+``hic_port``    ``rr_valid`` input into                     -534    none
+                ``u_rd1.txn_left_reg``
+``hic_port``    ``u_rd0.txn_error_reg`` into                -125    none
+                ``u_rd0.u_order.next_valid_reg``
 ``hic_alloc``   ``far_open_reg`` through the far end line   -633    far end lines registered from the           -541
                 and the refill checks to ``aq_ready``               geometry inputs
 ``hic_alloc``   ``mgd_chunks_reg`` through the frame pool   -541    frame top and chunk end lines registered    -223
                 top and the refill checks to ``aq_ready``           with their sources
+``hic_alloc``   ``u_engine.take_position_reg`` into         45      none                                        -42
+                ``frame_free_reg``
 ``hic_lock``    ``dp_tag`` through the lane decision into   -836    none yet (Section 4)
                 ``u_hold.wake_reg``
 ==============  ==========================================  ======  ==========================================  ======
@@ -358,8 +374,14 @@ costs one cycle of priority and no cycle on any transfer. They already leave
 budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
 that are registered every cycle, so the sums are now registered beside them
 from the same inputs and the checks see the same values in the same cycle.
-The ``hc_promote_page`` path misses by 0.3 ps between two port budgets, and
-in the block it runs from the promote queue of ``hic_heat``.
+The ``hc_promote_page`` path misses by 0.3 to 5 ps between two port budgets,
+and in the block it runs from the promote queue of ``hic_heat``. The
+``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
+that was fixed, and the ``hic_port`` paths appeared in the module-by-module
+mapping of this landing. The ``take_position_reg`` path of ``hic_alloc`` did
+not change between its last two runs, and its slack moved with the mapping of
+the logic around it. These paths were found too late in the landing for a
+change and a further run, and they are listed with the figures measured.
 
 5.2 Earlier landings
 --------------------
