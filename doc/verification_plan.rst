@@ -46,7 +46,8 @@ Host side          two AXI4 host models on ``s0_`` and ``s1_`` with random ``RRE
                    ``BREADY``, random gaps and IDs
 Memory side        one DRAM image behind ``m0_`` and ``m1_``, latency drawn per transaction
                    from a range set by the test, random ready, error injection by address
-                   range, direction, count and rate, and a far model on ``m_far_`` in F
+                   range, direction, count and rate (optionally on demand IDs only),
+                   and a far model on ``m_far_`` in F
 Registers          APB master model
 Reference model    C model over DPI (``dv/ref``), and liblz4 over DPI for compressed pages
 Start-up           geometry programmed over APB, translation table, bitmaps and page data
@@ -921,11 +922,16 @@ and passes in its make target, and "planned run" one that is not written yet.
      - pending
      - Demand traffic over every tier with background demotion and promotion
        and random RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and FLUSH
-       commands, and a reset while a migration copies. The writes to
-       compressed and zero pages outnumber the lock entries, so
-       ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write must
-       complete OKAY. Seeds 1, 2 and 3.
-     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-02
+       commands, and a reset while a migration copies, with an access in the
+       first cycle after it. Host, DRAM and far ready are low 15% of the
+       time, and six demand transfers to frame or far lines take SLVERR
+       before the reset and six after it. A quiescent check (error log,
+       counters, interrupt and tables) runs before the reset and at the end.
+       The writes to compressed and zero pages outnumber the lock entries,
+       so ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write that
+       takes no injected error must complete OKAY. Seeds 1, 2 and 3.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
+       HIC-RST-02, HIC-RST-03
    * - ``reset_mid_mig``
      - TC-HIC-98
      - built
@@ -945,15 +951,18 @@ and passes in its make target, and "planned run" one that is not written yet.
      - Random bursts on both ports with backpressure run from their own
        thread over 4,096 pages of every tier, beside heat demotes and
        promotes and one RESIZE shrink, RANGE_DISABLE with its RANGE_ENABLE,
-       COMPACT of 2,048 chunks and FLUSH in random order. A RANGE_DISABLE of
-       256 pages is then pushed, and the reset falls on the first cycle with
-       a migration transfer after a random delay of up to 3,000 cycles from
-       the first migration read. The testbench models are reset with the
-       block, the tables and pages are loaded again and traffic and three
-       commands resume. Every read is checked, and the tables at the end.
+       COMPACT of 2,048 chunks and FLUSH in random order, then a quiescent
+       check (error log, counters, interrupt and tables). A RANGE_DISABLE of
+       256 pages is then pushed under traffic, and the reset falls on the
+       first cycle with a migration transfer after a random delay of up to
+       3,000 cycles from the first migration read, with an access in the
+       first cycle after it. The testbench models are reset with the block,
+       the tables and pages are loaded again and traffic and three commands
+       resume. Backpressure and demand SLVERR injection are as in
+       ``random_mig``. Every read is checked, and the tables at the end.
        ``ALLOC_TIMEOUT`` is raised as in ``random_mig``. Seeds 1, 2 and 3.
-     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-RST-01 to HIC-RST-03,
-       HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
+     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
+       HIC-RST-01 to HIC-RST-03, HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run

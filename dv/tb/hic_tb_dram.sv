@@ -177,7 +177,7 @@ module hic_tb_dram
         p.id = arid;
         p.line = longint'(araddr[39:6]);
         p.ready_at = cycle + longint'(latency()) - 1;
-        p.resp = dram_inject(p.line, 1'b0);
+        p.resp = dram_inject(p.line, 1'b0, arid);
         if (arlen != 0 || arsize != 3'd6 || arburst != BURST_INCR || araddr[5:0] != 0)
           tb_fail($sformatf(
                   "m%0d AR id %02x addr %010x len %0d size %0d burst %0d is not a line read",
@@ -238,7 +238,7 @@ module hic_tb_dram
         p.strb = w_beats[0].strb;
         void'(w_beats.pop_front());
         p.ready_at = cycle + longint'(latency()) - 1;
-        p.resp = dram_inject(p.line, 1'b1);
+        p.resp = dram_inject(p.line, 1'b1, p.id);
         wr_pend.push_back(p);
         dram_writes++;
       end

@@ -66,10 +66,11 @@ module hic_tb_far
     return (far_lat_min >= far_lat_max) ? far_lat_min : $urandom_range(far_lat_max, far_lat_min);
   endfunction
 
-  function automatic bit [1:0] far_inject(longint unsigned line, bit write);
+  function automatic bit [1:0] far_inject(longint unsigned line, bit write, bit [7:0] id);
     foreach (far_inject_rules[i]) begin
       if (line >= far_inject_rules[i].lo && line <= far_inject_rules[i].hi &&
           (far_inject_rules[i].dir == DIR_BOTH || far_inject_rules[i].dir == int'(write)) &&
+          (!far_inject_rules[i].demand_only || !id[7]) &&
           far_inject_rules[i].count != 0 && $urandom_range(99) < far_inject_rules[i].pct) begin
         if (far_inject_rules[i].count > 0) far_inject_rules[i].count--;
         return RESP_SLVERR;
@@ -200,7 +201,7 @@ module hic_tb_far
         p.id = arid;
         p.line = longint'(araddr[39:6]);
         p.ready_at = cycle + longint'(latency()) - 1;
-        p.resp = far_inject(p.line, 1'b0);
+        p.resp = far_inject(p.line, 1'b0, arid);
         if (arlen != 8'd1 || arsize != 3'd5 || araddr[5:0] != 0)
           tb_fail($sformatf("far AR id %02x addr %010x len %0d size %0d is not a line read", arid,
                             araddr, arlen, arsize));
@@ -250,7 +251,7 @@ module hic_tb_far
         p.strb = w_done[0].strb;
         void'(w_done.pop_front());
         p.ready_at = cycle + longint'(latency()) - 1;
-        p.resp = far_inject(p.line, 1'b1);
+        p.resp = far_inject(p.line, 1'b1, p.id);
         wr_pend.push_back(p);
       end
 

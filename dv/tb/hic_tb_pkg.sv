@@ -340,6 +340,7 @@ package hic_tb_pkg;
     int dir;
     int count;
     int pct;
+    bit demand_only;
   } inject_t;
 
   bit [511:0] dram_mem[longint unsigned];
@@ -522,10 +523,13 @@ package hic_tb_pkg;
     dram_mem[line] = old;
   endfunction
 
-  function automatic bit [1:0] dram_inject(longint unsigned line, bit write);
+  // A rule marked demand_only skips the metadata and migration classes,
+  // whose IDs have bit 7 set.
+  function automatic bit [1:0] dram_inject(longint unsigned line, bit write, bit [7:0] id);
     foreach (inject_rules[i]) begin
       if (line >= inject_rules[i].lo && line <= inject_rules[i].hi &&
           (inject_rules[i].dir == DIR_BOTH || inject_rules[i].dir == int'(write)) &&
+          (!inject_rules[i].demand_only || !id[7]) &&
           inject_rules[i].count != 0 && $urandom_range(
               99
           ) < inject_rules[i].pct) begin

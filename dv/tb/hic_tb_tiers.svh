@@ -2217,6 +2217,48 @@
     apb_write(`HIC_REG_ALLOC_TIMEOUT, 32'd1000000);
   endtask
 
+  // Demand errors fall on frame lines only, above the largest pool limit the
+  // random commands set, so that no chunk read of a decompressor or any
+  // migration transfer meets one (HIC-PG-01, HIC-PG-06).
+  task inject_demand_errors(int count);
+    inject_t rule;
+    inject_rules.delete();
+    far_inject_rules.delete();
+    rule.lo = chunk_line(PrfLimit);
+    rule.hi = chunk_line(PrfChunks) - 1;
+    rule.dir = DIR_BOTH;
+    rule.count = count;
+    rule.pct = 1;
+    rule.demand_only = 1'b1;
+    inject_rules.push_back(rule);
+    if (is_f()) begin
+      rule.lo = far_frame_line(0);
+      rule.hi = far_frame_line(PrfFarFrames) - 1;
+      far_inject_rules.push_back(rule);
+    end
+  endtask
+
+  // Host, DRAM and far backpressure of the random mixes
+  task random_backpressure();
+    set_backpressure(85, 85, 5, 120);
+    far_ready_pct = 85;
+  endtask
+
+  // A quiescent point inside a test: requests and migrations done, then the
+  // counters, error log, interrupt and tables checked.
+  task quiescent_check();
+    int count;
+    bit overflow;
+    int dropped;
+    wait_idle();
+    policy_quiet();
+    wait_idle();
+    check_counters();
+    check_elog(count, overflow, dropped);
+    check_irq();
+    flush_tables();
+  endtask
+
   task random_commands(int rounds);
     int choice;
     int status;
@@ -2251,9 +2293,12 @@
     bit hit;
     bringup_prf04();
     raise_alloc_timeout();
-    set_backpressure(85, 85, 5, 120);
+    random_backpressure();
+    inject_demand_errors(6);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     random_commands(6);
+    quiescent_check();
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
 
     // reset while a migration is copying, an access in the first cycle after
     watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
@@ -2265,6 +2310,7 @@
     policy_en_now = 2;
     bringup_prf04();
     raise_alloc_timeout();
+    inject_demand_errors(6);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     random_commands(4);
     finish_full();
@@ -2454,12 +2500,18 @@
   task test_random_reset_mig();
     mix_limit = PrfLimit;
     bringup_mix();
-    set_backpressure(85, 85, 5, 120);
+    random_backpressure();
+    inject_demand_errors(6);
     bursts_start(MixHostPages, 40);
     mix_commands(4);
+    bursts_stop();
+    quiescent_check();
+    policy_set(0, 200, 2, 8, 16, 64, 3000, is_f() ? 15 : 3);
+    bursts_start(MixHostPages, 40);
     reset_in_migration();
 
     bringup_mix();
+    inject_demand_errors(6);
     bursts_start(MixHostPages, 40);
     mix_limit = PrfLimit;
     mix_commands(3);
