@@ -2238,6 +2238,14 @@
     end
   endtask
 
+  task report_injected();
+    int dram_left;
+    int far_left;
+    dram_left = inject_rules.size() > 0 ? inject_rules[0].count : 0;
+    far_left = far_inject_rules.size() > 0 ? far_inject_rules[0].count : 0;
+    $display("INFO demand errors left to inject: %0d DRAM, %0d far", dram_left, far_left);
+  endtask
+
   // Host, DRAM and far backpressure of the random mixes
   task random_backpressure();
     set_backpressure(85, 85, 5, 120);
@@ -2253,8 +2261,10 @@
     wait_idle();
     policy_quiet();
     wait_idle();
+    report_injected();
     check_counters();
     check_elog(count, overflow, dropped);
+    $display("INFO quiescent check at cycle %0d: %0d error log records", cycle, count);
     check_irq();
     flush_tables();
   endtask
@@ -2313,6 +2323,7 @@
     inject_demand_errors(6);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     random_commands(4);
+    report_injected();
     finish_full();
   endtask
 
@@ -2516,6 +2527,7 @@
     mix_limit = PrfLimit;
     mix_commands(3);
     bursts_stop();
+    report_injected();
     finish_full();
   endtask
 
