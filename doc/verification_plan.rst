@@ -56,9 +56,9 @@ Start-up           geometry programmed over APB, translation table, bitmaps and 
 Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
                    flop starts from a random value
 Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run.
-                   ``random`` and ``random_mig`` also run on seeds 2 and 3, and
-                   ``make test-seeds TEST=<test> VARIANT=<n|f> SEEDS="..."`` runs any
-                   test over a list of seeds
+                   ``random``, ``random_mig`` and ``random_reset_mig`` also run on
+                   seeds 2 and 3, and ``make test-seeds TEST=<test> VARIANT=<n|f>
+                   SEEDS="..."`` runs any test over a list of seeds
 Result             each test prints one ``PASS`` or ``FAIL`` line, targets print ``MEASURE``
                    lines, and a test that times out or cannot run fails
 =================  ==========================================================================
