@@ -645,6 +645,15 @@ were shown with a failing case.
        when its lock is taken is released as skipped, as a frame compact is
        for DR-32.
      - ``mig evacuate_left`` unit test (seeds 1 and 2)
+   * - DR-56
+     - With the far port ready 85% of the time, a range disable of 256
+       pages that promotes far pages runs beside heat promotes and demotes
+       to and from the far tier and random demand bursts to far pages. The
+       migration engine's far request is withdrawn or changed while it is
+       stalled (checker rule ``fq_hold``), five times in one run.
+     - major
+     - Not fixed.
+     - ``random_reset_mig`` on F, seeds 1 and 2 (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
