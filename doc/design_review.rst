@@ -650,10 +650,10 @@ were shown with a failing case.
        pages that promotes far pages runs beside heat promotes and demotes
        to and from the far tier and random demand bursts to far pages. The
        migration engine's far request is withdrawn or changed while it is
-       stalled (checker rule ``fq_hold``), five times in one run.
+       stalled (checker rule ``fq_hold``), two to seven times a run.
      - major
      - Not fixed.
-     - ``random_reset_mig`` on F, seeds 1 and 2 (pending)
+     - ``random_reset_mig`` on F, seeds 1, 2 and 3 (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
