@@ -733,6 +733,17 @@ were shown with a failing case.
        far port used 5 to 10 of its 16 entries on average) was not found in
        time.
      - ``reconfig_bound_drain`` and ``reconfig_bound`` (pending)
+   * - DR-56D
+     - With the far port ready 85% of the time, a range disable of 256
+       pages that promotes far pages runs beside heat promotes and demotes
+       to and from the far tier and random demand bursts to far pages. The
+       migration engine's far request is withdrawn or changed while it is
+       stalled (checker rule ``fq_hold``), two to seven times a run.
+     - major
+     - The copier's far request keeps its kind while it is stalled, so a
+       far write that reaches the head of the write queue behind a stalled
+       far read waits until the read is taken.
+     - ``random_reset_mig`` on F, seeds 1, 2 and 3 (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
