@@ -540,9 +540,8 @@ static int failed_read_take(uint64_t addr, uint8_t id, uint8_t port) {
 // ----------------------------------------------------------------------------
 static int pinned_total;
 
-static int pinned_in_set(uint32_t page) {
+static int pinned_count(uint32_t page) {
   int count = 0;
-  if (pinned_total < 8) return 0;
   for (uint32_t i = 0; i < M.pages.cap; i++) {
     if (!M.pages.used[i]) continue;
     page_t *pg = (page_t *)M.pages.vals[i];
@@ -550,6 +549,15 @@ static int pinned_in_set(uint32_t page) {
   }
   return count;
 }
+
+static int pinned_in_set(uint32_t page) {
+  if (pinned_total < 8) return 0;
+  return pinned_count(page);
+}
+
+// Pinned ways of a page's set, as the write-back responses have shown them
+// (Interface Specification, Section 7.2)
+int ref_pinned_in_set(int page) { return pinned_count((uint32_t)page); }
 
 static void bq_push(bqueue_t *q, burst_t *b) {
   b->next_id = NULL;

@@ -85,7 +85,8 @@ module hic_tb_dram
         n = 0;
         pick = -1;
         foreach (rd_pend[i]) begin
-          if (rd_pend[i].ready_at <= cycle) begin
+          if (rd_pend[i].ready_at <= cycle && !(dram_hold_on && rd_pend[i].line >= dram_hold_lo &&
+                                                rd_pend[i].line <= dram_hold_hi)) begin
             n++;
             if ($urandom_range(n - 1) == 0) pick = i;
           end

@@ -6,6 +6,7 @@ class hic_tb_env;
 
   `include "hic_tb_tiers.svh"
   `include "hic_tb_sram.svh"
+  `include "hic_tb_pinned.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);
@@ -154,6 +155,7 @@ class hic_tb_env;
     dram_wr_inflight.delete();
     inject_rules.delete();
     forbidden_lines.delete();
+    dram_hold_on = 1'b0;
     for (int i = 0; i < 2; i++) begin
       rd_out[i] = 0;
       wr_out[i] = 0;

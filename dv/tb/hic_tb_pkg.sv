@@ -212,6 +212,7 @@ package hic_tb_pkg;
     input int k
   );
   import "DPI-C" context function int ref_check_parse(input int page);
+  import "DPI-C" function int ref_pinned_in_set(input int page);
 
   // Memories the model reads and loads through these
   export "DPI-C" function tb_dram_peek_line;
@@ -355,6 +356,10 @@ package hic_tb_pkg;
   int dram_ar_ready_pct = 100;
   int dram_aw_ready_pct = 100;
   int dram_w_ready_pct = 100;
+  // read responses of a DRAM line range held back while set
+  bit dram_hold_on;
+  longint unsigned dram_hold_lo;
+  longint unsigned dram_hold_hi;
   int unsigned dram_rd_inflight[longint unsigned];
   int unsigned dram_wr_inflight[longint unsigned];
   longint unsigned dram_reads;
@@ -467,6 +472,9 @@ package hic_tb_pkg;
   longint unsigned mig_log_line[$];
   longint unsigned mig_log_cycle[$];
   bit mig_log_write[$];
+  // demand writes on the same range while the log is on
+  longint unsigned dem_log_line[$];
+  longint unsigned dem_log_cycle[$];
 
   function automatic void tb_fail(string msg);
     tb_errors++;

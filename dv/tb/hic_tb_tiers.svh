@@ -2696,29 +2696,131 @@
     finish_full();
   endtask
 
+  // HIC-MIG-14 gives 87,300 cycles for a copy migration, at most three
+  // passes, under the limits of HIC-PRF-04.
+  localparam int CopyMigBound = 87300;
+
+  bit recopy_writes_on;
+
+  // Full-line writes to one line of a page, one a cycle while enabled
+  task recopy_writer(int page, int line);
+    int i;
+    i = 0;
+    while (recopy_writes_on) begin
+      wait_queue_room(2);
+      push_write(i % 2, i % 8, longint'(page) * 4096 + 64 * line, 0, BURST_INCR, 6, 0, 0);
+      i++;
+      @(tick);
+    end
+  endtask
+
+  // A copy migration runs from its first copy read to its commit, after
+  // which the page's writes reach the destination frame as demand writes.
+  // The span between them is a lower bound of the time the lock is held.
+  // Each pass copies a dirty line once, so no line of the destination may be
+  // copied more than three times, and a line copied twice shows that a
+  // commit was cancelled and the dirty lines copied again (HIC-MIG-05).
+  task check_copy_span(string what, longint unsigned copy_start, longint unsigned writes_end);
+    longint unsigned dest;
+    longint unsigned commit;
+    int copies[64];
+    int most;
+    bit found;
+    found = 1'b0;
+    foreach (mig_log_line[i]) begin
+      if (mig_log_write[i] && !found) begin
+        found = 1'b1;
+        dest  = mig_log_line[i] & ~longint'(63);
+      end
+    end
+    if (!found) begin
+      tb_fail($sformatf("%s: no copy write seen", what));
+      return;
+    end
+    found = 1'b0;
+    foreach (dem_log_line[i]) begin
+      if ((dem_log_line[i] & ~longint'(63)) == dest && !found) begin
+        found  = 1'b1;
+        commit = dem_log_cycle[i];
+      end
+    end
+    if (!found) begin
+      tb_fail($sformatf("%s: no host write reached the destination frame", what));
+      return;
+    end
+    foreach (copies[i]) copies[i] = 0;
+    foreach (mig_log_line[i])
+      if (mig_log_write[i] && (mig_log_line[i] & ~longint'(63)) == dest)
+        copies[mig_log_line[i] & 63]++;
+    most = 0;
+    foreach (copies[i]) if (copies[i] > most) most = copies[i];
+    $display("INFO %s: copy from cycle %0d, commit seen at %0d, writes until %0d, a line copied up to %0d times",
+             what, copy_start, commit, writes_end, most);
+    $display("MEASURE recopy_span=%0d", commit - copy_start);
+    $display("MEASURE recopy_copies=%0d", most);
+    if (commit - copy_start > CopyMigBound)
+      tb_fail($sformatf("%s: commit seen %0d cycles after the first copy read, past the bound of %0d",
+                        what, commit - copy_start, CopyMigBound));
+    if (most > 3)
+      tb_fail($sformatf("%s: a line copied %0d times, more than three passes", what, most));
+    if (most < 2)
+      tb_fail($sformatf("%s: no line copied twice, so no commit was cancelled by the writes", what));
+    if (commit > writes_end)
+      tb_fail($sformatf("%s: the writes stopped before the commit", what));
+  endtask
+
   task test_lock_recopy_bound();
     bit hit;
-    longint unsigned start;
+    int far_frame;
+    longint unsigned copy_start;
+    longint unsigned writes_end;
+    mig_log_lo = frame_line(16384 / 8);
+    mig_log_hi = frame_line(MGD_FRAMES) - 1;
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    dem_log_line.delete();
+    dem_log_cycle.delete();
     if (!is_f()) begin
+      mig_log_on = 1'b1;
       compact_copy_writes(1, 0, 20000);
+      mig_log_on = 1'b0;
+      writes_end = cycle;
+      copy_start = 0;
+      foreach (mig_log_line[i]) begin
+        if (!mig_log_write[i] && copy_start == 0) copy_start = mig_log_cycle[i];
+      end
+      check_copy_span("frame compact", copy_start, writes_end);
       finish_full();
       return;
     end
+
+    // The writes start before promotion is enabled, so that the promote
+    // from far meets them from its first pass.
     bringup_small(0, CONTENT_CHUNKS, 0, 0, 1);
     set_backpressure(100, 100, 10, 10);
-    policy_set(0, 0, 0, 64, 4, 8, 1000, 8);
-    watch_lines(far_frame_line(0), far_frame_line(FAR_FRAMES) - 1, 1'b1, 1'b0);
-    start = cycle;
-    for (int i = 0; i < 20000 && ref_table_state(2000) == ST_FAR; i++) begin
-      wait_queue_room(2);
-      push_write(i % 2, i % 8, longint'(2000) * 4096 + 64 * 17, 0, BURST_INCR, 6, 0, 0);
-      @(tick);
+    far_frame = ref_table_slot(2000, 0);
+    watch_lines(far_frame_line(far_frame), far_frame_line(far_frame) + 63, 1'b1, 1'b0);
+    mig_log_on = 1'b1;
+    recopy_writes_on = 1'b1;
+    fork
+      recopy_writer(2000, 17);
+    join_none
+    policy_set(0, 0, 0, 64, 4, 8, 1000, 8, 1'b0);
+    wait_watch("promote from far", 200000, hit);
+    if (!hit) begin
+      recopy_writes_on = 1'b0;
+      end_test();
     end
+    copy_start = watch_cycle;
+    while (dem_log_line.size() == 0 && cycle - copy_start < CopyMigBound + 4000) @(tick);
+    recopy_writes_on = 1'b0;
+    writes_end = cycle;
     wait_idle();
+    mig_log_on = 1'b0;
+    check_copy_span("promote from far", copy_start, writes_end);
     policy_quiet();
     flush_tables();
-    $display("INFO page 2000 in state %0d after %0d cycles of writes", ref_table_state(2000),
-             cycle - start);
     expect_tiers(2000, 1, M_NEAR);
     finish_full();
   endtask
@@ -3296,6 +3398,6 @@
       "heat_far_promote":             test_heat_far_promote();
       "heat_far_promote_drain":       test_heat_far_promote_drain();
       "mig_share_starve":             test_mig_share_starve();
-      default:                        tb_fail($sformatf("unknown test %s", name));
+      default:                        run_pinned(name);
     endcase
   endtask

@@ -596,6 +596,11 @@ module hic_tb_top;
           mig_log_cycle.push_back(cycle);
           mig_log_write.push_back(1'b1);
         end
+        if (mig_log_on && m_awvalid[mp] && m_awready[mp] && !m_awid[mp][7] &&
+            m_awaddr[mp][39:6] >= mig_log_lo && m_awaddr[mp][39:6] <= mig_log_hi) begin
+          dem_log_line.push_back(longint'(m_awaddr[mp][39:6]));
+          dem_log_cycle.push_back(cycle);
+        end
         if (m_arvalid[mp] && m_arready[mp] && m_arid[mp][7:6] == 2'b11) begin
           mig_reads++;
           if (!watch_far && !watch_write && m_araddr[mp][39:6] >= watch_lo &&

@@ -39,7 +39,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := resize_shrink resize_grow reconfig_bound random_mig random_reset_mig
+TOP_TESTS_PENDING := resize_shrink resize_grow reconfig_bound random_mig random_reset_mig \
+                     lock_pinned_redirect_write lock_commit_pinned_release_pinned
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -50,7 +51,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_top.sv
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
-           $(TB_DIR)/hic_tb_sram.svh $(TB_REF_DIR)/hic_ref.c \
+           $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
 # Warnings waived for the testbench build:
