@@ -14,12 +14,15 @@
   int pin_clean[$];
   int pin_next_clean;
   int pin_id;
+  // host port of these reads, or -1 for the page's low bit
+  int pin_port;
 
   task pin_pages(int base, int host_pages, int clean_count);
     pin_dirty.delete();
     pin_clean.delete();
     pin_next_clean = 0;
     pin_id = 0;
+    pin_port = -1;
     for (int k = 1; k <= SetWays + 1; k++) pin_dirty.push_back(base + SetStride * k);
     for (int k = SetWays + 2; k < SetWays + 2 + clean_count; k++)
       pin_clean.push_back(base + SetStride * k);
@@ -41,7 +44,7 @@
     int id;
     longint unsigned done;
     longint unsigned start;
-    port = page % 2;
+    port = pin_port >= 0 ? pin_port : page % 2;
     id = pin_next_id();
     done = r_done_by_id[port][id];
     push_read(port, id, longint'(page) * 4096, 0);
@@ -332,14 +335,16 @@
     push_write(1, zero_id, longint'(zero_page) * 4096, 0, BURST_INCR, 6, 0, 0);
 
     // Each line is read once its copy write has answered, so the read goes
-    // to the frame, where the DRAM model holds it.
+    // to the frame, where the DRAM model holds it. The held reads use port 1
+    // alone, because the order of responses with different IDs is free
+    // (HIC-ORD-03) and the reads of port 0 must still be answered.
     held = 0;
     start = cycle;
     while (held < 24 && cycle - start < 40000) begin
       @(tick);
       line = next_copied_line();
       if (line > 0) begin
-        push_read(held % 2, 8 + held, longint'(target) * 4096 + 64 * line, 0);
+        push_read(1, 8 + held, longint'(target) * 4096 + 64 * line, 0);
         held++;
       end
     end
@@ -349,6 +354,7 @@
     end
 
     // the entry leaves the set, which is pinned whole again
+    pin_port = 0;
     evict_into_pinned_set(target);
     while (next_copied_line() >= 0);
     $display("INFO set pinned with %0d of 64 frame lines copied at cycle %0d", pin_copied_count,
@@ -361,7 +367,7 @@
 
     // Refused commit and release. The frame stays with the held reads.
     wait_copy_end(4000, 200000);
-    push_read(1, 3, longint'(target) * 4096 + 64 * 63, 0);
+    push_read(0, 3, longint'(target) * 4096 + 64 * 63, 0);
     hold_end = cycle + 16000;
     while (cycle < hold_end) begin
       @(tick);
