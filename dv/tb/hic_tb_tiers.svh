@@ -2612,6 +2612,8 @@
     finish_full();
   endtask
 
+  longint unsigned copy_writes_end;
+
   // Near pages in the frames a pool grow hands over are frame compacted,
   // the copy migration of variant N. Writes hit them while they are copied.
   task compact_copy_writes(int pages, int spacing, int rounds);
@@ -2627,6 +2629,7 @@
                  i % 2);
       wait_cycles(spacing);
     end
+    copy_writes_end = cycle;
     begin
       int status;
       int count;
@@ -2785,7 +2788,7 @@
       mig_log_on = 1'b1;
       compact_copy_writes(1, 0, 20000);
       mig_log_on = 1'b0;
-      writes_end = cycle;
+      writes_end = copy_writes_end;
       copy_start = 0;
       foreach (mig_log_line[i]) begin
         if (!mig_log_write[i] && copy_start == 0) copy_start = mig_log_cycle[i];
