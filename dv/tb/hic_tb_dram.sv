@@ -128,7 +128,10 @@ module hic_tb_dram
         n = 0;
         pick = -1;
         foreach (wr_pend[i]) begin
-          if (wr_pend[i].ready_at <= cycle) begin
+          if (wr_pend[i].ready_at <= cycle && !(dram_wr_hold_on && wr_pend[i].line >= dram_wr_hold_lo &&
+                                                wr_pend[i].line <= dram_wr_hold_hi &&
+                                                int'(wr_pend[i].line & 63) >= dram_wr_hold_offset))
+          begin
             n++;
             if ($urandom_range(n - 1) == 0) pick = i;
           end

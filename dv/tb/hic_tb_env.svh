@@ -156,6 +156,7 @@ class hic_tb_env;
     inject_rules.delete();
     forbidden_lines.delete();
     dram_hold_on = 1'b0;
+    dram_wr_hold_on = 1'b0;
     for (int i = 0; i < 2; i++) begin
       rd_out[i] = 0;
       wr_out[i] = 0;

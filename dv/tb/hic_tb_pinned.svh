@@ -223,6 +223,26 @@
   // --------------------------------------------------------------------------
   // Tests
   // --------------------------------------------------------------------------
+  // The write responses of the upper half of every frame are held, so the
+  // copy cannot end and the commit waits until the set is pinned.
+  localparam int HeldFirstLine = 32;
+
+  task hold_upper_copy(int first_frame, int end_frame);
+    dram_wr_hold_lo = frame_line(first_frame);
+    dram_wr_hold_hi = frame_line(end_frame) - 1;
+    dram_wr_hold_offset = HeldFirstLine;
+    dram_wr_hold_on = 1'b1;
+  endtask
+
+  // Waits until every queued host request of the testbench has been
+  // accepted, so that none is looked up after the eviction that follows.
+  task wait_accepted();
+    while (ar_q0.size() + ar_q1.size() + aw_q0.size() + aw_q1.size() + w_q0.size() + w_q1.size() +
+           presented > 0)
+      @(tick);
+    wait_cycles(50);
+  endtask
+
   // A promote whose entry is evicted during its copy into a set whose other
   // eight entries are pinned, after full-line writes were redirected to its
   // frame (Design Review DR-51). The commit finds no way for the entry.
@@ -232,8 +252,7 @@
   task test_lock_pinned_redirect_write();
     int target;
     int written[$];
-    bit covered[64];
-    int covered_count;
+    longint unsigned start;
     target = CompFirst + 5;
     bringup_tiers();
     set_backpressure(100, 100, 20, 40);
@@ -246,34 +265,34 @@
     // promote, and full-line writes redirected to its frame
     set_backpressure(100, 100, 300, 300);
     promote_log_start(POOL_FRAMES, MGD_FRAMES);
+    hold_upper_copy(POOL_FRAMES, MGD_FRAMES);
     push_read(0, 1, longint'(target) * 4096, 0);
     wait_first_copy(20000);
-    for (int i = 0; i < 8; i++) written.push_back(5 + 8 * i);
+    for (int i = 0; i < 8; i++) written.push_back(3 + 4 * i);
     foreach (written[i])
       push_write(i % 2, 16 + i, longint'(target) * 4096 + 64 * written[i], 0, BURST_INCR, 6, 0, 0);
-    wait_idle();
+    start = cycle;
+    while ((wr_out[0] + wr_out[1] + aw_q0.size() + aw_q1.size() > 0) && cycle - start < 20000)
+      @(tick);
+    if (wr_out[0] + wr_out[1] + aw_q0.size() + aw_q1.size() > 0) begin
+      tb_fail("writes redirected to the frame not answered within 20,000 cycles");
+      end_test();
+    end
+    wait_accepted();
 
     // the entry leaves the set, which is pinned whole again
     evict_into_pinned_set(target);
+    while (next_copied_line() >= 0);
+    $display("INFO set pinned with %0d of 64 frame lines copied at cycle %0d", pin_copied_count,
+             cycle);
     if (ref_pinned_in_set(target) != SetWays) begin
       tb_fail($sformatf("%0d ways pinned after the target's entry was evicted",
                         ref_pinned_in_set(target)));
       end_test();
     end
 
-    // The commit must come after the pinning, so at least one line of the
-    // frame must still be uncopied and unwritten.
-    while (next_copied_line() >= 0);
-    foreach (covered[i]) covered[i] = pin_copied[i];
-    foreach (written[i]) covered[written[i]] = 1'b1;
-    covered_count = 0;
-    foreach (covered[i]) covered_count += covered[i];
-    $display("INFO set pinned with %0d of 64 frame lines copied or written at cycle %0d",
-             covered_count, cycle);
-    if (covered_count == 64) begin
-      tb_fail("every frame line was copied before the set was pinned, so the commit may have come first");
-      end_test();
-    end
+    // the copy ends and the commit meets the pinned set
+    dram_wr_hold_on = 1'b0;
     wait_copy_end(4000, 200000);
     mig_log_on = 1'b0;
     wait_cycles(2000);
@@ -305,7 +324,7 @@
     int zero_id;
     longint unsigned zero_b;
     longint unsigned hold_end;
-    longint unsigned start;
+    longint unsigned last;
     program_geometry_with(HOST_PAGES, 20480, 16384, FAR_FRAMES);
     for (int i = 0; i < 511; i++) void'(ref_load_page(i, ST_NEAR, CONTENT_PATTERN, 0, -1));
     target = 1000;
@@ -325,6 +344,7 @@
     // promote, then a write that waits for the frame
     set_backpressure(100, 100, 300, 300);
     promote_log_start(16384 / 8, 20480 / 8);
+    hold_upper_copy(16384 / 8, 20480 / 8);
     dram_hold_lo = frame_line(16384 / 8);
     dram_hold_hi = frame_line(20480 / 8) - 1;
     dram_hold_on = 1'b1;
@@ -339,19 +359,22 @@
     // alone, because the order of responses with different IDs is free
     // (HIC-ORD-03) and the reads of port 0 must still be answered.
     held = 0;
-    start = cycle;
-    while (held < 24 && cycle - start < 40000) begin
+    last = cycle;
+    while (cycle - last < 3000) begin
       @(tick);
       line = next_copied_line();
       if (line > 0) begin
         push_read(1, 8 + held, longint'(target) * 4096 + 64 * line, 0);
         held++;
+        last = cycle;
       end
     end
-    if (held < 24) begin
-      tb_fail($sformatf("only %0d lines of the promote copied within 40,000 cycles", held));
+    $display("INFO %0d reads redirected to the frame and held", held);
+    if (held == 0) begin
+      tb_fail("no line of the promote copied, so no read was redirected to its frame");
       end_test();
     end
+    wait_accepted();
 
     // the entry leaves the set, which is pinned whole again
     pin_port = 0;
@@ -359,13 +382,14 @@
     while (next_copied_line() >= 0);
     $display("INFO set pinned with %0d of 64 frame lines copied at cycle %0d", pin_copied_count,
              cycle);
-    if (ref_pinned_in_set(target) != SetWays || pin_copied_count == 64) begin
-      tb_fail($sformatf("%0d ways pinned with %0d lines copied, so the commit may not meet a pinned set",
-                        ref_pinned_in_set(target), pin_copied_count));
+    if (ref_pinned_in_set(target) != SetWays) begin
+      tb_fail($sformatf("%0d ways pinned after the target's entry was evicted",
+                        ref_pinned_in_set(target)));
       end_test();
     end
 
     // Refused commit and release. The frame stays with the held reads.
+    dram_wr_hold_on = 1'b0;
     wait_copy_end(4000, 200000);
     push_read(0, 3, longint'(target) * 4096 + 64 * 63, 0);
     hold_end = cycle + 16000;

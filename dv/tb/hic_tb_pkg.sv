@@ -360,6 +360,12 @@ package hic_tb_pkg;
   bit dram_hold_on;
   longint unsigned dram_hold_lo;
   longint unsigned dram_hold_hi;
+  // write responses of a DRAM line range held back while set, for the lines
+  // at or above an offset within their 4 KiB frame
+  bit dram_wr_hold_on;
+  longint unsigned dram_wr_hold_lo;
+  longint unsigned dram_wr_hold_hi;
+  int dram_wr_hold_offset;
   int unsigned dram_rd_inflight[longint unsigned];
   int unsigned dram_wr_inflight[longint unsigned];
   longint unsigned dram_reads;
