@@ -46,7 +46,8 @@ Host side          two AXI4 host models on ``s0_`` and ``s1_`` with random ``RRE
                    ``BREADY``, random gaps and IDs
 Memory side        one DRAM image behind ``m0_`` and ``m1_``, latency drawn per transaction
                    from a range set by the test, random ready, error injection by address
-                   range, direction, count and rate, and a far model on ``m_far_`` in F
+                   range, direction, count and rate, read or write responses of a line
+                   range held back on request, and a far model on ``m_far_`` in F
 Registers          APB master model
 Reference model    C model over DPI (``dv/ref``), and liblz4 over DPI for compressed pages
 Start-up           geometry programmed over APB, translation table, bitmaps and page data
@@ -691,8 +692,15 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``lock_recopy_bound``
      - TC-HIC-80
      - built
-     - Writes to one line of a page in every cycle of a promote from far.
-     - HIC-MIG-05, HIC-MIG-13
+     - Writes in every cycle to a page being copied: to one line of a far
+       page, started before promotion is enabled, until the commit is seen
+       (F), and to every line of a near page in turn during the frame
+       compact of a pool grow (N). The commit is seen as the first host write
+       that reaches the destination frame. It must come within 87,300 cycles
+       of the first copy read and while the writes go on, some line must be
+       copied twice (a cancelled commit) and none more than three times.
+       Reports ``MEASURE recopy_span`` and ``MEASURE recopy_copies``.
+     - HIC-MIG-05, HIC-MIG-13, HIC-MIG-14
    * - ``lock_promote_partial_write``
      - TC-HIC-81
      - built
@@ -786,6 +794,32 @@ and passes in its make target, and "planned run" one that is not written yet.
        data, no frame line is written while a read of it is in flight, and
        the zero page ends near.
      - HIC-MIG-03, HIC-MD-09
+   * - ``lock_commit_pinned_release_pinned``
+     - TC-HIC-149
+     - pending
+     - As ``lock_commit_pinned_release``, with the commit refused with PINNED.
+       Eight dirty entries of the promoted page's set fail every write-back
+       until all eight ways are pinned, and one is unpinned for the page.
+       During the copy the write responses of the upper half of the frame
+       and every read of the frame are held at DRAM, copied lines are read,
+       and a ninth dirty entry evicts the page's entry, which a miss then
+       pins. The copy then ends and its commit finds the set pinned. For
+       16,000 cycles the write to the zero page, which needs the released
+       frame, must not complete, and no frame line may be written while a
+       read of it is held. After the retries succeed every line of both
+       pages reads back, and a read of the page while the set is pinned
+       answers SLVERR with a PINNED record.
+     - HIC-MIG-03, HIC-MD-05, HIC-MD-06
+   * - ``lock_pinned_redirect_write``
+     - TC-HIC-150
+     - pending
+     - Design Review DR-51. The set is pinned as in
+       ``lock_commit_pinned_release_pinned``, and eight full-line writes are
+       redirected to the frame of the page's promote before its entry is
+       evicted and the set pinned again. A read of the page while the set is
+       pinned answers SLVERR with a PINNED record for each line, and once
+       the retries succeed every line must read its last write.
+     - HIC-MIG-04, HIC-MD-05, HIC-MD-06, HIC-ORD-01
    * - ``lock_write_offered_demote``
      - TC-HIC-147
      - built
@@ -1083,9 +1117,10 @@ test cases.
    * - HIC-MIG-02
      - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-102
    * - HIC-MIG-03
-     - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105
+     - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105,
+       TC-HIC-149
    * - HIC-MIG-04
-     - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105
+     - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105, TC-HIC-150
    * - HIC-MIG-05
      - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93
    * - HIC-MIG-06
@@ -1101,7 +1136,7 @@ test cases.
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-108
+     - TC-HIC-80, TC-HIC-108
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02
@@ -1114,7 +1149,7 @@ test cases.
      - TC-HIC-17, TC-HIC-18, TC-MC-08, TC-MC-09, TC-HIC-30, TC-HIC-50,
        TC-HIC-60, TC-HIC-88
    * - HIC-MD-06
-     - TC-HIC-18, TC-MC-10, TC-HIC-51
+     - TC-HIC-18, TC-MC-10, TC-HIC-51, TC-HIC-149, TC-HIC-150
    * - HIC-MD-07
      - TC-HIC-12, TC-MC-04, TC-MC-11, TC-HIC-50, TC-HIC-74, TC-HIC-95
    * - HIC-MD-08

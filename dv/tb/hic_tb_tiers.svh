@@ -2728,6 +2728,7 @@
     longint unsigned commit;
     int copies[64];
     int most;
+    int source_writes;
     bit found;
     found = 1'b0;
     foreach (mig_log_line[i]) begin
@@ -2757,6 +2758,13 @@
         copies[mig_log_line[i] & 63]++;
     most = 0;
     foreach (copies[i]) if (copies[i] > most) most = copies[i];
+    source_writes = 0;
+    foreach (dem_log_line[i])
+      if ((dem_log_line[i] & ~longint'(63)) != dest && dem_log_cycle[i] >= copy_start &&
+          dem_log_cycle[i] <= commit)
+        source_writes++;
+    $display("INFO %s: %0d demand writes outside the destination during the copy", what,
+             source_writes);
     $display("INFO %s: copy from cycle %0d, commit seen at %0d, writes until %0d, a line copied up to %0d times",
              what, copy_start, commit, writes_end, most);
     $display("MEASURE recopy_span=%0d", commit - copy_start);
