@@ -645,6 +645,18 @@ were shown with a failing case.
        when its lock is taken is released as skipped, as a frame compact is
        for DR-32.
      - ``mig evacuate_left`` unit test (seeds 1 and 2)
+   * - DR-56
+     - Writes in every cycle, over all 64 lines, to a near page that a pool
+       grow frame compacts (DRAM latency 30). No write reaches the source
+       frame between the first copy read and the first write to the
+       destination (about 180 writes are issued in that time), every line is
+       copied once, and the RESIZE completes only when the writes stop, 19,000
+       cycles later. Section 6.2 serves such writes at the source and copies
+       their lines again (HIC-MIG-05), so that path is never exercised, and
+       the command waits on the host traffic without a stated bound.
+     - major
+     - Not fixed. Found at the ports, the cause is not known.
+     - ``lock_recopy_bound`` on N, pending
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
