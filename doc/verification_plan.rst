@@ -691,7 +691,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03
    * - ``lock_recopy_bound``
      - TC-HIC-80
-     - built
+     - pending
      - Writes in every cycle to a page being copied: to one line of a far
        page, started before promotion is enabled, until the commit is seen
        (F), and to every line of a near page in turn during the frame
