@@ -653,10 +653,12 @@ were shown with a failing case.
        copied once, and the RESIZE completes only when the writes stop, 19,000
        cycles later. Section 6.2 serves such writes at the source and copies
        their lines again (HIC-MIG-05), so that path is never exercised, and
-       the command waits on the host traffic without a stated bound.
+       the command waits on the host traffic without a stated bound. In F a
+       promote from far under writes to one line also copies every line
+       once, with no write reaching a near frame before the commit.
      - major
      - Not fixed. Found at the ports, the cause is not known.
-     - ``lock_recopy_bound`` on N, pending
+     - ``lock_recopy_bound`` on both variants, pending
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

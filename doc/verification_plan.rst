@@ -796,7 +796,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03, HIC-MD-09
    * - ``lock_commit_pinned_release_pinned``
      - TC-HIC-149
-     - pending
+     - built
      - As ``lock_commit_pinned_release``, with the commit refused with PINNED.
        Eight dirty entries of the promoted page's set fail every write-back
        until all eight ways are pinned, and one is unpinned for the page.

@@ -35,13 +35,13 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_fenced_promote_write lock_commit_pinned_release mc_sram_double_walk \
              lock_write_offered_demote heat_far_promote heat_far_promote_drain \
              lock_heat_far_drain compact lock_shrink_decomp_read lock_resize_error_page \
-             lock_grow_redirected lock_grow_early_promote mig_share_starve
+             lock_grow_redirected lock_grow_early_promote mig_share_starve \
+             lock_commit_pinned_release_pinned
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := resize_shrink resize_grow reconfig_bound random_mig random_reset_mig \
-                     lock_pinned_redirect_write lock_commit_pinned_release_pinned \
-                     lock_recopy_bound
+                     lock_pinned_redirect_write lock_recopy_bound
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -185,7 +185,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # Tests of over 30,000 cycles on seed 1, longest first. They start first, so
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
-TOP_TESTS_LONG := mig_share_starve compact lock_grow_early_promote \
+TOP_TESTS_LONG := mig_share_starve lock_commit_pinned_release_pinned compact lock_grow_early_promote \
              lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
              heat_decay promote_read demote_3584 \
