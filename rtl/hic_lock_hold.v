@@ -60,6 +60,8 @@ module hic_lock_hold #(
 
   localparam integer RecordW = `HIC_LINE_W + 1 + `HIC_TAG_W;
   localparam integer LaneW = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer WaitW = 2;
+  localparam integer TimeW = 32;
 
   // ----------------------------------------------------------------------------
   // Wait reasons
@@ -69,202 +71,380 @@ module hic_lock_hold #(
   localparam [1:0] WaitAlloc = 2'd2;
   localparam [1:0] WaitNow = 2'd3;
 
+  // ----------------------------------------------------------------------------
+  // Tag classes
+  // ----------------------------------------------------------------------------
+  function automatic [TAGS-1:0] write_tags;
+    input integer first;
+    integer tag;
+    begin
+      write_tags = {TAGS{1'b0}};
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        write_tags[tag] = ((tag % PORT_TAGS) >= first);
+      end
+    end
+  endfunction
+
+  localparam [TAGS-1:0] WriteTags = write_tags(WRITE_FIRST);
+
+  // tags whose index has a given bit set
+  function automatic [TAGS-1:0] index_bit_set;
+    input integer bit_index;
+    integer tag;
+    begin
+      index_bit_set = {TAGS{1'b0}};
+      for (tag = 0; tag < TAGS; tag = tag + 1) begin
+        index_bit_set[tag] = ((($unsigned(tag) >> bit_index) & 32'd1) != 32'd0);
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------
+  // Hold state
+  // ----------------------------------------------------------------------------
+  // Multi-bit fields are kept as bit planes, bit b of every tag at
+  // [b*TAGS +: TAGS], so each wake rule is one comparison across all tags
+  // rather than a comparator per tag.
   reg  [       TAGS-1:0] held_reg;
   reg  [       TAGS-1:0] wake_reg;
-  reg  [     TAGS*2-1:0] wait_reg;
-  reg  [ TAGS*CTX_W-1:0] ctx_reg;
-  reg  [TAGS*LINE_W-1:0] line_reg;
-  reg  [ TAGS*LaneW-1:0] lane_reg;
+  reg  [ WaitW*TAGS-1:0] wait_reg;
+  reg  [ CTX_W*TAGS-1:0] ctx_reg;
+  reg  [LINE_W*TAGS-1:0] line_reg;
+  reg  [ LaneW*TAGS-1:0] lane_reg;
   reg  [       TAGS-1:0] failed_reg;
-  wire [       TAGS-1:0] expired_bits;
-  wire [       TAGS-1:0] armed_bits;
+  reg  [       TAGS-1:0] armed_reg;
+  reg  [       TAGS-1:0] expired_reg;
+  reg  [ TimeW*TAGS-1:0] deadline_reg;
 
-  reg  [           31:0] now_reg;
+  reg  [      TimeW-1:0] now_reg;
   reg                    fd_valid_reg;
 
   wire [       TAGS-1:0] picked;
-  wire [       TAGS-1:0] for_frame;
 
   wire                   any_release = |released;
+  wire                   any_failed = |failed;
   wire                   frame_arrived = fd_valid && !fd_valid_reg;
   wire                   line_written = ld_valid && ld_ok;
-  wire [           31:0] timeout = (cfg_alloc_timeout == 32'd0) ? 32'd1 : cfg_alloc_timeout;
+  wire                   alloc_event = any_release || frame_arrived || alloc_retry;
+  wire [      TimeW-1:0] timeout = (cfg_alloc_timeout == 32'd0) ? 32'd1 : cfg_alloc_timeout;
+  wire [      TimeW-1:0] deadline_new = now_reg + timeout;
 
-  genvar tag;
+  // tags parked with a given wait reason
+  function automatic [TAGS-1:0] wait_is;
+    input [1:0] reason;
+    input [WaitW*TAGS-1:0] planes;
+    begin
+      wait_is = (reason[0] ? planes[0+:TAGS] : ~planes[0+:TAGS]) &
+          (reason[1] ? planes[TAGS+:TAGS] : ~planes[TAGS+:TAGS]);
+    end
+  endfunction
+
+  wire [TAGS-1:0] for_line = wait_is(WaitLine, wait_reg);
+  wire [TAGS-1:0] on_entry = for_line | wait_is(WaitEntry, wait_reg);
+  wire [TAGS-1:0] for_alloc = wait_is(WaitAlloc, wait_reg);
+  wire [TAGS-1:0] for_frame = held_reg & for_alloc;
+
   genvar lane;
+  genvar index_bit;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg      <= 32'd0;
+      now_reg      <= {TimeW{1'b0}};
       fd_valid_reg <= 1'b0;
     end else begin
-      now_reg      <= now_reg + 32'd1;
+      now_reg      <= now_reg + 1'b1;
       fd_valid_reg <= fd_valid;
     end
   end
 
   assign alloc_wait = |for_frame;
-  assign write_wait = |armed_bits;
+  assign write_wait = |(armed_reg & WriteTags);
 
   // ----------------------------------------------------------------------------
-  // Per-tag hold state
+  // Lane decode
   // ----------------------------------------------------------------------------
-  generate
-    for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_tag
-      localparam integer IsWrite = ((tag % PORT_TAGS) >= WRITE_FIRST) ? 1 : 0;
+  reg [TAGS-1:0] park;
+  reg [TAGS-1:0] park_wake;
+  reg [TAGS-1:0] park_frame;
+  reg [TAGS-1:0] consume;
+  reg [TAGS-1:0] keep_write;
+  reg [LANES*TAGS-1:0] park_lane;
 
-      reg               park;
-      reg  [       1:0] park_wait;
-      reg  [ CTX_W-1:0] park_ctx;
-      reg  [LINE_W-1:0] park_line;
-      reg  [ LaneW-1:0] park_lane;
-      reg               consume;
+  always @(*) begin : b_decode
+    integer            index;
+    reg     [TAGS-1:0] parked;
+    reg     [TAGS-1:0] dispatched;
+    reg     [     1:0] wait_code;
+    reg                wake_now;
+    park       = {TAGS{1'b0}};
+    park_wake  = {TAGS{1'b0}};
+    park_frame = {TAGS{1'b0}};
+    consume    = {TAGS{1'b0}};
+    keep_write = {TAGS{1'b0}};
+    park_lane  = {(LANES * TAGS) {1'b0}};
+    for (index = 0; index < LANES; index = index + 1) begin
+      parked = {{(TAGS - 1) {1'b0}}, hold_valid[index]} << hold_index[index*INDEX_W+:INDEX_W];
+      dispatched = {{(TAGS - 1) {1'b0}}, disp_valid[index]} << disp_index[index*INDEX_W+:INDEX_W];
+      wait_code = hold_wait[index*2+:2];
+      wake_now = (wait_code == WaitNow) ||
+          (wait_code == WaitLine && line_written &&
+           ld_ctx == hold_ctx[index*CTX_W+:CTX_W] &&
+           ld_line == hold_line[index*`HIC_LINE_W+:LINE_W]) ||
+          (wait_code == WaitAlloc && alloc_event);
+      park_lane[index*TAGS+:TAGS] = parked;
+      park = park | parked;
+      park_wake = park_wake | (wake_now ? parked : {TAGS{1'b0}});
+      park_frame = park_frame | ((wait_code == WaitAlloc) ? parked : {TAGS{1'b0}});
+      consume = consume | dispatched;
+      keep_write = keep_write | (disp_keep[index] ? dispatched : {TAGS{1'b0}});
+    end
+  end
 
-      wire [       1:0] wait_now = wait_reg[tag*2+:2];
-      wire [ CTX_W-1:0] ctx = ctx_reg[tag*CTX_W+:CTX_W];
-      wire [LINE_W-1:0] line = line_reg[tag*LINE_W+:LINE_W];
-      wire              on_entry = (wait_now == WaitLine) || (wait_now == WaitEntry);
-      wire              expiring;
-
-      assign for_frame[tag] = held_reg[tag] && (wait_now == WaitAlloc);
-
-      always @(*) begin : b_park
-        integer index;
-        park      = 1'b0;
-        park_wait = WaitNow;
-        park_ctx  = {CTX_W{1'b0}};
-        park_line = {LINE_W{1'b0}};
-        park_lane = {LaneW{1'b0}};
-        consume   = 1'b0;
-        for (index = 0; index < LANES; index = index + 1) begin
-          if (hold_valid[index] && hold_index[index*INDEX_W+:INDEX_W] == tag) begin
-            park      = 1'b1;
-            park_wait = hold_wait[index*2+:2];
-            park_ctx  = hold_ctx[index*CTX_W+:CTX_W];
-            park_line = hold_line[index*`HIC_LINE_W+:LINE_W];
-            park_lane = index[LaneW-1:0];
+  // ----------------------------------------------------------------------------
+  // Field matches
+  // ----------------------------------------------------------------------------
+  // tags whose context is one of a set
+  function automatic [TAGS-1:0] ctx_in;
+    input [ENTRIES-1:0] set;
+    input [CTX_W*TAGS-1:0] planes;
+    integer entry;
+    integer plane;
+    reg [31:0] number;
+    reg [TAGS-1:0] match;
+    begin
+      ctx_in = {TAGS{1'b0}};
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (set[entry]) begin
+          number = $unsigned(entry);
+          match  = {TAGS{1'b1}};
+          for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+            match = match & (number[plane] ? planes[plane*TAGS+:TAGS] : ~planes[plane*TAGS+:TAGS]);
           end
-          if (disp_valid[index] && disp_index[index*INDEX_W+:INDEX_W] == tag) begin
-            consume = 1'b1;
-          end
-        end
-      end
-
-      // wake events of a parked request
-      wire wake_event = held_reg[tag] && !wake_reg[tag] && (
-          (wait_now == WaitLine && line_written && ld_ctx == ctx && ld_line == line) ||
-          (on_entry && released[ctx]) ||
-          (wait_now == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
-                                     expired_bits[tag] || expiring)));
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          held_reg[tag]                <= 1'b0;
-          wake_reg[tag]                <= 1'b0;
-          wait_reg[tag*2+:2]           <= WaitNow;
-          ctx_reg[tag*CTX_W+:CTX_W]    <= {CTX_W{1'b0}};
-          line_reg[tag*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
-          lane_reg[tag*LaneW+:LaneW]   <= {LaneW{1'b0}};
-        end else if (park) begin
-          held_reg[tag] <= 1'b1;
-          wake_reg[tag]                  <= (park_wait == WaitNow) ||
-              (park_wait == WaitLine && line_written && ld_ctx == park_ctx &&
-               ld_line == park_line) ||
-              (park_wait == WaitAlloc && (any_release || frame_arrived || alloc_retry ||
-                                          expired_bits[tag] || expiring));
-          wait_reg[tag*2+:2] <= park_wait;
-          ctx_reg[tag*CTX_W+:CTX_W] <= park_ctx;
-          line_reg[tag*LINE_W+:LINE_W] <= park_line;
-          lane_reg[tag*LaneW+:LaneW] <= park_lane;
-        end else if (picked[tag]) begin
-          held_reg[tag] <= 1'b0;
-          wake_reg[tag] <= 1'b0;
-        end else if (wake_event) begin
-          wake_reg[tag] <= 1'b1;
-        end
-      end
-
-      // A promote released without a commit has failed, so the requests it
-      // held answer SLVERR when they replay.
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          failed_reg[tag] <= 1'b0;
-        end else if (park || consume) begin
-          failed_reg[tag] <= 1'b0;
-        end else if (held_reg[tag] && on_entry && failed[ctx]) begin
-          failed_reg[tag] <= 1'b1;
-        end
-      end
-
-      // Allocation deadline, armed at the first park for a frame. A write
-      // keeps it while it parks for a frame again and answers SLVERR once it
-      // expires. A read keeps it through every park, so a read that loses each
-      // arriving frame still stops waiting on time.
-      reg [31:0] deadline_reg;
-      reg        armed_reg;
-      reg        expired_bit_reg;
-      reg        keep;
-
-      always @(*) begin : b_keep
-        integer index;
-        keep = 1'b0;
-        for (index = 0; index < LANES; index = index + 1) begin
-          if (disp_valid[index] && disp_index[index*INDEX_W+:INDEX_W] == tag) begin
-            keep = (IsWrite != 0) ? disp_keep[index] : park;
-          end
-        end
-      end
-
-      assign expired_bits[tag] = expired_bit_reg;
-      assign armed_bits[tag] = armed_reg && (IsWrite != 0);
-
-      assign expiring = armed_reg && (now_reg == deadline_reg) && !(consume && !keep);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          deadline_reg    <= 32'd0;
-          armed_reg       <= 1'b0;
-          expired_bit_reg <= 1'b0;
-        end else if (consume && !keep) begin
-          armed_reg       <= 1'b0;
-          expired_bit_reg <= 1'b0;
-        end else begin
-          if (park && park_wait == WaitAlloc && !armed_reg && !expired_bit_reg) begin
-            deadline_reg <= now_reg + timeout;
-            armed_reg    <= 1'b1;
-          end else if (expiring) begin
-            armed_reg <= 1'b0;
-          end
-          if (expiring) begin
-            expired_bit_reg <= 1'b1;
-          end
+          ctx_in = ctx_in | match;
         end
       end
     end
-  endgenerate
+  endfunction
+
+  reg [TAGS-1:0] line_match;
+  reg [TAGS-1:0] entry_released;
+  reg [TAGS-1:0] entry_failed;
+  reg [TAGS-1:0] due;
+
+  // The matches are evaluated only while their event is present, so the
+  // wide comparisons cost nothing in the cycles without one.
+  always @(*) begin : b_match
+    integer plane;
+    line_match = {TAGS{1'b0}};
+    entry_released = {TAGS{1'b0}};
+    entry_failed = {TAGS{1'b0}};
+    due = {TAGS{1'b0}};
+    if (line_written) begin
+      line_match = {TAGS{1'b1}};
+      for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+        line_match = line_match & (ld_ctx[plane] ? ctx_reg[plane*TAGS+:TAGS] :
+            ~ctx_reg[plane*TAGS+:TAGS]);
+      end
+      for (plane = 0; plane < LINE_W; plane = plane + 1) begin
+        line_match = line_match & (ld_line[plane] ? line_reg[plane*TAGS+:TAGS] :
+            ~line_reg[plane*TAGS+:TAGS]);
+      end
+    end
+    if (any_release) begin
+      entry_released = ctx_in(released, ctx_reg);
+    end
+    if (any_failed) begin
+      entry_failed = ctx_in(failed, ctx_reg);
+    end
+    if (|armed_reg) begin
+      due = {TAGS{1'b1}};
+      for (plane = 0; plane < TimeW; plane = plane + 1) begin
+        due = due & (now_reg[plane] ? deadline_reg[plane*TAGS+:TAGS] :
+            ~deadline_reg[plane*TAGS+:TAGS]);
+      end
+    end
+  end
 
   // ----------------------------------------------------------------------------
-  // Contexts with held requests
+  // Held, woken and failed
   // ----------------------------------------------------------------------------
-  reg [ENTRIES-1:0] waited;
-  reg [ENTRIES-1:0] ctx_waited_reg;
+  wire [TAGS-1:0] clear = consume & ~((WriteTags & keep_write) | (~WriteTags & park));
+  wire [TAGS-1:0] expiring = armed_reg & due & ~clear;
+  wire [TAGS-1:0] frame_wake = (alloc_event ? {TAGS{1'b1}} : {TAGS{1'b0}}) | expired_reg | expiring;
+  wire [TAGS-1:0] wake_event = held_reg & ((for_line & line_match) |
+                                           (on_entry & entry_released) |
+                                           (for_alloc & frame_wake));
 
-  always @(*) begin : b_waited
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg   <= {TAGS{1'b0}};
+      wake_reg   <= {TAGS{1'b0}};
+      failed_reg <= {TAGS{1'b0}};
+    end else begin
+      held_reg <= park | (held_reg & ~picked);
+      wake_reg <= (park & (park_wake | (park_frame & (expired_reg | expiring)))) |
+          (~park & ~picked & (wake_reg | wake_event));
+      failed_reg <= ~(park | consume) & (failed_reg | (held_reg & on_entry & entry_failed));
+    end
+  end
+
+  // parked wait, context, line and lane
+  function automatic [TAGS-1:0] plane_write;
+    input [TAGS-1:0] plane;
+    input [LANES*TAGS-1:0] parked;
+    input [LANES-1:0] value;
     integer index;
-    waited = {ENTRIES{1'b0}};
-    for (index = 0; index < TAGS; index = index + 1) begin
-      if (held_reg[index] && (wait_reg[index*2+:2] == WaitLine ||
-                              wait_reg[index*2+:2] == WaitEntry)) begin
-        waited[ctx_reg[index*CTX_W+:CTX_W]] = 1'b1;
+    begin
+      plane_write = plane;
+      for (index = 0; index < LANES; index = index + 1) begin
+        plane_write = (plane_write & ~parked[index*TAGS+:TAGS]) |
+            (value[index] ? parked[index*TAGS+:TAGS] : {TAGS{1'b0}});
+      end
+    end
+  endfunction
+
+  // bit b of a field from every lane
+  function automatic [LANES-1:0] lane_bits;
+    input [LANES*TimeW-1:0] fields;
+    input integer width;
+    input integer field_bit;
+    integer index;
+    begin
+      for (index = 0; index < LANES; index = index + 1) begin
+        lane_bits[index] = fields[index*width+field_bit];
+      end
+    end
+  endfunction
+
+  reg [ WaitW*TAGS-1:0] wait_next;
+  reg [ CTX_W*TAGS-1:0] ctx_next;
+  reg [LINE_W*TAGS-1:0] line_next;
+  reg [ LaneW*TAGS-1:0] lane_next;
+
+  always @(*) begin : b_fields
+    integer                   index;
+    integer                   plane;
+    reg     [LANES*TimeW-1:0] lines;
+    reg     [LANES*TimeW-1:0] lanes;
+    lines = {(LANES * TimeW) {1'b0}};
+    lanes = {(LANES * TimeW) {1'b0}};
+    for (index = 0; index < LANES; index = index + 1) begin
+      lines[index*LINE_W+:LINE_W] = hold_line[index*`HIC_LINE_W+:LINE_W];
+      lanes[index*LaneW+:LaneW]   = index[LaneW-1:0];
+    end
+    wait_next = wait_reg;
+    ctx_next  = ctx_reg;
+    line_next = line_reg;
+    lane_next = lane_reg;
+    if (|park) begin
+      for (plane = 0; plane < WaitW; plane = plane + 1) begin
+        wait_next[plane*TAGS+:TAGS] = plane_write(
+          wait_reg[plane*TAGS+:TAGS],
+          park_lane,
+          lane_bits(
+            {{(LANES * (TimeW - WaitW)) {1'b0}}, hold_wait}, WaitW, plane)
+        );
+      end
+      for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+        ctx_next[plane*TAGS+:TAGS] = plane_write(
+          ctx_reg[plane*TAGS+:TAGS],
+          park_lane,
+          lane_bits(
+            {{(LANES * (TimeW - CTX_W)) {1'b0}}, hold_ctx}, CTX_W, plane)
+        );
+      end
+      for (plane = 0; plane < LINE_W; plane = plane + 1) begin
+        line_next[plane*TAGS+:TAGS] =
+            plane_write(line_reg[plane*TAGS+:TAGS], park_lane, lane_bits(lines, LINE_W, plane));
+      end
+      for (plane = 0; plane < LaneW; plane = plane + 1) begin
+        lane_next[plane*TAGS+:TAGS] =
+            plane_write(lane_reg[plane*TAGS+:TAGS], park_lane, lane_bits(lanes, LaneW, plane));
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctx_waited_reg <= {ENTRIES{1'b0}};
+      wait_reg <= {(WaitW * TAGS) {1'b1}};
+      ctx_reg  <= {(CTX_W * TAGS) {1'b0}};
+      line_reg <= {(LINE_W * TAGS) {1'b0}};
+      lane_reg <= {(LaneW * TAGS) {1'b0}};
     end else begin
-      ctx_waited_reg <= waited;
+      wait_reg <= wait_next;
+      ctx_reg  <= ctx_next;
+      line_reg <= line_next;
+      lane_reg <= lane_next;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Allocation deadlines
+  // ----------------------------------------------------------------------------
+  // Armed at the first park for a frame. A write keeps it while it parks for
+  // a frame again and answers SLVERR once it expires. A read keeps it through
+  // every park, so a read that loses each arriving frame still stops waiting
+  // on time.
+  wire [TAGS-1:0] arm = park & park_frame & ~armed_reg & ~expired_reg & ~clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      armed_reg   <= {TAGS{1'b0}};
+      expired_reg <= {TAGS{1'b0}};
+    end else begin
+      armed_reg   <= (armed_reg & ~clear & ~expiring) | arm;
+      expired_reg <= (expired_reg | expiring) & ~clear;
+    end
+  end
+
+  always @(posedge clk) begin : b_deadline
+    integer plane;
+    if (!rst_n) begin
+      deadline_reg <= {(TimeW * TAGS) {1'b0}};
+    end else if (|arm) begin
+      for (plane = 0; plane < TimeW; plane = plane + 1) begin
+        deadline_reg[plane*TAGS+:TAGS] <= (deadline_reg[plane*TAGS+:TAGS] & ~arm) |
+            (deadline_new[plane] ? arm : {TAGS{1'b0}});
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Contexts with held requests
+  // ----------------------------------------------------------------------------
+  // The held set changes only at a park or a replay, so the context vector
+  // is computed again only in the cycle after one.
+  function automatic [ENTRIES-1:0] waited_on;
+    input [TAGS-1:0] waiting;
+    input [CTX_W*TAGS-1:0] planes;
+    integer entry;
+    integer plane;
+    reg [31:0] number;
+    reg [TAGS-1:0] match;
+    begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        number = $unsigned(entry);
+        match  = waiting;
+        for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+          match = match & (number[plane] ? planes[plane*TAGS+:TAGS] : ~planes[plane*TAGS+:TAGS]);
+        end
+        waited_on[entry] = |match;
+      end
+    end
+  endfunction
+
+  reg [ENTRIES-1:0] ctx_waited_reg;
+  reg               held_moved_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_waited_reg <= {ENTRIES{1'b0}};
+      held_moved_reg <= 1'b0;
+    end else begin
+      held_moved_reg <= (|park) || (|picked);
+      if (held_moved_reg) begin
+        ctx_waited_reg <= waited_on(held_reg & on_entry, ctx_reg);
+      end
     end
   end
 
@@ -277,7 +457,7 @@ module hic_lock_hold #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_flags
       wire [INDEX_W-1:0] index = disp_index[lane*INDEX_W+:INDEX_W];
       assign flag_failed[lane]  = failed_reg[index];
-      assign flag_expired[lane] = expired_bits[index];
+      assign flag_expired[lane] = expired_reg[index];
     end
   endgenerate
 
@@ -285,18 +465,26 @@ module hic_lock_hold #(
   // Replay lanes
   // ----------------------------------------------------------------------------
   wire [LANES*TAGS-1:0] lane_grant;
+  wire [TAGS-1:0] ready = held_reg & wake_reg;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_replay
-      wire [TAGS-1:0] candidates;
-      wire [TAGS-1:0] grant;
-      reg [INDEX_W-1:0] grant_index;
-      reg out_valid_reg;
+      reg [TAGS-1:0] candidates;
 
-      for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_candidate
-        assign candidates[tag] = held_reg[tag] && wake_reg[tag] &&
-            (lane_reg[tag*LaneW+:LaneW] == lane);
+      localparam [LaneW-1:0] Lane = lane;
+
+      always @(*) begin : b_candidates
+        integer plane;
+        candidates = ready;
+        for (plane = 0; plane < LaneW; plane = plane + 1) begin
+          candidates = candidates & (Lane[plane] ? lane_reg[plane*TAGS+:TAGS] :
+              ~lane_reg[plane*TAGS+:TAGS]);
+        end
       end
+
+      wire [TAGS-1:0] grant;
+      wire [INDEX_W-1:0] grant_index;
+      reg out_valid_reg;
 
       // A replay is picked only while the lane admits new requests, so a
       // replay never exceeds the admission bound of the bank.
@@ -312,14 +500,9 @@ module hic_lock_hold #(
           .grant  (grant)
       );
 
-      always @(*) begin : b_encode
-        integer index;
-        grant_index = {INDEX_W{1'b0}};
-        for (index = 0; index < TAGS; index = index + 1) begin
-          if (grant[index]) begin
-            grant_index = grant_index | index[INDEX_W-1:0];
-          end
-        end
+      for (index_bit = 0; index_bit < INDEX_W; index_bit = index_bit + 1) begin : g_encode
+        localparam [TAGS-1:0] Members = index_bit_set(index_bit);
+        assign grant_index[index_bit] = |(grant & Members);
       end
 
       assign lane_grant[lane*TAGS+:TAGS] = grant & {TAGS{pick}};
