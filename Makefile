@@ -59,6 +59,9 @@ endif
 # Lint
 # ----------------------------------------------------------------------------
 
+# LINT_PARAMS overrides top-level parameters, as ELAB_PARAMS below
+LINT_PARAMS   ?=
+
 lint: lint-waivers $(foreach v,$(VARIANTS),lint-verilator-$(v) lint-slang-$(v))
 
 # Waivers live in dv/lint/ with their reasons, never in the RTL
@@ -69,13 +72,13 @@ lint-waivers:
 lint-verilator-%:
 	@mkdir -p $(BUILD_DIR)/lint/$*
 	@echo "lint hic_top_$*: verilator -Wall"
-	verilator --lint-only -Wall --top-module hic_top_$* \
+	verilator --lint-only -Wall --top-module hic_top_$* $(addprefix -G,$(LINT_PARAMS)) \
 	  --Mdir $(BUILD_DIR)/lint/$* dv/lint/hic.vlt \
 	  -f $(RTL_DIR)/hic_$*.f -f $(MACRO_LIST)
 
 lint-slang-%:
 	@echo "lint hic_top_$*: slang"
-	slang --top hic_top_$* -f dv/lint/slang.f \
+	slang --top hic_top_$* -f dv/lint/slang.f $(addprefix -G ,$(LINT_PARAMS)) \
 	  -f $(RTL_DIR)/hic_$*.f -f $(MACRO_LIST)
 
 # ----------------------------------------------------------------------------
@@ -83,8 +86,7 @@ lint-slang-%:
 # ----------------------------------------------------------------------------
 
 # ELAB_PARAMS overrides top-level parameters, for example
-# ELAB_PARAMS="RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4
-# COMP_ENGINES=2 DECOMP_ENGINES=2" for a reduced block.
+# ELAB_PARAMS="$(REDUCED_PARAMS)" for the reduced block below.
 ELAB_PARAMS   ?=
 
 elab: $(addprefix elab-,$(VARIANTS))
@@ -96,6 +98,28 @@ elab-%:
 	  yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c syn/elab.tcl \
 	  || { tail -n 30 $(BUILD_DIR)/elab/$*/yosys.log; \
 	       echo "elab hic_top_$*: FAILED"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Reduced block
+# ----------------------------------------------------------------------------
+
+# Sizes of the reduced block (Interface Specification, Section 2.6). Its
+# testbench takes only the sizes whose units the testbench does not reach
+# into, and runs REDUCED_TESTS on N.
+REDUCED_PARAMS    := RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4 \
+                     COMP_ENGINES=2 DECOMP_ENGINES=2 LOCK_ENTRIES=16 LOCK_RESERVE=4 \
+                     COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2
+REDUCED_TB_PARAMS := LOCK_ENTRIES=16 LOCK_RESERVE=4 COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2
+REDUCED_TESTS     := smoke promote_read demote
+
+.PHONY: reduced reduced-test
+reduced:
+	$(MAKE) lint elab BUILD_DIR=$(BUILD_DIR)/reduced LINT_PARAMS="$(REDUCED_PARAMS)" \
+	  ELAB_PARAMS="$(REDUCED_PARAMS)"
+
+reduced-test:
+	$(MAKE) $(addprefix test-top-n-,$(REDUCED_TESTS)) BUILD_DIR=$(BUILD_DIR)/reduced \
+	  TB_PARAMS="$(REDUCED_TB_PARAMS)"
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -13,7 +13,12 @@ module hic_core #(
     parameter integer MC_MSHRS           = `HIC_MC_MSHRS,
     parameter integer MC_WBUF            = `HIC_MC_WBUF,
     parameter integer COMP_ENGINES       = 4,
-    parameter integer DECOMP_ENGINES     = 4
+    parameter integer DECOMP_ENGINES     = 4,
+    parameter integer LOCK_ENTRIES       = `HIC_LK_ENTRIES,
+    parameter integer LOCK_RESERVE       = `HIC_LK_DEMAND_RESERVE,
+    parameter integer COPY_TASKS         = 64,
+    parameter integer COPY_SLOTS         = 64,
+    parameter integer DJ_JOBS            = 32
 ) (
     // clock and reset
     input wire clk,
@@ -238,6 +243,8 @@ module hic_core #(
   localparam integer Banks = `HIC_MC_BANKS;
   localparam integer Ports = 2;
   localparam integer DropW = 3;
+  localparam integer CtxW = $clog2(LOCK_ENTRIES);
+  localparam integer TaskW = $clog2(COPY_TASKS);
 
   // configuration
   wire cfg_enable;
@@ -381,7 +388,7 @@ module hic_core #(
   wire [Banks-1:0] cq_valid;
   wire [Banks*`HIC_PAGE_W-1:0] cq_page;
   wire [Banks*`HIC_OP_W-1:0] dp_op;
-  wire [Banks*`HIC_CTX_W-1:0] dp_ctx;
+  wire [Banks*CtxW-1:0] dp_ctx;
   wire [Banks*`HIC_MK_W-1:0] dp_mkind;
   wire [Banks*`HIC_PAYLOAD_W-1:0] dp_new;
   wire [Banks-1:0] dp_miss;
@@ -401,11 +408,11 @@ module hic_core #(
   wire [Banks-1:0] mo_ready;
   wire [Banks*`HIC_OP_W-1:0] mo_code;
   wire [Banks*`HIC_PAGE_W-1:0] mo_page;
-  wire [Banks*`HIC_CTX_W-1:0] mo_ctx;
+  wire [Banks*CtxW-1:0] mo_ctx;
   wire [Banks*`HIC_MK_W-1:0] mo_kind;
   wire [Banks*`HIC_PAYLOAD_W-1:0] mo_entry;
   wire [Banks-1:0] mres_valid;
-  wire [Banks*`HIC_CTX_W-1:0] mres_ctx;
+  wire [Banks*CtxW-1:0] mres_ctx;
   wire [Banks*`HIC_OP_W-1:0] mres_code;
   wire [Banks*`HIC_OS_W-1:0] mres_status;
   wire [Banks*`HIC_PAYLOAD_W-1:0] mres_entry;
@@ -443,9 +450,9 @@ module hic_core #(
   wire fd_free;
   wire fd_pop;
   wire fd_want;
-  wire [`HIC_LK_ENTRIES-1:0] ctx_waited;
+  wire [LOCK_ENTRIES-1:0] ctx_waited;
   wire ps_valid;
-  wire [`HIC_CTX_W-1:0] ps_ctx;
+  wire [CtxW-1:0] ps_ctx;
   wire [`HIC_MK_W-1:0] ps_kind;
   wire [`HIC_PAGE_W-1:0] ps_page;
   wire [`HIC_PAYLOAD_W-1:0] ps_entry;
@@ -486,15 +493,15 @@ module hic_core #(
   // copy lines and grace periods
   wire lc_valid;
   wire lc_ready;
-  wire [`HIC_CTX_W-1:0] lc_ctx;
+  wire [CtxW-1:0] lc_ctx;
   wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line;
   wire lc_redo;
   wire lcr_valid;
-  wire [`HIC_CTX_W-1:0] lcr_ctx;
+  wire [CtxW-1:0] lcr_ctx;
   wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line;
   wire lcr_go;
   wire ld_valid;
-  wire [`HIC_CTX_W-1:0] ld_ctx;
+  wire [CtxW-1:0] ld_ctx;
   wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line;
   wire ld_ok;
   wire gp_req;
@@ -530,41 +537,41 @@ module hic_core #(
   // compressor
   wire cj_valid;
   wire cj_ready;
-  wire [`HIC_CTX_W-1:0] cj_ctx;
+  wire [CtxW-1:0] cj_ctx;
   wire ci_valid;
   wire ci_ready;
-  wire [`HIC_CTX_W-1:0] ci_ctx;
+  wire [CtxW-1:0] ci_ctx;
   wire [`HIC_DATA_W-1:0] ci_data;
   wire co_valid;
   wire co_ready;
-  wire [`HIC_CTX_W-1:0] co_ctx;
+  wire [CtxW-1:0] co_ctx;
   wire [5:0] co_index;
   wire [`HIC_DATA_W-1:0] co_data;
   wire cs_valid;
-  wire [`HIC_CTX_W-1:0] cs_ctx;
+  wire [CtxW-1:0] cs_ctx;
   wire [`HIC_CS_W-1:0] cs_status;
   wire [`HIC_BLOCK_LEN_W-1:0] cs_length;
   wire cx_valid;
-  wire [`HIC_CTX_W-1:0] cx_ctx;
+  wire [CtxW-1:0] cx_ctx;
 
   // decompressor
   wire xj_valid;
   wire xj_ready;
-  wire [`HIC_JOB_W-1:0] xj_job;
+  wire [TaskW-1:0] xj_job;
   wire [`HIC_BLOCK_LEN_W-1:0] xj_length;
   wire xj_demand;
   wire xj_spare;
   wire xi_valid;
   wire xi_ready;
-  wire [`HIC_JOB_W-1:0] xi_job;
+  wire [TaskW-1:0] xi_job;
   wire [`HIC_DATA_W-1:0] xi_data;
   wire xo_valid;
   wire xo_ready;
-  wire [`HIC_JOB_W-1:0] xo_job;
+  wire [TaskW-1:0] xo_job;
   wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line;
   wire [`HIC_DATA_W-1:0] xo_data;
   wire xs_valid;
-  wire [`HIC_JOB_W-1:0] xs_job;
+  wire [TaskW-1:0] xs_job;
   wire xs_ok;
   wire [`HIC_MAL_W-1:0] xs_reason;
 
@@ -876,7 +883,8 @@ module hic_core #(
   hic_mcache #(
       .SETS (MC_SETS),
       .MSHRS(MC_MSHRS),
-      .WBUF (MC_WBUF)
+      .WBUF (MC_WBUF),
+      .CTX_W(CtxW)
   ) u_mcache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -962,7 +970,9 @@ module hic_core #(
 
   hic_lock #(
       .ERR_DROP_W(DropW),
-      .FAR_EN    (FAR_EN)
+      .FAR_EN    (FAR_EN),
+      .ENTRIES   (LOCK_ENTRIES),
+      .CTX_W     (CtxW)
   ) u_lock (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1241,8 +1251,8 @@ module hic_core #(
 
   always @(*) begin : b_guard_compare
     integer index;
-    wm_hit_write   = 1'b0;
-    sw_hit_write   = 1'b0;
+    wm_hit_write = 1'b0;
+    sw_hit_write = 1'b0;
     cache_hit_read = 1'b0;
     cache_hit_write = 1'b0;
     fill_hit_write = 1'b0;
@@ -1423,7 +1433,14 @@ module hic_core #(
 
   hic_mig #(
       .FAR_EN    (FAR_EN),
-      .ERR_DROP_W(DropW)
+      .ERR_DROP_W(DropW),
+      .CONTEXTS  (LOCK_ENTRIES),
+      .RESERVE   (LOCK_RESERVE),
+      .TASKS     (COPY_TASKS),
+      .SLOTS     (COPY_SLOTS),
+      .DJ_JOBS   (DJ_JOBS),
+      .CTX_W     (CtxW),
+      .TASK_W    (TaskW)
   ) u_mig (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -1631,7 +1648,8 @@ module hic_core #(
   // ==========================================================================
 
   hic_comp #(
-      .ENGINES(COMP_ENGINES)
+      .ENGINES(COMP_ENGINES),
+      .CTX_W  (CtxW)
   ) u_comp (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -1656,7 +1674,8 @@ module hic_core #(
   );
 
   hic_decomp #(
-      .ENGINES(DECOMP_ENGINES)
+      .ENGINES(DECOMP_ENGINES),
+      .JOB_W  (TaskW)
   ) u_decomp (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_decomp #(
-    parameter integer ENGINES = 4
+    parameter integer ENGINES = 4,
+    parameter integer JOB_W   = `HIC_JOB_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,7 +14,7 @@ module hic_decomp #(
     // job start
     input  wire                        xj_valid,
     output wire                        xj_ready,
-    input  wire [      `HIC_JOB_W-1:0] xj_job,
+    input  wire [           JOB_W-1:0] xj_job,
     input  wire [`HIC_BLOCK_LEN_W-1:0] xj_length,
     input  wire                        xj_demand,
     output wire                        xj_spare,
@@ -21,19 +22,19 @@ module hic_decomp #(
     // block lines
     input  wire                   xi_valid,
     output wire                   xi_ready,
-    input  wire [ `HIC_JOB_W-1:0] xi_job,
+    input  wire [      JOB_W-1:0] xi_job,
     input  wire [`HIC_DATA_W-1:0] xi_data,
 
     // page lines
     output wire                           xo_valid,
     input  wire                           xo_ready,
-    output wire [         `HIC_JOB_W-1:0] xo_job,
+    output wire [              JOB_W-1:0] xo_job,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     output wire [        `HIC_DATA_W-1:0] xo_data,
 
     // job end
     output wire                  xs_valid,
-    output wire [`HIC_JOB_W-1:0] xs_job,
+    output wire [     JOB_W-1:0] xs_job,
     output wire                  xs_ok,
     output wire [`HIC_MAL_W-1:0] xs_reason
 );
@@ -44,13 +45,13 @@ module hic_decomp #(
   // ----------------------------------------------------------------------------
   // Engine ownership
   // ----------------------------------------------------------------------------
-  reg  [           Engines-1:0] busy_reg;
-  reg  [           Engines-1:0] demand_reg;
-  reg  [Engines*`HIC_JOB_W-1:0] job_reg;
+  reg  [      Engines-1:0] busy_reg;
+  reg  [      Engines-1:0] demand_reg;
+  reg  [Engines*JOB_W-1:0] job_reg;
 
-  wire [           Engines-1:0] free = ~busy_reg;
-  wire                          free_any;
-  wire [           EngineW-1:0] free_index;
+  wire [      Engines-1:0] free = ~busy_reg;
+  wire                     free_any;
+  wire [      EngineW-1:0] free_index;
 
   hic_prio_enc #(
       .N(Engines),
@@ -76,7 +77,7 @@ module hic_decomp #(
   // Input register and routing
   // ----------------------------------------------------------------------------
   reg in_valid_reg;
-  reg [`HIC_JOB_W-1:0] in_job_reg;
+  reg [JOB_W-1:0] in_job_reg;
   reg [`HIC_DATA_W-1:0] in_data_reg;
 
   wire [Engines-1:0] in_hit;
@@ -122,7 +123,7 @@ module hic_decomp #(
       wire [ 11:0] rec_offset;
 
       assign in_hit[engine] = in_valid_reg && busy_reg[engine] &&
-          (job_reg[engine*`HIC_JOB_W+:`HIC_JOB_W] == in_job_reg);
+          (job_reg[engine*JOB_W+:JOB_W] == in_job_reg);
 
       hic_decomp_parse u_parse (
           .clk           (clk),
@@ -166,7 +167,7 @@ module hic_decomp #(
   // Output line register, demand engines first
   // ----------------------------------------------------------------------------
   reg                            xo_valid_reg;
-  reg  [         `HIC_JOB_W-1:0] xo_job_reg;
+  reg  [              JOB_W-1:0] xo_job_reg;
   reg  [`HIC_LINE_IN_PAGE_W-1:0] xo_line_reg;
   reg  [        `HIC_DATA_W-1:0] xo_data_reg;
   reg  [            EngineW-1:0] xo_engine_reg;
@@ -189,19 +190,19 @@ module hic_decomp #(
   assign out_pop = xo_load ? out_grant : {Engines{1'b0}};
 
   reg     [            EngineW-1:0] grant_index;
-  reg     [         `HIC_JOB_W-1:0] grant_job;
+  reg     [              JOB_W-1:0] grant_job;
   reg     [`HIC_LINE_IN_PAGE_W-1:0] grant_line;
   reg     [        `HIC_DATA_W-1:0] grant_data;
   integer                           pick;
   always @(*) begin
     grant_index = {EngineW{1'b0}};
-    grant_job   = {`HIC_JOB_W{1'b0}};
+    grant_job   = {JOB_W{1'b0}};
     grant_line  = {`HIC_LINE_IN_PAGE_W{1'b0}};
     grant_data  = {`HIC_DATA_W{1'b0}};
     for (pick = 0; pick < Engines; pick = pick + 1) begin
       if (out_grant[pick]) begin
         grant_index = pick[EngineW-1:0];
-        grant_job   = job_reg[pick*`HIC_JOB_W+:`HIC_JOB_W];
+        grant_job   = job_reg[pick*JOB_W+:JOB_W];
         grant_line  = out_index[pick*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W];
         grant_data  = out_data[pick*`HIC_DATA_W+:`HIC_DATA_W];
       end
@@ -260,21 +261,21 @@ module hic_decomp #(
       {Engines{1'b0}};
 
   reg xs_valid_reg;
-  reg [`HIC_JOB_W-1:0] xs_job_reg;
+  reg [JOB_W-1:0] xs_job_reg;
   reg xs_ok_reg;
   reg [`HIC_MAL_W-1:0] xs_reason_reg;
 
-  reg [`HIC_JOB_W-1:0] end_job;
+  reg [JOB_W-1:0] end_job;
   reg end_failed;
   reg [`HIC_MAL_W-1:0] end_reason;
   integer ending;
   always @(*) begin
-    end_job    = {`HIC_JOB_W{1'b0}};
+    end_job    = {JOB_W{1'b0}};
     end_failed = 1'b0;
     end_reason = `HIC_MAL_NONE;
     for (ending = 0; ending < Engines; ending = ending + 1) begin
       if (end_grant[ending]) begin
-        end_job    = job_reg[ending*`HIC_JOB_W+:`HIC_JOB_W];
+        end_job    = job_reg[ending*JOB_W+:JOB_W];
         end_failed = parse_failed[ending];
         end_reason = parse_reason[ending*`HIC_MAL_W+:`HIC_MAL_W];
       end
@@ -284,7 +285,7 @@ module hic_decomp #(
   always @(posedge clk) begin
     if (!rst_n) begin
       xs_valid_reg  <= 1'b0;
-      xs_job_reg    <= {`HIC_JOB_W{1'b0}};
+      xs_job_reg    <= {JOB_W{1'b0}};
       xs_ok_reg     <= 1'b0;
       xs_reason_reg <= `HIC_MAL_NONE;
     end else begin
@@ -308,13 +309,13 @@ module hic_decomp #(
     if (!rst_n) begin
       busy_reg   <= {Engines{1'b0}};
       demand_reg <= {Engines{1'b0}};
-      job_reg    <= {(Engines * `HIC_JOB_W) {1'b0}};
+      job_reg    <= {(Engines * JOB_W) {1'b0}};
     end else begin
       for (slot = 0; slot < Engines; slot = slot + 1) begin
         if (start[slot]) begin
-          busy_reg[slot]                       <= 1'b1;
-          demand_reg[slot]                     <= xj_demand;
-          job_reg[slot*`HIC_JOB_W+:`HIC_JOB_W] <= xj_job;
+          busy_reg[slot]             <= 1'b1;
+          demand_reg[slot]           <= xj_demand;
+          job_reg[slot*JOB_W+:JOB_W] <= xj_job;
         end else if (end_grant[slot]) begin
           busy_reg[slot] <= 1'b0;
         end

@@ -6,7 +6,9 @@
 
 module hic_lock #(
     parameter integer ERR_DROP_W = 3,
-    parameter integer FAR_EN     = 1
+    parameter integer FAR_EN     = 1,
+    parameter integer ENTRIES    = `HIC_LK_ENTRIES,
+    parameter integer CTX_W      = $clog2(ENTRIES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +24,7 @@ module hic_lock #(
     input  wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
     input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
-    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] dp_ctx,
+    input  wire [         `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
     input  wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] dp_mkind,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_new,
     input  wire [               `HIC_MC_BANKS-1:0] dp_miss,
@@ -40,7 +42,7 @@ module hic_lock #(
 
     // operation results to hic_mig
     output wire [               `HIC_MC_BANKS-1:0] mres_valid,
-    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    output wire [         `HIC_MC_BANKS*CTX_W-1:0] mres_ctx,
     output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
     output wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
@@ -51,7 +53,7 @@ module hic_lock #(
     input  wire                           fd_free,
     output wire                           fd_pop,
     output wire                           ps_valid,
-    output wire [         `HIC_CTX_W-1:0] ps_ctx,
+    output wire [              CTX_W-1:0] ps_ctx,
     output wire [          `HIC_MK_W-1:0] ps_kind,
     output wire [        `HIC_PAGE_W-1:0] ps_page,
     output wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
@@ -71,15 +73,15 @@ module hic_lock #(
     // copy line claims and writes
     input  wire                           lc_valid,
     output wire                           lc_ready,
-    input  wire [         `HIC_CTX_W-1:0] lc_ctx,
+    input  wire [              CTX_W-1:0] lc_ctx,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
     input  wire                           lc_redo,
     output wire                           lcr_valid,
-    output wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    output wire [              CTX_W-1:0] lcr_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
     output wire                           lcr_go,
     input  wire                           ld_valid,
-    input  wire [         `HIC_CTX_W-1:0] ld_ctx,
+    input  wire [              CTX_W-1:0] ld_ctx,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     input  wire                           ld_ok,
 
@@ -87,7 +89,7 @@ module hic_lock #(
     output wire fd_want,
 
     // contexts that host requests are held on
-    output wire [`HIC_LK_ENTRIES-1:0] ctx_waited,
+    output wire [ENTRIES-1:0] ctx_waited,
 
     // grace periods
     input  wire       gp_req,
@@ -156,8 +158,8 @@ module hic_lock #(
 
   localparam integer Lanes = `HIC_MC_BANKS;
   localparam integer CountW = `HIC_MC_BANK_W + 1;
-  localparam integer Entries = `HIC_LK_ENTRIES;
-  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer Entries = ENTRIES;
+  localparam integer CtxW = CTX_W;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer KindW = `HIC_MK_W;
   localparam integer PageW = `HIC_PAGE_W;
@@ -412,7 +414,9 @@ module hic_lock #(
       assign disp_index[lane*IndexW+:IndexW] = slot_index;
 
       hic_lock_lane #(
-          .FAR_EN(FAR_EN)
+          .FAR_EN (FAR_EN),
+          .ENTRIES(Entries),
+          .CTX_W  (CtxW)
       ) u_lane (
           .clk             (clk),
           .rst_n           (rst_n),

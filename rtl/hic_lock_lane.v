@@ -5,7 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_lock_lane #(
-    parameter integer FAR_EN = 1
+    parameter integer FAR_EN  = 1,
+    parameter integer ENTRIES = `HIC_LK_ENTRIES,
+    parameter integer CTX_W   = $clog2(ENTRIES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,7 +19,7 @@ module hic_lock_lane #(
     input  wire [     `HIC_LK_W-1:0] dp_kind,
     input  wire [`HIC_PAYLOAD_W-1:0] dp_entry,
     input  wire [     `HIC_OP_W-1:0] dp_op,
-    input  wire [    `HIC_CTX_W-1:0] dp_ctx,
+    input  wire [         CTX_W-1:0] dp_ctx,
     input  wire [     `HIC_MK_W-1:0] dp_mkind,
     input  wire [`HIC_PAYLOAD_W-1:0] dp_new,
     input  wire                      dp_miss,
@@ -25,27 +27,27 @@ module hic_lock_lane #(
     output wire                      dp_ready,
 
     // lock found by the compare and the entries it names
-    input wire [`HIC_LK_ENTRIES-1:0] hit,
-    input wire [      `HIC_MK_W-1:0] view_kind,
-    input wire                       view_final,
-    input wire                       view_direct,
-    input wire [    `HIC_PAGE_W-1:0] view_dest,
-    input wire [                1:0] view_state,
-    input wire                       op_busy,
-    input wire [      `HIC_MK_W-1:0] op_kind,
-    input wire                       op_abort,
-    input wire                       op_dirty,
-    input wire                       op_writes,
-    input wire                       op_wrote,
-    input wire                       flag_failed,
-    input wire                       flag_expired,
-    input wire                       disabled,
+    input wire [    ENTRIES-1:0] hit,
+    input wire [  `HIC_MK_W-1:0] view_kind,
+    input wire                   view_final,
+    input wire                   view_direct,
+    input wire [`HIC_PAGE_W-1:0] view_dest,
+    input wire [            1:0] view_state,
+    input wire                   op_busy,
+    input wire [  `HIC_MK_W-1:0] op_kind,
+    input wire                   op_abort,
+    input wire                   op_dirty,
+    input wire                   op_writes,
+    input wire                   op_wrote,
+    input wire                   flag_failed,
+    input wire                   flag_expired,
+    input wire                   disabled,
 
     // promote start
     input  wire                  can_start,
     input  wire                  acquire_conflict,
     input  wire                  start_lane,
-    input  wire [`HIC_CTX_W-1:0] spare_ctx,
+    input  wire [     CTX_W-1:0] spare_ctx,
     input  wire [`HIC_IDX_W-1:0] fd_frame,
     output wire                  start_request,
 
@@ -60,7 +62,7 @@ module hic_lock_lane #(
     output wire                           act_fail,
     output wire                           act_wrote,
     output wire                           act_direct,
-    output wire [         `HIC_CTX_W-1:0] act_ctx,
+    output wire [              CTX_W-1:0] act_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] act_line,
     output wire [        `HIC_PAGE_W-1:0] act_page,
     output wire [          `HIC_MK_W-1:0] act_kind,
@@ -68,13 +70,13 @@ module hic_lock_lane #(
     output wire [         `HIC_WSLOT_W:0] act_wtag,
 
     // holds, jobs and grace counts
-    output wire                  hold_valid,
-    output wire [           1:0] hold_wait,
-    output wire [`HIC_CTX_W-1:0] hold_ctx,
-    output wire                  disp_valid,
-    output wire                  disp_keep,
-    output wire                  job_push,
-    output wire                  count_valid,
+    output wire             hold_valid,
+    output wire [      1:0] hold_wait,
+    output wire [CTX_W-1:0] hold_ctx,
+    output wire             disp_valid,
+    output wire             disp_keep,
+    output wire             job_push,
+    output wire             count_valid,
 
     // policy and configuration
     input wire                   promote_enable,
@@ -99,7 +101,7 @@ module hic_lock_lane #(
     output wire                      hot_valid,
     output wire [   `HIC_PAGE_W-1:0] hot_page,
     output wire                      mres_valid,
-    output wire [    `HIC_CTX_W-1:0] mres_ctx,
+    output wire [         CTX_W-1:0] mres_ctx,
     output wire [     `HIC_OP_W-1:0] mres_code,
     output wire [     `HIC_OS_W-1:0] mres_status,
     output wire [`HIC_PAYLOAD_W-1:0] mres_entry,
@@ -121,8 +123,8 @@ module hic_lock_lane #(
 );
 
   localparam integer InfoW = 24;
-  localparam integer Entries = `HIC_LK_ENTRIES;
-  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer Entries = ENTRIES;
+  localparam integer CtxW = CTX_W;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer KindW = `HIC_MK_W;
   localparam integer PageW = `HIC_PAGE_W;

@@ -8,7 +8,8 @@ module hic_mcache #(
     parameter integer PARK_DEPTH = 32,
     parameter integer SETS       = `HIC_MC_SETS,
     parameter integer MSHRS      = `HIC_MC_MSHRS,
-    parameter integer WBUF       = `HIC_MC_WBUF
+    parameter integer WBUF       = `HIC_MC_WBUF,
+    parameter integer CTX_W      = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,7 +33,7 @@ module hic_mcache #(
     output wire [               `HIC_MC_BANKS-1:0] mo_ready,
     input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
     input  wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
-    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    input  wire [         `HIC_MC_BANKS*CTX_W-1:0] mo_ctx,
     input  wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
 
@@ -52,7 +53,7 @@ module hic_mcache #(
     output wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
     output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
-    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] dp_ctx,
+    output wire [         `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
     output wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] dp_mkind,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_new,
     output wire [               `HIC_MC_BANKS-1:0] dp_miss,
@@ -351,7 +352,8 @@ module hic_mcache #(
           .BANK (bank_index),
           .SETS (SETS),
           .MSHRS(MSHRS),
-          .WBUF (WBUF)
+          .WBUF (WBUF),
+          .CTX_W(CTX_W)
       ) u_bank (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -374,7 +376,7 @@ module hic_mcache #(
           .s_mo_valid          (mo_valid[bank_index]),
           .s_mo_code           (mo_code[bank_index*CodeW+:CodeW]),
           .s_mo_page           (mo_page[bank_index*PageW+:PageW]),
-          .s_mo_ctx            (mo_ctx[bank_index*`HIC_CTX_W+:`HIC_CTX_W]),
+          .s_mo_ctx            (mo_ctx[bank_index*CTX_W+:CTX_W]),
           .s_mo_kind           (mo_kind[bank_index*`HIC_MK_W+:`HIC_MK_W]),
           .s_mo_entry          (mo_entry[bank_index*PayloadW+:PayloadW]),
           .s_mo_grant          (mo_ready[bank_index]),
@@ -426,7 +428,7 @@ module hic_mcache #(
           .dp_kind             (dp_kind[bank_index*`HIC_LK_W+:`HIC_LK_W]),
           .dp_entry            (dp_entry[bank_index*PayloadW+:PayloadW]),
           .dp_op               (dp_op[bank_index*CodeW+:CodeW]),
-          .dp_ctx              (dp_ctx[bank_index*`HIC_CTX_W+:`HIC_CTX_W]),
+          .dp_ctx              (dp_ctx[bank_index*CTX_W+:CTX_W]),
           .dp_mkind            (dp_mkind[bank_index*`HIC_MK_W+:`HIC_MK_W]),
           .dp_new              (dp_new[bank_index*PayloadW+:PayloadW]),
           .dp_miss             (dp_miss[bank_index]),

@@ -8,7 +8,8 @@ module hic_mcache_bank #(
     parameter integer BANK  = 0,
     parameter integer SETS  = `HIC_MC_SETS,
     parameter integer MSHRS = `HIC_MC_MSHRS,
-    parameter integer WBUF  = `HIC_MC_WBUF
+    parameter integer WBUF  = `HIC_MC_WBUF,
+    parameter integer CTX_W = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,7 +40,7 @@ module hic_mcache_bank #(
     input  wire                      s_mo_valid,
     input  wire [     `HIC_OP_W-1:0] s_mo_code,
     input  wire [   `HIC_PAGE_W-1:0] s_mo_page,
-    input  wire [    `HIC_CTX_W-1:0] s_mo_ctx,
+    input  wire [         CTX_W-1:0] s_mo_ctx,
     input  wire [     `HIC_MK_W-1:0] s_mo_kind,
     input  wire [`HIC_PAYLOAD_W-1:0] s_mo_entry,
     output wire                      s_mo_grant,
@@ -113,7 +114,7 @@ module hic_mcache_bank #(
     output wire [     `HIC_LK_W-1:0] dp_kind,
     output wire [`HIC_PAYLOAD_W-1:0] dp_entry,
     output wire [     `HIC_OP_W-1:0] dp_op,
-    output wire [    `HIC_CTX_W-1:0] dp_ctx,
+    output wire [         CTX_W-1:0] dp_ctx,
     output wire [     `HIC_MK_W-1:0] dp_mkind,
     output wire [`HIC_PAYLOAD_W-1:0] dp_new,
     output wire                      dp_miss,
@@ -192,7 +193,7 @@ module hic_mcache_bank #(
   localparam integer HandlerW = $clog2(MSHRS);
   localparam integer Buffers = WBUF;
   localparam integer CodeW = `HIC_OP_W;
-  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer CtxW = CTX_W;
   localparam integer KindW = `HIC_MK_W;
   localparam integer RowW = Ways * TagW;
   localparam integer Sources = 7;

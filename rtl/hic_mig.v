@@ -6,7 +6,14 @@
 
 module hic_mig #(
     parameter integer FAR_EN     = 0,
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer CONTEXTS   = `HIC_LK_ENTRIES,
+    parameter integer RESERVE    = `HIC_LK_DEMAND_RESERVE,
+    parameter integer TASKS      = 64,
+    parameter integer SLOTS      = 64,
+    parameter integer DJ_JOBS    = 32,
+    parameter integer CTX_W      = $clog2(CONTEXTS),
+    parameter integer TASK_W     = $clog2(TASKS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,11 +23,11 @@ module hic_mig #(
     input  wire [               `HIC_MC_BANKS-1:0] mo_ready,
     output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
     output wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
-    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    output wire [         `HIC_MC_BANKS*CTX_W-1:0] mo_ctx,
     output wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
     input  wire [               `HIC_MC_BANKS-1:0] mres_valid,
-    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    input  wire [         `HIC_MC_BANKS*CTX_W-1:0] mres_ctx,
     input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
     input  wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
@@ -29,7 +36,7 @@ module hic_mig #(
 
     // demand promote starts
     input wire                           ps_valid,
-    input wire [         `HIC_CTX_W-1:0] ps_ctx,
+    input wire [              CTX_W-1:0] ps_ctx,
     input wire [          `HIC_MK_W-1:0] ps_kind,
     input wire [        `HIC_PAGE_W-1:0] ps_page,
     input wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
@@ -56,18 +63,18 @@ module hic_mig #(
     // line claims with hic_lock
     output wire                           lc_valid,
     input  wire                           lc_ready,
-    output wire [         `HIC_CTX_W-1:0] lc_ctx,
+    output wire [              CTX_W-1:0] lc_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
     output wire                           lc_redo,
     input  wire                           lcr_valid,
-    input  wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    input  wire [              CTX_W-1:0] lcr_ctx,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
     input  wire                           lcr_go,
     output wire                           ld_valid,
-    output wire [         `HIC_CTX_W-1:0] ld_ctx,
+    output wire [              CTX_W-1:0] ld_ctx,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     output wire                           ld_ok,
-    input  wire [    `HIC_LK_ENTRIES-1:0] ctx_waited,
+    input  wire [           CONTEXTS-1:0] ctx_waited,
 
     // grace periods
     output wire       gp_req,
@@ -95,41 +102,41 @@ module hic_mig #(
     // compressors
     output wire                        cj_valid,
     input  wire                        cj_ready,
-    output wire [      `HIC_CTX_W-1:0] cj_ctx,
+    output wire [           CTX_W-1:0] cj_ctx,
     output wire                        ci_valid,
     input  wire                        ci_ready,
-    output wire [      `HIC_CTX_W-1:0] ci_ctx,
+    output wire [           CTX_W-1:0] ci_ctx,
     output wire [     `HIC_DATA_W-1:0] ci_data,
     input  wire                        co_valid,
     output wire                        co_ready,
-    input  wire [      `HIC_CTX_W-1:0] co_ctx,
+    input  wire [           CTX_W-1:0] co_ctx,
     input  wire [                 5:0] co_index,
     input  wire [     `HIC_DATA_W-1:0] co_data,
     input  wire                        cs_valid,
-    input  wire [      `HIC_CTX_W-1:0] cs_ctx,
+    input  wire [           CTX_W-1:0] cs_ctx,
     input  wire [       `HIC_CS_W-1:0] cs_status,
     input  wire [`HIC_BLOCK_LEN_W-1:0] cs_length,
     output wire                        cx_valid,
-    output wire [      `HIC_CTX_W-1:0] cx_ctx,
+    output wire [           CTX_W-1:0] cx_ctx,
 
     // decompressors
     output wire                           xj_valid,
     input  wire                           xj_ready,
-    output wire [         `HIC_JOB_W-1:0] xj_job,
+    output wire [             TASK_W-1:0] xj_job,
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
     input  wire                           xj_spare,
     output wire                           xi_valid,
     input  wire                           xi_ready,
-    output wire [         `HIC_JOB_W-1:0] xi_job,
+    output wire [             TASK_W-1:0] xi_job,
     output wire [        `HIC_DATA_W-1:0] xi_data,
     input  wire                           xo_valid,
     output wire                           xo_ready,
-    input  wire [         `HIC_JOB_W-1:0] xo_job,
+    input  wire [             TASK_W-1:0] xo_job,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     input  wire [        `HIC_DATA_W-1:0] xo_data,
     input  wire                           xs_valid,
-    input  wire [         `HIC_JOB_W-1:0] xs_job,
+    input  wire [             TASK_W-1:0] xs_job,
     input  wire                           xs_ok,
     input  wire [         `HIC_MAL_W-1:0] xs_reason,
 
@@ -254,35 +261,36 @@ module hic_mig #(
   // ----------------------------------------------------------------------------
   // Command and walker block
   // ----------------------------------------------------------------------------
-  wire                     ms_valid;
-  wire                     ms_ready;
-  wire [    `HIC_MK_W-1:0] ms_kind;
-  wire [  `HIC_PAGE_W-1:0] ms_page;
-  wire                     md_valid;
-  wire [   `HIC_CTX_W-1:0] md_ctx;
-  wire [  `HIC_PAGE_W-1:0] md_page;
-  wire [    `HIC_MD_W-1:0] md_status;
-  wire                     md_end;
-  wire                     md_requeue;
-  wire [    `HIC_MK_W-1:0] md_kind;
-  wire [             31:0] ctx_busy;
-  wire [             31:0] ctx_far;
-  wire [   `HIC_IDX_W-1:0] bnd_chunk;
-  wire [   `HIC_IDX_W-1:0] bnd_frame;
-  wire [              1:0] far_state;
-  wire                     cmd_gp_req;
-  wire                     cmd_idle;
-  wire                     ctx_gp_req;
-  wire                     ctx_ms_valid;
-  wire                     ctx_ms_ready;
-  wire [    `HIC_MK_W-1:0] ctx_ms_kind;
-  wire [  `HIC_PAGE_W-1:0] ctx_ms_page;
-  wire [   `HIC_CTX_W-1:0] ctx_ms_ctx;
-  wire                     walk_md_valid;
-  wire                     walk_md_end;
+  wire                   ms_valid;
+  wire                   ms_ready;
+  wire [  `HIC_MK_W-1:0] ms_kind;
+  wire [`HIC_PAGE_W-1:0] ms_page;
+  wire                   md_valid;
+  wire [      CTX_W-1:0] md_ctx;
+  wire [`HIC_PAGE_W-1:0] md_page;
+  wire [  `HIC_MD_W-1:0] md_status;
+  wire                   md_end;
+  wire                   md_requeue;
+  wire [  `HIC_MK_W-1:0] md_kind;
+  wire [   CONTEXTS-1:0] ctx_busy;
+  wire [   CONTEXTS-1:0] ctx_far;
+  wire [ `HIC_IDX_W-1:0] bnd_chunk;
+  wire [ `HIC_IDX_W-1:0] bnd_frame;
+  wire [            1:0] far_state;
+  wire                   cmd_gp_req;
+  wire                   cmd_idle;
+  wire                   ctx_gp_req;
+  wire                   ctx_ms_valid;
+  wire                   ctx_ms_ready;
+  wire [  `HIC_MK_W-1:0] ctx_ms_kind;
+  wire [`HIC_PAGE_W-1:0] ctx_ms_page;
+  wire [      CTX_W-1:0] ctx_ms_ctx;
+  wire                   walk_md_valid;
+  wire                   walk_md_end;
 
   hic_mig_cmd #(
-      .FAR_EN(FAR_EN)
+      .FAR_EN  (FAR_EN),
+      .CONTEXTS(CONTEXTS)
   ) u_cmd (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -370,7 +378,7 @@ module hic_mig #(
 
   reg  [            FarMoves-1:0] far_busy_reg;
   reg  [FarMoves*`HIC_PAGE_W-1:0] far_page_reg;
-  reg  [ FarMoves*`HIC_CTX_W-1:0] far_ctx_reg;
+  reg  [      FarMoves*CTX_W-1:0] far_ctx_reg;
   wire [            FarMoves-1:0] far_free = ~far_busy_reg;
   wire [            FarMoves-1:0] far_slot = far_free & ~(far_free << 1);
   reg  [            FarMoves-1:0] far_event;
@@ -380,7 +388,7 @@ module hic_mig #(
     integer index;
     for (index = 0; index < FarMoves; index = index + 1) begin
       far_event[index] = md_valid && md_end && far_busy_reg[index] &&
-          (far_ctx_reg[index*`HIC_CTX_W+:`HIC_CTX_W] == md_ctx);
+          (far_ctx_reg[index*CTX_W+:CTX_W] == md_ctx);
       far_match[index] = far_busy_reg[index] &&
           (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == hc_promote_page);
     end
@@ -411,13 +419,13 @@ module hic_mig #(
     if (!rst_n) begin
       far_busy_reg <= {FarMoves{1'b0}};
       far_page_reg <= {(FarMoves * `HIC_PAGE_W) {1'b0}};
-      far_ctx_reg  <= {(FarMoves * `HIC_CTX_W) {1'b0}};
+      far_ctx_reg  <= {(FarMoves * CTX_W) {1'b0}};
     end else begin
       for (index = 0; index < FarMoves; index = index + 1) begin
         if (far_start && far_slot[index]) begin
           far_busy_reg[index] <= 1'b1;
           far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] <= hc_promote_page;
-          far_ctx_reg[index*`HIC_CTX_W+:`HIC_CTX_W] <= ctx_ms_ctx;
+          far_ctx_reg[index*CTX_W+:CTX_W] <= ctx_ms_ctx;
         end else if (far_event[index]) begin
           far_busy_reg[index] <= 1'b0;
         end
@@ -432,7 +440,7 @@ module hic_mig #(
   // Contexts
   // ----------------------------------------------------------------------------
   wire                           ctx_ts_valid;
-  wire [         `HIC_JOB_W-1:0] ctx_ts_task;
+  wire [             TASK_W-1:0] ctx_ts_task;
   wire [                    2:0] ctx_ts_mode;
   wire [                    6:0] ctx_ts_lines;
   wire [   `HIC_BLOCK_LEN_W-1:0] ctx_ts_length;
@@ -449,21 +457,25 @@ module hic_mig #(
   wire [         `HIC_TAG_W-1:0] ctx_ts_tag;
   wire [`HIC_LINE_IN_PAGE_W-1:0] ctx_ts_line;
   wire                           td_valid;
-  wire [         `HIC_JOB_W-1:0] td_task;
+  wire [             TASK_W-1:0] td_task;
   wire [                    2:0] td_status;
   wire [          `HIC_CS_W-1:0] td_cs_status;
   wire [   `HIC_BLOCK_LEN_W-1:0] td_cs_length;
-  wire [                   31:0] task_bad;
+  wire [            DJ_JOBS-1:0] task_bad;
   wire                           ca_valid;
   wire                           ca_ready;
-  wire [         `HIC_CTX_W-1:0] ca_task;
+  wire [              CTX_W-1:0] ca_task;
   wire                           cn_valid;
   wire                           cn_ok;
   wire [         `HIC_IDX_W-1:0] cn_index;
   wire                           ctx_idle;
 
   hic_mig_ctx #(
-      .FAR_EN(FAR_EN)
+      .FAR_EN  (FAR_EN),
+      .CONTEXTS(CONTEXTS),
+      .RESERVE (RESERVE),
+      .CTX_W   (CTX_W),
+      .TASK_W  (TASK_W)
   ) u_ctx (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -555,8 +567,8 @@ module hic_mig #(
       .ts_trig          (ctx_ts_trig),
       .ts_tag           (ctx_ts_tag),
       .ts_line          (ctx_ts_line),
-      .td_valid         (td_valid && !td_task[`HIC_JOB_W-1]),
-      .td_ctx           (td_task[`HIC_CTX_W-1:0]),
+      .td_valid         (td_valid && !td_task[TASK_W-1]),
+      .td_ctx           (td_task[CTX_W-1:0]),
       .td_status        (td_status),
       .td_cs_status     (td_cs_status),
       .td_cs_length     (td_cs_length),
@@ -577,7 +589,7 @@ module hic_mig #(
   // ----------------------------------------------------------------------------
   wire                        dj_ts_valid;
   wire                        dj_ts_ready;
-  wire [      `HIC_JOB_W-1:0] dj_ts_task;
+  wire [          TASK_W-1:0] dj_ts_task;
   wire [                 6:0] dj_ts_lines;
   wire [`HIC_BLOCK_LEN_W-1:0] dj_ts_length;
   wire [           ListW-1:0] dj_ts_src;
@@ -590,7 +602,10 @@ module hic_mig #(
   wire [                 1:0] fv_resp;
   wire                        dj_idle;
 
-  hic_mig_dj u_dj (
+  hic_mig_dj #(
+      .JOBS  (DJ_JOBS),
+      .TASK_W(TASK_W)
+  ) u_dj (
       .clk      (clk),
       .rst_n    (rst_n),
       .dj_valid (dj_valid),
@@ -606,12 +621,12 @@ module hic_mig #(
       .ts_length(dj_ts_length),
       .ts_src   (dj_ts_src),
       .ts_page  (dj_ts_page),
-      .td_valid (td_valid && td_task[`HIC_JOB_W-1]),
-      .td_job   (td_task[`HIC_CTX_W-1:0]),
+      .td_valid (td_valid && td_task[TASK_W-1]),
+      .td_job   (td_task[TASK_W-2:0]),
       .job_bad  (task_bad),
-      .xo_valid (xo_valid && xo_job[`HIC_JOB_W-1]),
+      .xo_valid (xo_valid && xo_job[TASK_W-1]),
       .xo_ready (dj_xo_ready),
-      .xo_job   (xo_job[`HIC_CTX_W-1:0]),
+      .xo_job   (xo_job[TASK_W-2:0]),
       .xo_line  (xo_line),
       .xo_data  (xo_data),
       .fv_valid (fv_valid),
@@ -642,7 +657,13 @@ module hic_mig #(
 
   hic_mig_copy #(
       .FAR_EN    (FAR_EN),
-      .ERR_DROP_W(ERR_DROP_W)
+      .ERR_DROP_W(ERR_DROP_W),
+      .CONTEXTS  (CONTEXTS),
+      .TASKS     (TASKS),
+      .SLOTS     (SLOTS),
+      .DJ_JOBS   (DJ_JOBS),
+      .CTX_W     (CTX_W),
+      .TASK_W    (TASK_W)
   ) u_copy (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -737,7 +758,7 @@ module hic_mig #(
       .xi_ready     (xi_ready),
       .xi_job       (xi_job),
       .xi_data      (xi_data),
-      .xo_valid     (xo_valid && !xo_job[`HIC_JOB_W-1]),
+      .xo_valid     (xo_valid && !xo_job[TASK_W-1]),
       .xo_ready     (copy_xo_ready),
       .xo_job       (xo_job),
       .xo_line      (xo_line),
@@ -770,7 +791,7 @@ module hic_mig #(
       .copy_idle    (copy_idle)
   );
 
-  assign xo_ready = xo_job[`HIC_JOB_W-1] ? dj_xo_ready : copy_xo_ready;
+  assign xo_ready = xo_job[TASK_W-1] ? dj_xo_ready : copy_xo_ready;
 
   // ----------------------------------------------------------------------------
   // Forwarded lines: promote triggers and decompress-only reads alternate

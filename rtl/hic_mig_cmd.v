@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mig_cmd #(
-    parameter integer FAR_EN = 0
+    parameter integer FAR_EN   = 0,
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,27 +48,27 @@ module hic_mig_cmd #(
     input  wire [ `HIC_IDX_W-1:0] al_frames,
 
     // page moves in the context block
-    output wire                       ms_valid,
-    input  wire                       ms_ready,
-    output wire [      `HIC_MK_W-1:0] ms_kind,
-    output wire [    `HIC_PAGE_W-1:0] ms_page,
-    input  wire                       md_valid,
-    input  wire [    `HIC_PAGE_W-1:0] md_page,
-    input  wire [      `HIC_MD_W-1:0] md_status,
-    input  wire                       md_end,
-    input  wire                       md_requeue,
-    input  wire [      `HIC_MK_W-1:0] md_kind,
-    input  wire [`HIC_LK_ENTRIES-1:0] ctx_busy,
-    input  wire [`HIC_LK_ENTRIES-1:0] ctx_far,
-    output wire [                3:0] dis_valid,
-    output wire [  4*`HIC_PAGE_W-1:0] dis_first,
-    output wire [  4*`HIC_PAGE_W-1:0] dis_count,
-    output wire [     `HIC_IDX_W-1:0] bnd_chunk,
-    output wire [     `HIC_IDX_W-1:0] bnd_frame,
-    output wire [                1:0] far_state,
-    output wire                       ini_valid,
-    output wire [    `HIC_PAGE_W-1:0] ini_first,
-    output wire [    `HIC_PAGE_W-1:0] ini_count,
+    output wire                     ms_valid,
+    input  wire                     ms_ready,
+    output wire [    `HIC_MK_W-1:0] ms_kind,
+    output wire [  `HIC_PAGE_W-1:0] ms_page,
+    input  wire                     md_valid,
+    input  wire [  `HIC_PAGE_W-1:0] md_page,
+    input  wire [    `HIC_MD_W-1:0] md_status,
+    input  wire                     md_end,
+    input  wire                     md_requeue,
+    input  wire [    `HIC_MK_W-1:0] md_kind,
+    input  wire [     CONTEXTS-1:0] ctx_busy,
+    input  wire [     CONTEXTS-1:0] ctx_far,
+    output wire [              3:0] dis_valid,
+    output wire [4*`HIC_PAGE_W-1:0] dis_first,
+    output wire [4*`HIC_PAGE_W-1:0] dis_count,
+    output wire [   `HIC_IDX_W-1:0] bnd_chunk,
+    output wire [   `HIC_IDX_W-1:0] bnd_frame,
+    output wire [              1:0] far_state,
+    output wire                     ini_valid,
+    output wire [  `HIC_PAGE_W-1:0] ini_first,
+    output wire [  `HIC_PAGE_W-1:0] ini_count,
 
     // grace periods
     output wire       gp_req,
@@ -98,7 +99,7 @@ module hic_mig_cmd #(
   localparam integer ArgW = 32;
   localparam integer CountW = 32;
   localparam integer Ranges = 4;
-  localparam integer Contexts = `HIC_LK_ENTRIES;
+  localparam integer Contexts = CONTEXTS;
   localparam integer GraceW = 4;
   localparam [GraceW-1:0] GraceSteps = 4'd2;
   localparam [11:0] PoolStepMask = 12'hFFF;

@@ -6,7 +6,13 @@
 
 module hic_mig_copy #(
     parameter integer FAR_EN     = 0,
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer CONTEXTS   = `HIC_LK_ENTRIES,
+    parameter integer TASKS      = 64,
+    parameter integer SLOTS      = 64,
+    parameter integer DJ_JOBS    = 32,
+    parameter integer CTX_W      = $clog2(CONTEXTS),
+    parameter integer TASK_W     = $clog2(TASKS)
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +22,7 @@ module hic_mig_copy #(
     // task start and end
     input  wire                               ts_valid,
     output wire                               ts_ready,
-    input  wire [             `HIC_JOB_W-1:0] ts_task,
+    input  wire [                 TASK_W-1:0] ts_task,
     input  wire [                        2:0] ts_mode,
     input  wire [                        6:0] ts_lines,
     input  wire [       `HIC_BLOCK_LEN_W-1:0] ts_length,
@@ -29,21 +35,21 @@ module hic_mig_copy #(
     input  wire                               ts_dst_far,
     input  wire                               ts_redo,
     input  wire                               ts_demand,
-    input  wire [        `HIC_LK_ENTRIES-1:0] ctx_waited,
+    input  wire [               CONTEXTS-1:0] ctx_waited,
     input  wire                               ts_trig,
     input  wire [             `HIC_TAG_W-1:0] ts_tag,
     input  wire [    `HIC_LINE_IN_PAGE_W-1:0] ts_line,
     output reg                                td_valid,
-    output reg  [             `HIC_JOB_W-1:0] td_task,
+    output reg  [                 TASK_W-1:0] td_task,
     output reg  [                        2:0] td_status,
     output reg  [              `HIC_CS_W-1:0] td_cs_status,
     output reg  [       `HIC_BLOCK_LEN_W-1:0] td_cs_length,
-    output wire [                       31:0] task_bad,
+    output wire [                DJ_JOBS-1:0] task_bad,
 
     // chunk allocation for compressor output
     output reg                   ca_valid,
     input  wire                  ca_ready,
-    output reg  [`HIC_CTX_W-1:0] ca_task,
+    output reg  [     CTX_W-1:0] ca_task,
     input  wire                  cn_valid,
     input  wire                  cn_ok,
     input  wire [`HIC_IDX_W-1:0] cn_index,
@@ -86,56 +92,56 @@ module hic_mig_copy #(
     // compressor
     output wire                        cj_valid,
     input  wire                        cj_ready,
-    output wire [      `HIC_CTX_W-1:0] cj_ctx,
+    output wire [           CTX_W-1:0] cj_ctx,
     output wire                        ci_valid,
     input  wire                        ci_ready,
-    output wire [      `HIC_CTX_W-1:0] ci_ctx,
+    output wire [           CTX_W-1:0] ci_ctx,
     output wire [     `HIC_DATA_W-1:0] ci_data,
     input  wire                        co_valid,
     output wire                        co_ready,
-    input  wire [      `HIC_CTX_W-1:0] co_ctx,
+    input  wire [           CTX_W-1:0] co_ctx,
     input  wire [                 5:0] co_index,
     input  wire [     `HIC_DATA_W-1:0] co_data,
     input  wire                        cs_valid,
-    input  wire [      `HIC_CTX_W-1:0] cs_ctx,
+    input  wire [           CTX_W-1:0] cs_ctx,
     input  wire [       `HIC_CS_W-1:0] cs_status,
     input  wire [`HIC_BLOCK_LEN_W-1:0] cs_length,
     output wire                        cx_valid,
-    output wire [      `HIC_CTX_W-1:0] cx_ctx,
+    output wire [           CTX_W-1:0] cx_ctx,
 
     // decompressor
     output wire                           xj_valid,
     input  wire                           xj_ready,
-    output wire [         `HIC_JOB_W-1:0] xj_job,
+    output wire [             TASK_W-1:0] xj_job,
     output wire [   `HIC_BLOCK_LEN_W-1:0] xj_length,
     output wire                           xj_demand,
     input  wire                           xj_spare,
     output wire                           xi_valid,
     input  wire                           xi_ready,
-    output wire [         `HIC_JOB_W-1:0] xi_job,
+    output wire [             TASK_W-1:0] xi_job,
     output wire [        `HIC_DATA_W-1:0] xi_data,
     input  wire                           xo_valid,
     output wire                           xo_ready,
-    input  wire [         `HIC_JOB_W-1:0] xo_job,
+    input  wire [             TASK_W-1:0] xo_job,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     input  wire [        `HIC_DATA_W-1:0] xo_data,
     input  wire                           xs_valid,
-    input  wire [         `HIC_JOB_W-1:0] xs_job,
+    input  wire [             TASK_W-1:0] xs_job,
     input  wire                           xs_ok,
     input  wire [         `HIC_MAL_W-1:0] xs_reason,
 
     // line claims
     output reg                            lc_valid,
     input  wire                           lc_ready,
-    output reg  [         `HIC_CTX_W-1:0] lc_ctx,
+    output reg  [              CTX_W-1:0] lc_ctx,
     output reg  [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
     output reg                            lc_redo,
     input  wire                           lcr_valid,
-    input  wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    input  wire [              CTX_W-1:0] lcr_ctx,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
     input  wire                           lcr_go,
     output reg                            ld_valid,
-    output reg  [         `HIC_CTX_W-1:0] ld_ctx,
+    output reg  [              CTX_W-1:0] ld_ctx,
     output reg  [`HIC_LINE_IN_PAGE_W-1:0] ld_line,
     output reg                            ld_ok,
 
@@ -157,10 +163,13 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   // Sizes and codes
   // ----------------------------------------------------------------------------
-  localparam integer Tasks = 64;
-  localparam integer Slots = 64;
-  localparam integer SlotW = `HIC_SLOT_W;
-  localparam integer TaskW = `HIC_JOB_W;
+  localparam integer Tasks = TASKS;
+  localparam integer Slots = SLOTS;
+  localparam integer SlotW = $clog2(SLOTS);
+  localparam integer TaskW = TASK_W;
+  localparam integer PadW = TASK_W - CTX_W;
+  localparam integer JobFirst = TASKS / 2;
+  localparam integer IdPadW = `HIC_SLOT_W - SlotW;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer AddrW = `HIC_LINE_W;
   localparam integer DataW = `HIC_DATA_W;
@@ -234,11 +243,11 @@ module hic_mig_copy #(
   reg  [                 2:0] t_chunks                                 [0:Tasks-1];
   reg  [            IdxW-1:0] t_cur_chunk                              [0:Tasks-1];
 
-  assign task_bad = t_bad[Tasks-1:32];
+  assign task_bad = t_bad[JobFirst+:DJ_JOBS];
 
   // Urgent work: demand promotes, decompress-only jobs and every migration
   // that host requests are held on right now. The rest is background work.
-  wire [Tasks-1:0] t_urgent = t_demand | {{(Tasks - `HIC_LK_ENTRIES) {1'b0}}, ctx_waited};
+  wire [Tasks-1:0] t_urgent = t_demand | {{(Tasks - CONTEXTS) {1'b0}}, ctx_waited};
 
   // ----------------------------------------------------------------------------
   // Slot state
@@ -541,7 +550,7 @@ module hic_mig_copy #(
   );
 
   // claimed lines to fetch or zero-fill: {task, line}
-  localparam integer GoW = `HIC_CTX_W + LineW;
+  localparam integer GoW = CTX_W + LineW;
   wire           go_push;
   wire [GoW-1:0] go_push_data;
   wire           go_pop;
@@ -620,8 +629,8 @@ module hic_mig_copy #(
   wire pf_full;
   wire xo_room = !grr_valid && !fqr_take && any_free && !kq_full && !(xo_trig_hit && pf_full);
   wire xo_take = xo_valid && !xo_drop && xo_room;
-  wire co_task_live = t_active[{1'b0, co_ctx}] && (t_mode[{1'b0, co_ctx}] == ModeDemote) &&
-      !t_nospace[{1'b0, co_ctx}];
+  wire co_task_live = t_active[{{PadW{1'b0}}, co_ctx}] && (t_mode[{{PadW{1'b0}}, co_ctx}] == ModeDemote) &&
+      !t_nospace[{{PadW{1'b0}}, co_ctx}];
   wire co_room = !grr_valid && !fqr_take && !xo_valid && any_free && !mq_full;
   wire co_take;
 
@@ -632,13 +641,13 @@ module hic_mig_copy #(
 
   always @(*) begin
     buf_wen   = 1'b0;
-    buf_waddr = grr_slot;
+    buf_waddr = grr_slot[SlotW-1:0];
     buf_wdata = grr_data;
     if (grr_valid) begin
       buf_wen = (grr_resp[1] == 1'b0);
     end else if (fqr_take) begin
       buf_wen   = (fqr_resp[1] == 1'b0);
-      buf_waddr = fqr_slot;
+      buf_waddr = fqr_slot[SlotW-1:0];
       buf_wdata = fqr_data;
     end else if (xo_take) begin
       buf_wen   = 1'b1;
@@ -686,8 +695,8 @@ module hic_mig_copy #(
   reg ag_zero_reg;
 
   wire read_credit = ({1'b0, rq_count} + {4'd0, ag_valid_reg}) < ReadLimit;
-  wire go_is_zero = (t_mode[{1'b0, go_head[GoW-1:LineW]}] == ModeZero);
-  wire go_head_urgent = t_urgent[{1'b0, go_head[GoW-1:LineW]}];
+  wire go_is_zero = (t_mode[{{PadW{1'b0}}, go_head[GoW-1:LineW]}] == ModeZero);
+  wire go_head_urgent = t_urgent[{{PadW{1'b0}}, go_head[GoW-1:LineW]}];
   wire rd_ok = read_room && read_credit && !dq_full && !cq_full && !yq_full;
 
   // An urgent read goes ahead of a claimed copy line of background work,
@@ -735,7 +744,7 @@ module hic_mig_copy #(
   assign co_take = co_valid && co_task_live && co_room && !go_can && !rd_can;
   assign go_pop  = go_can;
   assign ag_fire = xo_take || go_can || rd_can;
-  assign ag_task = xo_take ? xo_job : go_can ? {1'b0, go_head[GoW-1:LineW]} : rd_task;
+  assign ag_task = xo_take ? xo_job : go_can ? {{PadW{1'b0}}, go_head[GoW-1:LineW]} : rd_task;
 
   wire [LineW-1:0] ag_line = xo_take ? xo_line : go_can ? go_head[LineW-1:0] :
       t_rd_next[rd_task][LineW-1:0];
@@ -797,16 +806,33 @@ module hic_mig_copy #(
       {ag_slot_reg, ag_src_addr, t_src_far[ag_task_reg]} :
       {rr_head, s_src_addr[rr_head], s_src_far[rr_head]};
 
+  wire [SlotW-1:0] rq_slot;
+  wire [SlotW-1:0] ws_slot;
+  wire [SlotW-1:0] far_slot;
+
+  // slot numbers leave at the full width of the downstream ID
+  generate
+    if (IdPadW > 0) begin : g_slot_pad
+      assign gr_slot = {{IdPadW{1'b0}}, rq_slot};
+      assign gw_slot = {{IdPadW{1'b0}}, ws_slot};
+      assign fq_slot = {{IdPadW{1'b0}}, far_slot};
+    end else begin : g_slot_full
+      assign gr_slot = rq_slot;
+      assign gw_slot = ws_slot;
+      assign fq_slot = far_slot;
+    end
+  endgenerate
+
   wire rq_head_far = rq_head[0];
   assign gr_valid = !rq_empty && !rq_head_far;
   assign gr_addr  = rq_head[AddrW:1];
-  assign gr_slot  = rq_head[ReadReqW-1:AddrW+1];
+  assign rq_slot  = rq_head[ReadReqW-1:AddrW+1];
 
   // ----------------------------------------------------------------------------
   // Read returns
   // ----------------------------------------------------------------------------
   wire             ret_valid = grr_valid || fqr_take;
-  wire [SlotW-1:0] ret_slot = grr_valid ? grr_slot : fqr_slot;
+  wire [SlotW-1:0] ret_slot = grr_valid ? grr_slot[SlotW-1:0] : fqr_slot[SlotW-1:0];
   wire [      1:0] ret_resp = grr_valid ? grr_resp : fqr_resp;
   wire             ret_error = ret_valid && ret_resp[1];
   wire             ret_retry = ret_error && !s_retried[ret_slot];
@@ -820,25 +846,25 @@ module hic_mig_copy #(
   // Claims
   // ----------------------------------------------------------------------------
   // claim generator for copies and zero fills
-  reg [31:0] cl_want;
+  reg [CONTEXTS-1:0] cl_want;
   always @(*) begin : b_cl_want
     integer i;
-    for (i = 0; i < 32; i = i + 1) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
       cl_want[i] = t_active[i] && !t_job_pend[i] && !t_bad[i] && !t_werr[i] &&
           ((t_mode[i] == ModeCopy) || (t_mode[i] == ModeZero)) &&
           (t_claim_next[i] < 7'd64);
     end
   end
 
-  wire [31:0] cl_pick_req;
-  wire [31:0] cl_grant;
-  reg [`HIC_CTX_W-1:0] cl_task;
+  wire [CONTEXTS-1:0] cl_pick_req;
+  wire [CONTEXTS-1:0] cl_grant;
+  reg [CTX_W-1:0] cl_task;
   always @(*) begin : b_cl_task
     integer i;
-    cl_task = {`HIC_CTX_W{1'b0}};
-    for (i = 0; i < 32; i = i + 1) begin
+    cl_task = {CTX_W{1'b0}};
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (cl_grant[i]) begin
-        cl_task = i[`HIC_CTX_W-1:0];
+        cl_task = i[CTX_W-1:0];
       end
     end
   end
@@ -853,18 +879,18 @@ module hic_mig_copy #(
   wire lc_from_gen = lc_free && claim_room && kq_empty && (|cl_want);
 
   hic_mig_share #(
-      .N(32)
+      .N(CONTEXTS)
   ) u_claim_share (
       .clk    (clk),
       .rst_n  (rst_n),
       .want   (cl_want),
-      .demand (t_urgent[31:0]),
+      .demand (t_urgent[CONTEXTS-1:0]),
       .advance(lc_from_gen),
       .req    (cl_pick_req)
   );
 
   hic_rr_arb #(
-      .N(32)
+      .N(CONTEXTS)
   ) u_claim_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -881,7 +907,7 @@ module hic_mig_copy #(
   always @(posedge clk) begin
     if (!rst_n) begin
       lc_valid          <= 1'b0;
-      lc_ctx            <= {`HIC_CTX_W{1'b0}};
+      lc_ctx            <= {CTX_W{1'b0}};
       lc_line           <= {LineW{1'b0}};
       lc_redo           <= 1'b0;
       lc_slot_valid_reg <= 1'b0;
@@ -889,15 +915,15 @@ module hic_mig_copy #(
     end else if (lc_free) begin
       lc_valid <= lc_from_slot || lc_from_gen;
       if (lc_from_slot) begin
-        lc_ctx            <= s_task[kq_head][`HIC_CTX_W-1:0];
+        lc_ctx            <= s_task[kq_head][CTX_W-1:0];
         lc_line           <= s_line[kq_head];
         lc_redo           <= 1'b0;
         lc_slot_valid_reg <= 1'b1;
         lc_slot_reg       <= kq_head;
       end else if (lc_from_gen) begin
         lc_ctx            <= cl_task;
-        lc_line           <= t_claim_next[{1'b0, cl_task}][LineW-1:0];
-        lc_redo           <= t_redo[{1'b0, cl_task}];
+        lc_line           <= t_claim_next[{{PadW{1'b0}}, cl_task}][LineW-1:0];
+        lc_redo           <= t_redo[{{PadW{1'b0}}, cl_task}];
         lc_slot_valid_reg <= 1'b0;
       end
     end
@@ -908,12 +934,12 @@ module hic_mig_copy #(
   assign co_push_data = {lc_slot_valid_reg, lc_slot_reg};
 
   // claim results, in claim order
-  wire                  cr_has_slot = co_head[ClaimW-1];
-  wire [     SlotW-1:0] cr_slot = co_head[SlotW-1:0];
-  wire [`HIC_CTX_W-1:0] cr_task = lcr_ctx;
-  wire [     LineW-1:0] cr_line = lcr_line;
-  wire                  cr_go = lcr_valid && lcr_go;
-  wire                  cr_nogo = lcr_valid && !lcr_go;
+  wire             cr_has_slot = co_head[ClaimW-1];
+  wire [SlotW-1:0] cr_slot = co_head[SlotW-1:0];
+  wire [CTX_W-1:0] cr_task = lcr_ctx;
+  wire [LineW-1:0] cr_line = lcr_line;
+  wire             cr_go = lcr_valid && lcr_go;
+  wire             cr_nogo = lcr_valid && !lcr_go;
 
   assign co_pop       = lcr_valid;
   assign go_push      = cr_go && !cr_has_slot;
@@ -955,17 +981,17 @@ module hic_mig_copy #(
   // output, because only the final status tells an incompressible page from a
   // block, so no job is ever cancelled.
   assign cx_valid = 1'b0;
-  assign cx_ctx   = {`HIC_CTX_W{1'b0}};
+  assign cx_ctx   = {CTX_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ca_valid    <= 1'b0;
-      ca_task     <= {`HIC_CTX_W{1'b0}};
+      ca_task     <= {CTX_W{1'b0}};
       ca_wait_reg <= 1'b0;
     end else begin
       if (ca_start) begin
         ca_valid <= 1'b1;
-        ca_task  <= mq_task[`HIC_CTX_W-1:0];
+        ca_task  <= mq_task[CTX_W-1:0];
       end else if (ca_ready) begin
         ca_valid <= 1'b0;
       end
@@ -986,7 +1012,7 @@ module hic_mig_copy #(
   // data buffer read port: writes, then decompressor, then compressor
   localparam integer WriteW = SlotW + AddrW + 1 + DataW;
   localparam integer DecompW = TaskW + DataW;
-  localparam integer CompW = `HIC_CTX_W + DataW;
+  localparam integer CompW = CTX_W + DataW;
   wire               ws_full;
   wire               ws_empty;
   wire [        1:0] ws_count;
@@ -1056,7 +1082,7 @@ module hic_mig_copy #(
   end
 
   wire [DataW-1:0] wf_data = s_zero[wf_slot_reg] ? {DataW{1'b0}} : buf_rdata;
-  wire [`HIC_CTX_W-1:0] comp_ctx = s_task[cf_slot_reg][`HIC_CTX_W-1:0];
+  wire [CTX_W-1:0] comp_ctx = s_task[cf_slot_reg][CTX_W-1:0];
 
   hic_fifo #(
       .WIDTH(WriteW),
@@ -1107,12 +1133,12 @@ module hic_mig_copy #(
   assign xi_job   = xs_head[DecompW-1-:TaskW];
   assign xi_data  = xs_head[DataW-1:0];
   assign ci_valid = !cs_empty;
-  assign ci_ctx   = cs_head[CompW-1-:`HIC_CTX_W];
+  assign ci_ctx   = cs_head[CompW-1-:CTX_W];
   assign ci_data  = cs_head[DataW-1:0];
 
   wire ws_head_far = ws_head[DataW];
   assign gw_valid = !ws_empty && !ws_head_far;
-  assign gw_slot  = ws_head[WriteW-1-:SlotW];
+  assign ws_slot  = ws_head[WriteW-1-:SlotW];
   assign gw_addr  = ws_head[DataW+1+:AddrW];
   assign gw_data  = ws_head[DataW-1:0];
   assign gw_strb  = {`HIC_STRB_W{1'b1}};
@@ -1127,7 +1153,7 @@ module hic_mig_copy #(
       assign fq_valid = far_write || far_read;
       assign fq_write = far_write;
       assign fq_addr  = far_write ? ws_head[DataW+1+:AddrW] : rq_head[AddrW:1];
-      assign fq_slot  = far_write ? ws_head[WriteW-1-:SlotW] : rq_head[ReadReqW-1:AddrW+1];
+      assign far_slot = far_write ? ws_slot : rq_slot;
       assign fq_data  = ws_head[DataW-1:0];
       assign ws_pop   = (gw_valid && gw_ready) || (far_write && fq_ready);
       assign rq_pop   = (gr_valid && gr_ready) || (far_read && !far_write && fq_ready);
@@ -1135,7 +1161,7 @@ module hic_mig_copy #(
       assign fq_valid = 1'b0;
       assign fq_write = 1'b0;
       assign fq_addr  = {AddrW{1'b0}};
-      assign fq_slot  = {SlotW{1'b0}};
+      assign far_slot = {SlotW{1'b0}};
       assign fq_data  = {DataW{1'b0}};
       assign ws_pop   = gw_valid && gw_ready;
       assign rq_pop   = gr_valid && gr_ready;
@@ -1146,7 +1172,7 @@ module hic_mig_copy #(
   // Write responses
   // ----------------------------------------------------------------------------
   wire             wb_valid = gbr_valid || ((FAR_EN != 0) && fqb_valid && !gbr_valid);
-  wire [SlotW-1:0] wb_slot = gbr_valid ? gbr_slot : fqb_slot;
+  wire [SlotW-1:0] wb_slot = gbr_valid ? gbr_slot[SlotW-1:0] : fqb_slot[SlotW-1:0];
   wire [      1:0] wb_resp = gbr_valid ? gbr_resp : fqb_resp;
   wire             wb_error = wb_valid && wb_resp[1];
   wire             wb_retry = wb_error && !s_retried[wb_slot];
@@ -1161,18 +1187,18 @@ module hic_mig_copy #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ld_valid <= 1'b0;
-      ld_ctx   <= {`HIC_CTX_W{1'b0}};
+      ld_ctx   <= {CTX_W{1'b0}};
       ld_line  <= {LineW{1'b0}};
       ld_ok    <= 1'b0;
     end else begin
       ld_valid <= ((gbr_ok_final || gbr_fail_final) && s_claimed[wb_slot]) ||
           (yq_to_fail && s_claimed[yq_head]);
       if (gbr_ok_final || gbr_fail_final) begin
-        ld_ctx  <= wb_task[`HIC_CTX_W-1:0];
+        ld_ctx  <= wb_task[CTX_W-1:0];
         ld_line <= s_line[wb_slot];
         ld_ok   <= gbr_ok_final;
       end else begin
-        ld_ctx  <= s_task[yq_head][`HIC_CTX_W-1:0];
+        ld_ctx  <= s_task[yq_head][CTX_W-1:0];
         ld_line <= s_line[yq_head];
         ld_ok   <= 1'b0;
       end
@@ -1201,7 +1227,7 @@ module hic_mig_copy #(
   // a slot is allocated and freed in the same cycle only when the free one is
   // the registered copy of a different slot.
   wire alloc_any = xo_take || co_take || (ag_fire && !xo_take);
-  wire [TaskW-1:0] alloc_task = xo_take ? xo_job : co_take ? {1'b0, co_ctx} : ag_task;
+  wire [TaskW-1:0] alloc_task = xo_take ? xo_job : co_take ? {{PadW{1'b0}}, co_ctx} : ag_task;
   wire [LineW-1:0] alloc_line = xo_take ? xo_line : co_take ? co_index : ag_line;
 
   always @(posedge clk) begin : b_slots
@@ -1270,41 +1296,41 @@ module hic_mig_copy #(
   // Job starts
   // ----------------------------------------------------------------------------
   reg [Tasks-1:0] xj_want;
-  reg [     31:0] cj_want;
+  reg [CONTEXTS-1:0] cj_want;
   always @(*) begin : b_xj_want
     integer i;
     for (i = 0; i < Tasks; i = i + 1) begin
       xj_want[i] = t_active[i] && t_job_pend[i] &&
           ((t_mode[i] == ModePromote) || (t_mode[i] == ModeRead));
     end
-    for (i = 0; i < 32; i = i + 1) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
       cj_want[i] = t_active[i] && t_job_pend[i] && (t_mode[i] == ModeDemote);
     end
   end
 
-  wire [     Tasks-1:0] xj_pick_req;
-  wire [     Tasks-1:0] xj_grant;
-  wire [          31:0] cj_grant;
-  reg                   xj_valid_reg;
-  reg  [     TaskW-1:0] xj_job_reg;
-  reg                   xj_demand_reg;
-  reg                   cj_valid_reg;
-  reg  [`HIC_CTX_W-1:0] cj_ctx_reg;
-  reg  [     TaskW-1:0] xj_pick;
-  reg  [`HIC_CTX_W-1:0] cj_pick;
+  wire [   Tasks-1:0] xj_pick_req;
+  wire [   Tasks-1:0] xj_grant;
+  wire [CONTEXTS-1:0] cj_grant;
+  reg                 xj_valid_reg;
+  reg  [   TaskW-1:0] xj_job_reg;
+  reg                 xj_demand_reg;
+  reg                 cj_valid_reg;
+  reg  [   CTX_W-1:0] cj_ctx_reg;
+  reg  [   TaskW-1:0] xj_pick;
+  reg  [   CTX_W-1:0] cj_pick;
 
   always @(*) begin : b_xj_pick
     integer i;
     xj_pick = {TaskW{1'b0}};
-    cj_pick = {`HIC_CTX_W{1'b0}};
+    cj_pick = {CTX_W{1'b0}};
     for (i = 0; i < Tasks; i = i + 1) begin
       if (xj_grant[i]) begin
         xj_pick = i[TaskW-1:0];
       end
     end
-    for (i = 0; i < 32; i = i + 1) begin
+    for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (cj_grant[i]) begin
-        cj_pick = i[`HIC_CTX_W-1:0];
+        cj_pick = i[CTX_W-1:0];
       end
     end
   end
@@ -1326,12 +1352,12 @@ module hic_mig_copy #(
     integer i;
     for (i = 0; i < Tasks; i = i + 1) begin
       cancel_ok[i] = t_active[i] && t_job_pend[i] && (t_mode[i] == ModeDemote) &&
-          !(cj_fire && ({1'b0, cj_ctx_reg} == i[TaskW-1:0]));
+          !(cj_fire && ({{PadW{1'b0}}, cj_ctx_reg} == i[TaskW-1:0]));
     end
   end
 
-  wire cj_withdraw = ts_cancel && cj_valid_reg && !cj_ready && ({1'b0, cj_ctx_reg} == ts_task);
-  wire cj_load_cancel = ts_cancel && ({1'b0, cj_pick} == ts_task);
+  wire cj_withdraw = ts_cancel && cj_valid_reg && !cj_ready && ({{PadW{1'b0}}, cj_ctx_reg} == ts_task);
+  wire cj_load_cancel = ts_cancel && ({{PadW{1'b0}}, cj_pick} == ts_task);
 
   hic_mig_share #(
       .N(Tasks)
@@ -1355,7 +1381,7 @@ module hic_mig_copy #(
   );
 
   hic_rr_arb #(
-      .N(32)
+      .N(CONTEXTS)
   ) u_cj_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -1370,7 +1396,7 @@ module hic_mig_copy #(
       xj_job_reg <= {TaskW{1'b0}};
       xj_demand_reg <= 1'b0;
       cj_valid_reg <= 1'b0;
-      cj_ctx_reg <= {`HIC_CTX_W{1'b0}};
+      cj_ctx_reg <= {CTX_W{1'b0}};
     end else begin
       if (xj_load) begin
         xj_valid_reg <= 1'b1;
@@ -1497,7 +1523,7 @@ module hic_mig_copy #(
   wire rd_fire = rd_can;
   wire xs_here = xs_valid && t_active[xs_job] &&
       ((t_mode[xs_job] == ModePromote) || (t_mode[xs_job] == ModeRead));
-  wire cs_here = cs_valid && t_active[{1'b0, cs_ctx}] && (t_mode[{1'b0, cs_ctx}] == ModeDemote);
+  wire cs_here = cs_valid && t_active[{{PadW{1'b0}}, cs_ctx}] && (t_mode[{{PadW{1'b0}}, cs_ctx}] == ModeDemote);
   wire mal_final = xs_here && !xs_ok && !t_bad[xs_job] && t_mal_retry[xs_job];
   wire mal_restart = xs_here && !xs_ok && !t_bad[xs_job] && !t_mal_retry[xs_job];
 
@@ -1507,11 +1533,11 @@ module hic_mig_copy #(
   always @(*) begin : b_pending_step
     integer i;
     for (i = 0; i < Tasks; i = i + 1) begin
-      inc[i] = {2'b00, lc_gen_fire && ({1'b0, cl_task} == i[TaskW-1:0])} +
+      inc[i] = {2'b00, lc_gen_fire && ({{PadW{1'b0}}, cl_task} == i[TaskW-1:0])} +
                {2'b00, rd_fire && (rd_task == i[TaskW-1:0])} +
                {2'b00, xo_take && (xo_job == i[TaskW-1:0])} +
-               {2'b00, co_take && ({1'b0, co_ctx} == i[TaskW-1:0])};
-      dec[i] = {2'b00, cr_nogo && ({1'b0, cr_task} == i[TaskW-1:0])} +
+               {2'b00, co_take && ({{PadW{1'b0}}, co_ctx} == i[TaskW-1:0])};
+      dec[i] = {2'b00, cr_nogo && ({{PadW{1'b0}}, cr_task} == i[TaskW-1:0])} +
                {2'b00, xf_fire && (s_task[dq_head] == i[TaskW-1:0])} +
                {2'b00, cf_fire && (s_task[cq_head] == i[TaskW-1:0])} +
                {2'b00, yq_to_fail && (s_task[yq_head] == i[TaskW-1:0])} +
@@ -1587,7 +1613,7 @@ module hic_mig_copy #(
               t_trig[i] <= 1'b0;
             end
           end
-          if (lc_gen_fire && ({1'b0, cl_task} == i[TaskW-1:0])) begin
+          if (lc_gen_fire && ({{PadW{1'b0}}, cl_task} == i[TaskW-1:0])) begin
             t_claim_next[i] <= t_claim_next[i] + 7'd1;
           end
           if (rd_fire && (rd_task == i[TaskW-1:0])) begin
@@ -1600,7 +1626,7 @@ module hic_mig_copy #(
             end
           end
           if ((xj_fire && (xj_job == i[TaskW-1:0])) ||
-              (cj_fire && ({1'b0, cj_ctx} == i[TaskW-1:0]))) begin
+              (cj_fire && ({{PadW{1'b0}}, cj_ctx} == i[TaskW-1:0]))) begin
             t_job_pend[i] <= 1'b0;
             t_rd_en[i]    <= 1'b1;
           end
@@ -1622,7 +1648,7 @@ module hic_mig_copy #(
               t_malformed[i] <= mal_final;
             end
           end
-          if (cs_here && ({1'b0, cs_ctx} == i[TaskW-1:0])) begin
+          if (cs_here && ({{PadW{1'b0}}, cs_ctx} == i[TaskW-1:0])) begin
             t_job_done[i]  <= 1'b1;
             t_cs_status[i] <= cs_status;
             t_length[i]    <= cs_length;
@@ -1633,7 +1659,7 @@ module hic_mig_copy #(
           if (gbr_fail_final && (wb_task == i[TaskW-1:0])) begin
             t_werr[i] <= 1'b1;
           end
-          if (cn_valid && ({1'b0, ca_task} == i[TaskW-1:0])) begin
+          if (cn_valid && ({{PadW{1'b0}}, ca_task} == i[TaskW-1:0])) begin
             if (cn_ok) begin
               t_chunks[i]    <= t_chunks[i] + 3'd1;
               t_cur_chunk[i] <= cn_index;

@@ -5,7 +5,11 @@
 `include "hic_defs.vh"
 
 module hic_mig_ctx #(
-    parameter integer FAR_EN = 0
+    parameter integer FAR_EN = 0,
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES,
+    parameter integer RESERVE  = `HIC_LK_DEMAND_RESERVE,
+    parameter integer CTX_W    = $clog2(CONTEXTS),
+    parameter integer TASK_W   = `HIC_JOB_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,11 +19,11 @@ module hic_mig_ctx #(
     input  wire [               `HIC_MC_BANKS-1:0] mo_ready,
     output wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
     output wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
-    output wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    output wire [         `HIC_MC_BANKS*CTX_W-1:0] mo_ctx,
     output wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
     output wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
     input  wire [               `HIC_MC_BANKS-1:0] mres_valid,
-    input  wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    input  wire [         `HIC_MC_BANKS*CTX_W-1:0] mres_ctx,
     input  wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
     input  wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
     input  wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mres_entry,
@@ -28,7 +32,7 @@ module hic_mig_ctx #(
 
     // demand promote starts
     input wire                           ps_valid,
-    input wire [         `HIC_CTX_W-1:0] ps_ctx,
+    input wire [              CTX_W-1:0] ps_ctx,
     input wire [          `HIC_MK_W-1:0] ps_kind,
     input wire [        `HIC_PAGE_W-1:0] ps_page,
     input wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
@@ -42,16 +46,16 @@ module hic_mig_ctx #(
     output wire                     ms_ready,
     input  wire [    `HIC_MK_W-1:0] ms_kind,
     input  wire [  `HIC_PAGE_W-1:0] ms_page,
-    output wire [   `HIC_CTX_W-1:0] ms_ctx,
+    output wire [        CTX_W-1:0] ms_ctx,
     output reg                      md_valid,
-    output reg  [   `HIC_CTX_W-1:0] md_ctx,
+    output reg  [        CTX_W-1:0] md_ctx,
     output reg  [  `HIC_PAGE_W-1:0] md_page,
     output reg  [    `HIC_MD_W-1:0] md_status,
     output reg                      md_end,
     output reg                      md_requeue,
     output reg  [    `HIC_MK_W-1:0] md_kind,
-    output wire [             31:0] ctx_busy,
-    output wire [             31:0] ctx_far,
+    output wire [     CONTEXTS-1:0] ctx_busy,
+    output wire [     CONTEXTS-1:0] ctx_far,
     input  wire [              3:0] dis_valid,
     input  wire [4*`HIC_PAGE_W-1:0] dis_first,
     input  wire [4*`HIC_PAGE_W-1:0] dis_count,
@@ -95,7 +99,7 @@ module hic_mig_ctx #(
 
     // copier tasks
     output reg                                ts_valid,
-    output reg  [             `HIC_JOB_W-1:0] ts_task,
+    output reg  [                 TASK_W-1:0] ts_task,
     output reg  [                        2:0] ts_mode,
     output reg  [                        6:0] ts_lines,
     output reg  [       `HIC_BLOCK_LEN_W-1:0] ts_length,
@@ -112,13 +116,13 @@ module hic_mig_ctx #(
     output reg  [             `HIC_TAG_W-1:0] ts_tag,
     output reg  [    `HIC_LINE_IN_PAGE_W-1:0] ts_line,
     input  wire                               td_valid,
-    input  wire [             `HIC_CTX_W-1:0] td_ctx,
+    input  wire [                  CTX_W-1:0] td_ctx,
     input  wire [                        2:0] td_status,
     input  wire [              `HIC_CS_W-1:0] td_cs_status,
     input  wire [       `HIC_BLOCK_LEN_W-1:0] td_cs_length,
     input  wire                               ca_valid,
     output wire                               ca_ready,
-    input  wire [             `HIC_CTX_W-1:0] ca_task,
+    input  wire [                  CTX_W-1:0] ca_task,
     output reg                                cn_valid,
     output reg                                cn_ok,
     output reg  [             `HIC_IDX_W-1:0] cn_index,
@@ -129,8 +133,9 @@ module hic_mig_ctx #(
   // ----------------------------------------------------------------------------
   // Sizes and codes
   // ----------------------------------------------------------------------------
-  localparam integer Ctxs = `HIC_LK_ENTRIES;
-  localparam integer CtxW = `HIC_CTX_W;
+  localparam integer Ctxs = CONTEXTS;
+  localparam integer CtxW = CTX_W;
+  localparam integer Reserve = RESERVE;
   localparam integer IdxW = `HIC_IDX_W;
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer EntryW = `HIC_PAYLOAD_W;
@@ -745,13 +750,13 @@ module hic_mig_ctx #(
     end else begin
       for (lane = 0; lane < Lanes; lane = lane + 1) begin
         if ((s1_acquire || s1_commit) && (s1_bank == lane[`HIC_MC_BANK_W-1:0])) begin
-          mo_busy_reg[lane]                      <= 1'b1;
+          mo_busy_reg[lane] <= 1'b1;
           mo_code_reg[lane*`HIC_OP_W+:`HIC_OP_W] <= s1_code;
-          mo_page_reg[lane*PageW+:PageW]         <= page[x];
-          mo_ctx_reg[lane*CtxW+:CtxW]            <= x;
+          mo_page_reg[lane*PageW+:PageW] <= page[x];
+          mo_ctx_reg[lane*CtxW+:CtxW] <= x;
           mo_kind_reg[lane*`HIC_MK_W+:`HIC_MK_W] <=
               (s1_commit && fenced_promote) ? `HIC_MK_FENCED_PROMOTE : xk;
-          mo_entry_reg[lane*EntryW+:EntryW]      <= op_entry;
+          mo_entry_reg[lane*EntryW+:EntryW] <= op_entry;
         end else if (mo_ready[lane]) begin
           mo_busy_reg[lane] <= 1'b0;
         end
@@ -862,11 +867,11 @@ module hic_mig_ctx #(
       ts_valid <= s1_start || cancel_fire;
     end
     if (cancel_fire) begin
-      ts_task <= {1'b0, cancel_pick};
+      ts_task <= {{(TASK_W - CtxW) {1'b0}}, cancel_pick};
       ts_mode <= ModeCancel;
     end
     if (s1_start) begin
-      ts_task <= {1'b0, x};
+      ts_task <= {{(TASK_W - CtxW) {1'b0}}, x};
       ts_page <= page[x];
       ts_src <= kind_move || kind_promote ? slist : {{(ListW - IdxW) {1'b0}}, s0};
       ts_dst <= dlist;
@@ -914,30 +919,30 @@ module hic_mig_ctx #(
   );
   wire [Ctxs-1:0] idle_onehot = idle_prefix & ~(idle_prefix << 1);
   reg  [CtxW-1:0] new_ctx;
-  reg  [     5:0] idle_count;
-  reg  [     5:0] idle_count_reg;
+  reg  [  CtxW:0] idle_count;
+  reg  [  CtxW:0] idle_count_reg;
   reg  [     2:0] hold_count;
   reg  [     2:0] hold_count_reg;
 
   always @(*) begin : b_new_ctx
     integer c;
     new_ctx    = {CtxW{1'b0}};
-    idle_count = 6'd0;
+    idle_count = {(CtxW + 1) {1'b0}};
     hold_count = 3'd0;
     for (c = 0; c < Ctxs; c = c + 1) begin
       if (idle_onehot[c]) begin
         new_ctx = c[CtxW-1:0];
       end
-      idle_count = idle_count + {5'd0, idle_vec[c]};
+      idle_count = idle_count + {{CtxW{1'b0}}, idle_vec[c]};
       if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
         hold_count = hold_count + 3'd1;
       end
     end
   end
 
-  // background starts keep eight lock entries for demand promotes, and one
+  // background starts keep RESERVE lock entries for demand promotes, and one
   // start a cycle keeps the registered counts exact enough
-  wire starts_open = (idle_count_reg > `HIC_LK_DEMAND_RESERVE) && !ps_valid;
+  wire starts_open = (idle_count_reg > Reserve[CtxW:0]) && !ps_valid;
   wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
   assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
   wire ms_fire = ms_valid && ms_ready;
@@ -969,11 +974,11 @@ module hic_mig_ctx #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      idle_count_reg  <= 6'd0;
+      idle_count_reg  <= {(CtxW + 1) {1'b0}};
       hold_count_reg  <= 3'd0;
       budget_used_reg <= 16'd0;
     end else begin
-      idle_count_reg <= idle_count - {5'd0, ms_fire || hc_fire};
+      idle_count_reg <= idle_count - {{CtxW{1'b0}}, ms_fire || hc_fire};
       hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding};
       if (epoch_tick) begin
         budget_used_reg <= 16'd0;

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mig_dj #(
-    parameter integer JOBS = 32
+    parameter integer JOBS   = 32,
+    parameter integer TASK_W = `HIC_JOB_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,19 +22,19 @@ module hic_mig_dj #(
     // copier read tasks
     output reg                                ts_valid,
     input  wire                               ts_ready,
-    output reg  [             `HIC_JOB_W-1:0] ts_task,
+    output reg  [                 TASK_W-1:0] ts_task,
     output wire [                        6:0] ts_lines,
     output wire [       `HIC_BLOCK_LEN_W-1:0] ts_length,
     output wire [`HIC_E_SLOTS*`HIC_IDX_W-1:0] ts_src,
     output wire [            `HIC_PAGE_W-1:0] ts_page,
     input  wire                               td_valid,
-    input  wire [             `HIC_CTX_W-1:0] td_job,
-    input  wire [                       31:0] job_bad,
+    input  wire [                 TASK_W-2:0] td_job,
+    input  wire [                   JOBS-1:0] job_bad,
 
     // decompressor output of these jobs
     input  wire                           xo_valid,
     output wire                           xo_ready,
-    input  wire [         `HIC_CTX_W-1:0] xo_job,
+    input  wire [             TASK_W-2:0] xo_job,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     input  wire [        `HIC_DATA_W-1:0] xo_data,
 
@@ -49,7 +50,7 @@ module hic_mig_dj #(
 
   localparam integer Jobs = JOBS;
   localparam integer JobW = $clog2(JOBS);
-  localparam integer IdW = `HIC_CTX_W;
+  localparam integer IdW = TASK_W - 1;
   localparam integer Reqs = 4;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer PageW = `HIC_PAGE_W;
@@ -208,7 +209,7 @@ module hic_mig_dj #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ts_valid       <= 1'b0;
-      ts_task        <= {`HIC_JOB_W{1'b0}};
+      ts_task        <= {TASK_W{1'b0}};
       start_read_reg <= 1'b0;
     end else begin
       start_read_reg <= start_fire;
@@ -281,8 +282,8 @@ module hic_mig_dj #(
   wire [ForwardW-1:0] fq_head;
 
   wire xo_live = (job_state[out_job] == JobRun);
-  wire xo_send = xo_valid && xo_live && !job_bad[xo_job] && (match_count != 3'd0) && !fq_full;
-  assign xo_ready = !xo_live || job_bad[xo_job] || (match_count == 3'd0) ||
+  wire xo_send = xo_valid && xo_live && !job_bad[out_job] && (match_count != 3'd0) && !fq_full;
+  assign xo_ready = !xo_live || job_bad[out_job] || (match_count == 3'd0) ||
       ((match_count == 3'd1) && !fq_full);
 
   wire drain_any = |drain_want;

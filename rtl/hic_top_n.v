@@ -12,7 +12,12 @@ module hic_top_n #(
     parameter integer MC_MSHRS           = `HIC_MC_MSHRS,
     parameter integer MC_WBUF            = `HIC_MC_WBUF,
     parameter integer COMP_ENGINES       = 4,
-    parameter integer DECOMP_ENGINES     = 4
+    parameter integer DECOMP_ENGINES     = 4,
+    parameter integer LOCK_ENTRIES       = `HIC_LK_ENTRIES,
+    parameter integer LOCK_RESERVE       = `HIC_LK_DEMAND_RESERVE,
+    parameter integer COPY_TASKS         = 64,
+    parameter integer COPY_SLOTS         = 64,
+    parameter integer DJ_JOBS            = 32
 ) (
     // clock and reset
     input wire clk,
@@ -199,7 +204,12 @@ module hic_top_n #(
       .MC_MSHRS          (MC_MSHRS),
       .MC_WBUF           (MC_WBUF),
       .COMP_ENGINES      (COMP_ENGINES),
-      .DECOMP_ENGINES    (DECOMP_ENGINES)
+      .DECOMP_ENGINES    (DECOMP_ENGINES),
+      .LOCK_ENTRIES      (LOCK_ENTRIES),
+      .LOCK_RESERVE      (LOCK_RESERVE),
+      .COPY_TASKS        (COPY_TASKS),
+      .COPY_SLOTS        (COPY_SLOTS),
+      .DJ_JOBS           (DJ_JOBS)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -5,30 +5,31 @@
 `include "hic_defs.vh"
 
 module hic_decomp_chk #(
-    parameter integer ENGINES = 4
+    parameter integer ENGINES = 4,
+    parameter integer JOB_W   = `HIC_JOB_W
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire                        xj_valid,
     input wire                        xj_ready,
-    input wire [      `HIC_JOB_W-1:0] xj_job,
+    input wire [      JOB_W-1:0] xj_job,
     input wire [`HIC_BLOCK_LEN_W-1:0] xj_length,
     input wire                        xj_demand,
 
     input wire                   xi_valid,
     input wire                   xi_ready,
-    input wire [ `HIC_JOB_W-1:0] xi_job,
+    input wire [ JOB_W-1:0] xi_job,
     input wire [`HIC_DATA_W-1:0] xi_data,
 
     input wire                           xo_valid,
     input wire                           xo_ready,
-    input wire [         `HIC_JOB_W-1:0] xo_job,
+    input wire [         JOB_W-1:0] xo_job,
     input wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     input wire [        `HIC_DATA_W-1:0] xo_data,
 
     input wire                  xs_valid,
-    input wire [`HIC_JOB_W-1:0] xs_job,
+    input wire [JOB_W-1:0] xs_job,
     input wire                  xs_ok,
     input wire [`HIC_MAL_W-1:0] xs_reason,
 
@@ -38,7 +39,7 @@ module hic_decomp_chk #(
     input wire [ENGINES-1:0] in_hit
 );
 
-  localparam int Jobs = 1 << `HIC_JOB_W;
+  localparam int Jobs = 1 << JOB_W;
   localparam int PageLines = 64;
 
   wire [31:0] free_count = $countones(~busy_reg);
@@ -133,7 +134,8 @@ module hic_decomp_chk #(
 endmodule
 
 bind hic_decomp hic_decomp_chk #(
-    .ENGINES(ENGINES)
+    .ENGINES(ENGINES),
+    .JOB_W  (JOB_W)
 ) u_decomp_chk (
     .clk         (clk),
     .rst_n       (rst_n),

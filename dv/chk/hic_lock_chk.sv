@@ -8,7 +8,9 @@
 // Dispatch, handshakes and error lane
 // ----------------------------------------------------------------------------
 module hic_lock_chk #(
-    parameter integer ERR_DROP_W = 3
+    parameter integer ERR_DROP_W = 3,
+    parameter integer ENTRIES    = `HIC_LK_ENTRIES,
+    parameter integer CTX_W      = `HIC_CTX_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -70,21 +72,21 @@ module hic_lock_chk #(
     // internal dispatch results
     input wire [`HIC_MC_BANKS-1:0] hold_valid,
     input wire [`HIC_MC_BANKS-1:0] count_valid,
-    input wire [`HIC_LK_ENTRIES-1:0] released,
+    input wire [ENTRIES-1:0] released,
     input wire [`HIC_MC_BANKS-1:0] job_push,
     input wire [`HIC_MC_BANKS-1:0] far_push,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] far_addr,
     input wire [`HIC_MC_BANKS-1:0] start_lane,
     input wire writes_waiting,
     input wire [`HIC_MC_BANKS-1:0] act_install,
-    input wire [`HIC_LK_ENTRIES-1:0] busy,
-    input wire [`HIC_MC_BANKS*`HIC_LK_ENTRIES-1:0] hit,
+    input wire [ENTRIES-1:0] busy,
+    input wire [`HIC_MC_BANKS*ENTRIES-1:0] hit,
 
     // hold state
     input wire [             191:0] held_reg,
     input wire [             191:0] wake_reg,
     input wire [         2*192-1:0] wait_reg,
-    input wire [192*`HIC_CTX_W-1:0] hold_ctx_reg,
+    input wire [192*CTX_W-1:0] hold_ctx_reg,
     input wire [             191:0] frame_wait,
 
     // grace counts
@@ -95,6 +97,17 @@ module hic_lock_chk #(
   localparam int Admission = 4;
   localparam int Tags = 192;
   localparam logic [`HIC_OS_W-1:0] OsLocked = 3'd6;
+
+  // hold fields are bit planes, bit b of every tag at [b*Tags +: Tags]
+  function automatic logic [1:0] wait_of(int tag);
+    return {wait_reg[Tags+tag], wait_reg[tag]};
+  endfunction
+
+  function automatic logic [CTX_W-1:0] ctx_of(int tag);
+    logic [CTX_W-1:0] ctx;
+    for (int plane = 0; plane < CTX_W; plane++) ctx[plane] = hold_ctx_reg[plane*Tags+tag];
+    return ctx;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -213,7 +226,7 @@ module hic_lock_chk #(
 
   // the registered compare result of the dispatch stage
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_unlocked
-    assign unlocked[lane] = (hit[lane*`HIC_LK_ENTRIES+:`HIC_LK_ENTRIES] == '0);
+    assign unlocked[lane] = (hit[lane*ENTRIES+:ENTRIES] == '0);
   end
 
   // ----------------------------------------------------------------------------
@@ -356,17 +369,17 @@ module hic_lock_chk #(
   always_ff @(posedge clk) begin
     if (rst_n && running && (held_reg & ~wake_reg) != '0) begin
       for (int tag = 0; tag < Tags; tag++) begin
-        if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] inside {2'd0, 2'd1}) begin
+        if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) inside {2'd0, 2'd1}) begin
           held_on_busy_entry :
-          assert (busy[hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]])
+          assert (busy[ctx_of(tag)])
           else
             $error(
                 "tag index %0d waits on free entry %0d",
                 tag,
-                hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]
+                ctx_of(tag)
             );
         end
-        if (held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] == 2'd2 && (tag % 96) < 64) begin
+        if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) == 2'd2 && (tag % 96) < 64) begin
           read_waits_for_coming_frame :
           assert (was_coming)
           else $error("read tag index %0d waits for a frame that is not coming", tag);
@@ -396,7 +409,7 @@ module hic_lock_chk #(
     frame_retry_before   <= frame_retry && running;
     if (rst_n && running && (any_release_before || frame_arrived_before || frame_retry_before)) begin
       for (int tag = 0; tag < Tags; tag++) begin
-        if (held_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
+        if (held_reg[tag] && wait_of(tag) == 2'd2) begin
           alloc_wait_woken :
           assert (wake_reg[tag])
           else $error("tag index %0d waits for a frame after a release or a frame", tag);
@@ -797,7 +810,8 @@ module hic_lock_hold_chk #(
 
       // parked and not released
       for (int tag = 0; tag < TAGS; tag++) begin
-        if (in_episode[tag] && held_reg[tag] && !wake_reg[tag] && wait_reg[tag*2+:2] == 2'd2) begin
+        if (in_episode[tag] && held_reg[tag] && !wake_reg[tag] &&
+            {wait_reg[TAGS+tag], wait_reg[tag]} == 2'd2) begin
           if (now - frame_since[tag] > longest) longest = now - frame_since[tag];
           frame_wait_bound :
           assert (now - frame_since[tag] <= frame_limit[tag])
@@ -869,7 +883,9 @@ module hic_lock_grace_chk #(
 endmodule
 
 bind hic_lock hic_lock_chk #(
-    .ERR_DROP_W(ERR_DROP_W)
+    .ERR_DROP_W(ERR_DROP_W),
+    .ENTRIES   (ENTRIES),
+    .CTX_W     (CTX_W)
 ) u_hic_lock_chk (
     .clk           (clk),
     .rst_n         (rst_n),

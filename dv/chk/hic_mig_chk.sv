@@ -4,23 +4,28 @@
 
 `include "hic_defs.vh"
 
-module hic_mig_chk (
+module hic_mig_chk #(
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES,
+    parameter integer SLOTS    = 64,
+    parameter integer CTX_W    = `HIC_CTX_W,
+    parameter integer TASK_W   = `HIC_JOB_W
+) (
     input wire clk,
     input wire rst_n,
 
     input wire [               `HIC_MC_BANKS-1:0] mo_valid,
     input wire [               `HIC_MC_BANKS-1:0] mo_ready,
     input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
-    input wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mo_ctx,
+    input wire [    `HIC_MC_BANKS*CTX_W-1:0] mo_ctx,
     input wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
     input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
     input wire [               `HIC_MC_BANKS-1:0] mres_valid,
-    input wire [    `HIC_MC_BANKS*`HIC_CTX_W-1:0] mres_ctx,
+    input wire [    `HIC_MC_BANKS*CTX_W-1:0] mres_ctx,
     input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mres_code,
     input wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
 
     input wire                  ps_valid,
-    input wire [`HIC_CTX_W-1:0] ps_ctx,
+    input wire [CTX_W-1:0] ps_ctx,
     input wire [`HIC_IDX_W-1:0] ps_frame,
 
     input wire                   gr_valid,
@@ -47,10 +52,10 @@ module hic_mig_chk (
 
     input wire                           lc_valid,
     input wire                           lc_ready,
-    input wire [         `HIC_CTX_W-1:0] lc_ctx,
+    input wire [         CTX_W-1:0] lc_ctx,
     input wire [`HIC_LINE_IN_PAGE_W-1:0] lc_line,
     input wire                           lcr_valid,
-    input wire [         `HIC_CTX_W-1:0] lcr_ctx,
+    input wire [         CTX_W-1:0] lcr_ctx,
     input wire [`HIC_LINE_IN_PAGE_W-1:0] lcr_line,
 
     input wire                   aq_valid,
@@ -71,19 +76,19 @@ module hic_mig_chk (
     input wire [           1:0] fr_resp,
     input wire                  xj_valid,
     input wire                  xj_ready,
-    input wire [`HIC_JOB_W-1:0] xj_job,
+    input wire [TASK_W-1:0] xj_job,
     input wire                  xi_valid,
     input wire                  xi_ready,
-    input wire [`HIC_JOB_W-1:0] xi_job,
+    input wire [TASK_W-1:0] xi_job,
     input wire                  cj_valid,
     input wire                  cj_ready,
-    input wire [`HIC_CTX_W-1:0] cj_ctx,
+    input wire [CTX_W-1:0] cj_ctx,
     input wire                  ctx_ts_valid,
     input wire [           2:0] ctx_ts_mode,
-    input wire [`HIC_JOB_W-1:0] ctx_ts_task,
+    input wire [TASK_W-1:0] ctx_ts_task,
     input wire                  ci_valid,
     input wire                  ci_ready,
-    input wire [`HIC_CTX_W-1:0] ci_ctx,
+    input wire [CTX_W-1:0] ci_ctx,
     input wire                  hc_demote_valid,
     input wire                  hc_demote_ready,
     input wire                  md_valid,
@@ -96,8 +101,8 @@ module hic_mig_chk (
 );
 
   localparam int Lanes = `HIC_MC_BANKS;
-  localparam int Ctxs = `HIC_LK_ENTRIES;
-  localparam int Slots = 64;
+  localparam int Ctxs = CONTEXTS;
+  localparam int Slots = SLOTS;
   localparam int AllocDepth = 8;
 
   default clocking cb @(posedge clk);
@@ -114,7 +119,7 @@ module hic_mig_chk (
       assert property (mo_valid[lane] && !mo_ready[lane] |=> mo_valid[lane] && $stable(
           mo_code[lane*`HIC_OP_W+:`HIC_OP_W]
       ) && $stable(
-          mo_ctx[lane*`HIC_CTX_W+:`HIC_CTX_W]
+          mo_ctx[lane*CTX_W+:CTX_W]
       ) && $stable(
           mo_page[lane*`HIC_PAGE_W+:`HIC_PAGE_W]
       ) && $stable(
@@ -177,6 +182,9 @@ module hic_mig_chk (
     end
   end
 
+  slot_in_range :
+  assert property (!(rd_issue && gr_slot >= Slots) && !(wr_issue && gw_slot >= Slots) &&
+                   !(far_issue && fq_slot >= Slots));
   slot_read_free :
   assert property (rd_issue |-> !slot_out[gr_slot]);
   slot_write_free :
@@ -206,7 +214,7 @@ module hic_mig_chk (
     end
     for (int l = 0; l < Lanes; l++) begin
       if (mres_valid[l]) begin
-        automatic logic [`HIC_CTX_W-1:0] ctx = mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W];
+        automatic logic [CTX_W-1:0] ctx = mres_ctx[l*CTX_W+:CTX_W];
         automatic logic [ `HIC_OP_W-1:0] code = mres_code[l*`HIC_OP_W+:`HIC_OP_W];
         automatic logic [ `HIC_OS_W-1:0] status = mres_status[l*`HIC_OS_W+:`HIC_OS_W];
         if (code == `HIC_OP_ACQUIRE && status == `HIC_OS_OK) begin
@@ -233,13 +241,13 @@ module hic_mig_chk (
       for (int l = 0; l < Lanes; l++) begin
         if (mo_valid[l] && mo_ready[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
           acquire_one_per_bank : assert (!bank_acquiring[l]);
-          acquiring[mo_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b1;
+          acquiring[mo_ctx[l*CTX_W+:CTX_W]] <= 1'b1;
           bank_acquiring[l] <= 1'b1;
         end
         if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
-          acquire_answered : assert (acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]]);
+          acquire_answered : assert (acquiring[mres_ctx[l*CTX_W+:CTX_W]]);
           acquire_same_bank : assert (bank_acquiring[l]);
-          acquiring[mres_ctx[l*`HIC_CTX_W+:`HIC_CTX_W]] <= 1'b0;
+          acquiring[mres_ctx[l*CTX_W+:CTX_W]] <= 1'b0;
           bank_acquiring[l] <= 1'b0;
         end
       end
@@ -270,7 +278,7 @@ module hic_mig_chk (
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_op
       wire [ `HIC_OP_W-1:0] code = mo_code[lane*`HIC_OP_W+:`HIC_OP_W];
-      wire [`HIC_CTX_W-1:0] ctx = mo_ctx[lane*`HIC_CTX_W+:`HIC_CTX_W];
+      wire [CTX_W-1:0] ctx = mo_ctx[lane*CTX_W+:CTX_W];
       op_code_legal :
       assert property (mo_valid[lane] |-> code == `HIC_OP_ACQUIRE ||
                        code == `HIC_OP_COMMIT || code == `HIC_OP_RELEASE);
@@ -286,7 +294,7 @@ module hic_mig_chk (
   // ----------------------------------------------------------------------------
   // Claims are answered in claim order
   // ----------------------------------------------------------------------------
-  logic [`HIC_CTX_W+`HIC_LINE_IN_PAGE_W-1:0] claim_q[$];
+  logic [CTX_W+`HIC_LINE_IN_PAGE_W-1:0] claim_q[$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,7 +355,12 @@ module hic_mig_chk (
 
 endmodule
 
-bind hic_mig hic_mig_chk u_hic_mig_chk (
+bind hic_mig hic_mig_chk #(
+    .CONTEXTS(CONTEXTS),
+    .SLOTS   (SLOTS),
+    .CTX_W   (CTX_W),
+    .TASK_W  (TASK_W)
+) u_hic_mig_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .mo_valid       (mo_valid),

@@ -5,7 +5,8 @@
 `include "hic_defs.vh"
 
 module hic_mig_cmd_chk #(
-    parameter integer FAR_EN = 0
+    parameter integer FAR_EN   = 0,
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -172,7 +173,7 @@ module hic_mig_cmd_walk_chk #(
   walk_ends_with_fixes_done :
   assert property ($fell(walk_busy) |-> $past(fix_empty));
   moves_bounded :
-  assert property (moves_out <= `HIC_LK_ENTRIES);
+  assert property (moves_out <= CONTEXTS);
   start_only_when_idle :
   assert property (walk_start |-> !walk_busy && moves_out == 0 && source_busy == 0);
   no_start_after_stop :
@@ -181,7 +182,8 @@ module hic_mig_cmd_walk_chk #(
 endmodule
 
 bind hic_mig_cmd hic_mig_cmd_chk #(
-    .FAR_EN(FAR_EN)
+    .FAR_EN  (FAR_EN),
+    .CONTEXTS(CONTEXTS)
 ) u_hic_mig_cmd_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -213,3 +213,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'fq_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'even_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'odd_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'fix_full'"
+
+// ----------------------------------------------------------------------------
+// Reduced block
+// ----------------------------------------------------------------------------
+
+// Slot numbers keep the full width of the downstream ID, and a copier with fewer than 64 slots reads only their low bits
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'grr_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'gbr_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fqr_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fqb_slot'*"

@@ -4,7 +4,13 @@
 
 `timescale 1ps / 1ps
 
-module hic_tb_top;
+module hic_tb_top #(
+    parameter int LOCK_ENTRIES = 32,
+    parameter int LOCK_RESERVE = 8,
+    parameter int COPY_TASKS   = 64,
+    parameter int COPY_SLOTS   = 64,
+    parameter int DJ_JOBS      = 32
+);
   import hic_tb_pkg::*;
 
   localparam int ClkPeriodPs = 3000;
@@ -161,7 +167,12 @@ module hic_tb_top;
 `endif
 
   `HIC_TB_DUT #(
-      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
+      .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET),
+      .LOCK_ENTRIES      (LOCK_ENTRIES),
+      .LOCK_RESERVE      (LOCK_RESERVE),
+      .COPY_TASKS        (COPY_TASKS),
+      .COPY_SLOTS        (COPY_SLOTS),
+      .DJ_JOBS           (DJ_JOBS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),

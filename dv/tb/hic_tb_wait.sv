@@ -15,7 +15,8 @@ module hic_tb_wait
     parameter integer STREAMS = 4,
     parameter integer TAGS    = 192,
     parameter integer TASKS   = 64,
-    parameter integer ENTRIES = 32
+    parameter integer ENTRIES = 32,
+    parameter integer CTX_W   = `HIC_CTX_W
 ) (
     input wire                          clk,
     input wire                          rst_n,
@@ -24,11 +25,11 @@ module hic_tb_wait
     input wire [STREAMS*`HIC_TAG_W-1:0] lq_tag,
     input wire [              TAGS-1:0] held_reg,
     input wire [            TAGS*2-1:0] wait_reg,
-    input wire [   TAGS*`HIC_CTX_W-1:0] hold_ctx_reg,
+    input wire [       TAGS*CTX_W-1:0] hold_ctx_reg,
     input wire [              TAGS-1:0] counted_reg,
     input wire [              TAGS-1:0] finished,
     input wire                          ps_valid,
-    input wire [        `HIC_CTX_W-1:0] ps_ctx,
+    input wire [            CTX_W-1:0] ps_ctx,
     input wire [        `HIC_TAG_W-1:0] ps_tag,
     input wire                          dj_valid,
     input wire                          dj_ready,
@@ -65,8 +66,11 @@ module hic_tb_wait
   function automatic int classify(int tag);
     int ctx;
     if (held_reg[tag]) begin
-      ctx = int'(hold_ctx_reg[tag*`HIC_CTX_W+:`HIC_CTX_W]);
-      case (wait_reg[tag*2+:2])
+      ctx = 0;
+      for (int plane = 0; plane < CTX_W; plane++) begin
+        ctx |= int'(hold_ctx_reg[plane*TAGS+tag]) << plane;
+      end
+      case ({wait_reg[TAGS+tag], wait_reg[tag]})
         2'd0: return (task_active[ctx] && task_job_pend[ctx]) ? WAIT_ENGINE : WAIT_COPIER;
         2'd1: return WAIT_LOCK;
         2'd2: return WAIT_FRAME;
@@ -151,7 +155,10 @@ module hic_tb_wait
 endmodule
 
 bind hic_core hic_tb_wait #(
-    .STREAMS(Streams)
+    .STREAMS(Streams),
+    .TASKS  (COPY_TASKS),
+    .ENTRIES(LOCK_ENTRIES),
+    .CTX_W  (CtxW)
 ) u_hic_tb_wait (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -64,11 +64,14 @@ TB_WAIVERS := -Wno-lint -Wno-BLKANDNBLK -Wno-BLKSEQ
 # Added Verilator options, for example --prof-cfuncs for a profiling build
 TB_VFLAGS_EXTRA ?=
 
+# Top-level sizes of the design under test, for example LOCK_ENTRIES=16
+TB_PARAMS ?=
+
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) +define+HIC_SIM_HOOKS \
              $(TB_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
-             $(TB_VFLAGS_EXTRA)
+             $(addprefix -G,$(TB_PARAMS)) $(TB_VFLAGS_EXTRA)
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log
