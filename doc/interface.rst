@@ -225,13 +225,24 @@ Parameter               Default     Description
                                     from 2 to 16
 ``COMP_ENGINES``        4           compressor engines, from 2 to 4
 ``DECOMP_ENGINES``      4           decompressor engines, from 2 to 4
+``LOCK_ENTRIES``        32          lock entries, which are also the migration
+                                    contexts, a power of two from 4 to 32
+``LOCK_RESERVE``        8           lock entries kept for demand promotes, below
+                                    ``LOCK_ENTRIES``
+``COPY_TASKS``          64          copier tasks, a power of two from
+                                    ``2 x LOCK_ENTRIES`` to 64
+``COPY_SLOTS``          64          copier line slots, a power of two from 32 to 64
+``DJ_JOBS``             32          decompress-only jobs, a power of two from 2 to
+                                    ``COPY_TASKS / 2``
 ======================  ==========  ==================================================
 
 A reduced block keeps every port, field and identifier at its full width.
-Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``,
-miss handler and write-back buffer numbers in metadata source IDs stay below
-``MC_MSHRS`` and ``MC_WBUF``, and the metadata cache holds
-``4 x 8 x MC_SETS`` entries. Because a walker job never takes the last free
+Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``, and
+migration slot numbers below ``COPY_SLOTS``. Miss handler and write-back
+buffer numbers in metadata source IDs stay below ``MC_MSHRS`` and
+``MC_WBUF``, and the metadata cache holds ``4 x 8 x MC_SETS`` entries. At
+most ``LOCK_ENTRIES`` pages are in transition, and background migrations
+start only while more than ``LOCK_RESERVE`` lock entries are free. Because a walker job never takes the last free
 decompressor engine, a block with two decompressor engines runs one walker
 job at a time.
 

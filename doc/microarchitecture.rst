@@ -785,6 +785,16 @@ cleared by the first dispatch that does not park the request. The deadline
 replaced a time-out on the allocator's head, which every arriving frame
 restarted, so a read that kept losing frames could wait without a bound.
 
+``hic_lock_hold`` keeps the wait reason, context, line, lane and deadline of
+its tags as bit planes, one vector of all tags per field bit. A park or a
+dispatch is decoded once per lane into a vector of tags, and each wake rule
+(line written, entry released or failed, frame event, deadline reached) is
+one comparison of the event's value against the planes. The context and
+line comparisons are evaluated only in a cycle with their event, and
+``ctx_waited`` is recomputed only in the cycle after a park or a replay,
+because the held set changes at no other time. The replay lanes encode the
+grant of their round-robin arbiter with constant masks.
+
 Writes waiting for a frame go ahead of reads. While the allocation time-out
 of any held write is armed (registered, one cycle late), a read takes no
 frame from the head and does not park for one. It becomes a decompress-only

@@ -235,6 +235,7 @@ module hic_lock_hold #(
   // wide comparisons cost nothing in the cycles without one.
   always @(*) begin : b_match
     integer plane;
+    plane = 0;
     line_match = {TAGS{1'b0}};
     entry_released = {TAGS{1'b0}};
     entry_failed = {TAGS{1'b0}};
@@ -332,8 +333,9 @@ module hic_lock_hold #(
       lines[index*LINE_W+:LINE_W] = hold_line[index*`HIC_LINE_W+:LINE_W];
       lanes[index*LaneW+:LaneW]   = index[LaneW-1:0];
     end
+    plane = 0;
     wait_next = wait_reg;
-    ctx_next  = ctx_reg;
+    ctx_next = ctx_reg;
     line_next = line_reg;
     lane_next = lane_reg;
     if (|park) begin
