@@ -5,8 +5,7 @@
 `include "hic_defs.vh"
 
 module hic_mig_cmd_chk #(
-    parameter integer FAR_EN   = 0,
-    parameter integer CONTEXTS = `HIC_LK_ENTRIES
+    parameter integer FAR_EN = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -100,7 +99,8 @@ module hic_mig_cmd_chk #(
 endmodule
 
 module hic_mig_cmd_walk_chk #(
-    parameter integer FAR_EN = 0
+    parameter integer FAR_EN   = 0,
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -182,8 +182,7 @@ module hic_mig_cmd_walk_chk #(
 endmodule
 
 bind hic_mig_cmd hic_mig_cmd_chk #(
-    .FAR_EN  (FAR_EN),
-    .CONTEXTS(CONTEXTS)
+    .FAR_EN(FAR_EN)
 ) u_hic_mig_cmd_chk (
     .clk         (clk),
     .rst_n       (rst_n),
