@@ -204,25 +204,26 @@ module hic_lock_hold #(
   // Field matches
   // ----------------------------------------------------------------------------
   // tags whose context is one of a set
+  // flag of each tag's context, a mux tree over the context planes
   function automatic [TAGS-1:0] ctx_in;
     input [ENTRIES-1:0] set;
     input [CTX_W*TAGS-1:0] planes;
     integer entry;
     integer plane;
-    reg [31:0] number;
-    reg [TAGS-1:0] match;
+    integer width;
+    reg [ENTRIES*TAGS-1:0] level;
     begin
-      ctx_in = {TAGS{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (set[entry]) begin
-          number = $unsigned(entry);
-          match  = {TAGS{1'b1}};
-          for (plane = 0; plane < CTX_W; plane = plane + 1) begin
-            match = match & (number[plane] ? planes[plane*TAGS+:TAGS] : ~planes[plane*TAGS+:TAGS]);
-          end
-          ctx_in = ctx_in | match;
+        level[entry*TAGS+:TAGS] = {TAGS{set[entry]}};
+      end
+      for (plane = CTX_W - 1; plane >= 0; plane = plane - 1) begin
+        width = 1 << plane;
+        for (entry = 0; entry < width; entry = entry + 1) begin
+          level[entry*TAGS+:TAGS] = (planes[plane*TAGS+:TAGS] & level[(entry+width)*TAGS+:TAGS]) |
+              (~planes[plane*TAGS+:TAGS] & level[entry*TAGS+:TAGS]);
         end
       end
+      ctx_in = level[0+:TAGS];
     end
   endfunction
 
@@ -421,16 +422,21 @@ module hic_lock_hold #(
     input [CTX_W*TAGS-1:0] planes;
     integer entry;
     integer plane;
-    reg [31:0] number;
-    reg [TAGS-1:0] match;
+    integer width;
+    reg [ENTRIES*TAGS-1:0] level;
     begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        number = $unsigned(entry);
-        match  = waiting;
-        for (plane = 0; plane < CTX_W; plane = plane + 1) begin
-          match = match & (number[plane] ? planes[plane*TAGS+:TAGS] : ~planes[plane*TAGS+:TAGS]);
+      level = {(ENTRIES * TAGS) {1'b0}};
+      level[0+:TAGS] = waiting;
+      width = 1;
+      for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+        for (entry = 0; entry < width; entry = entry + 1) begin
+          level[(entry+width)*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & planes[plane*TAGS+:TAGS];
+          level[entry*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & ~planes[plane*TAGS+:TAGS];
         end
-        waited_on[entry] = |match;
+        width = width * 2;
+      end
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        waited_on[entry] = |level[entry*TAGS+:TAGS];
       end
     end
   endfunction
