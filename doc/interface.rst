@@ -246,10 +246,17 @@ start only while more than ``LOCK_RESERVE`` lock entries are free. Because a wal
 decompressor engine, a block with two decompressor engines runs one walker
 job at a time.
 
-Both variants have been linted and elaborated at the defaults and at
-``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2
-DECOMP_ENGINES=2``. No other value has been elaborated, and no reduced block
-has been simulated at the top level.
+Both variants have been linted and elaborated at the defaults and at the
+reduced block of ``make reduced`` (``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32
+MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2 DECOMP_ENGINES=2 LOCK_ENTRIES=16
+LOCK_RESERVE=4 COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2``). No other value has
+been elaborated. The lower limits in the table above have not been
+elaborated. ``make reduced-test`` runs ``smoke``, ``promote_read`` and
+``demote`` on N with ``LOCK_ENTRIES=16 LOCK_RESERVE=4 COPY_TASKS=32
+COPY_SLOTS=32 DJ_JOBS=2`` and the other sizes at their defaults, and all three
+pass at seed 1. No block with reduced host slots, cache sizes or engine
+counts has been simulated at the top level, because the testbench reaches
+into the metadata cache macros.
 
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``
