@@ -225,20 +225,38 @@ Parameter               Default     Description
                                     from 2 to 16
 ``COMP_ENGINES``        4           compressor engines, from 2 to 4
 ``DECOMP_ENGINES``      4           decompressor engines, from 2 to 4
+``LOCK_ENTRIES``        32          lock entries, which are also the migration
+                                    contexts, a power of two from 4 to 32
+``LOCK_RESERVE``        8           lock entries kept for demand promotes, below
+                                    ``LOCK_ENTRIES``
+``COPY_TASKS``          64          copier tasks, a power of two from
+                                    ``2 x LOCK_ENTRIES`` to 64
+``COPY_SLOTS``          64          copier line slots, a power of two from 32 to 64
+``DJ_JOBS``             32          decompress-only jobs, a power of two from 2 to
+                                    ``COPY_TASKS / 2``
 ======================  ==========  ==================================================
 
 A reduced block keeps every port, field and identifier at its full width.
-Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``,
-miss handler and write-back buffer numbers in metadata source IDs stay below
-``MC_MSHRS`` and ``MC_WBUF``, and the metadata cache holds
-``4 x 8 x MC_SETS`` entries. Because a walker job never takes the last free
+Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``, and
+migration slot numbers below ``COPY_SLOTS``. Miss handler and write-back
+buffer numbers in metadata source IDs stay below ``MC_MSHRS`` and
+``MC_WBUF``, and the metadata cache holds ``4 x 8 x MC_SETS`` entries. At
+most ``LOCK_ENTRIES`` pages are in transition, and background migrations
+start only while more than ``LOCK_RESERVE`` lock entries are free. Because a walker job never takes the last free
 decompressor engine, a block with two decompressor engines runs one walker
 job at a time.
 
-Both variants have been linted and elaborated at the defaults and at
-``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32 MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2
-DECOMP_ENGINES=2``. No other value has been elaborated, and no reduced block
-has been simulated at the top level.
+Both variants have been linted and elaborated at the defaults and at the
+reduced block of ``make reduced`` (``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32
+MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2 DECOMP_ENGINES=2 LOCK_ENTRIES=16
+LOCK_RESERVE=4 COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2``). No other value has
+been elaborated. The lower limits in the table above have not been
+elaborated. ``make reduced-test`` runs ``smoke``, ``promote_read`` and
+``demote`` on N with ``LOCK_ENTRIES=16 LOCK_RESERVE=4 COPY_TASKS=32
+COPY_SLOTS=32 DJ_JOBS=2`` and the other sizes at their defaults, and all three
+pass at seed 1. No block with reduced host slots, cache sizes or engine
+counts has been simulated at the top level, because the testbench reaches
+into the metadata cache macros.
 
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``
