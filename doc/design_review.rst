@@ -672,7 +672,7 @@ were shown with a failing case.
      - lock unit test ``test_pinned_commit``, whose error-entry case ends
        with status OK and the entry written on the RTL before the fix; no
        top-level test drives the window between the failed retry and the pin
-   * - DR-56B
+   * - DR-57
      - ``ALLOC_TIMEOUT`` reset to 2,048 cycles, below the 4,000-cycle bound of
        HIC-MIG-13. A write to a compressed or zero page that waits between
        2,048 and 4,000 cycles for a frame or lock entry during a
@@ -684,7 +684,7 @@ were shown with a failing case.
        the register table, ``hic_cfg``, the register header and the reference
        model (HIC-REG-06).
      - ``cfg reset_values`` unit test, ``resize_grow`` TC-HIC-40
-   * - DR-57B
+   * - DR-58
      - A grow fences frames of the frame pool. The free frame count kept the
        fenced frames that were free, because their bitmap bits are not read
        back, so after a grow ``al_frames`` exceeded the frames the pool
@@ -698,7 +698,7 @@ were shown with a failing case.
        further bound moves until the count is exact again.
      - ``alloc grow`` unit test (count checked after the fence),
        ``resize_grow`` TC-HIC-40
-   * - DR-56C
+   * - DR-59
      - A walker promote of a RANGE_DISABLE starts its decompressor job as
        background work, and a host read of the page then comes to wait on it.
        The copier made the task urgent, but the decompressor ranked output
@@ -715,7 +715,7 @@ were shown with a failing case.
        their round robin is unchanged and so is ``K`` of HIC-MIG-14.
      - ``decomp_unit`` ``raised_order``, and the ``urgent_first`` and
        ``urgent_raised`` assertions of the decompressor checker
-   * - DR-57C
+   * - DR-60
      - FAR_DRAIN under the traffic of HIC-PRF-04 in variant F. The walk keeps
        the four held moves of HIC-MIG-11, and each far promote takes 900 to
        2,100 cycles, most of it in its copy, so the drain moves about 2.7 far
@@ -733,7 +733,7 @@ were shown with a failing case.
        far port used 5 to 10 of its 16 entries on average) was not found in
        time.
      - ``reconfig_bound_drain`` and ``reconfig_bound`` (pending)
-   * - DR-56D
+   * - DR-61
      - With the far port ready 85% of the time, a range disable of 256
        pages that promotes far pages runs beside heat promotes and demotes
        to and from the far tier and random demand bursts to far pages. The
@@ -744,7 +744,7 @@ were shown with a failing case.
        far write that reaches the head of the write queue behind a stalled
        far read waits until the read is taken.
      - ``random_reset_mig`` on F, seeds 1, 2 and 3 (pending)
-   * - DR-56E
+   * - DR-62
      - Writes in every cycle, over all 64 lines, to a near page that a pool
        grow frame compacts (DRAM latency 30). No write reaches the source
        frame between the first copy read and the first write to the

@@ -1056,7 +1056,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        match loop reported.
      - HIC-PRF-05
    * - ``arb_issue_order``
-     - TC-HIC-149
+     - TC-HIC-152
      - built
      - Arbiter unit testbench (``make test-arb-mig``, seed 1): metadata and
        migration reads and writes offered every cycle beside demand on every
@@ -1069,7 +1069,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        gaps while their data is fetched.
      - HIC-DN-07
    * - ``cfg_elog_stamp``
-     - TC-HIC-150
+     - TC-HIC-153
      - built
      - Register block unit testbench (``make test-cmd``, seed 1): six error
        records at random gaps on two lanes. Each stamp in ``ELOG_DATA3``
@@ -1078,7 +1078,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        reset. The same is checked again after a second reset.
      - HIC-ERR-02
    * - ``port_rd_unit``
-     - TC-HIC-151
+     - TC-HIC-154
      - built
      - Host read channel unit testbench (``make test-port-rd``, seeds 1 and
        2): 1,500 INCR and WRAP bursts of up to 16 beats on four IDs, with
@@ -1106,7 +1106,7 @@ test cases.
    * - HIC-IF-02
      - TC-HIC-23
    * - HIC-AXI-01
-     - TC-HIC-02
+     - TC-HIC-02, TC-HIC-154
    * - HIC-AXI-02
      - TC-HIC-25
    * - HIC-AXI-03
@@ -1161,7 +1161,7 @@ test cases.
    * - HIC-DN-06
      - TC-HIC-15, TC-MC-14
    * - HIC-DN-07
-     - TC-HIC-20, TC-HIC-52
+     - TC-HIC-20, TC-HIC-52, TC-HIC-152
    * - HIC-PG-01
      - TC-HIC-01, TC-HIC-03, TC-HIC-15
    * - HIC-PG-02, HIC-PG-03
@@ -1217,9 +1217,9 @@ test cases.
    * - HIC-MD-09
      - TC-HIC-30, TC-HIC-140 to TC-HIC-144
    * - HIC-ERR-01 to HIC-ERR-04
-     - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18, and every test that
-       reads the error log, where the model compares the AXI ID, port,
-       direction and response of each record
+     - TC-HIC-07, TC-HIC-08, TC-HIC-14 to TC-HIC-18, TC-HIC-153, and every
+       test that reads the error log, where the model compares the AXI ID,
+       port, direction and response of each record
    * - HIC-ERR-05
      - TC-HIC-23, TC-HIC-104
    * - HIC-ERR-06
