@@ -831,13 +831,14 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03, HIC-MD-05, HIC-MD-06
    * - ``lock_pinned_redirect_write``
      - TC-HIC-150
-     - pending
+     - built
      - Design Review DR-51. The set is pinned as in
        ``lock_commit_pinned_release_pinned``, and eight full-line writes are
        redirected to the frame of the page's promote before its entry is
        evicted and the set pinned again. A read of the page while the set is
        pinned answers SLVERR with a PINNED record for each line, and once
-       the retries succeed every line must read its last write.
+       the retries succeed every line must read its last write
+       (HIC-MD-10).
      - HIC-MIG-04, HIC-MD-05, HIC-MD-06, HIC-ORD-01
    * - ``lock_write_offered_demote``
      - TC-HIC-147

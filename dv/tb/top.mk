@@ -36,13 +36,14 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_write_offered_demote heat_far_promote heat_far_promote_drain \
              lock_heat_far_drain compact lock_shrink_decomp_read lock_resize_error_page \
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
-             resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned
+             resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
+             lock_pinned_redirect_write
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig \
                      reconfig_bound_resize reconfig_bound_drain \
-                     lock_pinned_redirect_write lock_recopy_bound
+                     lock_recopy_bound
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -190,7 +191,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # that the parallel runs end close together. A test that joins TOP_TESTS with
 # as many cycles belongs here too.
 TOP_TESTS_LONG := resize_grow resize_shrink reconfig_bound_disable mig_share_starve \
-             lock_commit_pinned_release_pinned compact \
+             lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
              heat_decay promote_read demote_3584 \
