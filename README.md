@@ -80,27 +80,39 @@ variants (`make test`).
   promotes, ending ERROR when its walk meets a broken dirty entry in the
   metadata SRAM, a pool shrink while chunks are handed out, and FAR_DRAIN
   with a far error during the drain.
-- RESIZE in both directions in the cases of `lock_resize_error_page`,
+- RESIZE in both directions under traffic (`resize_grow`, two grows with
+  frame compacts of hot pages, and `resize_shrink`, two shrinks with
+  evacuates) and in the cases of `lock_resize_error_page`,
   `lock_grow_redirected`, `lock_grow_early_promote` and
   `lock_shrink_decomp_read`, COMPACT alone (`compact`) and beside a stream
-  of compressed-page reads (`mig_share_starve`), and the dirty-line re-copy
-  of `lock_recopy_bound`. A shrink skips the evacuate of a page that has
-  already left the fenced chunks.
+  of compressed-page reads (`mig_share_starve`). A shrink skips the
+  evacuate of a page that has already left the fenced chunks, and a grow
+  recounts the free frames of the frame pool it fences.
+- RANGE_DISABLE under the traffic of the reconfiguration bound, with the
+  longest host wait within 4,000 cycles (`reconfig_bound_disable`).
 - Every read or write that waits for a frame has its own deadline of
-  `ALLOC_TIMEOUT` cycles from its first wait. A read of a compressed page
+  `ALLOC_TIMEOUT` cycles from its first wait (4,096 cycles at reset, above
+  the 4,000-cycle bound of HIC-MIG-13). A read of a compressed page
   waits for a frame while the pool holds one, and a write to a compressed
   page with no frame ends SLVERR at its deadline.
 - Urgent migration work (demand promotes, decompress-only jobs and every
   migration with a host request held on it) takes three of every four
   turns at the copier's line reads, claims and decompressor starts, and
-  background work the fourth, so neither starves the other (DR-23).
+  background work the fourth, so neither starves the other (DR-23). A
+  decompressor job that becomes urgent while it runs has its output lines
+  raised for the rest of the job.
 - A promote whose chunk read or frame write fails, or whose block is
   malformed, is retried once and then aborted with the page unchanged, or
   committed in the error state once a host write has reached its frame. A
   promote whose frame is fenced by a RESIZE commits only if a host write
   reached the frame, which the dispatch stage decides, so a write redirected
   after the copy has ended is kept. A release that follows a commit refused
-  with PINNED or CHANGED frees its frame only after the grace period.
+  with PINNED or CHANGED frees its frame only after the grace period
+  (`lock_commit_pinned_release`, `lock_commit_pinned_release_pinned`). A
+  promote whose frame holds a host write keeps its lock when its commit
+  finds every way of its set pinned, and commits once a write-back makes a
+  way of that bank clean (HIC-MD-10, `lock_pinned_redirect_write`). A commit
+  never replaces an entry in the error state (HIC-MD-11).
 - A host write in the middle of a page's compression, before and after the
   demote's lock, and the metadata eviction of a page being promoted.
 - Interrupts from every source of the specification, masking and clearing,
@@ -120,7 +132,8 @@ variants (`make test`).
   write traffic (HIC-PRF-06), and `STATUS.IDLE` includes the far master.
   A heat update that lifts a far page to `PROMOTE_TH` queues it for
   promotion beside the sweep's candidates, also while a FAR_DRAIN runs, and
-  `m_far_bready` never waits for a migration far write response.
+  `m_far_bready` never waits for a migration far write response. A stalled
+  migration far request keeps its kind until it is taken.
 - Two AXI4 512-bit master ports carrying demand, metadata and migration
   traffic in three classes with reserved credits.
 - APB registers for geometry, enable, status, the shadow and active policy
@@ -128,16 +141,23 @@ variants (`make test`).
   log of 16 records and ten event counters.
 - Top-level parameters for the reset epoch length and, for layout trials of
   a reduced block, the host line slots, the cache sets, miss handlers and
-  write-back buffer entries, and the engine counts (Hualpen-IMC Interface
-  Specification, Section 2.6).
+  write-back buffer entries, the engine counts, the lock entries and their
+  demand reserve (`LOCK_ENTRIES`, `LOCK_RESERVE`, which also size the
+  migration contexts), the copier's tasks and slots (`COPY_TASKS`,
+  `COPY_SLOTS`) and the decompress-only jobs (`DJ_JOBS`) (Hualpen-IMC
+  Interface Specification, Section 2.6). `make reduced` lints and
+  elaborates a reduced block, and `make reduced-test` runs `smoke`,
+  `promote_read` and `demote` on N with reduced lock and copier sizes.
 
 The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
-- RESIZE under the traffic of `resize_grow`, `resize_shrink` and
-  `reconfig_bound`, FAR_DRAIN under the full traffic of `reconfig_bound`,
-  RANGE_ENABLE and FAR_ONLINE, run by the table walker of `hic_mig`, which
-  keeps one lock acquisition in flight per metadata bank.
+- RESIZE (a 25% shrink) and FAR_DRAIN under the full traffic of the
+  reconfiguration bound (`reconfig_bound_resize`, `reconfig_bound_drain`
+  and `reconfig_bound`, which runs all three in turn), RANGE_ENABLE and
+  FAR_ONLINE, run by the table walker of `hic_mig`, which keeps one lock
+  acquisition in flight per metadata bank, and the dirty-line re-copy of a
+  frame compact under writes (`lock_recopy_bound`).
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and its three proofs pass on this landing's RTL.
@@ -170,26 +190,40 @@ VARIANT=<n|f> SEEDS="1 2 3"` runs one top-level test over a list of seeds,
 pass yet (listed in the known issues), `make formal-alloc` and `make formal-lock` run the
 SymbiYosys proofs, `make formal-equiv` the equivalence proofs of waived
 mutants, `make model` checks the Murphi protocol models with rumur
-(Debian package `rumur`), and `make synth UNIT=<module>` synthesizes one unit
-with Yosys and times it with OpenSTA on ASAP7 (10 to 30 minutes a unit).
+(Debian package `rumur`), `make synth UNIT=<module>` synthesizes one unit
+with Yosys and times it with OpenSTA on ASAP7 (10 to 45 minutes a unit),
+and `make synth-top VARIANT=<n|f>` synthesizes every unit to a netlist
+and times the whole variant with OpenSTA reading them all.
 
 ### CI time
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
-run must stay well inside its 120-minute limit. The clean-clone run of this
-landing's design (empty HOME, empty compiler cache) took 1,897 s on 8
-cores: 1,018 s for lint, tests and elaboration (369 tests, 188 top-level
-runs) and about 880 s for the 26 mutants. It used 13,440 s of CPU time
-(user and system), so on 2 cores it would take at least 6,720 s, about 112
-minutes, if every step kept both cores busy. That estimate comes from the
-CPU time and was not measured with `taskset`. Each testbench built in 399 s
-and 417 s of wall time with 4 compile jobs, beside the unit testbench builds
-and the lint.
+run must stay well inside its 120-minute limit. The clean-clone run of the
+last landing's design (empty HOME, empty compiler cache) took 1,897 s on 8
+cores, 1,018 s of it for lint, tests and elaboration, and 13,440 s of CPU
+time. The same commit run with `taskset -c 0,1` on this machine, with every
+other process kept off those two cores, took 8,363 s (139 minutes), about
+84 minutes for lint, tests and elaboration (each testbench built in about
+1,600 s with one compile job) and 55 minutes for the mutants, of which
+M01, M12 and M14 took 2,350 s rebuilding `tb_n`. It passed, but over the
+120-minute limit.
+
+This landing kills every mutant with a unit testbench: M01 and M33 with
+the new host read channel testbench (`make test-port-rd`), M12 with the
+`issue_order` run of `make test-arb-mig` and M14 with the `elog_stamp` run
+of `make test-cmd`, each in 40 to 75 s against about 650 s for a `tb_n`
+rebuild. `make mutants` takes each unit target's baseline from the log that
+`make test` leaves in `build/test/unit/` and no longer lints every fault on
+the whole design. The 2-core time of this landing was not measured, and
+from the figures above it is estimated at about 130 minutes (the mutants
+about 20 minutes shorter, the tests that joined `make test` about 8 minutes
+longer), still over the limit. The CI figures of this landing's 8-core run
+are in the measured results below.
 
 The following table gives the ten costliest blocks of a `random` run on N
 (seed 1, `perf` on a build with `make TB_VFLAGS_EXTRA=--prof-cfuncs`, on the
-design this landing started from), as a share of the run's CPU time without
+design two landings back), as a share of the run's CPU time without
 the 15.5% that the profiling calls took.
 
 | Block | Share |
@@ -210,16 +244,23 @@ per word, the SECDED encoder and decoder compute their check bits over
 constant masks (proved equal to the earlier modules with a Yosys SAT miter),
 the host ports count completions into their transactions by index, and the
 FIFO, arbiter, compressor and lock table checkers state their rules as one
-assertion over a vector each. `hic_lock_hold`, which loops over every tag
-each cycle, is unchanged. A `range_disable` run ranks the same blocks.
+assertion over a vector each. In this landing `hic_lock_hold` keeps each
+per-tag field as bit planes, decodes each lane's park or dispatch once
+instead of comparing in every tag, and evaluates its context lookups only
+when their event occurs (proved equal to the earlier module by a bounded
+Yosys equivalence run at 8 tags, 2 lanes and 40 cycles, not committed).
+`random` on N (16,562 cycles, seed 1) then ran in 7.33 and 6.51 s of CPU
+time, 2,259 and 2,544 cycles a second, against 8.67 and 8.35 s for the
+earlier design on the same loaded host, both run twice back to back. No
+profile was taken after the change. The aim of 3,000 cycles a second is
+missed. `--threads 2`, `-O0` for mutant builds and `-O2` were not measured.
 
 The build and run steps keep the measures of earlier landings: both
 testbenches are built by one make, the runs of over 30,000 cycles start
 first (`TOP_TESTS_LONG`), every Verilator build compiles through ccache
 (Debian package `ccache`) into `build/ccache`, mutants run against the unit
 testbench of their unit where it kills them and reuse the builds of the test
-run, and mutants against a top-level test start first. M01, M12 and M14
-still rebuild `tb_n`, because no unit testbench kills them. The make job
+run, and mutants against a top-level test start first. The make job
 counts, the simulation jobs and the compile jobs of each testbench now
 follow `nproc` (half of it for each of the two testbench builds).
 
