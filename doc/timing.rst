@@ -96,7 +96,10 @@ UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
 gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
 give the flat runs of earlier landings. ``hic_port`` met the clock with 167 ps
-in the flat run of an earlier landing.
+in the flat run of an earlier landing. The runs of this landing were made
+before the lock hold state took its plane form, the size parameters reached
+the top level and the pinned-set commit wait was added, and were not made
+again after those changes.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.

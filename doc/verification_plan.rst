@@ -611,12 +611,16 @@ and passes in its make target, and "planned run" one that is not written yet.
        the same traffic, checks and ``MEASURE`` lines, so that it fits the run
        time of a top-level test.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
-   * - ``reconfig_bound_resize``, ``reconfig_bound_drain``
+   * - ``reconfig_bound_resize``
+     - TC-HIC-52
+     - built (seed 1), fails on N seeds 2, 4 and 5
+     - The RESIZE run of ``reconfig_bound`` in the same way.
+     - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
+   * - ``reconfig_bound_drain``
      - TC-HIC-52
      - pending
-     - The RESIZE and FAR_DRAIN runs of ``reconfig_bound`` in the same way.
-       ``reconfig_bound_drain`` checks in variant N that FAR_DRAIN ends with
-       BAD_COMMAND.
+     - The FAR_DRAIN run of ``reconfig_bound`` in the same way. In variant N
+       it checks that FAR_DRAIN ends with BAD_COMMAND.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53

@@ -89,7 +89,8 @@ variants (`make test`).
   evacuate of a page that has already left the fenced chunks, and a grow
   recounts the free frames of the frame pool it fences.
 - RANGE_DISABLE under the traffic of the reconfiguration bound, with the
-  longest host wait within 4,000 cycles (`reconfig_bound_disable`).
+  longest host wait within 4,000 cycles on seeds 1 to 5 of both variants
+  (`reconfig_bound_disable`).
 - Every read or write that waits for a frame has its own deadline of
   `ALLOC_TIMEOUT` cycles from its first wait (4,096 cycles at reset, above
   the 4,000-cycle bound of HIC-MIG-13). A read of a compressed page
@@ -153,8 +154,9 @@ The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
 - RESIZE (a 25% shrink) and FAR_DRAIN under the full traffic of the
-  reconfiguration bound (`reconfig_bound_resize`, `reconfig_bound_drain`
-  and `reconfig_bound`, which runs all three in turn), RANGE_ENABLE and
+  reconfiguration bound (`reconfig_bound_resize`, which passes on seed 1
+  and is in `make test`, `reconfig_bound_drain` and `reconfig_bound`, which
+  runs all three in turn), RANGE_ENABLE and
   FAR_ONLINE, run by the table walker of `hic_mig`, which keeps one lock
   acquisition in flight per metadata bank, and the dirty-line re-copy of a
   frame compact under writes (`lock_recopy_bound`).
@@ -274,10 +276,10 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | 2,861 (shrink) and 1,595 (range disable) on N, seed 1; 3,406 (shrink) and 1,522 (range disable) on F, seed 1, where the far drain did not complete in 400,000 cycles, so it is not measured | `make test-top-pending`, test `reconfig_bound` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | range disable: 2,840 over seeds 1 to 5 of both variants (2,551 on N and 1,966 on F at seed 1); shrink: 2,861 (N) and 3,406 (F) at seed 1 and 3,406 over F seeds 1 to 5, but 5,132, 5,097 and 4,206 on N seeds 2, 4 and 5 (fails); far drain: not measured, the drain does not complete | `make test-top`, tests `reconfig_bound_disable` and `reconfig_bound_resize` (seed 1); `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | `hic_comp` +326 ps (its parse loop 1,692 ps against 2,900 ps); `hic_lock` -103 ps in an earlier landing; every other unit met it when last synthesized, and `hic_lock`, `hic_mig`, `hic_heat` and `hic_far` have changed since and were not synthesized again | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 5 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met by `hic_heat` (+766 ps), `hic_far` (+408), `hic_cfg` (+1,142), `hic_arb` (+726), and in earlier landings `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901); missed by `hic_lock` (-836), `hic_port` (-534, +167 in an earlier flat run), `hic_mig` (-314) and `hic_alloc` (-223), each mapped module by module; the whole variant F timed from the unit netlists with three units missing gave -497 ps | `make synth-top VARIANT=f` (unit step), `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 3 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 1,138 (N) and 881 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
@@ -292,12 +294,15 @@ on every page class, and the four together give 18.1 bytes a cycle (`make
 test-decomp`, test `throughput`). A metadata miss whose victim is dirty
 dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
 victim's write-back and the fill are issued together (`make test-mcache`,
-test `dirty_victim`). Under traffic, RANGE_DISABLE walks 3.29 pages per
-1,000 cycles on N and 4.07 on F, COMPACT 3.72 on N and 7.63 on F, and a
-shrink RESIZE 4.22 and then 4.68 on N (seed 1, MEASURE `walk_rate_*` of
-`make test-top`, tests `range_disable` and `compact`, and of `make
-test-top-pending`, test `resize_shrink`). RANGE_DISABLE walked 3.90 pages per
-1,000 cycles on N in the last landing, before the migration class gave
+test `dirty_victim`). Under traffic, RANGE_DISABLE walks 3.19 pages per
+1,000 cycles on N and 4.07 on F, COMPACT 3.72 on N and 7.63 on F, a shrink
+RESIZE 5.65 and then 4.29 on N and 5.84 and then 3.83 on F, and a grow
+RESIZE 1.97 and then 2.35 on N and 2.58 and then 2.64 on F (seed 1, MEASURE
+`walk_rate_*` of `make test-top`, tests `range_disable`, `compact`,
+`resize_shrink` and `resize_grow`, on 4,096 pages). A grow's frame compacts
+spend most of their time copying, in the migration class's share beside
+demand promotes. RANGE_DISABLE walked 3.90 pages per
+1,000 cycles on N two landings back, before the migration class gave
 urgent work three turns in four. A host write that aborts a demote
 whose compressor job was offered but not taken completes 88 cycles after
 it is issued (`make test-top`, test `lock_write_offered_demote`).
@@ -306,60 +311,69 @@ it is issued (`make test-top`, test `lock_write_offered_demote`).
 
 Top-level tests that do not pass or stay out of CI (`make test-top-pending`,
 seed 1). Unless a line says otherwise, the figures come from the binaries of
-this landing's design run one by one outside make.
+this landing's design or of the branch that brought the change, run one by
+one outside make on a loaded host.
 
-- `reconfig_bound` passes on N at seed 1 (340,122 cycles, 449 s of wall
-  time on a loaded host), with the longest host wait 2,861 cycles during the
-  shrink and 1,595 during the range disable, against the specification's
-  4,000. On F (seed 1) the shrink's longest wait was 3,406 cycles and the
-  range disable's 1,522, and the FAR_DRAIN had not completed 400,000 cycles
-  after it was pushed, so the test fails there and the far drain is not
-  measured. It has run on no other seed, so it stays out of CI. With an
-  intermediate walker change that let moves wait for their fills outside the
-  four held moves (not landed), the shrink's longest wait on N was 4,449.
-- `resize_grow` fails on N: its first grow ends OK after moving 349 pages
-  in 303,745 cycles (1.15 pages per 1,000 cycles, MEASURE
-  `walk_rate_resize_grow`), and the second grow, to 24,576 chunks, ends
-  with status ERROR and count 0 while eleven host writes to compressed pages
-  end SLVERR with code ALLOC_TO. On the design this landing started from one
-  write ended so during the first grow on N, and the test passed on F in
-  392,392 cycles (over 1,000 s). It was not run on F on this landing's
-  design.
-- `resize_shrink` passes on N (342,926 cycles, 491 s of wall time on a
-  loaded host, close to the 600-second limit of a top-level run) and was
-  not run on F on this landing's design (it passed on F before, in 243,317
-  cycles and 893 s on a loaded host).
-- `random_mig` passed on F at seeds 1 to 3 (579,018, 441,220 and 445,992
-  cycles) and on N at seeds 1 and 2 (604,481 and 402,189 cycles) on the
-  design this landing started from, in 976 to 1,707 s of wall time on a
-  loaded host, over the 600-second limit of a top-level run. N seed 3 was
-  not run. The new `random_reset_mig` (random bursts beside commands and
-  heat migrations, with a reset at a random cycle of a migration) passed on
-  N at seed 1 on that design (567,805 cycles, 1,647 s) and was not run on F
-  or on other seeds.
+- FAR_DRAIN under the traffic of HIC-PRF-04 does not complete on F
+  (`reconfig_bound_drain`, DR-60). Nothing hangs, but each far promote takes
+  900 to 2,100 cycles, mostly copying, within the four held moves, so the
+  drain moves about 2.7 far pages per 1,000 cycles. About 1,100 of the 1,536
+  far pages had moved when its 400,000 cycles ran out, while demand
+  promotes took the free frames toward `FRAME_LOW_WM`. The far port held
+  only 5 to 10 of its 16 entries, so the limit is upstream in the copier
+  and was not found. The far drain's longest host wait in that run was 1,222
+  cycles.
+- The 25% shrink under the traffic of HIC-PRF-04 exceeds the bound on N:
+  `reconfig_bound_resize` fails on seeds 2, 4 and 5 with longest waits of
+  5,132, 5,097 and 4,206 cycles, and passes on seeds 1 and 3 (2,861 and
+  2,490) and on F seeds 1 to 5 (3,406, 2,102, 1,458, 1,574 and 1,530). On
+  seed 2 the longest read waited 4,853 cycles behind a lock held about
+  9,500 cycles by a promote or evacuate (cause inside the lock hold not
+  traced). Seed 1 of both variants is in `make test` (230,885 and 161,717
+  cycles, about 2 minutes each).
+- `lock_recopy_bound` (rewritten to reach its case, DR-62) fails on both
+  variants, seeds 1 to 3: while one line of a page is written every cycle
+  during its frame compact (or promote from far on F), no write reaches the
+  source during the copy, every line is copied once, no commit is cancelled,
+  so the re-copy of HIC-MIG-05 is never exercised, and on N the RESIZE
+  completes only when the writes stop, about 19,000 cycles after the copy.
+  Its earlier form passed without reaching the case. Cause not found.
+- `random_mig` passes on F seeds 1 to 3 (426,958 to 566,748 cycles, 442 to
+  473 s of CPU time) and on N seeds 1 to 3 (N seed 1 with this landing's
+  form of the test, which adds far backpressure, host errors and a quiet
+  point check; 301 to 520 s of CPU time), but runs 532 to 895 s of wall
+  time on a loaded host, over the 600-second limit of a top-level run, so it
+  stays out of CI. Its commands mostly meet an idle host, because its bursts
+  are pushed between commands, and its command kinds are drawn at random, so
+  a seed may miss a kind. RANDOM_RESET_LINE
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
 
-- DR-51: a promote whose entry is evicted during its copy, in a set whose
-  eight ways all become pinned because their write-backs fail twice, gets
-  PINNED at its commit and is released. Full-line writes already redirected
-  to its frame are then lost. Found by reading the code, no test drives it.
-- The default `ALLOC_TIMEOUT` of 2,048 cycles is below the 4,000-cycle bound
-  of HIC-MIG-13, so a write that waits for a frame or a lock entry during a
-  reconfiguration can end SLVERR (the `resize_grow` failure above), and
-  `reconfig_bound` keeps the default.
-- Waiting for a decompressor is most of the longest wait of the shrink
-  (2,040 of 2,847 cycles on the design of the shared-turn change), because
-  the decompressor ranks its output lines by the demand flag that a job had
-  when it started, so a walker job that becomes urgent later keeps its low
-  output priority. The pass bound of HIC-MIG-14 for background work is
-  derived on paper and no assertion checks it.
+- While DRAM keeps failing the write-backs of a pinned set, a promote held
+  by HIC-MD-10 stays locked: `STATUS.IDLE` stays low, lines of its page
+  answer SLVERR (PINNED), and INIT or a walk that reaches the page waits
+  for it. The waiting commit retries on a clean way of its bank, not of its
+  set. DR-56 (a commit between a failed write-back retry and the pin) is
+  driven by the lock unit test only.
+- Walker frame compacts in their final pass hold host writes, and nothing
+  limits them to the four holding migrations of HIC-MIG-11, so up to eight
+  can hold at once (found by reading; in a first grow on N, 51 of 208 frame
+  compacts ran a third pass). Capping them adds a wait that the bound of
+  HIC-MIG-14 does not contain.
+- The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
+  for a free decompressor while all four run urgent work. Raising a running
+  job's output lines when it becomes urgent (DR-59) did not change it. Reads
+  fed by the decompressors and the copier are queued in order, so one slow
+  read holds up the rest. The pass bound of HIC-MIG-14 for background work
+  is derived on paper and no assertion checks it. The page layout of
+  HIC-PRF-04 is close to running out of frames once the shrink leaves every
+  non-zero page near.
 - The walker has eight table reads in flight (metadata sources 48 to 55),
-  about 20 table lines per 1,000 cycles at 300 cycles of DRAM latency, and
-  four held moves under traffic set the pace of a shrink and of COMPACT. A
-  chunk compact that finds its page already moved is not skipped, because
-  the context does not know the compact range.
+  and its table reads wait on full move queues most of the time, so copy
+  bandwidth sets the pace of a shrink, a grow and COMPACT. A chunk compact
+  that finds its page already moved is not skipped, because the context
+  does not know the compact range.
 - DR-25: a forwarded line that waits 16 cycles behind downstream returns
   stops the issue of new read lines on its port until it is taken. The wait
   is bounded by the returns in flight.
@@ -399,54 +413,60 @@ Section 3, where a finding has a number):
   per fill, and checks a COMPACT's range against the pool limit when the
   command is pushed. The SRAM error hooks find a page's way by the default
   cache geometry, so a reduced configuration needs the testbench changed.
-- Test gaps: `lock_commit_pinned_release` drives a commit refused with
-  CHANGED, not PINNED. The far unit test `b_stall` was not run against the
-  earlier `hic_far`. The folded assertions of the compressor and lock table
-  checkers had no negative test run. `lock_grow_early_promote` and
-  `resize_grow` place their promotes' frames above the new limit, so only
-  `lock_fenced_promote_write` drives a fenced frame. On F,
-  `lock_recopy_bound` never sees its page promoted during its writes, so
-  it does not check the copy bound of HIC-MIG-14. `resize_shrink` reports
-  its longest read wait (6,956 cycles on N) without a bound, and
-  `random_mig` runs with host backpressure and a raised `ALLOC_TIMEOUT`,
-  outside the conditions of HIC-PRF-04.
+- Test gaps: the far unit test `b_stall` was not run against the earlier
+  `hic_far`. The folded assertions of the compressor and lock table checkers
+  had no negative test run. `lock_grow_early_promote` and `resize_grow`
+  place their promotes' frames above the new limit, so only
+  `lock_fenced_promote_write` drives a fenced frame. `resize_shrink` and
+  `resize_grow` report their longest read wait (6,716 and 3,940 cycles on N)
+  without a bound, and `random_mig` runs with host backpressure and a
+  raised `ALLOC_TIMEOUT`, outside the conditions of HIC-PRF-04. The random
+  tests inject errors on host traffic only, and `random_reset_mig` ends
+  with almost every page near, so it drives few demotes. The reference
+  model decides a PINNED answer when a request is accepted, so a miss that
+  races the pinning is allowed through a window rather than checked
+  exactly. The new host read channel testbench does not cover forwarded
+  lines, hazard waits or reset under traffic.
 
 Figures and checks that are missed or not run:
 
-- Area: `hic_port` is 225,839 cells and `hic_mcache` 250,870 cells before
-  placement, against the aim of 120,000 each, the best figures after two
-  attempts. `hic_decomp` (280,960), `hic_lock` (259,431) and `hic_mig`
-  (247,762) are also far larger than a production block would carry.
-  `hic_comp` holds two jobs per engine in 448 register-file macros and maps
-  to 341,393 cells and 32,704 flops. `hic_lock_hold` now keeps a 32-bit
-  deadline for each of the 192 host line slots.
-- Whole-design synthesis has not been run: the host lacks the memory while
-  the testbenches build, and a first attempt ran out of memory after 48
-  minutes. Every figure comes from a unit synthesized alone
-  (Hualpen-IMC Timing, Sections 2 and 3). `hic_lock` missed 3.0 ns by 103 ps
-  on its `dp_tag` input to `dq_addr` and has not been timed since its
-  changes (the indexed line-state update, the per-request frame deadlines,
-  the far hot-page lanes). `hic_mig`, `hic_heat` and `hic_far` have changed
-  since their last synthesis too. Hold slack before placement is -35 ps on
-  host write data into the `hic_port` buffer macros, -21 ps on `hic_lock`'s
-  `dq_ready` to `dp_ready`, -14 ps on the `hic_alloc` geometry inputs and
-  -2 ps in `hic_mcache`; the layout flow's hold repair has not been run.
-- Sizes as top-level parameters: the host line slots, the cache sets, the
-  cache's miss handlers and write-back buffer entries and the compressor and
-  decompressor engine counts are parameters (Interface Specification,
-  Section 2.6), and one reduced configuration passes lint and elaboration
-  only (no simulation). The lock entries and migration contexts (one
-  number, 32), the copier's tasks and slots are still fixed in their units,
-  and the decompress-only job count is a parameter of `hic_mig_dj` that
-  does not reach the top level.
-- Simulation speed: `random` on N (16,562 cycles, seed 1) runs at about
-  2,900 cycles a second of CPU time (5.45 and 5.94 s), against the aim of
-  3,000, and the binary of the last landing at about 1,200 (13.54 and
-  13.94 s), the two run back to back twice. `--threads 2` and
-  `--output-split-cfuncs` were not measured, and a C++ build at `-O2` was
-  stopped after 19 minutes, so `-O1` stays. `random_mig`, `resize_grow`,
-  `resize_shrink` and `reconfig_bound` run close to or over the 600-second
-  limit of a top-level run.
+- Area, with every unit mapped module by module (Hualpen-IMC Timing,
+  Section 2): `hic_lock` 308,881 cells, `hic_mig` 291,094, `hic_port`
+  252,452 and `hic_arb` 108,237, and from earlier flat runs `hic_comp`
+  341,393, `hic_decomp` 280,960 and `hic_mcache` 250,870. `hic_port` and
+  `hic_mcache` miss the aim of 120,000 cells after two attempts (their best
+  figures were 225,839 and 250,870), and the aims of 150,000 cells a unit
+  and 900,000 cells and 120,000 flops for variant F are missed. Moving the
+  lines queued in small flop FIFOs into buffers owned by one unit, with
+  queues that carry slot indices, has not been started.
+  `hic_lock_hold` keeps a 32-bit deadline for each of the 192 host line
+  slots (6,144 flops).
+- Timing at 3.0 ns is missed by `hic_lock` (-836 ps, `dp_tag` through the
+  lane decision into the hold unit's wake bits), `hic_port` (-534, which met
+  with +167 in an earlier flat run), `hic_mig` (-314) and `hic_alloc`
+  (-223). These runs came before the lock hold state took its plane form,
+  the size parameters and the pinned-set commit wait, and were not repeated
+  after them. `make synth-top VARIANT=f` did not finish: the top level and
+  8 of 11 unit netlists were made (`hic_mcache`, `hic_comp` and
+  `hic_decomp` were not), and a timing run with those three as blackboxes
+  gave -497 ps (allocator frame cache through `hic_lock` into the hold wake
+  bits) and -2 ps of hold. Variant N was not started. Mapping module by
+  module gives no optimization across module boundaries, and ABC runs with
+  no delay target. Hold slack before placement is -35 ps in `hic_port` and
+  `hic_mig`, -21 ps in `hic_lock` and -14 ps in `hic_alloc`; the layout
+  flow's hold repair has not been run.
+- Sizes as top-level parameters: a reduced configuration (16 lock entries
+  with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) ran
+  `smoke`, `promote_read`, `demote`, `alloc_timeout` and three lock tests on
+  N, on a binary from before the last change to `hic_lock_hold`. The limits
+  between the parameters (for example `COPY_TASKS` at least twice
+  `LOCK_ENTRIES`) are not checked at elaboration, the walker checker keeps
+  its bound of 32 contexts, and the testbench cannot take reduced host slot
+  or cache sizes because it reaches into the cache macros.
+- Simulation speed: `random` on N runs at 2,259 to 2,544 cycles a second of
+  CPU time, against the aim of 3,000. `random_mig`, `random_reset_mig`,
+  `reconfig_bound_resize` and `reconfig_bound` run close to or over the
+  600-second limit of a top-level run.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
@@ -461,10 +481,11 @@ Figures and checks that are missed or not run:
   run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx` did
   not finish in 20 minutes, so `make formal-equiv` fails on its rows. `make
   mutants` fails if any other row survives. M16 left the table because the
-  two-job compressor removed its line. No mutant has been drawn yet for the
-  promote, demote and far paths.
-- CI time: `.ci/run` took 1,897 s on 8 cores against the aim of 1,800,
-  with 1,018 s for lint, tests and elaboration against the aim of 600. On 2
-  cores its 13,440 s of CPU time give an estimate of at least 112 minutes,
-  over the aim of 100 and close to the 120-minute limit. The three mutants
-  that rebuild `tb_n` (M01, M12 and M14) take about 650 s each.
+  two-job compressor removed its line. Four rows were drawn in this landing
+  (M31 and M32 in `hic_lock`, M33 in `hic_port`, M34 in `hic_comp`), so the
+  table holds 30 rows again. No mutant has been drawn for the promote,
+  demote and far paths of `hic_mig`.
+- CI time: on 2 cores the last landing's `.ci/run` took 139 minutes, over
+  the 120-minute limit (CI time above), and this landing's is estimated at
+  about 130. The testbench builds (about 1,600 s each with one compile
+  job) and the 194 top-level runs take most of it. CI_8CORE_LINE
