@@ -743,7 +743,8 @@ were shown with a failing case.
      - The copier's far request keeps its kind while it is stalled, so a
        far write that reaches the head of the write queue behind a stalled
        far read waits until the read is taken.
-     - ``random_reset_mig`` on F, seeds 1, 2 and 3 (pending)
+     - ``random_reset_mig`` on F, seeds 1 to 3, where the ``fq_hold``
+       assertion fired two to seven times a run before the fix
    * - DR-62
      - Writes in every cycle, over all 64 lines, to a near page that a pool
        grow frame compacts (DRAM latency 30). No write reaches the source
@@ -758,6 +759,17 @@ were shown with a failing case.
      - major
      - Not fixed. Found at the ports, the cause is not known.
      - ``lock_recopy_bound`` on both variants, pending
+   * - DR-63
+     - The 25% shrink of HIC-PRF-04 under full traffic in variant N, seeds 2,
+       4 and 5. The longest host wait is 5,132, 5,097 and 4,206 cycles, over
+       the bound of 4,000. On seed 2 the longest read waited 4,853 cycles
+       behind a lock, and the longest lock holds were about 9,500 cycles (a
+       promote and an evacuate).
+     - critical
+     - Not fixed. Which pass or grace period keeps the lock that long was not
+       traced.
+     - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
+       seed 1 of both variants passes in ``make test``
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
