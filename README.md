@@ -345,7 +345,14 @@ one outside make on a loaded host.
   time on a loaded host, over the 600-second limit of a top-level run, so it
   stays out of CI. Its commands mostly meet an idle host, because its bursts
   are pushed between commands, and its command kinds are drawn at random, so
-  a seed may miss a kind. RANDOM_RESET_LINE
+  a seed may miss a kind.
+- `random_reset_mig` (random bursts with far backpressure and host errors,
+  heat migrations and commands, a quiet-point check, and a reset at a random
+  cycle of a migration) passes on this landing's design on seeds 1 to 3 of
+  both variants (505,471 to 628,508 cycles), after the migration far request
+  was made to hold while stalled (DR-61). Its runs took 268 to 658 s of CPU
+  time on a host running other simulations, too close to the 600-second
+  limit of a top-level run, so it stays out of CI.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
