@@ -217,11 +217,15 @@ the new host read channel testbench (`make test-port-rd`), M12 with the
 of `make test-cmd`, each in 40 to 75 s against about 650 s for a `tb_n`
 rebuild. `make mutants` takes each unit target's baseline from the log that
 `make test` leaves in `build/test/unit/` and no longer lints every fault on
-the whole design. The 2-core time of this landing was not measured, and
-from the figures above it is estimated at about 130 minutes (the mutants
-about 20 minutes shorter, the tests that joined `make test` about 8 minutes
-longer), still over the limit. The CI figures of this landing's 8-core run
-are in the measured results below.
+the whole design. The clean-clone run of this landing (empty HOME, CI=true,
+empty compiler cache) took 1,898 s on 8 cores while up to ten other
+simulations ran on the host, about 1,350 s of it for lint, tests and
+elaboration and 540 s for the 30 mutants, and 10,136 s of CPU time (user
+and system) against 13,440 for the last landing. Its 2-core time was not
+measured. Scaled by the ratio of wall time to CPU time of the 2-core run
+above, it would take about 105 minutes, and about 108 with
+`reconfig_bound_resize`, which joined `make test` after that run, so the
+aim of 100 minutes is still missed.
 
 The following table gives the ten costliest blocks of a `random` run on N
 (seed 1, `perf` on a build with `make TB_VFLAGS_EXTRA=--prof-cfuncs`, on the
@@ -493,6 +497,9 @@ Figures and checks that are missed or not run:
   table holds 30 rows again. No mutant has been drawn for the promote,
   demote and far paths of `hic_mig`.
 - CI time: on 2 cores the last landing's `.ci/run` took 139 minutes, over
-  the 120-minute limit (CI time above), and this landing's is estimated at
-  about 130. The testbench builds (about 1,600 s each with one compile
-  job) and the 194 top-level runs take most of it. CI_8CORE_LINE
+  the 120-minute limit, and this landing's is estimated at about 108 (CI
+  time above), over the aim of 100. The testbench builds (about 1,600 s
+  each with one compile job) and the 198 top-level runs take most of it.
+  On 8 cores this landing's run took 1,898 s against the aim of 1,800, and
+  about 1,350 s for lint, tests and elaboration against the aim of 600,
+  with other simulations running beside it.
