@@ -203,7 +203,6 @@ module hic_lock_hold #(
   // ----------------------------------------------------------------------------
   // Field matches
   // ----------------------------------------------------------------------------
-  // tags whose context is one of a set
   // flag of each tag's context, a mux tree over the context planes
   function automatic [TAGS-1:0] ctx_in;
     input [ENTRIES-1:0] set;
