@@ -98,7 +98,10 @@ failed_checks() {
 # Build folders that a target of the baseline uses are copied from the
 # reused build folder with their times. Make then rebuilds a testbench only
 # if one of its sources is newer, so the baseline runs the testbenches that
-# the test target built from the same sources.
+# the test target built from the same sources. Verilator's generated C++ and
+# objects stay behind, because eight copies of them fill the disk of a CI
+# machine; a rebuild regenerates them and the compiler cache supplies the
+# unchanged objects.
 seed_builds() {
   local tree=$1 test=$2 folder
   [ -n "$reuse" ] && [ -d "$reuse" ] || return 0
@@ -108,7 +111,10 @@ seed_builds() {
       mutants | test) ;;
       *)
         if [ -d "$reuse/$folder" ] && [ ! -e "$tree/build/$folder" ]; then
-          cp -a "$reuse/$folder" "$tree/build/$folder"
+          tar -C "$reuse" -cf - --exclude='V*.cpp' --exclude='V*.h' \
+            --exclude='V*.o' --exclude='V*.a' --exclude='V*.d' \
+            --exclude='V*.gch' --exclude='verilated*.o' \
+            --exclude='verilated*.d' "$folder" | tar -C "$tree/build" -xpf -
           echo "mutants: $test reuses $folder"
         fi
         ;;
