@@ -1365,17 +1365,30 @@ module hic_mig_copy #(
     end
   end
 
-  // Background jobs are offered only while two engines are free, so one never
-  // waits in the start register ahead of an urgent job.
-  wire [Tasks-1:0] xj_want_ready = xj_spare ? xj_want : (xj_want & t_urgent);
-  wire xj_load = !xj_valid_reg && (|xj_want_ready);
-  wire cj_load = !cj_valid_reg && (|cj_want);
-
   // A demote task is cancelled until its compressor job starts. An offer
   // that no engine has taken is withdrawn, so a host write that aborted the
   // demote does not wait for a busy compressor.
   wire xj_fire = xj_valid && xj_ready;
   wire cj_fire = cj_valid && cj_ready;
+
+  // Background jobs are offered only while two engines are free, so one never
+  // waits in the start register ahead of an urgent job. The spare flag is
+  // taken from the previous cycle to keep the decompressor input off the job
+  // pick. Engines are only taken by a start from this register, so a flag
+  // sampled in a cycle without a start still holds.
+  reg xj_spare_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xj_spare_reg <= 1'b0;
+    end else begin
+      xj_spare_reg <= xj_spare && !xj_fire;
+    end
+  end
+
+  wire [Tasks-1:0] xj_want_ready = xj_spare_reg ? xj_want : (xj_want & t_urgent);
+  wire xj_load = !xj_valid_reg && (|xj_want_ready);
+  wire cj_load = !cj_valid_reg && (|cj_want);
 
   reg [Tasks-1:0] cancel_ok;
   always @(*) begin : b_cancel_ok
