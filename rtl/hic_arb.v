@@ -10,7 +10,8 @@ module hic_arb #(
     parameter integer META_RD_RESERVE = 4,
     parameter integer META_WR_RESERVE = 4,
     parameter integer MIG_RD_RESERVE  = 4,
-    parameter integer MIG_WR_RESERVE  = 4
+    parameter integer MIG_WR_RESERVE  = 4,
+    parameter integer LINE_SLOTS      = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -163,6 +164,9 @@ module hic_arb #(
   localparam integer IdW = `HIC_ID_W;
   localparam integer ClassW = `HIC_CLASS_W;
   localparam integer SlotW = `HIC_WSLOT_W;
+  localparam integer DataW = `HIC_DATA_W;
+  localparam integer StrbW = `HIC_STRB_W;
+  localparam integer LineIndexW = $clog2(LINE_SLOTS);
 
   localparam integer Classes = 3;
 
@@ -218,8 +222,11 @@ module hic_arb #(
   wire meta_wr_full0;
   wire meta_wr_full1;
 
+  wire meta_slot_found;
+  wire [LineIndexW-1:0] meta_slot;
+
   assign mr_ready = rst_n && !(meta_rd_port ? meta_rd_full1 : meta_rd_full0);
-  assign mw_ready = rst_n && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
+  assign mw_ready = rst_n && meta_slot_found && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
 
   wire meta_rd_push = mr_valid && mr_ready;
   wire meta_wr_push = mw_valid && mw_ready;
@@ -234,68 +241,151 @@ module hic_arb #(
   wire mig_wr_full0;
   wire mig_wr_full1;
 
+  wire mig_slot_found;
+  wire [LineIndexW-1:0] mig_slot;
+
   assign gr_ready = rst_n && !(mig_rd_port ? mig_rd_full1 : mig_rd_full0);
-  assign gw_ready = rst_n && !(mig_wr_port ? mig_wr_full1 : mig_wr_full0);
+  assign gw_ready = rst_n && mig_slot_found && !(mig_wr_port ? mig_wr_full1 : mig_wr_full0);
 
-  wire                      mig_rd_push = gr_valid && gr_ready;
-  wire                      mig_wr_push = gw_valid && gw_ready;
+  wire mig_rd_push = gr_valid && gr_ready;
+  wire mig_wr_push = gw_valid && gw_ready;
 
   // ----------------------------------------------------------------------------
-  // Write data fetch
+  // W data fetch
   // ----------------------------------------------------------------------------
-  // Each host port has one write buffer read a cycle. The two master ports
-  // are matched to distinct host ports when their candidates allow it.
-  wire [               1:0] fetch_avail0;
-  wire [               1:0] fetch_avail1;
-  wire [2*`HIC_WSLOT_W-1:0] fetch_slot0;
-  wire [2*`HIC_WSLOT_W-1:0] fetch_slot1;
-  reg                       fetch_go0;
-  reg                       fetch_go1;
-  reg                       fetch_host0;
-  reg                       fetch_host1;
-  reg                       fetch_turn_reg;
+  // Each buffer has one read a cycle: the write buffer of each host port and
+  // the line buffer of each class. When the W queue heads of both master
+  // ports name the same buffer, the two ports take turns.
+  localparam [1:0] SourceHost0 = 2'd0;
+  localparam [1:0] SourceHost1 = 2'd1;
+  localparam [1:0] SourceMeta = 2'd2;
+  localparam [1:0] SourceMig = 2'd3;
 
-  wire                      fetch_straight = fetch_avail0[0] && fetch_avail1[1];
-  wire                      fetch_crossed = fetch_avail0[1] && fetch_avail1[0];
+  wire             w_want0;
+  wire             w_want1;
+  wire [      1:0] w_source0;
+  wire [      1:0] w_source1;
+  wire [SlotW-1:0] w_index0;
+  wire [SlotW-1:0] w_index1;
+  reg              w_turn_reg;
 
-  always @(*) begin
-    fetch_go0   = 1'b0;
-    fetch_go1   = 1'b0;
-    fetch_host0 = 1'b0;
-    fetch_host1 = 1'b1;
-    if (fetch_straight && (!fetch_crossed || !fetch_turn_reg)) begin
-      fetch_go0 = 1'b1;
-      fetch_go1 = 1'b1;
-    end else if (fetch_crossed) begin
-      fetch_go0   = 1'b1;
-      fetch_go1   = 1'b1;
-      fetch_host0 = 1'b1;
-      fetch_host1 = 1'b0;
-    end else if ((|fetch_avail0) && (!(|fetch_avail1) || !fetch_turn_reg)) begin
-      fetch_go0   = 1'b1;
-      fetch_host0 = fetch_avail0[1] && (!fetch_avail0[0] || fetch_turn_reg);
-    end else if (|fetch_avail1) begin
-      fetch_go1   = 1'b1;
-      fetch_host1 = fetch_avail1[1] && (!fetch_avail1[0] || fetch_turn_reg);
+  wire             w_clash = w_want0 && w_want1 && (w_source0 == w_source1);
+  wire             fetch_go0 = w_want0 && (!w_clash || !w_turn_reg);
+  wire             fetch_go1 = w_want1 && (!w_clash || w_turn_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_turn_reg <= 1'b0;
+    end else if (w_clash) begin
+      w_turn_reg <= !w_turn_reg;
+    end
+  end
+
+  wire [3:0] read_by0 = {4{fetch_go0}} & (4'b0001 << w_source0);
+  wire [3:0] read_by1 = {4{fetch_go1}} & (4'b0001 << w_source1);
+
+  assign wd_req = read_by0[1:0] | read_by1[1:0];
+  assign wd_slot = {
+    read_by1[SourceHost1] ? w_index1 : w_index0, read_by1[SourceHost0] ? w_index1 : w_index0
+  };
+
+  wire meta_read = read_by0[SourceMeta] || read_by1[SourceMeta];
+  wire mig_read = read_by0[SourceMig] || read_by1[SourceMig];
+  wire [LineIndexW-1:0] meta_read_index = read_by1[SourceMeta] ? w_index1[LineIndexW-1:0] :
+      w_index0[LineIndexW-1:0];
+  wire [LineIndexW-1:0] mig_read_index = read_by1[SourceMig] ? w_index1[LineIndexW-1:0] :
+      w_index0[LineIndexW-1:0];
+
+  // ----------------------------------------------------------------------------
+  // Line buffers
+  // ----------------------------------------------------------------------------
+  // A metadata or migration line is written once, at its request, and read
+  // once, when its W beat is fetched. Its slot is free again in the cycle
+  // after the read, when the data has reached the W output FIFO.
+  wire [StrbW+DataW-1:0] meta_line;
+  wire [StrbW+DataW-1:0] mig_line;
+  reg [LINE_SLOTS-1:0] meta_free_reg;
+  reg [LINE_SLOTS-1:0] mig_free_reg;
+  reg meta_release_reg;
+  reg mig_release_reg;
+  reg [LineIndexW-1:0] meta_release_index_reg;
+  reg [LineIndexW-1:0] mig_release_index_reg;
+
+  wire [ LINE_SLOTS-1:0] meta_take = meta_wr_push ? ({{(LINE_SLOTS - 1) {1'b0}}, 1'b1} << meta_slot) :
+      {LINE_SLOTS{1'b0}};
+  wire [ LINE_SLOTS-1:0] mig_take = mig_wr_push ? ({{(LINE_SLOTS - 1) {1'b0}}, 1'b1} << mig_slot) :
+      {LINE_SLOTS{1'b0}};
+  wire [ LINE_SLOTS-1:0] meta_give = meta_release_reg ?
+      ({{(LINE_SLOTS - 1) {1'b0}}, 1'b1} << meta_release_index_reg) : {LINE_SLOTS{1'b0}};
+  wire [ LINE_SLOTS-1:0] mig_give = mig_release_reg ?
+      ({{(LINE_SLOTS - 1) {1'b0}}, 1'b1} << mig_release_index_reg) : {LINE_SLOTS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_free_reg    <= {LINE_SLOTS{1'b1}};
+      mig_free_reg     <= {LINE_SLOTS{1'b1}};
+      meta_release_reg <= 1'b0;
+      mig_release_reg  <= 1'b0;
+    end else begin
+      meta_free_reg    <= (meta_free_reg | meta_give) & ~meta_take;
+      mig_free_reg     <= (mig_free_reg | mig_give) & ~mig_take;
+      meta_release_reg <= meta_read;
+      mig_release_reg  <= mig_read;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_turn_reg <= 1'b0;
-    end else begin
-      fetch_turn_reg <= !fetch_turn_reg;
+    if (meta_read) begin
+      meta_release_index_reg <= meta_read_index;
+    end
+    if (mig_read) begin
+      mig_release_index_reg <= mig_read_index;
     end
   end
 
-  wire [1:0] fetch_by0 = {fetch_go0 && fetch_host0, fetch_go0 && !fetch_host0};
-  wire [1:0] fetch_by1 = {fetch_go1 && fetch_host1, fetch_go1 && !fetch_host1};
+  hic_prio_enc #(
+      .N(LINE_SLOTS),
+      .W(LineIndexW)
+  ) u_meta_slot (
+      .in   (meta_free_reg),
+      .found(meta_slot_found),
+      .index(meta_slot)
+  );
 
-  assign wd_req = fetch_by0 | fetch_by1;
-  assign wd_slot = {
-    fetch_by1[1] ? fetch_slot1[SlotW+:SlotW] : fetch_slot0[SlotW+:SlotW],
-    fetch_by1[0] ? fetch_slot1[0+:SlotW] : fetch_slot0[0+:SlotW]
-  };
+  hic_prio_enc #(
+      .N(LINE_SLOTS),
+      .W(LineIndexW)
+  ) u_mig_slot (
+      .in   (mig_free_reg),
+      .found(mig_slot_found),
+      .index(mig_slot)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH(StrbW + DataW),
+      .DEPTH(LINE_SLOTS)
+  ) u_meta_lines (
+      .clk  (clk),
+      .wen  (meta_wr_push),
+      .waddr(meta_slot),
+      .wdata({mw_strb, mw_data}),
+      .ren  (meta_read),
+      .raddr(meta_read_index),
+      .rdata(meta_line)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH(StrbW + DataW),
+      .DEPTH(LINE_SLOTS)
+  ) u_mig_lines (
+      .clk  (clk),
+      .wen  (mig_wr_push),
+      .waddr(mig_slot),
+      .wdata({gw_strb, gw_data}),
+      .ren  (mig_read),
+      .raddr(mig_read_index),
+      .rdata(mig_line)
+  );
 
   // ----------------------------------------------------------------------------
   // Read return routing
@@ -405,6 +495,7 @@ module hic_arb #(
   hic_arb_port #(
       .LANES          (Lanes),
       .CLASSES        (Classes),
+      .LINE_INDEX_W   (LineIndexW),
       .RD_CREDITS     (RD_CREDITS),
       .WR_CREDITS     (WR_CREDITS),
       .META_RD_RESERVE(META_RD_RESERVE),
@@ -412,62 +503,65 @@ module hic_arb #(
       .MIG_RD_RESERVE (MIG_RD_RESERVE),
       .MIG_WR_RESERVE (MIG_WR_RESERVE)
   ) u_port0 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lane_rd_valid(lane_rd0),
-      .lane_wr_valid(lane_wr0),
-      .lane_addr    (dq_addr),
-      .lane_tag     (dq_tag),
-      .lane_room    (lane_room0),
-      .fetch_avail  (fetch_avail0),
-      .fetch_slot   (fetch_slot0),
-      .fetch_go     (fetch_go0),
-      .fetch_host   (fetch_host0),
-      .wd_data      (wd_data),
-      .wd_strb      (wd_strb),
-      .meta_rd_push (meta_rd_push && !meta_rd_port),
-      .meta_rd_addr (mr_addr),
-      .meta_rd_src  (mr_src),
-      .meta_rd_full (meta_rd_full0),
-      .meta_wr_push (meta_wr_push && !meta_wr_port),
-      .meta_wr_addr (mw_addr),
-      .meta_wr_src  (mw_src),
-      .meta_wr_data (mw_data),
-      .meta_wr_strb (mw_strb),
-      .meta_wr_full (meta_wr_full0),
-      .mig_rd_push  (mig_rd_push && !mig_rd_port),
-      .mig_rd_addr  (gr_addr),
-      .mig_rd_slot  (gr_slot),
-      .mig_rd_full  (mig_rd_full0),
-      .mig_wr_push  (mig_wr_push && !mig_wr_port),
-      .mig_wr_addr  (gw_addr),
-      .mig_wr_slot  (gw_slot),
-      .mig_wr_data  (gw_data),
-      .mig_wr_strb  (gw_strb),
-      .mig_wr_full  (mig_wr_full0),
-      .rd_give      (m0_rvalid && m0_rready),
-      .rd_give_class(id_class(m0_rid)),
-      .wr_give      (m0_bvalid && m0_bready),
-      .wr_give_class(id_class(m0_bid)),
-      .m_arid       (m0_arid),
-      .m_araddr     (m0_araddr),
-      .m_arqos      (m0_arqos),
-      .m_arvalid    (m0_arvalid),
-      .m_arready    (m0_arready),
-      .m_awid       (m0_awid),
-      .m_awaddr     (m0_awaddr),
-      .m_awqos      (m0_awqos),
-      .m_awvalid    (m0_awvalid),
-      .m_awready    (m0_awready),
-      .m_wdata      (m0_wdata),
-      .m_wstrb      (m0_wstrb),
-      .m_wvalid     (m0_wvalid),
-      .m_wready     (m0_wready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_rd_valid (lane_rd0),
+      .lane_wr_valid (lane_wr0),
+      .lane_addr     (dq_addr),
+      .lane_tag      (dq_tag),
+      .lane_room     (lane_room0),
+      .w_want        (w_want0),
+      .w_source      (w_source0),
+      .w_index       (w_index0),
+      .w_go          (fetch_go0),
+      .wd_data       (wd_data),
+      .wd_strb       (wd_strb),
+      .meta_line_data(meta_line[DataW-1:0]),
+      .meta_line_strb(meta_line[DataW+:StrbW]),
+      .mig_line_data (mig_line[DataW-1:0]),
+      .mig_line_strb (mig_line[DataW+:StrbW]),
+      .meta_rd_push  (meta_rd_push && !meta_rd_port),
+      .meta_rd_addr  (mr_addr),
+      .meta_rd_src   (mr_src),
+      .meta_rd_full  (meta_rd_full0),
+      .meta_wr_push  (meta_wr_push && !meta_wr_port),
+      .meta_wr_addr  (mw_addr),
+      .meta_wr_src   (mw_src),
+      .meta_wr_index (meta_slot),
+      .meta_wr_full  (meta_wr_full0),
+      .mig_rd_push   (mig_rd_push && !mig_rd_port),
+      .mig_rd_addr   (gr_addr),
+      .mig_rd_slot   (gr_slot),
+      .mig_rd_full   (mig_rd_full0),
+      .mig_wr_push   (mig_wr_push && !mig_wr_port),
+      .mig_wr_addr   (gw_addr),
+      .mig_wr_slot   (gw_slot),
+      .mig_wr_index  (mig_slot),
+      .mig_wr_full   (mig_wr_full0),
+      .rd_give       (m0_rvalid && m0_rready),
+      .rd_give_class (id_class(m0_rid)),
+      .wr_give       (m0_bvalid && m0_bready),
+      .wr_give_class (id_class(m0_bid)),
+      .m_arid        (m0_arid),
+      .m_araddr      (m0_araddr),
+      .m_arqos       (m0_arqos),
+      .m_arvalid     (m0_arvalid),
+      .m_arready     (m0_arready),
+      .m_awid        (m0_awid),
+      .m_awaddr      (m0_awaddr),
+      .m_awqos       (m0_awqos),
+      .m_awvalid     (m0_awvalid),
+      .m_awready     (m0_awready),
+      .m_wdata       (m0_wdata),
+      .m_wstrb       (m0_wstrb),
+      .m_wvalid      (m0_wvalid),
+      .m_wready      (m0_wready)
   );
 
   hic_arb_port #(
       .LANES          (Lanes),
       .CLASSES        (Classes),
+      .LINE_INDEX_W   (LineIndexW),
       .RD_CREDITS     (RD_CREDITS),
       .WR_CREDITS     (WR_CREDITS),
       .META_RD_RESERVE(META_RD_RESERVE),
@@ -475,57 +569,59 @@ module hic_arb #(
       .MIG_RD_RESERVE (MIG_RD_RESERVE),
       .MIG_WR_RESERVE (MIG_WR_RESERVE)
   ) u_port1 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lane_rd_valid(lane_rd1),
-      .lane_wr_valid(lane_wr1),
-      .lane_addr    (dq_addr),
-      .lane_tag     (dq_tag),
-      .lane_room    (lane_room1),
-      .fetch_avail  (fetch_avail1),
-      .fetch_slot   (fetch_slot1),
-      .fetch_go     (fetch_go1),
-      .fetch_host   (fetch_host1),
-      .wd_data      (wd_data),
-      .wd_strb      (wd_strb),
-      .meta_rd_push (meta_rd_push && meta_rd_port),
-      .meta_rd_addr (mr_addr),
-      .meta_rd_src  (mr_src),
-      .meta_rd_full (meta_rd_full1),
-      .meta_wr_push (meta_wr_push && meta_wr_port),
-      .meta_wr_addr (mw_addr),
-      .meta_wr_src  (mw_src),
-      .meta_wr_data (mw_data),
-      .meta_wr_strb (mw_strb),
-      .meta_wr_full (meta_wr_full1),
-      .mig_rd_push  (mig_rd_push && mig_rd_port),
-      .mig_rd_addr  (gr_addr),
-      .mig_rd_slot  (gr_slot),
-      .mig_rd_full  (mig_rd_full1),
-      .mig_wr_push  (mig_wr_push && mig_wr_port),
-      .mig_wr_addr  (gw_addr),
-      .mig_wr_slot  (gw_slot),
-      .mig_wr_data  (gw_data),
-      .mig_wr_strb  (gw_strb),
-      .mig_wr_full  (mig_wr_full1),
-      .rd_give      (m1_rvalid && m1_rready),
-      .rd_give_class(id_class(m1_rid)),
-      .wr_give      (m1_bvalid && m1_bready),
-      .wr_give_class(id_class(m1_bid)),
-      .m_arid       (m1_arid),
-      .m_araddr     (m1_araddr),
-      .m_arqos      (m1_arqos),
-      .m_arvalid    (m1_arvalid),
-      .m_arready    (m1_arready),
-      .m_awid       (m1_awid),
-      .m_awaddr     (m1_awaddr),
-      .m_awqos      (m1_awqos),
-      .m_awvalid    (m1_awvalid),
-      .m_awready    (m1_awready),
-      .m_wdata      (m1_wdata),
-      .m_wstrb      (m1_wstrb),
-      .m_wvalid     (m1_wvalid),
-      .m_wready     (m1_wready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lane_rd_valid (lane_rd1),
+      .lane_wr_valid (lane_wr1),
+      .lane_addr     (dq_addr),
+      .lane_tag      (dq_tag),
+      .lane_room     (lane_room1),
+      .w_want        (w_want1),
+      .w_source      (w_source1),
+      .w_index       (w_index1),
+      .w_go          (fetch_go1),
+      .wd_data       (wd_data),
+      .wd_strb       (wd_strb),
+      .meta_line_data(meta_line[DataW-1:0]),
+      .meta_line_strb(meta_line[DataW+:StrbW]),
+      .mig_line_data (mig_line[DataW-1:0]),
+      .mig_line_strb (mig_line[DataW+:StrbW]),
+      .meta_rd_push  (meta_rd_push && meta_rd_port),
+      .meta_rd_addr  (mr_addr),
+      .meta_rd_src   (mr_src),
+      .meta_rd_full  (meta_rd_full1),
+      .meta_wr_push  (meta_wr_push && meta_wr_port),
+      .meta_wr_addr  (mw_addr),
+      .meta_wr_src   (mw_src),
+      .meta_wr_index (meta_slot),
+      .meta_wr_full  (meta_wr_full1),
+      .mig_rd_push   (mig_rd_push && mig_rd_port),
+      .mig_rd_addr   (gr_addr),
+      .mig_rd_slot   (gr_slot),
+      .mig_rd_full   (mig_rd_full1),
+      .mig_wr_push   (mig_wr_push && mig_wr_port),
+      .mig_wr_addr   (gw_addr),
+      .mig_wr_slot   (gw_slot),
+      .mig_wr_index  (mig_slot),
+      .mig_wr_full   (mig_wr_full1),
+      .rd_give       (m1_rvalid && m1_rready),
+      .rd_give_class (id_class(m1_rid)),
+      .wr_give       (m1_bvalid && m1_bready),
+      .wr_give_class (id_class(m1_bid)),
+      .m_arid        (m1_arid),
+      .m_araddr      (m1_araddr),
+      .m_arqos       (m1_arqos),
+      .m_arvalid     (m1_arvalid),
+      .m_arready     (m1_arready),
+      .m_awid        (m1_awid),
+      .m_awaddr      (m1_awaddr),
+      .m_awqos       (m1_awqos),
+      .m_awvalid     (m1_awvalid),
+      .m_awready     (m1_awready),
+      .m_wdata       (m1_wdata),
+      .m_wstrb       (m1_wstrb),
+      .m_wvalid      (m1_wvalid),
+      .m_wready      (m1_wready)
   );
 
   // ----------------------------------------------------------------------------

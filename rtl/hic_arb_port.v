@@ -9,8 +9,9 @@ module hic_arb_port #(
     parameter integer       CLASSES         = 3,
     parameter integer       QUEUE_DEPTH     = 8,
     parameter integer       QUEUE_ROOM      = 5,
-    parameter integer       STAGE_DEPTH     = 4,
-    parameter integer       WDATA_DEPTH     = 4,
+    parameter integer       LINE_INDEX_W    = 4,
+    parameter integer       W_QUEUE_DEPTH   = 8,
+    parameter integer       W_OUT_DEPTH     = 3,
     parameter integer       META_DEPTH      = 2,
     parameter integer       MIG_DEPTH       = 2,
     parameter integer       RD_CREDITS      = 64,
@@ -33,37 +34,39 @@ module hic_arb_port #(
     input  wire [ LANES*`HIC_TAG_W-1:0] lane_tag,
     output wire [            LANES-1:0] lane_room,
 
-    // write data fetch
-    output wire [               1:0] fetch_avail,
-    output wire [2*`HIC_WSLOT_W-1:0] fetch_slot,
-    input  wire                      fetch_go,
-    input  wire                      fetch_host,
-    input  wire [ 2*`HIC_DATA_W-1:0] wd_data,
-    input  wire [ 2*`HIC_STRB_W-1:0] wd_strb,
+    // W data fetch
+    output wire                     w_want,
+    output wire [              1:0] w_source,
+    output wire [ `HIC_WSLOT_W-1:0] w_index,
+    input  wire                     w_go,
+    input  wire [2*`HIC_DATA_W-1:0] wd_data,
+    input  wire [2*`HIC_STRB_W-1:0] wd_strb,
+    input  wire [  `HIC_DATA_W-1:0] meta_line_data,
+    input  wire [  `HIC_STRB_W-1:0] meta_line_strb,
+    input  wire [  `HIC_DATA_W-1:0] mig_line_data,
+    input  wire [  `HIC_STRB_W-1:0] mig_line_strb,
 
     // metadata requests
-    input  wire                   meta_rd_push,
-    input  wire [`HIC_LINE_W-1:0] meta_rd_addr,
-    input  wire [`HIC_DSRC_W-1:0] meta_rd_src,
-    output wire                   meta_rd_full,
-    input  wire                   meta_wr_push,
-    input  wire [`HIC_LINE_W-1:0] meta_wr_addr,
-    input  wire [`HIC_DSRC_W-1:0] meta_wr_src,
-    input  wire [`HIC_DATA_W-1:0] meta_wr_data,
-    input  wire [`HIC_STRB_W-1:0] meta_wr_strb,
-    output wire                   meta_wr_full,
+    input  wire                    meta_rd_push,
+    input  wire [ `HIC_LINE_W-1:0] meta_rd_addr,
+    input  wire [ `HIC_DSRC_W-1:0] meta_rd_src,
+    output wire                    meta_rd_full,
+    input  wire                    meta_wr_push,
+    input  wire [ `HIC_LINE_W-1:0] meta_wr_addr,
+    input  wire [ `HIC_DSRC_W-1:0] meta_wr_src,
+    input  wire [LINE_INDEX_W-1:0] meta_wr_index,
+    output wire                    meta_wr_full,
 
     // migration requests
-    input  wire                   mig_rd_push,
-    input  wire [`HIC_LINE_W-1:0] mig_rd_addr,
-    input  wire [`HIC_SLOT_W-1:0] mig_rd_slot,
-    output wire                   mig_rd_full,
-    input  wire                   mig_wr_push,
-    input  wire [`HIC_LINE_W-1:0] mig_wr_addr,
-    input  wire [`HIC_SLOT_W-1:0] mig_wr_slot,
-    input  wire [`HIC_DATA_W-1:0] mig_wr_data,
-    input  wire [`HIC_STRB_W-1:0] mig_wr_strb,
-    output wire                   mig_wr_full,
+    input  wire                    mig_rd_push,
+    input  wire [ `HIC_LINE_W-1:0] mig_rd_addr,
+    input  wire [ `HIC_SLOT_W-1:0] mig_rd_slot,
+    output wire                    mig_rd_full,
+    input  wire                    mig_wr_push,
+    input  wire [ `HIC_LINE_W-1:0] mig_wr_addr,
+    input  wire [ `HIC_SLOT_W-1:0] mig_wr_slot,
+    input  wire [LINE_INDEX_W-1:0] mig_wr_index,
+    output wire                    mig_wr_full,
 
     // responses returning credits
     input wire                    rd_give,
@@ -96,20 +99,27 @@ module hic_arb_port #(
   localparam integer ClassW = `HIC_CLASS_W;
   localparam integer LaneEntryW = TagW + LineW;
   localparam integer QueueCountW = $clog2(QUEUE_DEPTH + 1);
-  localparam integer StageCountW = $clog2(STAGE_DEPTH + 1);
-  localparam [StageCountW:0] StageLimit = STAGE_DEPTH[StageCountW:0];
-  localparam integer StageW = IdW + LineW + StrbW + DataW;
   localparam integer WdataW = StrbW + DataW;
+  localparam integer IndexW = `HIC_WSLOT_W;
+  localparam integer WEntryW = 2 + IndexW;
+  localparam integer WOutCountW = $clog2(W_OUT_DEPTH + 1);
+  localparam [WOutCountW:0] WOutLimit = W_OUT_DEPTH[WOutCountW:0];
   localparam integer MetaRdW = `HIC_DSRC_W + LineW;
-  localparam integer MetaWrW = `HIC_DSRC_W + LineW + StrbW + DataW;
+  localparam integer MetaWrW = `HIC_DSRC_W + LineW + LINE_INDEX_W;
   localparam integer MigRdW = `HIC_SLOT_W + LineW;
-  localparam integer MigWrW = `HIC_SLOT_W + LineW + StrbW + DataW;
+  localparam integer MigWrW = `HIC_SLOT_W + LineW + LINE_INDEX_W;
   localparam integer RdCountW = $clog2(RD_CREDITS + 1);
   localparam integer WrCountW = $clog2(WR_CREDITS + 1);
   localparam integer RoomLimit = QUEUE_DEPTH - QUEUE_ROOM;
   localparam [ClassW-1:0] Demand = `HIC_CLASS_DEMAND;
   localparam [ClassW-1:0] Meta = `HIC_CLASS_META;
   localparam [ClassW-1:0] Mig = `HIC_CLASS_MIG;
+
+  // Buffer that holds the data of a W beat
+  localparam [1:0] SourceHost0 = 2'd0;
+  localparam [1:0] SourceHost1 = 2'd1;
+  localparam [1:0] SourceMeta = 2'd2;
+  localparam [1:0] SourceMig = 2'd3;
 
   // Slot positions 3 and 1 of every four issues on a channel belong to the
   // metadata and migration classes while they have a request and a credit.
@@ -147,10 +157,11 @@ module hic_arb_port #(
   wire [           LANES-1:0] rd_head_valid;
   wire [           LANES-1:0] wr_empty;
   wire [           LANES-1:0] wr_pop;
-  wire [           LANES-1:0] wr_host;
+  wire [           LANES-1:0] wr_grant;
   wire [LANES*LaneEntryW-1:0] rd_head;
   wire [LANES*LaneEntryW-1:0] wr_head;
   wire                        ar_take_demand;
+  wire                        aw_take_demand;
 
   genvar lane;
   generate
@@ -202,7 +213,7 @@ module hic_arb_port #(
       );
 
       assign wr_head[lane*LaneEntryW+:LaneEntryW] = wr_data;
-      assign wr_host[lane] = wr_data[LineW+`HIC_TAG_PORT];
+      assign wr_pop[lane] = aw_take_demand && wr_grant[lane];
       assign lane_room[lane] = (rd_count <= RoomLimit[QueueCountW-1:0]) &&
           (wr_count <= RoomLimit[QueueCountW-1:0]);
     end
@@ -242,7 +253,7 @@ module hic_arb_port #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (meta_wr_push),
-      .push_data({meta_wr_src, meta_wr_addr, meta_wr_strb, meta_wr_data}),
+      .push_data({meta_wr_src, meta_wr_addr, meta_wr_index}),
       .full     (meta_wr_full),
       .pop      (meta_wr_pop),
       .pop_data (meta_wr_head),
@@ -253,8 +264,6 @@ module hic_arb_port #(
   // ----------------------------------------------------------------------------
   // Migration request queues
   // ----------------------------------------------------------------------------
-  // A migration write carries its data, so the queue entry is its staging
-  // entry and its W beat joins the W queue when the address issues.
   wire                           mig_rd_empty;
   wire                           mig_rd_pop;
   wire [             MigRdW-1:0] mig_rd_head;
@@ -286,7 +295,7 @@ module hic_arb_port #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (mig_wr_push),
-      .push_data({mig_wr_slot, mig_wr_addr, mig_wr_strb, mig_wr_data}),
+      .push_data({mig_wr_slot, mig_wr_addr, mig_wr_index}),
       .full     (mig_wr_full),
       .pop      (mig_wr_pop),
       .pop_data (mig_wr_head),
@@ -406,106 +415,6 @@ module hic_arb_port #(
   assign m_arqos   = arqos_reg;
 
   // ----------------------------------------------------------------------------
-  // Write data fetch
-  // ----------------------------------------------------------------------------
-  wire [LANES-1:0] fetch_grant_host0;
-  wire [LANES-1:0] fetch_grant_host1;
-  wire [LANES-1:0] fetch_request_host0 = ~wr_empty & ~wr_host;
-  wire [LANES-1:0] fetch_request_host1 = ~wr_empty & wr_host;
-  wire [StageCountW-1:0] stage_count;
-  reg fetch_pending_reg;
-  reg fetch_host_reg;
-  reg [IdW-1:0] fetch_id_reg;
-  reg [LineW-1:0] fetch_addr_reg;
-  reg [LaneEntryW-1:0] fetch_pick_host0;
-  reg [LaneEntryW-1:0] fetch_pick_host1;
-  wire [LaneEntryW-1:0] fetch_pick = fetch_host ? fetch_pick_host1 : fetch_pick_host0;
-
-  // A fetch still in flight holds its staging entry.
-  wire stage_room = ({1'b0, stage_count} + {{StageCountW{1'b0}}, fetch_pending_reg}) < StageLimit;
-
-  hic_rr_arb #(
-      .N(LANES)
-  ) u_fetch_arb_host0 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (fetch_request_host0),
-      .advance(fetch_go && !fetch_host),
-      .grant  (fetch_grant_host0)
-  );
-
-  hic_rr_arb #(
-      .N(LANES)
-  ) u_fetch_arb_host1 (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (fetch_request_host1),
-      .advance(fetch_go && fetch_host),
-      .grant  (fetch_grant_host1)
-  );
-
-  always @(*) begin : fetch_select
-    integer index;
-    fetch_pick_host0 = {LaneEntryW{1'b0}};
-    fetch_pick_host1 = {LaneEntryW{1'b0}};
-    for (index = 0; index < LANES; index = index + 1) begin
-      fetch_pick_host0 = fetch_pick_host0 |
-          ({LaneEntryW{fetch_grant_host0[index]}} & wr_head[index*LaneEntryW+:LaneEntryW]);
-      fetch_pick_host1 = fetch_pick_host1 |
-          ({LaneEntryW{fetch_grant_host1[index]}} & wr_head[index*LaneEntryW+:LaneEntryW]);
-    end
-  end
-
-  assign fetch_avail = {|fetch_request_host1 && stage_room, |fetch_request_host0 && stage_room};
-  assign fetch_slot = {
-    fetch_pick_host1[LineW+:`HIC_WSLOT_W], fetch_pick_host0[LineW+:`HIC_WSLOT_W]
-  };
-  assign wr_pop = {LANES{fetch_go}} & (fetch_host ? fetch_grant_host1 : fetch_grant_host0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_pending_reg <= 1'b0;
-    end else begin
-      fetch_pending_reg <= fetch_go;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fetch_go) begin
-      fetch_host_reg <= fetch_host;
-      fetch_id_reg <= {
-        `HIC_DID_DEMAND, fetch_pick[LineW+`HIC_TAG_PORT], 1'b0, fetch_pick[LineW+:`HIC_WSLOT_W]
-      };
-      fetch_addr_reg <= fetch_pick[LineW-1:0];
-    end
-  end
-
-  // ----------------------------------------------------------------------------
-  // Write staging buffer
-  // ----------------------------------------------------------------------------
-  wire              stage_empty;
-  wire              stage_pop;
-  wire [StageW-1:0] stage_head;
-  wire [ DataW-1:0] fetch_data = fetch_host_reg ? wd_data[DataW+:DataW] : wd_data[0+:DataW];
-  wire [ StrbW-1:0] fetch_strb = fetch_host_reg ? wd_strb[StrbW+:StrbW] : wd_strb[0+:StrbW];
-  wire              stage_full;
-
-  hic_fifo #(
-      .WIDTH(StageW),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fetch_pending_reg),
-      .push_data({fetch_id_reg, fetch_addr_reg, fetch_strb, fetch_data}),
-      .full     (stage_full),
-      .pop      (stage_pop),
-      .pop_data (stage_head),
-      .empty    (stage_empty),
-      .count    (stage_count)
-  );
-
-  // ----------------------------------------------------------------------------
   // Write credits
   // ----------------------------------------------------------------------------
   wire [         CLASSES-1:0] wr_available;
@@ -535,34 +444,51 @@ module hic_arb_port #(
   // ----------------------------------------------------------------------------
   // AW class arbitration
   // ----------------------------------------------------------------------------
-  reg                              awvalid_reg;
-  reg  [                  IdW-1:0] awid_reg;
-  reg  [                LineW-1:0] awaddr_reg;
-  reg  [                      3:0] awqos_reg;
-  reg  [                      1:0] aw_position_reg;
-  reg  [                      3:0] aw_request;
-  wire                             wdata_full;
-  wire                             wdata_empty;
-  wire [               WdataW-1:0] wdata_head;
-  wire [$clog2(WDATA_DEPTH+1)-1:0] wdata_count;
+  reg                   awvalid_reg;
+  reg  [       IdW-1:0] awid_reg;
+  reg  [     LineW-1:0] awaddr_reg;
+  reg  [           3:0] awqos_reg;
+  reg  [           1:0] aw_position_reg;
+  reg  [           3:0] aw_request;
+  reg  [LaneEntryW-1:0] wr_pick;
+  reg  [   WEntryW-1:0] w_entry;
+  wire                  w_queue_full;
 
-  wire                             aw_load = (!awvalid_reg || m_awready) && !wdata_full;
+  wire                  aw_load = (!awvalid_reg || m_awready) && !w_queue_full;
 
   always @(*) begin
     aw_request = 4'b0000;
-    aw_request[Demand] = !stage_empty && wr_available_all[Demand];
+    aw_request[Demand] = !(&wr_empty) && wr_available_all[Demand];
     aw_request[Meta] = !meta_wr_empty && wr_available_all[Meta];
     aw_request[Mig] = !mig_wr_empty && wr_available_all[Mig];
     aw_class = pick_class(aw_request, aw_position_reg);
   end
 
-  assign aw_issue    = aw_load && (|aw_request);
-  assign stage_pop   = aw_issue && (aw_class == Demand);
-  assign meta_wr_pop = aw_issue && (aw_class == Meta);
-  assign mig_wr_pop  = aw_issue && (aw_class == Mig);
+  assign aw_issue       = aw_load && (|aw_request);
+  assign aw_take_demand = aw_issue && (aw_class == Demand);
+  assign meta_wr_pop    = aw_issue && (aw_class == Meta);
+  assign mig_wr_pop     = aw_issue && (aw_class == Mig);
+
+  hic_rr_arb #(
+      .N(LANES)
+  ) u_wr_lane_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (~wr_empty),
+      .advance(aw_take_demand),
+      .grant  (wr_grant)
+  );
+
+  always @(*) begin : write_select
+    integer index;
+    wr_pick = {LaneEntryW{1'b0}};
+    for (index = 0; index < LANES; index = index + 1) begin
+      wr_pick = wr_pick | ({LaneEntryW{wr_grant[index]}} & wr_head[index*LaneEntryW+:LaneEntryW]);
+    end
+  end
 
   // ----------------------------------------------------------------------------
-  // AW output register and W queue
+  // AW output register
   // ----------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -581,54 +507,132 @@ module hic_arb_port #(
   always @(posedge clk) begin
     if (aw_issue) begin
       if (aw_class == Demand) begin
-        awid_reg   <= stage_head[StageW-1-:IdW];
-        awaddr_reg <= stage_head[WdataW+:LineW];
-        awqos_reg  <= DEMAND_QOS;
+        awid_reg <= {
+          `HIC_DID_DEMAND, wr_pick[LineW+`HIC_TAG_PORT], 1'b0, wr_pick[LineW+:`HIC_WSLOT_W]
+        };
+        awaddr_reg <= wr_pick[LineW-1:0];
+        awqos_reg <= DEMAND_QOS;
       end else if (aw_class == Meta) begin
-        awid_reg   <= {`HIC_DID_META, meta_wr_head[WdataW+LineW+:`HIC_DSRC_W]};
-        awaddr_reg <= meta_wr_head[WdataW+:LineW];
+        awid_reg   <= {`HIC_DID_META, meta_wr_head[LINE_INDEX_W+LineW+:`HIC_DSRC_W]};
+        awaddr_reg <= meta_wr_head[LINE_INDEX_W+:LineW];
         awqos_reg  <= META_QOS;
       end else begin
-        awid_reg   <= {`HIC_DID_MIG, mig_wr_head[WdataW+LineW+:`HIC_SLOT_W]};
-        awaddr_reg <= mig_wr_head[WdataW+:LineW];
+        awid_reg   <= {`HIC_DID_MIG, mig_wr_head[LINE_INDEX_W+LineW+:`HIC_SLOT_W]};
+        awaddr_reg <= mig_wr_head[LINE_INDEX_W+:LineW];
         awqos_reg  <= MIG_QOS;
       end
     end
   end
 
-  reg [WdataW-1:0] w_source;
-
-  always @(*) begin
-    case (aw_class)
-      Demand:  w_source = stage_head[WdataW-1:0];
-      Meta:    w_source = meta_wr_head[WdataW-1:0];
-      default: w_source = mig_wr_head[WdataW-1:0];
-    endcase
-  end
-
-  // Write data enters the W queue in the cycle its address is loaded, so W
-  // beats leave in AW order and never wait for the AW handshake.
-  hic_fifo #(
-      .WIDTH(WdataW),
-      .DEPTH(WDATA_DEPTH)
-  ) u_wdata (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (aw_issue),
-      .push_data(w_source),
-      .full     (wdata_full),
-      .pop      (m_wvalid && m_wready),
-      .pop_data (wdata_head),
-      .empty    (wdata_empty),
-      .count    (wdata_count)
-  );
-
   assign m_awvalid = awvalid_reg && rst_n;
   assign m_awid    = awid_reg;
   assign m_awaddr  = {awaddr_reg, {(`HIC_ADDR_W - LineW) {1'b0}}};
   assign m_awqos   = awqos_reg;
-  assign m_wvalid  = !wdata_empty && rst_n;
-  assign m_wdata   = wdata_head[DataW-1:0];
-  assign m_wstrb   = wdata_head[WdataW-1:DataW];
+
+  // ----------------------------------------------------------------------------
+  // W queue
+  // ----------------------------------------------------------------------------
+  // Every loaded address leaves the buffer and index of its data here, so W
+  // follows AW order. A host write keeps its data in the write buffer of
+  // hic_port, and a metadata or migration write in the line buffer of its
+  // class, until the beat is fetched.
+  always @(*) begin
+    case (aw_class)
+      Demand: begin
+        w_entry = {1'b0, wr_pick[LineW+`HIC_TAG_PORT], wr_pick[LineW+:IndexW]};
+      end
+      Meta: begin
+        w_entry = {SourceMeta, {(IndexW - LINE_INDEX_W) {1'b0}}, meta_wr_head[LINE_INDEX_W-1:0]};
+      end
+      default: begin
+        w_entry = {SourceMig, {(IndexW - LINE_INDEX_W) {1'b0}}, mig_wr_head[LINE_INDEX_W-1:0]};
+      end
+    endcase
+  end
+
+  wire                               w_queue_empty;
+  wire [                WEntryW-1:0] w_queue_head;
+  wire [$clog2(W_QUEUE_DEPTH+1)-1:0] w_queue_count;
+
+  hic_fifo #(
+      .WIDTH(WEntryW),
+      .DEPTH(W_QUEUE_DEPTH)
+  ) u_w_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_issue),
+      .push_data(w_entry),
+      .full     (w_queue_full),
+      .pop      (w_go),
+      .pop_data (w_queue_head),
+      .empty    (w_queue_empty),
+      .count    (w_queue_count)
+  );
+
+  // ----------------------------------------------------------------------------
+  // W data fetch
+  // ----------------------------------------------------------------------------
+  // Every buffer returns its data one cycle after the read, so a fetch
+  // reserves its place in the W output FIFO until the data lands.
+  wire [WOutCountW-1:0] w_out_count;
+  reg fetch_pending_reg;
+  reg [1:0] fetch_source_reg;
+
+  wire w_room = ({1'b0, w_out_count} + {{WOutCountW{1'b0}}, fetch_pending_reg}) < WOutLimit;
+
+  assign w_want   = !w_queue_empty && w_room;
+  assign w_source = w_queue_head[IndexW+:2];
+  assign w_index  = w_queue_head[IndexW-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_pending_reg <= 1'b0;
+    end else begin
+      fetch_pending_reg <= w_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_go) begin
+      fetch_source_reg <= w_source;
+    end
+  end
+
+  reg [WdataW-1:0] fetch_line;
+
+  always @(*) begin
+    case (fetch_source_reg)
+      SourceHost0: fetch_line = {wd_strb[0+:StrbW], wd_data[0+:DataW]};
+      SourceHost1: fetch_line = {wd_strb[StrbW+:StrbW], wd_data[DataW+:DataW]};
+      SourceMeta:  fetch_line = {meta_line_strb, meta_line_data};
+      default:     fetch_line = {mig_line_strb, mig_line_data};
+    endcase
+  end
+
+  // ----------------------------------------------------------------------------
+  // W output FIFO
+  // ----------------------------------------------------------------------------
+  wire              w_out_full;
+  wire              w_out_empty;
+  wire [WdataW-1:0] w_out_head;
+
+  hic_fifo #(
+      .WIDTH(WdataW),
+      .DEPTH(W_OUT_DEPTH)
+  ) u_w_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fetch_pending_reg),
+      .push_data(fetch_line),
+      .full     (w_out_full),
+      .pop      (m_wvalid && m_wready),
+      .pop_data (w_out_head),
+      .empty    (w_out_empty),
+      .count    (w_out_count)
+  );
+
+  assign m_wvalid = !w_out_empty && rst_n;
+  assign m_wdata  = w_out_head[DataW-1:0];
+  assign m_wstrb  = w_out_head[WdataW-1:DataW];
 
 endmodule

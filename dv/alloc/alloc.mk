@@ -92,16 +92,18 @@ test-alloc:
 # migration classes beside it.
 UNIT_TESTS    += test-arb-mig
 
-AM_RTL      := $(addprefix $(RTL_DIR)/,hic_fifo.v hic_prefix_or.v hic_rr_arb.v \
-               hic_arb_credit.v hic_arb_port.v hic_arb.v)
+AM_RTL      := $(addprefix $(RTL_DIR)/,hic_fifo.v hic_prefix_or.v hic_rr_arb.v hic_prio_enc.v \
+               hic_ram_1r1w.v hic_arb_credit.v hic_arb_port.v hic_arb.v)
 AM_CHECKERS := dv/chk/hic_arb_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 AM_SOURCES  := $(AL_DIR)/hic_arb_mig_tb.sv
 AM_RUNS     := migration:1 migration:2 issue_order:1
 
-$(AL_BUILD)/arb/Vhic_arb_mig_tb: $(AM_SOURCES) $(AM_RTL) $(AM_CHECKERS) $(RTL_DIR)/hic_defs.vh
+$(AL_BUILD)/arb/Vhic_arb_mig_tb: $(AM_SOURCES) $(AM_RTL) $(AM_CHECKERS) $(RTL_DIR)/hic_defs.vh \
+    $(RTL_DIR)/macro.f $(wildcard $(RTL_DIR)/macro/*.v)
 	@mkdir -p $(AL_BUILD)/arb
 	$(AL_VERILATOR) $(subst hic_alloc_tb_top,hic_arb_mig_tb,$(AL_VFLAGS)) \
-	  --Mdir $(AL_BUILD)/arb -o Vhic_arb_mig_tb $(AM_RTL) $(AM_CHECKERS) $(AM_SOURCES)
+	  --Mdir $(AL_BUILD)/arb -o Vhic_arb_mig_tb -f $(RTL_DIR)/macro.f $(AM_RTL) $(AM_CHECKERS) \
+	  $(AM_SOURCES)
 
 .PHONY: test-arb-mig
 test-arb-mig:

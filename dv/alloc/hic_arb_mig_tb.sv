@@ -48,6 +48,7 @@ module hic_arb_mig_tb;
   logic mw_ready;
   logic [LineW-1:0] mw_addr = '0;
   logic [`HIC_DSRC_W-1:0] mw_src = '0;
+  logic [DataW-1:0] mw_data = '0;
   logic mrr_valid;
   logic [`HIC_DSRC_W-1:0] mrr_src;
   logic [DataW-1:0] mrr_data;
@@ -125,7 +126,7 @@ module hic_arb_mig_tb;
       .mw_ready  (mw_ready),
       .mw_addr   (mw_addr),
       .mw_src    (mw_src),
-      .mw_data   ('0),
+      .mw_data   (mw_data),
       .mw_strb   ('1),
       .mrr_valid (mrr_valid),
       .mrr_src   (mrr_src),
@@ -259,6 +260,25 @@ module hic_arb_mig_tb;
     return {DataW / 64{64'(line) * 64'h9E37_79B9_7F4A_7C15}};
   endfunction
 
+  // Data of demand and metadata writes, kept per write buffer slot and per
+  // source while the write is in flight, and checked at the W handshake.
+  // Migration write data is checked through the DRAM image at its response.
+  logic [DataW-1:0] host_line[2][32];
+  logic [DataW-1:0] meta_line[64];
+  int w_checked = 0;
+
+  task automatic check_w_data(input logic [`HIC_ID_W-1:0] id, input logic [DataW-1:0] data);
+    if (!id[7]) begin
+      if (data != host_line[id[6]][id[4:0]]) begin
+        fail($sformatf("W data of host %0d write slot %0d", id[6], id[4:0]));
+      end
+      w_checked++;
+    end else if (id[7:6] == `HIC_DID_META) begin
+      if (data != meta_line[id[5:0]]) fail($sformatf("W data of metadata source %0d", id[5:0]));
+      w_checked++;
+    end
+  endtask
+
   for (genvar port = 0; port < 2; port++) begin : g_dram
     assign arready[port] = rst_n;
     assign awready[port] = rst_n;
@@ -300,6 +320,7 @@ module hic_arb_mig_tb;
             fail("W beat before its AW");
           end else begin
             entry = aw_waiting[port].pop_front();
+            check_w_data(entry.id, wdata[port]);
             value = line_value(entry.line);
             for (int byte_index = 0; byte_index < StrbW; byte_index++) begin
               if (wstrb[port][byte_index]) value[byte_index*8+:8] = wdata[port][byte_index*8+:8];
@@ -330,7 +351,15 @@ module hic_arb_mig_tb;
   bit wr_busy[2][32];
   int demand_lines = 0;
 
-  assign wd_data = {2{{DataW / 32{32'hD0D0_0000}}}};
+  // write buffer of hic_port, read one cycle after the request
+  always @(posedge clk) begin
+    for (int host = 0; host < 2; host++) begin
+      if (wd_req[host]) begin
+        wd_data[host*DataW+:DataW] <= host_line[host][wd_slot[host*`HIC_WSLOT_W+:`HIC_WSLOT_W]];
+      end
+    end
+  end
+
   assign wd_strb = '1;
 
   always @(posedge clk) begin
@@ -355,8 +384,12 @@ module hic_arb_mig_tb;
         automatic int slot = write ? $urandom_range(31) : $urandom_range(63);
         dq_valid[lane] <= 1'b0;
         if (dq_ready[lane] && (write ? !wr_busy[port][slot] : !rd_busy[port][slot])) begin
-          if (write) wr_busy[port][slot] = 1'b1;
-          else rd_busy[port][slot] = 1'b1;
+          if (write) begin
+            wr_busy[port][slot] = 1'b1;
+            host_line[port][slot] = {DataW / 32{$urandom()}};
+          end else begin
+            rd_busy[port][slot] = 1'b1;
+          end
           dq_valid[lane] <= 1'b1;
           dq_write[lane] <= write;
           dq_addr[lane*LineW+:LineW] <= demand_line();
@@ -490,7 +523,9 @@ module hic_arb_mig_tb;
         automatic int source = $urandom_range(63);
         if (!meta_wr_busy[source]) begin
           meta_wr_busy[source] = 1'b1;
+          meta_line[source] = {DataW / 32{$urandom()}};
           mw_valid <= 1'b1;
+          mw_data <= meta_line[source];
           mw_addr <= LineW'(5_000_000 + source);
           mw_src <= 6'(source);
         end
@@ -563,6 +598,7 @@ module hic_arb_mig_tb;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (issue_order ? OrderCycles : Cycles) @(posedge clk);
+    if (w_checked < 100) fail($sformatf("only %0d W beats checked", w_checked));
     if (mig_reads < 100 || mig_writes < 100) begin
       fail($sformatf("only %0d migration reads and %0d writes completed", mig_reads, mig_writes));
     end

@@ -63,9 +63,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'rd_shared_used'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wr_outstanding'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wr_shared_used'*"
 
-// Output stage and write data queue status, checked by the arbiter checker
-lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'stage_full'*"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wdata_count'*"
+// W queue and W output FIFO status, checked by the arbiter checker
+lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'w_out_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'w_queue_count'*"
 
 // Write order and line queue status, checked by the port checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_port_wr.v" -match "*'order_count'*"
