@@ -224,6 +224,29 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        the block alone is not supported.
      - ``reset_mid`` TC-HIC-11 and ``first_cycle`` TC-HIC-10,
        which reset the testbench's models with the block
+   * - DR-88
+     - The arbiter's write path keeps each metadata and migration line in a
+       line buffer macro and frees the slot when its W beat is read. A new
+       request takes the slot in the same cycle, its write meets the read on
+       one address, and the macro returns unknown data for the beat.
+     - major
+     - A slot is free again only in the cycle after its read, when the data
+       has reached the W output FIFO. The arbiter checker asserts that a
+       request takes a free slot and that a read gives back a held one.
+     - ``arb migration`` and ``arb issue_order`` (``make test-arb-mig``),
+       which check every demand and metadata W beat against the data given
+       for its slot, and ``throughput`` TC-HIC-22
+   * - DR-89
+     - The migration engine's decompressor start takes the two-engine spare
+       flag from a register to meet the clock. A background job starts on a
+       flag that was sampled in the cycle of another start, so it waits in
+       the start register for a second free engine, and an urgent job waits
+       behind it until an engine frees.
+     - minor
+     - The flag is registered only from cycles without a start. Engines are
+       taken only by a start from that register, so a flag kept this way is
+       never set while fewer than two engines are free.
+     - ``make test-mig``, ``promote_read`` and ``demote`` top-level tests
 
 2 Budgets rechecked
 ===================

@@ -406,12 +406,43 @@ request and a credit. Otherwise demand goes first, then metadata, then
 migration. A metadata request with a credit is therefore granted within four
 issues on its channel.
 
-Write data is fetched from ``hic_port`` into a 4-entry staging buffer per
-master port. An AW and its W enter the output register and a 4-entry W queue
-together, so W follows AW order, and a W beat may be valid in the same cycle
-as its AW.
+5.3 Write data
+--------------
 
-5.3 Returns
+Every write line is held in exactly one buffer until its W beat is fetched,
+and the queues of ``hic_arb`` carry only addresses and buffer indices. A
+demand write keeps its data in the write buffer of ``hic_port``, which frees
+the slot only at the write response. A metadata or migration write is stored
+in the line buffer of its class when ``mw_*`` or ``gw_*`` is accepted. Each
+line buffer is a ``hic_ram_1r1w`` of 16 lines of data and strobes (576 bits),
+mapped to 13 ``fakeregfile_32x46`` macros, and a free mask with a priority
+encoder picks the slot. ``mw_ready`` and ``gw_ready`` are low while the
+buffer of the class is full or the request queue of the target master port
+is full.
+
+An address leaves the issue stage together with a W queue entry that names
+the buffer and the index of its data, so W follows AW order on each master
+port. The W queue holds 8 entries, and the AW channel waits while it is
+full. The head of the W queue reads its buffer when the 3-entry W output
+FIFO has room for the data, counting a read still in flight. Every buffer
+returns its data one cycle after the read and has one read a cycle. When the
+heads of both master ports name the same buffer in one cycle, the ports take
+turns. A slot of a line buffer is free again in the cycle after its read.
+The first W beat of a write is therefore valid three cycles after its
+address is loaded, and it never waits for the host, as HIC-DN-04 requires.
+
+The following table gives the buffers that a W queue entry can name.
+
+==========  ======================================  ======================
+Source      Buffer                                  Index
+==========  ======================================  ======================
+0           write buffer of host port 0 (``wd_*``)  write slot, 5 bits
+1           write buffer of host port 1 (``wd_*``)  write slot, 5 bits
+2           metadata line buffer                    line slot, 4 bits
+3           migration line buffer                   line slot, 4 bits
+==========  ======================================  ======================
+
+5.4 Returns
 -----------
 
 The following table gives the return interfaces (``hic_arb`` to ``hic_port``),
@@ -446,7 +477,7 @@ Signal              Width    Meaning
 ``wd_strb``         2x64     strobes, one cycle after ``wd_req``
 ==================  =======  ==============================================================
 
-5.4 Metadata interface
+5.5 Metadata interface
 ----------------------
 
 The following table gives the metadata interface (``hic_mcache`` to
