@@ -113,7 +113,7 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_far``         this         59,459    11,522  none                                        8,696
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
-``hic_arb``         this         108,237   20,669  none                                        15,567
+``hic_arb``         this         58,819    10,069  26 fakeregfile_32x46                        8,281
 ``hic_port``        this         252,452   37,587  26 fakeregfile_32x46, 16 fakeregfile_64x64  34,207
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
@@ -134,7 +134,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
-``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
+``hic_arb``         708      -35    ``m1_rid`` input to ``grr_data`` output
 ``hic_port``        -534     -35    ``rr_valid`` input into ``u_rd1.txn_left_reg``
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
@@ -177,12 +177,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_cfg``    in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
 ``hic_cfg``    reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
 ``hic_cfg``    reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``    in2out   726     ``m1_rid[6]``                               ``rr_data[913]``
-``hic_arb``    in2reg   1,165   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
-``hic_arb``    reg2out  1,236   ``u_port1.g_lane[0].u_wr_queue``            ``wd_slot[6]``
-                                read pointer
-``hic_arb``    reg2reg  1,852   ``u_port1.g_lane[1].u_wr_queue``            ``u_port1.g_lane[0].u_wr_queue.count``
-                                read pointer
+``hic_arb``    in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
+``hic_arb``    in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
+``hic_arb``    reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
+``hic_arb``    reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
 =============  =======  ======  ==========================================  ==========================================
 
 2.2 Cells per submodule
@@ -386,7 +384,33 @@ not change between its last two runs, and its slack moved with the mapping of
 the logic around it. These paths were found too late in the landing for a
 change and a further run, and they are listed with the figures measured.
 
-5.2 Earlier landings
+5.2 ``hic_arb`` line storage
+----------------------------
+
+``hic_arb`` mapped to 108,237 cells and 20,669 flops while every master port
+queued 512-bit lines in flop FIFOs just below the 4,096-bit macro threshold
+of the RAM wrapper. Each port held a 4-entry staging buffer of fetched host
+write data, 2-entry metadata and migration write queues with their data, and
+a 4-entry W queue that copied the data of every write again. These four
+FIFOs took 66,546 cells of the two ports. Write lines are now held once
+(Hualpen-IMC Microarchitecture, Section 5.3). The following table gives
+``make synth UNIT=hic_arb`` before and after the change.
+
+===========================  ========  ========
+Figure                       Before    After
+===========================  ========  ========
+Cells                        108,237   58,819
+Flops                        20,669    10,069
+Standard cell area (um2)     15,567    8,281
+``fakeregfile_32x46``        none      26
+Worst setup slack (ps)       726       708
+Worst hold slack (ps)        38        -35
+===========================  ========  ========
+
+The W output FIFOs (8,749 cells a port) and the demand lane queues (1,685
+cells a queue, 16 queues) now hold most of the remaining cells.
+
+5.3 Earlier landings
 --------------------
 
 The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two
@@ -443,7 +467,8 @@ geometry inputs and two internal paths were registered, and the first
 =============================
 
 Before placement the worst hold slack is -35 ps in ``hic_port`` (host write
-data from the input ports into the write buffer macros), -35 ps in ``hic_mig``, -21 ps
+data from the input ports into the write buffer macros), -35 ps in ``hic_mig``
+and in ``hic_arb`` (``mw_data`` into the metadata line buffer macros), -21 ps
 in ``hic_lock`` (``dq_ready`` to ``dp_ready``), -14 ps in ``hic_alloc``
 (``cfg_cbmp_base`` into a flop) and -2 ps in ``hic_mcache``. Each runs
 against the 50 ps minimum input delay with an ideal clock, and they have to
