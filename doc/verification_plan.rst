@@ -1070,8 +1070,9 @@ and passes in its make target, and "planned run" one that is not written yet.
        queues have filled, every metadata issue on the AR channel of port 0
        must fall at one position of four and every migration issue at the
        position two away from it, and each class must issue at least 100
-       times. The AW channel is not checked, because demand writes leave
-       gaps while their data is fetched.
+       times. The AW channel is not checked, because demand does not wait
+       on it in every cycle. Every demand and metadata W beat is compared
+       with the data given for its write slot or source.
      - HIC-DN-07
    * - ``cfg_elog_stamp``
      - TC-HIC-153
