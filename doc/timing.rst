@@ -99,7 +99,10 @@ give the flat runs of earlier landings. ``hic_port`` met the clock with 167 ps
 in the flat run of an earlier landing. The runs of this landing were made
 before the lock hold state took its plane form, the size parameters reached
 the top level and the pinned-set commit wait was added, and were not made
-again after those changes.
+again after those changes. The ``hic_arb`` rows give ``make synth
+UNIT=hic_arb`` after the line storage change of Section 5.2. The ``hic_mig``
+rows give the variant F run before the ``xj_spare`` change of Section 5.1,
+and that section gives the run after it.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.
@@ -352,8 +355,10 @@ Unit            Path                                        Slack   Change      
                 ``u_copy.s_line``
 ``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none                                        -5
                 promote drop to ``hc_demote_ready``
-``hic_mig``     ``xj_spare`` input through the job pick     -314    none
-                into ``u_copy.xj_demand_reg``
+``hic_mig``     ``xj_spare`` input through the job pick     -314    spare flag registered in                    met
+                into ``u_copy.xj_demand_reg``                       ``hic_mig_copy``
+``hic_mig``     ``xo_job`` input through the decompressor   -28     none
+                output take to ``co_ready``
 ``hic_port``    ``rr_valid`` input into                     -534    none
                 ``u_rd1.txn_left_reg``
 ``hic_port``    ``u_rd0.txn_error_reg`` into                -125    none
@@ -379,7 +384,20 @@ The ``hc_promote_page`` path misses by 0.3 to 5 ps between two port budgets,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
-mapping of this landing. The ``take_position_reg`` path of ``hic_alloc`` did
+mapping of this landing.
+
+The spare flag of ``hic_decomp`` only decides whether a background job may
+enter the decompressor start register, so ``hic_mig_copy`` now takes it from
+a register that is cleared in a cycle with a start (Hualpen-IMC Design
+Review, DR-89). ``make synth UNIT=hic_mig`` was run after the change with the
+unit defaults (``FAR_EN=0``, not the variant F parameters of Section 2). It
+gave 290,601 cells and 47,754 flops, and the worst path into a register now
+has 169 ps of slack (``dj_line`` into ``u_dj.req_line``). The worst path of
+the run is -28 ps from the ``xo_job`` input through the decompressor output
+take to the ``co_ready`` output, between two port budgets. In the block
+``xo_job`` leaves ``hic_decomp`` from a flop. The worst register path has
+63 ps of slack (``u_copy.t_rd_next`` into ``u_copy.t_pending``) and the
+worst hold slack is -35 ps. The ``take_position_reg`` path of ``hic_alloc`` did
 not change between its last two runs, and its slack moved with the mapping of
 the logic around it. These paths were found too late in the landing for a
 change and a further run, and they are listed with the figures measured.
