@@ -1376,7 +1376,7 @@ module hic_mig_copy #(
   // taken from the previous cycle to keep the decompressor input off the job
   // pick. Engines are only taken by a start from this register, so a flag
   // sampled in a cycle without a start still holds.
-  reg xj_spare_reg;
+  reg  xj_spare_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -385,7 +385,7 @@ module hic_arb_mig_tb;
         dq_valid[lane] <= 1'b0;
         if (dq_ready[lane] && (write ? !wr_busy[port][slot] : !rd_busy[port][slot])) begin
           if (write) begin
-            wr_busy[port][slot] = 1'b1;
+            wr_busy[port][slot]   = 1'b1;
             host_line[port][slot] = {DataW / 32{$urandom()}};
           end else begin
             rd_busy[port][slot] = 1'b1;
