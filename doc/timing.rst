@@ -100,9 +100,10 @@ in the flat run of an earlier landing. The runs of this landing were made
 before the lock hold state took its plane form, the size parameters reached
 the top level and the pinned-set commit wait was added, and were not made
 again after those changes. The ``hic_arb`` rows give ``make synth
-UNIT=hic_arb`` after the line storage change of Section 5.2. The ``hic_mig``
-rows give the variant F run before the ``xj_spare`` change of Section 5.1,
-and that section gives the run after it.
+UNIT=hic_arb`` after the line storage change of Section 5.2, and the
+``hic_mig`` rows give ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1
+SYN_OUT=build/synth/top_f/hic_mig`` after the ``xj_spare`` change of Section
+5.1.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.
@@ -111,7 +112,7 @@ the standard cells only, because the macro models carry no area.
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
 ``hic_lock``        this         308,881   34,542  8 fakeregfile_128x64                        39,949
-``hic_mig``         this         291,094   47,831  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,476
+``hic_mig``         this         292,944   47,866  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,661
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
@@ -132,7 +133,7 @@ slack and the path that sets the setup slack. A negative slack misses the
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        -836     -21    ``dp_tag`` input through the lane decision into ``u_hold.wake_reg``
-``hic_mig``         -314     -35    ``xj_spare`` input through the job pick into ``u_copy.xj_demand_reg``
+``hic_mig``         3        -35    ``hc_promote_page`` input to ``hc_demote_ready`` output
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
@@ -157,10 +158,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_lock``   in2reg   -836    ``dp_tag[14]``                              ``u_hold.wake_reg``
 ``hic_lock``   reg2out  319     ``u_table.busy_reg[19]``                    ``fd_pop``
 ``hic_lock``   reg2reg  -261    ``u_table.busy_reg[19]``                    ``u_hold.wake_reg``
-``hic_mig``    in2out   -5      ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
-``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
-``hic_mig``    reg2reg  41      ``u_copy.t_rd_next[44]``                    ``u_copy.s_line[20]``
+``hic_mig``    in2out   3       ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``    in2reg   143     ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
+``hic_mig``    reg2out  330     ``u_copy.t_rd_next[17]``                    ``co_ready``
+``hic_mig``    reg2reg  58      ``u_copy.t_rd_next[17]``                    ``u_copy.s_line[24]``
 ``hic_port``   in2out   862     ``rr_valid[1]``                             ``fr_ready``
 ``hic_port``   in2reg   -534    ``rr_valid[1]``                             ``u_rd1.txn_left_reg[52]``
 ``hic_port``   reg2out  1,471   ``u_wr0.u_order_queue`` read pointer        ``s0_wready``
@@ -353,12 +354,10 @@ Unit            Path                                        Slack   Change      
 ``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
-``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none                                        -5
+``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none                                        3
                 promote drop to ``hc_demote_ready``
 ``hic_mig``     ``xj_spare`` input through the job pick     -314    spare flag registered in                    met
                 into ``u_copy.xj_demand_reg``                       ``hic_mig_copy``
-``hic_mig``     ``xo_job`` input through the decompressor   -28     none
-                output take to ``co_ready``
 ``hic_port``    ``rr_valid`` input into                     -534    none
                 ``u_rd1.txn_left_reg``
 ``hic_port``    ``u_rd0.txn_error_reg`` into                -125    none
@@ -389,15 +388,12 @@ mapping of this landing.
 The spare flag of ``hic_decomp`` only decides whether a background job may
 enter the decompressor start register, so ``hic_mig_copy`` now takes it from
 a register that is cleared in a cycle with a start (Hualpen-IMC Design
-Review, DR-89). ``make synth UNIT=hic_mig`` was run after the change with the
-unit defaults (``FAR_EN=0``, not the variant F parameters of Section 2). It
-gave 290,601 cells and 47,754 flops, and the worst path into a register now
-has 169 ps of slack (``dj_line`` into ``u_dj.req_line``). The worst path of
-the run is -28 ps from the ``xo_job`` input through the decompressor output
-take to the ``co_ready`` output, between two port budgets. In the block
-``xo_job`` leaves ``hic_decomp`` from a flop. The worst register path has
-63 ps of slack (``u_copy.t_rd_next`` into ``u_copy.t_pending``) and the
-worst hold slack is -35 ps. The ``take_position_reg`` path of ``hic_alloc`` did
+Review, DR-89). With the variant F parameters the unit then meets the clock
+with 3 ps of slack (Section 2). ``make synth UNIT=hic_mig`` with the unit
+defaults (``FAR_EN=0``) gave 290,601 cells and 47,754 flops and misses by
+28 ps, from the ``xo_job`` input through the decompressor output take to
+the ``co_ready`` output, between two port budgets. In the block ``xo_job``
+leaves ``hic_decomp`` from a flop. No change was made for that path. The ``take_position_reg`` path of ``hic_alloc`` did
 not change between its last two runs, and its slack moved with the mapping of
 the logic around it. These paths were found too late in the landing for a
 change and a further run, and they are listed with the figures measured.
