@@ -94,6 +94,19 @@ in the write buffer, so downstream never waits for host write data. On an
 idle port the AR handshake is in cycle 0 and ``lq_valid`` of the first line
 is high in cycle 1.
 
+Line data is written once, into the read or write buffer of its channel, and
+the channel's queues carry slot and burst indices. State that is read only by
+index is kept in register files. These are the host line of every slot, kept
+for the record of a failed line, and the page of every write burst, which is
+read when its line is presented and read again in every cycle that the lookup
+is held. A write line therefore enters the lookup stream as its slot, its
+burst and its offset in the page.
+
+Each channel counts the completions of its lines in one module for both
+directions (``hic_port_cpl``). Every completion lane is decoded to one bit
+per burst, each burst adds its bits to a count of lines left, and a burst is
+released from the hazard table in the cycle after its count reaches zero.
+
 3.2 Hazard table
 ----------------
 
@@ -116,9 +129,19 @@ after it may reorder lines freely.
 -------------
 
 Responses of one ID keep their order through per-ID linked lists held in
-flops, one list per port and direction. A read burst starts returning only
-when all its lines have data, and its beats then go back to back. A returning
-line that is next in order bypasses the read buffer into the R register.
+flops, one list per port and direction. A read burst that heads its ID list
+and whose first line has data is picked round robin into a pick register, and
+it is served from there in a later cycle, so the round robin over 64 bursts
+and the reads of the burst tables fall in different cycles. The beats of a
+burst then leave one after another, each once its line has data, and no
+other burst's beat goes between them. A returning line that is next in order
+bypasses the read buffer into the R register, which is how the first line of
+a burst on an idle port reaches the host.
+
+A beat read from the read buffer waits at the buffer output until the R
+register takes it. Because RAM data is only valid in the cycle after its
+read, a beat that cannot move on is read again in every cycle, and its slot
+is freed only when it moves into the R register.
 
 A write burst whose lines have all completed and which heads its ID list is
 picked for the B register round robin. A burst finished by a far completion

@@ -13,6 +13,10 @@ rtl/hic_ram_1r1w.v
 rtl/hic_cfg_pol.v
 rtl/hic_cfg.v
 rtl/hic_port_dec.v
+rtl/hic_port_cpl.v
+rtl/hic_port_rec.v
+rtl/hic_port_rbuf.v
+rtl/hic_port_err.v
 rtl/hic_port_haz.v
 rtl/hic_port_idq.v
 rtl/hic_port_rd.v

@@ -91,7 +91,11 @@ module hic_port_rd #(
   localparam integer WaitW = 2 * WR_SLOTS;
   localparam integer PendW = $clog2(PEND_DEPTH);
   localparam integer Lanes = 5;
-  localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
+  localparam integer DataW = 3;
+
+  // Tables read only by index are register files, except in a reduced port,
+  // where a table of this many bits or fewer would leave a macro nearly empty.
+  localparam integer TableFlops = 512;
   localparam [0:0] PortBit = PORT[0:0];
 
   // A forwarded line that has waited ForwardWait cycles behind downstream
@@ -112,8 +116,6 @@ module hic_port_rd #(
   reg  [ `HIC_LEN_W-1:0] txn_len_reg         [      0:Txns-1];
   reg  [            1:0] txn_resp_reg        [      0:Txns-1];
   reg  [      SlotW-1:0] txn_first_slot_reg  [      0:Txns-1];
-  reg  [        LineW:0] txn_left_reg        [      0:Txns-1];
-  reg  [       Txns-1:0] release_reg;
 
   // line slots
   reg  [      Slots-1:0] slot_free_reg;
@@ -121,7 +123,6 @@ module hic_port_rd #(
   reg  [      Slots-1:0] slot_first_reg;
   reg  [      Slots-1:0] slot_zero_reg;
   reg  [            1:0] slot_resp_reg       [     0:Slots-1];
-  reg  [       TxnW-1:0] slot_txn_reg        [     0:Slots-1];
   reg  [      SlotW-1:0] slot_next_reg       [     0:Slots-1];
 
   // bursts waiting to present lines
@@ -149,31 +150,6 @@ module hic_port_rd #(
   reg                    cur_error_reg;
   reg  [            1:0] cur_resp_reg;
   reg  [  `HIC_ID_W-1:0] cur_id_reg;
-
-  // read buffer output, skid and R registers
-  reg                    mid_valid_reg;
-  reg  [  `HIC_ID_W-1:0] mid_id_reg;
-  reg  [            1:0] mid_resp_reg;
-  reg                    mid_last_reg;
-  reg                    mid_zero_reg;
-  reg                    skid_valid_reg;
-  reg  [  `HIC_ID_W-1:0] skid_id_reg;
-  reg  [`HIC_DATA_W-1:0] skid_data_reg;
-  reg  [            1:0] skid_resp_reg;
-  reg                    skid_last_reg;
-  reg                    out_valid_reg;
-  reg  [  `HIC_ID_W-1:0] out_id_reg;
-  reg  [`HIC_DATA_W-1:0] out_data_reg;
-  reg  [            1:0] out_resp_reg;
-  reg                    out_last_reg;
-
-  // error records
-  reg                    err_valid_reg;
-  reg  [ `HIC_ERR_W-1:0] err_rec_reg;
-  reg                    ev_error_reg;
-  reg                    line_err_valid_reg;
-  reg  [  `HIC_ID_W-1:0] line_err_id_reg;
-  reg  [            1:0] line_err_resp_reg;
 
   // ----------------------------------------------------------------------------
   // Address check
@@ -212,7 +188,7 @@ module hic_port_rd #(
   // ----------------------------------------------------------------------------
   // AR acceptance
   // ----------------------------------------------------------------------------
-  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
+  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~haz_release;
   wire txn_available;
   wire [TxnW-1:0] new_txn;
 
@@ -229,7 +205,7 @@ module hic_port_rd #(
 
   // A port-answered burst holds its record here until the error queue takes
   // it, so AR stalls rather than lose a second record behind it.
-  assign s_arready = rst_n && txn_available && !pend_full && !err_valid_reg;
+  assign s_arready = rst_n && txn_available && !pend_full && !err_valid;
 
   wire ar_accept = s_arvalid && s_arready;
   wire ar_real = ar_accept && !dec_error;
@@ -368,75 +344,97 @@ module hic_port_rd #(
   end
 
   // Any error reaches the host as SLVERR and EXOKAY as OKAY.
-  wire [      1:0] ret_host_resp = ret_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  wire [1:0] ret_host_resp = ret_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
-  reg  [Lanes-1:0] lane_hit;
-  reg  [SlotW-1:0] lane_slot                                                      [0:Lanes-1];
-  reg  [      1:0] lane_resp                                                      [0:Lanes-1];
-  reg  [Lanes-1:0] lane_zero;
-  reg  [ TxnW-1:0] lane_txn                                                       [0:Lanes-1];
-  reg  [Lanes-1:0] lane_first;
-  reg  [ Txns-1:0] txn_done_any;
-  reg  [  LineW:0] txn_done_count                                                 [ 0:Txns-1];
-  reg  [ Txns-1:0] txn_first_done;
-  reg  [Slots-1:0] slot_done;
-  reg  [      1:0] slot_done_resp                                                 [0:Slots-1];
-  reg  [Slots-1:0] slot_done_zero;
+  // lane 0 is the return lane, lanes 1 to 4 the completions without data
+  reg [Lanes-1:0] lane_hit;
+  reg [Lanes*SlotW-1:0] lane_slots;
+  reg [Lanes-1:0] lane_first;
+  reg [Lanes*DataW-1:0] lane_data;
 
-  always @* begin : completion_decode
-    integer entry;
+  always @* begin : lane_select
     integer lane;
-    lane_hit[0]  = ret_valid;
-    lane_slot[0] = ret_slot;
-    lane_resp[0] = ret_host_resp;
-    lane_zero[0] = 1'b0;
+    reg [SlotW-1:0] slot;
+    lane_hit[0] = ret_valid;
+    lane_slots[0+:SlotW] = ret_slot;
+    lane_data[0+:DataW] = {ret_host_resp, 1'b0};
     for (lane = 1; lane < Lanes; lane = lane + 1) begin
       lane_hit[lane] = pc_valid[lane-1] &&
           (pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_PORT] == PortBit) &&
           !pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_WRITE];
-      lane_slot[lane] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
-      lane_resp[lane] = pc_resp[(lane-1)*2+:2];
-      lane_zero[lane] = pc_zero[lane-1];
+      lane_slots[lane*SlotW+:SlotW] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
+      lane_data[lane*DataW+:DataW] = {pc_resp[(lane-1)*2+:2], pc_zero[lane-1]};
     end
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      lane_txn[lane]   = slot_txn_reg[lane_slot[lane]];
-      lane_first[lane] = slot_first_reg[lane_slot[lane]];
-    end
-
-    for (entry = 0; entry < Txns; entry = entry + 1) begin
-      txn_done_count[entry] = {(LineW + 1) {1'b0}};
-    end
-    txn_done_any   = {Txns{1'b0}};
-    txn_first_done = {Txns{1'b0}};
-
-    // Each lane adds to its own transaction by index
-    for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      if (lane_hit[lane]) begin
-        txn_done_count[lane_txn[lane]] = txn_done_count[lane_txn[lane]] + 1'b1;
-        txn_done_any[lane_txn[lane]]   = 1'b1;
-        txn_first_done[lane_txn[lane]] = txn_first_done[lane_txn[lane]] | lane_first[lane];
-      end
-    end
-
-    for (entry = 0; entry < Slots; entry = entry + 1) begin
-      slot_done[entry]      = 1'b0;
-      slot_done_resp[entry] = `HIC_RESP_OKAY;
-      slot_done_zero[entry] = 1'b0;
-      for (lane = 0; lane < Lanes; lane = lane + 1) begin
-        if (lane_hit[lane] && (lane_slot[lane] == entry[SlotW-1:0])) begin
-          slot_done[entry]      = 1'b1;
-          slot_done_resp[entry] = lane_resp[lane];
-          slot_done_zero[entry] = lane_zero[lane];
-        end
-      end
+      slot = lane_slots[lane*SlotW+:SlotW];
+      lane_first[lane] = slot_first_reg[slot];
     end
   end
+
+  wire [Lanes*TxnW-1:0] lane_txns;
+  wire [Slots-1:0] slot_done;
+  wire [Slots*DataW-1:0] slot_done_data;
+  wire [Txns-1:0] txn_first_done;
+  wire [Txns-1:0] txn_finish;
+  wire [Txns-1:0] txn_empty;
+  wire [LOOKUPS*TxnW-1:0] lookup_txns;
+  wire [LOOKUPS*SlotW-1:0] lookup_slots;
+
+  genvar lookup;
+  generate
+    for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup_slot
+      assign lookup_slots[lookup*SlotW+:SlotW] = id_slot[lookup*`HIC_SLOT_W+:SlotW];
+    end
+  endgenerate
+
+  hic_port_cpl #(
+      .LANES  (Lanes),
+      .SLOTS  (Slots),
+      .COUNT_W(LineW + 1),
+      .FLAG_W (1),
+      .DATA_W (DataW),
+      .LOOKUPS(LOOKUPS)
+  ) u_cpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .bind_valid (issue),
+      .bind_slot  (issue_slot),
+      .bind_txn   (head_txn),
+      .open_valid (ar_accept),
+      .open_txn   (new_txn),
+      .open_lines ({1'b0, s_arlen[LineW-1:0]} + 1'b1),
+      .txn_live   (txn_valid_reg & ~txn_error_reg),
+      .lane_hit   (lane_hit),
+      .lane_slots (lane_slots),
+      .lane_flag  (lane_first),
+      .lane_data  (lane_data),
+      .lookup_slot(lookup_slots),
+      .lookup_txn (lookup_txns),
+      .lane_txns  (lane_txns),
+      .slot_done  (slot_done),
+      .slot_data  (slot_done_data),
+      .txn_flag   (txn_first_done),
+      .txn_finish (txn_finish),
+      .txn_empty  (txn_empty),
+      .release_txn(haz_release)
+  );
+
+  wire unused_completion = ^{txn_finish, txn_empty, lane_txns[Lanes*TxnW-1:TxnW]};
 
   // ----------------------------------------------------------------------------
   // Response engine
   // ----------------------------------------------------------------------------
+  // The round robin over all bursts picks one into a register ahead of its
+  // use, so the pick and the burst tables are read in different cycles. A
+  // burst in the pick register or being served is not offered again.
+  reg pick_valid_reg;
+  reg [TxnW-1:0] pick_txn_reg;
+
+  wire [Txns-1:0] txn_one = {{(Txns - 1) {1'b0}}, 1'b1};
+  wire [Txns-1:0] held_pick = pick_valid_reg ? txn_one << pick_txn_reg : {Txns{1'b0}};
+  wire [Txns-1:0] held_current = cur_active_reg ? txn_one << cur_txn_reg : {Txns{1'b0}};
   wire [Txns-1:0] head_of_id;
-  wire [Txns-1:0] eligible = txn_valid_reg & head_of_id &
+  wire [Txns-1:0] eligible = txn_valid_reg & head_of_id & ~held_pick & ~held_current &
       (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
   wire [Txns-1:0] pick_grant;
   wire pick_any;
@@ -454,16 +452,16 @@ module hic_port_rd #(
 
   // A line that returns while nothing is waiting starts its burst from the
   // return lane, which saves the read buffer round trip on an idle port.
-  wire [TxnW-1:0] return_txn = slot_txn_reg[ret_slot];
+  wire [TxnW-1:0] return_txn = lane_txns[0+:TxnW];
   wire return_start = ret_valid && slot_first_reg[ret_slot] && txn_valid_reg[return_txn] &&
       head_of_id[return_txn] && txn_split_reg[return_txn] && !txn_error_reg[return_txn];
 
-  wire src_pick = !cur_active_reg && pick_any;
-  wire src_valid = cur_active_reg || pick_any || return_start;
-  wire [TxnW-1:0] src_txn = cur_active_reg ? cur_txn_reg : src_pick ? pick_txn : return_txn;
+  wire src_pick = !cur_active_reg && pick_valid_reg;
+  wire src_valid = cur_active_reg || pick_valid_reg || return_start;
+  wire [TxnW-1:0] src_txn = cur_active_reg ? cur_txn_reg : src_pick ? pick_txn_reg : return_txn;
   wire [SlotW-1:0] src_slot = cur_active_reg ? cur_slot_reg : src_pick ?
-      txn_first_slot_reg[pick_txn] : ret_slot;
-  wire src_error = cur_active_reg ? cur_error_reg : src_pick && txn_error_reg[pick_txn];
+      txn_first_slot_reg[pick_txn_reg] : ret_slot;
+  wire src_error = cur_active_reg ? cur_error_reg : src_pick && txn_error_reg[pick_txn_reg];
   wire [1:0] src_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[src_txn];
   wire [`HIC_ID_W-1:0] src_id = cur_active_reg ? cur_id_reg : txn_id_reg[src_txn];
   wire [`HIC_LEN_W-1:0] src_left = cur_active_reg ? cur_left_reg : txn_len_reg[src_txn];
@@ -471,13 +469,8 @@ module hic_port_rd #(
   wire src_bypass = ret_valid && (ret_slot == src_slot) && !src_ready;
   wire src_last = (src_left == {`HIC_LEN_W{1'b0}});
 
-  // output occupancy after this cycle's pop
-  wire out_pop = out_valid_reg && s_rready;
-  wire [1:0] held_next = {1'b0, out_valid_reg} + {1'b0, skid_valid_reg} +
-      {1'b0, mid_valid_reg} - {1'b0, out_pop};
-  wire room_buffer = (held_next <= 2'd1);
-  wire room_direct = (held_next == 2'd0);
-
+  wire room_buffer;
+  wire room_direct;
   wire fire_buffer = src_valid && !src_error && src_ready && room_buffer;
   wire fire_direct = src_valid && (src_error || src_bypass) && room_direct;
   wire fire = fire_buffer || fire_direct;
@@ -485,15 +478,31 @@ module hic_port_rd #(
   wire [`HIC_DATA_W-1:0] direct_data = src_error ? {`HIC_DATA_W{1'b0}} : ret_data;
   wire [1:0] direct_resp = src_error ? src_error_resp : ret_host_resp;
 
+  wire pick_load = !pick_valid_reg || (fire && src_pick);
+
   hic_rr_arb #(
       .N(Txns)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (eligible),
-      .advance(fire && src_pick),
+      .advance(pick_load && pick_any),
       .grant  (pick_grant)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else if (pick_load) begin
+      pick_valid_reg <= pick_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load && pick_any) begin
+      pick_txn_reg <= pick_txn;
+    end
+  end
 
   // IDs of the live transactions, for the list tails
   wire [Txns*`HIC_ID_W-1:0] txn_ids;
@@ -540,23 +549,56 @@ module hic_port_rd #(
   end
 
   // ----------------------------------------------------------------------------
+  // Read buffer and R output
+  // ----------------------------------------------------------------------------
+  wire buffer_free_valid;
+  wire [SlotW-1:0] buffer_free_slot;
+  wire output_busy;
+
+  hic_port_rbuf #(
+      .SLOTS(Slots)
+  ) u_rbuf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_valid (ret_valid),
+      .write_slot  (ret_slot),
+      .write_data  (ret_data),
+      .read_valid  (fire_buffer),
+      .read_slot   (src_slot),
+      .read_id     (src_id),
+      .read_resp   (slot_resp_reg[src_slot]),
+      .read_zero   (slot_zero_reg[src_slot]),
+      .read_last   (src_last),
+      .read_room   (room_buffer),
+      .direct_valid(fire_direct),
+      .direct_id   (src_id),
+      .direct_data (direct_data),
+      .direct_resp (direct_resp),
+      .direct_last (src_last),
+      .direct_room (room_direct),
+      .free_valid  (buffer_free_valid),
+      .free_slot   (buffer_free_slot),
+      .s_rid       (s_rid),
+      .s_rdata     (s_rdata),
+      .s_rresp     (s_rresp),
+      .s_rlast     (s_rlast),
+      .s_rvalid    (s_rvalid),
+      .s_rready    (s_rready),
+      .busy        (output_busy)
+  );
+
+  // ----------------------------------------------------------------------------
   // Transaction and slot tables
   // ----------------------------------------------------------------------------
-  always @(posedge clk) begin : table_control
-    integer entry;
+  always @(posedge clk) begin
     if (!rst_n) begin
       txn_valid_reg       <= {Txns{1'b0}};
       txn_split_reg       <= {Txns{1'b0}};
       txn_first_ready_reg <= {Txns{1'b0}};
-      release_reg         <= {Txns{1'b0}};
       slot_free_reg       <= {Slots{1'b1}};
       slot_ready_reg      <= {Slots{1'b0}};
       slot_first_reg      <= {Slots{1'b0}};
     end else begin
-      for (entry = 0; entry < Txns; entry = entry + 1) begin
-        release_reg[entry] <= txn_valid_reg[entry] && !txn_error_reg[entry] &&
-            txn_done_any[entry] && (txn_done_count[entry] == txn_left_reg[entry]);
-      end
       txn_first_ready_reg <= txn_first_ready_reg | txn_first_done;
       slot_ready_reg      <= slot_ready_reg | slot_done;
 
@@ -575,10 +617,17 @@ module hic_port_rd #(
         end
       end
 
+      // A beat read from the buffer keeps its slot until it leaves the buffer
+      // output.
       if (fire_slot) begin
-        slot_free_reg[src_slot]  <= 1'b1;
         slot_ready_reg[src_slot] <= 1'b0;
         slot_first_reg[src_slot] <= 1'b0;
+        if (fire_direct) begin
+          slot_free_reg[src_slot] <= 1'b1;
+        end
+      end
+      if (buffer_free_valid) begin
+        slot_free_reg[buffer_free_slot] <= 1'b1;
       end
       if (fire && src_last) begin
         txn_valid_reg[src_txn] <= 1'b0;
@@ -588,13 +637,9 @@ module hic_port_rd #(
 
   always @(posedge clk) begin : table_data
     integer entry;
-    for (entry = 0; entry < Txns; entry = entry + 1) begin
-      txn_left_reg[entry] <= txn_left_reg[entry] - txn_done_count[entry];
-    end
     for (entry = 0; entry < Slots; entry = entry + 1) begin
       if (slot_done[entry]) begin
-        slot_resp_reg[entry] <= slot_done_resp[entry];
-        slot_zero_reg[entry] <= slot_done_zero[entry];
+        {slot_resp_reg[entry], slot_zero_reg[entry]} <= slot_done_data[entry*DataW+:DataW];
       end
     end
     if (ar_accept) begin
@@ -602,10 +647,8 @@ module hic_port_rd #(
       txn_id_reg[new_txn]    <= s_arid;
       txn_len_reg[new_txn]   <= s_arlen;
       txn_resp_reg[new_txn]  <= dec_resp;
-      txn_left_reg[new_txn]  <= {1'b0, s_arlen[LineW-1:0]} + 1'b1;
     end
     if (issue) begin
-      slot_txn_reg[issue_slot] <= head_txn;
       if (head_beat == {LineW{1'b0}}) begin
         txn_first_slot_reg[head_txn] <= issue_slot;
       end else begin
@@ -614,201 +657,65 @@ module hic_port_rd #(
     end
   end
 
-  assign haz_release = release_reg;
-
   // tag to ID lookup
-  genvar lookup;
   generate
     for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
-      wire [SlotW-1:0] slot = id_slot[lookup*`HIC_SLOT_W+:SlotW];
-      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
+      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[lookup_txns[lookup*TxnW+:TxnW]];
     end
   endgenerate
 
   // ----------------------------------------------------------------------------
-  // Read buffer
-  // ----------------------------------------------------------------------------
-  wire [`HIC_DATA_W-1:0] buffer_data;
-
-  hic_ram_1r1w #(
-      .WIDTH(`HIC_DATA_W),
-      .DEPTH(Slots)
-  ) u_buffer (
-      .clk  (clk),
-      .wen  (ret_valid),
-      .waddr(ret_slot),
-      .wdata(ret_data),
-      .ren  (fire_buffer),
-      .raddr(src_slot),
-      .rdata(buffer_data)
-  );
-
-  wire [`HIC_DATA_W-1:0] mid_data = mid_zero_reg ? {`HIC_DATA_W{1'b0}} : buffer_data;
-
-  // ----------------------------------------------------------------------------
-  // R output
-  // ----------------------------------------------------------------------------
-  wire out_open = !out_valid_reg || out_pop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mid_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
-      out_valid_reg  <= 1'b0;
-    end else begin
-      mid_valid_reg <= fire_buffer;
-      if (out_open) begin
-        out_valid_reg  <= skid_valid_reg || mid_valid_reg || fire_direct;
-        skid_valid_reg <= skid_valid_reg && mid_valid_reg;
-      end else if (mid_valid_reg) begin
-        skid_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fire_buffer) begin
-      mid_id_reg   <= src_id;
-      mid_resp_reg <= slot_resp_reg[src_slot];
-      mid_last_reg <= src_last;
-      mid_zero_reg <= slot_zero_reg[src_slot];
-    end
-    if (out_open) begin
-      if (skid_valid_reg) begin
-        out_id_reg   <= skid_id_reg;
-        out_data_reg <= skid_data_reg;
-        out_resp_reg <= skid_resp_reg;
-        out_last_reg <= skid_last_reg;
-      end else if (mid_valid_reg) begin
-        out_id_reg   <= mid_id_reg;
-        out_data_reg <= mid_data;
-        out_resp_reg <= mid_resp_reg;
-        out_last_reg <= mid_last_reg;
-      end else begin
-        out_id_reg   <= src_id;
-        out_data_reg <= direct_data;
-        out_resp_reg <= direct_resp;
-        out_last_reg <= src_last;
-      end
-    end
-    if (mid_valid_reg && (skid_valid_reg || !out_open)) begin
-      skid_id_reg   <= mid_id_reg;
-      skid_data_reg <= mid_data;
-      skid_resp_reg <= mid_resp_reg;
-      skid_last_reg <= mid_last_reg;
-    end
-  end
-
-  assign s_rvalid = out_valid_reg && rst_n;
-  assign s_rid    = out_id_reg;
-  assign s_rdata  = out_data_reg;
-  assign s_rresp  = out_resp_reg;
-  assign s_rlast  = out_last_reg;
-
-  // ----------------------------------------------------------------------------
-  // Port-answered record
-  // ----------------------------------------------------------------------------
-  reg [ `HIC_ERR_INFO] answer_info;
-  reg [`HIC_ERR_W-1:0] answer_rec;
-
-  always @* begin
-    answer_info                  = 0;
-    answer_info[AnswerInfoW-1:0] = {s_arburst, s_arsize, s_arlen};
-
-    answer_rec                   = {`HIC_ERR_W{1'b0}};
-    answer_rec[`HIC_ERR_CODE]    = dec_code;
-    answer_rec[`HIC_ERR_ID]      = s_arid;
-    answer_rec[`HIC_ERR_PORT]    = PortBit;
-    answer_rec[`HIC_ERR_WRITE]   = 1'b0;
-    answer_rec[`HIC_ERR_RESP]    = dec_resp;
-    answer_rec[`HIC_ERR_ADDR]    = s_araddr;
-    answer_rec[`HIC_ERR_INFO]    = answer_info;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      ev_error_reg  <= 1'b0;
-    end else begin
-      if (ar_error) begin
-        err_valid_reg <= 1'b1;
-      end else if (err_taken) begin
-        err_valid_reg <= 1'b0;
-      end
-      ev_error_reg <= ar_error;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_error) begin
-      err_rec_reg <= answer_rec;
-    end
-  end
-
-  assign err_valid = err_valid_reg;
-  assign err_rec   = err_rec_reg;
-
-  // ----------------------------------------------------------------------------
-  // Demand line record
+  // Records
   // ----------------------------------------------------------------------------
   // The host line of every slot is kept for the record of a failed return.
+  // Its table is a register file, because it is only read by slot.
   wire [`HIC_LINE_W-1:0] failed_line;
+  wire line_failed = rr_valid && rr_failed;
 
   hic_ram_1r1w #(
-      .WIDTH(`HIC_LINE_W),
-      .DEPTH(Slots)
+      .WIDTH     (`HIC_LINE_W),
+      .DEPTH     (Slots),
+      .FLOP_LIMIT(TableFlops)
   ) u_line_table (
       .clk  (clk),
       .wen  (issue),
       .waddr(issue_slot),
       .wdata({head_line[`HIC_LINE_W-1:LineW], issue_offset}),
-      .ren  (rr_valid && rr_failed),
+      .ren  (line_failed),
       .raddr(rr_index),
       .rdata(failed_line)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      line_err_valid_reg <= 1'b0;
-    end else begin
-      line_err_valid_reg <= rr_valid && rr_failed;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rr_valid && rr_failed) begin
-      line_err_id_reg   <= txn_id_reg[return_txn];
-      line_err_resp_reg <= rr_resp;
-    end
-  end
-
-  reg [ `HIC_ERR_INFO] line_info;
-  reg [`HIC_ERR_W-1:0] line_rec;
-
-  // info bit 2 marks the far port, which never returns on this lane
-  always @* begin
-    line_info                = 0;
-    line_info[1:0]           = line_err_resp_reg;
-
-    line_rec                 = {`HIC_ERR_W{1'b0}};
-    line_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_RD;
-    line_rec[`HIC_ERR_ID]    = line_err_id_reg;
-    line_rec[`HIC_ERR_PORT]  = PortBit;
-    line_rec[`HIC_ERR_WRITE] = 1'b0;
-    line_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;
-    line_rec[`HIC_ERR_ADDR]  = {failed_line, {(`HIC_ADDR_W - `HIC_LINE_W) {1'b0}}};
-    line_rec[`HIC_ERR_INFO]  = line_info;
-  end
-
-  assign line_err_valid = line_err_valid_reg;
-  assign line_err_rec = line_rec;
+  hic_port_rec #(
+      .PORT (PORT),
+      .WRITE(0)
+  ) u_rec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .answer_valid  (ar_error),
+      .answer_code   (dec_code),
+      .answer_resp   (dec_resp),
+      .answer_id     (s_arid),
+      .answer_addr   (s_araddr),
+      .answer_len    (s_arlen),
+      .answer_size   (s_arsize),
+      .answer_burst  (s_arburst),
+      .failed_valid  (line_failed),
+      .failed_id     (txn_id_reg[return_txn]),
+      .failed_resp   (rr_resp),
+      .failed_line   (failed_line),
+      .err_valid     (err_valid),
+      .err_rec       (err_rec),
+      .err_taken     (err_taken),
+      .line_err_valid(line_err_valid),
+      .line_err_rec  (line_err_rec),
+      .ev_error      (ev_error)
+  );
 
   // ----------------------------------------------------------------------------
   // Events and status
   // ----------------------------------------------------------------------------
-  assign ev_line = out_pop;
-  assign ev_error = ev_error_reg;
-  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !mid_valid_reg && !skid_valid_reg &&
-      !out_valid_reg && !err_valid_reg && !line_err_valid_reg;
+  assign ev_line = s_rvalid && s_rready;
+  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !output_busy && !err_valid && !line_err_valid;
 
 endmodule

@@ -98,70 +98,65 @@ module hic_port_wr #(
   localparam integer PendW = $clog2(PEND_DEPTH);
   localparam integer Lanes = 6;
   localparam integer FarLane = 5;
-  localparam integer OrderW = TxnW + 1 + `HIC_LINE_W + LineW + `HIC_LEN_W;
-  localparam integer LineQueueW = SlotW + `HIC_LINE_W + 2;
+  localparam integer PageW = `HIC_LINE_W - LineW;
+  localparam integer OrderW = TxnW + 1 + LineW + LineW + `HIC_LEN_W;
+  localparam integer LineQueueW = SlotW + TxnW + LineW + 2;
   localparam integer BufferW = `HIC_STRB_W + `HIC_DATA_W;
-  localparam integer AnswerInfoW = `HIC_LEN_W + 3 + 2;
+  localparam integer FlagW = 2;
+
+  // Tables read only by index are register files, except in a reduced port,
+  // where a table of this many bits or fewer would leave a macro nearly empty.
+  localparam integer TableFlops = 512;
   localparam [0:0] PortBit = PORT[0:0];
 
   // ----------------------------------------------------------------------------
   // State
   // ----------------------------------------------------------------------------
   // transactions
-  reg  [       Txns-1:0] txn_valid_reg;
-  reg  [       Txns-1:0] txn_error_reg;
-  reg  [       Txns-1:0] txn_data_done_reg;
-  reg  [       Txns-1:0] txn_slverr_reg;
-  reg  [       Txns-1:0] txn_decerr_reg;
-  reg  [  `HIC_ID_W-1:0] txn_id_reg         [      0:Txns-1];
-  reg  [ `HIC_LEN_W-1:0] txn_len_reg        [      0:Txns-1];
-  reg  [            1:0] txn_resp_reg       [      0:Txns-1];
-  reg  [        LineW:0] txn_left_reg       [      0:Txns-1];
-  reg  [       Txns-1:0] release_reg;
+  reg  [      Txns-1:0] txn_valid_reg;
+  reg  [      Txns-1:0] txn_error_reg;
+  reg  [      Txns-1:0] txn_data_done_reg;
+  reg  [      Txns-1:0] txn_slverr_reg;
+  reg  [      Txns-1:0] txn_decerr_reg;
+  reg  [ `HIC_ID_W-1:0] txn_id_reg        [      0:Txns-1];
+  reg  [`HIC_LEN_W-1:0] txn_len_reg       [      0:Txns-1];
+  reg  [           1:0] txn_resp_reg      [      0:Txns-1];
 
   // line slots
-  reg  [      Slots-1:0] slot_free_reg;
-  reg  [       TxnW-1:0] slot_txn_reg       [     0:Slots-1];
+  reg  [     Slots-1:0] slot_free_reg;
 
   // hazard waits of bursts that have lines still to present
-  reg  [    WaitWrW-1:0] pend_wait_wr_reg   [0:PEND_DEPTH-1];
-  reg  [    WaitRdW-1:0] pend_wait_rd_reg   [0:PEND_DEPTH-1];
-  reg  [      PendW-1:0] pend_head_reg;
-  reg  [      PendW-1:0] pend_tail_reg;
-  reg  [        PendW:0] pend_count_reg;
+  reg  [   WaitWrW-1:0] pend_wait_wr_reg  [0:PEND_DEPTH-1];
+  reg  [   WaitRdW-1:0] pend_wait_rd_reg  [0:PEND_DEPTH-1];
+  reg  [     PendW-1:0] pend_head_reg;
+  reg  [     PendW-1:0] pend_tail_reg;
+  reg  [       PendW:0] pend_count_reg;
 
   // W beat position
-  reg  [ `HIC_LEN_W-1:0] beat_reg;
+  reg  [`HIC_LEN_W-1:0] beat_reg;
 
   // lookup register
-  reg                    lq_valid_reg;
-  reg  [`HIC_LINE_W-1:0] lq_line_reg;
-  reg  [      SlotW-1:0] lq_slot_reg;
-  reg                    lq_full_reg;
+  reg                   lq_valid_reg;
+  reg  [     LineW-1:0] lq_offset_reg;
+  reg  [     SlotW-1:0] lq_slot_reg;
+  reg  [      TxnW-1:0] lq_txn_reg;
+  reg                   lq_full_reg;
 
   // B register
-  reg                    b_valid_reg;
-  reg  [  `HIC_ID_W-1:0] b_id_reg;
-  reg  [            1:0] b_resp_reg;
-  reg  [   `HIC_LEN_W:0] b_lines_reg;
-
-  // error records
-  reg                    err_valid_reg;
-  reg  [ `HIC_ERR_W-1:0] err_rec_reg;
-  reg                    ev_error_reg;
-  reg                    line_err_valid_reg;
-  reg  [  `HIC_ID_W-1:0] line_err_id_reg;
-  reg  [            1:0] line_err_resp_reg;
+  reg                   b_valid_reg;
+  reg  [ `HIC_ID_W-1:0] b_id_reg;
+  reg  [           1:0] b_resp_reg;
+  reg  [  `HIC_LEN_W:0] b_lines_reg;
 
   // ----------------------------------------------------------------------------
   // Address check
   // ----------------------------------------------------------------------------
-  wire                   dec_error;
-  wire [            1:0] dec_resp;
-  wire [            7:0] dec_code;
-  wire [      LineW-1:0] dec_mask;
-  wire [      LineW-1:0] dec_low;
-  wire [      LineW-1:0] dec_high;
+  wire                  dec_error;
+  wire [           1:0] dec_resp;
+  wire [           7:0] dec_code;
+  wire [     LineW-1:0] dec_mask;
+  wire [     LineW-1:0] dec_low;
+  wire [     LineW-1:0] dec_high;
 
   hic_port_dec u_dec (
       .cfg_enable    (cfg_enable),
@@ -191,7 +186,7 @@ module hic_port_wr #(
   // ----------------------------------------------------------------------------
   // AW acceptance
   // ----------------------------------------------------------------------------
-  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~release_reg;
+  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~haz_release;
   wire txn_available;
   wire [TxnW-1:0] new_txn;
 
@@ -209,7 +204,7 @@ module hic_port_wr #(
 
   // A port-answered burst holds its record here until the error queue takes
   // it, so AW stalls rather than lose a second record behind it.
-  assign s_awready = rst_n && txn_available && !pend_full && !order_full && !err_valid_reg;
+  assign s_awready = rst_n && txn_available && !pend_full && !order_full && !err_valid;
 
   wire aw_accept = s_awvalid && s_awready;
   wire aw_real = aw_accept && !dec_error;
@@ -234,11 +229,11 @@ module hic_port_wr #(
   wire [OrderW-1:0] order_head;
   wire [TxnW-1:0] order_txn;
   wire order_error;
-  wire [`HIC_LINE_W-1:0] order_line;
+  wire [LineW-1:0] order_start;
   wire [LineW-1:0] order_mask;
   wire [`HIC_LEN_W-1:0] order_len;
 
-  assign {order_txn, order_error, order_line, order_mask, order_len} = order_head;
+  assign {order_txn, order_error, order_start, order_mask, order_len} = order_head;
 
   wire slot_available;
   wire [SlotW-1:0] w_slot;
@@ -258,8 +253,8 @@ module hic_port_wr #(
   wire w_last = (beat_reg == order_len);
   wire w_real = w_accept && !order_error;
   wire w_full = &s_wstrb;
-  wire [LineW-1:0] w_sum = order_line[LineW-1:0] + beat_reg[LineW-1:0];
-  wire [LineW-1:0] w_offset = (w_sum & order_mask) | (order_line[LineW-1:0] & ~order_mask);
+  wire [LineW-1:0] w_sum = order_start + beat_reg[LineW-1:0];
+  wire [LineW-1:0] w_offset = (w_sum & order_mask) | (order_start & ~order_mask);
 
   hic_fifo #(
       .WIDTH(OrderW),
@@ -268,7 +263,7 @@ module hic_port_wr #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (aw_accept),
-      .push_data({new_txn, dec_error, s_awaddr[`HIC_ADDR_W-1:6], dec_mask, s_awlen}),
+      .push_data({new_txn, dec_error, s_awaddr[6+:LineW], dec_mask, s_awlen}),
       .full     (order_full),
       .pop      (w_accept && w_last),
       .pop_data (order_head),
@@ -308,11 +303,12 @@ module hic_port_wr #(
   wire line_empty;
   wire [LineQueueW-1:0] line_head;
   wire [SlotW-1:0] line_slot;
-  wire [`HIC_LINE_W-1:0] line_address;
+  wire [TxnW-1:0] line_txn;
+  wire [LineW-1:0] line_offset;
   wire line_full_strobes;
   wire line_last;
 
-  assign {line_slot, line_address, line_full_strobes, line_last} = line_head;
+  assign {line_slot, line_txn, line_offset, line_full_strobes, line_last} = line_head;
 
   wire lq_free = !lq_valid_reg || lq_ready;
   wire head_clear = ~|pend_wait_wr_reg[pend_head_reg] && ~|pend_wait_rd_reg[pend_head_reg];
@@ -327,12 +323,31 @@ module hic_port_wr #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (w_real),
-      .push_data({w_slot, order_line[`HIC_LINE_W-1:LineW], w_offset, w_full, w_last}),
+      .push_data({w_slot, order_txn, w_offset, w_full, w_last}),
       .full     (line_full),
       .pop      (issue),
       .pop_data (line_head),
       .empty    (line_empty),
       .count    (line_count)
+  );
+
+  // The page of every burst is kept by transaction in a register file and
+  // read again in every cycle that a lookup is held, because RAM data is only
+  // valid in the cycle after its read.
+  wire [PageW-1:0] lq_page;
+
+  hic_ram_1r1w #(
+      .WIDTH     (PageW),
+      .DEPTH     (Txns),
+      .FLOP_LIMIT(TableFlops)
+  ) u_page_table (
+      .clk  (clk),
+      .wen  (aw_real),
+      .waddr(new_txn),
+      .wdata(s_awaddr[`HIC_ADDR_W-1:12]),
+      .ren  (issue || !lq_free),
+      .raddr(lq_free ? line_txn : lq_txn_reg),
+      .rdata(lq_page)
   );
 
   always @(posedge clk) begin
@@ -377,14 +392,15 @@ module hic_port_wr #(
 
   always @(posedge clk) begin
     if (issue) begin
-      lq_line_reg <= line_address;
-      lq_slot_reg <= line_slot;
-      lq_full_reg <= line_full_strobes;
+      lq_offset_reg <= line_offset;
+      lq_slot_reg   <= line_slot;
+      lq_txn_reg    <= line_txn;
+      lq_full_reg   <= line_full_strobes;
     end
   end
 
   assign lq_valid = lq_valid_reg && rst_n;
-  assign lq_line  = lq_line_reg;
+  assign lq_line  = {lq_page, lq_offset_reg};
   assign lq_tag   = {PortBit, 1'b1, 1'b0, {PadW{1'b0}}, lq_slot_reg};
   assign lq_full  = lq_full_reg;
 
@@ -392,76 +408,97 @@ module hic_port_wr #(
   // Completions
   // ----------------------------------------------------------------------------
   // Any downstream error reaches the host as SLVERR and EXOKAY as OKAY.
-  wire             br_failed = br_resp[1];
-  wire [      1:0] br_host_resp = br_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
-  wire [      1:0] fb_host_resp = fb_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  wire br_failed = br_resp[1];
+  wire [1:0] br_host_resp = br_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+  wire [1:0] fb_host_resp = fb_failed ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
-  reg  [Lanes-1:0] lane_hit;
-  reg  [SlotW-1:0] lane_slot                                                    [0:Lanes-1];
-  reg  [      1:0] lane_resp                                                    [0:Lanes-1];
-  reg  [ TxnW-1:0] lane_txn                                                     [0:Lanes-1];
-  reg  [ Txns-1:0] txn_done_any;
-  reg  [  LineW:0] txn_done_count                                               [ 0:Txns-1];
-  reg  [ Txns-1:0] txn_done_slverr;
-  reg  [ Txns-1:0] txn_done_decerr;
-  reg  [Slots-1:0] slot_done;
+  // lane 0 is the B return, lanes 1 to 4 the completions without an access,
+  // lane 5 the far B
+  reg [Lanes-1:0] lane_hit;
+  reg [Lanes*SlotW-1:0] lane_slots;
+  reg [Lanes*FlagW-1:0] lane_flags;
 
-  always @* begin : completion_decode
-    integer entry;
+  always @* begin : lane_select
     integer lane;
-    lane_hit[0]  = br_valid;
-    lane_slot[0] = br_index;
-    lane_resp[0] = br_host_resp;
+    reg [1:0] resp;
+    lane_hit[0] = br_valid;
+    lane_slots[0+:SlotW] = br_index;
+    lane_hit[FarLane] = fb_valid;
+    lane_slots[FarLane*SlotW+:SlotW] = fb_index;
     for (lane = 1; lane < FarLane; lane = lane + 1) begin
       lane_hit[lane] = pc_valid[lane-1] &&
           (pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_PORT] == PortBit) &&
           pc_tag[(lane-1)*`HIC_TAG_W+`HIC_TAG_WRITE];
-      lane_slot[lane] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
-      lane_resp[lane] = pc_resp[(lane-1)*2+:2];
+      lane_slots[lane*SlotW+:SlotW] = pc_tag[(lane-1)*`HIC_TAG_W+:SlotW];
     end
-    lane_hit[FarLane]  = fb_valid;
-    lane_slot[FarLane] = fb_index;
-    lane_resp[FarLane] = fb_host_resp;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      lane_txn[lane] = slot_txn_reg[lane_slot[lane]];
-    end
-
-    for (entry = 0; entry < Txns; entry = entry + 1) begin
-      txn_done_count[entry] = {(LineW + 1) {1'b0}};
-    end
-    txn_done_any    = {Txns{1'b0}};
-    txn_done_slverr = {Txns{1'b0}};
-    txn_done_decerr = {Txns{1'b0}};
-    slot_done       = {Slots{1'b0}};
-
-    // Each lane adds to its own transaction and marks its own slot by index
-    for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      if (lane_hit[lane]) begin
-        txn_done_count[lane_txn[lane]] = txn_done_count[lane_txn[lane]] + 1'b1;
-        txn_done_any[lane_txn[lane]] = 1'b1;
-        txn_done_slverr[lane_txn[lane]] = txn_done_slverr[lane_txn[lane]] |
-            (lane_resp[lane] == `HIC_RESP_SLVERR);
-        txn_done_decerr[lane_txn[lane]] = txn_done_decerr[lane_txn[lane]] |
-            (lane_resp[lane] == `HIC_RESP_DECERR);
-        slot_done[lane_slot[lane]] = 1'b1;
+      if (lane == 0) begin
+        resp = br_host_resp;
+      end else if (lane == FarLane) begin
+        resp = fb_host_resp;
+      end else begin
+        resp = pc_resp[(lane-1)*2+:2];
       end
+      lane_flags[lane*FlagW+:FlagW] = {resp == `HIC_RESP_SLVERR, resp == `HIC_RESP_DECERR};
     end
   end
+
+  wire [Lanes*TxnW-1:0] lane_txns;
+  wire [Slots-1:0] slot_done;
+  wire [Slots-1:0] slot_done_data;
+  wire [Txns*FlagW-1:0] txn_done_flags;
+  wire [Txns-1:0] txn_finish;
+  wire [Txns-1:0] txn_empty;
+  wire [LOOKUPS*TxnW-1:0] lookup_txns;
+  wire [LOOKUPS*SlotW-1:0] lookup_slots;
+
+  genvar lookup;
+  generate
+    for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup_slot
+      assign lookup_slots[lookup*SlotW+:SlotW] = id_slot[lookup*`HIC_WSLOT_W+:SlotW];
+    end
+  endgenerate
+
+  hic_port_cpl #(
+      .LANES  (Lanes),
+      .SLOTS  (Slots),
+      .COUNT_W(LineW + 1),
+      .FLAG_W (FlagW),
+      .DATA_W (1),
+      .LOOKUPS(LOOKUPS)
+  ) u_cpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .bind_valid (w_real),
+      .bind_slot  (w_slot),
+      .bind_txn   (order_txn),
+      .open_valid (aw_accept),
+      .open_txn   (new_txn),
+      .open_lines ({1'b0, s_awlen[LineW-1:0]} + 1'b1),
+      .txn_live   (txn_valid_reg & ~txn_error_reg),
+      .lane_hit   (lane_hit),
+      .lane_slots (lane_slots),
+      .lane_flag  (lane_flags),
+      .lane_data  ({Lanes{1'b0}}),
+      .lookup_slot(lookup_slots),
+      .lookup_txn (lookup_txns),
+      .lane_txns  (lane_txns),
+      .slot_done  (slot_done),
+      .slot_data  (slot_done_data),
+      .txn_flag   (txn_done_flags),
+      .txn_finish (txn_finish),
+      .txn_empty  (txn_empty),
+      .release_txn(haz_release)
+  );
+
+  wire unused_completion = ^{slot_done_data, lane_txns[FarLane*TxnW-1:TxnW]};
 
   // ----------------------------------------------------------------------------
   // B channel
   // ----------------------------------------------------------------------------
   wire [Txns-1:0] head_of_id;
-  reg  [Txns-1:0] complete;
+  wire [Txns-1:0] complete = (txn_error_reg & txn_data_done_reg) | (~txn_error_reg & txn_empty);
   wire [Txns-1:0] pick_grant;
-
-  always @* begin : completion_state
-    integer entry;
-    for (entry = 0; entry < Txns; entry = entry + 1) begin
-      complete[entry] = txn_error_reg[entry] ? txn_data_done_reg[entry] :
-          (txn_left_reg[entry] == {(LineW + 1) {1'b0}});
-    end
-  end
 
   wire [Txns-1:0] eligible = txn_valid_reg & head_of_id & complete;
   wire b_open = !b_valid_reg || s_bready;
@@ -478,9 +515,8 @@ module hic_port_wr #(
   reg far_next_valid_reg;
   reg [TxnW-1:0] far_next_txn_reg;
 
-  wire [TxnW-1:0] far_txn = lane_txn[FarLane];
-  wire far_finish = lane_hit[FarLane] && txn_valid_reg[far_txn] && !txn_error_reg[far_txn] &&
-      (txn_done_count[far_txn] == txn_left_reg[far_txn]);
+  wire [TxnW-1:0] far_txn = lane_txns[FarLane*TxnW+:TxnW];
+  wire far_finish = lane_hit[FarLane] && txn_finish[far_txn];
   wire far_first = far_next_valid_reg && eligible[far_next_txn_reg];
   wire [Txns-1:0] far_grant = {{(Txns - 1) {1'b0}}, 1'b1} << far_next_txn_reg;
 
@@ -575,18 +611,12 @@ module hic_port_wr #(
   // ----------------------------------------------------------------------------
   // Transaction and slot tables
   // ----------------------------------------------------------------------------
-  always @(posedge clk) begin : table_control
-    integer entry;
+  always @(posedge clk) begin
     if (!rst_n) begin
       txn_valid_reg     <= {Txns{1'b0}};
       txn_data_done_reg <= {Txns{1'b0}};
-      release_reg       <= {Txns{1'b0}};
       slot_free_reg     <= {Slots{1'b1}};
     end else begin
-      for (entry = 0; entry < Txns; entry = entry + 1) begin
-        release_reg[entry] <= txn_valid_reg[entry] && !txn_error_reg[entry] &&
-            txn_done_any[entry] && (txn_done_count[entry] == txn_left_reg[entry]);
-      end
       slot_free_reg <= slot_free_reg | slot_done;
 
       if (aw_accept) begin
@@ -608,140 +638,79 @@ module hic_port_wr #(
   always @(posedge clk) begin : table_data
     integer entry;
     for (entry = 0; entry < Txns; entry = entry + 1) begin
-      txn_left_reg[entry]   <= txn_left_reg[entry] - txn_done_count[entry];
-      txn_slverr_reg[entry] <= txn_slverr_reg[entry] | txn_done_slverr[entry];
-      txn_decerr_reg[entry] <= txn_decerr_reg[entry] | txn_done_decerr[entry];
+      txn_slverr_reg[entry] <= txn_slverr_reg[entry] | txn_done_flags[entry*FlagW+1];
+      txn_decerr_reg[entry] <= txn_decerr_reg[entry] | txn_done_flags[entry*FlagW];
     end
     if (aw_accept) begin
       txn_error_reg[new_txn]  <= dec_error;
       txn_id_reg[new_txn]     <= s_awid;
       txn_len_reg[new_txn]    <= s_awlen;
       txn_resp_reg[new_txn]   <= dec_resp;
-      txn_left_reg[new_txn]   <= {1'b0, s_awlen[LineW-1:0]} + 1'b1;
       txn_slverr_reg[new_txn] <= 1'b0;
       txn_decerr_reg[new_txn] <= 1'b0;
     end
-    if (w_real) begin
-      slot_txn_reg[w_slot] <= order_txn;
-    end
   end
 
-  assign haz_release = release_reg;
-
   // tag to ID lookup
-  genvar lookup;
   generate
     for (lookup = 0; lookup < LOOKUPS; lookup = lookup + 1) begin : g_lookup
-      wire [SlotW-1:0] slot = id_slot[lookup*`HIC_WSLOT_W+:SlotW];
-      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[slot_txn_reg[slot]];
+      assign id_value[lookup*`HIC_ID_W+:`HIC_ID_W] = txn_id_reg[lookup_txns[lookup*TxnW+:TxnW]];
     end
   endgenerate
 
   // ----------------------------------------------------------------------------
-  // Port-answered record
+  // Records
   // ----------------------------------------------------------------------------
-  reg [ `HIC_ERR_INFO] answer_info;
-  reg [`HIC_ERR_W-1:0] answer_rec;
-
-  always @* begin
-    answer_info                  = 0;
-    answer_info[AnswerInfoW-1:0] = {s_awburst, s_awsize, s_awlen};
-
-    answer_rec                   = {`HIC_ERR_W{1'b0}};
-    answer_rec[`HIC_ERR_CODE]    = dec_code;
-    answer_rec[`HIC_ERR_ID]      = s_awid;
-    answer_rec[`HIC_ERR_PORT]    = PortBit;
-    answer_rec[`HIC_ERR_WRITE]   = 1'b1;
-    answer_rec[`HIC_ERR_RESP]    = dec_resp;
-    answer_rec[`HIC_ERR_ADDR]    = s_awaddr;
-    answer_rec[`HIC_ERR_INFO]    = answer_info;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      ev_error_reg  <= 1'b0;
-    end else begin
-      if (aw_error) begin
-        err_valid_reg <= 1'b1;
-      end else if (err_taken) begin
-        err_valid_reg <= 1'b0;
-      end
-      ev_error_reg <= aw_error;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_error) begin
-      err_rec_reg <= answer_rec;
-    end
-  end
-
-  assign err_valid = err_valid_reg;
-  assign err_rec   = err_rec_reg;
-
-  // ----------------------------------------------------------------------------
-  // Demand line record
-  // ----------------------------------------------------------------------------
-  // The host line of every slot is kept for the record of a failed write.
+  // The host line of every slot is written when its lookup is taken and kept
+  // for the record of a failed write.
   wire [`HIC_LINE_W-1:0] failed_line;
+  wire line_failed = br_valid && br_failed;
 
   hic_ram_1r1w #(
-      .WIDTH(`HIC_LINE_W),
-      .DEPTH(Slots)
+      .WIDTH     (`HIC_LINE_W),
+      .DEPTH     (Slots),
+      .FLOP_LIMIT(TableFlops)
   ) u_line_table (
       .clk  (clk),
-      .wen  (w_real),
-      .waddr(w_slot),
-      .wdata({order_line[`HIC_LINE_W-1:LineW], w_offset}),
-      .ren  (br_valid && br_failed),
+      .wen  (lq_valid_reg && lq_ready),
+      .waddr(lq_slot_reg),
+      .wdata(lq_line),
+      .ren  (line_failed),
       .raddr(br_index),
       .rdata(failed_line)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      line_err_valid_reg <= 1'b0;
-    end else begin
-      line_err_valid_reg <= br_valid && br_failed;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (br_valid && br_failed) begin
-      line_err_id_reg   <= txn_id_reg[lane_txn[0]];
-      line_err_resp_reg <= br_resp;
-    end
-  end
-
-  reg [ `HIC_ERR_INFO] line_info;
-  reg [`HIC_ERR_W-1:0] line_rec;
-
-  // Far completions carry no record here, because hic_far writes its own with
-  // info bit 2 set.
-  always @* begin
-    line_info                = 0;
-    line_info[1:0]           = line_err_resp_reg;
-
-    line_rec                 = {`HIC_ERR_W{1'b0}};
-    line_rec[`HIC_ERR_CODE]  = `HIC_EC_DEM_WR;
-    line_rec[`HIC_ERR_ID]    = line_err_id_reg;
-    line_rec[`HIC_ERR_PORT]  = PortBit;
-    line_rec[`HIC_ERR_WRITE] = 1'b1;
-    line_rec[`HIC_ERR_RESP]  = `HIC_RESP_SLVERR;
-    line_rec[`HIC_ERR_ADDR]  = {failed_line, {(`HIC_ADDR_W - `HIC_LINE_W) {1'b0}}};
-    line_rec[`HIC_ERR_INFO]  = line_info;
-  end
-
-  assign line_err_valid = line_err_valid_reg;
-  assign line_err_rec = line_rec;
+  hic_port_rec #(
+      .PORT (PORT),
+      .WRITE(1)
+  ) u_rec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .answer_valid  (aw_error),
+      .answer_code   (dec_code),
+      .answer_resp   (dec_resp),
+      .answer_id     (s_awid),
+      .answer_addr   (s_awaddr),
+      .answer_len    (s_awlen),
+      .answer_size   (s_awsize),
+      .answer_burst  (s_awburst),
+      .failed_valid  (line_failed),
+      .failed_id     (txn_id_reg[lane_txns[0+:TxnW]]),
+      .failed_resp   (br_resp),
+      .failed_line   (failed_line),
+      .err_valid     (err_valid),
+      .err_rec       (err_rec),
+      .err_taken     (err_taken),
+      .line_err_valid(line_err_valid),
+      .line_err_rec  (line_err_rec),
+      .ev_error      (ev_error)
+  );
 
   // ----------------------------------------------------------------------------
   // Events and status
   // ----------------------------------------------------------------------------
   assign ev_lines = b_pop ? b_lines_reg : {(`HIC_LEN_W + 1) {1'b0}};
-  assign ev_error = ev_error_reg;
-  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !b_valid_reg && order_empty &&
-      !err_valid_reg && !line_err_valid_reg;
+  assign idle = !(|txn_valid_reg) && !lq_valid_reg && !b_valid_reg && order_empty && !err_valid &&
+      !line_err_valid;
 
 endmodule

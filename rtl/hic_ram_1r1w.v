@@ -3,8 +3,9 @@
 // ============================================================================
 
 module hic_ram_1r1w #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 64
+    parameter integer WIDTH      = 64,
+    parameter integer DEPTH      = 64,
+    parameter integer FLOP_LIMIT = 4096
 ) (
     input  wire                     clk,
     input  wire                     wen,
@@ -16,8 +17,7 @@ module hic_ram_1r1w #(
 );
 
   localparam integer AddrW = $clog2(DEPTH);
-  localparam integer FlopLimit = 4096;
-  localparam integer UseFlops = (WIDTH * DEPTH <= FlopLimit) ? 1 : 0;
+  localparam integer UseFlops = (WIDTH * DEPTH <= FLOP_LIMIT) ? 1 : 0;
 
   // macro shape by depth
   localparam integer MacroDepth = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;

@@ -840,12 +840,12 @@ bind hic_port hic_port_chk #(
     .release_wr(release_wr),
     .err_lane_valid(err_lane_valid),
     .err_lane_rec(err_lane_rec),
-    .err_push(err_push),
-    .err_push_count(err_push_count),
-    .err_drop_count(err_drop_count),
-    .err_count(err_count_reg),
-    .err_free(err_free),
-    .err_pop(err_pop)
+    .err_push(u_err.err_push),
+    .err_push_count(u_err.err_push_count),
+    .err_drop_count(u_err.err_drop_count),
+    .err_count(u_err.err_count_reg),
+    .err_free(u_err.err_free),
+    .err_pop(u_err.err_pop)
 );
 
 // ----------------------------------------------------------------------------
@@ -901,4 +901,125 @@ bind hic_port_wr hic_port_wr_chk #(
     .b_open            (b_open),
     .b_load            (b_load),
     .pick_txn          (pick_txn)
+);
+
+// ----------------------------------------------------------------------------
+// Completion lanes of one channel
+// ----------------------------------------------------------------------------
+module hic_port_cpl_chk #(
+    parameter integer LANES = 5,
+    parameter integer SLOT_W = 6
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire [       LANES-1:0] lane_hit,
+    input wire [LANES*SLOT_W-1:0] lane_slots
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Lane data is merged by OR, which needs distinct slots in a cycle.
+  for (genvar first = 0; first < LANES; first++) begin : g_first
+    for (genvar second = first + 1; second < LANES; second++) begin : g_second
+      lane_slot_distinct :
+      assert property (disable iff (!rst_n)
+                       !(lane_hit[first] && lane_hit[second] &&
+                         lane_slots[first*SLOT_W+:SLOT_W] == lane_slots[second*SLOT_W+:SLOT_W]));
+    end
+  end
+
+endmodule
+
+bind hic_port_cpl hic_port_cpl_chk #(
+    .LANES (LANES),
+    .SLOT_W($clog2(SLOTS))
+) u_cpl_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lane_hit  (lane_hit),
+    .lane_slots(lane_slots)
+);
+
+// ----------------------------------------------------------------------------
+// Read buffer output of one read channel
+// ----------------------------------------------------------------------------
+module hic_port_rbuf_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire read_valid,
+    input wire read_room,
+    input wire direct_valid,
+    input wire direct_room,
+    input wire mid_valid_reg,
+    input wire mid_hold
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  read_has_room :
+  assert property (disable iff (!rst_n) read_valid |-> read_room);
+  direct_has_room :
+  assert property (disable iff (!rst_n) direct_valid |-> direct_room && !read_valid);
+  // A held beat stays in the buffer output until the R register takes it.
+  held_beat_kept :
+  assert property (disable iff (!rst_n) mid_hold |=> mid_valid_reg);
+
+endmodule
+
+bind hic_port_rbuf hic_port_rbuf_chk u_rbuf_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_valid   (read_valid),
+    .read_room    (read_room),
+    .direct_valid (direct_valid),
+    .direct_room  (direct_room),
+    .mid_valid_reg(mid_valid_reg),
+    .mid_hold     (mid_hold)
+);
+
+// ----------------------------------------------------------------------------
+// Response pick of one read channel
+// ----------------------------------------------------------------------------
+module hic_port_rd_chk #(
+    parameter integer TXNS = 64,
+    parameter integer TXN_W = 6
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             pick_valid_reg,
+    input wire [TXN_W-1:0] pick_txn_reg,
+    input wire             cur_active_reg,
+    input wire [TXN_W-1:0] cur_txn_reg,
+    input wire [ TXNS-1:0] txn_valid_reg,
+    input wire [ TXNS-1:0] head_of_id
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // A picked burst stays live and at the head of its ID until it is served,
+  // and it is never the burst being served.
+  pick_live :
+  assert property (disable iff (!rst_n)
+                   pick_valid_reg |-> txn_valid_reg[pick_txn_reg] && head_of_id[pick_txn_reg]);
+  pick_not_current :
+  assert property (disable iff (!rst_n)
+                   pick_valid_reg && cur_active_reg |-> pick_txn_reg != cur_txn_reg);
+
+endmodule
+
+bind hic_port_rd hic_port_rd_chk #(
+    .TXNS (SLOTS),
+    .TXN_W($clog2(SLOTS))
+) u_rd_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pick_valid_reg(pick_valid_reg),
+    .pick_txn_reg  (pick_txn_reg),
+    .cur_active_reg(cur_active_reg),
+    .cur_txn_reg   (cur_txn_reg),
+    .txn_valid_reg (txn_valid_reg),
+    .head_of_id    (head_of_id)
 );

@@ -18,7 +18,8 @@ UNIT_TESTS      += test-port-rd
 PORT_RUNS := random:1 random:2
 
 PORT_RTL      := $(addprefix $(RTL_DIR)/,hic_prefix_or.v hic_prio_enc.v hic_rr_arb.v \
-                 hic_ram_1r1w.v hic_port_dec.v hic_port_idq.v hic_port_rd.v)
+                 hic_ram_1r1w.v hic_port_dec.v hic_port_idq.v hic_port_cpl.v \
+                 hic_port_rec.v hic_port_rbuf.v hic_port_rd.v)
 PORT_CHECKERS := dv/chk/hic_rr_arb_chk.sv
 PORT_SOURCES  := $(PORT_DIR)/hic_port_rd_tb.sv
 PORT_DEPS     := $(PORT_SOURCES) $(PORT_RTL) $(RTL_DIR)/hic_defs.vh $(RTL_DIR)/macro.f \
