@@ -218,12 +218,32 @@ module hic_port_err #(
     end
   end
 
-  always @(posedge clk) begin : err_store
+  // Each entry takes the record of the lane whose rank lands on it. Pushed
+  // lanes have distinct ranks, so the records are merged by OR.
+  reg [  ErrDepth-1:0] err_write;
+  reg [`HIC_ERR_W-1:0] err_write_rec[0:ErrDepth-1];
+
+  always @* begin : err_route
+    integer entry;
     integer lane;
-    for (lane = 0; lane < ErrLanes; lane = lane + 1) begin
-      if (err_push[lane]) begin
-        err_entry_reg[err_tail_reg+err_rank[lane][ErrPtrW-1:0]] <=
-            err_lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W];
+    for (entry = 0; entry < ErrDepth; entry = entry + 1) begin
+      err_write[entry]     = 1'b0;
+      err_write_rec[entry] = {`HIC_ERR_W{1'b0}};
+      for (lane = 0; lane < ErrLanes; lane = lane + 1) begin
+        if (err_push[lane] &&
+            (err_tail_reg + err_rank[lane][ErrPtrW-1:0] == entry[ErrPtrW-1:0])) begin
+          err_write[entry] = 1'b1;
+          err_write_rec[entry] = err_write_rec[entry] | err_lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : err_store
+    integer entry;
+    for (entry = 0; entry < ErrDepth; entry = entry + 1) begin
+      if (err_write[entry]) begin
+        err_entry_reg[entry] <= err_write_rec[entry];
       end
     end
     if (err_pop) begin
