@@ -23,12 +23,9 @@ module hic_port_idq #(
   // List state
   // ----------------------------------------------------------------------------
   // tail_reg marks the youngest live entry of each ID, so the list tail of a
-  // new entry is found by comparing IDs rather than from a table per ID. Each
-  // entry keeps the index of the entry ahead of it, so a freed entry finds its
-  // successor by comparing indices in parallel instead of reading a table by
-  // the freed index.
-  reg  [INDEX_W-1:0] previous_index_reg [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] previous_valid_reg;
+  // new entry is found by comparing IDs rather than from a table per ID.
+  reg  [INDEX_W-1:0] next_index_reg [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] next_valid_reg;
   reg  [ENTRIES-1:0] head_reg;
   reg  [ENTRIES-1:0] tail_reg;
 
@@ -45,18 +42,11 @@ module hic_port_idq #(
     end
   endgenerate
 
-  wire previous_found;
-  wire [INDEX_W-1:0] previous_index;
-
-  hic_prio_enc #(
-      .N      (ENTRIES),
-      .W      (INDEX_W),
-      .ONE_HOT(1)
-  ) u_previous (
-      .in   (previous_match),
-      .found(previous_found),
-      .index(previous_index)
-  );
+  wire previous_found = |previous_match;
+  wire previous_leaving = free_valid && previous_match[free_index];
+  wire previous_live = previous_found && !previous_leaving;
+  wire [INDEX_W-1:0] successor_index = next_index_reg[free_index];
+  wire successor_valid = next_valid_reg[free_index];
 
   // ----------------------------------------------------------------------------
   // Link and unlink
@@ -64,36 +54,30 @@ module hic_port_idq #(
   wire [ENTRIES-1:0] entry_one = {{(ENTRIES - 1) {1'b0}}, 1'b1};
   wire [ENTRIES-1:0] free_bit = free_valid ? entry_one << free_index : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] alloc_bit = alloc_valid ? entry_one << alloc_index : {ENTRIES{1'b0}};
-  wire previous_leaving = |(previous_match & free_bit);
-  wire previous_live = previous_found && !previous_leaving;
+  wire [ENTRIES-1:0] successor_bit = (free_valid && successor_valid) ?
+      entry_one << successor_index : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] linked = (alloc_valid && previous_live) ? previous_match : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] replaced = alloc_valid ? previous_match : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] first = previous_live ? {ENTRIES{1'b0}} : alloc_bit;
-  reg [ENTRIES-1:0] successor_bit;
-
-  always @* begin : successor_find
-    integer index;
-    for (index = 0; index < ENTRIES; index = index + 1) begin
-      successor_bit[index] = free_valid && previous_valid_reg[index] &&
-          (previous_index_reg[index] == free_index);
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      previous_valid_reg <= {ENTRIES{1'b0}};
-      head_reg           <= {ENTRIES{1'b0}};
-      tail_reg           <= {ENTRIES{1'b0}};
+      next_valid_reg <= {ENTRIES{1'b0}};
+      head_reg       <= {ENTRIES{1'b0}};
+      tail_reg       <= {ENTRIES{1'b0}};
     end else begin
-      previous_valid_reg <= (previous_valid_reg & ~successor_bit & ~alloc_bit) |
-          (previous_live ? alloc_bit : {ENTRIES{1'b0}});
-      head_reg <= (head_reg & ~free_bit & ~alloc_bit) | successor_bit | first;
-      tail_reg <= (tail_reg & ~free_bit & ~replaced) | alloc_bit;
+      next_valid_reg <= (next_valid_reg & ~free_bit) | linked;
+      head_reg       <= (head_reg & ~free_bit & ~alloc_bit) | successor_bit | first;
+      tail_reg       <= (tail_reg & ~free_bit & ~replaced) | alloc_bit;
     end
   end
 
-  always @(posedge clk) begin
-    if (alloc_valid) begin
-      previous_index_reg[alloc_index] <= previous_index;
+  always @(posedge clk) begin : link_update
+    integer index;
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      if (alloc_valid && previous_match[index]) begin
+        next_index_reg[index] <= alloc_index;
+      end
     end
   end
 

@@ -323,10 +323,15 @@ module hic_port_rd #(
   wire rr_failed = rr_resp[1];
   wire ret_valid = rr_valid || fr_valid;
   wire [SlotW-1:0] ret_slot = rr_valid ? rr_index : fr_index;
-  wire [`HIC_DATA_W-1:0] ret_data = rr_valid ? rr_data : fr_data;
   wire ret_failed = rr_valid ? rr_failed : fr_failed;
 
   assign fr_ready = !rr_valid;
+
+  // The line data is selected by the forwarded line taken, not by rr_valid,
+  // so the 512 loads of the data select stay off rr_valid and the return
+  // lane's control path.
+  wire fr_taken = fr_valid && !rr_valid;
+  wire [`HIC_DATA_W-1:0] ret_data = fr_taken ? fr_data : rr_data;
 
   // forwarded line age
   reg [ForwardAgeW-1:0] forward_age_reg;
