@@ -132,7 +132,10 @@ Responses of one ID keep their order through per-ID linked lists held in
 flops, one list per port and direction. A read burst that heads its ID list
 and whose first line has data is picked round robin into a pick register, and
 it is served from there in a later cycle, so the round robin over 64 bursts
-and the reads of the burst tables fall in different cycles. The beats of a
+and the reads of the burst tables fall in different cycles. The next burst of
+the ID being served may be picked before it heads its list, and it is served
+only after the burst ahead of it has sent its last beat, so bursts of one ID
+still leave back to back. The beats of a
 burst then leave one after another, each once its line has data, and no
 other burst's beat goes between them. A returning line that is next in order
 bypasses the read buffer into the R register, which is how the first line of

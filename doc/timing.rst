@@ -95,8 +95,9 @@ netlist. ``hic_heat`` was also run with its defaults (``make synth
 UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
 gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
-give the flat runs of earlier landings. ``hic_port`` met the clock with 167 ps
-in the flat run of an earlier landing. The runs of this landing were made
+give the flat runs of earlier landings. ``hic_port`` was synthesized again
+after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
+rows give that run. The runs of this landing were made
 before the lock hold state took its plane form, the size parameters reached
 the top level and the pinned-set commit wait was added, and were not made
 again after those changes.
@@ -114,7 +115,7 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
 ``hic_arb``         this         108,237   20,669  none                                        15,567
-``hic_port``        this         252,452   37,587  26 fakeregfile_32x46, 16 fakeregfile_64x64  34,207
+``hic_port``        this         @CELLS@   @FLOPS@  30 fakeregfile_32x46, 18 fakeregfile_64x64  @AREA@
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
 ``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
@@ -135,7 +136,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
 ``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
-``hic_port``        -534     -35    ``rr_valid`` input into ``u_rd1.txn_left_reg``
+``hic_port``        @WNS@     -35    @WORST@
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
 ``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
@@ -158,10 +159,7 @@ Unit           Group    Slack   Start                                       End
 ``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
 ``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
 ``hic_mig``    reg2reg  41      ``u_copy.t_rd_next[44]``                    ``u_copy.s_line[20]``
-``hic_port``   in2out   862     ``rr_valid[1]``                             ``fr_ready``
-``hic_port``   in2reg   -534    ``rr_valid[1]``                             ``u_rd1.txn_left_reg[52]``
-``hic_port``   reg2out  1,471   ``u_wr0.u_order_queue`` read pointer        ``s0_wready``
-``hic_port``   reg2reg  -125    ``u_rd0.txn_error_reg``                     ``u_rd0.u_order.next_valid_reg``
+@GROUPS@
 ``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
@@ -221,6 +219,46 @@ Unit           Submodule                                    Cells
 ``hic_far``    own logic                                    15,615
 =============  ===========================================  ========
 
+2.3 ``hic_port`` area
+--------------------
+
+At the start of this landing ``hic_port`` mapped to 252,452 cells and 37,587
+flops and missed 3.0 ns by 534 ps. The unit was then changed as follows, with
+the same features, the same targets and the same cycles on the latency path.
+
+- The completions of each channel are counted in ``hic_port_cpl``, shared by
+  the read and the write channels. Each lane is decoded to one bit per burst
+  and every burst adds its bits, where each lane used to read, add and write
+  the count of its burst by index in turn, which built a chain of five
+  64-way multiplexers and adders.
+- Tables read only by index are register files (``hic_ram_1r1w`` with a
+  ``FLOP_LIMIT`` of 512 bits): the host line of every read and write slot,
+  kept for the record of a failed line, and the page of every write burst.
+  The write order queue and line queue carry the burst, the slot and the line
+  offset instead of the 34-bit line address, and the lookup address of a write
+  line is formed from the page table output.
+- The read beat waiting at the read buffer output is read again while the R
+  register is full, instead of moving into a 512-bit skid register.
+- The round robin over the 64 read bursts loads a pick register, so the pick
+  and the reads of the burst tables fall in different cycles.
+- The error queue selects one lane record for each entry, instead of writing
+  each lane's record by index in turn. The error queue, the record ID lookup
+  and the event counts moved to ``hic_port_err``, and the records of each
+  channel to ``hic_port_rec``.
+
+The hazard table is unchanged. Its compare is searched in parallel by four
+new bursts a cycle, so it stays in flops. A false conflict holds every later
+burst of its channel, so its 12 key bits were kept, and no narrower key was
+tried.
+
+The following table gives the cells and flops of each submodule of
+``hic_port`` from ``modules.txt``, with its submodules, before the changes and
+in the last run.
+
+@SUBMODULES@
+
+@RUNS@
+
 3 Whole variant
 ===============
 
@@ -277,10 +315,10 @@ Unit                                  Parameters                        Macros
                                                                         11 fakeregfile_32x46
 ``hic_mcache``                        ``MSHRS=4 WBUF=4``                16 fakeram7_256x256, 12 fakeram7_128x64
 ``hic_mcache``                        ``SETS=32 MSHRS=4 WBUF=4``        4 fakeram7_256x256, 4 fakeram7_64x256
-``hic_port``                          ``RD_SLOTS=64 WR_SLOTS=32``       16 fakeregfile_64x64, 26 fakeregfile_32x46
+``hic_port``                          ``RD_SLOTS=64 WR_SLOTS=32``       18 fakeregfile_64x64, 30 fakeregfile_32x46
                                       (default)
-``hic_port``                          ``RD_SLOTS=32 WR_SLOTS=16``       50 fakeregfile_32x46
-``hic_port``                          ``RD_SLOTS=16 WR_SLOTS=8``        50 fakeregfile_32x46
+``hic_port``                          ``RD_SLOTS=32 WR_SLOTS=16``       54 fakeregfile_32x46
+``hic_port``                          ``RD_SLOTS=16 WR_SLOTS=8``        52 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=8 WR_SLOTS=4``         none
 ``hic_comp``                          ``ENGINES=4`` (default)           448 fakeregfile_128x64
 ``hic_comp``                          ``ENGINES=2``                     224 fakeregfile_128x64
@@ -293,7 +331,10 @@ were not counted by Yosys. The RAM wrapper maps a buffer of 32 entries or
 fewer onto the 32-entry register files, so halving the host slots adds port
 macros rather than removing them. The read and write buffers fall below the
 4,096-bit macro threshold only at 8 read and 4 write slots, where they are
-built from flops. The fill and write-back payload RAMs of ``hic_mcache`` fall
+built from flops. The slot line tables and the write page tables of
+``hic_port`` are register files above 512 bits (Section 2.3), and the
+``hic_port`` rows were counted by Yosys from ``hic_port`` alone after the
+changes of that section. The fill and write-back payload RAMs of ``hic_mcache`` fall
 below it at 4 miss handlers and 4 write-back buffer entries, where its 11
 register files are replaced by flops. The top-level parameters ``MC_MSHRS``,
 ``MC_WBUF``, ``COMP_ENGINES`` and ``DECOMP_ENGINES`` reach these unit
@@ -356,10 +397,12 @@ Unit            Path                                        Slack   Change      
                 promote drop to ``hc_demote_ready``
 ``hic_mig``     ``xj_spare`` input through the job pick     -314    none
                 into ``u_copy.xj_demand_reg``
-``hic_port``    ``rr_valid`` input into                     -534    none
-                ``u_rd1.txn_left_reg``
-``hic_port``    ``u_rd0.txn_error_reg`` into                -125    none
+``hic_port``    ``rr_valid`` input into                     -534    completion lanes decoded per burst in       met
+                ``u_rd1.txn_left_reg``                              ``hic_port_cpl`` (Section 2.3)
+``hic_port``    ``u_rd0.txn_error_reg`` into                -125    round robin loads a pick register           met
                 ``u_rd0.u_order.next_valid_reg``
+``hic_port``    ``rr_valid`` input through the return       -78     line data selected by the forwarded line    @V3IN@
+                lane start into ``u_rd0.head_of_id``                taken, off ``rr_valid``
 ``hic_alloc``   ``far_open_reg`` through the far end line   -633    far end lines registered from the           -541
                 and the refill checks to ``aq_ready``               geometry inputs
 ``hic_alloc``   ``mgd_chunks_reg`` through the frame pool   -541    frame top and chunk end lines registered    -223

@@ -16,6 +16,8 @@ module hic_port_idq #(
     input  wire [        `HIC_ID_W-1:0] alloc_id,
     input  wire                         free_valid,
     input  wire [          INDEX_W-1:0] free_index,
+    input  wire [          INDEX_W-1:0] peek_index,
+    output wire [          ENTRIES-1:0] peek_next,
     output wire [          ENTRIES-1:0] head
 );
 
@@ -80,6 +82,10 @@ module hic_port_idq #(
       end
     end
   end
+
+  // successor of an entry in service, one-hot
+  assign peek_next = next_valid_reg[peek_index] ?
+      entry_one << next_index_reg[peek_index] : {ENTRIES{1'b0}};
 
   assign head = head_reg;
 

@@ -431,7 +431,10 @@ module hic_port_rd #(
   // ----------------------------------------------------------------------------
   // The round robin over all bursts picks one into a register ahead of its
   // use, so the pick and the burst tables are read in different cycles. A
-  // burst in the pick register or being served is not offered again.
+  // burst in the pick register or being served is not offered again. The
+  // next burst of the ID in service is offered before it heads its list,
+  // because it cannot leave the pick register before the burst ahead of it
+  // has sent its last beat, and so bursts of one ID still go back to back.
   reg pick_valid_reg;
   reg [TxnW-1:0] pick_txn_reg;
 
@@ -439,8 +442,12 @@ module hic_port_rd #(
   wire [Txns-1:0] held_pick = pick_valid_reg ? txn_one << pick_txn_reg : {Txns{1'b0}};
   wire [Txns-1:0] held_current = cur_active_reg ? txn_one << cur_txn_reg : {Txns{1'b0}};
   wire [Txns-1:0] head_of_id;
-  wire [Txns-1:0] eligible = txn_valid_reg & head_of_id & ~held_pick & ~held_current &
-      (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
+  wire [Txns-1:0] service_next;
+  wire service_valid = cur_active_reg || pick_valid_reg;
+  wire [TxnW-1:0] service_txn = cur_active_reg ? cur_txn_reg : pick_txn_reg;
+  wire [Txns-1:0] next_in_order = service_valid ? service_next : {Txns{1'b0}};
+  wire [Txns-1:0] eligible = txn_valid_reg & (head_of_id | next_in_order) & ~held_pick &
+      ~held_current & (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
   wire [Txns-1:0] pick_grant;
   wire pick_any;
   wire [TxnW-1:0] pick_txn;
@@ -531,6 +538,8 @@ module hic_port_rd #(
       .alloc_id   (s_arid),
       .free_valid (fire && src_last),
       .free_index (src_txn),
+      .peek_index (service_txn),
+      .peek_next  (service_next),
       .head       (head_of_id)
   );
 

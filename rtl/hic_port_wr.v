@@ -565,6 +565,7 @@ module hic_port_wr #(
 
   // IDs of the live transactions, for the list tails
   wire [Txns*`HIC_ID_W-1:0] txn_ids;
+  wire [Txns-1:0] order_peek;
 
   genvar txn;
   generate
@@ -585,8 +586,13 @@ module hic_port_wr #(
       .alloc_id   (s_awid),
       .free_valid (b_load),
       .free_index (pick_txn),
+      .peek_index ({TxnW{1'b0}}),
+      .peek_next  (order_peek),
       .head       (head_of_id)
   );
+
+  // B responses are picked only among list heads.
+  wire unused_peek = ^order_peek;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -999,11 +999,16 @@ module hic_port_rd_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // A picked burst stays live and at the head of its ID until it is served,
-  // and it is never the burst being served.
+  // A picked burst stays live until it is served, and it heads its ID unless
+  // it is the next burst of the ID being served. It is never the burst being
+  // served, and it is served only once it heads its ID.
   pick_live :
   assert property (disable iff (!rst_n)
-                   pick_valid_reg |-> txn_valid_reg[pick_txn_reg] && head_of_id[pick_txn_reg]);
+                   pick_valid_reg |-> txn_valid_reg[pick_txn_reg] &&
+                   (head_of_id[pick_txn_reg] || cur_active_reg));
+  pick_served_at_head :
+  assert property (disable iff (!rst_n)
+                   pick_valid_reg && !cur_active_reg |-> head_of_id[pick_txn_reg]);
   pick_not_current :
   assert property (disable iff (!rst_n)
                    pick_valid_reg && cur_active_reg |-> pick_txn_reg != cur_txn_reg);
