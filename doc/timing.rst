@@ -251,13 +251,34 @@ new bursts a cycle, so it stays in flops. A false conflict holds every later
 burst of its channel, so its 12 key bits were kept, and no narrower key was
 tried.
 
-The following table gives the cells and flops of each submodule of
-``hic_port`` from ``modules.txt``, with its submodules, before the changes and
-in the last run.
+The following table gives the cells of each submodule of ``hic_port`` from
+``modules.txt``, with its submodules, before the changes and in the two runs
+described below, and its flops before and after. The channel rows give
+port 0, and port 1 is within 2% of them.
 
-@SUBMODULES@
+=================================================  =======  =======  =======  ======  ======
+Submodule                                          Before   First    Second   Flops   Flops
+                                                                              before  after
+=================================================  =======  =======  =======  ======  ======
+``u_rd0``, ``u_rd1`` (``hic_port_rd``), each       57,656   43,228   42,771   8,476   5,761
+``u_wr0``, ``u_wr1`` (``hic_port_wr``), each       43,068   28,429   28,677   7,384   4,607
+``u_haz`` (``hic_port_haz``)                       38,780   38,894   38,450   4,800   4,800
+``u_err`` (``hic_port_err``) and own logic         12,124   11,845   6,640    1,067   1,067
+Unit after flattening                              252,452  193,027  187,061  37,587  26,603
+=================================================  =======  =======  =======  ======  ======
 
-@RUNS@
+The first run mapped the unit to 193,027 cells and left one path 78 ps
+short (Section 5.1). The second run added the change of the error queue and
+kept, in each entry of an ID order list, the index of the entry ahead of it
+instead of the one behind it, so that a freed entry found its successor by
+a parallel compare. It mapped to 187,061 cells, but the path from the return
+lane then missed by 245 ps, because the release strobe fanned out to two
+bits of every entry, so the order lists went back to successor indices. The
+RTL of this landing is the second run with those lists restored, the line
+data select of Section 5.1 and the next burst of an ID let into the pick
+register (Hualpen-IMC Microarchitecture, Section 3.3). @FINALRUN@ Neither run
+reached the aim of 120,000 cells, and the unit stays above 150,000 cells.
+The hazard table and the two read channels are its largest parts.
 
 3 Whole variant
 ===============
@@ -423,11 +444,18 @@ from the same inputs and the checks see the same values in the same cycle.
 The ``hc_promote_page`` path misses by 0.3 to 5 ps between two port budgets,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
-that was fixed, and the ``hic_port`` paths appeared in the module-by-module
-mapping of this landing. The ``take_position_reg`` path of ``hic_alloc`` did
-not change between its last two runs, and its slack moved with the mapping of
-the logic around it. These paths were found too late in the landing for a
-change and a further run, and they are listed with the figures measured.
+that was fixed. The ``take_position_reg`` path of ``hic_alloc`` did not
+change between its last two runs, and its slack moved with the mapping of the
+logic around it. These ``hic_mig`` and ``hic_alloc`` paths were found too late
+in the landing for a change and a further run, and they are listed with the
+figures measured.
+
+The two ``hic_port`` paths appeared in the module-by-module mapping of this
+landing, and the changes of Section 2.3 removed both. The worst path then ran
+from ``rr_valid`` through the start of a burst from the return lane, the
+release of its burst from the ID order list and the successor read of that
+list into ``head_of_id``. ``rr_valid`` also selected the 512 bits of the
+line data, and its buffer tree took about 320 ps of the path. @PORTRUNS@
 
 5.2 Earlier landings
 --------------------
