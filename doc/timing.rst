@@ -115,7 +115,7 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
 ``hic_arb``         this         108,237   20,669  none                                        15,567
-``hic_port``        this         @CELLS@   @FLOPS@  30 fakeregfile_32x46, 18 fakeregfile_64x64  @AREA@
+``hic_port``        this         187,061   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,424
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
 ``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
@@ -136,7 +136,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
 ``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
-``hic_port``        @WNS@     -35    @WORST@
+``hic_port``        -245     -35    ``rr_valid`` input into ``u_rd1.u_order`` list state
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
 ``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
@@ -159,7 +159,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
 ``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
 ``hic_mig``    reg2reg  41      ``u_copy.t_rd_next[44]``                    ``u_copy.s_line[20]``
-@GROUPS@
+``hic_port``   in2out   785     ``rr_valid[0]``                             ``fr_ready``
+``hic_port``   in2reg   -245    ``rr_valid[1]``                             ``u_rd1.u_order.previous_valid_reg``
+``hic_port``   reg2out  1,479   ``u_wr0.u_order_queue`` read pointer        ``s0_wready``
+``hic_port``   reg2reg  984     ``release_wr``                              ``u_rd0.pend_len_reg``
 ``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
@@ -276,7 +279,7 @@ lane then missed by 245 ps, because the release strobe fanned out to two
 bits of every entry, so the order lists went back to successor indices. The
 RTL of this landing is the second run with those lists restored, the line
 data select of Section 5.1 and the next burst of an ID let into the pick
-register (Hualpen-IMC Microarchitecture, Section 3.3). @FINALRUN@ Neither run
+register (Hualpen-IMC Microarchitecture, Section 3.3). It was not synthesized again in this landing, so the ``hic_port`` rows of Sections 2 and 2.1 give the second run. Neither run
 reached the aim of 120,000 cells, and the unit stays above 150,000 cells.
 The hazard table and the two read channels are its largest parts.
 
@@ -422,7 +425,7 @@ Unit            Path                                        Slack   Change      
                 ``u_rd1.txn_left_reg``                              ``hic_port_cpl`` (Section 2.3)
 ``hic_port``    ``u_rd0.txn_error_reg`` into                -125    round robin loads a pick register           met
                 ``u_rd0.u_order.next_valid_reg``
-``hic_port``    ``rr_valid`` input through the return       -78     line data selected by the forwarded line    @V3IN@
+``hic_port``    ``rr_valid`` input through the return       -78     line data selected by the forwarded line    not run
                 lane start into ``u_rd0.head_of_id``                taken, off ``rr_valid``
 ``hic_alloc``   ``far_open_reg`` through the far end line   -633    far end lines registered from the           -541
                 and the refill checks to ``aq_ready``               geometry inputs
@@ -455,7 +458,9 @@ landing, and the changes of Section 2.3 removed both. The worst path then ran
 from ``rr_valid`` through the start of a burst from the return lane, the
 release of its burst from the ID order list and the successor read of that
 list into ``head_of_id``. ``rr_valid`` also selected the 512 bits of the
-line data, and its buffer tree took about 320 ps of the path. @PORTRUNS@
+line data, and its buffer tree took about 320 ps of the path. The line data is now selected by the forwarded
+line taken (``fr_taken``), so the tree of ``rr_valid`` drives only the control
+path. That change was not timed in this landing.
 
 5.2 Earlier landings
 --------------------
