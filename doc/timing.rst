@@ -223,7 +223,7 @@ Unit           Submodule                                    Cells
 =============  ===========================================  ========
 
 2.3 ``hic_port`` area
---------------------
+---------------------
 
 At the start of this landing ``hic_port`` mapped to 252,452 cells and 37,587
 flops and missed 3.0 ns by 534 ps. The unit was then changed as follows, with
