@@ -115,7 +115,7 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_alloc``       this         84,832    13,069  none                                        11,883
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
 ``hic_arb``         this         108,237   20,669  none                                        15,567
-``hic_port``        this         187,061   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,424
+``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
 ``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
@@ -136,7 +136,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
 ``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
-``hic_port``        -245     -35    ``rr_valid`` input into ``u_rd1.u_order`` list state
+``hic_port``        20       -35    ``rr_valid`` input into ``u_rd0.head_of_id``
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
 ``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
@@ -159,10 +159,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
 ``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
 ``hic_mig``    reg2reg  41      ``u_copy.t_rd_next[44]``                    ``u_copy.s_line[20]``
-``hic_port``   in2out   785     ``rr_valid[0]``                             ``fr_ready``
-``hic_port``   in2reg   -245    ``rr_valid[1]``                             ``u_rd1.u_order.previous_valid_reg``
-``hic_port``   reg2out  1,479   ``u_wr0.u_order_queue`` read pointer        ``s0_wready``
-``hic_port``   reg2reg  984     ``release_wr``                              ``u_rd0.pend_len_reg``
+``hic_port``   in2out   823     ``rr_valid[0]``                             ``fr_ready``
+``hic_port``   in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
+``hic_port``   reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
+``hic_port``   reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
 ``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
@@ -255,20 +255,20 @@ burst of its channel, so its 12 key bits were kept, and no narrower key was
 tried.
 
 The following table gives the cells of each submodule of ``hic_port`` from
-``modules.txt``, with its submodules, before the changes and in the two runs
-described below, and its flops before and after. The channel rows give
+``modules.txt``, with its submodules, before the changes and in the three
+runs described below, and its flops before and after. The channel rows give
 port 0, and port 1 is within 2% of them.
 
-=================================================  =======  =======  =======  ======  ======
-Submodule                                          Before   First    Second   Flops   Flops
-                                                                              before  after
-=================================================  =======  =======  =======  ======  ======
-``u_rd0``, ``u_rd1`` (``hic_port_rd``), each       57,656   43,228   42,771   8,476   5,761
-``u_wr0``, ``u_wr1`` (``hic_port_wr``), each       43,068   28,429   28,677   7,384   4,607
-``u_haz`` (``hic_port_haz``)                       38,780   38,894   38,450   4,800   4,800
-``u_err`` (``hic_port_err``) and own logic         12,124   11,845   6,640    1,067   1,067
-Unit after flattening                              252,452  193,027  187,061  37,587  26,603
-=================================================  =======  =======  =======  ======  ======
+=================================================  =======  =======  =======  =======  ======  ======
+Submodule                                          Before   First    Second   Last     Flops   Flops
+                                                                                       before  after
+=================================================  =======  =======  =======  =======  ======  ======
+``u_rd0``, ``u_rd1`` (``hic_port_rd``), each       57,656   43,228   42,771   44,396   8,476   5,761
+``u_wr0``, ``u_wr1`` (``hic_port_wr``), each       43,068   28,429   28,677   28,679   7,384   4,607
+``u_haz`` (``hic_port_haz``)                       38,780   38,894   38,450   38,796   4,800   4,800
+``u_err`` (``hic_port_err``) and own logic         12,124   11,845   6,640    6,640    1,067   1,067
+Unit after flattening                              252,452  193,027  187,061  189,858  37,587  26,603
+=================================================  =======  =======  =======  =======  ======  ======
 
 The first run mapped the unit to 193,027 cells and left one path 78 ps
 short (Section 5.1). The second run added the change of the error queue and
@@ -277,11 +277,13 @@ instead of the one behind it, so that a freed entry found its successor by
 a parallel compare. It mapped to 187,061 cells, but the path from the return
 lane then missed by 245 ps, because the release strobe fanned out to two
 bits of every entry, so the order lists went back to successor indices. The
-RTL of this landing is the second run with those lists restored, the line
-data select of Section 5.1 and the next burst of an ID let into the pick
-register (Hualpen-IMC Microarchitecture, Section 3.3). It was not synthesized again in this landing, so the ``hic_port`` rows of Sections 2 and 2.1 give the second run. Neither run
-reached the aim of 120,000 cells, and the unit stays above 150,000 cells.
-The hazard table and the two read channels are its largest parts.
+last run is the RTL of this landing: the second run with those lists
+restored, the line data select of Section 5.1 and the next burst of an ID let
+into the pick register (Hualpen-IMC Microarchitecture, Section 3.3). It
+mapped to 189,858 cells and 26,603 flops and meets 3.0 ns with 20 ps, and
+the ``hic_port`` rows of Sections 2 and 2.1 give that run. No run reached the
+aim of 120,000 cells, and the unit stays above 150,000 cells. The hazard
+table and the two read channels are its largest parts.
 
 3 Whole variant
 ===============
@@ -425,7 +427,7 @@ Unit            Path                                        Slack   Change      
                 ``u_rd1.txn_left_reg``                              ``hic_port_cpl`` (Section 2.3)
 ``hic_port``    ``u_rd0.txn_error_reg`` into                -125    round robin loads a pick register           met
                 ``u_rd0.u_order.next_valid_reg``
-``hic_port``    ``rr_valid`` input through the return       -78     line data selected by the forwarded line    not run
+``hic_port``    ``rr_valid`` input through the return       -78     line data selected by the forwarded line    20
                 lane start into ``u_rd0.head_of_id``                taken, off ``rr_valid``
 ``hic_alloc``   ``far_open_reg`` through the far end line   -633    far end lines registered from the           -541
                 and the refill checks to ``aq_ready``               geometry inputs
@@ -460,7 +462,7 @@ release of its burst from the ID order list and the successor read of that
 list into ``head_of_id``. ``rr_valid`` also selected the 512 bits of the
 line data, and its buffer tree took about 320 ps of the path. The line data is now selected by the forwarded
 line taken (``fr_taken``), so the tree of ``rr_valid`` drives only the control
-path. That change was not timed in this landing.
+path, and the same path then has 20 ps of slack.
 
 5.2 Earlier landings
 --------------------
