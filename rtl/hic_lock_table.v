@@ -122,9 +122,10 @@ module hic_lock_table #(
   // copy state, so a copy write that lands later cannot hide it.
   reg  [ ENTRIES*LINES-1:0] dirty_reg;
 
-  // source write tags in flight
+  // source write tags in flight, with the line each one writes
   reg  [         WTAGS-1:0] src_valid_reg;
   reg  [    WTAGS*CtxW-1:0] src_ctx_reg;
+  reg  [   WTAGS*LineW-1:0] src_line_reg;
 
   wire [       ENTRIES-1:0] installed;
   wire [       ENTRIES-1:0] final_pass;
@@ -273,6 +274,19 @@ module hic_lock_table #(
   wire claim_dirty = claim_dirty_row[lc_line];
   wire claim_quiet = (writes_reg[lc_ctx*CountW+:CountW] == {CountW{1'b0}});
   reg claim_touched;
+  reg [WTAGS-1:0] claim_line_hit;
+
+  // source writes of the claimed line still in flight
+  always @(*) begin : b_line_hit
+    integer index;
+    for (index = 0; index < WTAGS; index = index + 1) begin
+      claim_line_hit[index] = src_valid_reg[index] &&
+          (src_ctx_reg[index*CtxW+:CtxW] == lc_ctx) &&
+          (src_line_reg[index*LineW+:LineW] == lc_line);
+    end
+  end
+
+  wire claim_line_quiet = !(|claim_line_hit);
 
   // A host action on the claimed line in the same cycle goes first, so the
   // claim then skips the line and the host state stands.
@@ -291,13 +305,14 @@ module hic_lock_table #(
   // is bounded because writes to the page are held by then.
   assign lc_ready = !(lc_redo && final_pass[lc_ctx] && !claim_quiet);
 
-  // A first pass copies clean lines not yet copied, and a re-copy pass takes
-  // dirty lines once no source write of the page is in flight. Only a re-copy
-  // claim that goes clears the dirty bit.
+  // A first pass copies every line not yet copied, and a re-copy pass every
+  // dirty line, once no source write of that line is in flight. A claim that
+  // goes clears the dirty bit. The check is per line, because a page written
+  // without a pause never drains its whole count before the final pass.
   wire claim_fire = lc_valid && lc_ready;
-  wire claim_go = claim_fire && busy_reg[lc_ctx] && !claim_touched &&
-      (lc_redo ? (claim_dirty && claim_quiet) : (claim_state == LineIdle && !claim_dirty));
-  wire claim_clean = claim_go && lc_redo;
+  wire claim_go = claim_fire && busy_reg[lc_ctx] && !claim_touched && claim_line_quiet &&
+      (lc_redo ? claim_dirty : (claim_state == LineIdle));
+  wire claim_clean = claim_go;
 
   reg lcr_valid_reg;
   reg [CtxW-1:0] lcr_ctx_reg;
@@ -433,18 +448,21 @@ module hic_lock_table #(
 
   generate
     for (tag = 0; tag < WTAGS; tag = tag + 1) begin : g_src
-      reg             set_here;
-      reg  [CtxW-1:0] set_ctx;
-      wire [CtxW-1:0] ctx = src_ctx_reg[tag*CtxW+:CtxW];
+      reg              set_here;
+      reg  [ CtxW-1:0] set_ctx;
+      reg  [LineW-1:0] set_line;
+      wire [ CtxW-1:0] ctx = src_ctx_reg[tag*CtxW+:CtxW];
 
       always @(*) begin : b_set
         integer index;
         set_here = 1'b0;
         set_ctx  = ctx;
+        set_line = src_line_reg[tag*LineW+:LineW];
         for (index = 0; index < LANES; index = index + 1) begin
           if (act_count[index] && act_wtag[index*WTagW+:WTagW] == tag) begin
             set_here = 1'b1;
             set_ctx  = act_ctx[index*CtxW+:CtxW];
+            set_line = act_line[index*LineW+:LineW];
           end
         end
       end
@@ -455,9 +473,11 @@ module hic_lock_table #(
         if (!rst_n) begin
           src_valid_reg[tag] <= 1'b0;
           src_ctx_reg[tag*CtxW+:CtxW] <= {CtxW{1'b0}};
+          src_line_reg[tag*LineW+:LineW] <= {LineW{1'b0}};
         end else if (set_here) begin
           src_valid_reg[tag] <= 1'b1;
           src_ctx_reg[tag*CtxW+:CtxW] <= set_ctx;
+          src_line_reg[tag*LineW+:LineW] <= set_line;
         end else if (src_done[tag] || release_mask[ctx]) begin
           src_valid_reg[tag] <= 1'b0;
         end

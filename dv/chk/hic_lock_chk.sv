@@ -485,6 +485,7 @@ module hic_lock_table_chk #(
     input wire [ENTRIES*(WTAGS > 1 ? $clog2(WTAGS) + 1 : 2)-1:0] writes_reg,
     input wire [                                      WTAGS-1:0] src_valid_reg,
     input wire [                                WTAGS*CTX_W-1:0] src_ctx_reg,
+    input wire [                        WTAGS*$clog2(LINES)-1:0] src_line_reg,
     input wire [                              LANES*ENTRIES-1:0] hit_reg,
     input wire [                                    ENTRIES-1:0] install_mask,
     input wire [                                    ENTRIES-1:0] release_mask,
@@ -596,7 +597,7 @@ module hic_lock_table_chk #(
     dirty_act_before  <= act_dirty;
     act_ctx_before    <= act_ctx;
     act_line_before   <= act_line;
-    clean_before      <= claim_go && lc_redo;
+    clean_before      <= claim_go;
     clean_ctx_before  <= lc_ctx;
     clean_line_before <= lc_line;
     checking          <= rst_n;
@@ -638,7 +639,7 @@ module hic_lock_table_chk #(
             end
 
             // A dirty bit is set only by a host write to the source and cleared
-            // only by a re-copy claim that goes, never by the copy write.
+            // only by a claim that goes, never by the copy write.
             marked = 1'b0;
             for (int lane = 0; lane < LANES; lane++) begin
               if (dirty_act_before[lane] && act_ctx_before[lane*CTX_W+:CTX_W] == CTX_W'(entry) &&
@@ -684,6 +685,18 @@ module hic_lock_table_chk #(
   logic [ENTRIES*LINES-1:0] written_reg;
   logic [ENTRIES*LINES-1:0] fresh_reg;
 
+  function automatic logic line_in_flight(
+      input logic [WTAGS-1:0] valid, input logic [WTAGS*CTX_W-1:0] ctxs,
+      input logic [WTAGS*LineW-1:0] lines, input logic [CTX_W-1:0] ctx,
+      input logic [LineW-1:0] line);
+    line_in_flight = 1'b0;
+    for (int tag = 0; tag < WTAGS; tag++) begin
+      if (valid[tag] && ctxs[tag*CTX_W+:CTX_W] == ctx && lines[tag*LineW+:LineW] == line) begin
+        line_in_flight = 1'b1;
+      end
+    end
+  endfunction
+
   // The updates are made in rising priority, so the later one wins on a line
   // named twice in a cycle.
   always_ff @(posedge clk) begin
@@ -692,7 +705,7 @@ module hic_lock_table_chk #(
       fresh_reg   <= '0;
     end else begin
       if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES &&
-          writes_reg[int'(lc_ctx)*CountW+:CountW] == '0) begin
+          !line_in_flight(src_valid_reg, src_ctx_reg, src_line_reg, lc_ctx, lc_line)) begin
         fresh_reg[int'(lc_ctx)*LINES+int'(lc_line)] <= 1'b1;
       end
       for (int lane = 0; lane < LANES; lane++) begin
@@ -988,6 +1001,7 @@ bind hic_lock_table hic_lock_table_chk #(
     .writes_reg   (writes_reg),
     .src_valid_reg(src_valid_reg),
     .src_ctx_reg  (src_ctx_reg),
+    .src_line_reg (src_line_reg),
     .hit_reg      (hit_reg),
     .install_mask (install_mask),
     .release_mask (release_mask),

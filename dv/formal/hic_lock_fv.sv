@@ -363,6 +363,7 @@ module hic_lock_dirty_fv (
   // lock that counted them
   reg [Tags-1:0] wtag_out;
   reg [Tags-1:0] wtag_ctx;
+  reg [Tags-1:0] wtag_line;
   wire [Tags-1:0] wtag_set = ({3'd0, act_write[0]} << write_wtag[1:0]) |
       ({3'd0, act_write[1]} << write_wtag[3:2]);
   wire [Tags-1:0] wtag_done = ({3'd0, br_valid[0]} << {1'b0, br_slot[0]}) |
@@ -370,13 +371,16 @@ module hic_lock_dirty_fv (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wtag_out <= 4'd0;
-      wtag_ctx <= 4'd0;
+      wtag_out  <= 4'd0;
+      wtag_ctx  <= 4'd0;
+      wtag_line <= 4'd0;
     end else begin
       wtag_out <= (wtag_out & ~wtag_done & ~({Tags{released[0]}} & ~wtag_ctx) &
                    ~({Tags{released[1]}} & wtag_ctx)) | wtag_set;
       if (act_write[0]) wtag_ctx[write_wtag[1:0]] <= pick_ctx[0];
       if (act_write[1]) wtag_ctx[write_wtag[3:2]] <= pick_ctx[1];
+      if (act_write[0]) wtag_line[write_wtag[1:0]] <= write_line[0];
+      if (act_write[1]) wtag_line[write_wtag[3:2]] <= write_line[1];
     end
   end
 
@@ -394,6 +398,8 @@ module hic_lock_dirty_fv (
   reg [Entries*Lines-1:0] written_reg;
   reg [Entries*Lines-1:0] fresh_reg;
   wire [Entries-1:0] quiet = {~|(wtag_out & wtag_ctx), ~|(wtag_out & ~wtag_ctx)};
+  wire claim_line_quiet = ~|(wtag_out & (lc_ctx ? wtag_ctx : ~wtag_ctx) &
+                             (lc_line ? wtag_line : ~wtag_line));
   wire claim_go = u_table.claim_go;
 
   integer entry;
@@ -420,7 +426,7 @@ module hic_lock_dirty_fv (
           end else if (write_here) begin
             written_reg[entry*Lines+line] <= 1'b1;
             fresh_reg[entry*Lines+line]   <= 1'b0;
-          end else if (claim_go && lc_ctx == entry && lc_line == line && quiet[entry]) begin
+          end else if (claim_go && lc_ctx == entry && lc_line == line && claim_line_quiet) begin
             fresh_reg[entry*Lines+line] <= 1'b1;
           end
         end

@@ -674,6 +674,42 @@ module hic_lock_tb;
     entries[40] = make_entry(`HIC_ST_NEAR, 900);
   endtask
 
+  // A claim waits only for the source writes of its own line. The first pass
+  // skips a line whose write is in flight and takes a clean one, and a
+  // re-copy claim of a dirty line goes while a write to another line of the
+  // page is still in flight.
+  task automatic test_copy_line();
+    clear_seen();
+    lcr_seen_go.delete();
+    operation(`HIC_OP_ACQUIRE, 40, 28, `HIC_MK_FRAME_COMPACT);
+    wait_cycles(6);
+    expect_status("line acquire", `HIC_OS_OK);
+    host(write_tag(0, 14), 40, 3);
+    while (dq_find(write_tag(0, 14)) < 0) @(posedge clk);
+    claim(28, 3);
+    claim(28, 5);
+    host(write_tag(1, 15), 40, 7);
+    wait_cycles(2);
+    while (!(br_valid[0] && br_slot[`HIC_WSLOT_W-1:0] == `HIC_WSLOT_W'(14))) @(posedge clk);
+    wait_cycles(2);
+    if (dq_find(write_tag(1, 15)) < 0) fail("line: write to line 7 not served at the source");
+    claim(28, 3, 1'b1);
+    claim(28, 7, 1'b1);
+    wait_cycles(2);
+    if (lcr_seen_go.size() != 4 || lcr_seen_go[0] != 1'b0 || lcr_seen_go[1] != 1'b1 ||
+        lcr_seen_go[2] != 1'b1 || lcr_seen_go[3] != 1'b0)
+      fail("line: claims of lines 3, 5, 3 and 7 did not answer skip, go, go, skip");
+    wait_cycles(30);
+    lcr_seen_go.delete();
+    claim(28, 7, 1'b1);
+    wait_cycles(2);
+    if (lcr_seen_go.size() != 1 || lcr_seen_go[0] != 1'b1)
+      fail("line: re-copy claim of line 7 after its write did not go");
+    operation(`HIC_OP_RELEASE, 40, 28);
+    wait_cycles(8);
+    expect_status("line release", `HIC_OS_OK);
+  endtask
+
   // A parked request leaves the grace count, and a write parked for a frame
   // asks for one and starts its promote when the frame arrives.
   task automatic test_grace_held();
@@ -931,6 +967,7 @@ module hic_lock_tb;
     test_demote();
     test_copy();
     test_copy_dirty();
+    test_copy_line();
     test_hold_release();
     test_grace();
     test_grace_held();
