@@ -229,6 +229,7 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] abort_seen;
   reg  [               Ctxs-1:0] cancel_sent;
   reg  [               Ctxs-1:0] way_freed;
+  reg  [               Ctxs-1:0] final_place;
   reg  [              Lanes-1:0] acq_busy_reg;
 
   wire [               Ctxs-1:0] idle_vec;
@@ -451,7 +452,27 @@ module hic_mig_ctx #(
   wire             aq_free = !aq_valid;
   wire             copy_alloc = ca_valid && aq_free;
 
-  reg  [ Ctxs-1:0] svc_want;
+  // A walker frame compact holds host writes in its final pass, so the
+  // commit that can start that pass first takes one of the walker's hold
+  // places, ahead of new walker moves that would hold requests. The places
+  // go round robin among the waiting commits, which bounds each wait.
+  reg  [ Ctxs-1:0] place_need;
+  reg  [ Ctxs-1:0] place_turn_reg;
+  reg  [      2:0] hold_count_reg;
+  wire             place_open = (hold_count_reg < WalkerHoldLimit[2:0]);
+  wire [ Ctxs-1:0] place_grant;
+  wire             place_take;
+
+  always @(*) begin : b_place_need
+    integer c;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      place_need[c] = (phase[c] == PhCommit) && walker[c] &&
+          (kind[c] == `HIC_MK_FRAME_COMPACT) && (pass[c] == 2'd1) && !final_place[c] &&
+          !skip[c] && !force_release[c] && (status[c] == StatusOk);
+    end
+  end
+
+  reg [Ctxs-1:0] svc_want;
   always @(*) begin : b_svc_want
     integer c;
     reg [`HIC_MC_BANK_W-1:0] bank;
@@ -462,7 +483,8 @@ module hic_mig_ctx #(
         PhAlloc: svc_want[c] = aq_free && !ca_valid;
         PhStart: svc_want[c] = !hold_match[c];
         PhCommit:
-        svc_want[c] = !mo_busy_reg[bank] && !free_pend[c] && !md_pend[c] && !hold_match[c];
+        svc_want[c] = !mo_busy_reg[bank] && !free_pend[c] && !md_pend[c] && !hold_match[c] &&
+            !(place_need[c] && !(place_open && place_turn_reg[c]));
         default: svc_want[c] = 1'b0;
       endcase
       // an aborted demote goes to its release instead
@@ -925,7 +947,6 @@ module hic_mig_ctx #(
   reg  [  CtxW:0] idle_count;
   reg  [  CtxW:0] idle_count_reg;
   reg  [     2:0] hold_count;
-  reg  [     2:0] hold_count_reg;
 
   always @(*) begin : b_new_ctx
     integer c;
@@ -937,7 +958,8 @@ module hic_mig_ctx #(
         new_ctx = c[CtxW-1:0];
       end
       idle_count = idle_count + {{CtxW{1'b0}}, idle_vec[c]};
-      if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
+      if ((phase[c] != PhIdle) && walker[c] &&
+          ((kind[c] != `HIC_MK_FRAME_COMPACT) || final_place[c])) begin
         hold_count = hold_count + 3'd1;
       end
     end
@@ -947,8 +969,27 @@ module hic_mig_ctx #(
   // start a cycle keeps the registered counts exact enough
   wire starts_open = (idle_count_reg > Reserve[CtxW:0]) && !ps_valid;
   wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
-  assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
+  assign ms_ready = starts_open && (!ms_holding || (place_open && !(|place_need)));
   wire ms_fire = ms_valid && ms_ready;
+  assign place_take = svc_fire && place_need[svc_pick];
+
+  hic_rr_arb #(
+      .N(Ctxs)
+  ) u_place_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (place_need),
+      .advance(place_take),
+      .grant  (place_grant)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_turn_reg <= {Ctxs{1'b0}};
+    end else begin
+      place_turn_reg <= place_grant;
+    end
+  end
   assign ms_ctx = new_ctx;
 
   // demote candidates in a disabled range or in the range of a running INIT
@@ -982,7 +1023,7 @@ module hic_mig_ctx #(
       budget_used_reg <= 16'd0;
     end else begin
       idle_count_reg <= idle_count - {{CtxW{1'b0}}, ms_fire || hc_fire};
-      hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding};
+      hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding} + {2'd0, place_take};
       if (epoch_tick) begin
         budget_used_reg <= 16'd0;
       end else if (hc_fire && (budget_used_reg != 16'hFFFF)) begin
@@ -1075,6 +1116,7 @@ module hic_mig_ctx #(
       abort_seen     <= {Ctxs{1'b0}};
       cancel_sent    <= {Ctxs{1'b0}};
       way_freed      <= {Ctxs{1'b0}};
+      final_place    <= {Ctxs{1'b0}};
       for (c = 0; c < Ctxs; c = c + 1) begin
         phase[c]   <= PhIdle;
         kind[c]    <= `HIC_MK_PROMOTE;
@@ -1124,6 +1166,7 @@ module hic_mig_ctx #(
           phase[c]         <= PhStart;
           abort_seen[c]    <= 1'b0;
           cancel_sent[c]   <= 1'b0;
+          final_place[c]   <= 1'b0;
           kind[c]          <= ps_kind;
           page[c]          <= ps_page;
           walker[c]        <= 1'b0;
@@ -1144,6 +1187,7 @@ module hic_mig_ctx #(
           phase[c]         <= PhAcquire;
           abort_seen[c]    <= 1'b0;
           cancel_sent[c]   <= 1'b0;
+          final_place[c]   <= 1'b0;
           kind[c]          <= ms_fire ? ms_kind : `HIC_MK_DEMOTE;
           page[c]          <= ms_fire ? ms_page : hc_demote_page;
           walker[c]        <= ms_fire;
@@ -1168,6 +1212,9 @@ module hic_mig_ctx #(
               PhCommit:  phase[c] <= PhOpWait;
               default:   phase[c] <= phase[c];
             endcase
+          end
+          if (place_take && (svc_pick == c[CtxW-1:0])) begin
+            final_place[c] <= 1'b1;
           end
           if (s1_commit && (x == c[CtxW-1:0])) begin
             sent_release[c] <= op_release;

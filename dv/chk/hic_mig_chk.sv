@@ -97,7 +97,12 @@ module hic_mig_chk #(
     input wire [ `HIC_MK_W-1:0] md_kind,
     input wire                  ini_valid,
     input wire                  st_busy,
-    input wire                  mig_idle
+    input wire                  mig_idle,
+
+    input wire                 ms_valid,
+    input wire                 ms_ready,
+    input wire [`HIC_MK_W-1:0] ms_kind,
+    input wire [    CTX_W-1:0] ms_ctx
 );
 
   localparam int Lanes = `HIC_MC_BANKS;
@@ -289,6 +294,56 @@ module hic_mig_chk #(
   assert property (mig_idle |-> locked == '0);
 
   // ----------------------------------------------------------------------------
+  // Walker migrations that hold host requests
+  // ----------------------------------------------------------------------------
+  // A walker move holds requests for as long as it is locked, except a frame
+  // compact, which holds writes only after its second cancelled commit.
+  localparam int WalkerHoldLimit = 4;
+
+  logic [Ctxs-1:0] walker_move;
+  logic [Ctxs-1:0] walker_copy;
+  logic [     1:0] cancels        [Ctxs];
+  logic [Ctxs-1:0] walker_holding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walker_move <= '0;
+      walker_copy <= '0;
+      for (int c = 0; c < Ctxs; c++) cancels[c] <= 2'd0;
+    end else begin
+      if (ps_valid) begin
+        walker_move[ps_ctx] <= 1'b0;
+      end
+      if (ms_valid && ms_ready) begin
+        walker_move[ms_ctx] <= 1'b1;
+        walker_copy[ms_ctx] <= (ms_kind == `HIC_MK_FRAME_COMPACT);
+      end
+      for (int c = 0; c < Ctxs; c++) begin
+        if (lock_set[c]) begin
+          cancels[c] <= 2'd0;
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_COMMIT &&
+            mres_status[l*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_CANCEL &&
+            cancels[mres_ctx[l*CTX_W+:CTX_W]] != 2'd3) begin
+          cancels[mres_ctx[l*CTX_W+:CTX_W]] <= cancels[mres_ctx[l*CTX_W+:CTX_W]] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Ctxs; c++) begin
+      walker_holding[c] = locked[c] && walker_move[c] && (!walker_copy[c] || cancels[c] >= 2'd2);
+    end
+  end
+
+  walker_hold_cap :
+  assert property ($countones(walker_holding) <= WalkerHoldLimit)
+  else $error("%0d walker migrations hold host requests", $countones(walker_holding));
+
+  // ----------------------------------------------------------------------------
   // Walker move events and the INIT range
   // ----------------------------------------------------------------------------
   md_has_meaning :
@@ -467,5 +522,9 @@ bind hic_mig hic_mig_chk #(
     .md_kind        (md_kind),
     .ini_valid      (ini_valid),
     .st_busy        (st_busy),
-    .mig_idle       (mig_idle)
+    .mig_idle       (mig_idle),
+    .ms_valid       (ms_valid),
+    .ms_ready       (ms_ready),
+    .ms_kind        (ms_kind),
+    .ms_ctx         (ctx_ms_ctx)
 );
