@@ -2818,17 +2818,45 @@
   localparam int CopyMigBound = 87300;
 
   bit recopy_writes_on;
+  int recopy_line;
 
-  // Full-line writes to one line of a page, one a cycle while enabled
-  task recopy_writer(int page, int line);
+  // Full-line writes to one line of a page (recopy_line), one a cycle while
+  // enabled
+  task recopy_writer(int page);
     int i;
     i = 0;
     while (recopy_writes_on) begin
       wait_queue_room(2);
-      push_write(i % 2, i % 8, longint'(page) * 4096 + 64 * line, 0, BURST_INCR, 6, 0, 0);
+      push_write(i % 2, i % 8, longint'(page) * 4096 + 64 * recopy_line, 0, BURST_INCR, 6, 0, 0);
       i++;
       @(tick);
     end
+  endtask
+
+  // Waits for the first copy write of a line of the first destination frame
+  task wait_copy_write(int line, int limit, output bit hit);
+    longint unsigned start;
+    longint unsigned dest;
+    bit have_dest;
+    int next;
+    start = cycle;
+    have_dest = 1'b0;
+    next = 0;
+    hit = 1'b0;
+    while (!hit && cycle - start < limit) begin
+      while (next < mig_log_line.size() && !hit) begin
+        if (mig_log_write[next]) begin
+          if (!have_dest) begin
+            have_dest = 1'b1;
+            dest = mig_log_line[next] & ~longint'(63);
+          end
+          if (mig_log_line[next] == dest + line) hit = 1'b1;
+        end
+        next++;
+      end
+      if (!hit) @(tick);
+    end
+    if (!hit) tb_fail($sformatf("no copy write of line %0d within %0d cycles", line, limit));
   endtask
 
   // A copy migration runs from its first copy read to its commit, after
@@ -2837,7 +2865,8 @@
   // Each pass copies a dirty line once, so no line of the destination may be
   // copied more than three times, and a line copied twice shows that a
   // commit was cancelled and the dirty lines copied again (HIC-MIG-05).
-  task check_copy_span(string what, longint unsigned copy_start, longint unsigned writes_end);
+  task check_copy_span(string what, longint unsigned copy_start, longint unsigned writes_end,
+                       bit check_source);
     longint unsigned dest;
     longint unsigned commit;
     int copies[64];
@@ -2879,6 +2908,8 @@
         source_writes++;
     $display("INFO %s: %0d demand writes outside the destination during the copy", what,
              source_writes);
+    if (check_source && source_writes == 0)
+      tb_fail($sformatf("%s: no host write served at the source during the copy", what));
     $display("INFO %s: copy from cycle %0d, commit seen at %0d, writes until %0d, a line copied up to %0d times",
              what, copy_start, commit, writes_end, most);
     $display("MEASURE recopy_span=%0d", commit - copy_start);
@@ -2915,21 +2946,24 @@
       foreach (mig_log_line[i]) begin
         if (!mig_log_write[i] && copy_start == 0) copy_start = mig_log_cycle[i];
       end
-      check_copy_span("frame compact", copy_start, writes_end);
+      check_copy_span("frame compact", copy_start, writes_end, 1'b1);
       finish_full();
       return;
     end
 
-    // The writes start before promotion is enabled, so that the promote
-    // from far meets them from its first pass.
+    // The writes start on line 60 before promotion is enabled, so that they
+    // heat the page and meet the promote from far from its first pass. Once
+    // line 17 has been copied they move to it, so that line must be copied
+    // again before the commit (HIC-MIG-05).
     bringup_small(0, CONTENT_CHUNKS, 0, 0, 1);
     set_backpressure(100, 100, 10, 10);
     far_frame = ref_table_slot(2000, 0);
     watch_lines(far_frame_line(far_frame), far_frame_line(far_frame) + 63, 1'b1, 1'b0);
     mig_log_on = 1'b1;
+    recopy_line = 60;
     recopy_writes_on = 1'b1;
     fork
-      recopy_writer(2000, 17);
+      recopy_writer(2000);
     join_none
     policy_set(0, 0, 0, 64, 4, 8, 1000, 8, 1'b0);
     wait_watch("promote from far", 200000, hit);
@@ -2938,12 +2972,18 @@
       end_test();
     end
     copy_start = watch_cycle;
+    wait_copy_write(17, CopyMigBound, hit);
+    if (!hit) begin
+      recopy_writes_on = 1'b0;
+      end_test();
+    end
+    recopy_line = 17;
     while (dem_log_line.size() == 0 && cycle - copy_start < CopyMigBound + 4000) @(tick);
     recopy_writes_on = 1'b0;
     writes_end = cycle;
     wait_idle();
     mig_log_on = 1'b0;
-    check_copy_span("promote from far", copy_start, writes_end);
+    check_copy_span("promote from far", copy_start, writes_end, 1'b0);
     policy_quiet();
     flush_tables();
     expect_tiers(2000, 1, M_NEAR);
