@@ -281,8 +281,8 @@ Model                  Scenario  Fault  Change                                  
 ``hic_msg_copy``       2         5      FAR_DRAIN leaves the far pool open              a demote to far starts after the walk has
                                                                                         passed the page, and the tier goes offline
                                                                                         with a far page
-``hic_msg_copy``       2         6      dirty lines are copied again while their        the commit is cancelled a third time
-                                        writes are in flight
+``hic_msg_copy``       2         6      a line is copied while a source write to it is  a page that is no longer moving does not
+                                        in flight                                       hold its last write
 ``hic_msg_promote``    1         1      a partial write is redirected before its line   the frame line is read with its other half
                                         is in the frame                                 never written
 ``hic_msg_promote``    3         2      a promote outside the frame bound aborts after  the acknowledged write is lost when the

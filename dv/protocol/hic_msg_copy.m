@@ -12,7 +12,7 @@
 --   3  a copy from a frame or far frame starts with no grace period
 --   4  an entry whose write-back failed twice is dropped from the cache
 --   5  FAR_DRAIN leaves the far-frame pool open
---   6  dirty lines are copied again while their writes are in flight
+--   6  a line is copied while a source write to it is in flight
 
 -- SCENARIO 1 runs demote and evacuate with metadata write-back errors,
 -- SCENARIO 2 runs demote to far, promote from far and FAR_DRAIN.
@@ -143,6 +143,13 @@ begin
   end;
   if n > MAX_HOST then return MAX_HOST; endif;
   return n;
+end;
+
+-- a source write to the line counted by its lock and not yet complete
+function line_written(p : page_t; l : line_t) : boolean;
+begin
+  if host[p][l].status = HS_IDLE then return false; endif;
+  return host[p][l].counted;
 end;
 
 function fillable(p : page_t) : boolean;
@@ -504,11 +511,11 @@ end;
 
 ruleset p : page_t; l : line_t do
 
-  -- A later pass copies a dirty line only after the writes that dirtied it
-  -- have completed.
+  -- Every pass copies a line only once the source writes to it have
+  -- completed, and the copy leaves the line clean.
   rule "copy line"
     lock[p].active & lock[p].phase = LP_COPY & !lock[p].copied[l] & fillable(p)
-    & (lock[p].pass = 0 | lock[p].writes = 0 | FAULT = 6)
+    & (!line_written(p, l) | FAULT = 6)
   ==>
   var src : entry_t;
   begin
@@ -516,7 +523,7 @@ ruleset p : page_t; l : line_t do
     src := cache[p];
     alias k : lock[p] do
     assert !isundefined(memory[pool_of(src.state)][src.index][l]) "copy of unwritten data";
-    if k.pass > 0 then k.dirty[l] := false; endif;
+    k.dirty[l] := false;
     switch k.kind
     case MK_DEMOTE, MK_EVACUATE:
       k.buffer[l] := memory[pool_of(src.state)][src.index][l];
