@@ -2727,9 +2727,13 @@
   endtask
 
   longint unsigned copy_writes_end;
+  longint unsigned copy_cpl_cycle;
+  bit copy_cpl_seen;
 
   // Near pages in the frames a pool grow hands over are frame compacted,
   // the copy migration of variant N. Writes hit them while they are copied.
+  // The completion is polled beside the writes, so the cycle it is seen
+  // shows whether the command waited for the writes to stop.
   task compact_copy_writes(int pages, int spacing, int rounds);
     program_geometry_with(4096, MGD_CHUNKS, 16384, FAR_FRAMES);
     for (int i = 0; i < pages; i++) void'(ref_load_page(i, ST_NEAR, CONTENT_CHUNKS, 2, 2048 + i));
@@ -2737,6 +2741,16 @@
     apb_write(`HIC_REG_CTRL, 32'h1);
     set_backpressure(100, 100, 30, 30);
     cmd_push(`HIC_CMD_RESIZE, 1, 20480, 0, 0, 1 << CPL_OK);
+    copy_cpl_seen = 1'b0;
+    fork
+      begin
+        int status;
+        int count;
+        wait_cpl("RESIZE with frame compacts", CmdLimit, status, count);
+        copy_cpl_cycle = cycle;
+        copy_cpl_seen  = 1'b1;
+      end
+    join_none
     for (int i = 0; i < rounds; i++) begin
       wait_queue_room(2);
       push_write(i % 2, i % 16, longint'(i % pages) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6, 0,
@@ -2744,11 +2758,9 @@
       wait_cycles(spacing);
     end
     copy_writes_end = cycle;
-    begin
-      int status;
-      int count;
-      wait_cpl("RESIZE with frame compacts", CmdLimit, status, count);
-    end
+    while (!copy_cpl_seen) @(tick);
+    $display("INFO RESIZE completion seen at cycle %0d, writes until %0d", copy_cpl_cycle,
+             copy_writes_end);
     expect_tiers(0, pages, M_NEAR);
   endtask
 
@@ -2819,9 +2831,10 @@
 
   bit recopy_writes_on;
   int recopy_line;
+  int recopy_gap;
 
-  // Full-line writes to one line of a page (recopy_line), one a cycle while
-  // enabled
+  // Full-line writes to one line of a page (recopy_line) while enabled, with
+  // recopy_gap idle cycles after each
   task recopy_writer(int page);
     int i;
     i = 0;
@@ -2830,6 +2843,7 @@
       push_write(i % 2, i % 8, longint'(page) * 4096 + 64 * recopy_line, 0, BURST_INCR, 6, 0, 0);
       i++;
       @(tick);
+      for (int k = 0; k < recopy_gap; k++) @(tick);
     end
   endtask
 
@@ -2947,20 +2961,23 @@
         if (!mig_log_write[i] && copy_start == 0) copy_start = mig_log_cycle[i];
       end
       check_copy_span("frame compact", copy_start, writes_end, 1'b1);
+      $display("MEASURE recopy_resize_cycle=%0d", copy_cpl_cycle);
       finish_full();
       return;
     end
 
-    // The writes start on line 60 before promotion is enabled, so that they
-    // heat the page and meet the promote from far from its first pass. Once
-    // line 17 has been copied they move to it, so that line must be copied
-    // again before the commit (HIC-MIG-05).
+    // Writes to line 60 heat the page from before promotion is enabled. One
+    // in 64 cycles, slower than a far write, keeps them from filling the host
+    // port's write slots behind each other. Once line 17 has been copied the
+    // writes go to it in every cycle, so that line must be copied again
+    // before the commit (HIC-MIG-05).
     bringup_small(0, CONTENT_CHUNKS, 0, 0, 1);
     set_backpressure(100, 100, 10, 10);
     far_frame = ref_table_slot(2000, 0);
     watch_lines(far_frame_line(far_frame), far_frame_line(far_frame) + 63, 1'b1, 1'b0);
     mig_log_on = 1'b1;
     recopy_line = 60;
+    recopy_gap = 64;
     recopy_writes_on = 1'b1;
     fork
       recopy_writer(2000);
@@ -2978,6 +2995,9 @@
       end_test();
     end
     recopy_line = 17;
+    recopy_gap  = 0;
+    $display("INFO promote from far: line 17 copied at cycle %0d, writes to it from there",
+             cycle);
     while (dem_log_line.size() == 0 && cycle - copy_start < CopyMigBound + 4000) @(tick);
     recopy_writes_on = 1'b0;
     writes_end = cycle;
