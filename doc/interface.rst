@@ -866,8 +866,22 @@ hash table. Under the conditions of HIC-PRF-04 (``G`` at most 4,000, ``L``
 at most 90 plus backpressure, ``A`` at most 200 and ``C`` at most 250), ``P``
 is at most 12,468 cycles in the urgent group and 24,756 cycles in the
 background group. ``B`` is then at most 29,206 cycles for one pass and
-87,300 cycles for a copy migration, and 153,600 cycles for a demote. A
-promote whose commit waits for a way of a pinned set (HIC-MD-10) is outside
+87,300 cycles for a copy migration, and 153,600 cycles for a demote.
+
+A frame compact started by the walker holds host writes only in its final
+pass, so the commit that can start that pass first waits for one of the four
+places of HIC-MIG-11, and its bound is ``B + W``. Waiting commits take the
+places in turn and ahead of new walker migrations that hold requests, and a
+place is released within the bound of the migration that holds it. In
+variant N every holder runs one pass or only its final pass, and at most four
+frame compacts wait, because the walker keeps at most eight moves in flight,
+so ``W`` is at most 29,206 cycles and a walker frame compact finishes within
+116,506 cycles. In variant F a promote from far holds a place for up to three
+passes and up to two heat promotes may hold places beside the walker's moves,
+so ``W`` is at most 87,300 + 29,206 = 116,506 cycles and the bound is 203,806
+cycles.
+
+A promote whose commit waits for a way of a pinned set (HIC-MD-10) is outside
 this bound until a way of that set is clean.
 
 7 Metadata cache and errors

@@ -871,11 +871,23 @@ The copier claims each line before it writes the line to the destination,
 and reports each line written. ``hic_lock`` keeps the per-line state of every
 context (not copied, copy in flight, copied, redirected) and, beside it, a
 dirty bit per line, so the claim and a host write to that line are ordered in
-one place. A host write served at the source of a copy sets the dirty bit.
-Only a re-copy claim that goes clears it, and a line write (``ld_*``) never
-does, so a write that lands while its line is in flight still cancels the
-commit. A claim in the cycle of a host write to its line answers skip. The
-following table gives the interface (``hic_mig`` to ``hic_lock``).
+one place. A host write served at the source of a copy sets the dirty bit,
+and its write tag records the context and the line until its response. A
+claim goes only while no such write to its line is in flight. A first pass
+claims every line not yet copied, dirty or not, and a re-copy pass claims
+every dirty line. A claim that goes clears the dirty bit, and a line write
+(``ld_*``) never does, so a write that lands while its line is in flight
+still cancels the commit. A claim in the cycle of a host write to its line
+answers skip, and so does a claim of a line with a write in flight, which
+stays dirty for the next pass.
+
+The check is made per line because a page written in every cycle never
+drains its count of source writes. With a count per page, every claim of the
+first two passes was skipped, so the whole copy ran in the final pass while
+host writes were held. The count per page still decides the commit
+(``HIC_OS_CANCEL``) and starts the final pass's claims, because host writes
+are held by then. The following table gives the interface (``hic_mig`` to
+``hic_lock``).
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -884,11 +896,12 @@ Signal              Width    Meaning
 ``lc_ready``        1        accepted
 ``lc_ctx``          5        context
 ``lc_line``         6        line
-``lc_redo``         1        re-copy pass, claim only if the line is dirty
+``lc_redo``         1        re-copy pass, claim only a dirty line
 ``lcr_valid``       1        claim result, in claim order, *no ready*
 ``lcr_ctx``         5        context
 ``lcr_line``        6        line
-``lcr_go``          1        1: copy it now (in flight), 0: skip it (redirected or clean)
+``lcr_go``          1        1: copy it now (in flight), 0: skip it (redirected, clean on a
+                             re-copy, or a write to it in flight)
 ``ld_valid``        1        a claimed line is written at the destination, *no ready*
 ``ld_ctx``          5        context
 ``ld_line``         6        line
@@ -1246,7 +1259,16 @@ host requests are in flight, or while no context may be taken (Section 7.1).
 
 The walker keeps at most eight moves started and not yet ended. A move of a
 kind that holds host requests counts toward the four of HIC-MIG-11 from its
-start to its end, including the wait for the fill of its entry. The moves in
+start to its end, including the wait for the fill of its entry. A frame
+compact holds host writes only in its final pass, so it counts from the
+commit that follows its first cancelled commit, which is the commit that can
+start that pass. That commit is issued only once it has taken one of the four
+places (``final_place``). Waiting commits take the places round robin among
+themselves, and while one waits ``ms_ready`` stays low for moves that hold
+requests, so the wait is bounded by the holders in flight (HIC-MIG-14). The
+place is kept until the context ends, even when that commit is not
+cancelled. In variant F the far promotes of heat candidates count as well,
+from their start. The moves in
 flight take their locks in parallel, one ACQUIRE per bank (Section 7.2), so
 a walk of pages that hold host requests is paced by the four held moves and
 the copy time of each, and a grow by the eight frame compacts in flight.
