@@ -990,6 +990,7 @@ module hic_mig_ctx #(
       place_turn_reg <= place_grant;
     end
   end
+
   assign ms_ctx = new_ctx;
 
   // demote candidates in a disabled range or in the range of a running INIT
