@@ -757,8 +757,8 @@ were shown with a failing case.
        promote from far under writes to one line also copies every line
        once, with no write reaching a near frame before the commit.
      - major
-     - Not fixed. Found at the ports, the cause is not known.
-     - ``lock_recopy_bound`` on both variants, pending
+     - Found at the ports and closed by DR-72.
+     - ``lock_recopy_bound`` on both variants
    * - DR-63
      - The 25% shrink of HIC-PRF-04 under full traffic in variant N, seeds 2,
        4 and 5. The longest host wait is 5,132, 5,097 and 4,206 cycles, over
@@ -770,6 +770,44 @@ were shown with a failing case.
        traced.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
+   * - DR-72
+     - Closes DR-62. Writes in every cycle over all 64 lines of a page that a
+       pool grow frame compacts. Every line was written during the grace
+       period after the lock, and a claim of the first pass skipped a dirty
+       line. A re-copy claim went only while no source write of the whole
+       page was in flight, which a page written in every cycle never reaches,
+       so the second pass skipped every line as well. Two commits were
+       cancelled with no line copied, and the final pass copied all 64 lines
+       while host writes were held.
+     - major
+     - Each source write tag also records its line, and a claim goes once no
+       write to its own line is in flight. The first pass claims dirty lines
+       too, and every claim that goes clears the line's dirty bit. The count
+       per page still cancels the commit and starts the final pass. The
+       RESIZE itself completed near cycle 10,200 while the writes went on.
+       The test read its completion only after its 20,000 writes, which made
+       the command look as if it waited for them, and it now polls the
+       completion beside the writes.
+     - ``lock_recopy_bound`` on both variants, seeds 1 to 3; lock unit test
+       ``test_copy_line``; the ``never_clean_when_written`` assertion of the
+       lock checker and the ``dirty`` proof of ``make formal-lock``, both
+       with a line counted as copied only after a claim with no write to that
+       line in flight; fault 6 of the copy protocol model
+   * - DR-73
+     - A pool grow under writes. Walker frame compacts in their final pass
+       hold host writes but were not counted among the four walker
+       migrations of HIC-MIG-11 that may hold requests, so up to eight could
+       hold at once (in a first grow on N, 51 of 208 frame compacts ran a
+       third pass). Found by reading the code.
+     - major
+     - The commit that can start a walker frame compact's final pass first
+       takes one of the four places, round robin among waiting commits and
+       ahead of new walker moves that hold requests. The wait is added to
+       the bound of HIC-MIG-14.
+     - ``walker_hold_cap`` assertion of the migration checker, in every
+       top-level test; ``resize_grow``, ``compact``,
+       ``lock_grow_redirected`` and ``lock_grow_early_promote`` on both
+       variants. The assertion was not run against the RTL before the fix.
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

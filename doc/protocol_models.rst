@@ -438,7 +438,8 @@ Test                                   Stimulus                                 
                                        acquires its lock, DRAM write delayed
 ``lock_read_before_free``              read of a page dispatched just before its demote commit, DRAM       planned
                                        read delayed past the frame reuse
-``lock_recopy_bound``                  writes to one line of a page in every cycle of a promote from far   planned
+``lock_recopy_bound``                  writes in every cycle to a line after its copy in a promote from    planned
+                                       far, and to every line of a frame compact in turn
 ``lock_promote_partial_write``         write with 32 of 64 strobes to a line of a page being promoted      planned
                                        before that line is copied
 ``lock_promote_err_after_write``       SLVERR on both reads of a chunk after a full write was redirected   planned

@@ -714,15 +714,18 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MIG-03
    * - ``lock_recopy_bound``
      - TC-HIC-80
-     - pending
-     - Writes in every cycle to a page being copied: to one line of a far
-       page, started before promotion is enabled, until the commit is seen
-       (F), and to every line of a near page in turn during the frame
-       compact of a pool grow (N). The commit is seen as the first host write
-       that reaches the destination frame. It must come within 87,300 cycles
-       of the first copy read and while the writes go on, some line must be
-       copied twice (a cancelled commit) and none more than three times.
-       Reports ``MEASURE recopy_span`` and ``MEASURE recopy_copies``.
+     - built
+     - Writes in every cycle to a page being copied until the commit is
+       seen. In F they go to line 60 of a far page from before promotion is
+       enabled, and to line 17 once the promote from far has written its
+       first copy of that line. In N they go to every line of a near page in
+       turn during the frame compact of a pool grow, and at least one must be
+       served at the source frame between the first copy read and the
+       commit. The commit is seen as the first host write that reaches the
+       destination frame. It must come within 87,300 cycles of the first copy
+       read and while the writes go on, some line must be copied twice (a
+       cancelled commit) and none more than three times. Reports ``MEASURE
+       recopy_span`` and ``MEASURE recopy_copies``.
      - HIC-MIG-05, HIC-MIG-13, HIC-MIG-14
    * - ``lock_promote_partial_write``
      - TC-HIC-81

@@ -37,12 +37,11 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_heat_far_drain compact lock_shrink_decomp_read lock_resize_error_page \
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
-             lock_pinned_redirect_write reconfig_bound_resize
+             lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig reconfig_bound_drain \
-                     lock_recopy_bound
+TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig reconfig_bound_drain
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -198,7 +197,7 @@ TOP_TESTS_LONG := resize_grow resize_shrink reconfig_bound_resize reconfig_bound
              lock_heat_behind_commit reset_mid_drain irq lock_promote_partial_write \
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
-             heat_far_promote_drain lock_grow_redirected lock_resize_error_page
+             heat_far_promote_drain lock_grow_redirected lock_resize_error_page lock_recopy_bound
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS))) \
                   $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS)) \
                   $(foreach r,$(TOP_SEED_RUNS),$(call seed_target,$(r)))
