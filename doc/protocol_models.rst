@@ -281,8 +281,8 @@ Model                  Scenario  Fault  Change                                  
 ``hic_msg_copy``       2         5      FAR_DRAIN leaves the far pool open              a demote to far starts after the walk has
                                                                                         passed the page, and the tier goes offline
                                                                                         with a far page
-``hic_msg_copy``       2         6      dirty lines are copied again while their        the commit is cancelled a third time
-                                        writes are in flight
+``hic_msg_copy``       2         6      a line is copied while a source write to it is  a page that is no longer moving does not
+                                        in flight                                       hold its last write
 ``hic_msg_promote``    1         1      a partial write is redirected before its line   the frame line is read with its other half
                                         is in the frame                                 never written
 ``hic_msg_promote``    3         2      a promote outside the frame bound aborts after  the acknowledged write is lost when the
@@ -438,7 +438,8 @@ Test                                   Stimulus                                 
                                        acquires its lock, DRAM write delayed
 ``lock_read_before_free``              read of a page dispatched just before its demote commit, DRAM       planned
                                        read delayed past the frame reuse
-``lock_recopy_bound``                  writes to one line of a page in every cycle of a promote from far   planned
+``lock_recopy_bound``                  writes in every cycle to a line after its copy in a promote from    planned
+                                       far, and to every line of a frame compact in turn
 ``lock_promote_partial_write``         write with 32 of 64 strobes to a line of a page being promoted      planned
                                        before that line is copied
 ``lock_promote_err_after_write``       SLVERR on both reads of a chunk after a full write was redirected   planned
