@@ -810,11 +810,25 @@ restarted, so a read that kept losing frames could wait without a bound.
 its tags as bit planes, one vector of all tags per field bit. A park or a
 dispatch is decoded once per lane into a vector of tags, and each wake rule
 (line written, entry released or failed, frame event, deadline reached) is
-one comparison of the event's value against the planes. The context and
-line comparisons are evaluated only in a cycle with their event, and
-``ctx_waited`` is recomputed only in the cycle after a park or a replay,
-because the held set changes at no other time. The replay lanes encode the
-grant of their round-robin arbiter with constant masks.
+one comparison of the event's value against the planes. A release or a
+failure is made by an operation on the entry named by its ``dp_ctx``, so
+each lane's event is registered with that context and compared with the
+context planes in the next cycle. Requests held on a released entry therefore
+wake one cycle after the release, which keeps the commit decision off the
+comparison over every tag. A tag picked for replay in the cycle of a failure
+still takes the failed flag. The context and line comparisons are evaluated
+only in a cycle with their event, and ``ctx_waited`` is recomputed only in
+the cycle after a park or a replay, because the held set changes at no other
+time. The replay lanes encode the grant of their round-robin arbiter with
+constant masks.
+
+The failed and expired flags of a host request are read in the compare
+stage, by ``cq_tag``, and registered for the dispatch stage. The bank
+pipeline moves every request from stage 2 to stage 3 in the next cycle, and a
+tag in the compare stage is neither held, parked nor dispatched, so the
+registered flag equals the flag of the tag in the dispatch stage. The
+lock checker asserts both facts. This takes the lookup over 192 tags off the
+promote start and its arbitration.
 
 Writes waiting for a frame go ahead of reads. While the allocation time-out
 of any held write is armed (registered, one cycle late), a read takes no
@@ -935,6 +949,7 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``cq_valid``        4        an operation or lookup is in the compare stage
 ``cq_page``         4x28     its page
+``cq_tag``          4x8      its host tag, in the dispatch stage one cycle later
 ``dp_op``           4x3      ``HIC_OP_*`` of the dispatched operation
 ``dp_ctx``          4x5      its context
 ``dp_mkind``        4x4      its migration kind (ACQUIRE)
@@ -1173,7 +1188,7 @@ The allocator serves requests in order. An empty pool answers at once with
 Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``aq_valid``        1        allocation request, valid/ready
-``aq_ready``        1        accepted
+``aq_ready``        1        accepted, only while no earlier request waits for its answer
 ``aq_pool``         2        pool
 ``aq_walker``       1        a walker request, refused while frames are at the reserve
 ``ar_valid``        1        answer, in request order, *no ready*

@@ -16,6 +16,7 @@ module hic_lock #(
     // compare stage of the bank pipelines
     input wire [            `HIC_MC_BANKS-1:0] cq_valid,
     input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
+    input wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
 
     // dispatch from the bank pipelines
     input  wire [               `HIC_MC_BANKS-1:0] dp_valid,
@@ -200,7 +201,6 @@ module hic_lock #(
   wire [           Lanes-1:0] op_writes;
   wire [           Lanes-1:0] op_wrote;
   wire [         Entries-1:0] busy;
-  wire [         Entries-1:0] released;
 
   wire [           Lanes-1:0] act_install;
   wire [           Lanes-1:0] act_release;
@@ -225,6 +225,7 @@ module hic_lock #(
   wire [      Lanes*CtxW-1:0] hold_ctx;
   wire [           Lanes-1:0] disp_valid;
   wire [    Lanes*IndexW-1:0] disp_index;
+  wire [    Lanes*IndexW-1:0] look_index;
   wire [           Lanes-1:0] disp_keep;
   wire [           Lanes-1:0] flag_failed;
   wire [           Lanes-1:0] flag_expired;
@@ -256,7 +257,6 @@ module hic_lock #(
   wire [           Lanes-1:0] zero_hit;
   wire [           Lanes-1:0] page_error_hit;
 
-  wire [         Entries-1:0] failed_mask;
   wire [         Entries-1:0] spare_onehot;
   reg  [            CtxW-1:0] spare_ctx;
   wire                        spare_valid = ~&busy;
@@ -312,8 +312,10 @@ module hic_lock #(
       .grant  (start_grant)
   );
 
+  // The arbiter grants exactly one lane whenever one asks, so the pop is
+  // taken from the requests and skips the grant.
   assign start_lane = start_ready & start_grant;
-  assign fd_pop     = |start_lane;
+  assign fd_pop     = |start_ready;
 
   // ----------------------------------------------------------------------------
   // Disabled ranges, decided in the compare stage
@@ -404,6 +406,22 @@ module hic_lock #(
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // DRAM pages of each lane's frames
+  // ----------------------------------------------------------------------------
+  // Summed here so that the lane only selects one, after its decision.
+  wire [Lanes*PageW-1:0] entry_pages;
+  wire [Lanes*PageW-1:0] dest_pages;
+
+  generate
+    for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_pages
+      wire [PageW-1:0] slot0 = dp_entry[lane*`HIC_PAYLOAD_W+`HIC_E_SLOT_LSB+:PageW];
+
+      assign entry_pages[lane*PageW+:PageW] = cfg_mgd_base + slot0;
+      assign dest_pages[lane*PageW+:PageW]  = cfg_mgd_base + view_dest[lane*PageW+:PageW];
+    end
+  endgenerate
+
+  // ----------------------------------------------------------------------------
   // Per-lane dispatch
   // ----------------------------------------------------------------------------
   generate
@@ -412,6 +430,7 @@ module hic_lock #(
 
       assign hold_index[lane*IndexW+:IndexW] = slot_index;
       assign disp_index[lane*IndexW+:IndexW] = slot_index;
+      assign look_index[lane*IndexW+:IndexW] = tag_index(cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]);
 
       hic_lock_lane #(
           .FAR_EN (FAR_EN),
@@ -436,7 +455,6 @@ module hic_lock #(
           .view_kind       (view_kind[lane*KindW+:KindW]),
           .view_final      (view_final[lane]),
           .view_direct     (view_direct[lane]),
-          .view_dest       (view_dest[lane*PageW+:PageW]),
           .view_state      (view_state[lane*StateW+:StateW]),
           .op_busy         (op_busy[lane]),
           .op_kind         (op_kind[lane*KindW+:KindW]),
@@ -479,7 +497,8 @@ module hic_lock #(
           .promote_enable  (pol_en[1]),
           .pol_promote_th  (pol_promote_th),
           .epoch_low       (epoch[7:0]),
-          .cfg_mgd_base    (cfg_mgd_base),
+          .entry_page      (entry_pages[lane*PageW+:PageW]),
+          .dest_page       (dest_pages[lane*PageW+:PageW]),
           .dq_ready        (dq_ready[lane]),
           .job_room        (job_room[lane]),
           .far_room        (far_room[lane]),
@@ -693,22 +712,8 @@ module hic_lock #(
       .ld_ok       (ld_ok),
       .br_valid    (done_valid),
       .br_slot     (done_slot),
-      .busy        (busy),
-      .released    (released)
+      .busy        (busy)
   );
-
-  reg [Entries-1:0] fail_mask;
-
-  always @(*) begin : b_fail
-    integer index;
-    fail_mask = {Entries{1'b0}};
-    for (index = 0; index < Lanes; index = index + 1) begin
-      fail_mask = fail_mask |
-          ({{(Entries - 1) {1'b0}}, act_fail[index]} << act_ctx[index*CtxW+:CtxW]);
-    end
-  end
-
-  assign failed_mask = fail_mask;
 
   // ----------------------------------------------------------------------------
   // Held requests
@@ -732,13 +737,15 @@ module hic_lock #(
       .hold_full        (dp_full),
       .hold_wait        (park_wait),
       .hold_ctx         (hold_ctx),
+      .look_index       (look_index),
       .disp_valid       (disp_valid),
       .disp_index       (disp_index),
       .disp_keep        (disp_keep),
       .flag_failed      (flag_failed),
       .flag_expired     (flag_expired),
-      .released         (released),
-      .failed           (failed_mask),
+      .ev_release       (act_release),
+      .ev_fail          (act_fail),
+      .ev_ctx           (dp_ctx),
       .ld_valid         (ld_valid),
       .ld_ok            (ld_ok),
       .ld_ctx           (ld_ctx),

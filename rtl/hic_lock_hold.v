@@ -26,16 +26,18 @@ module hic_lock_hold #(
     input wire [          LANES*2-1:0] hold_wait,
     input wire [      LANES*CTX_W-1:0] hold_ctx,
 
-    // flags of the request in the dispatch stage
+    // flags of the request in the dispatch stage, looked up a stage earlier
+    input  wire [LANES*INDEX_W-1:0] look_index,
     input  wire [        LANES-1:0] disp_valid,
     input  wire [LANES*INDEX_W-1:0] disp_index,
     input  wire [        LANES-1:0] disp_keep,
     output wire [        LANES-1:0] flag_failed,
     output wire [        LANES-1:0] flag_expired,
 
-    // wake-up events
-    input  wire [ENTRIES-1:0] released,
-    input  wire [ENTRIES-1:0] failed,
+    // wake-up events, with one release or failure a lane on its own entry
+    input  wire [      LANES-1:0] ev_release,
+    input  wire [      LANES-1:0] ev_fail,
+    input  wire [LANES*CTX_W-1:0] ev_ctx,
     input  wire               ld_valid,
     input  wire               ld_ok,
     input  wire [  CTX_W-1:0] ld_ctx,
@@ -121,8 +123,16 @@ module hic_lock_hold #(
 
   wire [       TAGS-1:0] picked;
 
-  wire                   any_release = |released;
-  wire                   any_failed = |failed;
+  // Releases and failures wake their requests one cycle late, which keeps
+  // the commit decision of the dispatch stage off the context match of every
+  // tag. A tag picked in the cycle of a failure still takes its flag.
+  reg  [      LANES-1:0] ev_release_reg;
+  reg  [      LANES-1:0] ev_fail_reg;
+  reg  [LANES*CTX_W-1:0] ev_ctx_reg;
+  reg  [       TAGS-1:0] picked_reg;
+
+  wire                   any_release = |ev_release_reg;
+  wire                   any_failed = |ev_fail_reg;
   wire                   frame_arrived = fd_valid && !fd_valid_reg;
   wire                   line_written = ld_valid && ld_ok;
   wire                   alloc_event = any_release || frame_arrived || alloc_retry;
@@ -149,11 +159,19 @@ module hic_lock_hold #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg      <= {TimeW{1'b0}};
-      fd_valid_reg <= 1'b0;
+      now_reg       <= {TimeW{1'b0}};
+      fd_valid_reg  <= 1'b0;
+      ev_release_reg <= {LANES{1'b0}};
+      ev_fail_reg    <= {LANES{1'b0}};
+      ev_ctx_reg     <= {(LANES * CTX_W) {1'b0}};
+      picked_reg     <= {TAGS{1'b0}};
     end else begin
-      now_reg      <= now_reg + 1'b1;
-      fd_valid_reg <= fd_valid;
+      now_reg        <= now_reg + 1'b1;
+      fd_valid_reg   <= fd_valid;
+      ev_release_reg <= ev_release;
+      ev_fail_reg    <= ev_fail;
+      ev_ctx_reg     <= ev_ctx;
+      picked_reg     <= picked;
     end
   end
 
@@ -203,29 +221,6 @@ module hic_lock_hold #(
   // ----------------------------------------------------------------------------
   // Field matches
   // ----------------------------------------------------------------------------
-  // flag of each tag's context, a mux tree over the context planes
-  function automatic [TAGS-1:0] ctx_in;
-    input [ENTRIES-1:0] set;
-    input [CTX_W*TAGS-1:0] planes;
-    integer entry;
-    integer plane;
-    integer width;
-    reg [ENTRIES*TAGS-1:0] level;
-    begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        level[entry*TAGS+:TAGS] = {TAGS{set[entry]}};
-      end
-      for (plane = CTX_W - 1; plane >= 0; plane = plane - 1) begin
-        width = 1 << plane;
-        for (entry = 0; entry < width; entry = entry + 1) begin
-          level[entry*TAGS+:TAGS] = (planes[plane*TAGS+:TAGS] & level[(entry+width)*TAGS+:TAGS]) |
-              (~planes[plane*TAGS+:TAGS] & level[entry*TAGS+:TAGS]);
-        end
-      end
-      ctx_in = level[0+:TAGS];
-    end
-  endfunction
-
   reg [TAGS-1:0] line_match;
   reg [TAGS-1:0] entry_released;
   reg [TAGS-1:0] entry_failed;
@@ -234,8 +229,11 @@ module hic_lock_hold #(
   // The matches are evaluated only while their event is present, so the
   // wide comparisons cost nothing in the cycles without one.
   always @(*) begin : b_match
-    integer plane;
+    integer            index;
+    integer            plane;
+    reg     [TAGS-1:0] same_ctx;
     plane = 0;
+    same_ctx = {TAGS{1'b0}};
     line_match = {TAGS{1'b0}};
     entry_released = {TAGS{1'b0}};
     entry_failed = {TAGS{1'b0}};
@@ -251,11 +249,16 @@ module hic_lock_hold #(
             ~line_reg[plane*TAGS+:TAGS]);
       end
     end
-    if (any_release) begin
-      entry_released = ctx_in(released, ctx_reg);
-    end
-    if (any_failed) begin
-      entry_failed = ctx_in(failed, ctx_reg);
+    if (any_release || any_failed) begin
+      for (index = 0; index < LANES; index = index + 1) begin
+        same_ctx = {TAGS{1'b1}};
+        for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+          same_ctx = same_ctx & (ev_ctx_reg[index*CTX_W+plane] ? ctx_reg[plane*TAGS+:TAGS] :
+              ~ctx_reg[plane*TAGS+:TAGS]);
+        end
+        entry_released = entry_released | (ev_release_reg[index] ? same_ctx : {TAGS{1'b0}});
+        entry_failed   = entry_failed | (ev_fail_reg[index] ? same_ctx : {TAGS{1'b0}});
+      end
     end
     if (|armed_reg) begin
       due = {TAGS{1'b1}};
@@ -288,7 +291,8 @@ module hic_lock_hold #(
       held_reg <= park | (held_reg & ~picked);
       wake_reg <= (park & (park_wake | (park_frame & (expired_reg | expiring)))) |
           (~park & ~picked & (wake_reg | wake_event));
-      failed_reg <= ~(park | consume) & (failed_reg | (held_reg & on_entry & entry_failed));
+      failed_reg <= ~(park | consume) &
+          (failed_reg | ((held_reg | picked_reg) & on_entry & entry_failed));
     end
   end
 
@@ -463,13 +467,31 @@ module hic_lock_hold #(
   // ----------------------------------------------------------------------------
   // Flags seen by the dispatch stage
   // ----------------------------------------------------------------------------
+  // The compare stage passes its request to the dispatch stage in the next
+  // cycle, so each flag is read by the tag of the compare stage and
+  // registered. That tag is neither held, parked nor dispatched in this
+  // cycle, so its registered flag is the one the dispatch stage would read.
+  reg [LANES-1:0] flag_failed_reg;
+  reg [LANES-1:0] flag_expired_reg;
+
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_flags
-      wire [INDEX_W-1:0] index = disp_index[lane*INDEX_W+:INDEX_W];
-      assign flag_failed[lane]  = failed_reg[index];
-      assign flag_expired[lane] = expired_reg[index];
+      wire [INDEX_W-1:0] ahead = look_index[lane*INDEX_W+:INDEX_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          flag_failed_reg[lane]  <= 1'b0;
+          flag_expired_reg[lane] <= 1'b0;
+        end else begin
+          flag_failed_reg[lane]  <= failed_reg[ahead];
+          flag_expired_reg[lane] <= expired_reg[ahead] || (armed_reg[ahead] && due[ahead]);
+        end
+      end
     end
   endgenerate
+
+  assign flag_failed  = flag_failed_reg;
+  assign flag_expired = flag_expired_reg;
 
   // ----------------------------------------------------------------------------
   // Replay lanes

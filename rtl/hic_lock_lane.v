@@ -31,7 +31,6 @@ module hic_lock_lane #(
     input wire [  `HIC_MK_W-1:0] view_kind,
     input wire                   view_final,
     input wire                   view_direct,
-    input wire [`HIC_PAGE_W-1:0] view_dest,
     input wire [            1:0] view_state,
     input wire                   op_busy,
     input wire [  `HIC_MK_W-1:0] op_kind,
@@ -78,11 +77,14 @@ module hic_lock_lane #(
     output wire             job_push,
     output wire             count_valid,
 
+    // DRAM pages of the entry frame and of the redirect destination
+    input wire [`HIC_PAGE_W-1:0] entry_page,
+    input wire [`HIC_PAGE_W-1:0] dest_page,
+
     // policy and configuration
     input wire                   promote_enable,
     input wire [            7:0] pol_promote_th,
     input wire [            7:0] epoch_low,
-    input wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
     input wire                   dq_ready,
     input wire                   job_room,
     input wire                   far_room,
@@ -488,7 +490,7 @@ module hic_lock_lane #(
   wire promote_install = start_here;
   wire [KindW-1:0] promote_kind_value = (state == `HIC_ST_ZERO) ?
       `HIC_MK_PROMOTE_ZERO : `HIC_MK_PROMOTE;
-  wire redirect_write = dp_valid && host && write && (outcome == OutRedirect);
+  wire redirect_write = dp_valid && host && write && !start_wanted && (decided == OutRedirect);
 
   assign act_install = install || promote_install;
   assign act_release = unlock;
@@ -499,13 +501,15 @@ module hic_lock_lane #(
   assign act_cancel = cancel;
   assign act_fail = fail;
   assign act_wrote = redirect_write;
-  assign act_direct = promote_install;
-  assign act_ctx = promote_install ? spare_ctx :
-      (line_redirect || line_dirty || abort_set || redirect_write) ? lock_ctx : ctx;
+  // A line that wants a promote makes no other action, so the fields of its
+  // install are selected before the start arbitration decides it.
+  assign act_direct = start_wanted;
+  assign act_ctx = (line_redirect || line_dirty || abort_set || redirect_write) ? lock_ctx :
+      start_wanted ? spare_ctx : ctx;
   assign act_line = page_line;
   assign act_page = page;
-  assign act_kind = promote_install ? promote_kind_value : mkind;
-  assign act_dest = promote_install ? fd_frame : new_entry[`HIC_E_SLOT0];
+  assign act_kind = start_wanted ? promote_kind_value : mkind;
+  assign act_dest = start_wanted ? fd_frame : new_entry[`HIC_E_SLOT0];
   assign act_wtag = {tag[`HIC_TAG_PORT], tag[`HIC_WSLOT_W-1:0]};
 
   // ----------------------------------------------------------------------------
@@ -552,11 +556,11 @@ module hic_lock_lane #(
   // ----------------------------------------------------------------------------
   // Output registers
   // ----------------------------------------------------------------------------
-  // Both frame addresses are summed ahead of the outcome, which waits on the
-  // held-request flags looked up by tag, so only a mux follows the decision.
-  wire [`HIC_PAGE_W-1:0] entry_page = cfg_mgd_base + entry[`HIC_E_SLOT0];
-  wire [`HIC_PAGE_W-1:0] dest_page = cfg_mgd_base + view_dest;
-  wire [`HIC_PAGE_W-1:0] dram_page = (outcome == OutRedirect) ? dest_page : entry_page;
+  // Both frame addresses are summed outside this module, ahead of the
+  // decision, so only a mux follows it. Summed here, synthesis shares one
+  // adder behind a mux on its operands and puts the add after the decision.
+  wire redirect = !start_wanted && (decided == OutRedirect);
+  wire [`HIC_PAGE_W-1:0] dram_page = redirect ? dest_page : entry_page;
   wire demand = (outcome == OutDemand) || (outcome == OutRedirect);
   wire complete = (outcome == OutZero) || (outcome == OutMetaError) ||
       (outcome == OutPageError) || (outcome == OutNotImpl) || (outcome == OutFailed) ||

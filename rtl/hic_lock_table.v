@@ -78,8 +78,7 @@ module hic_lock_table #(
     input wire [DONES*(WTAG_W-1)-1:0] br_slot,
 
     // status
-    output wire [ENTRIES-1:0] busy,
-    output wire [ENTRIES-1:0] released
+    output wire [ENTRIES-1:0] busy
 );
 
   localparam integer CtxW = CTX_W;
@@ -143,6 +142,8 @@ module hic_lock_table #(
   reg [ENTRIES-1:0] cancel_mask;
   reg [ENTRIES-1:0] wrote_mask;
 
+  // A release is made only by an operation, on the entry it names, so its
+  // mask is decoded from op_ctx and does not wait for the promote start.
   always @(*) begin : b_masks
     integer index;
     install_mask = {ENTRIES{1'b0}};
@@ -154,7 +155,7 @@ module hic_lock_table #(
       install_mask = install_mask |
           ({{(ENTRIES - 1) {1'b0}}, act_install[index]} << act_ctx[index*CtxW+:CtxW]);
       release_mask = release_mask |
-          ({{(ENTRIES - 1) {1'b0}}, act_release[index]} << act_ctx[index*CtxW+:CtxW]);
+          ({{(ENTRIES - 1) {1'b0}}, act_release[index]} << op_ctx[index*CtxW+:CtxW]);
       abort_mask = abort_mask |
           ({{(ENTRIES - 1) {1'b0}}, act_abort[index]} << act_ctx[index*CtxW+:CtxW]);
       cancel_mask = cancel_mask |
@@ -165,7 +166,6 @@ module hic_lock_table #(
   end
 
   assign installed = install_mask;
-  assign released  = release_mask;
   assign busy      = busy_reg;
 
   // ----------------------------------------------------------------------------

@@ -106,6 +106,7 @@ module hic_mcache_bank #(
     // lock compare stage
     output wire                   cq_valid,
     output wire [`HIC_PAGE_W-1:0] cq_page,
+    output wire [ `HIC_TAG_W-1:0] cq_tag,
 
     // dispatch lane
     output wire                      dp_valid,
@@ -551,6 +552,7 @@ module hic_mcache_bank #(
 
   assign cq_valid = rst_n && (s2_op_reg == OpLookup) && (s2_code_reg <= CodeHeat);
   assign cq_page  = s2_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
+  assign cq_tag   = s2_tag_reg;
 
   wire [EntryW-1:0] data_codeword;
 

@@ -24,6 +24,8 @@ module hic_lock_chk #(
     input wire [               `HIC_MC_BANKS-1:0] dp_miss,
     input wire [               `HIC_MC_BANKS-1:0] dp_ready,
     input wire [               `HIC_MC_BANKS-1:0] cq_valid,
+    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    input wire [         `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
 
     input wire [            `HIC_MC_BANKS-1:0] dq_valid,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
@@ -80,6 +82,10 @@ module hic_lock_chk #(
     input wire writes_waiting,
     input wire [`HIC_MC_BANKS-1:0] act_install,
     input wire [`HIC_MC_BANKS-1:0] act_release,
+    input wire [`HIC_MC_BANKS-1:0] act_fail,
+    input wire [`HIC_MC_BANKS*CTX_W-1:0] act_ctx,
+    input wire [`HIC_MC_BANKS-1:0] flag_failed,
+    input wire [`HIC_MC_BANKS-1:0] flag_expired,
     input wire [`HIC_MC_BANKS-1:0] op_wrote,
     input wire [`HIC_MC_BANKS*`HIC_MK_W-1:0] op_kind,
     input wire [ENTRIES-1:0] busy,
@@ -91,6 +97,8 @@ module hic_lock_chk #(
     input wire [         2*192-1:0] wait_reg,
     input wire [192*CTX_W-1:0] hold_ctx_reg,
     input wire [             191:0] frame_wait,
+    input wire [             191:0] failed_reg,
+    input wire [             191:0] expired_reg,
 
     // grace counts
     input wire [191:0] counted_reg
@@ -377,13 +385,19 @@ module hic_lock_chk #(
   // Held requests have a wake-up
   // ----------------------------------------------------------------------------
   // A request waiting for a line or for the release of its entry is parked
-  // on a busy entry, whose copy or commit wakes it.
+  // on a busy entry, whose copy or commit wakes it. The wake of a release
+  // lands one cycle after it, so the entry may have been released in the
+  // cycle before.
+  logic [ENTRIES-1:0] released_before;
+
+  always_ff @(posedge clk) released_before <= released;
+
   always_ff @(posedge clk) begin
     if (rst_n && running && (held_reg & ~wake_reg) != '0) begin
       for (int tag = 0; tag < Tags; tag++) begin
         if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) inside {2'd0, 2'd1}) begin
           held_on_busy_entry :
-          assert (busy[ctx_of(tag)])
+          assert (busy[ctx_of(tag)] || released_before[ctx_of(tag)])
           else
             $error(
                 "tag index %0d waits on free entry %0d",
@@ -404,18 +418,42 @@ module hic_lock_chk #(
   assert property ((held_reg & counted_reg) == '0);
 
   // ----------------------------------------------------------------------------
+  // Flags read a stage early
+  // ----------------------------------------------------------------------------
+  // The flags of a host request are registered from the tag of the compare
+  // stage, so they must equal the flags of the tag in the dispatch stage.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_flags
+    wire [`HIC_TAG_W-1:0] tag = dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
+
+    host_tag_from_compare :
+    assert property (running && $past(running) && host[lane] |->
+        tag == $past(cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]));
+    flag_failed_of_tag :
+    assert property (running && host[lane] |-> flag_failed[lane] == failed_reg[tag_index(tag)]);
+    flag_expired_of_tag :
+    assert property (running && host[lane] |->
+        flag_expired[lane] == expired_reg[tag_index(tag)]);
+
+    // releases and failures are decoded from the operation's own entry
+    release_on_op_entry :
+    assert property (act_release[lane] || act_fail[lane] |->
+        act_ctx[lane*CTX_W+:CTX_W] == dp_ctx[lane*CTX_W+:CTX_W]);
+  end
+
+  // ----------------------------------------------------------------------------
   // Requests waiting for a frame
   // ----------------------------------------------------------------------------
   // A lock release, a frame arriving or the end of a frame wait wakes every
   // request parked for a frame, including one parked in that cycle, and the
-  // refill is wanted meanwhile.
+  // refill is wanted meanwhile. A release is seen by the hold block one
+  // cycle after it.
   logic any_release_before;
   logic frame_arrived_before;
   logic fd_valid_before;
   logic frame_retry_before;
 
   always_ff @(posedge clk) begin
-    any_release_before   <= |released;
+    any_release_before   <= |released_before;
     fd_valid_before      <= fd_valid;
     frame_arrived_before <= fd_valid && !fd_valid_before && running;
     frame_retry_before   <= frame_retry && running;
@@ -910,6 +948,8 @@ bind hic_lock hic_lock_chk #(
     .dp_miss       (dp_miss),
     .dp_ready      (dp_ready),
     .cq_valid      (cq_valid),
+    .cq_tag        (cq_tag),
+    .dp_ctx        (dp_ctx),
     .dq_valid      (dq_valid),
     .dq_addr       (dq_addr),
     .dq_tag        (dq_tag),
@@ -951,7 +991,7 @@ bind hic_lock hic_lock_chk #(
     .ev_err_page   (ev_err_page),
     .hold_valid    (hold_valid),
     .count_valid   (count_valid),
-    .released      (released),
+    .released      (u_table.release_mask),
     .job_push      (job_push),
     .far_push      (far_push),
     .far_addr      (far_addr),
@@ -959,6 +999,10 @@ bind hic_lock hic_lock_chk #(
     .writes_waiting(write_wait_reg),
     .act_install   (act_install),
     .act_release   (act_release),
+    .act_fail      (act_fail),
+    .act_ctx       (act_ctx),
+    .flag_failed   (flag_failed),
+    .flag_expired  (flag_expired),
     .op_wrote      (op_wrote),
     .op_kind       (op_kind),
     .busy          (busy),
@@ -968,6 +1012,8 @@ bind hic_lock hic_lock_chk #(
     .wait_reg      (u_hold.wait_reg),
     .hold_ctx_reg  (u_hold.ctx_reg),
     .frame_wait    (u_hold.for_frame),
+    .failed_reg    (u_hold.failed_reg),
+    .expired_reg   (u_hold.expired_reg),
     .counted_reg   (u_grace.counted_reg)
 );
 

@@ -60,7 +60,6 @@ module hic_lock_table_fv (
 
   wire [Lanes*Entries-1:0] hit;
   wire [      Entries-1:0] busy;
-  wire [      Entries-1:0] released;
 
   wire [        Lanes-1:0] act_install;
   wire [        Lanes-1:0] act_release;
@@ -143,8 +142,7 @@ module hic_lock_table_fv (
       .ld_ok       (1'b0),
       .br_valid    (br_valid),
       .br_slot     (br_slot),
-      .busy        (busy),
-      .released    (released)
+      .busy        (busy)
   );
 
   // a counted source write tag is not counted twice before its response
@@ -271,7 +269,6 @@ module hic_lock_dirty_fv (
 
   wire [Lanes*Entries-1:0] hit;
   wire [      Entries-1:0] busy;
-  wire [      Entries-1:0] released;
   wire [        Lanes-1:0] op_dirty;
   wire [        Lanes-1:0] op_writes;
   wire                     lc_ready;
@@ -296,6 +293,10 @@ module hic_lock_dirty_fv (
   always @(*) begin
     if (act_install[0] && act_install[1]) assume (pick_ctx[0] != pick_ctx[1]);
   end
+
+  // entries released this cycle, each on the entry its operation names
+  wire [Entries-1:0] released = ({1'b0, act_release[0]} << pick_ctx[0]) |
+      ({1'b0, act_release[1]} << pick_ctx[1]);
 
   hic_lock_table #(
       .ENTRIES (Entries),
@@ -355,8 +356,7 @@ module hic_lock_dirty_fv (
       .ld_ok       (ld_ok),
       .br_valid    (br_valid),
       .br_slot     (br_slot),
-      .busy        (busy),
-      .released    (released)
+      .busy        (busy)
   );
 
   // source write tags: counted once, answered once, and forgotten with the
@@ -470,8 +470,9 @@ module hic_lock_hold_fv (
     input wire [1:0] disp_valid,
     input wire [5:0] disp_index,
     input wire [1:0] disp_keep,
-    input wire [3:0] released,
-    input wire [3:0] failed,
+    input wire [1:0] ev_release,
+    input wire [1:0] ev_fail,
+    input wire [3:0] ev_ctx,
     input wire       ld_valid,
     input wire       ld_ok,
     input wire [1:0] ld_ctx,
@@ -539,13 +540,15 @@ module hic_lock_hold_fv (
       .hold_full        (2'b00),
       .hold_wait        (hold_wait),
       .hold_ctx         (hold_ctx),
+      .look_index       (disp_index),
       .disp_valid       (disp_valid),
       .disp_index       (disp_index),
       .disp_keep        (disp_keep),
       .flag_failed      (),
       .flag_expired     (),
-      .released         (released),
-      .failed           (failed),
+      .ev_release       (ev_release),
+      .ev_fail          (ev_fail),
+      .ev_ctx           (ev_ctx),
       .ld_valid         (ld_valid),
       .ld_ok            (ld_ok),
       .ld_ctx           (ld_ctx),

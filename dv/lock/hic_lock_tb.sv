@@ -20,6 +20,7 @@ module hic_lock_tb;
 
   logic [Lanes-1:0] cq_valid;
   logic [Lanes*`HIC_PAGE_W-1:0] cq_page;
+  logic [Lanes*`HIC_TAG_W-1:0] cq_tag;
   logic [Lanes-1:0] dp_valid;
   logic [Lanes*`HIC_TAG_W-1:0] dp_tag;
   logic [Lanes*`HIC_LINE_W-1:0] dp_line;
@@ -190,6 +191,7 @@ module hic_lock_tb;
       dp_full[lane] = stage3[lane].full;
       cq_valid[lane] = stage2_valid[lane];
       cq_page[lane*`HIC_PAGE_W+:`HIC_PAGE_W] = stage2[lane].line[`HIC_LINE_W-1:6];
+      cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] = stage2[lane].tag;
       lr_ready[lane] = lr_valid[lane];
     end
   end
