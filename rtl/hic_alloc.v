@@ -482,7 +482,9 @@ module hic_alloc #(
       !refill_busy[req_slot] && !rf_ready[req_slot] && !sweep_pending_reg[req_slot];
   wire req_answer = req_valid_reg && (!req_known || reserve_refuse || req_give || req_empty);
 
-  assign aq_ready = rst_n && !op_clear && !op_flush && (!req_valid_reg || req_answer);
+  // A request is taken only into an empty request register, which keeps the
+  // answer checks off aq_ready. A new request is taken every second cycle.
+  assign aq_ready = rst_n && !op_clear && !op_flush && !req_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -947,17 +949,14 @@ module hic_alloc #(
     end
   end
 
+  // A frame taken by a refill is known late in the cycle, after the index
+  // add and bound checks of the engine. The count is therefore formed for
+  // both cases, and the take only selects one of the two sums.
   wire frame_taken = push_valid && (push_pool == PoolFrame);
-  reg [IdxW-1:0] frame_free_step;
-
-  always @(*) begin
-    frame_free_step = frame_free_reg;
-    if (frame_freed && !frame_taken) begin
-      frame_free_step = frame_free_reg + 1'b1;
-    end else if (frame_taken && !frame_freed && frame_free_reg != 0) begin
-      frame_free_step = frame_free_reg - 1'b1;
-    end
-  end
+  wire [IdxW-1:0] frame_free_up = frame_free_reg + 1'b1;
+  wire [IdxW-1:0] frame_free_down = (frame_free_reg != 0) ? frame_free_reg - 1'b1 : frame_free_reg;
+  wire [IdxW-1:0] frame_free_kept = frame_freed ? frame_free_up : frame_free_reg;
+  wire [IdxW-1:0] frame_free_taken = frame_freed ? frame_free_reg : frame_free_down;
 
   // Count scan
   // When the block is enabled with bitmaps that no INIT clear wrote, and
@@ -1019,6 +1018,17 @@ module hic_alloc #(
   wire [IdxW-1:0] scan_free = scan_counted ?
       {{(IdxW - BitsW - 1) {1'b0}}, count_free} : {IdxW{1'b0}};
 
+  // frames added to the count besides frees and takes
+  wire [IdxW-1:0] frame_added = scan_active_reg ? scan_free :
+      frame_grows ? frame_lo - new_frame_lo : {IdxW{1'b0}};
+  wire [IdxW-1:0] frame_free_hold = frame_free_kept + frame_added;
+  wire [IdxW-1:0] frame_free_less = frame_free_taken + frame_added;
+
+  // The take selects the sums with an AND-OR rather than a mux, so that
+  // synthesis does not share one adder behind a mux on its operands.
+  wire [IdxW-1:0] frame_free_next = ({IdxW{frame_taken}} & frame_free_less) |
+      ({IdxW{!frame_taken}} & frame_free_hold);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_free_reg <= {IdxW{1'b0}};
@@ -1026,12 +1036,8 @@ module hic_alloc #(
       frame_free_reg <= frame_pool_size;
     end else if (scan_start) begin
       frame_free_reg <= {IdxW{1'b0}};
-    end else if (scan_active_reg) begin
-      frame_free_reg <= frame_free_step + scan_free;
-    end else if (frame_grows) begin
-      frame_free_reg <= frame_free_step + (frame_lo - new_frame_lo);
     end else begin
-      frame_free_reg <= frame_free_step;
+      frame_free_reg <= frame_free_next;
     end
   end
 
