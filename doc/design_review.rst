@@ -770,6 +770,44 @@ were shown with a failing case.
        traced.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
+   * - DR-80
+     - ``make synth UNIT=hic_lock`` at the slow corner. A host line in the
+       dispatch stage reads the failed and expired flags of its tag over all
+       192 held-request slots, decides a promote start and wins the start
+       arbitration. The action context of the lane then waits on that
+       decision, so the release it carries is decoded late and wakes the
+       requests held on the entry through a context match over every tag.
+       The path from ``dp_tag`` into the wake bits missed 3.0 ns by 981 ps,
+       and the path from ``dp_tag`` to ``fd_pop`` by 312 ps.
+     - major
+     - The flags are read in the compare stage by ``cq_tag`` and registered.
+       A release or failure is decoded from the operation's own ``dp_ctx``
+       and registered per lane, so held requests wake one cycle after the
+       release. The lane selects the context and fields of an install before
+       the arbitration, and ``fd_pop`` is taken from the start requests. The
+       forwarding of DR-01 is unchanged, because installs and releases still
+       act in the dispatch stage and are folded into the compare result, and
+       the pipeline model already lets a held request replay at any time
+       after the release.
+     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4); the lock
+       checker rules ``host_tag_from_compare``, ``flag_failed_of_tag``,
+       ``flag_expired_of_tag`` and ``release_on_op_entry`` in every top-level
+       test; ``make test-lock``, ``make formal-lock`` and the ``lock_*``
+       tests on both variants
+   * - DR-81
+     - ``make synth UNIT=hic_alloc`` at the slow corner. ``aq_ready`` took the
+       answer of the pending request, whose empty check compares the refill
+       hint with the pool's end line, and the free frame count took a frame
+       taken by the bitmap engine after the engine's index add and bound
+       checks and then added its own sums.
+     - minor
+     - A request is accepted only into an empty request register, so a new
+       request is taken at most every second cycle, which is far above the
+       rate of migrations. The count is formed for both cases and the take
+       only selects one.
+     - ``make synth UNIT=hic_alloc`` (Hualpen-IMC Timing, Section 5);
+       ``make test-alloc`` and ``make formal-alloc``; ``alloc_timeout`` on
+       both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
