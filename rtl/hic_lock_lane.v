@@ -501,11 +501,13 @@ module hic_lock_lane #(
   assign act_cancel = cancel;
   assign act_fail = fail;
   assign act_wrote = redirect_write;
-  // A line that wants a promote makes no other action, so the fields of its
-  // install are selected before the start arbitration decides it.
+  // The context is chosen from registered state and the operation alone. An
+  // operation acts on its own entry, a host line on a locked page acts only
+  // on the lock found, and a host line on an unlocked page only installs the
+  // spare entry. A line that wants a promote makes no other action, so the
+  // fields of its install are selected before the start arbitration.
   assign act_direct = start_wanted;
-  assign act_ctx = (line_redirect || line_dirty || abort_set || redirect_write) ? lock_ctx :
-      start_wanted ? spare_ctx : ctx;
+  assign act_ctx = !host ? ctx : locked ? lock_ctx : spare_ctx;
   assign act_line = page_line;
   assign act_page = page;
   assign act_kind = start_wanted ? promote_kind_value : mkind;

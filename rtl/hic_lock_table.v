@@ -226,28 +226,26 @@ module hic_lock_table #(
       reg  [        StateW-1:0] state_sel;
 
       wire [       OffsetW-1:0] offset = {{(OffsetW - LINE_W) {1'b0}}, line} * StateStep;
-      wire [ENTRIES*StateW-1:0] states;
+      reg  [          RowW-1:0] row_sel;
 
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_state
-        wire [RowW-1:0] row = line_reg[entry*RowW+:RowW];
-        assign states[entry*StateW+:StateW] = row[offset+:StateW];
-      end
-
-      // one-hot select of the entry found by the compare
+      // One-hot select of the entry found by the compare. The row is selected
+      // from registered state before the line of the dispatch stage picks its
+      // state, so the late line drives one small mux rather than one per entry.
       always @(*) begin : b_view
         integer index;
         kind_sel   = {KindW{1'b0}};
         final_sel  = 1'b0;
         direct_sel = 1'b0;
         dest_sel   = {PAGE_W{1'b0}};
-        state_sel  = {StateW{1'b0}};
+        row_sel    = {RowW{1'b0}};
         for (index = 0; index < ENTRIES; index = index + 1) begin
           kind_sel   = kind_sel | (kind_reg[index*KindW+:KindW] & {KindW{lane_hit[index]}});
           final_sel  = final_sel | (final_pass[index] & lane_hit[index]);
           direct_sel = direct_sel | (direct_reg[index] & lane_hit[index]);
           dest_sel   = dest_sel | (dest_reg[index*PAGE_W+:PAGE_W] & {PAGE_W{lane_hit[index]}});
-          state_sel  = state_sel | (states[index*StateW+:StateW] & {StateW{lane_hit[index]}});
+          row_sel    = row_sel | (line_reg[index*RowW+:RowW] & {RowW{lane_hit[index]}});
         end
+        state_sel = row_sel[offset+:StateW];
       end
 
       assign view_kind[lane*KindW+:KindW]    = kind_sel;
