@@ -778,13 +778,18 @@ were shown with a failing case.
        decision, so the release it carries is decoded late and wakes the
        requests held on the entry through a context match over every tag.
        The path from ``dp_tag`` into the wake bits missed 3.0 ns by 981 ps,
-       and the path from ``dp_tag`` to ``fd_pop`` by 312 ps.
+       and the path from ``dp_tag`` to ``fd_pop`` by 312 ps. Once those were
+       cut, the line state view and the lane's action context made about
+       3,000 registers of the table miss by up to 223 ps.
      - major
      - The flags are read in the compare stage by ``cq_tag`` and registered.
        A release or failure is decoded from the operation's own ``dp_ctx``
        and registered per lane, so held requests wake one cycle after the
-       release. The lane selects the context and fields of an install before
-       the arbitration, and ``fd_pop`` is taken from the start requests. The
+       release. The lane chooses its action context from the operation, the
+       registered compare result and the spare entry, and the fields of an
+       install before the arbitration. ``fd_pop`` is taken from the start
+       requests, the frame page sums are formed outside the lane, and the
+       line state view selects the row before the line. The
        forwarding of DR-01 is unchanged, because installs and releases still
        act in the dispatch stage and are folded into the compare result, and
        the pipeline model already lets a held request replay at any time

@@ -96,10 +96,13 @@ UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
 gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
 give the flat runs of earlier landings. ``hic_port`` met the clock with 167 ps
-in the flat run of an earlier landing. The runs of this landing were made
+in the flat run of an earlier landing. The runs of the other units were made
 before the lock hold state took its plane form, the size parameters reached
 the top level and the pinned-set commit wait was added, and were not made
-again after those changes.
+again after those changes. ``hic_lock`` (``make synth UNIT=hic_lock``) and
+``hic_alloc`` (``make synth UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) were
+synthesized again after them, and after the fixes of Sections 4 and 5.1, and
+their rows give those runs.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.
@@ -107,7 +110,7 @@ the standard cells only, because the macro models carry no area.
 ==================  ===========  ========  ======  ==========================================  ==========
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
-``hic_lock``        this         308,881   34,542  8 fakeregfile_128x64                        39,949
+``hic_lock``        this         292,952   34,771  8 fakeregfile_128x64                        38,787
 ``hic_mig``         this         291,094   47,831  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,476
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
@@ -128,7 +131,8 @@ slack and the path that sets the setup slack. A negative slack misses the
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        -836     -21    ``dp_tag`` input through the lane decision into ``u_hold.wake_reg``
+``hic_lock``        106      -21    ``pol_promote_th`` input through the promote start into
+                                    ``u_grace.count_reg``
 ``hic_mig``         -314     -35    ``xj_spare`` input through the job pick into ``u_copy.xj_demand_reg``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
@@ -150,10 +154,10 @@ units synthesized in this landing. Register names are those of the RTL.
 =============  =======  ======  ==========================================  ==========================================
 Unit           Group    Slack   Start                                       End
 =============  =======  ======  ==========================================  ==========================================
-``hic_lock``   in2out   -257    ``dp_tag[14]``                              ``fd_pop``
-``hic_lock``   in2reg   -836    ``dp_tag[14]``                              ``u_hold.wake_reg``
-``hic_lock``   reg2out  319     ``u_table.busy_reg[19]``                    ``fd_pop``
-``hic_lock``   reg2reg  -261    ``u_table.busy_reg[19]``                    ``u_hold.wake_reg``
+``hic_lock``   in2out   538     ``pol_promote_th[2]``                       ``fd_pop``
+``hic_lock``   in2reg   106     ``pol_promote_th[2]``                       ``u_grace.count_reg``
+``hic_lock``   reg2out  563     ``u_table.busy_reg[11]``                    ``fd_pop``
+``hic_lock``   reg2reg  130     ``u_table.busy_reg[11]``                    ``u_grace.count_reg``
 ``hic_mig``    in2out   -5      ``hc_promote_page[1]``                      ``hc_demote_ready``
 ``hic_mig``    in2reg   -314    ``xj_spare``                                ``u_copy.xj_demand_reg``
 ``hic_mig``    reg2out  435     ``u_copy.t_rd_next[44]``                    ``co_ready``
@@ -196,14 +200,14 @@ submodules.
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
 =============  ===========================================  ========
-``hic_lock``   ``u_table`` (``hic_lock_table``)             121,425
-``hic_lock``   ``u_hold`` (``hic_lock_hold``)               108,055
+``hic_lock``   ``u_hold`` (``hic_lock_hold``)               110,116
+``hic_lock``   ``u_table`` (``hic_lock_table``)             103,004
 ``hic_lock``   ``u_jobs`` (``hic_lock_merge``)              43,786
 ``hic_lock``   ``g_far`` far queues                         12,717
-``hic_lock``   ``g_lane[0..3]`` (``hic_lock_lane``), each   3,186
-``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,789
+``hic_lock``   ``g_lane[0..3]`` (``hic_lock_lane``), each   3,065
+``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,807
 ``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       94
-``hic_lock``   own logic                                    6,283
+``hic_lock``   own logic                                    7,180
 ``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,351
 ``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,463
 ``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  31,957
@@ -323,19 +327,55 @@ entries of 8 lines, where all 1,474 compared signals were proven equal, and
 the table and dirty-bit proofs of ``make formal-lock`` pass. The unit then
 mapped in 41 minutes to 308,881 cells.
 
-The unit misses the clock by 836 ps. The failing paths were traced by net
-name in OpenSTA. From ``dp_tag`` the path reads the deadline flag of the held
-request by its tag (``flag_expired``) and decides a promote start in the
-lane, and from the busy bits of ``hic_lock_table`` it searches the spare
-context and checks it against the acquires of the cycle. Both then go through
-the start request, the start arbitration, the lane actions, the release
-decode of ``hic_lock_table`` (``released``) and the wake of the requests
-held on the released entry, into the wake bits of the 192 held-request slots
-of ``hic_lock_hold``. The in2out path ends at ``fd_pop`` after the start
-arbitration. The register-to-register part misses by 261 ps. No fix has been
-made yet, because one run of the unit takes about 45 minutes. Waking the
-requests of a released entry from a registered copy of ``released`` would
-cut the path at the table, at one cycle on those wakes only.
+That run missed the clock by 836 ps. The unit was synthesized again after
+the hold state took its plane form, and it mapped to 321,590 cells and 34,543
+flops and missed by 981 ps on the same path. From ``dp_tag`` the path read
+the failed and expired flags of the held request by its tag, which with the
+fanout of ``dp_tag`` took 580 ps, and decided a promote start in the lane.
+From the busy bits of ``hic_lock_table`` it searched the spare context and
+checked it against the acquires of the cycle. Both then went through the
+start request, the start arbitration, the lane's action context, the release
+decode of ``hic_lock_table`` and the wake of the requests held on the
+released entry, into the wake bits of ``hic_lock_hold``. The register part
+missed by 417 ps and the path to ``fd_pop`` by 312 ps.
+
+The following changes were made (Hualpen-IMC Design Review, DR-80). The
+lookups and selects they move are equivalent to the ones they replace, and
+the lock checker asserts the two facts the flag lookup relies on.
+
+* The failed and expired flags are read in the compare stage by ``cq_tag``
+  and registered for the dispatch stage.
+* A release or failure is registered per lane with the operation's
+  ``dp_ctx`` and compared with the context planes in the next cycle, so the
+  requests held on the entry wake one cycle after the release. The two
+  context mux trees this replaced took about 10,000 cells.
+* ``fd_pop`` is taken from the start requests, and the fields of a promote
+  install are selected before the start arbitration.
+* The action context of a lane is chosen from the operation, the registered
+  compare result and the spare entry, without the dispatch decision.
+* The two DRAM page sums of a lane are formed in ``hic_lock``. Inside the
+  lane Yosys shared one adder behind the outcome mux and placed the add after
+  the decision.
+* The line state view selects the row of the entry found before the line of
+  the dispatch stage picks its state, which takes the fanout of ``dp_line``
+  over 32 rows off the decision and saved about 17,000 cells.
+
+A first run with the first three changes mapped to 309,481 cells and missed
+by 292 ps, on ``dp_line`` through the line state view and the shared adder
+into ``dq_addr``, and by 107 to 223 ps on about 3,000 line state, dirty and
+write count registers of ``hic_lock_table`` through the same view and the
+lane's action context. The run with all changes mapped to 292,952 cells and
+34,771 flops and meets the clock with 106 ps. Its worst path runs from the
+``pol_promote_th`` input through the heat compare and the promote start into
+the epoch counts of ``hic_lock_grace``.
+
+The unit remains about twice the aim of 150,000 cells a unit. The hold block
+keeps the wait reason, context, line and lane of 192 tags as 15 bit planes,
+a 32-bit deadline for every tag and four 192-way replay arbiters. The table
+keeps 2 bits of state and a dirty bit for each of 64 lines of 32 entries,
+written by up to seven sources a cycle, and the job queues keep eight 270-bit
+entries per lane. These are compared or written in parallel, so none of them
+fits a register file.
 
 5 Failing paths and fixes
 =========================
@@ -366,8 +406,9 @@ Unit            Path                                        Slack   Change      
                 top and the refill checks to ``aq_ready``           with their sources
 ``hic_alloc``   ``u_engine.take_position_reg`` into         45      none                                        -42
                 ``frame_free_reg``
-``hic_lock``    ``dp_tag`` through the lane decision into   -836    none yet (Section 4)
-                ``u_hold.wake_reg``
+``hic_lock``    ``dp_tag`` through the lane decision into   -981    flags read a stage early, release wakes     106
+                ``u_hold.wake_reg``                                 registered, lane context and view
+                                                                    reordered (Section 4)
 ==============  ==========================================  ======  ==========================================  ======
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
@@ -444,7 +485,7 @@ geometry inputs and two internal paths were registered, and the first
 
 Before placement the worst hold slack is -35 ps in ``hic_port`` (host write
 data from the input ports into the write buffer macros), -35 ps in ``hic_mig``, -21 ps
-in ``hic_lock`` (``dq_ready`` to ``dp_ready``), -14 ps in ``hic_alloc``
+in ``hic_lock`` (``dp_full`` into the replay store macros), -14 ps in ``hic_alloc``
 (``cfg_cbmp_base`` into a flop) and -2 ps in ``hic_mcache``. Each runs
 against the 50 ps minimum input delay with an ideal clock, and they have to
 be closed by the hold repair of the layout flow, which has not been run.
