@@ -114,7 +114,7 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_mig``         this         291,094   47,831  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,476
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
-``hic_alloc``       this         84,832    13,069  none                                        11,883
+``hic_alloc``       this         91,716    13,070  none                                        12,167
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
 ``hic_arb``         this         108,237   20,669  none                                        15,567
 ``hic_port``        this         252,452   37,587  26 fakeregfile_32x46, 16 fakeregfile_64x64  34,207
@@ -136,7 +136,8 @@ Unit                Setup    Hold   Worst setup path
 ``hic_mig``         -314     -35    ``xj_spare`` input through the job pick into ``u_copy.xj_demand_reg``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
-``hic_alloc``       -223     -14    ``hint_known_reg`` through the refill checks to ``aq_ready``
+``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
+                                    ``frame_free_reg``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
 ``hic_arb``         726      38     ``m1_rid`` input to ``rr_data`` output
 ``hic_port``        -534     -35    ``rr_valid`` input into ``u_rd1.txn_left_reg``
@@ -174,10 +175,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_far``    in2reg   408     ``fh_addr[15]``                             ``u_ar_queue.storage``
 ``hic_far``    reg2out  1,273   ``ent_valid_reg``                           ``fh_ready``
 ``hic_far``    reg2reg  1,203   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``  in2out   206     ``af_index[1]``                             ``af_ready``
-``hic_alloc``  in2reg   400     ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``  reg2out  -223    ``hint_known_reg``                          ``aq_ready``
-``hic_alloc``  reg2reg  -42     ``u_engine.take_position_reg``              ``frame_free_reg``
+``hic_alloc``  in2out   276     ``af_index[1]``                             ``af_ready``
+``hic_alloc``  in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
+``hic_alloc``  reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
+``hic_alloc``  reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
 ``hic_cfg``    in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
 ``hic_cfg``    reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
 ``hic_cfg``    reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
@@ -404,7 +405,9 @@ Unit            Path                                        Slack   Change      
                 and the refill checks to ``aq_ready``               geometry inputs
 ``hic_alloc``   ``mgd_chunks_reg`` through the frame pool   -541    frame top and chunk end lines registered    -223
                 top and the refill checks to ``aq_ready``           with their sources
-``hic_alloc``   ``u_engine.take_position_reg`` into         45      none                                        -42
+``hic_alloc``   ``hint_known_reg`` through the refill       -223    ``aq_ready`` only with an empty request     met
+                checks to ``aq_ready``                              register
+``hic_alloc``   ``u_engine.take_position_reg`` into         -42     both counts formed, the take selects one    met
                 ``frame_free_reg``
 ``hic_lock``    ``dp_tag`` through the lane decision into   -981    flags read a stage early, release wakes     106
                 ``u_hold.wake_reg``                                 registered, lane context and view
@@ -422,10 +425,22 @@ The ``hc_promote_page`` path misses by 0.3 to 5 ps between two port budgets,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
-mapping of this landing. The ``take_position_reg`` path of ``hic_alloc`` did
-not change between its last two runs, and its slack moved with the mapping of
-the logic around it. These paths were found too late in the landing for a
-change and a further run, and they are listed with the figures measured.
+mapping of this landing. These paths were found too late in the landing for
+a change and a further run, and they are listed with the figures measured.
+
+``aq_ready`` of ``hic_alloc`` took the answer of the pending request, whose
+empty check compares the refill hint with the pool's end line. A request is
+now taken only into an empty request register, so the allocator takes a new
+request at most every second cycle (Hualpen-IMC Design Review, DR-81). The
+free frame count took a frame taken by the bitmap engine after the engine's
+index add and bound checks, and then added the sums of a scan or a pool
+growth. Both counts are now formed and the take selects one with an AND-OR,
+because Yosys shares two adders that feed one mux. The first run with these
+changes, with the unit defaults (``FAR_EN=0``) and a mux in place of the
+AND-OR, met the clock with 5 ps, on the same ``ab_bound`` path. The run of
+the tables, with ``FAR_EN=1``, meets it with 86 ps. The previous figure of
+the unit was not measured again before the change, because the synthesis
+slots of the host were taken.
 
 5.2 Earlier landings
 --------------------
