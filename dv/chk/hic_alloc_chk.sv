@@ -120,6 +120,12 @@ module hic_alloc_chk #(
   logic [IdxW-1:0] frames_last;
   logic [IdxW-1:0] reserve_last;
 
+  // A hand-out of an owned index is found at its clock edge and reported at
+  // the next one. The properties then sample two flags instead of the owner
+  // sets, which the simulator would copy every cycle.
+  bit answer_repeat;
+  bit demand_repeat;
+
   wire ar_take = ar_valid && ar_ok;
   wire fd_take = fd_valid && fd_pop;
 
@@ -130,7 +136,11 @@ module hic_alloc_chk #(
       pending_walker.delete();
       pending_age.delete();
       accept_wait <= 0;
+      answer_repeat <= 1'b0;
+      demand_repeat <= 1'b0;
     end else begin
+      answer_repeat <= ar_take && ar_pool < 3 && owned[ar_pool].exists(ar_index);
+      demand_repeat <= fd_take && owned[Frame].exists(fd_frame);
       if (ar_valid && pending_pool.size() != 0) begin
         void'(pending_pool.pop_front());
         void'(pending_walker.pop_front());
@@ -212,11 +222,11 @@ module hic_alloc_chk #(
   assert property (ar_take |-> ar_pool == `HIC_POOL_CHUNK || ar_pool == `HIC_POOL_FRAME ||
       (FAR_EN != 0 && ar_pool == `HIC_POOL_FAR));
   answer_once :
-  assert property (ar_take && ar_pool < 3 |-> !owned[ar_pool].exists(ar_index));
+  assert property (!answer_repeat);
   answer_inside_bound :
   assert property (ar_take |-> inside_last(int'(ar_pool), ar_index));
   demand_once :
-  assert property (fd_take |-> !owned[Frame].exists(fd_frame));
+  assert property (!demand_repeat);
   demand_inside_bound :
   assert property (fd_valid |-> within_pool(Frame, fd_frame));
   demand_not_answered_twice :
@@ -247,6 +257,8 @@ module hic_alloc_chk #(
   logic [`HIC_LINE_W+`HIC_DSRC_W+`HIC_DATA_W-1:0] mw_held;
   bit line_open[logic [`HIC_LINE_W-1:0]];
   logic [`HIC_LINE_W-1:0] source_line[64];
+  bit read_repeat;
+  bit write_repeat;
 
   always_ff @(posedge clk) begin
     mr_waiting <= rst_n && mr_valid && !mr_ready;
@@ -255,7 +267,11 @@ module hic_alloc_chk #(
     mw_held <= {mw_addr, mw_src, mw_data};
     if (!rst_n) begin
       line_open.delete();
+      read_repeat <= 1'b0;
+      write_repeat <= 1'b0;
     end else begin
+      read_repeat <= mr_valid && mr_ready && line_open.exists(mr_addr);
+      write_repeat <= mw_valid && mw_ready && line_open.exists(mw_addr);
       if (mrr_valid && mrr_src[5:4] == `HIC_MSRC_ALLOC) line_open.delete(source_line[mrr_src]);
       if (mbr_valid && mbr_src[5:4] == `HIC_MSRC_ALLOC) line_open.delete(source_line[mbr_src]);
       if (mr_valid && mr_ready) begin
@@ -278,9 +294,9 @@ module hic_alloc_chk #(
   write_source :
   assert property (mw_valid |-> mw_src[5:4] == `HIC_MSRC_ALLOC);
   one_per_line_read :
-  assert property (mr_valid && mr_ready |-> !line_open.exists(mr_addr));
+  assert property (!read_repeat);
   one_per_line_write :
-  assert property (mw_valid && mw_ready |-> !line_open.exists(mw_addr));
+  assert property (!write_repeat);
   read_write_lines :
   assert property (mr_valid && mr_ready && mw_valid && mw_ready |-> mr_addr != mw_addr);
 
