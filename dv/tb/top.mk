@@ -186,10 +186,11 @@ test-seeds: $(TB_BUILD)/tb_$(VARIANT)/Vhic_tb_top
 .PHONY: tb-seed-run
 $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED)))
 
-# Tests of over 30,000 cycles on seed 1, longest first. They start first, so
-# that the parallel runs end close together. A test that joins TOP_TESTS with
-# as many cycles belongs here too.
-TOP_TESTS_LONG := resize_grow resize_shrink reconfig_bound_resize reconfig_bound_disable mig_share_starve \
+# Tests of over 30,000 cycles on seed 1, longest first, each followed by its
+# runs on other seeds. They start first, so that the parallel runs end close
+# together. A test that joins TOP_TESTS with as many cycles belongs here too.
+TOP_TESTS_LONG := random_reset_mig random_mig resize_grow resize_shrink reconfig_bound_resize \
+             reconfig_bound_disable mig_share_starve \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
@@ -199,9 +200,12 @@ TOP_TESTS_LONG := resize_grow resize_shrink reconfig_bound_resize reconfig_bound
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
              heat_far_promote_drain lock_grow_redirected lock_resize_error_page
-TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS))) \
+TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS)) \
+                    $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(t),$(call seed_test,$(r))), \
+                      $(call seed_target,$(r))))) \
                   $(filter-out $(TOP_TESTS_LONG),$(TOP_TESTS)) \
-                  $(foreach r,$(TOP_SEED_RUNS),$(call seed_target,$(r)))
+                  $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(TOP_TESTS_LONG),$(call seed_test,$(r))),, \
+                    $(call seed_target,$(r))))
 
 # One make builds both testbenches side by side, each with TB_BUILD_JOBS
 # compile jobs, and runs the tests of a variant as soon as its testbench is
