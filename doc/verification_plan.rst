@@ -1020,6 +1020,21 @@ and passes in its make target, and "planned run" one that is not written yet.
        ``ALLOC_TIMEOUT`` is raised as in ``random_mig``. Seeds 1, 2 and 3.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
        HIC-RST-01 to HIC-RST-03, HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
+   * - ``random_mig_sched``
+     - TC-HIC-155
+     - pending
+     - The layout, backpressure, error injection and reset of ``random_mig``,
+       with the bursts run from their own thread over all 8,192 pages so that
+       every command is pushed under demand traffic. Before the reset a
+       RESIZE shrink and the grow back, RANGE_DISABLE with its RANGE_ENABLE,
+       COMPACT and FLUSH each run once in an order drawn from the seed, and
+       after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. It fails on seed
+       1 of both variants. On N the grow ends NO_SPACE and host requests are
+       still waiting for frames 400,000 cycles later (the shortage of
+       HIC-MIG-12 with ``ALLOC_TIMEOUT`` raised). On F the first shrink does
+       not complete within 400,000 cycles.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-12, HIC-PG-05, HIC-RST-02,
+       HIC-RST-03
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run

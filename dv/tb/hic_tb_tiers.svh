@@ -2377,6 +2377,93 @@
     finish_full();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Random mix with a fixed schedule of command kinds
+  // --------------------------------------------------------------------------
+  // Each kind of command once a phase, in an order drawn from the seed, with
+  // RESIZE twice in a phase that grows the pool back after its shrink.
+  int sched_kinds[$];
+
+  task shuffle_kinds(int resizes);
+    int pick;
+    int swap;
+    sched_kinds.delete();
+    for (int i = 0; i < resizes; i++) sched_kinds.push_back(0);
+    for (int kind = 1; kind < 4; kind++) sched_kinds.push_back(kind);
+    for (int i = sched_kinds.size() - 1; i > 0; i--) begin
+      pick = $urandom_range(i);
+      swap = sched_kinds[i];
+      sched_kinds[i] = sched_kinds[pick];
+      sched_kinds[pick] = swap;
+    end
+  endtask
+
+  int sched_limit;
+
+  task sched_command(int kind, int round);
+    int status;
+    int count;
+    case (kind)
+      0: begin
+        if (sched_limit > PrfLimit) return;
+        sched_limit = (sched_limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
+        run_cmd_status($sformatf("RESIZE to %0d", sched_limit), `HIC_CMD_RESIZE, sched_limit, 0,
+                       0, (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
+        if (status != CPL_OK) sched_limit = PrfLimit + 1;
+      end
+      1: begin
+        run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + 64 * round, 64, 0,
+                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+        run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + 64 * round, 64, 0,
+                1 << CPL_OK, 0, 0);
+      end
+      2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, 4096, 0,
+                 (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+      default: run_cmd("random FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+    endcase
+  endtask
+
+  // Commands are pushed while the bursts of burst_thread run, so every
+  // command meets demand traffic.
+  task sched_commands(int resizes);
+    sched_limit = PrfLimit;
+    shuffle_kinds(resizes);
+    bursts_start(PrfHostPages, 40);
+    foreach (sched_kinds[round]) begin
+      wait_cycles(500 + $urandom_range(2500));
+      sched_command(sched_kinds[round], round);
+    end
+    bursts_stop();
+  endtask
+
+  task test_random_mig_sched();
+    bit hit;
+    bringup_prf04();
+    raise_alloc_timeout();
+    random_backpressure();
+    inject_demand_errors(6);
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+    sched_commands(2);
+    quiescent_check();
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+
+    // reset while a migration is copying, an access in the first cycle after
+    watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
+    mixed_bursts(100, 2048, 2048, 50);
+    wait_watch("background migration", 200000, hit);
+    reset_block(5 + $urandom_range(10), 1'b1);
+    wait_idle();
+    epoch_now = EPOCH_CYCLES_RESET;
+    policy_en_now = 2;
+    bringup_prf04();
+    raise_alloc_timeout();
+    inject_demand_errors(6);
+    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+    sched_commands(1);
+    report_injected();
+    finish_full();
+  endtask
+
   task test_reset_mid_mig();
     bit hit;
     bringup_tiers();
@@ -3495,6 +3582,7 @@
       "far_write_starve":             test_far_write_starve();
       "lock_heat_far_drain":          test_lock_heat_far_drain();
       "random_mig":                   test_random_mig();
+      "random_mig_sched":             test_random_mig_sched();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
       "random_reset_mig":             test_random_reset_mig();

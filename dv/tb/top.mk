@@ -42,7 +42,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig reconfig_bound_drain \
-                     lock_recopy_bound
+                     lock_recopy_bound random_mig_sched
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
