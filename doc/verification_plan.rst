@@ -1030,9 +1030,10 @@ and passes in its make target, and "planned run" one that is not written yet.
        COMPACT and FLUSH each run once in an order drawn from the seed, and
        after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. It fails on seed
        1 of both variants. On N the grow ends NO_SPACE and host requests are
-       still waiting for frames 400,000 cycles later (the shortage of
-       HIC-MIG-12 with ``ALLOC_TIMEOUT`` raised). On F the first shrink does
-       not complete within 400,000 cycles.
+       still pending 400,000 cycles later. The cause was not traced, but the
+       NO_SPACE points at the frame shortage of HIC-MIG-12 with
+       ``ALLOC_TIMEOUT`` raised. On F the first shrink does not complete
+       within 400,000 cycles.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-12, HIC-PG-05, HIC-RST-02,
        HIC-RST-03
    * - ``hic_msg_copy``
