@@ -70,6 +70,10 @@ TB_VFLAGS_EXTRA ?=
 # Top-level sizes of the design under test, for example LOCK_ENTRIES=16
 TB_PARAMS ?=
 
+# The generated fast-path code stays at -O1 and the slow path at the
+# compiler default (-O0). At -O2 the fast path of tb_n took 2.5 times the
+# compile time and ran range_disable no faster, and Verilator's -O3 writes
+# the same C++ as its default.
 TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_tb_top -Irtl -I$(TB_DIR) +define+HIC_SIM_HOOKS \
