@@ -162,6 +162,8 @@ module hic_tb_wait
   bit grace_open;
   bit [3:0] gp_last;
   int trace_printed;
+  bit trace_was[ENTRIES];
+  longint unsigned trace_since[ENTRIES];
 
   initial begin
     trace_hold = 0;
@@ -171,7 +173,7 @@ module hic_tb_wait
 
   function automatic void trace_add(int entry, string text);
     if (trace_text[entry].len() < 6000)
-      trace_text[entry] = $sformatf("%s %0d:%s", trace_text[entry], now - lock_since[entry], text);
+      trace_text[entry] = $sformatf("%s %0d:%s", trace_text[entry], now - trace_since[entry], text);
   endfunction
 
   always @(posedge clk) begin
@@ -184,7 +186,8 @@ module hic_tb_wait
       gp_last = gp_count;
 
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (lock_busy[entry] && !lock_was[entry]) begin
+        if (lock_busy[entry] && !trace_was[entry]) begin
+          trace_since[entry] = now;
           trace_text[entry] =
               $sformatf("kind %0d ph %0d", lock_kind[entry*`HIC_MK_W+:`HIC_MK_W], ctx_phase[entry]);
           trace_reads[entry] = 0;
@@ -197,7 +200,7 @@ module hic_tb_wait
           trace_phase[entry] = ctx_phase[entry];
           trace_pass[entry] = ctx_pass[entry];
         end
-        if (lock_busy[entry] || lock_was[entry]) begin
+        if (lock_busy[entry] || trace_was[entry]) begin
           if (ctx_phase[entry] != trace_phase[entry])
             trace_add(entry, $sformatf("ph%0d", ctx_phase[entry]));
           if (ctx_pass[entry] != trace_pass[entry])
@@ -241,7 +244,7 @@ module hic_tb_wait
         automatic int entry = int'(slot_task[gw_slot]);
         if (trace_writes[entry] == 0) trace_add(entry, "wr0");
         trace_writes[entry]++;
-        trace_last_write[entry] = now - lock_since[entry];
+        trace_last_write[entry] = now - trace_since[entry];
       end
       if (lc_valid && lc_ready) trace_claims[lc_ctx]++;
       if (lcr_valid && lcr_go) trace_go[lcr_ctx]++;
@@ -266,14 +269,15 @@ module hic_tb_wait
 
       // print at the release
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (!lock_busy[entry] && lock_was[entry] && now - lock_since[entry] > trace_hold &&
+        if (!lock_busy[entry] && trace_was[entry] && now - trace_since[entry] > trace_hold &&
             trace_printed < 40) begin
           trace_printed++;
           $display("TRACE lock %0d held %0d at %0d (last write %0d, longest grace %0d): %s", entry,
-                   now - lock_since[entry], now, trace_last_write[entry], grace_longest,
+                   now - trace_since[entry], now, trace_last_write[entry], grace_longest,
                    trace_text[entry]);
         end
       end
+      for (int entry = 0; entry < ENTRIES; entry++) trace_was[entry] = lock_busy[entry];
     end
   end
 
