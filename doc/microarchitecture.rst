@@ -575,18 +575,6 @@ demand access dispatched before it began has completed. A copy from a frame
 it takes its lock and before its first copy read, so that writes dispatched
 before the lock have reached the frame.
 
-The locations to be returned wait in one free queue in ``hic_mig_ctx``, in
-the order of the results that publish them. A record holds the pool, up to
-seven indices and the grace count at its entry, and its indices are offered
-to the allocator once that count has advanced by two. A COMMIT or RELEASE
-writes the record of its context, and the record enters the queue after the
-result. The next COMMIT of the same context waits until then, because a
-context can take a new lock as soon as its last one is released. The queue
-holds 128 records (four a context) in a RAM behind ``hic_ram_1r1w``, with its
-head in a register. A record stays in it for two grace periods, and under
-full traffic these cover more commits than there are contexts, so a smaller
-queue would stay full and hold back the commits of unrelated pages.
-
 Lock entry ``i`` and migration context ``i`` are the same index (``ctx``, 0 to
 31). A context is busy from the dispatch that installs its lock until the
 dispatch that releases it. Background and command migrations take a lock only

@@ -1349,28 +1349,15 @@ module hic_mig_ctx #(
   // ----------------------------------------------------------------------------
   // Free records: push after the result, wait for grace, return
   // ----------------------------------------------------------------------------
-  // A context can take a new lock before the free record of its last one has
-  // left, and its next commit waits for that record to enter the queue. A
-  // record stays in the queue for two grace periods, which under full traffic
-  // cover more commits than there are contexts, so the queue is sized to four
-  // records a context and a commit does not wait for older frees.
-  localparam integer FreeDepth = 4 * Ctxs;
-  localparam integer FreePtrW = $clog2(FreeDepth);
-  localparam integer FreeRecW = RecW + GraceW;
-
-  wire [Ctxs-1:0] fp_grant;
-  reg [CtxW-1:0] fp_pick;
-  reg fp_valid_reg;
-  reg fp_abort_reg;
-  reg [FreePtrW-1:0] free_write_ptr_reg;
-  reg [FreePtrW-1:0] free_read_ptr_reg;
-  reg [FreePtrW:0] free_stored_reg;
-  reg free_fetch_reg;
-  reg ff_valid_reg;
-  reg [FreeRecW-1:0] ff_head_reg;
-  wire ff_empty = !ff_valid_reg && !free_fetch_reg && (free_stored_reg == {(FreePtrW + 1) {1'b0}});
-  wire [FreeRecW-1:0] free_rdata;
-  wire ff_pop;
+  wire [       Ctxs-1:0] fp_grant;
+  reg  [       CtxW-1:0] fp_pick;
+  reg                    fp_valid_reg;
+  reg                    fp_abort_reg;
+  wire                   ff_full;
+  wire                   ff_empty;
+  wire [            3:0] ff_count;
+  wire [RecW+GraceW-1:0] ff_head;
+  wire                   ff_pop;
 
   always @(*) begin : b_fp_pick
     integer c;
@@ -1382,8 +1369,7 @@ module hic_mig_ctx #(
     end
   end
 
-  // one record in flight to the queue at a time
-  assign fp_fire = (|free_pend) && !fp_valid_reg && (free_stored_reg < FreeDepth[FreePtrW:0]);
+  assign fp_fire = (|free_pend) && !fp_valid_reg && (ff_count < 4'd7);
   assign fp_ctx  = fp_pick;
 
   hic_rr_arb #(
@@ -1409,63 +1395,25 @@ module hic_mig_ctx #(
   end
 
   wire [RecW-1:0] fp_rec = fp_abort_reg ? rec_rdata[2*RecW-1:RecW] : rec_rdata[RecW-1:0];
-  wire [2:0] fp_count = fp_rec[ListW+:3];
-  wire free_push = fp_valid_reg && (fp_count != 3'd0);
+  wire [     2:0] fp_count = fp_rec[ListW+:3];
 
-  // Queue storage, with the head in a register. An entry is fetched only in
-  // the cycle after its write, so the RAM never reads the address it writes.
-  wire free_fetch = (free_stored_reg != {(FreePtrW + 1) {1'b0}}) && !free_fetch_reg &&
-      (!ff_valid_reg || ff_pop);
-
-  hic_ram_1r1w #(
-      .WIDTH(FreeRecW),
-      .DEPTH(FreeDepth)
-  ) u_free_ram (
-      .clk  (clk),
-      .wen  (free_push),
-      .waddr(free_write_ptr_reg),
-      .wdata({fp_rec, gp_count}),
-      .ren  (free_fetch),
-      .raddr(free_read_ptr_reg),
-      .rdata(free_rdata)
+  hic_fifo #(
+      .WIDTH(RecW + GraceW),
+      .DEPTH(8)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fp_valid_reg && (fp_count != 3'd0)),
+      .push_data({fp_rec, gp_count}),
+      .full     (ff_full),
+      .pop      (ff_pop),
+      .pop_data (ff_head),
+      .empty    (ff_empty),
+      .count    (ff_count)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_write_ptr_reg <= {FreePtrW{1'b0}};
-      free_read_ptr_reg  <= {FreePtrW{1'b0}};
-      free_stored_reg    <= {(FreePtrW + 1) {1'b0}};
-      free_fetch_reg     <= 1'b0;
-      ff_valid_reg       <= 1'b0;
-    end else begin
-      if (free_push) begin
-        free_write_ptr_reg <= free_write_ptr_reg + {{(FreePtrW - 1) {1'b0}}, 1'b1};
-      end
-      if (free_fetch) begin
-        free_read_ptr_reg <= free_read_ptr_reg + {{(FreePtrW - 1) {1'b0}}, 1'b1};
-      end
-      if (free_push && !free_fetch) begin
-        free_stored_reg <= free_stored_reg + {{FreePtrW{1'b0}}, 1'b1};
-      end else if (free_fetch && !free_push) begin
-        free_stored_reg <= free_stored_reg - {{FreePtrW{1'b0}}, 1'b1};
-      end
-      free_fetch_reg <= free_fetch;
-      if (free_fetch_reg) begin
-        ff_valid_reg <= 1'b1;
-      end else if (ff_pop) begin
-        ff_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (free_fetch_reg) begin
-      ff_head_reg <= free_rdata;
-    end
-  end
-
-  wire [     GraceW-1:0] ff_stamp = ff_head_reg[GraceW-1:0];
-  wire [       RecW-1:0] ff_rec = ff_head_reg[FreeRecW-1:GraceW];
+  wire [     GraceW-1:0] ff_stamp = ff_head[GraceW-1:0];
+  wire [       RecW-1:0] ff_rec = ff_head[RecW+GraceW-1:GraceW];
   wire                   ff_grace = ff_rec[RecW-1];
   wire [`HIC_POOL_W-1:0] ff_pool = ff_rec[ListW+3+:`HIC_POOL_W];
   wire [            2:0] ff_total = ff_rec[ListW+:3];
@@ -1473,12 +1421,10 @@ module hic_mig_ctx #(
   reg  [            2:0] ff_index_reg;
 
   // The head stays ripe until it is popped, because the 4-bit count it is
-  // compared with wraps while the allocator holds off the free. A record that
-  // waited behind the head for 16 periods or more may look unripe for up to
-  // two more periods, which only delays it.
+  // compared with wraps while the allocator holds off the free.
   wire                   ff_ripe = !ff_grace || ((gp_count - ff_stamp) >= 4'd2) || ff_ripe_reg;
 
-  assign af_valid = ff_valid_reg && ff_ripe;
+  assign af_valid = !ff_empty && ff_ripe;
   assign af_pool  = ff_pool;
   assign af_index = ff_rec[ff_index_reg*IdxW+:IdxW];
   assign ff_pop   = af_valid && af_ready && (ff_index_reg + 3'd1 == ff_total);
@@ -1498,7 +1444,7 @@ module hic_mig_ctx #(
     end
   end
 
-  assign gp_req = grace_wait_any || (ff_valid_reg && !ff_ripe);
+  assign gp_req = grace_wait_any || (!ff_empty && !ff_ripe);
 
   assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
       !(|mo_busy_reg) && !(|acq_busy_reg) && !(|hold_valid_reg) && !s1_valid_reg && !ts_valid;
