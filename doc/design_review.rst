@@ -766,10 +766,35 @@ were shown with a failing case.
        behind a lock, and the longest lock holds were about 9,500 cycles (a
        promote and an evacuate).
      - critical
-     - Not fixed. Which pass or grace period keeps the lock that long was not
-       traced.
+     - Not fixed. One cause is given in DR-68, and removing it moves the
+       longest wait to the decompressor job start.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
+   * - DR-68
+     - The shrink of DR-63. A context writes the free record of its lock at
+       the commit and may take a new lock as soon as the result arrives, but
+       its next commit waits until the old record has entered the free queue
+       of ``hic_mig_ctx``. The queue holds eight records, and each leaves
+       only after two grace periods. While it is full, demand promotes, zero
+       promotes and evacuates that reuse a context wait at their commit for
+       the frees of other pages, with their held host requests. Found by
+       reading the code, and shown by the change below. The longest lock
+       holds on seed 2 are 9,494 cycles (promote), 8,958 (zero promote) and
+       9,535 (evacuate).
+     - critical
+     - Not fixed. A queue of 128 records (four a context, in a RAM behind
+       ``hic_ram_1r1w``) removed the wait. On N seed 2 the longest host wait
+       fell to 2,065 cycles and the lock holds to 2,756 (promote) and 778
+       (zero promote), and seed 4 fell to 3,403. The commit wait had also
+       limited how many promotes decompress at once, and without it the
+       longest wait moved to the decompressor job start (a read with 6,484
+       cycles for an engine on seed 5). Seed 1 then failed with 5,285 cycles
+       and seed 5 with 6,950, so the change was withdrawn. With the queue
+       enlarged, the copier often had at most one free line slot of 64, with
+       25 to 40 lines in its write queue and all four decompressors busy,
+       so a running job could not issue its chunk reads and kept its engine.
+       The fix needs both the larger queue and a limit on that load.
+     - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
