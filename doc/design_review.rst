@@ -783,17 +783,18 @@ were shown with a failing case.
        9,535 (evacuate).
      - critical
      - Not fixed. A queue of 128 records (four a context, in a RAM behind
-       ``hic_ram_1r1w``) removed the wait. On N seed 2 the longest host wait
-       fell to 2,065 cycles and the lock holds to 2,756 (promote) and 778
-       (zero promote), and seed 4 fell to 3,403. The commit wait had also
-       limited how many promotes decompress at once, and without it the
-       longest wait moved to the decompressor job start (a read with 6,484
-       cycles for an engine on seed 5). Seed 1 then failed with 5,285 cycles
-       and seed 5 with 6,950, so the change was withdrawn. With the queue
-       enlarged, the copier often had at most one free line slot of 64, with
-       25 to 40 lines in its write queue and all four decompressors busy,
-       so a running job could not issue its chunk reads and kept its engine.
-       The fix needs both the larger queue and a limit on that load.
+       ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
+       to 2,756 cycles (promote) and 778 (zero promote). Seeds 2, 3 and 4
+       then passed with longest waits of 2,065, 3,609 and 3,403 cycles
+       (5,132, 2,490 and 5,097 before), but seed 1 failed with 5,285 (2,861
+       before) and seed 5 with 6,950 (4,206), so the change was withdrawn.
+       Without the commit wait the longest wait moved to the decompressor
+       job start (a read with 6,484 cycles for an engine on seed 5). On seed
+       2 the copier then often had at most one free line slot of 64, with 25
+       to 40 lines in its write queue and all four decompressors busy, so a
+       running job could not issue its chunk reads and kept its engine. A
+       fix needs the larger queue together with a limit on that load, which
+       was not designed in time.
      - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
 
 The status of every test named above (built and run in ``make test``,
