@@ -777,10 +777,14 @@ were shown with a failing case.
        of ``hic_mig_ctx``. The queue holds eight records, and each leaves
        only after two grace periods. While it is full, demand promotes, zero
        promotes and evacuates that reuse a context wait at their commit for
-       the frees of other pages, with their held host requests. Found by
-       reading the code, and shown by the change below. The longest lock
-       holds on seed 2 are 9,494 cycles (promote), 8,958 (zero promote) and
-       9,535 (evacuate).
+       the frees of other pages, with their held host requests. The lock
+       timeline of ``hic_tb_wait`` (``+trace_hold=4000``) on seed 2 shows a
+       zero promote that ended its copy 895 cycles after its lock and then
+       waited 8,060 cycles before its commit was issued, a promote that
+       waited 5,654 cycles there, and a grace period of 4,388 cycles. The
+       same run shows an evacuate that took 9,150 cycles to copy 21 lines as
+       background work, so an evacuate that a host request reaches late can
+       hold it for as long.
      - critical
      - Not fixed. A queue of 128 records (four a context, in a RAM behind
        ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
