@@ -782,9 +782,8 @@ were shown with a failing case.
        zero promote that ended its copy 895 cycles after its lock and then
        waited 8,060 cycles before its commit was issued, a promote that
        waited 5,654 cycles there, and a grace period of 4,388 cycles. The
-       same run shows an evacuate that took 9,150 cycles to copy 21 lines as
-       background work, so an evacuate that a host request reaches late can
-       hold it for as long.
+       same run shows an evacuate that took 9,150 cycles to copy 21 lines
+       while no host request was held on it.
      - critical
      - Not fixed. A queue of 128 records (four a context, in a RAM behind
        ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
