@@ -789,8 +789,8 @@ were shown with a failing case.
        behind a lock, and the longest lock holds were about 9,500 cycles (a
        promote and an evacuate).
      - critical
-     - Not fixed. Which pass or grace period keeps the lock that long was not
-       traced.
+     - Not fixed. One cause is given in DR-68, and removing it moves the
+       longest wait to the decompressor job start.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
    * - DR-72
@@ -874,6 +874,35 @@ were shown with a failing case.
      - ``make synth UNIT=hic_alloc`` (Hualpen-IMC Timing, Section 5);
        ``make test-alloc`` and ``make formal-alloc``; ``alloc_timeout`` on
        both variants
+   * - DR-68
+     - The shrink of DR-63. A context writes the free record of its lock at
+       the commit and may take a new lock as soon as the result arrives, but
+       its next commit waits until the old record has entered the free queue
+       of ``hic_mig_ctx``. The queue holds eight records, and each leaves
+       only after two grace periods. While it is full, demand promotes, zero
+       promotes and evacuates that reuse a context wait at their commit for
+       the frees of other pages, with their held host requests. The lock
+       timeline of ``hic_tb_wait`` (``+trace_hold=4000``) on seed 2 shows a
+       zero promote that ended its copy 895 cycles after its lock and then
+       waited 8,060 cycles before its commit was issued, a promote that
+       waited 5,654 cycles there, and a grace period of 4,388 cycles. The
+       same run shows an evacuate that took 9,150 cycles to copy 21 lines
+       while no host request was held on it.
+     - critical
+     - Not fixed. A queue of 128 records (four a context, in a RAM behind
+       ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
+       to 2,756 cycles (promote) and 778 (zero promote). Seeds 2, 3 and 4
+       then passed with longest waits of 2,065, 3,609 and 3,403 cycles
+       (5,132, 2,490 and 5,097 before), but seed 1 failed with 5,285 (2,861
+       before) and seed 5 with 6,950 (4,206), so the change was withdrawn.
+       Without the commit wait the longest wait moved to the decompressor
+       job start (a read with 6,484 cycles for an engine on seed 5). On seed
+       2 the copier then often had at most one free line slot of 64, with 25
+       to 40 lines in its write queue and all four decompressors busy, so a
+       running job could not issue its chunk reads and kept its engine. A
+       fix needs the larger queue together with a limit on that load, which
+       was not designed in time.
+     - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
