@@ -310,6 +310,45 @@ module hic_mig_copy #(
   wire             read_room = (free_count_reg > ReadReserve[SlotW:0]);
 
   // ----------------------------------------------------------------------------
+  // Write tags
+  // ----------------------------------------------------------------------------
+  // A line leaves its slot when its write is issued. The write keeps a tag,
+  // the downstream ID of the write, with a copy of its data for the one
+  // retry, so the slot is not held for the DRAM write latency.
+  reg  [Slots-1:0] wt_busy;
+  reg  [Slots-1:0] wt_retried;
+  reg  [Slots-1:0] wt_claimed;
+  reg  [Slots-1:0] wt_far;
+  reg  [TaskW-1:0] wt_task                                             [0:Slots-1];
+  reg  [LineW-1:0] wt_line                                             [0:Slots-1];
+  reg  [AddrW-1:0] wt_addr                                             [0:Slots-1];
+
+  wire [Slots-1:0] tag_prefix;
+  wire [Slots-1:0] tag_onehot;
+  reg  [SlotW-1:0] free_tag;
+
+  hic_prefix_or #(
+      .N(Slots)
+  ) u_tag_prefix (
+      .in (~wt_busy),
+      .out(tag_prefix)
+  );
+
+  assign tag_onehot = tag_prefix & ~(tag_prefix << 1);
+
+  always @(*) begin : b_free_tag
+    integer i;
+    free_tag = {SlotW{1'b0}};
+    for (i = 0; i < Slots; i = i + 1) begin
+      if (tag_onehot[i]) begin
+        free_tag = i[SlotW-1:0];
+      end
+    end
+  end
+
+  wire             any_tag = |(~wt_busy);
+
+  // ----------------------------------------------------------------------------
   // Task RAMs: source and destination lists, page
   // ----------------------------------------------------------------------------
   wire             ts_fire = ts_valid && ts_ready;
@@ -351,15 +390,22 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   // Queues
   // ----------------------------------------------------------------------------
-  // read requests to the master (slot, address, far)
-  localparam integer ReadReqW = SlotW + AddrW + 1;
-  wire                rq_push;
-  wire [ReadReqW-1:0] rq_push_data;
+  // Reads to the master ports and to the far port queue apart, so a read
+  // that one port holds back never stalls a read for the other: {slot, address}
+  localparam integer ReadReqW = SlotW + AddrW;
+  wire                read_push;
+  wire                read_push_far;
+  wire [ReadReqW-1:0] read_push_data;
   wire                rq_full;
   wire                rq_pop;
   wire [ReadReqW-1:0] rq_head;
   wire                rq_empty;
   wire [         3:0] rq_count;
+  wire                frq_full;
+  wire                frq_pop;
+  wire [ReadReqW-1:0] frq_head;
+  wire                frq_empty;
+  wire [         3:0] frq_count;
 
   hic_fifo #(
       .WIDTH(ReadReqW),
@@ -367,13 +413,28 @@ module hic_mig_copy #(
   ) u_read_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (rq_push),
-      .push_data(rq_push_data),
+      .push     (read_push && !read_push_far),
+      .push_data(read_push_data),
       .full     (rq_full),
       .pop      (rq_pop),
       .pop_data (rq_head),
       .empty    (rq_empty),
       .count    (rq_count)
+  );
+
+  hic_fifo #(
+      .WIDTH(ReadReqW),
+      .DEPTH(ReadQueueDepth)
+  ) u_far_read_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_push && read_push_far),
+      .push_data(read_push_data),
+      .full     (frq_full),
+      .pop      (frq_pop),
+      .pop_data (frq_head),
+      .empty    (frq_empty),
+      .count    (frq_count)
   );
 
   // retries of failed reads and writes
@@ -708,6 +769,8 @@ module hic_mig_copy #(
   reg ag_zero_reg;
 
   wire read_credit = ({1'b0, rq_count} + {4'd0, ag_valid_reg}) < ReadLimit;
+  wire far_credit = ({1'b0, frq_count} + {4'd0, ag_valid_reg}) < ReadLimit;
+  wire go_is_far = t_src_far[{{PadW{1'b0}}, go_head[GoW-1:LineW]}];
   wire go_is_zero = (t_mode[{{PadW{1'b0}}, go_head[GoW-1:LineW]}] == ModeZero);
   wire go_head_urgent = t_urgent[{{PadW{1'b0}}, go_head[GoW-1:LineW]}];
   wire rd_ok = read_room && read_credit && !dq_full && !cq_full && !yq_full;
@@ -719,7 +782,7 @@ module hic_mig_copy #(
   wire rd_ahead = (|(rd_pick_req & t_urgent)) && !go_empty && !go_head_urgent && !go_turn && rd_ok;
 
   wire go_can = !go_empty && !xo_take && !rd_ahead &&
-      (go_is_zero ? any_free : (read_room && read_credit));
+      (go_is_zero ? any_free : (read_room && (go_is_far ? far_credit : read_credit)));
   wire rd_can = (|rd_want) && !xo_take && !go_can && rd_ok;
 
   always @(posedge clk) begin
@@ -812,34 +875,33 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   // Read issue
   // ----------------------------------------------------------------------------
-  wire rr_to_queue = !rr_empty && !ag_is_read && !rq_full;
+  wire rr_far = s_src_far[rr_head];
+  wire rr_to_queue = !rr_empty && !ag_is_read && !(rr_far ? frq_full : rq_full);
   assign rr_pop = rr_to_queue;
-  assign rq_push = ag_is_read || rr_to_queue;
-  assign rq_push_data = ag_is_read ?
-      {ag_slot_reg, ag_src_addr, t_src_far[ag_task_reg]} :
-      {rr_head, s_src_addr[rr_head], s_src_far[rr_head]};
+  assign read_push = ag_is_read || rr_to_queue;
+  assign read_push_far = ag_is_read ? t_src_far[ag_task_reg] : rr_far;
+  assign read_push_data = ag_is_read ? {ag_slot_reg, ag_src_addr} : {rr_head, s_src_addr[rr_head]};
 
   wire [SlotW-1:0] rq_slot;
-  wire [SlotW-1:0] ws_slot;
+  wire [SlotW-1:0] ws_tag;
   wire [SlotW-1:0] far_slot;
 
   // slot numbers leave at the full width of the downstream ID
   generate
     if (IdPadW > 0) begin : g_slot_pad
       assign gr_slot = {{IdPadW{1'b0}}, rq_slot};
-      assign gw_slot = {{IdPadW{1'b0}}, ws_slot};
+      assign gw_slot = {{IdPadW{1'b0}}, ws_tag};
       assign fq_slot = {{IdPadW{1'b0}}, far_slot};
     end else begin : g_slot_full
       assign gr_slot = rq_slot;
-      assign gw_slot = ws_slot;
+      assign gw_slot = ws_tag;
       assign fq_slot = far_slot;
     end
   endgenerate
 
-  wire rq_head_far = rq_head[0];
-  assign gr_valid = !rq_empty && !rq_head_far;
-  assign gr_addr  = rq_head[AddrW:1];
-  assign rq_slot  = rq_head[ReadReqW-1:AddrW+1];
+  assign gr_valid = !rq_empty;
+  assign gr_addr  = rq_head[AddrW-1:0];
+  assign rq_slot  = rq_head[ReadReqW-1:AddrW];
 
   // ----------------------------------------------------------------------------
   // Read returns
@@ -1041,7 +1103,9 @@ module hic_mig_copy #(
   wire [  CompW-1:0] cs_head;
 
   reg                wf_valid_reg;
+  reg                wf_retry_reg;
   reg  [  SlotW-1:0] wf_slot_reg;
+  reg  [  SlotW-1:0] wf_tag_reg;
   reg                xf_valid_reg;
   reg  [  SlotW-1:0] xf_slot_reg;
   reg                cf_valid_reg;
@@ -1052,13 +1116,13 @@ module hic_mig_copy #(
   wire               cs_room = ({1'b0, cs_count} + {2'd0, cf_valid_reg}) < 3'd2;
 
   wire               wf_from_retry = ws_room && !wr_empty;
-  wire               wf_from_queue = ws_room && wr_empty && !wq_empty;
+  wire               wf_from_queue = ws_room && wr_empty && !wq_empty && any_tag;
   wire               wf_fire = wf_from_retry || wf_from_queue;
-  wire [  SlotW-1:0] wf_slot = wf_from_retry ? wr_head : wq_head;
+  wire [  SlotW-1:0] wf_tag = wf_from_retry ? wr_head : free_tag;
   wire               dq_head_ready = !dq_empty && s_rd_done[dq_head];
   wire               cq_head_ready = !cq_empty && s_rd_done[cq_head];
-  wire               xf_fire = xs_room && dq_head_ready && !wf_fire;
-  wire               cf_fire = cs_room && cq_head_ready && !wf_fire && !xf_fire;
+  wire               xf_fire = xs_room && dq_head_ready && !wf_from_queue;
+  wire               cf_fire = cs_room && cq_head_ready && !wf_from_queue && !xf_fire;
 
   assign wr_pop = wf_from_retry;
   assign wq_pop = wf_from_queue;
@@ -1066,16 +1130,18 @@ module hic_mig_copy #(
   assign cq_pop = cf_fire;
 
   always @(*) begin
-    buf_ren   = wf_fire || xf_fire || cf_fire;
-    buf_raddr = wf_fire ? wf_slot : xf_fire ? dq_head : cq_head;
+    buf_ren   = wf_from_queue || xf_fire || cf_fire;
+    buf_raddr = wf_from_queue ? wq_head : xf_fire ? dq_head : cq_head;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wf_valid_reg <= 1'b0;
+      wf_retry_reg <= 1'b0;
       xf_valid_reg <= 1'b0;
       cf_valid_reg <= 1'b0;
       wf_slot_reg  <= {SlotW{1'b0}};
+      wf_tag_reg   <= {SlotW{1'b0}};
       xf_slot_reg  <= {SlotW{1'b0}};
       cf_slot_reg  <= {SlotW{1'b0}};
     end else begin
@@ -1083,7 +1149,9 @@ module hic_mig_copy #(
       xf_valid_reg <= xf_fire;
       cf_valid_reg <= cf_fire;
       if (wf_fire) begin
-        wf_slot_reg <= wf_slot;
+        wf_retry_reg <= wf_from_retry;
+        wf_slot_reg  <= wq_head;
+        wf_tag_reg   <= wf_tag;
       end
       if (xf_fire) begin
         xf_slot_reg <= dq_head;
@@ -1094,7 +1162,24 @@ module hic_mig_copy #(
     end
   end
 
-  wire [DataW-1:0] wf_data = s_zero[wf_slot_reg] ? {DataW{1'b0}} : buf_rdata;
+  // write data: the slot on the first issue, the tag copy on the retry
+  wire [DataW-1:0] tag_rdata;
+  wire wf_first = wf_valid_reg && !wf_retry_reg;
+  wire [DataW-1:0] wf_data = wf_retry_reg ? tag_rdata :
+      s_zero[wf_slot_reg] ? {DataW{1'b0}} : buf_rdata;
+
+  hic_ram_1r1w #(
+      .WIDTH(DataW),
+      .DEPTH(Slots)
+  ) u_tag_ram (
+      .clk  (clk),
+      .wen  (wf_first),
+      .waddr(wf_tag_reg),
+      .wdata(wf_data),
+      .ren  (wf_from_retry),
+      .raddr(wr_head),
+      .rdata(tag_rdata)
+  );
   wire [CTX_W-1:0] comp_ctx = s_task[cf_slot_reg][CTX_W-1:0];
 
   hic_fifo #(
@@ -1104,7 +1189,7 @@ module hic_mig_copy #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (wf_valid_reg),
-      .push_data({wf_slot_reg, s_dst_addr[wf_slot_reg], s_dst_far[wf_slot_reg], wf_data}),
+      .push_data({wf_tag_reg, wt_addr[wf_tag_reg], wt_far[wf_tag_reg], wf_data}),
       .full     (ws_full),
       .pop      (ws_pop),
       .pop_data (ws_head),
@@ -1151,7 +1236,7 @@ module hic_mig_copy #(
 
   wire ws_head_far = ws_head[DataW];
   assign gw_valid = !ws_empty && !ws_head_far;
-  assign ws_slot  = ws_head[WriteW-1-:SlotW];
+  assign ws_tag   = ws_head[WriteW-1-:SlotW];
   assign gw_addr  = ws_head[DataW+1+:AddrW];
   assign gw_data  = ws_head[DataW-1:0];
   assign gw_strb  = {`HIC_STRB_W{1'b1}};
@@ -1162,7 +1247,7 @@ module hic_mig_copy #(
   generate
     if (FAR_EN != 0) begin : g_far
       wire far_write = !ws_empty && ws_head_far;
-      wire far_read = !rq_empty && rq_head_far;
+      wire far_read = !frq_empty;
       reg  stall_reg;
       reg  stall_write_reg;
 
@@ -1182,11 +1267,12 @@ module hic_mig_copy #(
 
       assign fq_valid = pick_write ? far_write : far_read;
       assign fq_write = pick_write;
-      assign fq_addr  = pick_write ? ws_head[DataW+1+:AddrW] : rq_head[AddrW:1];
-      assign far_slot = pick_write ? ws_slot : rq_slot;
+      assign fq_addr  = pick_write ? ws_head[DataW+1+:AddrW] : frq_head[AddrW-1:0];
+      assign far_slot = pick_write ? ws_tag : frq_head[ReadReqW-1:AddrW];
       assign fq_data  = ws_head[DataW-1:0];
       assign ws_pop   = (gw_valid && gw_ready) || (pick_write && far_write && fq_ready);
-      assign rq_pop   = (gr_valid && gr_ready) || (!pick_write && far_read && fq_ready);
+      assign rq_pop   = gr_valid && gr_ready;
+      assign frq_pop  = !pick_write && far_read && fq_ready;
     end else begin : g_near
       assign fq_valid = 1'b0;
       assign fq_write = 1'b0;
@@ -1195,6 +1281,7 @@ module hic_mig_copy #(
       assign fq_data  = {DataW{1'b0}};
       assign ws_pop   = gw_valid && gw_ready;
       assign rq_pop   = gr_valid && gr_ready;
+      assign frq_pop  = 1'b0;
     end
   endgenerate
 
@@ -1202,16 +1289,16 @@ module hic_mig_copy #(
   // Write responses
   // ----------------------------------------------------------------------------
   wire             wb_valid = gbr_valid || ((FAR_EN != 0) && fqb_valid && !gbr_valid);
-  wire [SlotW-1:0] wb_slot = gbr_valid ? gbr_slot[SlotW-1:0] : fqb_slot[SlotW-1:0];
+  wire [SlotW-1:0] wb_tag = gbr_valid ? gbr_slot[SlotW-1:0] : fqb_slot[SlotW-1:0];
   wire [      1:0] wb_resp = gbr_valid ? gbr_resp : fqb_resp;
   wire             wb_error = wb_valid && wb_resp[1];
-  wire             wb_retry = wb_error && !s_retried[wb_slot];
-  wire [TaskW-1:0] wb_task = s_task[wb_slot];
+  wire             wb_retry = wb_error && !wt_retried[wb_tag];
+  wire [TaskW-1:0] wb_task = wt_task[wb_tag];
 
   assign gbr_ok_final   = wb_valid && !wb_resp[1];
-  assign gbr_fail_final = wb_error && s_retried[wb_slot];
+  assign gbr_fail_final = wb_error && wt_retried[wb_tag];
   assign wr_push        = wb_retry;
-  assign wr_push_slot   = wb_slot;
+  assign wr_push_slot   = wb_tag;
 
   // line done reports
   always @(posedge clk) begin
@@ -1221,11 +1308,11 @@ module hic_mig_copy #(
       ld_line  <= {LineW{1'b0}};
       ld_ok    <= 1'b0;
     end else begin
-      ld_valid <= ((gbr_ok_final || gbr_fail_final) && s_claimed[wb_slot]) ||
+      ld_valid <= ((gbr_ok_final || gbr_fail_final) && wt_claimed[wb_tag]) ||
           (yq_to_fail && s_claimed[yq_head]);
       if (gbr_ok_final || gbr_fail_final) begin
         ld_ctx  <= wb_task[CTX_W-1:0];
-        ld_line <= s_line[wb_slot];
+        ld_line <= wt_line[wb_tag];
         ld_ok   <= gbr_ok_final;
       end else begin
         ld_ctx  <= s_task[yq_head][CTX_W-1:0];
@@ -1240,8 +1327,8 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   wire [Slots-1:0] slot_alloc = (xo_take || co_take || (ag_fire && !xo_take)) ?
       free_onehot : {Slots{1'b0}};
-  wire [Slots-1:0] free_write = (gbr_ok_final || gbr_fail_final) ?
-      ({{(Slots - 1) {1'b0}}, 1'b1} << wb_slot) : {Slots{1'b0}};
+  wire [Slots-1:0] free_write = wf_first ? ({{(Slots - 1) {1'b0}}, 1'b1} << wf_slot_reg) :
+      {Slots{1'b0}};
   wire [Slots-1:0] free_nogo = (cr_nogo && cr_has_slot) ?
       ({{(Slots - 1) {1'b0}}, 1'b1} << cr_slot) : {Slots{1'b0}};
   wire [Slots-1:0] free_decomp = xf_fire ? ({{(Slots - 1) {1'b0}}, 1'b1} << dq_head) :
@@ -1290,12 +1377,6 @@ module hic_mig_copy #(
             s_failed[i]  <= ret_fail;
             s_retried[i] <= 1'b1;
           end
-          if (wb_retry && (wb_slot == i[SlotW-1:0])) begin
-            s_retried[i] <= 1'b1;
-          end
-          if (wf_fire && (wf_slot == i[SlotW-1:0]) && !wf_from_retry) begin
-            s_retried[i] <= 1'b0;
-          end
           if (ag_valid_reg && (ag_slot_reg == i[SlotW-1:0])) begin
             s_src_far[i] <= t_src_far[ag_task_reg];
             s_dst_far[i] <= t_dst_far[ag_task_reg];
@@ -1318,6 +1399,43 @@ module hic_mig_copy #(
       end
       if (mq_head_write && (mq_head == i[SlotW-1:0])) begin
         s_dst_addr[i] <= mgd_line + {3'b000, t_cur_chunk[mq_task], mq_line[2:0]};
+      end
+    end
+  end
+
+  // tags are taken at the first issue and freed at the final response
+  wire [Slots-1:0] tag_take = (wf_fire && !wf_from_retry) ? tag_onehot : {Slots{1'b0}};
+  wire [Slots-1:0] tag_free = (gbr_ok_final || gbr_fail_final) ?
+      ({{(Slots - 1) {1'b0}}, 1'b1} << wb_tag) : {Slots{1'b0}};
+
+  always @(posedge clk) begin : b_tags
+    integer i;
+    if (!rst_n) begin
+      wt_busy    <= {Slots{1'b0}};
+      wt_retried <= {Slots{1'b0}};
+      wt_claimed <= {Slots{1'b0}};
+      wt_far     <= {Slots{1'b0}};
+    end else begin
+      wt_busy <= (wt_busy & ~tag_free) | tag_take;
+      for (i = 0; i < Slots; i = i + 1) begin
+        if (tag_take[i]) begin
+          wt_retried[i] <= 1'b0;
+          wt_claimed[i] <= s_claimed[wq_head];
+          wt_far[i]     <= s_dst_far[wq_head];
+        end else if (wb_retry && (wb_tag == i[SlotW-1:0])) begin
+          wt_retried[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_tag_fields
+    integer i;
+    for (i = 0; i < Slots; i = i + 1) begin
+      if (tag_take[i]) begin
+        wt_task[i] <= s_task[wq_head];
+        wt_line[i] <= s_line[wq_head];
+        wt_addr[i] <= s_dst_addr[wq_head];
       end
     end
   end
@@ -1774,7 +1892,7 @@ module hic_mig_copy #(
   // ----------------------------------------------------------------------------
   // Idle
   // ----------------------------------------------------------------------------
-  assign copy_idle = !(|t_active) && !(|s_busy) && rq_empty && pf_empty && !lc_valid &&
-      co_empty && !ca_valid && !ca_wait_reg;
+  assign copy_idle = !(|t_active) && !(|s_busy) && !(|wt_busy) && rq_empty && frq_empty &&
+      pf_empty && !lc_valid && co_empty && !ca_valid && !ca_wait_reg;
 
 endmodule

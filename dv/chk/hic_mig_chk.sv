@@ -158,25 +158,36 @@ module hic_mig_chk #(
   assert property (ci_valid && !ci_ready |=> ci_valid && $stable(ci_ctx));
 
   // ----------------------------------------------------------------------------
-  // One transaction in flight per migration slot
+  // One read in flight per migration slot, one write per write tag
   // ----------------------------------------------------------------------------
-  logic [Slots-1:0] slot_out;
+  // Reads and writes name their own IDs. A far write completion is taken only
+  // in a cycle without a DRAM write response.
+  logic [Slots-1:0] read_out;
+  logic [Slots-1:0] write_out;
   wire rd_issue = gr_valid && gr_ready;
   wire wr_issue = gw_valid && gw_ready;
   wire far_issue = fq_valid && fq_ready;
+  wire far_rd_issue = far_issue && !fq_write;
+  wire far_wr_issue = far_issue && fq_write;
+  wire far_b_take = fqb_valid && !gbr_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_out <= '0;
+      read_out  <= '0;
+      write_out <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        if ((rd_issue && gr_slot == s) || (wr_issue && gw_slot == s) ||
-            (far_issue && fq_slot == s)) begin
-          slot_out[s] <= 1'b1;
+        if ((rd_issue && gr_slot == s) || (far_rd_issue && fq_slot == s)) begin
+          read_out[s] <= 1'b1;
         end
-        if ((grr_valid && grr_slot == s) || (gbr_valid && gbr_slot == s) ||
-            (fqr_valid && fqr_ready && fqr_slot == s) || (fqb_valid && fqb_slot == s)) begin
-          slot_out[s] <= 1'b0;
+        if ((grr_valid && grr_slot == s) || (fqr_valid && fqr_ready && fqr_slot == s)) begin
+          read_out[s] <= 1'b0;
+        end
+        if ((wr_issue && gw_slot == s) || (far_wr_issue && fq_slot == s)) begin
+          write_out[s] <= 1'b1;
+        end
+        if ((gbr_valid && gbr_slot == s) || (far_b_take && fqb_slot == s)) begin
+          write_out[s] <= 1'b0;
         end
       end
     end
@@ -186,17 +197,19 @@ module hic_mig_chk #(
   assert property (!(rd_issue && gr_slot >= Slots) && !(wr_issue && gw_slot >= Slots) &&
                    !(far_issue && fq_slot >= Slots));
   slot_read_free :
-  assert property (rd_issue |-> !slot_out[gr_slot]);
+  assert property (rd_issue |-> !read_out[gr_slot]);
   slot_write_free :
-  assert property (wr_issue |-> !slot_out[gw_slot]);
+  assert property (wr_issue |-> !write_out[gw_slot]);
   slot_far_free :
-  assert property (far_issue |-> !slot_out[fq_slot]);
-  slot_one_issue :
-  assert property (!(rd_issue && wr_issue && gr_slot == gw_slot));
+  assert property (far_issue |-> !(fq_write ? write_out[fq_slot] : read_out[fq_slot]));
   slot_read_return :
-  assert property (grr_valid |-> slot_out[grr_slot]);
+  assert property (grr_valid |-> read_out[grr_slot]);
+  slot_far_read_return :
+  assert property (fqr_valid && fqr_ready |-> read_out[fqr_slot]);
   slot_write_return :
-  assert property (gbr_valid |-> slot_out[gbr_slot]);
+  assert property (gbr_valid |-> write_out[gbr_slot]);
+  slot_far_write_return :
+  assert property (far_b_take |-> write_out[fqb_slot]);
 
   // ----------------------------------------------------------------------------
   // Contexts: every lock taken ends in a commit or a release

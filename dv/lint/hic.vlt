@@ -130,8 +130,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_slot'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fq_data'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fqr_ready'"
 
-// Variant N builds no far master, so the copy engine's far branch and its fq_ready are not built
+// Variant N builds no far master, so the copy engine's far branch and its fq_ready are not built,
+// and nothing pops the far read queue
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fq_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'frq_head'"
 
 // ----------------------------------------------------------------------------
 // Shared record fields read elsewhere
