@@ -113,6 +113,8 @@ module hic_arb_port #(
 
   // Slot positions 3 and 1 of every four issues on a channel belong to the
   // metadata and migration classes while they have a request and a credit.
+  // A metadata slot that metadata leaves goes to migration before demand, so
+  // page copies are not held to a quarter of a channel that demand fills.
   function automatic [ClassW-1:0] slot_owner(input [1:0] position);
     begin
       case (position)
@@ -127,6 +129,8 @@ module hic_arb_port #(
     begin
       if (request[slot_owner(position)]) begin
         pick_class = slot_owner(position);
+      end else if ((position == 2'd3) && request[Mig]) begin
+        pick_class = Mig;
       end else if (request[Demand]) begin
         pick_class = Demand;
       end else if (request[Meta]) begin

@@ -436,12 +436,15 @@ module hic_arb_chk #(
     assert property (ar_mig_skips[p] <= 3);
     aw_mig_share :
     assert property (aw_mig_skips[p] <= 3);
+    // migration also takes the metadata slot that metadata leaves
     ar_mig_slot :
     assert property (ar_issue[p] && ar_request[4*p+DemandIndex] && ar_request[4*p+MigIndex] |->
-        ((ar_class[2*p+:2] == Mig) == (ar_position[2*p+:2] == 2'd1)));
+        ((ar_class[2*p+:2] == Mig) == ((ar_position[2*p+:2] == 2'd1) ||
+         ((ar_position[2*p+:2] == 2'd3) && !ar_request[4*p+MetaIndex]))));
     aw_mig_slot :
     assert property (aw_issue[p] && aw_request[4*p+DemandIndex] && aw_request[4*p+MigIndex] |->
-        ((aw_class[2*p+:2] == Mig) == (aw_position[2*p+:2] == 2'd1)));
+        ((aw_class[2*p+:2] == Mig) == ((aw_position[2*p+:2] == 2'd1) ||
+         ((aw_position[2*p+:2] == 2'd3) && !aw_request[4*p+MetaIndex]))));
     ar_work_conserving :
     assert property ((|ar_request[4*p+:4]) && (!arvalid[p] || arready[p]) |-> ar_issue[p]);
     ar_issue_eligible :
