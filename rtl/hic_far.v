@@ -5,7 +5,7 @@
 `include "hic_defs.vh"
 
 module hic_far #(
-    parameter integer ENTRIES    = 16,
+    parameter integer ENTRIES    = 32,
     parameter integer ERR_DROP_W = 3
 ) (
     input wire clk,

@@ -10,7 +10,7 @@ module hic_far_tb_top;
   localparam int StrbW = `HIC_STRB_W;
   localparam int HalfW = `HIC_FAR_DATA_W;
   localparam int Lines = 12;
-  localparam int Entries = 16;
+  localparam int Entries = 32;
   localparam int Timeout = 200000;
 
   // Demand read tags never have bit 6 set, so the migration lines of the
