@@ -1069,8 +1069,9 @@ and passes in its make target, and "planned run" one that is not written yet.
        that no class runs out of credits. From cycle 200, when the demand
        queues have filled, every metadata issue on the AR channel of port 0
        must fall at one position of four and every migration issue at the
-       position two away from it, and each class must issue at least 100
-       times. The AW channel is not checked, because demand writes leave
+       position two away from it or, in a cycle without a metadata request,
+       at the metadata position, which the arbiter checker judges. Each
+       class must issue at least 100 times. The AW channel is not checked, because demand writes leave
        gaps while their data is fetched.
      - HIC-DN-07
    * - ``cfg_elog_stamp``

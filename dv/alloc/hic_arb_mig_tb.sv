@@ -445,9 +445,10 @@ module hic_arb_mig_tb;
   // beside the saturating demand load, with a short DRAM latency so credits
   // never run out. Once the demand queues have filled, demand always waits
   // on the AR channel of master port 0, so there metadata may win only the
-  // position it owns and migration only its own, two issues apart in every
-  // four. Demand writes wait for their data, so the AW channel has gaps and
-  // is not checked.
+  // position it owns and migration its own, two issues apart in every four.
+  // Migration may also win the metadata position in a cycle without a
+  // metadata request, which the arbiter checker judges. Demand writes wait
+  // for their data, so the AW channel has gaps and is not checked.
   bit meta_rd_busy[64];
   bit meta_wr_busy[64];
   longint meta_rd_line[64];
@@ -505,6 +506,7 @@ module hic_arb_mig_tb;
   int issues;
   int meta_issues;
   int mig_issues;
+  int mig_in_meta;
   int meta_phase;
   int mig_phase;
   bit apart_failed;
@@ -519,9 +521,10 @@ module hic_arb_mig_tb;
       else if (phase != meta_phase)
         fail($sformatf("metadata issue %0d at position %0d, earlier ones at %0d", issues - 1,
                        phase, meta_phase));
-    end else if (id[7:6] == `HIC_DID_MIG) begin
+    end else if (id[7:6] == `HIC_DID_MIG && meta_phase >= 0) begin
       mig_issues++;
-      if (mig_phase < 0) mig_phase = phase;
+      if (phase == meta_phase) mig_in_meta++;
+      else if (mig_phase < 0) mig_phase = phase;
       else if (phase != mig_phase)
         fail($sformatf("migration issue %0d at position %0d, earlier ones at %0d", issues - 1,
                        phase, mig_phase));
@@ -538,6 +541,7 @@ module hic_arb_mig_tb;
       issues = 0;
       meta_issues = 0;
       mig_issues = 0;
+      mig_in_meta = 0;
       meta_phase = -1;
       mig_phase = -1;
       apart_failed = 1'b0;
@@ -572,8 +576,8 @@ module hic_arb_mig_tb;
                        mig_issues, issues));
       if (meta_reads < 100 || meta_writes < 100)
         fail($sformatf("only %0d metadata reads and %0d writes completed", meta_reads, meta_writes));
-      $display("MEASURE arb issue_order ar_issues=%0d metadata=%0d migration=%0d", issues,
-               meta_issues, mig_issues);
+      $display("MEASURE arb issue_order ar_issues=%0d metadata=%0d migration=%0d at_metadata=%0d",
+               issues, meta_issues, mig_issues, mig_in_meta);
     end else begin
       if (mig_wait_max > MigWaitLimit)
         fail($sformatf("a migration access waited %0d cycles", mig_wait_max));

@@ -22,7 +22,8 @@ FAR_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(FAR_COMMON))) \
                 $(RTL_DIR)/hic_far.v $(RTL_DIR)/hic_far_wd.v $(RTL_DIR)/hic_far_fr.v
 FAR_CHECKERS := dv/chk/hic_far_chk.sv dv/chk/hic_fifo_chk.sv
 FAR_SOURCES  := $(FAR_DIR)/hic_far_tb_top.sv
-FAR_DEPS     := $(FAR_SOURCES) $(FAR_RTL) $(RTL_DIR)/hic_defs.vh $(FAR_CHECKERS)
+FAR_DEPS     := $(FAR_SOURCES) $(FAR_RTL) $(RTL_DIR)/hic_defs.vh $(FAR_CHECKERS) \
+                $(RTL_DIR)/macro.f $(wildcard $(RTL_DIR)/macro/*.v)
 
 # Warnings waived for the testbench build:
 #   WIDTHTRUNC, WIDTHEXPAND  testbench arithmetic mixes int and logic on purpose
@@ -45,7 +46,7 @@ FAR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000
 $(FAR_BUILD)/Vhic_far_tb_top: $(FAR_DEPS)
 	@mkdir -p $(FAR_BUILD)
 	$(FAR_VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD) -o Vhic_far_tb_top \
-	  $(FAR_RTL) $(FAR_CHECKERS) $(FAR_SOURCES)
+	  -f $(RTL_DIR)/macro.f $(FAR_RTL) $(FAR_CHECKERS) $(FAR_SOURCES)
 
 # ----------------------------------------------------------------------------
 # Tests
