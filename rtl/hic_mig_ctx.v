@@ -937,7 +937,8 @@ module hic_mig_ctx #(
         new_ctx = c[CtxW-1:0];
       end
       idle_count = idle_count + {{CtxW{1'b0}}, idle_vec[c]};
-      if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT)) begin
+      if ((phase[c] != PhIdle) && walker[c] && (kind[c] != `HIC_MK_FRAME_COMPACT) &&
+          (kind[c] != `HIC_MK_PROMOTE_FAR)) begin
         hold_count = hold_count + 3'd1;
       end
     end
@@ -946,7 +947,9 @@ module hic_mig_ctx #(
   // background starts keep RESERVE lock entries for demand promotes, and one
   // start a cycle keeps the registered counts exact enough
   wire starts_open = (idle_count_reg > Reserve[CtxW:0]) && !ps_valid;
-  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
+  // Frame compacts and far promotes serve host requests at their source, so
+  // they hold none until a final pass and stay outside the four.
+  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT) && (ms_kind != `HIC_MK_PROMOTE_FAR);
   assign ms_ready = starts_open && (!ms_holding || (hold_count_reg < WalkerHoldLimit[2:0]));
   wire ms_fire = ms_valid && ms_ready;
   assign ms_ctx = new_ctx;
