@@ -770,6 +770,64 @@ were shown with a failing case.
        traced.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
+   * - DR-64
+     - The far promotes of DR-60 (FAR_DRAIN, HIC-PRF-04, F seed 1). A copier
+       slot held its line from the read until the write response, so every
+       line also kept its slot for the DRAM write latency, about 120 cycles
+       in all. The other migrations held up to 39 of the 64 slots in the same
+       way, the free slots sat at the read reserve of 18 in about 70% of the
+       cycles, and the far port held 4 to 10 reads. Far reads and chunk reads
+       also shared one read queue, so a far read that ``hic_far`` held back
+       stalled the urgent chunk reads behind it.
+     - major
+     - A line leaves its slot when its write is issued. The write keeps one
+       of 64 write tags, with a copy of its data for the retry, until its
+       final response, and the tag is the write's downstream ID. DRAM and far
+       reads wait in queues of their own. Found with counters on the copier
+       queues in a run of the test.
+     - ``reconfig_bound_drain``, the per-direction slot assertions of the
+       migration checker, ``mig`` unit tests
+   * - DR-65
+     - The same run with DR-64 fixed. The migration class issued 0.44 DRAM
+       writes a cycle, its one AW position in four on both master ports while
+       demand writes took the rest, and its writes waited for the arbiter in
+       27% of the cycles. Demand promotes of compressed and zero pages used
+       about 0.26 lines a cycle of it, so the drain copied about 0.2 lines a
+       cycle (3.1 pages per 1,000 cycles) against the 5.1 of DR-60.
+     - major
+     - The metadata position of the AR and AW issue order goes to migration
+       when metadata has no request (HIC-DN-07), so migration can take half
+       of a channel that demand keeps busy. Demand keeps its two positions,
+       and the bound of HIC-MIG-14 still counts one position in four.
+     - ``reconfig_bound_drain``, ``arb_issue_order`` and the ``ar_mig_slot``
+       and ``aw_mig_slot`` assertions of the arbiter checker
+   * - DR-66
+     - The same run with DR-64 and DR-65 fixed. The far port's in-flight
+       table of 16 entries was full in 29 to 36% of the cycles while it
+       held 10 on average, because reads granted together return together
+       and take two beats each on the read data channel. The drain moved
+       3.8 to 4.1 pages per 1,000 cycles.
+     - major
+     - The table holds 32 entries, enough to keep the read data channel busy
+       for a round trip of up to 64 cycles. The four holding moves of
+       HIC-MIG-11 and the 3:1 turns are kept.
+     - ``reconfig_bound_drain``, ``far`` unit tests at 32 entries
+   * - DR-67
+     - The same run with DR-64 and DR-65 fixed and 16 far entries. The drain
+       kept the four holding moves of HIC-MIG-11, and each far promote spent
+       about a quarter of its 960 cycles in its grace period, its fill and
+       its commit, when it issues no copy read. The drain moved 4.15 pages
+       per 1,000 cycles and ended NO_SPACE after 1,436 of 1,536 pages, when
+       the demand promotes beside it had taken the free frames down to
+       ``FRAME_LOW_WM``.
+     - major
+     - A far promote serves host reads and writes at its source and holds no
+       host request before a final pass, as a frame compact does, so it no
+       longer counts toward the four of HIC-MIG-11. The walker's limit of
+       eight moves bounds it. Its final pass holds writes without the cap,
+       as a frame compact's does.
+     - ``reconfig_bound_drain``, ``lock_heat_far_drain``,
+       ``heat_far_promote_drain``
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

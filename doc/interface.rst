@@ -595,7 +595,7 @@ addresses. A write address is issued only when all its data can follow
 without waiting for the host.
 
 **HIC-DN-05** The block accepts responses in any order across IDs. It keeps
-at most one transaction in flight per ID. The downstream ID and ``AxQOS`` name
+at most one read and one write in flight per ID. The downstream ID and ``AxQOS`` name
 the traffic class, as in the following table. ``AxQOS`` is meaningful only
 while ``AxVALID`` is high.
 
@@ -615,7 +615,9 @@ Sections 5, 6 and 7.
 **HIC-DN-07** On each master port's AR and AW channels, the migration class
 and the metadata class each get at least one issue slot in every four address
 handshakes while they have requests waiting, however busy the demand class
-is. Demand has priority for the other slots.
+is. A metadata slot that the metadata class does not use goes to the
+migration class when it has a request waiting. Demand has priority for the
+other slots.
 
 5 Page states and lookups
 =========================
@@ -812,9 +814,12 @@ second attempt answers SLVERR for its lines, writes one record with
 ----------------------
 
 **HIC-MIG-11** At most four migrations started by the table walker that hold
-host requests (evacuate, chunk compact, the promotes of a range disable or
-far drain, and the final pass of any copy) are in flight at once. The walker
-takes a lock only when an engine can start the page at once.
+host requests (evacuate, chunk compact, the promotes of a range disable, and
+the final pass of any copy) are in flight at once. Frame compacts and the
+promotes of a far drain serve host requests at their source, so they hold
+none before a final pass and count only against the walker's limit of eight
+moves. The walker takes a lock only when an engine can start the page at
+once.
 
 Within the migration class, work is served in two groups. The urgent group
 holds demand-triggered promotes, decompress-only jobs and every migration on
@@ -852,10 +857,10 @@ and its commit cannot be cancelled. Every other kind runs one pass. A pass is
 bounded by ``P = (4 / S) * 4 * 64 * M + 2L``, where ``S`` is the number of
 grants in four given to the migration's group (HIC-MIG-11), ``M`` is the
 number of requesters in that group, which share its grants round robin, and
-``L`` is the DRAM latency. The migration class has one issue slot in four on
-each master port. The urgent group has ``S = 3`` and at most 36 requesters
-(32 migrations and the decompress-only jobs that hold one of the four
-decompressor engines). The background group has ``S = 1`` and at most 24
+``L`` is the DRAM latency. The migration class has at least one issue slot
+in four on each master port. The urgent group has ``S = 3`` and at most 36
+requesters (32 migrations and the decompress-only jobs that hold one of the
+four decompressor engines). The background group has ``S = 1`` and at most 24
 requesters, because a migration that is not demand-triggered takes a lock
 only while more than eight entries are free. A demote reads its frame only
 while its compressor job runs. At most 24 demotes are in flight and the block

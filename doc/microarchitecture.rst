@@ -402,9 +402,13 @@ write      48     4                  4
 The AR and AW channels of each master port have a 2-bit issue position
 counter that advances on every issue. Position 3 belongs to metadata and
 position 1 to migration. The owner of a position wins it when it has a
-request and a credit. Otherwise demand goes first, then metadata, then
-migration. A metadata request with a credit is therefore granted within four
-issues on its channel.
+request and a credit. A position 3 that metadata leaves goes to migration.
+Otherwise demand goes first, then metadata, then migration. A metadata
+request with a credit is therefore granted within four issues on its
+channel, and while metadata is quiet migration can take half of a channel
+that demand keeps busy. A far drain under full traffic needs that half,
+because its copies and the demand promotes beside it write more than a
+quarter of the write issues of both ports.
 
 Write data is fetched from ``hic_port`` into a 4-entry staging buffer per
 master port. An AW and its W enter the output register and a 4-entry W queue
@@ -962,9 +966,10 @@ and the cache carries it with the request, through the park buffer, to
 ------------------
 
 The following table gives the migration class (``hic_mig`` to ``hic_arb``).
-Requests are valid/ready and responses have *no ready*. A slot is the low six
-bits of the downstream ID ``{2'b11, slot}``, and ``hic_mig`` keeps at most one
-transaction in flight per slot.
+Requests are valid/ready and responses have *no ready*. The low six bits of
+the downstream ID ``{2'b11, slot}`` name a line slot on a read and a write
+tag on a write, and ``hic_mig`` keeps at most one read in flight per slot and
+one write per tag.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -987,6 +992,28 @@ Signal              Width    Meaning
 ``gbr_slot``        6        slot
 ``gbr_resp``        2        AXI response
 ==================  =======  ==============================================================
+
+The copier holds every line in one of 64 slots of a line buffer, from its
+read (or the engine output that made it) until its write is issued. The
+write then takes one of 64 write tags, which keep its task, line and
+destination and a copy of its data until the last write response, so a
+failed write is retried from the tag. The slot is freed as soon as the data
+is copied to the tag, and never waits for the DRAM or far write latency.
+New line reads are generated only while more than 18 slots are free, which
+keeps room for the decompressor and compressor outputs. Reads wait in two
+queues of 8 entries, one for ``gr_*`` and one for ``fq_*``, so a far read
+that ``hic_far`` holds back never stalls a chunk read behind it.
+
+The following table gives the buffers of the copier.
+
+=================  =======  ============================================================
+Buffer             Entries  Held from and to
+=================  =======  ============================================================
+line slot          64       read or engine output to the copy of its data into a tag
+write tag          64       write issue to the final write response
+DRAM read queue    8        line read generated to ``gr_*`` handshake
+far read queue     8        line read generated to ``fq_*`` handshake
+=================  =======  ============================================================
 
 The copier in ``hic_mig_copy`` sets the order of the migration class, because
 ``hic_arb`` keeps the order of ``gr_*`` and ``gw_*`` in its queues. A task is
@@ -1249,7 +1276,8 @@ kind that holds host requests counts toward the four of HIC-MIG-11 from its
 start to its end, including the wait for the fill of its entry. The moves in
 flight take their locks in parallel, one ACQUIRE per bank (Section 7.2), so
 a walk of pages that hold host requests is paced by the four held moves and
-the copy time of each, and a grow by the eight frame compacts in flight.
+the copy time of each, and a grow and a far drain by the eight frame compacts
+or far promotes in flight. Neither of those two kinds counts toward the four.
 
 An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
@@ -1379,12 +1407,14 @@ Signal              Width    Meaning
 ``hic_far`` (variant F) turns far line requests into two-beat INCR bursts on
 ``m_far_``, lower half first. Demand requests come from ``hic_lock`` and
 migration requests from ``hic_mig``, and the two are granted alternately
-when both wait. Each granted request holds one entry of a 16-entry in-flight
-table from its grant to its response handshake, so at most 16 far
-transactions are in flight, reads and writes together. A request whose line
-matches an entry is not granted while either of the two is a write. The
-downstream ID and ``AxQOS`` follow the classes of HIC-DN-05, and responses
-may return in any order and with read beats of different IDs interleaved.
+when both wait. Each granted request holds one entry of a 32-entry in-flight
+table from its grant to its response handshake, so at most 32 far
+transactions are in flight, reads and writes together. That keeps the read
+data channel busy at two beats a line while the round trip of a far read is
+up to 64 cycles. A request whose line matches an entry is not granted while
+either of the two is a write. The downstream ID and ``AxQOS`` follow the
+classes of HIC-DN-05, and responses may return in any order and with read
+beats of different IDs interleaved.
 
 Far line addresses on both request ports are ``far frame * 64 + line``, and
 ``hic_far`` adds ``cfg_far_base``. Write data of a demand write is fetched
@@ -1412,9 +1442,9 @@ copy counts of ``hic_lock`` in the cycle after its ``m_far_`` handshake,
 beside any DRAM write response of the same host port, so ``hic_lock``
 counts it in the cycle ``hic_port`` frees the slot and a reused slot is never
 counted twice. Demand and migration write responses are queued apart.
-Migration responses wait for ``hic_mig`` in a 16-entry queue, and a migration
+Migration responses wait for ``hic_mig`` in a 32-entry queue, and a migration
 write is granted only while the migration writes in flight and the responses
-queued are fewer than 16. Every response therefore has a place when it is
+queued are fewer than 32. Every response therefore has a place when it is
 shown, and ``m_far_bready`` is high whenever the block is out of reset, so a
 demand response is never held behind a migration response.
 

@@ -2223,7 +2223,10 @@
         bound_run("RANGE_DISABLE 2048 to 3071", "range_disable", `HIC_CMD_RANGE_DISABLE, 2048,
                   1024, over, worst);
         default:
-        if (is_f()) bound_run("FAR_DRAIN", "far_drain", `HIC_CMD_FAR_DRAIN, 0, 0, over, worst);
+        if (is_f()) begin
+          bound_run("FAR_DRAIN", "far_drain", `HIC_CMD_FAR_DRAIN, 0, 0, over, worst);
+          report_walk_rate("far_drain");
+        end
       endcase
     end
     $display("MEASURE max_wait=%0d", worst);
