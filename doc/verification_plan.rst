@@ -619,8 +619,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``reconfig_bound_drain``
      - TC-HIC-52
      - pending
-     - The FAR_DRAIN run of ``reconfig_bound`` in the same way. In variant N
-       it checks that FAR_DRAIN ends with BAD_COMMAND.
+     - The FAR_DRAIN run of ``reconfig_bound`` in the same way, which also
+       reports the far pages moved per 1,000 cycles from the push of the
+       command to its completion (``walk_rate_far_drain``). In variant N it
+       checks that FAR_DRAIN ends with BAD_COMMAND.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
