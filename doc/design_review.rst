@@ -729,9 +729,12 @@ were shown with a failing case.
        cycles ran out. The walk does not hang: no end event is lost and every
        started move ends.
      - major
-     - Not fixed. Which stage of the copier limits a far promote's copy (the
-       far port used 5 to 10 of its 16 entries on average) was not found in
-       time.
+     - The limits were found later and are DR-64 to DR-67: copier slots held
+       through the write latency, the migration class's quarter of the AW
+       issues, the 16-entry far table and the four holding moves. With all
+       four fixed the drain moves 4.87 far pages per 1,000 cycles on F seed
+       1, but it still ends NO_SPACE after 1,518 of the 1,536 pages, so the
+       finding stays open. What limits the rate now was not traced.
      - ``reconfig_bound_drain`` and ``reconfig_bound`` (pending)
    * - DR-61
      - With the far port ready 85% of the time, a range disable of 256
