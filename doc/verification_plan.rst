@@ -619,8 +619,10 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``reconfig_bound_drain``
      - TC-HIC-52
      - pending
-     - The FAR_DRAIN run of ``reconfig_bound`` in the same way. In variant N
-       it checks that FAR_DRAIN ends with BAD_COMMAND.
+     - The FAR_DRAIN run of ``reconfig_bound`` in the same way, which also
+       reports the far pages moved per 1,000 cycles from the push of the
+       command to its completion (``walk_rate_far_drain``). In variant N it
+       checks that FAR_DRAIN ends with BAD_COMMAND.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``decomp_unit``
      - TC-HIC-53
@@ -1088,10 +1090,12 @@ and passes in its make target, and "planned run" one that is not written yet.
        that no class runs out of credits. From cycle 200, when the demand
        queues have filled, every metadata issue on the AR channel of port 0
        must fall at one position of four and every migration issue at the
-       position two away from it, and each class must issue at least 100
-       times. The AW channel is not checked, because demand does not wait
-       on it in every cycle. Every demand and metadata W beat is compared
-       with the data given for its write slot or source.
+       position two away from it or, in a cycle without a metadata request,
+       at the metadata position, which the arbiter checker judges. Each
+       class must issue at least 100 times. The AW channel is not checked,
+       because demand does not wait on it in every cycle. Every demand and
+       metadata W beat is compared with the data given for its write slot or
+       source.
      - HIC-DN-07
    * - ``cfg_elog_stamp``
      - TC-HIC-153

@@ -452,10 +452,11 @@ module hic_mig_ctx #(
   wire             aq_free = !aq_valid;
   wire             copy_alloc = ca_valid && aq_free;
 
-  // A walker frame compact holds host writes in its final pass, so the
-  // commit that can start that pass first takes one of the walker's hold
-  // places, ahead of new walker moves that would hold requests. The places
-  // go round robin among the waiting commits, which bounds each wait.
+  // A walker frame compact or far promote holds host writes in its final
+  // pass, so the commit that can start that pass first takes one of the
+  // walker's hold places, ahead of new walker moves that would hold requests.
+  // The places go round robin among the waiting commits, which bounds each
+  // wait.
   reg  [ Ctxs-1:0] place_need;
   reg  [ Ctxs-1:0] place_turn_reg;
   reg  [      2:0] hold_count_reg;
@@ -463,11 +464,14 @@ module hic_mig_ctx #(
   wire [ Ctxs-1:0] place_grant;
   wire             place_take;
 
+  reg  [ Ctxs-1:0] source_copy;
+
   always @(*) begin : b_place_need
     integer c;
     for (c = 0; c < Ctxs; c = c + 1) begin
-      place_need[c] = (phase[c] == PhCommit) && walker[c] &&
-          (kind[c] == `HIC_MK_FRAME_COMPACT) && (pass[c] == 2'd1) && !final_place[c] &&
+      source_copy[c] = (kind[c] == `HIC_MK_FRAME_COMPACT) || (kind[c] == `HIC_MK_PROMOTE_FAR);
+      place_need[c] = (phase[c] == PhCommit) && walker[c] && source_copy[c] &&
+          (pass[c] == 2'd1) && !final_place[c] &&
           !skip[c] && !force_release[c] && (status[c] == StatusOk);
     end
   end
@@ -958,8 +962,7 @@ module hic_mig_ctx #(
         new_ctx = c[CtxW-1:0];
       end
       idle_count = idle_count + {{CtxW{1'b0}}, idle_vec[c]};
-      if ((phase[c] != PhIdle) && walker[c] &&
-          ((kind[c] != `HIC_MK_FRAME_COMPACT) || final_place[c])) begin
+      if ((phase[c] != PhIdle) && walker[c] && (!source_copy[c] || final_place[c])) begin
         hold_count = hold_count + 3'd1;
       end
     end
@@ -968,7 +971,9 @@ module hic_mig_ctx #(
   // background starts keep RESERVE lock entries for demand promotes, and one
   // start a cycle keeps the registered counts exact enough
   wire starts_open = (idle_count_reg > Reserve[CtxW:0]) && !ps_valid;
-  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT);
+  // Frame compacts and far promotes serve host requests at their source, so
+  // they hold none until a final pass and take a place only for it.
+  wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT) && (ms_kind != `HIC_MK_PROMOTE_FAR);
   assign ms_ready = starts_open && (!ms_holding || (place_open && !(|place_need)));
   wire ms_fire = ms_valid && ms_ready;
   assign place_take = svc_fire && place_need[svc_pick];
