@@ -375,7 +375,7 @@ bind hic_core hic_tb_wait #(
     .gr_slot(8'(u_mig.u_copy.rq_slot)),
     .gw_valid(u_mig.u_copy.gw_valid),
     .gw_ready(u_mig.u_copy.gw_ready),
-    .gw_slot(8'(u_mig.u_copy.ws_slot)),
+    .gw_slot(8'(u_mig.u_copy.ws_tag)),
     .lc_valid(lc_valid),
     .lc_ready(lc_ready),
     .lc_ctx(lc_ctx),
