@@ -1020,6 +1020,25 @@ and passes in its make target, and "planned run" one that is not written yet.
        ``ALLOC_TIMEOUT`` is raised as in ``random_mig``. Seeds 1, 2 and 3.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
        HIC-RST-01 to HIC-RST-03, HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
+   * - ``cmd_under_traffic``
+     - TC-HIC-155
+     - pending
+     - Every command kind pushed in a fixed order while random bursts run on
+       both ports over 2,048 pages of every tier, with host, DRAM and far
+       backpressure. With promotion only, after a policy commit that moves
+       ``PROMOTE_TH``: INIT of 64 pages that the bursts avoid, a 25% RESIZE
+       shrink, FLUSH, COMPACT of chunks 0 to 2,047, RANGE_DISABLE with the
+       RESIZE grow queued behind it, RANGE_ENABLE, FAR_DRAIN and FAR_ONLINE
+       (BAD_COMMAND in variant N). A quiescent check follows, with no
+       compressed page in the disabled range or holding a compacted chunk
+       and, in F, no far page. A second policy commit moves both thresholds
+       and turns on demotion (and in F far demotion and promotion), and the
+       commands run again, RANGE_DISABLE, RESIZE grow and FLUSH queued
+       together. Every read, completion record and status is checked, with
+       the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
+       ``random_mig``.
+     - HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
+       HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run

@@ -7,6 +7,7 @@ class hic_tb_env;
   `include "hic_tb_tiers.svh"
   `include "hic_tb_sram.svh"
   `include "hic_tb_pinned.svh"
+  `include "hic_tb_cmd_traffic.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);

@@ -3526,6 +3526,7 @@
       "heat_far_promote":             test_heat_far_promote();
       "heat_far_promote_drain":       test_heat_far_promote_drain();
       "mig_share_starve":             test_mig_share_starve();
+      "cmd_under_traffic":            test_cmd_under_traffic();
       default:                        run_pinned(name);
     endcase
   endtask

@@ -42,7 +42,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
 TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig reconfig_bound_drain \
-                     lock_recopy_bound
+                     lock_recopy_bound cmd_under_traffic
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -53,7 +53,8 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_top.sv
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
-           $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_REF_DIR)/hic_ref.c \
+           $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
+           $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
 # Warnings waived for the testbench build:
