@@ -1022,7 +1022,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        HIC-RST-01 to HIC-RST-03, HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
    * - ``cmd_under_traffic``
      - TC-HIC-155
-     - pending
+     - built
      - Every command kind pushed in a fixed order while random bursts run on
        both ports over 2,048 pages of every tier, with host, DRAM and far
        backpressure. With promotion only, after a policy commit that moves
@@ -1036,7 +1036,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        commands run again, RANGE_DISABLE, RESIZE grow and FLUSH queued
        together. Every read, completion record and status is checked, with
        the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
-       ``random_mig``.
+       ``random_mig``. Passes on seeds 1 to 3 of both variants.
      - HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``hic_msg_copy``
