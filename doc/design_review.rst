@@ -775,16 +775,17 @@ were shown with a failing case.
        eight beats, 40% of them spread over every page, while
        ``PROMOTE_TH`` is 8 and only promotion is enabled, so most reads of
        compressed pages are served by decompress-only jobs. The shrink
-       completes OK but moves 65 pages in 163,000 cycles on N (seed 1) and 68
-       pages in 77,000 cycles on F, while every other walk of the same run
-       (COMPACT, RANGE_DISABLE, a grow and a second shrink) takes 10,000 to
-       20,000 cycles. No rule bounds the time of a walk, and no host request
-       or started migration broke a rule.
+       completes OK, moving 63 to 83 pages, but it takes about 155,000 to
+       160,000 cycles on N and 62,000 to 77,000 on F (seeds 1 to 3), while
+       every other walk of the same runs (COMPACT, RANGE_DISABLE, a grow and
+       a second shrink) takes 10,000 to 20,000 cycles. No rule bounds the
+       time of a walk, and no host request or started migration broke a
+       rule.
      - minor
      - Not fixed. The cause was not traced at the ports. The evacuates may be
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
-     - ``cmd_under_traffic`` on both variants, seed 1
+     - ``cmd_under_traffic`` on both variants, seeds 1 to 3
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
