@@ -1042,7 +1042,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-12, HIC-PG-05, HIC-RST-02,
        HIC-RST-03
    * - ``cmd_under_traffic``
-     - TC-HIC-155
+     - TC-HIC-156
      - built
      - Every command kind pushed in a fixed order while random bursts run on
        both ports over 2,048 pages of every tier, with host, DRAM and far
