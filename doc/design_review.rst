@@ -224,7 +224,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        the block alone is not supported.
      - ``reset_mid`` TC-HIC-11 and ``first_cycle`` TC-HIC-10,
        which reset the testbench's models with the block
-   * - DR-88
+   * - DR-73
      - The arbiter's write path keeps each metadata and migration line in a
        line buffer macro and frees the slot when its W beat is read. A new
        request takes the slot in the same cycle, its write meets the read on
@@ -236,7 +236,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``arb migration`` and ``arb issue_order`` (``make test-arb-mig``),
        which check every demand and metadata W beat against the data given
        for its slot, and ``throughput`` TC-HIC-22
-   * - DR-89
+   * - DR-74
      - The migration engine's decompressor start takes the two-engine spare
        flag from a register to meet the clock. A background job starts on a
        flag that was sampled in the cycle of another start, so it waits in
@@ -783,7 +783,7 @@ were shown with a failing case.
        promote from far under writes to one line also copies every line
        once, with no write reaching a near frame before the commit.
      - major
-     - Found at the ports and closed by DR-72.
+     - Found at the ports and closed by DR-69.
      - ``lock_recopy_bound`` on both variants
    * - DR-63
      - The 25% shrink of HIC-PRF-04 under full traffic in variant N, seeds 2,
@@ -796,116 +796,6 @@ were shown with a failing case.
        longest wait to the decompressor job start.
      - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
        seed 1 of both variants passes in ``make test``
-   * - DR-72
-     - Closes DR-62. Writes in every cycle over all 64 lines of a page that a
-       pool grow frame compacts. Every line was written during the grace
-       period after the lock, and a claim of the first pass skipped a dirty
-       line. A re-copy claim went only while no source write of the whole
-       page was in flight, which a page written in every cycle never reaches,
-       so the second pass skipped every line as well. Two commits were
-       cancelled with no line copied, and the final pass copied all 64 lines
-       while host writes were held.
-     - major
-     - Each source write tag also records its line, and a claim goes once no
-       write to its own line is in flight. The first pass claims dirty lines
-       too, and every claim that goes clears the line's dirty bit. The count
-       per page still cancels the commit and starts the final pass. The
-       RESIZE itself completed near cycle 10,200 while the writes went on.
-       The test read its completion only after its 20,000 writes, which made
-       the command look as if it waited for them, and it now polls the
-       completion beside the writes.
-     - ``lock_recopy_bound`` on both variants, seeds 1 to 3; lock unit test
-       ``test_copy_line``; the ``never_clean_when_written`` assertion of the
-       lock checker and the ``dirty`` proof of ``make formal-lock``, both
-       with a line counted as copied only after a claim with no write to that
-       line in flight; fault 6 of the copy protocol model
-   * - DR-73
-     - A pool grow under writes. Walker frame compacts in their final pass
-       hold host writes but were not counted among the four walker
-       migrations of HIC-MIG-11 that may hold requests, so up to eight could
-       hold at once (in a first grow on N, 51 of 208 frame compacts ran a
-       third pass). Found by reading the code.
-     - major
-     - The commit that can start a walker frame compact's final pass first
-       takes one of the four places, round robin among waiting commits and
-       ahead of new walker moves that hold requests. The wait is added to
-       the bound of HIC-MIG-14.
-     - ``walker_hold_cap`` assertion of the migration checker, in every
-       top-level test; ``resize_grow``, ``compact``,
-       ``lock_grow_redirected`` and ``lock_grow_early_promote`` on both
-       variants. The assertion was not run against the RTL before the fix.
-   * - DR-80
-     - ``make synth UNIT=hic_lock`` at the slow corner. A host line in the
-       dispatch stage reads the failed and expired flags of its tag over all
-       192 held-request slots, decides a promote start and wins the start
-       arbitration. The action context of the lane then waits on that
-       decision, so the release it carries is decoded late and wakes the
-       requests held on the entry through a context match over every tag.
-       The path from ``dp_tag`` into the wake bits missed 3.0 ns by 981 ps,
-       and the path from ``dp_tag`` to ``fd_pop`` by 312 ps. Once those were
-       cut, the line state view and the lane's action context made about
-       3,000 registers of the table miss by up to 223 ps.
-     - major
-     - The flags are read in the compare stage by ``cq_tag`` and registered.
-       A release or failure is decoded from the operation's own ``dp_ctx``
-       and registered per lane, so held requests wake one cycle after the
-       release. The lane chooses its action context from the operation, the
-       registered compare result and the spare entry, and the fields of an
-       install before the arbitration. ``fd_pop`` is taken from the start
-       requests, the frame page sums are formed outside the lane, and the
-       line state view selects the row before the line. The
-       forwarding of DR-01 is unchanged, because installs and releases still
-       act in the dispatch stage and are folded into the compare result, and
-       the pipeline model already lets a held request replay at any time
-       after the release.
-     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4); the lock
-       checker rules ``host_tag_from_compare``, ``flag_failed_of_tag``,
-       ``flag_expired_of_tag`` and ``release_on_op_entry`` in every top-level
-       test; ``make test-lock``, ``make formal-lock`` and the ``lock_*``
-       tests on both variants
-   * - DR-81
-     - ``make synth UNIT=hic_alloc`` at the slow corner. ``aq_ready`` took the
-       answer of the pending request, whose empty check compares the refill
-       hint with the pool's end line, and the free frame count took a frame
-       taken by the bitmap engine after the engine's index add and bound
-       checks and then added its own sums.
-     - minor
-     - A request is accepted only into an empty request register, so a new
-       request is taken at most every second cycle, which is far above the
-       rate of migrations. The count is formed for both cases and the take
-       only selects one.
-     - ``make synth UNIT=hic_alloc`` (Hualpen-IMC Timing, Section 5);
-       ``make test-alloc`` and ``make formal-alloc``; ``alloc_timeout`` on
-       both variants
-   * - DR-68
-     - The shrink of DR-63. A context writes the free record of its lock at
-       the commit and may take a new lock as soon as the result arrives, but
-       its next commit waits until the old record has entered the free queue
-       of ``hic_mig_ctx``. The queue holds eight records, and each leaves
-       only after two grace periods. While it is full, demand promotes, zero
-       promotes and evacuates that reuse a context wait at their commit for
-       the frees of other pages, with their held host requests. The lock
-       timeline of ``hic_tb_wait`` (``+trace_hold=4000``) on seed 2 shows a
-       zero promote that ended its copy 895 cycles after its lock and then
-       waited 8,060 cycles before its commit was issued, a promote that
-       waited 5,654 cycles there, and a grace period of 4,388 cycles. The
-       same run shows an evacuate that took 9,150 cycles to copy 21 lines
-       while no host request was held on it.
-     - critical
-     - Not fixed. A queue of 128 records (four a context, in a RAM behind
-       ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
-       to 2,756 cycles (promote) and 778 (zero promote). Seeds 2, 3 and 4
-       then passed with longest waits of 2,065, 3,609 and 3,403 cycles
-       (5,132, 2,490 and 5,097 before), but seed 1 failed with 5,285 (2,861
-       before) and seed 5 with 6,950 (4,206), so the change was withdrawn.
-       Without the commit wait the longest wait moved to the decompressor
-       job start (a read with 6,484 cycles for an engine on seed 5). On seed
-       2 the copier then often had at most one free line slot of 64, with 25
-       to 40 lines in its write queue and all four decompressors busy, so a
-       running job could not issue its chunk reads and kept its engine. A
-       fix needs the larger queue together with a limit on that load, which
-       was not designed in time.
-     - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
    * - DR-64
      - The far promotes of DR-60 (FAR_DRAIN, HIC-PRF-04, F seed 1). A copier
        slot held its line from the read until the write response, so every
@@ -964,7 +854,117 @@ were shown with a failing case.
        as a frame compact's does.
      - ``reconfig_bound_drain``, ``lock_heat_far_drain``,
        ``heat_far_promote_drain``
-   * - DR-92
+   * - DR-68
+     - The shrink of DR-63. A context writes the free record of its lock at
+       the commit and may take a new lock as soon as the result arrives, but
+       its next commit waits until the old record has entered the free queue
+       of ``hic_mig_ctx``. The queue holds eight records, and each leaves
+       only after two grace periods. While it is full, demand promotes, zero
+       promotes and evacuates that reuse a context wait at their commit for
+       the frees of other pages, with their held host requests. The lock
+       timeline of ``hic_tb_wait`` (``+trace_hold=4000``) on seed 2 shows a
+       zero promote that ended its copy 895 cycles after its lock and then
+       waited 8,060 cycles before its commit was issued, a promote that
+       waited 5,654 cycles there, and a grace period of 4,388 cycles. The
+       same run shows an evacuate that took 9,150 cycles to copy 21 lines
+       while no host request was held on it.
+     - critical
+     - Not fixed. A queue of 128 records (four a context, in a RAM behind
+       ``hic_ram_1r1w``) removed the wait. On N seed 2 the lock holds fell
+       to 2,756 cycles (promote) and 778 (zero promote). Seeds 2, 3 and 4
+       then passed with longest waits of 2,065, 3,609 and 3,403 cycles
+       (5,132, 2,490 and 5,097 before), but seed 1 failed with 5,285 (2,861
+       before) and seed 5 with 6,950 (4,206), so the change was withdrawn.
+       Without the commit wait the longest wait moved to the decompressor
+       job start (a read with 6,484 cycles for an engine on seed 5). On seed
+       2 the copier then often had at most one free line slot of 64, with 25
+       to 40 lines in its write queue and all four decompressors busy, so a
+       running job could not issue its chunk reads and kept its engine. A
+       fix needs the larger queue together with a limit on that load, which
+       was not designed in time.
+     - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
+   * - DR-69
+     - Closes DR-62. Writes in every cycle over all 64 lines of a page that a
+       pool grow frame compacts. Every line was written during the grace
+       period after the lock, and a claim of the first pass skipped a dirty
+       line. A re-copy claim went only while no source write of the whole
+       page was in flight, which a page written in every cycle never reaches,
+       so the second pass skipped every line as well. Two commits were
+       cancelled with no line copied, and the final pass copied all 64 lines
+       while host writes were held.
+     - major
+     - Each source write tag also records its line, and a claim goes once no
+       write to its own line is in flight. The first pass claims dirty lines
+       too, and every claim that goes clears the line's dirty bit. The count
+       per page still cancels the commit and starts the final pass. The
+       RESIZE itself completed near cycle 10,200 while the writes went on.
+       The test read its completion only after its 20,000 writes, which made
+       the command look as if it waited for them, and it now polls the
+       completion beside the writes.
+     - ``lock_recopy_bound`` on both variants, seeds 1 to 3; lock unit test
+       ``test_copy_line``; the ``never_clean_when_written`` assertion of the
+       lock checker and the ``dirty`` proof of ``make formal-lock``, both
+       with a line counted as copied only after a claim with no write to that
+       line in flight; fault 6 of the copy protocol model
+   * - DR-70
+     - A pool grow under writes. Walker frame compacts in their final pass
+       hold host writes but were not counted among the four walker
+       migrations of HIC-MIG-11 that may hold requests, so up to eight could
+       hold at once (in a first grow on N, 51 of 208 frame compacts ran a
+       third pass). Found by reading the code.
+     - major
+     - The commit that can start a walker frame compact's final pass first
+       takes one of the four places, round robin among waiting commits and
+       ahead of new walker moves that hold requests. The wait is added to
+       the bound of HIC-MIG-14.
+     - ``walker_hold_cap`` assertion of the migration checker, in every
+       top-level test; ``resize_grow``, ``compact``,
+       ``lock_grow_redirected`` and ``lock_grow_early_promote`` on both
+       variants. The assertion was not run against the RTL before the fix.
+   * - DR-71
+     - ``make synth UNIT=hic_lock`` at the slow corner. A host line in the
+       dispatch stage reads the failed and expired flags of its tag over all
+       192 held-request slots, decides a promote start and wins the start
+       arbitration. The action context of the lane then waits on that
+       decision, so the release it carries is decoded late and wakes the
+       requests held on the entry through a context match over every tag.
+       The path from ``dp_tag`` into the wake bits missed 3.0 ns by 981 ps,
+       and the path from ``dp_tag`` to ``fd_pop`` by 312 ps. Once those were
+       cut, the line state view and the lane's action context made about
+       3,000 registers of the table miss by up to 223 ps.
+     - major
+     - The flags are read in the compare stage by ``cq_tag`` and registered.
+       A release or failure is decoded from the operation's own ``dp_ctx``
+       and registered per lane, so held requests wake one cycle after the
+       release. The lane chooses its action context from the operation, the
+       registered compare result and the spare entry, and the fields of an
+       install before the arbitration. ``fd_pop`` is taken from the start
+       requests, the frame page sums are formed outside the lane, and the
+       line state view selects the row before the line. The
+       forwarding of DR-01 is unchanged, because installs and releases still
+       act in the dispatch stage and are folded into the compare result, and
+       the pipeline model already lets a held request replay at any time
+       after the release.
+     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4); the lock
+       checker rules ``host_tag_from_compare``, ``flag_failed_of_tag``,
+       ``flag_expired_of_tag`` and ``release_on_op_entry`` in every top-level
+       test; ``make test-lock``, ``make formal-lock`` and the ``lock_*``
+       tests on both variants
+   * - DR-72
+     - ``make synth UNIT=hic_alloc`` at the slow corner. ``aq_ready`` took the
+       answer of the pending request, whose empty check compares the refill
+       hint with the pool's end line, and the free frame count took a frame
+       taken by the bitmap engine after the engine's index add and bound
+       checks and then added its own sums.
+     - minor
+     - A request is accepted only into an empty request register, so a new
+       request is taken at most every second cycle, which is far above the
+       rate of migrations. The count is formed for both cases and the take
+       only selects one.
+     - ``make synth UNIT=hic_alloc`` (Hualpen-IMC Timing, Section 5);
+       ``make test-alloc`` and ``make formal-alloc``; ``alloc_timeout`` on
+       both variants
+   * - DR-75
      - A 25% RESIZE shrink of 2,048 pages under random bursts of one to
        eight beats, 40% of them spread over every page, while
        ``PROMOTE_TH`` is 8 and only promotion is enabled, so most reads of

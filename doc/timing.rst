@@ -408,7 +408,7 @@ decode of ``hic_lock_table`` and the wake of the requests held on the
 released entry, into the wake bits of ``hic_lock_hold``. The register part
 missed by 417 ps and the path to ``fd_pop`` by 312 ps.
 
-The following changes were made (Hualpen-IMC Design Review, DR-80). The
+The following changes were made (Hualpen-IMC Design Review, DR-71). The
 lookups and selects they move are equivalent to the ones they replace, and
 the lock checker asserts the two facts the flag lookup relies on.
 
@@ -500,7 +500,7 @@ mapping of this landing.
 The spare flag of ``hic_decomp`` only decides whether a background job may
 enter the decompressor start register, so ``hic_mig_copy`` now takes it from
 a register that is cleared in a cycle with a start (Hualpen-IMC Design
-Review, DR-89). With the variant F parameters the unit then meets the clock
+Review, DR-74). With the variant F parameters the unit then meets the clock
 with 3 ps of slack (Section 2). ``make synth UNIT=hic_mig`` with the unit
 defaults (``FAR_EN=0``) gave 290,601 cells and 47,754 flops and misses by
 28 ps, from the ``xo_job`` input through the decompressor output take to
@@ -513,7 +513,7 @@ change and a further run, and they are listed with the figures measured.
 ``aq_ready`` of ``hic_alloc`` took the answer of the pending request, whose
 empty check compares the refill hint with the pool's end line. A request is
 now taken only into an empty request register, so the allocator takes a new
-request at most every second cycle (Hualpen-IMC Design Review, DR-81). The
+request at most every second cycle (Hualpen-IMC Design Review, DR-72). The
 free frame count took a frame taken by the bitmap engine after the engine's
 index add and bound checks, and then added the sums of a scan or a pool
 growth. Both counts are now formed and the take selects one with an AND-OR,
