@@ -232,6 +232,7 @@ module hic_lock_hold #(
     integer            index;
     integer            plane;
     reg     [TAGS-1:0] same_ctx;
+    index = 0;
     plane = 0;
     same_ctx = {TAGS{1'b0}};
     line_match = {TAGS{1'b0}};

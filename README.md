@@ -201,65 +201,63 @@ and times the whole variant with OpenSTA reading them all.
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
-run must stay well inside its 120-minute limit. The clean-clone run of the
-last landing's design (empty HOME, empty compiler cache) took 1,897 s on 8
-cores, 1,018 s of it for lint, tests and elaboration, and 13,440 s of CPU
-time. The same commit run with `taskset -c 0,1` on this machine, with every
-other process kept off those two cores, took 8,363 s (139 minutes), about
-84 minutes for lint, tests and elaboration (each testbench built in about
-1,600 s with one compile job) and 55 minutes for the mutants, of which
-M01, M12 and M14 took 2,350 s rebuilding `tb_n`. It passed, but over the
-120-minute limit.
+run must stay well inside its 120-minute limit. The previous landing's
+commit, with the mutant change below, passed `.ci/run` on a clean clone
+(empty HOME, CI=true, empty compiler cache) under `taskset -c 0,1`, with
+every other process kept off those two cores, in 6,055 s (101 minutes):
+about 69 minutes for lint, tests and elaboration, of which the two
+testbench builds took about 1,040 s side by side with one compile job
+each, and about 32 minutes for the 30 mutants. It used 11,972 s of CPU
+time (user and system), 5,026 s of it in the 198 top-level runs. The aim of
+100 minutes was missed by one minute.
 
-This landing kills every mutant with a unit testbench: M01 and M33 with
-the new host read channel testbench (`make test-port-rd`), M12 with the
-`issue_order` run of `make test-arb-mig` and M14 with the `elog_stamp` run
-of `make test-cmd`, each in 40 to 75 s against about 650 s for a `tb_n`
-rebuild. `make mutants` takes each unit target's baseline from the log that
-`make test` leaves in `build/test/unit/` and no longer lints every fault on
-the whole design. The clean-clone run of this landing (empty HOME, CI=true,
-empty compiler cache) took 1,898 s on 8 cores while up to ten other
-simulations ran on the host, about 1,350 s of it for lint, tests and
-elaboration and 540 s for the 30 mutants, and 10,136 s of CPU time (user
-and system) against 13,440 for the last landing. Its 2-core time was not
-measured. Scaled by the ratio of wall time to CPU time of the 2-core run
-above, it would take about 105 minutes, and about 108 with
-`reconfig_bound_resize`, which joined `make test` after that run, so the
-aim of 100 minutes is still missed.
+The last landing failed in CI on a full disk: eight mutant trees at a time
+each copied the unit build folders they reuse, Verilator's generated C++
+and objects included, and the compressor tests of the test run before them
+also found no space. The mutant trees now take those folders without the
+generated C++ and objects (a few megabytes a tree instead of several
+hundred), and a unit testbench that a mutant rebuilds regenerates them with
+the compiler cache supplying the unchanged objects. The 2-core run above is
+the first that used it.
 
-The following table gives the ten costliest blocks of a `random` run on N
-(seed 1, `perf` on a build with `make TB_VFLAGS_EXTRA=--prof-cfuncs`, on the
-design two landings back), as a share of the run's CPU time without
-the 15.5% that the profiling calls took.
+Copying two associative arrays of the allocator checker (the indices each
+pool has handed out, and the open bitmap lines) took 21% of the CPU time of
+`resize_grow`, 33% of `compact` and 16% of `random_reset_mig` on N, because
+Verilator keeps a sampled copy of every variable that a concurrent assertion
+reads. The checker now looks them up in its clocked block and its
+properties read one registered flag each. This landing adds
+`cmd_under_traffic` (255 to 410 s of CPU time a run) and `lock_recopy_bound`
+to `make test`.
+
+The following table gives the ten costliest blocks of a `random_mig` run on
+N (seed 1, 145 s of `perf` samples on the normal build, after the checker
+change above and before the other changes of this landing). Verilator
+flattens the design into about 30 generated functions, so each function's
+share was split over the modules whose signals it names, in proportion to
+the count of names. The split is an estimate, not a per-module time.
 
 | Block | Share |
 |---|---|
-| `hic_entry_dec` raw payload bits | 12.3% |
-| `hic_secded_dec` | 9.4% |
-| Verilator's assertion control (2.1% in the normal build) | 9.4% |
-| `hic_lock_hold`, per-tag hold state | 8.7% |
-| `hic_secded_enc` | 7.2% |
-| `hic_mig_copy` | 2.7% |
-| `hic_port_rd` completion decode | 2.5% |
-| `hic_comp_emit` | 2.2% |
-| `fakeregfile_128x64` model | 1.7% |
-| `hic_lock_table` | 1.7% |
+| `hic_comp` engines, mostly the hash pipeline, evaluated while idle | 21.9% |
+| `hic_lock_hold` | 8.6% |
+| `hic_mcache` banks | 5.8% |
+| `hic_alloc_engine` | 5.7% |
+| `hic_mig_copy` | 5.5% |
+| `hic_port_rd` | 5.3% |
+| Verilator's assertion control | 5.2% |
+| `hic_decomp` | 4.9% |
+| `hic_lock_table` | 3.3% |
+| `hic_arb` ports | 2.4% |
 
-Since then the raw payload of `hic_entry_dec` is taken as five part-selects
-per word, the SECDED encoder and decoder compute their check bits over
-constant masks (proved equal to the earlier modules with a Yosys SAT miter),
-the host ports count completions into their transactions by index, and the
-FIFO, arbiter, compressor and lock table checkers state their rules as one
-assertion over a vector each. In this landing `hic_lock_hold` keeps each
-per-tag field as bit planes, decodes each lane's park or dispatch once
-instead of comparing in every tag, and evaluates its context lookups only
-when their event occurs (proved equal to the earlier module by a bounded
-Yosys equivalence run at 8 tags, 2 lanes and 40 cycles, not committed).
-`random` on N (16,562 cycles, seed 1) then ran in 7.33 and 6.51 s of CPU
-time, 2,259 and 2,544 cycles a second, against 8.67 and 8.35 s for the
-earlier design on the same loaded host, both run twice back to back. No
-profile was taken after the change. The aim of 3,000 cycles a second is
-missed. `--threads 2`, `-O0` for mutant builds and `-O2` were not measured.
+`random` on N (16,562 cycles, seed 1) ran in 4.58 s of CPU time on the
+branch of the checker change and 4.63 s on the design it started from, on a
+loaded host (about 3,600 cycles a second, against 2,259 to 2,544 measured on
+a more heavily loaded host in the last landing, so the figures of the two
+landings are not comparable). The generated C++ of the fast path was built
+at `-O2` as well as the current `-O1`: it compiled in 2.5 times the time and
+ran no faster (`random` 4.3 to 6.4 s against 4.3 to 5.4 s, `range_disable`
+36 to 40 s against 26 s, run in alternate pairs), so `-O1` stays. Verilator's
+`-O3` generates the same C++ as its default. `--threads 2` was not measured.
 
 The build and run steps keep the measures of earlier landings: both
 testbenches are built by one make, the runs of over 30,000 cycles start
