@@ -328,6 +328,10 @@ module hic_mig_chk #(
       if (ps_valid) begin
         walker_move[ps_ctx] <= 1'b0;
       end
+      // a heat demote takes the context that a walker start would take
+      if (hc_demote_valid && hc_demote_ready) begin
+        walker_move[ms_ctx] <= 1'b0;
+      end
       if (ms_valid && ms_ready) begin
         walker_move[ms_ctx] <= 1'b1;
         walker_copy[ms_ctx] <= (ms_kind == `HIC_MK_FRAME_COMPACT) ||

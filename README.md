@@ -88,6 +88,16 @@ variants (`make test`).
   of compressed-page reads (`mig_share_starve`). A shrink skips the
   evacuate of a page that has already left the fenced chunks, and a grow
   recounts the free frames of the frame pool it fences.
+- Dirty-line re-copy of copy migrations under continuous writes: every line
+  is copied once no source write of that line is in flight, so a frame
+  compact, or a promote from far, whose page is written in every cycle
+  copies its dirty lines again and commits
+  (`lock_recopy_bound`, seeds 1 to 3 of both variants). Walker frame
+  compacts and far promotes take one of the four hold places of HIC-MIG-11
+  for their final pass, which holds host writes.
+- Every command kind pushed while random bursts run on both ports, two
+  policy commits among them, with the tables checked at two quiet points
+  (`cmd_under_traffic`, seeds 1 to 3 of both variants).
 - RANGE_DISABLE under the traffic of the reconfiguration bound, with the
   longest host wait within 4,000 cycles on seeds 1 to 5 of both variants
   (`reconfig_bound_disable`).
@@ -136,7 +146,15 @@ variants (`make test`).
   `m_far_bready` never waits for a migration far write response. A stalled
   migration far request keeps its kind until it is taken.
 - Two AXI4 512-bit master ports carrying demand, metadata and migration
-  traffic in three classes with reserved credits.
+  traffic in three classes with reserved credits. Every write line is held
+  once, host writes in the write buffer of `hic_port` and metadata and
+  migration writes in two 16-line buffers of `hic_arb`, and the arbiter's
+  queues carry buffer indices. A metadata issue position that metadata does
+  not use goes to migration before demand.
+- The copier frees a line's slot when its write is issued and keeps the
+  line under a write tag until the write response, DRAM and far line reads
+  wait in separate queues, and the far master keeps 32 transactions in
+  flight.
 - APB registers for geometry, enable, status, the shadow and active policy
   sets, the epoch, the command and completion queues, interrupts, an error
   log of 16 records and ten event counters.
@@ -158,11 +176,12 @@ all pass yet (see the known issues).
   and is in `make test`, `reconfig_bound_drain` and `reconfig_bound`, which
   runs all three in turn), RANGE_ENABLE and
   FAR_ONLINE, run by the table walker of `hic_mig`, which keeps one lock
-  acquisition in flight per metadata bank, and the dirty-line re-copy of a
-  frame compact under writes (`lock_recopy_bound`).
+  acquisition in flight per metadata bank.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
-without a depth bound, and its three proofs pass on this landing's RTL.
+without a depth bound, and its three proofs passed on the branches of this
+landing that changed `hic_lock` (the re-copy rule and the timing changes),
+each on its own; they were not run on the merged RTL.
 `make formal-alloc` proves that `hic_alloc`
 hands out no index twice and none outside a bound, to a depth of 10.
 
