@@ -297,10 +297,10 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | range disable: 2,840 over seeds 1 to 5 of both variants (2,551 on N and 1,966 on F at seed 1); shrink: 2,861 (N) and 3,406 (F) at seed 1 and 3,406 over F seeds 1 to 5, but 5,132, 5,097 and 4,206 on N seeds 2, 4 and 5 (fails); far drain: not measured, the drain does not complete | `make test-top`, tests `reconfig_bound_disable` and `reconfig_bound_resize` (seed 1); `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | range disable: 2,840 over seeds 1 to 5 of both variants in the last landing; shrink: passes at seed 1 of both variants and F seeds 1 to 5, but 5,132, 5,097 and 4,206 on N seeds 2, 4 and 5 in the last landing (fails); far drain: 1,826 to 2,005 on F seeds 1 to 3, but the drain ends NO_SPACE before its last far pages (fails) | `make test-top`, tests `reconfig_bound_disable` and `reconfig_bound_resize` (seed 1); `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met by `hic_heat` (+766 ps), `hic_far` (+408), `hic_cfg` (+1,142), `hic_arb` (+726), and in earlier landings `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901); missed by `hic_lock` (-836), `hic_port` (-534, +167 in an earlier flat run), `hic_mig` (-314) and `hic_alloc` (-223), each mapped module by module; the whole variant F timed from the unit netlists with three units missing gave -497 ps | `make synth-top VARIANT=f` (unit step), `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2 and 3 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met by every unit synthesized in this landing, each on its own branch before the merge: `hic_lock` (+106 ps), `hic_alloc` (+86, `FAR_EN=1`), `hic_port` (+20), `hic_arb` (+708) and `hic_mig` (+3 with `FAR_EN=1`, -28 with the unit defaults); met by `hic_heat` (+766), `hic_far` (+408) and `hic_cfg` (+1,142) in the last landing and by `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901) in earlier ones; no whole variant timed | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 1,138 (N) and 881 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
@@ -335,33 +335,38 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
-- FAR_DRAIN under the traffic of HIC-PRF-04 does not complete on F
-  (`reconfig_bound_drain`, DR-60). Nothing hangs, but each far promote takes
-  900 to 2,100 cycles, mostly copying, within the four held moves, so the
-  drain moves about 2.7 far pages per 1,000 cycles. About 1,100 of the 1,536
-  far pages had moved when its 400,000 cycles ran out, while demand
-  promotes took the free frames toward `FRAME_LOW_WM`. The far port held
-  only 5 to 10 of its 16 entries, so the limit is upstream in the copier
-  and was not found. The far drain's longest host wait in that run was 1,222
-  cycles.
+- FAR_DRAIN under the traffic of HIC-PRF-04 ends NO_SPACE on F
+  (`reconfig_bound_drain`, DR-60, DR-64 to DR-67). Four limits of the copy
+  were found and removed in this landing: copier slots held until the DRAM
+  write response, the migration class's one write position in four, the
+  16-entry far transaction table, and far promotes counted among the four
+  holding walker moves. The drain now moves 4.87, 4.90 and 4.75 far pages
+  per 1,000 cycles on seeds 1 to 3 (2.79 before), against about 5.1 needed,
+  and ends NO_SPACE after 1,518, 1,523 and 1,473 of the 1,536 far pages,
+  because demand promotes of compressed and zero pages take the free frames
+  down to `FRAME_LOW_WM` first and nothing is demoted (`POLICY_EN` at its
+  reset value). The longest host waits were 1,826, 2,005 and 1,835 cycles.
+  What limits the rate now was not traced, and whether the test's layout
+  can be drained at all without demotion or a frame reserve is a question
+  for the specification as much as for the RTL. These runs used the drain
+  branch's binary, before the merge.
 - The 25% shrink under the traffic of HIC-PRF-04 exceeds the bound on N:
   `reconfig_bound_resize` fails on seeds 2, 4 and 5 with longest waits of
-  5,132, 5,097 and 4,206 cycles, and passes on seeds 1 and 3 (2,861 and
-  2,490) and on F seeds 1 to 5 (3,406, 2,102, 1,458, 1,574 and 1,530). On
-  seed 2 the longest read waited 4,853 cycles behind a lock held about
-  9,500 cycles by a promote or evacuate (cause inside the lock hold not
-  traced). Seed 1 of both variants is in `make test` (230,885 and 161,717
-  cycles, about 2 minutes each).
-- `lock_recopy_bound` (rewritten to reach its case, DR-62) fails on both
-  variants, seeds 1 to 3: while one line of a page is written every cycle
-  during its frame compact (or promote from far on F), no write reaches the
-  source during the copy, every line is copied once, no commit is cancelled,
-  so the re-copy of HIC-MIG-05 is never exercised, and on N the RESIZE
-  completes only when the writes stop, about 19,000 cycles after the copy.
-  Its earlier form passed without reaching the case. Cause not found.
-- `random_mig` passes on F seeds 1 to 3 (426,958 to 566,748 cycles, 442 to
-  473 s of CPU time) and on N seeds 1 to 3 (N seed 1 with this landing's
-  form of the test, which adds far backpressure, host errors and a quiet
+  5,132, 5,097 and 4,206 cycles on the previous landing's design, and
+  passes on seeds 1 and 3 (2,861 and 2,490) and on F seeds 1 to 5. One
+  cause is known (DR-68): once a context's migration has ended, its next
+  migration's commit waits until the old free record enters an 8-record
+  queue whose records stay there two grace periods, and grace periods
+  reached 4,388 cycles. A promote waited up to 8,060 cycles there with host
+  reads held on it. A 128-record queue removed those waits and passed seeds
+  2, 3 and 4, but moved the longest wait to the decompressor job start (all
+  four engines busy while the copier's slots were full) and failed seeds 1
+  and 5 (5,285 and 6,950), so it was not kept. Seed 1 of both variants is
+  in `make test`.
+- `random_mig` passed, on the design of the landing before the previous
+  one, on F seeds 1 to 3 (426,958 to 566,748 cycles, 442 to
+  473 s of CPU time) and on N seeds 1 to 3 (N seed 1 with the previous
+  landing's form of the test, which adds far backpressure, host errors and a quiet
   point check; 301 to 520 s of CPU time), but runs 532 to 895 s of wall
   time on a loaded host, over the 600-second limit of a top-level run, so it
   stays out of CI. Its commands mostly meet an idle host, because its bursts
@@ -369,11 +374,20 @@ one outside make on a loaded host.
   a seed may miss a kind.
 - `random_reset_mig` (random bursts with far backpressure and host errors,
   heat migrations and commands, a quiet-point check, and a reset at a random
-  cycle of a migration) passes on this landing's design on seeds 1 to 3 of
-  both variants (505,471 to 628,508 cycles), after the migration far request
-  was made to hold while stalled (DR-61). Its runs took 268 to 658 s of CPU
-  time on a host running other simulations, too close to the 600-second
-  limit of a top-level run, so it stays out of CI.
+  cycle of a migration) passed on the previous landing's design on seeds 1
+  to 3 of both variants (505,471 to 628,508 cycles), after the migration far
+  request was made to hold while stalled (DR-61). Its runs took 268 to 658 s
+  of CPU time on a host running other simulations (257 s on N seed 1 after
+  the allocator checker change), too close to the 600-second limit of a
+  top-level run, so it stays out of CI.
+- `random_mig_sched` (the layout, backpressure, errors and reset of
+  `random_mig`, with bursts over all 8,192 pages running while every
+  command kind runs once in an order drawn from the seed) fails on seed 1 of
+  both variants. On N the shrink completes in about 147,000 cycles, the grow
+  back ends NO_SPACE and host requests are still pending 400,000 cycles
+  later. On F the first shrink does not complete within 400,000 cycles.
+  Cause not traced; the NO_SPACE points at the frame shortage of HIC-MIG-12
+  with `ALLOC_TIMEOUT` raised to 1,000,000 as in `random_mig`.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -384,11 +398,29 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
-- Walker frame compacts in their final pass hold host writes, and nothing
-  limits them to the four holding migrations of HIC-MIG-11, so up to eight
-  can hold at once (found by reading; in a first grow on N, 51 of 208 frame
-  compacts ran a third pass). Capping them adds a wait that the bound of
-  HIC-MIG-14 does not contain.
+- A walker frame compact or far promote waits for one of the four hold
+  places of HIC-MIG-11 before its final pass (DR-70). The wait is part of
+  the bound of HIC-MIG-14 on paper only, and no test shows a commit waiting
+  for a place. The `walker_hold_cap` assertion of the migration checker was
+  not run against the RTL before the cap. Far promotes were taken out of
+  the four holding moves on one branch and given the final-pass place on
+  the merge, which `reconfig_bound_drain` has not been run with.
+- A metadata issue position that metadata does not use now goes to
+  migration before demand (DR-65), so demand gets two positions of four
+  rather than three while migration queues requests. The throughput target
+  is measured without migration and is unchanged. The reconfiguration
+  tests of `make test` pass with it, and the shrink seeds of DR-63 were run
+  with it as listed above.
+- `hic_alloc` takes a new request at most every second cycle (DR-72), and a
+  request held on a lock wakes one cycle after the release (DR-71). No
+  target covers the allocation rate.
+- The first RESIZE shrink of `cmd_under_traffic`, with promotion on and
+  most reads of compressed pages served by decompress-only jobs, moves 63
+  to 83 pages in about 155,000 to 163,000 cycles on N and 65,000 to 78,000
+  on F, against 10,000 to 20,000 for every other walk of the run (DR-75).
+  Cause not traced. In the test's second phase demand promotes pages back
+  as fast as they are demoted, so its second shrink, RANGE_DISABLE and
+  FAR_DRAIN move only 0 to 2 pages, and it injects no errors.
 - The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
   for a free decompressor while all four run urgent work. Raising a running
   job's output lines when it becomes urgent (DR-59) did not change it. Reads
@@ -459,30 +491,35 @@ Section 3, where a finding has a number):
 Figures and checks that are missed or not run:
 
 - Area, with every unit mapped module by module (Hualpen-IMC Timing,
-  Section 2): `hic_lock` 308,881 cells, `hic_mig` 291,094, `hic_port`
-  252,452 and `hic_arb` 108,237, and from earlier flat runs `hic_comp`
-  341,393, `hic_decomp` 280,960 and `hic_mcache` 250,870. `hic_port` and
-  `hic_mcache` miss the aim of 120,000 cells after two attempts (their best
-  figures were 225,839 and 250,870), and the aims of 150,000 cells a unit
-  and 900,000 cells and 120,000 flops for variant F are missed. Moving the
-  lines queued in small flop FIFOs into buffers owned by one unit, with
-  queues that carry slot indices, has not been started.
-  `hic_lock_hold` keeps a 32-bit deadline for each of the 192 host line
-  slots (6,144 flops).
-- Timing at 3.0 ns is missed by `hic_lock` (-836 ps, `dp_tag` through the
-  lane decision into the hold unit's wake bits), `hic_port` (-534, which met
-  with +167 in an earlier flat run), `hic_mig` (-314) and `hic_alloc`
-  (-223). These runs came before the lock hold state took its plane form,
-  the size parameters and the pinned-set commit wait, and were not repeated
-  after them. `make synth-top VARIANT=f` did not finish: the top level and
-  8 of 11 unit netlists were made (`hic_mcache`, `hic_comp` and
-  `hic_decomp` were not), and a timing run with those three as blackboxes
-  gave -497 ps (allocator frame cache through `hic_lock` into the hold wake
-  bits) and -2 ps of hold. Variant N was not started. Mapping module by
-  module gives no optimization across module boundaries, and ABC runs with
-  no delay target. Hold slack before placement is -35 ps in `hic_port` and
-  `hic_mig`, -21 ps in `hic_lock` and -14 ps in `hic_alloc`; the layout
-  flow's hold repair has not been run.
+  Section 2): `hic_lock` 292,952 cells, `hic_mig` 292,944, `hic_port`
+  189,858 (252,452 before its change in this landing), `hic_alloc` 91,716
+  and `hic_arb` 58,819 (108,237 before), and from earlier flat runs
+  `hic_comp` 341,393, `hic_decomp` 280,960 and `hic_mcache` 250,870.
+  `hic_port` and `hic_mcache` miss the aim of 120,000 cells after two
+  attempts, and the aims of 150,000 cells a unit and 900,000 cells and
+  120,000 flops for variant F are missed. Of the lines queued in small flop
+  FIFOs, those of the arbiter now sit once in line buffers with queues of
+  indices, and those of the copier, the compressor and decompressor queues
+  and the far master do not. The hold state, the table and the job queues
+  of `hic_lock` (about 110,000, 103,000 and 44,000 cells) are compared or
+  written in parallel every cycle, and `hic_lock_hold` keeps a 32-bit
+  deadline for each of the 192 host line slots (6,144 flops). The hazard
+  table of `hic_port` (38,796 cells) is unchanged.
+- Timing at 3.0 ns: each figure above came from the branch that changed the
+  unit, before the merge. The merge changed `hic_lock` (the per-line
+  re-copy compare, a 64-tag by 11-bit match on the claim path), `hic_mig`
+  (the copier's write tags and the final-pass places), `hic_arb` (the
+  metadata position given to migration) and `hic_far` (32 transactions),
+  none of which was synthesized after it unless the Timing document says
+  so. `hic_mig` with its unit defaults misses by 28 ps on `xo_job` to
+  `co_ready`, between two port budgets. `make synth-top VARIANT=f` did not
+  finish in the last landing (8 of 11 unit netlists, -497 ps with three
+  units as blackboxes) and was not run in this one, and variant N was not
+  started. Mapping module by module gives no optimization across module
+  boundaries, and ABC runs with no delay target. Hold slack before
+  placement is -35 ps in `hic_port`, `hic_mig` and `hic_arb`, -21 ps in
+  `hic_lock` and -14 ps in `hic_alloc`; the layout flow's hold repair has
+  not been run.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) ran
   `smoke`, `promote_read`, `demote`, `alloc_timeout` and three lock tests on
@@ -491,16 +528,16 @@ Figures and checks that are missed or not run:
   `LOCK_ENTRIES`) are not checked at elaboration, the walker checker keeps
   its bound of 32 contexts, and the testbench cannot take reduced host slot
   or cache sizes because it reaches into the cache macros.
-- Simulation speed: `random` on N runs at 2,259 to 2,544 cycles a second of
-  CPU time, against the aim of 3,000. `random_mig`, `random_reset_mig`,
-  `reconfig_bound_resize` and `reconfig_bound` run close to or over the
-  600-second limit of a top-level run.
+- Simulation speed: `random_mig`, `random_reset_mig`, `cmd_under_traffic`
+  and `reconfig_bound_resize` run close to or over the 600-second limit of
+  a top-level run on a loaded host. Idle compressor hash pipelines take
+  about a fifth of a migration run's time. `--threads 2` was not measured.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
 - `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`,
-  `hic_mcache_bank.v`, `hic_alloc.v`, `hic_alloc_engine.v`, `hic_lock.v`,
-  `hic_port.v` and `hic_port_rd.v` are past the 600-line split guideline.
+  `hic_mcache_bank.v`, `hic_alloc.v`, `hic_alloc_engine.v` and `hic_lock.v`
+  are past the 600-line split guideline.
 - Mutants: M24 is proved equivalent in both variants by `make
   formal-equiv` (run before the changes of `hic_heat` that moved its heat
   decay into `hic_heat_decay` and added the hot-page lanes, and not run
@@ -509,10 +546,14 @@ Figures and checks that are missed or not run:
   run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx` did
   not finish in 20 minutes, so `make formal-equiv` fails on its rows. `make
   mutants` fails if any other row survives. M16 left the table because the
-  two-job compressor removed its line. Four rows were drawn in this landing
-  (M31 and M32 in `hic_lock`, M33 in `hic_port`, M34 in `hic_comp`), so the
-  table holds 30 rows again. No mutant has been drawn for the promote,
-  demote and far paths of `hic_mig`.
+  two-job compressor removed its line. M32's line in `hic_lock` is gone
+  after the timing change of the lock hold flags, so it left the table and
+  M35 was drawn in `hic_lock` by `dv/mutants/draw.sh`, which keeps the table
+  at 30 rows. M01 follows its line into `hic_port_cpl.v`, where the shared
+  completion block now holds it, and M30 follows a renamed term of its
+  line. M01, M11, M12, M30 and M35 were run after the merge and are killed.
+  No mutant has been drawn for the promote, demote and far paths of
+  `hic_mig`.
 - CI time: on 2 cores the last landing's `.ci/run` took 139 minutes, over
   the 120-minute limit, and this landing's is estimated at about 108 (CI
   time above), over the aim of 100. The testbench builds (about 1,600 s
