@@ -792,10 +792,16 @@ were shown with a failing case.
        behind a lock, and the longest lock holds were about 9,500 cycles (a
        promote and an evacuate).
      - critical
-     - Not fixed. One cause is given in DR-68, and removing it moves the
-       longest wait to the decompressor job start.
-     - ``reconfig_bound_resize`` on N seeds 2, 4 and 5 (``make test-seeds``);
-       seed 1 of both variants passes in ``make test``
+     - The merged RTL of the far drain work (DR-64 to DR-67), the re-copy
+       rule (DR-69, DR-70) and the lock timing changes (DR-71) passes on
+       seeds 1 to 5 of both variants, with longest waits of 1,506 to 2,457
+       cycles on N and 1,449 to 2,520 on F. The change that brought the
+       shrink under the bound was not isolated. Copier slots freed at the
+       write issue (DR-64) and the metadata position given to migration
+       (DR-65) shorten every copy, so fewer commits meet the full free queue
+       of DR-68, which stays as it was.
+     - ``reconfig_bound_resize`` on seeds 1 to 5 of both variants (``make
+       test-seeds``); seed 1 of both variants in ``make test``
    * - DR-64
      - The far promotes of DR-60 (FAR_DRAIN, HIC-PRF-04, F seed 1). A copier
        slot held its line from the read until the write response, so every
@@ -881,7 +887,9 @@ were shown with a failing case.
        to 40 lines in its write queue and all four decompressors busy, so a
        running job could not issue its chunk reads and kept its engine. A
        fix needs the larger queue together with a limit on that load, which
-       was not designed in time.
+       was not designed in time. The shrink passes its bound after the
+       changes of DR-64 and DR-65 (DR-63), but the coupling of a commit to
+       the frees of other pages remains.
      - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
    * - DR-69
      - Closes DR-62. Writes in every cycle over all 64 lines of a page that a

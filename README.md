@@ -98,9 +98,11 @@ variants (`make test`).
 - Every command kind pushed while random bursts run on both ports, two
   policy commits among them, with the tables checked at two quiet points
   (`cmd_under_traffic`, seeds 1 to 3 of both variants).
-- RANGE_DISABLE under the traffic of the reconfiguration bound, with the
-  longest host wait within 4,000 cycles on seeds 1 to 5 of both variants
-  (`reconfig_bound_disable`).
+- A 25% RESIZE shrink and a RANGE_DISABLE, each under the traffic of the
+  reconfiguration bound, with the longest host wait within 4,000 cycles on
+  seeds 1 to 5 of both variants (`reconfig_bound_resize`: 1,506 to 2,457
+  cycles on N and 1,449 to 2,520 on F; `reconfig_bound_disable`: 1,667 to
+  1,957 on N and 1,608 to 2,448 on F).
 - Every read or write that waits for a frame has its own deadline of
   `ALLOC_TIMEOUT` cycles from its first wait (4,096 cycles at reset, above
   the 4,000-cycle bound of HIC-MIG-13). A read of a compressed page
@@ -171,10 +173,9 @@ variants (`make test`).
 The following are in the RTL and wired in, but their top-level tests do not
 all pass yet (see the known issues).
 
-- RESIZE (a 25% shrink) and FAR_DRAIN under the full traffic of the
-  reconfiguration bound (`reconfig_bound_resize`, which passes on seed 1
-  and is in `make test`, `reconfig_bound_drain` and `reconfig_bound`, which
-  runs all three in turn), RANGE_ENABLE and
+- FAR_DRAIN under the full traffic of the reconfiguration bound
+  (`reconfig_bound_drain`, and `reconfig_bound`, which runs the shrink, the
+  range disable and the far drain in turn), RANGE_ENABLE and
   FAR_ONLINE, run by the table walker of `hic_mig`, which keeps one lock
   acquisition in flight per metadata bank.
 
@@ -297,7 +298,7 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | range disable: 2,840 over seeds 1 to 5 of both variants in the last landing; shrink: passes at seed 1 of both variants and F seeds 1 to 5, but 5,132, 5,097 and 4,206 on N seeds 2, 4 and 5 in the last landing (fails); far drain: 1,826 to 2,005 on F seeds 1 to 3, but the drain ends NO_SPACE before its last far pages (fails) | `make test-top`, tests `reconfig_bound_disable` and `reconfig_bound_resize` (seed 1); `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,457 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,448 (F) over seeds 1 to 5; far drain: 1,594 on F seed 1, but the drain ends NO_SPACE before its last far pages (fails) | `make test-top`, tests `reconfig_bound_resize` and `reconfig_bound_disable` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement | no negative slack | met by every unit synthesized in this landing, each on its own branch before the merge: `hic_lock` (+106 ps), `hic_alloc` (+86, `FAR_EN=1`), `hic_port` (+20), `hic_arb` (+708) and `hic_mig` (+3 with `FAR_EN=1`, -28 with the unit defaults); met by `hic_heat` (+766), `hic_far` (+408) and `hic_cfg` (+1,142) in the last landing and by `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901) in earlier ones; no whole variant timed | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
@@ -349,27 +350,18 @@ one outside make on a loaded host.
   What limits the rate now was not traced, and whether the test's layout
   can be drained at all without demotion or a frame reserve is a question
   for the specification as much as for the RTL. These runs used the drain
-  branch's binary, before the merge.
-- The 25% shrink under the traffic of HIC-PRF-04 exceeds the bound on N:
-  `reconfig_bound_resize` fails on seeds 2, 4 and 5 with longest waits of
-  5,132, 5,097 and 4,206 cycles on the previous landing's design, and
-  passes on seeds 1 and 3 (2,861 and 2,490) and on F seeds 1 to 5. One
-  cause is known (DR-68): once a context's migration has ended, its next
-  migration's commit waits until the old free record enters an 8-record
-  queue whose records stay there two grace periods, and grace periods
-  reached 4,388 cycles. A promote waited up to 8,060 cycles there with host
-  reads held on it. A 128-record queue removed those waits and passed seeds
-  2, 3 and 4, but moved the longest wait to the decompressor job start (all
-  four engines busy while the copier's slots were full) and failed seeds 1
-  and 5 (5,285 and 6,950), so it was not kept. Seed 1 of both variants is
-  in `make test`.
+  branch's binary, before the merge. On the merged design seed 1 moves 4.82
+  pages per 1,000 cycles, ends NO_SPACE the same way, and its longest host
+  wait is 1,594 cycles.
 - `random_mig` passed, on the design of the landing before the previous
   one, on F seeds 1 to 3 (426,958 to 566,748 cycles, 442 to
   473 s of CPU time) and on N seeds 1 to 3 (N seed 1 with the previous
   landing's form of the test, which adds far backpressure, host errors and a quiet
   point check; 301 to 520 s of CPU time), but runs 532 to 895 s of wall
   time on a loaded host, over the 600-second limit of a top-level run, so it
-  stays out of CI. Its commands mostly meet an idle host, because its bursts
+  stays out of CI. On this landing's merged design N seed 1 passes (587,758
+  cycles, 344 s of CPU time, 482 s of wall time). Its commands mostly meet
+  an idle host, because its bursts
   are pushed between commands, and its command kinds are drawn at random, so
   a seed may miss a kind.
 - `random_reset_mig` (random bursts with far backpressure and host errors,
@@ -379,7 +371,8 @@ one outside make on a loaded host.
   request was made to hold while stalled (DR-61). Its runs took 268 to 658 s
   of CPU time on a host running other simulations (257 s on N seed 1 after
   the allocator checker change), too close to the 600-second limit of a
-  top-level run, so it stays out of CI.
+  top-level run, so it stays out of CI. On this landing's merged design F
+  seed 1 passes (505,638 cycles, 409 s of CPU time, 630 s of wall time).
 - `random_mig_sched` (the layout, backpressure, errors and reset of
   `random_mig`, with bursts over all 8,192 pages running while every
   command kind runs once in an order drawn from the seed) fails on seed 1 of
@@ -398,19 +391,28 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
+- The shrink passes its bound on seeds 1 to 5 of both variants after the
+  copier and arbiter changes of this landing, but the change that brought
+  it under the bound was not isolated, and the cause found on seed 2 of the
+  last landing's design remains (DR-68): once a context's migration has
+  ended, its next commit waits until the old free record enters an
+  8-record queue whose records stay two grace periods, which reached 4,388
+  cycles. A promote waited up to 8,060 cycles there with host reads held on
+  it. A 128-record queue alone removed those waits but moved the longest
+  wait to the decompressor job start and failed two seeds, so it was not
+  kept.
 - A walker frame compact or far promote waits for one of the four hold
   places of HIC-MIG-11 before its final pass (DR-70). The wait is part of
   the bound of HIC-MIG-14 on paper only, and no test shows a commit waiting
   for a place. The `walker_hold_cap` assertion of the migration checker was
   not run against the RTL before the cap. Far promotes were taken out of
   the four holding moves on one branch and given the final-pass place on
-  the merge, which `reconfig_bound_drain` has not been run with.
+  the merge.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
   is measured without migration and is unchanged. The reconfiguration
-  tests of `make test` pass with it, and the shrink seeds of DR-63 were run
-  with it as listed above.
+  tests pass with it on seeds 1 to 5.
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
