@@ -103,9 +103,17 @@ synthesized again after the lock hold state took its plane form, the size
 parameters reached the top level and the pinned-set commit wait was added,
 and after the fixes of Sections 4 and 5.1, and their rows give those runs.
 The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
-change of Section 5.2, and the ``hic_mig`` rows give ``make synth
-UNIT=hic_mig SYN_PARAMS=FAR_EN=1 SYN_OUT=build/synth/top_f/hic_mig`` after
-the ``xj_spare`` change of Section 5.1. The ``hic_heat``, ``hic_far`` and
+change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
+SYN_PARAMS=FAR_EN=1 SYN_OUT=build/synth/top_f/hic_mig`` on the merged RTL of
+this landing, after the ``xj_spare`` change of Section 5.1 and the copier's
+write tags (Hualpen-IMC Design Review, DR-64). Before the write tags the
+same run met the clock with 3 ps. The write tags added the 64-line data
+copy (eight ``fakeregfile_64x64``). The merged run misses by 42 ps from the
+copier's read pick (``t_rd_next``) into the per-task pending count
+(``t_pending``), and the ``xo_job`` input reaches ``co_ready`` 38 ps late
+between two port budgets. Which change of the merge lengthened the first
+path was not traced, and no change was made for either path in this
+landing. The ``hic_heat``, ``hic_far`` and
 ``hic_cfg`` runs came before those changes and were not made again.
 
 The following table gives the size of each unit after mapping. Area counts
@@ -115,7 +123,7 @@ the standard cells only, because the macro models carry no area.
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
 ``hic_lock``        this         292,952   34,771  8 fakeregfile_128x64                        38,787
-``hic_mig``         this         292,944   47,866  20 fakeregfile_32x46, 16 fakeregfile_64x64  40,661
+``hic_mig``         this         312,998   51,494  20 fakeregfile_32x46, 24 fakeregfile_64x64  43,473
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
 ``hic_alloc``       this         91,716    13,070  none                                        12,167
@@ -137,7 +145,7 @@ Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        106      -21    ``pol_promote_th`` input through the promote start into
                                     ``u_grace.count_reg``
-``hic_mig``         3        -35    ``hc_promote_page`` input to ``hc_demote_ready`` output
+``hic_mig``         -42      -35    ``u_copy.t_rd_next`` into ``u_copy.t_pending``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
 ``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
@@ -163,10 +171,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_lock``   in2reg   106     ``pol_promote_th[2]``                       ``u_grace.count_reg``
 ``hic_lock``   reg2out  563     ``u_table.busy_reg[11]``                    ``fd_pop``
 ``hic_lock``   reg2reg  130     ``u_table.busy_reg[11]``                    ``u_grace.count_reg``
-``hic_mig``    in2out   3       ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``    in2reg   143     ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
-``hic_mig``    reg2out  330     ``u_copy.t_rd_next[17]``                    ``co_ready``
-``hic_mig``    reg2reg  58      ``u_copy.t_rd_next[17]``                    ``u_copy.s_line[24]``
+``hic_mig``    in2out   -38     ``xo_job[1]``                               ``co_ready``
+``hic_mig``    in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
+``hic_mig``    reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
+``hic_mig``    reg2reg  -42     ``u_copy.t_rd_next[32]``                    ``u_copy.t_pending[0]``
 ``hic_port``   in2out   823     ``rr_valid[0]``                             ``fr_ready``
 ``hic_port``   in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
 ``hic_port``   reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
