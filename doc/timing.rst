@@ -97,7 +97,8 @@ gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
 give the flat runs of earlier landings. ``hic_port`` was synthesized again
 after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
-rows give that run. ``hic_lock`` (``make synth UNIT=hic_lock``) and
+rows give that run. ``hic_lock`` (``make synth UNIT=hic_lock``, on the
+merged RTL of this landing with the per-line re-copy compare) and
 ``hic_alloc`` (``make synth UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) were
 synthesized again after the lock hold state took its plane form, the size
 parameters reached the top level and the pinned-set commit wait was added,
@@ -122,7 +123,7 @@ the standard cells only, because the macro models carry no area.
 ==================  ===========  ========  ======  ==========================================  ==========
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
-``hic_lock``        this         292,952   34,771  8 fakeregfile_128x64                        38,787
+``hic_lock``        this         297,909   35,155  8 fakeregfile_128x64                        39,386
 ``hic_mig``         this         312,998   51,494  20 fakeregfile_32x46, 24 fakeregfile_64x64  43,473
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         59,459    11,522  none                                        8,696
@@ -143,7 +144,7 @@ slack and the path that sets the setup slack. A negative slack misses the
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        106      -21    ``pol_promote_th`` input through the promote start into
+``hic_lock``        140      -21    ``pol_promote_th`` input through the promote start into
                                     ``u_grace.count_reg``
 ``hic_mig``         -42      -35    ``u_copy.t_rd_next`` into ``u_copy.t_pending``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
@@ -167,10 +168,10 @@ units synthesized in this landing. Register names are those of the RTL.
 =============  =======  ======  ==========================================  ==========================================
 Unit           Group    Slack   Start                                       End
 =============  =======  ======  ==========================================  ==========================================
-``hic_lock``   in2out   538     ``pol_promote_th[2]``                       ``fd_pop``
-``hic_lock``   in2reg   106     ``pol_promote_th[2]``                       ``u_grace.count_reg``
-``hic_lock``   reg2out  563     ``u_table.busy_reg[11]``                    ``fd_pop``
-``hic_lock``   reg2reg  130     ``u_table.busy_reg[11]``                    ``u_grace.count_reg``
+``hic_lock``   in2out   606     ``pol_promote_th[2]``                       ``fd_pop``
+``hic_lock``   in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
+``hic_lock``   reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
+``hic_lock``   reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
 ``hic_mig``    in2out   -38     ``xo_job[1]``                               ``co_ready``
 ``hic_mig``    in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
 ``hic_mig``    reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
@@ -444,7 +445,10 @@ write count registers of ``hic_lock_table`` through the same view and the
 lane's action context. The run with all changes mapped to 292,952 cells and
 34,771 flops and meets the clock with 106 ps. Its worst path runs from the
 ``pol_promote_th`` input through the heat compare and the promote start into
-the epoch counts of ``hic_lock_grace``.
+the epoch counts of ``hic_lock_grace``. The merged RTL of this landing,
+which adds the per-line re-copy compare of ``hic_lock_table`` (Hualpen-IMC
+Design Review, DR-69), maps to 297,909 cells and 35,155 flops and meets the
+clock with 140 ps on the same path.
 
 The unit remains about twice the aim of 150,000 cells a unit. The hold block
 keeps the wait reason, context, line and lane of 192 tags as 15 bit planes,
