@@ -613,7 +613,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``reconfig_bound_resize``
      - TC-HIC-52
-     - built (seed 1), fails on N seeds 2, 4 and 5
+     - built (seed 1); passes on seeds 1 to 5 of both variants
      - The RESIZE run of ``reconfig_bound`` in the same way.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``reconfig_bound_drain``

@@ -269,11 +269,16 @@ the count of names. The split is an estimate, not a per-module time.
 | `hic_lock_table` | 3.3% |
 | `hic_arb` ports | 2.4% |
 
-`random` on N (16,562 cycles, seed 1) ran in 4.58 s of CPU time on the
-branch of the checker change and 4.63 s on the design it started from, on a
-loaded host (about 3,600 cycles a second, against 2,259 to 2,544 measured on
-a more heavily loaded host in the last landing, so the figures of the two
-landings are not comparable). The generated C++ of the fast path was built
+`random` on N (seed 1) ran in 4.58 s of CPU time on the branch of the
+checker change and 4.63 s on the design it started from (16,562 cycles,
+about 3,600 cycles a second), with about ten simulations beside it. On the
+merged design of this landing the same run (16,519 cycles) took 7.2 to 16.7
+s while the CI run and two syntheses shared the host, so CPU time on this
+host is not a stable measure. `valgrind --tool=callgrind` counts 626,600
+instructions a simulated cycle on the merged design against 597,100 on the
+previous landing's (`random`, N, seed 1), 5% more. Scaled from the 4.63 s
+above, that is about 3,450 cycles a second on one core, above the aim of
+3,000, but that figure is derived and not measured on a quiet host. The generated C++ of the fast path was built
 at `-O2` as well as the current `-O1`: it compiled in 2.5 times the time and
 ran no faster (`random` 4.3 to 6.4 s against 4.3 to 5.4 s, `range_disable`
 36 to 40 s against 26 s, run in alternate pairs), so `-O1` stays. Verilator's
