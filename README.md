@@ -321,16 +321,19 @@ on every page class, and the four together give 18.1 bytes a cycle (`make
 test-decomp`, test `throughput`). A metadata miss whose victim is dirty
 dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
 victim's write-back and the fill are issued together (`make test-mcache`,
-test `dirty_victim`). Under traffic, RANGE_DISABLE walks 3.19 pages per
-1,000 cycles on N and 4.07 on F, COMPACT 3.72 on N and 7.63 on F, a shrink
-RESIZE 5.65 and then 4.29 on N and 5.84 and then 3.83 on F, and a grow
-RESIZE 1.97 and then 2.35 on N and 2.58 and then 2.64 on F (seed 1, MEASURE
+test `dirty_victim`). Under traffic, RANGE_DISABLE walks 5.29 pages per
+1,000 cycles on N and 4.61 on F, COMPACT 10.04 on N and 9.89 on F, a shrink
+RESIZE 6.82 and then 5.51 on N and 6.57 and then 4.28 on F, and a grow
+RESIZE 4.62 and then 4.32 on N and 4.92 and then 4.53 on F (seed 1, MEASURE
 `walk_rate_*` of `make test-top`, tests `range_disable`, `compact`,
-`resize_shrink` and `resize_grow`, on 4,096 pages). A grow's frame compacts
-spend most of their time copying, in the migration class's share beside
-demand promotes. RANGE_DISABLE walked 3.90 pages per
-1,000 cycles on N two landings back, before the migration class gave
-urgent work three turns in four. A host write that aborts a demote
+`resize_shrink` and `resize_grow`, on 4,096 pages), against 3.19 and 4.07,
+3.72 and 7.63, 5.65 and 5.84, and 1.97 and 2.58 (first walk, N and F) in
+the last landing. The copier now frees a line's slot when its write is
+issued and the migration class takes the metadata position that metadata
+leaves, which shortens every copy. FAR_DRAIN walks 4.82 far pages per 1,000
+cycles under the traffic of HIC-PRF-04 on F seed 1, against 2.79 before
+(MEASURE `walk_rate_far_drain` of `reconfig_bound_drain`, run from the
+binary of `make test`). A host write that aborts a demote
 whose compressor job was offered but not taken completes 88 cycles after
 it is issued (`make test-top`, test `lock_write_offered_demote`).
 
