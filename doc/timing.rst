@@ -114,8 +114,11 @@ copier's read pick (``t_rd_next``) into the per-task pending count
 (``t_pending``), and the ``xo_job`` input reaches ``co_ready`` 38 ps late
 between two port budgets. Which change of the merge lengthened the first
 path was not traced, and no change was made for either path in this
-landing. The ``hic_heat``, ``hic_far`` and
-``hic_cfg`` runs came before those changes and were not made again.
+landing. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
+(``make synth UNIT=hic_far SYN_PARAMS=FAR_EN=1``) were synthesized again on
+the merged RTL, with the far master's 32 transactions, and their rows give
+those runs. The ``hic_heat`` and ``hic_cfg`` runs came before those changes
+and were not made again.
 
 The following table gives the size of each unit after mapping. Area counts
 the standard cells only, because the macro models carry no area.
@@ -126,10 +129,10 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_lock``        this         297,909   35,155  8 fakeregfile_128x64                        39,386
 ``hic_mig``         this         312,998   51,494  20 fakeregfile_32x46, 24 fakeregfile_64x64  43,473
 ``hic_heat``        this         8,669     1,690   none                                        1,349
-``hic_far``         this         59,459    11,522  none                                        8,696
+``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871
 ``hic_alloc``       this         91,716    13,070  none                                        12,167
 ``hic_cfg``         this         24,880    5,244   none                                        3,762
-``hic_arb``         this         58,819    10,069  26 fakeregfile_32x46                        8,281
+``hic_arb``         this         58,808    10,069  26 fakeregfile_32x46                        8,282
 ``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
@@ -148,7 +151,7 @@ Unit                Setup    Hold   Worst setup path
                                     ``u_grace.count_reg``
 ``hic_mig``         -42      -35    ``u_copy.t_rd_next`` into ``u_copy.t_pending``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
-``hic_far``         408      28     ``fh_addr`` input into ``u_ar_queue.storage``
+``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
 ``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
                                     ``frame_free_reg``
 ``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
@@ -184,10 +187,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
 ``hic_heat``   reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
-``hic_far``    in2out   475     ``fq_addr[23]``                             ``fh_ready``
-``hic_far``    in2reg   408     ``fh_addr[15]``                             ``u_ar_queue.storage``
-``hic_far``    reg2out  1,273   ``ent_valid_reg``                           ``fh_ready``
-``hic_far``    reg2reg  1,203   ``ent_valid_reg``                           ``u_ar_queue.storage``
+``hic_far``    in2out   406     ``fq_addr[9]``                              ``fw_req``
+``hic_far``    in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
+``hic_far``    reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
+``hic_far``    reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
 ``hic_alloc``  in2out   276     ``af_index[1]``                             ``af_ready``
 ``hic_alloc``  in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
 ``hic_alloc``  reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
@@ -207,7 +210,9 @@ Unit           Group    Slack   Start                                       End
 The following table gives the cells of the submodules of ``hic_lock``,
 ``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
 submodules below it. The own logic of a unit is the logic outside its
-submodules.
+submodules. The rows of ``hic_lock`` come from its run before the merge of
+this landing, and those of ``hic_mig`` and ``hic_far`` from the last
+landing's runs, so they do not add up to the totals of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells

@@ -306,7 +306,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,457 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,448 (F) over seeds 1 to 5; far drain: 1,594 on F seed 1, but the drain ends NO_SPACE before its last far pages (fails) | `make test-top`, tests `reconfig_bound_resize` and `reconfig_bound_disable` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met by `hic_lock` (+140 ps on the merged RTL), and by `hic_alloc` (+86, `FAR_EN=1`), `hic_port` (+20) and `hic_arb` (+708), each on its own branch before the merge; missed by `hic_mig` on the merged RTL (-42 ps with `FAR_EN=1`, the copier's read pick into its pending count; +3 on its branch before the merge); met by `hic_heat` (+766), `hic_far` (+408) and `hic_cfg` (+1,142) in the last landing and by `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901) in earlier ones; no whole variant timed | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met on the merged RTL of this landing by `hic_lock` (+140 ps), `hic_arb` (+708) and `hic_far` (+403), and by `hic_alloc` (+86, `FAR_EN=1`) and `hic_port` (+20) on their branches before the merge; missed by `hic_mig` on the merged RTL (-42 ps with `FAR_EN=1`, the copier's read pick into its pending count; +3 on its branch before the merge); met by `hic_heat` (+766) and `hic_cfg` (+1,142) in the last landing and by `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901) in earlier ones; no whole variant timed | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 1,138 (N) and 881 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
@@ -502,8 +502,8 @@ Figures and checks that are missed or not run:
 
 - Area, with every unit mapped module by module (Hualpen-IMC Timing,
   Section 2): `hic_lock` 297,909 cells, `hic_mig` 312,998, `hic_port`
-  189,858 (252,452 before its change in this landing), `hic_alloc` 91,716
-  and `hic_arb` 58,819 (108,237 before), and from earlier flat runs
+  189,858 (252,452 before its change in this landing), `hic_alloc` 91,716,
+  `hic_arb` 58,808 (108,237 before) and `hic_far` 47,801, and from earlier flat runs
   `hic_comp` 341,393, `hic_decomp` 280,960 and `hic_mcache` 250,870.
   `hic_port` and `hic_mcache` miss the aim of 120,000 cells after two
   attempts, and the aims of 150,000 cells a unit and 900,000 cells and
@@ -515,11 +515,9 @@ Figures and checks that are missed or not run:
   written in parallel every cycle, and `hic_lock_hold` keeps a 32-bit
   deadline for each of the 192 host line slots (6,144 flops). The hazard
   table of `hic_port` (38,796 cells) is unchanged.
-- Timing at 3.0 ns: `hic_lock` and `hic_mig` were synthesized again on the
-  merged RTL, and the other figures above came from the branch that
-  changed the unit, before the merge. The merge changed `hic_arb` (the
-  metadata position given to migration) and `hic_far` (32 transactions),
-  and neither was synthesized after it. `hic_mig` was synthesized again on the merged RTL (`make synth
+- Timing at 3.0 ns: `hic_lock`, `hic_mig`, `hic_arb` and `hic_far` were
+  synthesized again on the merged RTL, and `hic_alloc` and `hic_port` on
+  their branches before the merge, which did not change them. `hic_mig` was synthesized again on the merged RTL (`make synth
   UNIT=hic_mig SYN_PARAMS=FAR_EN=1`): 312,998 cells, and it misses by 42 ps
   from the copier's read pick into its per-task pending count and by 38 ps
   from `xo_job` to `co_ready` between two port budgets (on its branch it
