@@ -634,7 +634,8 @@ geometry inputs and two internal paths were registered, and the first
 Before placement the worst hold slack is -35 ps in ``hic_port`` (host write
 data from the input ports into the write buffer macros), -35 ps in ``hic_mig``
 and in ``hic_arb`` (``mw_data`` into the metadata line buffer macros), -21 ps
-in ``hic_lock`` (``dp_full`` into the replay store macros), -14 ps in ``hic_alloc``
+in ``hic_lock`` (``dp_full`` into the replay store macros), -34 ps in
+``hic_far`` (``m_far_rdata`` into the low-half line macros), -14 ps in ``hic_alloc``
 (``cfg_cbmp_base`` into a flop) and -2 ps in ``hic_mcache``. Each runs
 against the 50 ps minimum input delay with an ideal clock, and they have to
 be closed by the hold repair of the layout flow, which has not been run.

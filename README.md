@@ -526,9 +526,9 @@ Figures and checks that are missed or not run:
   units as blackboxes) and was not run in this one, and variant N was not
   started. Mapping module by module gives no optimization across module
   boundaries, and ABC runs with no delay target. Hold slack before
-  placement is -35 ps in `hic_port`, `hic_mig` and `hic_arb`, -21 ps in
-  `hic_lock` and -14 ps in `hic_alloc`; the layout flow's hold repair has
-  not been run.
+  placement is -35 ps in `hic_port`, `hic_mig` and `hic_arb`, -34 ps in
+  `hic_far`, -21 ps in `hic_lock` and -14 ps in `hic_alloc`; the layout
+  flow's hold repair has not been run.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) ran
   `smoke`, `promote_read`, `demote`, `alloc_timeout` and three lock tests on
