@@ -247,7 +247,12 @@ Verilator keeps a sampled copy of every variable that a concurrent assertion
 reads. The checker now looks them up in its clocked block and its
 properties read one registered flag each. This landing adds
 `cmd_under_traffic` (255 to 410 s of CPU time a run) and `lock_recopy_bound`
-to `make test`.
+to `make test`. The clean-clone run of this landing (empty HOME, CI=true,
+empty compiler cache) passed in 1,987 s on 8 cores while syntheses and
+other simulations ran beside it, about 1,620 s for lint, tests and
+elaboration and 370 s for the mutants, with 11,964 s of CPU time. Scaled by
+the ratio of wall time to CPU time of the 2-core run above, it would take
+about 101 minutes on 2 cores (not measured).
 
 The following table gives the ten costliest blocks of a `random_mig` run on
 N (seed 1, 145 s of `perf` samples on the normal build, after the checker
@@ -563,10 +568,9 @@ Figures and checks that are missed or not run:
   line. M01, M11, M12, M30 and M35 were run after the merge and are killed.
   No mutant has been drawn for the promote, demote and far paths of
   `hic_mig`.
-- CI time: on 2 cores the last landing's `.ci/run` took 139 minutes, over
-  the 120-minute limit, and this landing's is estimated at about 108 (CI
-  time above), over the aim of 100. The testbench builds (about 1,600 s
-  each with one compile job) and the 198 top-level runs take most of it.
-  On 8 cores this landing's run took 1,898 s against the aim of 1,800, and
-  about 1,350 s for lint, tests and elaboration against the aim of 600,
-  with other simulations running beside it.
+- CI time: on 2 cores the previous landing's commit took 101 minutes
+  (measured), over the aim of 100 and inside the 120-minute limit, and this
+  landing's is estimated at about 101. On 8 cores this landing's run took
+  1,987 s against the aim of 1,800, and about 1,620 s for lint, tests and
+  elaboration against the aim of 600, with other work running beside it.
+  The testbench builds and the 202 top-level runs take most of it.
