@@ -501,7 +501,12 @@ Section 3, where a finding has a number):
   model decides a PINNED answer when a request is accepted, so a miss that
   races the pinning is allowed through a window rather than checked
   exactly. The new host read channel testbench does not cover forwarded
-  lines, hazard waits or reset under traffic.
+  lines, hazard waits or reset under traffic. No directed test frees a line
+  buffer slot of `hic_arb` and reuses it in the next cycle (the arbiter
+  checker and the W data checks of random runs cover it).
+- `hic_mig_copy` finds a free line slot and a free write tag with the same
+  prefix, one-hot and index search written twice, and counts free slots
+  with a 64-term add loop (found by reading, not changed).
 
 Figures and checks that are missed or not run:
 
