@@ -13,7 +13,9 @@ COMP_BUILD_JOBS ?= 0
 COMP_TIMEOUT    ?= 300
 COMP_CORPUS     ?= dv/tests/cases/corpus.list
 
-UNIT_TESTS      += test-comp test-corpus
+# The corpus run is part of test-comp: a separate CI target would build the
+# same binary in the same folder at the same time as test-comp.
+UNIT_TESTS      += test-comp
 
 # Every run is a test name and its fixed seed. The runs of COMP_ONE_RUNS use
 # a build with one engine, where the restart of a full engine is checked and
@@ -114,7 +116,8 @@ define comp_runs
 	  elif grep -q '^PASS' $$log; then \
 	    grep -E '^PASS' $$log; \
 	  else \
-	    grep -E '^FAIL' $$log || echo "FAIL comp $$test seed=$$seed no result, see $$log"; \
+	    grep -E '^FAIL' $$log || { tail -n 5 $$log; \
+	      echo "FAIL comp $$test seed=$$seed no result, see $$log"; }; \
 	    status=1; \
 	  fi; \
 	done; \
@@ -122,7 +125,7 @@ define comp_runs
 endef
 
 test-comp: comp-build comp-build-one
-	$(call comp_runs,$(COMP_BUILD),$(COMP_RUNS))
+	$(call comp_runs,$(COMP_BUILD),$(COMP_RUNS) corpus:1)
 	$(call comp_runs,$(COMP_BUILD)/one,$(COMP_ONE_RUNS))
 
 # The corpus is built from installed files at run time, so the run fails when

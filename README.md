@@ -197,8 +197,9 @@ self-checking unit and top-level tests and ends with a line of the form
 "N passed, N failed", and `elab` reads the design into Yosys and checks for
 latches, combinational loops and undriven or multiply driven nets. The unit
 testbenches are in `dv/<unit>/`, each a make fragment that adds its target to
-`test`. `test-corpus` builds the page corpus at test time from the installed
-files listed in `dv/tests/cases/corpus.list` and fails if one is missing.
+`test`. The corpus run of `test-comp` (also `make test-corpus` alone) builds
+the page corpus at test time from the installed files listed in
+`dv/tests/cases/corpus.list` and fails if one is missing.
 CI (`.ci/run`) runs the same three targets and then `make mutants`, which
 applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL
 and runs the test named for it. The tools are Verilator 5.052, slang and
