@@ -101,6 +101,7 @@ module hic_mig_chk #(
 
     input wire                 ms_valid,
     input wire                 ms_ready,
+    input wire                 far_start,
     input wire [`HIC_MK_W-1:0] ms_kind,
     input wire [    CTX_W-1:0] ms_ctx
 );
@@ -332,6 +333,10 @@ module hic_mig_chk #(
       if (hc_demote_valid && hc_demote_ready) begin
         walker_move[ms_ctx] <= 1'b0;
       end
+      // so does a far promote started from a heat candidate
+      if (far_start) begin
+        walker_move[ms_ctx] <= 1'b0;
+      end
       if (ms_valid && ms_ready) begin
         walker_move[ms_ctx] <= 1'b1;
         walker_copy[ms_ctx] <= (ms_kind == `HIC_MK_FRAME_COMPACT) ||
@@ -544,6 +549,7 @@ bind hic_mig hic_mig_chk #(
     .mig_idle       (mig_idle),
     .ms_valid       (ms_valid),
     .ms_ready       (ms_ready),
+    .far_start      (far_start),
     .ms_kind        (ms_kind),
     .ms_ctx         (ctx_ms_ctx)
 );
