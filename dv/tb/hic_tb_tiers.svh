@@ -2322,64 +2322,6 @@
     flush_tables();
   endtask
 
-  task random_commands(int rounds);
-    int choice;
-    int status;
-    int count;
-    int limit;
-    limit = PrfLimit;
-    for (int round = 0; round < rounds; round++) begin
-      mixed_bursts(150, 0, PrfHostPages, 40);
-      choice = $urandom_range(4);
-      case (choice)
-        0: begin
-          limit = (limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
-          run_cmd_status("random RESIZE", `HIC_CMD_RESIZE, limit, 0, 0,
-                         (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
-          if (status != CPL_OK) limit = PrfLimit + 1;
-        end
-        1: begin
-          run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + 64 * round, 64, 0,
-                  (1 << CPL_OK) | (1 << CPL_NO_SPACE));
-          run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + 64 * round, 64, 0,
-                  1 << CPL_OK, 0, 0);
-        end
-        2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, 4096, 0,
-                   (1 << CPL_OK) | (1 << CPL_NO_SPACE));
-        default: run_cmd("random FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
-      endcase
-      if (limit > PrfLimit) break;
-    end
-  endtask
-
-  task test_random_mig();
-    bit hit;
-    bringup_prf04();
-    raise_alloc_timeout();
-    random_backpressure();
-    inject_demand_errors(6);
-    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
-    random_commands(6);
-    quiescent_check();
-    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
-
-    // reset while a migration is copying, an access in the first cycle after
-    watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
-    mixed_bursts(100, 2048, 2048, 50);
-    wait_watch("background migration", 200000, hit);
-    reset_block(5 + $urandom_range(10), 1'b1);
-    wait_idle();
-    epoch_now = EPOCH_CYCLES_RESET;
-    policy_en_now = 2;
-    bringup_prf04();
-    raise_alloc_timeout();
-    inject_demand_errors(6);
-    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
-    random_commands(4);
-    report_injected();
-    finish_full();
-  endtask
-
   // --------------------------------------------------------------------------
   // Random mix with a fixed schedule of command kinds
   // --------------------------------------------------------------------------
@@ -2508,7 +2450,7 @@
   endtask
 
   // --------------------------------------------------------------------------
-  // Random mix with a reset at a random cycle of a migration
+  // Bursts from their own thread
   // --------------------------------------------------------------------------
   int burst_generation;
   int burst_pages;
@@ -2542,21 +2484,74 @@
     burst_generation++;
   endtask
 
-  // Fewer compressed pages than HIC-PRF-04, so that a shrink or COMPACT
-  // moves a few hundred pages and the test fits its run time.
-  localparam int MixHostPages = 4096;
+  // --------------------------------------------------------------------------
+  // Random migration mixes
+  // --------------------------------------------------------------------------
+  // A table of 1,024 pages, so that a walk takes a few thousand cycles and
+  // every command kind fits one run. Hot pages hold pattern content, which
+  // does not compress, and a quarter of the other pages are near pages with
+  // content of one to three chunks, which background demotion compresses.
+  localparam int MixHostPages = 1024;
+  localparam int MixHot = 128;
+  localparam int MixShrunk = 12288;
+  localparam int MixInitCount = 32;
+  localparam int MixRangeCount = 128;
+  localparam int MixCompactCount = 2048;
+  localparam int MixCensusCycles = 40000;
+  localparam int MixStates = M_ZERO | M_NEAR | M_COMP | M_FAR;
 
-  task bringup_mix();
-    int kind;
+  // Policy of the mixes
+  localparam int MixPromoteTh = 2;
+  localparam int MixDemoteTh = 200;
+  localparam int MixSampleRate = 2;
+  localparam int MixBudget = 32;
+  localparam int MixLowWm = 16;
+  localparam int MixHighWm = 64;
+  localparam int MixEpoch = 2000;
+
+  typedef enum int {
+    MIX_INIT,
+    MIX_SHRINK,
+    MIX_GROW,
+    MIX_DISABLE,
+    MIX_ENABLE,
+    MIX_COMPACT,
+    MIX_FLUSH,
+    MIX_DRAIN,
+    MIX_ONLINE
+  } mix_kind_e;
+
+  mix_kind_e mix_schedule[$];
+  mix_kind_e mix_queued[$];
+  int mix_generation;
+  int mix_skip_first;
+  int mix_skip_count;
+  int mix_limit;
+  int mix_range_first;
+  int mix_census[MixHostPages];
+  longint unsigned mix_census_cycle;
+  longint unsigned mix_policy_cycle;
+  int mix_policy_epoch;
+  int mix_policy_enables;
+  bit mix_policy_pending;
+
+  // --------------------------------------------------------------------------
+  // Layout and traffic
+  // --------------------------------------------------------------------------
+  task mix_bringup();
     program_geometry_with(MixHostPages, PrfChunks, PrfLimit, PrfFarFrames);
     for (int page = 0; page < MixHostPages; page++) begin
-      kind = page < 512 ? 1 : page % 8;
-      case (kind)
-        1, 4, 5, 6: void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
-        2: void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 1 + $urandom_range(2), -1));
+      if (page < MixHot) begin
+        void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+        continue;
+      end
+      case (page % 8)
+        1, 6: void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+        4, 7: void'(ref_load_page(page, ST_NEAR, CONTENT_CHUNKS, 1 + $urandom_range(2), -1));
+        2, 5: void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 1 + $urandom_range(2), -1));
         3:
-        if (is_f())
-          void'(ref_load_page(page, ST_FAR, CONTENT_CHUNKS, 1 + $urandom_range(6), -1));
+        if (is_f()) void'(ref_load_page(page, ST_FAR, CONTENT_CHUNKS, 1 + $urandom_range(6), -1));
+        else void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 3, -1));
         default: ;
       endcase
     end
@@ -2564,70 +2559,373 @@
     layout_pages = MixHostPages;
     apb_write(`HIC_REG_CTRL, 32'h1);
     raise_alloc_timeout();
-    policy_set(0, 200, 2, 8, 16, 64, 3000, is_f() ? 15 : 3);
+    expect_tiers(0, MixHostPages, MixStates);
+    mix_limit = PrfLimit;
+    mix_skip_count = 0;
+    mix_queued.delete();
+    for (int page = 0; page < MixHostPages; page++) mix_census[page] = ref_table_state(page);
+    mix_census_cycle = cycle;
+
+    // migration transfers into the managed region, tallied at every step
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    dem_log_line.delete();
+    dem_log_cycle.delete();
+    mig_log_lo = chunk_line(0);
+    mig_log_hi = chunk_line(PrfChunks) - 1;
+    mig_log_on = 1'b1;
   endtask
 
-  // One command of each kind in random order, with demand traffic running.
-  // A shrink that does not complete OK ends the resizes of the run.
-  int mix_limit;
+  // Random bursts on both ports, half of them to the hot pages. The pages of
+  // a running INIT are skipped (HIC-CMD-03). A thread ends when the
+  // generation moves on.
+  task mix_traffic_thread();
+    int generation;
+    int page;
+    generation = mix_generation;
+    forever begin
+      wait_queue_room(8);
+      if (generation != mix_generation) break;
+      do begin
+        page = ($urandom_range(99) < 50) ? $urandom_range(MixHot - 1) :
+            $urandom_range(MixHostPages - 1);
+      end while (page >= mix_skip_first && page < mix_skip_first + mix_skip_count);
+      random_burst($urandom_range(1), $urandom_range(99) < 40, page, 31, 8);
+    end
+  endtask
 
-  task mix_command(int kind);
-    int status;
-    int count;
+  task mix_traffic_start();
+    mix_generation++;
+    fork
+      mix_traffic_thread();
+    join_none
+  endtask
+
+  task mix_traffic_stop();
+    mix_generation++;
+  endtask
+
+  // Traffic alone for a random time, so that each command meets the block
+  // in a different state.
+  task mix_gap();
+    wait_cycles(500 + $urandom_range(2500));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Policy
+  // --------------------------------------------------------------------------
+  // Demotion and promotion in the background, and in F far demotion and
+  // promotion. The commit is not waited for, so that traffic and commands
+  // go on while it waits for its tick.
+  task mix_policy_on();
+    mix_policy_wait();
+    apb_write(`HIC_REG_PROMOTE_TH, MixPromoteTh);
+    apb_write(`HIC_REG_DEMOTE_TH, MixDemoteTh);
+    apb_write(`HIC_REG_SAMPLE_RATE, MixSampleRate);
+    apb_write(`HIC_REG_DEMOTE_BUDGET, MixBudget);
+    apb_write(`HIC_REG_FRAME_LOW_WM, MixLowWm);
+    apb_write(`HIC_REG_FRAME_HIGH_WM, MixHighWm);
+    apb_write(`HIC_REG_EPOCH_CYCLES, MixEpoch);
+    apb_write(`HIC_REG_POLICY_EN, is_f() ? 15 : 3);
+    apb_write(`HIC_REG_POLICY_COMMIT, 32'h1);
+    mix_policy_cycle = cycle;
+    mix_policy_epoch = MixEpoch;
+    mix_policy_enables = is_f() ? 15 : 3;
+    mix_policy_pending = 1'b1;
+  endtask
+
+  // Waits until the last commit of mix_policy_on is certain, one whole
+  // epoch of the set it replaces after the commit, so that the model and the
+  // block agree on the set before the next commit.
+  task mix_policy_wait();
+    bit [31:0] value;
+    bit slverr;
+    if (!mix_policy_pending) return;
+    forever begin
+      apb_read_raw(`HIC_REG_POLICY_COMMIT, value, slverr);
+      if (!slverr && !value[0] && cycle > mix_policy_cycle + longint'(epoch_now) + 32) break;
+      if (cycle > mix_policy_cycle + 2 * longint'(epoch_now) + 1000) begin
+        tb_fail($sformatf("policy commit of cycle %0d still pending at cycle %0d (POLICY_COMMIT %08x)",
+                          mix_policy_cycle, cycle, value));
+        end_test();
+      end
+      wait_cycles(64);
+    end
+    epoch_now = mix_policy_epoch;
+    policy_en_now = mix_policy_enables;
+    mix_policy_pending = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Checks
+  // --------------------------------------------------------------------------
+  // Lines written by migrations since the last step, split at the pool
+  // limit into chunk lines (demotes and chunk moves) and frame lines
+  // (promotes and frame moves).
+  task mix_tally(string what);
+    longint unsigned line;
+    bit write;
+    int chunk_lines;
+    int frame_lines;
+    chunk_lines = 0;
+    frame_lines = 0;
+    while (mig_log_line.size() > 0) begin
+      line  = mig_log_line.pop_front();
+      write = mig_log_write.pop_front();
+      void'(mig_log_cycle.pop_front());
+      if (!write) continue;
+      if (line < chunk_line(mix_limit)) chunk_lines++;
+      else frame_lines++;
+    end
+    dem_log_line.delete();
+    dem_log_cycle.delete();
+    $display("INFO %s at cycle %0d: %0d chunk lines and %0d frame lines written by migrations",
+             what, cycle, chunk_lines, frame_lines);
+  endtask
+
+  // Tier moves since the last quiet point, read from the table after its
+  // FLUSH. A phase that ran long enough must have demoted near pages to
+  // compressed and promoted compressed pages.
+  task mix_census_check(string where);
+    int state;
+    int to_comp;
+    int to_zero;
+    int to_far;
+    int from_comp;
+    int from_other;
+    to_comp = 0;
+    to_zero = 0;
+    to_far = 0;
+    from_comp = 0;
+    from_other = 0;
+    for (int page = 0; page < MixHostPages; page++) begin
+      state = ref_table_state(page);
+      if (mix_census[page] == ST_NEAR && state == ST_COMP) to_comp++;
+      else if (mix_census[page] == ST_NEAR && state == ST_ZERO) to_zero++;
+      else if (mix_census[page] == ST_NEAR && state == ST_FAR) to_far++;
+      else if (mix_census[page] == ST_COMP && state == ST_NEAR) from_comp++;
+      else if (mix_census[page] != ST_NEAR && state == ST_NEAR) from_other++;
+      mix_census[page] = state;
+    end
+    $display("INFO %s: since cycle %0d, %0d pages near to compressed, %0d to zero, %0d to far, %0d compressed to near, %0d zero or far to near",
+             where, mix_census_cycle, to_comp, to_zero, to_far, from_comp, from_other);
+    if (cycle - mix_census_cycle > MixCensusCycles && (to_comp == 0 || from_comp == 0))
+      tb_fail($sformatf("%s: %0d cycles with %0d demotes and %0d promotes seen in the table",
+                        where, cycle - mix_census_cycle, to_comp, from_comp));
+    mix_census_cycle = cycle;
+  endtask
+
+  // A quiet point: traffic and the policy stopped, then the counters, error
+  // log, interrupt and tables checked, and the tier moves counted.
+  task mix_quiet(string where);
+    mix_traffic_stop();
+    mix_tally(where);
+    mix_policy_wait();
+    quiescent_check();
+    mix_census_check(where);
+  endtask
+
+  task mix_resume();
+    mix_policy_on();
+    mix_traffic_start();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Command schedule
+  // --------------------------------------------------------------------------
+  // Swaps the second command of a pair behind its first.
+  function void mix_order_pair(mix_kind_e first, mix_kind_e second);
+    int first_at;
+    int second_at;
+    first_at  = -1;
+    second_at = -1;
+    foreach (mix_schedule[i]) begin
+      if (mix_schedule[i] == first) first_at = i;
+      if (mix_schedule[i] == second) second_at = i;
+    end
+    if (first_at >= 0 && second_at >= 0 && second_at < first_at) begin
+      mix_schedule[first_at]  = second;
+      mix_schedule[second_at] = first;
+    end
+  endfunction
+
+  // Every kind once, in an order drawn from the seed. Variant N pushes the
+  // far commands too, and they complete with BAD_COMMAND.
+  task mix_shuffle();
+    int pick;
+    mix_kind_e swap;
+    string order;
+    mix_schedule.delete();
+    for (int kind = MIX_INIT; kind <= MIX_ONLINE; kind++) mix_schedule.push_back(mix_kind_e'(kind));
+    for (int i = mix_schedule.size() - 1; i > 0; i--) begin
+      pick = $urandom_range(i);
+      swap = mix_schedule[i];
+      mix_schedule[i] = mix_schedule[pick];
+      mix_schedule[pick] = swap;
+    end
+    mix_order_pair(MIX_SHRINK, MIX_GROW);
+    mix_order_pair(MIX_DISABLE, MIX_ENABLE);
+    mix_order_pair(MIX_DRAIN, MIX_ONLINE);
+    order = "";
+    foreach (mix_schedule[i]) order = {order, " ", mix_schedule[i].name()};
+    $display("INFO command order:%s", order);
+  endtask
+
+  task mix_push(mix_kind_e kind);
+    int tag;
     int first;
+    tag = $urandom_range(255);
     case (kind)
-      0: begin
-        if (mix_limit > PrfLimit) return;
-        mix_limit = (mix_limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
-        run_cmd_status($sformatf("RESIZE to %0d", mix_limit), `HIC_CMD_RESIZE, mix_limit, 0, 0,
-                       (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
-        if (status != CPL_OK) mix_limit = PrfLimit + 1;
+      MIX_SHRINK:
+      cmd_push(`HIC_CMD_RESIZE, tag, MixShrunk, 0, 0, 1 << CPL_OK, 0, MixHostPages);
+      MIX_GROW: cmd_push(`HIC_CMD_RESIZE, tag, PrfLimit, 0, 0, 1 << CPL_OK, 0, MixHostPages);
+      MIX_DISABLE: begin
+        mix_range_first = MixHot + MixRangeCount * $urandom_range(
+            (MixHostPages - MixHot) / MixRangeCount - 1);
+        cmd_push(`HIC_CMD_RANGE_DISABLE, tag, mix_range_first, MixRangeCount, 0, 1 << CPL_OK, 0,
+                 MixRangeCount);
       end
-      1: begin
-        first = 512 + 64 * $urandom_range((MixHostPages - 512) / 64 - 1);
-        run_cmd($sformatf("RANGE_DISABLE %0d", first), `HIC_CMD_RANGE_DISABLE, first, 64, 0,
-                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
-        wait_cycles($urandom_range(2000));
-        run_cmd($sformatf("RANGE_ENABLE %0d", first), `HIC_CMD_RANGE_ENABLE, first, 64, 0,
-                1 << CPL_OK, 0, 0);
+      MIX_ENABLE:
+      cmd_push(`HIC_CMD_RANGE_ENABLE, tag, mix_range_first, MixRangeCount, 0, 1 << CPL_OK, 0, 0);
+      MIX_COMPACT: begin
+        first = MixCompactCount * $urandom_range(MixShrunk / MixCompactCount - 1);
+        cmd_push(`HIC_CMD_COMPACT, tag, first, MixCompactCount, 0, 1 << CPL_OK, 0, MixHostPages);
       end
-      2: begin
-        first = 2048 * $urandom_range(5);
-        run_cmd($sformatf("COMPACT %0d", first), `HIC_CMD_COMPACT, first, 2048, 0,
-                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+      MIX_FLUSH: cmd_push(`HIC_CMD_FLUSH, tag, 0, 0, 0, 1 << CPL_OK);
+      MIX_DRAIN: cmd_push(`HIC_CMD_FAR_DRAIN, tag, 0, 0, 0, 1 << CPL_OK, 0, MixHostPages);
+      MIX_ONLINE: cmd_push(`HIC_CMD_FAR_ONLINE, tag, 0, 0, 0, 1 << CPL_OK, 0, 0);
+      default: tb_fail($sformatf("no push for command kind %s", kind.name()));
+    endcase
+    mix_queued.push_back(kind);
+  endtask
+
+  // What each completed kind leaves for later checks
+  task mix_done(mix_kind_e kind, int status);
+    if (status != CPL_OK) return;
+    case (kind)
+      MIX_SHRINK: begin
+        check_pool_limit(MixShrunk);
+        check_no_gap();
+        mix_limit = MixShrunk;
       end
-      default: run_cmd("FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
+      MIX_GROW: begin
+        check_pool_limit(PrfLimit);
+        check_no_gap();
+        mix_limit = PrfLimit;
+      end
+      MIX_DISABLE: expect_tiers(mix_range_first, MixRangeCount, M_ZERO | M_NEAR | M_FAR);
+      MIX_ENABLE: expect_tiers(mix_range_first, MixRangeCount, MixStates);
+      MIX_DRAIN: begin
+        check_far_state(0);
+        expect_tiers(0, MixHostPages, M_ZERO | M_NEAR | M_COMP);
+      end
+      MIX_ONLINE: begin
+        check_far_state(1);
+        expect_tiers(0, MixHostPages, MixStates);
+      end
+      default: ;
     endcase
   endtask
 
-  task mix_commands(int rounds);
-    int order[4];
-    int pick;
-    int swap;
-    for (int i = 0; i < 4; i++) order[i] = i;
-    for (int i = 3; i > 0; i--) begin
-      pick = $urandom_range(i);
-      swap = order[i];
-      order[i] = order[pick];
-      order[pick] = swap;
-    end
-    for (int round = 0; round < rounds; round++) begin
-      wait_cycles(500 + $urandom_range(2500));
-      mix_command(order[round % 4]);
+  task mix_wait();
+    int status;
+    int count;
+    mix_kind_e kind;
+    while (mix_queued.size() > 0) begin
+      kind = mix_queued.pop_front();
+      wait_cpl(kind.name(), CmdLimit, status, count);
+      mix_done(kind, status);
     end
   endtask
 
-  // The reset falls on a random cycle after the first migration read, at
-  // the next cycle that carries a migration transfer, with a walker command
-  // running beside the heat migrations.
-  task reset_in_migration();
+  // INIT needs the table exact, so it follows a quiet point with the policy
+  // off, and the policy stays off until INIT completes, because a demote of
+  // one of its pages in between would free a location INIT must keep.
+  task mix_init();
+    int first;
+    first = MixHot + MixInitCount * $urandom_range((MixHostPages - MixHot) / MixInitCount - 1);
+    mix_quiet($sformatf("quiet point before INIT of pages %0d to %0d", first,
+                        first + MixInitCount - 1));
+    ref_init_keep(first, MixInitCount);
+    mix_skip_first = first;
+    mix_skip_count = MixInitCount;
+    mix_traffic_start();
+    wait_cycles(200);
+    cmd_push(`HIC_CMD_INIT, $urandom_range(255), first, MixInitCount, 0, 1 << CPL_OK, MixInitCount,
+             MixInitCount);
+    mix_queued.push_back(MIX_INIT);
+    mix_wait();
+    for (int page = first; page < first + MixInitCount; page++) mix_census[page] = ST_ZERO;
+    mix_skip_count = 0;
+    mix_policy_on();
+  endtask
+
+  // Runs the schedule from step first to step last. After a random gap each
+  // command is pushed, and one time in three the next one is pushed while
+  // it still runs.
+  task mix_steps(int first, int last);
+    for (int step = first; step < last; step++) begin
+      mix_gap();
+      mix_tally($sformatf("step %0d %s", step, mix_schedule[step].name()));
+      if (mix_schedule[step] == MIX_INIT) begin
+        mix_wait();
+        mix_init();
+        continue;
+      end
+      mix_push(mix_schedule[step]);
+      if (step + 1 < last && mix_schedule[step + 1] != MIX_INIT && $urandom_range(2) == 0)
+        continue;
+      mix_wait();
+    end
+    mix_wait();
+  endtask
+
+  task mix_finish();
+    mix_traffic_stop();
+    mix_tally("end");
+    mix_policy_wait();
+    report_injected();
+    finish_full();
+    mix_census_check("end");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in mid-migration
+  // --------------------------------------------------------------------------
+  // The reset falls on a walker command, at a random step in the middle
+  // third of the schedule where one is found there.
+  function int mix_reset_step();
+    int steps[$];
+    int lo;
+    int hi;
+    lo = mix_schedule.size() / 3;
+    hi = 2 * mix_schedule.size() / 3;
+    for (int pass = 0; pass < 2 && steps.size() == 0; pass++) begin
+      foreach (mix_schedule[i]) begin
+        if (pass == 0 && (i < lo || i > hi)) continue;
+        if (i == 0) continue;
+        if (mix_schedule[i] inside {MIX_SHRINK, MIX_GROW, MIX_DISABLE, MIX_COMPACT} ||
+            (mix_schedule[i] == MIX_DRAIN && is_f()))
+          steps.push_back(i);
+      end
+    end
+    return steps[$urandom_range(steps.size() - 1)];
+  endfunction
+
+  // The command is pushed, and once it has left the queue the reset falls
+  // on the first cycle with a migration transfer after a random delay of up
+  // to 3,000 cycles from the next migration read.
+  task mix_reset_in_migration(mix_kind_e kind);
     bit hit;
+    bit [31:0] value;
     longint unsigned transfers;
     longint unsigned start;
-    cmd_push(`HIC_CMD_RANGE_DISABLE, $urandom_range(255), 512 + 256 * $urandom_range(13), 256, 0,
-             (1 << CPL_OK) | (1 << CPL_NO_SPACE));
-    watch_lines(longint'(MGD_BASE) << 6, (longint'(MGD_BASE) << 6) + 8 * PrfChunks, 1'b0, 1'b0);
-    wait_watch("migration before the reset", 200000, hit);
+    mix_gap();
+    mix_push(kind);
+    wait_cmd_started();
+    watch_lines(chunk_line(0), chunk_line(PrfChunks) - 1, 1'b0, 1'b0);
+    wait_watch($sformatf("migration of %s before the reset", kind.name()), 200000, hit);
     if (!hit) end_test();
     wait_cycles($urandom_range(3000));
     transfers = mig_reads + mig_writes;
@@ -2639,36 +2937,107 @@
         end_test();
       end
     end
-    $display("INFO reset at cycle %0d, %0d migration reads and %0d writes so far", cycle,
-             mig_reads, mig_writes);
-    bursts_stop();
+    apb_read(`HIC_REG_CMD_STATUS, value);
+    $display("INFO reset in %s at cycle %0d (CMD_STATUS %08x), %0d migration reads and %0d writes so far",
+             kind.name(), cycle, value, mig_reads, mig_writes);
+    mix_traffic_stop();
     reset_block(5 + $urandom_range(10), 1'b1);
     wait_idle();
     epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
+    mix_policy_pending = 1'b0;
+    mix_queued.delete();
+  endtask
+
+  // The steps from the interrupted one on run again on the new layout. The
+  // second command of a pair whose first ran before the reset gets its
+  // first back, because the reset undid it.
+  task mix_after_reset(int reset_step);
+    mix_kind_e rest[$];
+    mix_kind_e firsts[3];
+    mix_kind_e seconds[3];
+    bit found;
+    string order;
+    firsts  = '{MIX_SHRINK, MIX_DISABLE, MIX_DRAIN};
+    seconds = '{MIX_GROW, MIX_ENABLE, MIX_ONLINE};
+    for (int i = reset_step; i < mix_schedule.size(); i++) rest.push_back(mix_schedule[i]);
+    for (int pair = 0; pair < 3; pair++) begin
+      found = 1'b0;
+      foreach (rest[i]) if (rest[i] == firsts[pair]) found = 1'b1;
+      if (found) continue;
+      for (int i = 0; i < rest.size(); i++) begin
+        if (rest[i] == seconds[pair]) begin
+          rest.insert(i, firsts[pair]);
+          break;
+        end
+      end
+    end
+    mix_schedule = rest;
+    order = "";
+    foreach (mix_schedule[i]) order = {order, " ", mix_schedule[i].name()};
+    $display("INFO command order after the reset:%s", order);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task mix_start();
+    mix_bringup();
+    random_backpressure();
+    inject_demand_errors(6);
+    mix_resume();
+  endtask
+
+  // After the schedule and its quiet point the reset falls while background
+  // migrations copy, with no command running, and a short run of traffic on
+  // the new layout follows.
+  task test_random_mig();
+    int half;
+    bit hit;
+    mix_start();
+    mix_shuffle();
+    half = mix_schedule.size() / 2;
+    mix_steps(0, half);
+    mix_quiet("quiet point after the first half");
+    mix_resume();
+    mix_steps(half, mix_schedule.size());
+    mix_quiet("quiet point before the reset");
+
+    // reset while a migration copies, an access in the first cycle after
+    mix_resume();
+    mix_policy_wait();
+    watch_lines(chunk_line(0), chunk_line(PrfChunks) - 1, 1'b0, 1'b0);
+    wait_watch("background migration before the reset", 100000, hit);
+    if (!hit) end_test();
+    wait_cycles($urandom_range(2000));
+    $display("INFO reset at cycle %0d, %0d migration reads and %0d writes so far", cycle, mig_reads,
+             mig_writes);
+    mix_traffic_stop();
+    reset_block(5 + $urandom_range(10), 1'b1);
+    wait_idle();
+    epoch_now = EPOCH_CYCLES_RESET;
+    policy_en_now = 2;
+    mix_policy_pending = 1'b0;
+
+    mix_start();
+    wait_cycles(10000);
+    mix_finish();
   endtask
 
   task test_random_reset_mig();
-    mix_limit = PrfLimit;
-    bringup_mix();
-    random_backpressure();
-    inject_demand_errors(6);
-    bursts_start(MixHostPages, 40);
-    mix_commands(4);
-    bursts_stop();
-    quiescent_check();
-    policy_set(0, 200, 2, 8, 16, 64, 3000, is_f() ? 15 : 3);
-    bursts_start(MixHostPages, 40);
-    reset_in_migration();
+    int reset_step;
+    mix_start();
+    mix_shuffle();
+    reset_step = mix_reset_step();
+    mix_steps(0, reset_step);
+    mix_quiet("quiet point before the reset");
+    mix_resume();
+    mix_reset_in_migration(mix_schedule[reset_step]);
 
-    bringup_mix();
-    inject_demand_errors(6);
-    bursts_start(MixHostPages, 40);
-    mix_limit = PrfLimit;
-    mix_commands(3);
-    bursts_stop();
-    report_injected();
-    finish_full();
+    mix_start();
+    mix_after_reset(reset_step);
+    mix_steps(0, mix_schedule.size());
+    mix_finish();
   endtask
 
   // --------------------------------------------------------------------------
