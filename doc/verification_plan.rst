@@ -981,19 +981,36 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-CMD-11, HIC-MIG-01
    * - ``random_mig``
      - TC-HIC-97
-     - pending
-     - Demand traffic over every tier with background demotion and promotion
-       and random RESIZE, RANGE_DISABLE, RANGE_ENABLE, COMPACT and FLUSH
-       commands, and a reset while a migration copies, with an access in the
-       first cycle after it. Host, DRAM and far ready are low 15% of the
-       time, and six demand transfers to frame or far lines take SLVERR
-       before the reset and six after it. A quiescent check (error log,
-       counters, interrupt and tables) runs before the reset and at the end.
-       The writes to compressed and zero pages outnumber the lock entries,
-       so ``ALLOC_TIMEOUT`` is raised to 1,000,000 and every write that
-       takes no injected error must complete OKAY. Seeds 1, 2 and 3.
-     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
-       HIC-RST-02, HIC-RST-03
+     - built
+     - Random bursts on both ports run from their own thread over 1,024
+       pages of every tier, half of them to 128 hot pages, while background
+       demotion and promotion run (in F also far demotion and promotion).
+       ``PROMOTE_TH`` is 2, so some reads of compressed pages are served by
+       decompress-only jobs. Every command kind runs once, in an order drawn
+       from the seed, each after 500 to 3,000 cycles of traffic, and one
+       time in three the next command is pushed while the last still runs:
+       INIT of 32 pages, which the bursts avoid while it runs, a RESIZE
+       shrink by a quarter and the grow back, RANGE_DISABLE of 128 pages and
+       its RANGE_ENABLE, COMPACT of 2,048 chunks, FLUSH, FAR_DRAIN and
+       FAR_ONLINE (BAD_COMMAND in variant N). Every completion is checked
+       (status OK and a count within the pages in play), with
+       ``POOL_LIMIT`` and ``STATUS.GAP`` after each resize and
+       ``STATUS.FAR`` after the far commands. Later table checks find no
+       compressed page in a disabled range and no far page while the tier is
+       offline. Quiet points before INIT, after half of the schedule and at
+       the end check the error log, counters, interrupt and tables, and count
+       the tier moves in the table. A phase of more than 40,000 cycles must
+       have moved pages from near to compressed and from compressed to near.
+       After the last quiet point the reset falls while background
+       migrations copy, with an access in the first cycle after it, and
+       traffic runs on the reloaded layout. Host, DRAM and far ready are low
+       15% of the time, six demand transfers to frame or far lines take
+       SLVERR before the reset and six after it, and ``ALLOC_TIMEOUT`` is
+       raised to 1,000,000, so every write that takes no injected error must
+       complete OKAY. Seeds 1, 2 and 3.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-02, HIC-MEM-05, HIC-PG-01, HIC-PG-04,
+       HIC-PG-06, HIC-CMD-03, HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to
+       HIC-CMD-13, HIC-RST-02, HIC-RST-03
    * - ``reset_mid_mig``
      - TC-HIC-98
      - built
@@ -1009,22 +1026,23 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
    * - ``random_reset_mig``
      - TC-HIC-148
-     - pending
-     - Random bursts on both ports with backpressure run from their own
-       thread over 4,096 pages of every tier, beside heat demotes and
-       promotes and one RESIZE shrink, RANGE_DISABLE with its RANGE_ENABLE,
-       COMPACT of 2,048 chunks and FLUSH in random order, then a quiescent
-       check (error log, counters, interrupt and tables). A RANGE_DISABLE of
-       256 pages is then pushed under traffic, and the reset falls on the
-       first cycle with a migration transfer after a random delay of up to
-       3,000 cycles from the first migration read, with an access in the
-       first cycle after it. The testbench models are reset with the block,
-       the tables and pages are loaded again and traffic and three commands
-       resume. Backpressure and demand SLVERR injection are as in
-       ``random_mig``. Every read is checked, and the tables at the end.
-       ``ALLOC_TIMEOUT`` is raised as in ``random_mig``. Seeds 1, 2 and 3.
-     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06,
-       HIC-RST-01 to HIC-RST-03, HIC-CMD-06, HIC-CMD-09, HIC-CMD-10
+     - built
+     - The layout, traffic, policy, checks, backpressure and error injection
+       of ``random_mig``. The schedule of every command kind drawn from the
+       seed runs up to a walker command (RESIZE, RANGE_DISABLE, COMPACT or,
+       in F, FAR_DRAIN) in its middle third, or elsewhere when the middle
+       third holds none, and a quiet point checks the tables. That command
+       is then pushed under traffic, and once it has left the queue the
+       reset falls on the first cycle with a migration transfer after a
+       random delay of up to 3,000 cycles from the next migration read, with
+       an access in the first cycle after it. The testbench models are reset
+       with the block, the layout is loaded again, and the schedule runs on
+       from the interrupted command. A grow, enable or online whose shrink,
+       disable or drain ran before the reset gets that command again first.
+       Every read and completion is checked, and the tables at every quiet
+       point and at the end. Seeds 1, 2 and 3.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06, HIC-CMD-04,
+       HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13, HIC-RST-01 to HIC-RST-03
    * - ``random_mig_sched``
      - TC-HIC-155
      - pending
@@ -1168,7 +1186,7 @@ test cases.
    * - HIC-AXI-07, HIC-AXI-08
      - TC-HIC-08, TC-HIC-09, TC-HIC-25
    * - HIC-ORD-01
-     - TC-HIC-01 to TC-HIC-04, TC-HIC-33
+     - TC-HIC-01 to TC-HIC-04, TC-HIC-33, TC-HIC-97, TC-HIC-148
    * - HIC-ORD-02
      - TC-HIC-04
    * - HIC-ORD-03, HIC-ORD-04
@@ -1215,7 +1233,7 @@ test cases.
    * - HIC-PG-02, HIC-PG-03
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
-     - TC-HIC-32, TC-HIC-100, TC-HIC-101, TC-HIC-103
+     - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1223,7 +1241,7 @@ test cases.
    * - HIC-PG-07, HIC-MIG-01
      - TC-HIC-32, TC-HIC-64, TC-HIC-106, TC-HIC-107, TC-HIC-110, TC-HIC-111
    * - HIC-MIG-02
-     - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-102
+     - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-97, TC-HIC-102
    * - HIC-MIG-03
      - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105,
        TC-HIC-149
@@ -1295,19 +1313,22 @@ test cases.
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13
-     - TC-HIC-46, TC-HIC-51, TC-HIC-144 and the final check of every test
+     - TC-HIC-46, TC-HIC-51, TC-HIC-97, TC-HIC-144, TC-HIC-148 and the final check of every
+       test
    * - HIC-CMD-05
      - every built test (start-up)
    * - HIC-CMD-06, HIC-CMD-07
-     - TC-HIC-39, TC-HIC-40, TC-HIC-61, TC-HIC-84 to TC-HIC-86, TC-HIC-105, TC-HIC-111
+     - TC-HIC-39, TC-HIC-40, TC-HIC-61, TC-HIC-84 to TC-HIC-86, TC-HIC-97, TC-HIC-105,
+       TC-HIC-111, TC-HIC-148
    * - HIC-CMD-08
      - TC-HIC-41, TC-HIC-61, TC-HIC-87
    * - HIC-CMD-09
-     - TC-HIC-42
+     - TC-HIC-42, TC-HIC-97, TC-HIC-148
    * - HIC-CMD-10
-     - TC-HIC-43, TC-HIC-108
+     - TC-HIC-43, TC-HIC-97, TC-HIC-108, TC-HIC-148
    * - HIC-CMD-11, HIC-CMD-12
-     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99, TC-HIC-107, TC-HIC-110
+     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-97, TC-HIC-99, TC-HIC-107,
+       TC-HIC-110, TC-HIC-148
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15
@@ -1315,7 +1336,7 @@ test cases.
    * - HIC-RST-01, HIC-RST-02
      - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-148
    * - HIC-RST-03
-     - TC-HIC-10, TC-HIC-11
+     - TC-HIC-10, TC-HIC-11, TC-HIC-97, TC-HIC-148
    * - HIC-RST-04
      - TC-HIC-09
    * - HIC-RST-05

@@ -2531,6 +2531,7 @@
   int mix_census[MixHostPages];
   longint unsigned mix_census_cycle;
   longint unsigned mix_policy_cycle;
+  longint unsigned mix_policy_active;
   int mix_policy_epoch;
   int mix_policy_enables;
   bit mix_policy_pending;
@@ -2630,6 +2631,7 @@
     apb_write(`HIC_REG_POLICY_EN, is_f() ? 15 : 3);
     apb_write(`HIC_REG_POLICY_COMMIT, 32'h1);
     mix_policy_cycle = cycle;
+    mix_policy_active = cycle + longint'(epoch_now);
     mix_policy_epoch = MixEpoch;
     mix_policy_enables = is_f() ? 15 : 3;
     mix_policy_pending = 1'b1;
@@ -2685,9 +2687,13 @@
   endtask
 
   // Tier moves since the last quiet point, read from the table after its
-  // FLUSH. A phase that ran long enough must have demoted near pages to
-  // compressed and promoted compressed pages.
+  // FLUSH. A phase in which the policy ran long enough must have demoted
+  // near pages to compressed and promoted compressed pages. The time is
+  // counted from the tick that made the policy active, because few demotes
+  // start while the demand promotes of the first epochs after a bring-up
+  // run.
   task mix_census_check(string where);
+    longint unsigned from;
     int state;
     int to_comp;
     int to_zero;
@@ -2710,9 +2716,10 @@
     end
     $display("INFO %s: since cycle %0d, %0d pages near to compressed, %0d to zero, %0d to far, %0d compressed to near, %0d zero or far to near",
              where, mix_census_cycle, to_comp, to_zero, to_far, from_comp, from_other);
-    if (cycle - mix_census_cycle > MixCensusCycles && (to_comp == 0 || from_comp == 0))
-      tb_fail($sformatf("%s: %0d cycles with %0d demotes and %0d promotes seen in the table",
-                        where, cycle - mix_census_cycle, to_comp, from_comp));
+    from = mix_census_cycle > mix_policy_active ? mix_census_cycle : mix_policy_active;
+    if (cycle > from + MixCensusCycles && (to_comp == 0 || from_comp == 0))
+      tb_fail($sformatf("%s: %0d cycles of the policy with %0d demotes and %0d promotes seen in the table",
+                        where, cycle - from, to_comp, from_comp));
     mix_census_cycle = cycle;
   endtask
 
@@ -2783,6 +2790,8 @@
       MIX_DISABLE: begin
         mix_range_first = MixHot + MixRangeCount * $urandom_range(
             (MixHostPages - MixHot) / MixRangeCount - 1);
+        $display("INFO RANGE_DISABLE of pages %0d to %0d pushed at cycle %0d", mix_range_first,
+                 mix_range_first + MixRangeCount - 1, cycle);
         cmd_push(`HIC_CMD_RANGE_DISABLE, tag, mix_range_first, MixRangeCount, 0, 1 << CPL_OK, 0,
                  MixRangeCount);
       end
@@ -2790,6 +2799,8 @@
       cmd_push(`HIC_CMD_RANGE_ENABLE, tag, mix_range_first, MixRangeCount, 0, 1 << CPL_OK, 0, 0);
       MIX_COMPACT: begin
         first = MixCompactCount * $urandom_range(MixShrunk / MixCompactCount - 1);
+        $display("INFO COMPACT of chunks %0d to %0d pushed at cycle %0d", first,
+                 first + MixCompactCount - 1, cycle);
         cmd_push(`HIC_CMD_COMPACT, tag, first, MixCompactCount, 0, 1 << CPL_OK, 0, MixHostPages);
       end
       MIX_FLUSH: cmd_push(`HIC_CMD_FLUSH, tag, 0, 0, 0, 1 << CPL_OK);
