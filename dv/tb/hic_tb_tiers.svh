@@ -2648,7 +2648,7 @@
       apb_read_raw(`HIC_REG_POLICY_COMMIT, value, slverr);
       if (!slverr && !value[0] && cycle > mix_policy_cycle + longint'(epoch_now) + 32) break;
       if (cycle > mix_policy_cycle + 2 * longint'(epoch_now) + 1000) begin
-        tb_fail($sformatf("policy commit of cycle %0d still pending at cycle %0d (POLICY_COMMIT %08x)",
+        tb_fail($sformatf("policy commit of cycle %0d pending at cycle %0d (POLICY_COMMIT %08x)",
                           mix_policy_cycle, cycle, value));
         end_test();
       end
@@ -2714,11 +2714,13 @@
       else if (mix_census[page] != ST_NEAR && state == ST_NEAR) from_other++;
       mix_census[page] = state;
     end
-    $display("INFO %s: since cycle %0d, %0d pages near to compressed, %0d to zero, %0d to far, %0d compressed to near, %0d zero or far to near",
-             where, mix_census_cycle, to_comp, to_zero, to_far, from_comp, from_other);
+    $display("INFO %s: since cycle %0d, near to compressed %0d, to zero %0d, to far %0d", where,
+             mix_census_cycle, to_comp, to_zero, to_far);
+    $display("INFO %s: since cycle %0d, compressed to near %0d, zero or far to near %0d", where,
+             mix_census_cycle, from_comp, from_other);
     from = mix_census_cycle > mix_policy_active ? mix_census_cycle : mix_policy_active;
     if (cycle > from + MixCensusCycles && (to_comp == 0 || from_comp == 0))
-      tb_fail($sformatf("%s: %0d cycles of the policy with %0d demotes and %0d promotes seen in the table",
+      tb_fail($sformatf("%s: %0d cycles of the policy, %0d demotes and %0d promotes in the table",
                         where, cycle - from, to_comp, from_comp));
     mix_census_cycle = cycle;
   endtask
@@ -2949,7 +2951,7 @@
       end
     end
     apb_read(`HIC_REG_CMD_STATUS, value);
-    $display("INFO reset in %s at cycle %0d (CMD_STATUS %08x), %0d migration reads and %0d writes so far",
+    $display("INFO reset in %s at cycle %0d (CMD_STATUS %08x), %0d migration reads, %0d writes",
              kind.name(), cycle, value, mig_reads, mig_writes);
     mix_traffic_stop();
     reset_block(5 + $urandom_range(10), 1'b1);
