@@ -988,6 +988,18 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+   * - DR-95
+     - Variant F. A reset falls in the walk of a RANGE_DISABLE, the tables
+       are loaded again, and a RANGE_DISABLE of 128 of 1,024 pages runs
+       under random bursts over every tier while, with the reset policy,
+       reads of most compressed pages start demand promotes. About 40,000
+       cycles after the push, five walker migrations hold host requests
+       for 295 cycles, one more than HIC-MIG-11 allows
+       (``walker_hold_cap`` of the migration checker). Every read,
+       completion and table check of the run passes.
+     - major
+     - Not fixed. The cause was not traced at the ports.
+     - ``random_reset_mig`` on F, seed 1
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

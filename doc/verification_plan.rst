@@ -1026,7 +1026,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
    * - ``random_reset_mig``
      - TC-HIC-148
-     - built
+     - pending
      - The layout, traffic, policy, checks, backpressure and error injection
        of ``random_mig``. The schedule of every command kind drawn from the
        seed runs up to a walker command (RESIZE, RANGE_DISABLE, COMPACT or,
@@ -1040,7 +1040,9 @@ and passes in its make target, and "planned run" one that is not written yet.
        from the interrupted command. A grow, enable or online whose shrink,
        disable or drain ran before the reset gets that command again first.
        Every read and completion is checked, and the tables at every quiet
-       point and at the end. Seeds 1, 2 and 3.
+       point and at the end. Seeds 2 and 3 run in ``make test``. Seed 1
+       fails on F, where five walker migrations hold host requests during
+       the RANGE_DISABLE after the reset (Hualpen-IMC Design Review, DR-95).
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06, HIC-CMD-04,
        HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13, HIC-RST-01 to HIC-RST-03
    * - ``random_mig_sched``
