@@ -2487,8 +2487,8 @@
   // --------------------------------------------------------------------------
   // Random migration mixes
   // --------------------------------------------------------------------------
-  // A table of 1,024 pages, so that a walk takes a few thousand cycles and
-  // every command kind fits one run. Hot pages hold pattern content, which
+  // A table of 1,024 pages, so that a walk moves tens of pages and every
+  // command kind fits one run. Hot pages hold pattern content, which
   // does not compress, and a quarter of the other pages are near pages with
   // content of one to three chunks, which background demotion compresses.
   localparam int MixHostPages = 1024;
