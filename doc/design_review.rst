@@ -989,17 +989,18 @@ were shown with a failing case.
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
    * - DR-95
-     - Variant F. A reset falls in the walk of a RANGE_DISABLE, the tables
-       are loaded again, and a RANGE_DISABLE of 128 of 1,024 pages runs
-       under random bursts over every tier while, with the reset policy,
-       reads of most compressed pages start demand promotes. About 40,000
-       cycles after the push, five walker migrations hold host requests
-       for 295 cycles, one more than HIC-MIG-11 allows
-       (``walker_hold_cap`` of the migration checker). Every read,
-       completion and table check of the run passes.
+     - Variant F. A RANGE_DISABLE of 128 of 1,024 pages runs under random
+       bursts over every tier while, with the reset policy, reads of most
+       compressed pages start demand promotes. About 30,000 to 40,000 cycles
+       after the push, five walker migrations hold host requests, one more
+       than HIC-MIG-11 allows (``walker_hold_cap`` of the migration
+       checker): for 295 cycles in a disable that follows a reset in mid
+       walk, and for over 1,000 cycles in a disable pushed right after
+       bring-up. Every read, completion and table check of the first run
+       passes.
      - major
      - Not fixed. The cause was not traced at the ports.
-     - ``random_reset_mig`` on F, seed 1
+     - ``random_reset_mig`` on F, seed 1, and ``random_mig`` on F, seed 3
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

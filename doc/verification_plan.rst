@@ -1007,7 +1007,9 @@ and passes in its make target, and "planned run" one that is not written yet.
        15% of the time, six demand transfers to frame or far lines take
        SLVERR before the reset and six after it, and ``ALLOC_TIMEOUT`` is
        raised to 1,000,000, so every write that takes no injected error must
-       complete OKAY. Seeds 1, 2 and 3.
+       complete OKAY. Seeds 1 and 2 run in ``make test``. Seed 3 fails on F,
+       where five walker migrations hold host requests during the first
+       RANGE_DISABLE (Hualpen-IMC Design Review, DR-95), and is pending.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-02, HIC-MEM-05, HIC-PG-01, HIC-PG-04,
        HIC-PG-06, HIC-CMD-03, HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to
        HIC-CMD-13, HIC-RST-02, HIC-RST-03
