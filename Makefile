@@ -250,15 +250,33 @@ synth-sta: $(SYN_LIBS)
 # A flat synthesis of a variant does not fit in memory, so every unit is
 # synthesized alone with the parameters that hic_core gives it, the top
 # level is synthesized with the units as blackboxes, and OpenSTA times the
-# linked netlists. Run it with -j2 to map two units at once.
-VARIANT       ?= f
+# linked netlists. VARIANT is n unless given.
+#
+#   make synth-top VARIANT=f        maps what is out of date, then times
+#   make sta-top VARIANT=f          times the netlists as they are
+#
+# TOP_NETLIST_<unit> names a unit netlist made elsewhere, and a unit listed in
+# TOP_BLACKBOX is linked as a port-only model, which leaves every path through
+# it untimed. A unit with neither a netlist nor a model fails the link.
 TOP_UNITS     := hic_cfg hic_port hic_mcache hic_lock hic_mig hic_comp \
                  hic_decomp hic_alloc hic_heat hic_arb \
                  $(if $(filter f,$(VARIANT)),hic_far)
 TOP_OUT       := $(BUILD_DIR)/synth/top_$(VARIANT)
-TOP_NETLISTS  := $(foreach unit,$(TOP_UNITS),$(TOP_OUT)/$(unit)/netlist.v)
+TOP_NETLIST   := $(TOP_OUT)/hic_top_$(VARIANT)/netlist.v
+TOP_BLACKBOX  ?=
+TOP_TIMED     := $(filter-out $(TOP_BLACKBOX),$(TOP_UNITS))
 SYN_SOURCES   := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_DIR)/hic_f.f) \
                  $(RTL_DIR)/hic_defs.vh
+
+$(foreach unit,$(TOP_UNITS),$(eval TOP_NETLIST_$(unit) ?= $(TOP_OUT)/$(unit)/netlist.v))
+TOP_NETLISTS  := $(foreach unit,$(TOP_TIMED),$(TOP_NETLIST_$(unit)))
+TOP_STUBS     := $(foreach unit,$(TOP_BLACKBOX),$(TOP_OUT)/hic_top_$(VARIANT)/$(unit).stub.v)
+
+# A unit netlist depends on its own files and the shared modules only.
+SYN_GLUE      := $(addprefix $(RTL_DIR)/,hic_core.v hic_top_n.v hic_top_f.v hic_meta_mux.v)
+SYN_UNIT_SRCS := $(foreach unit,$(TOP_UNITS) hic_far,\
+                   $(filter $(RTL_DIR)/$(unit).v $(RTL_DIR)/$(unit)_%.v,$(SYN_SOURCES)))
+SYN_COMMON    := $(filter-out $(SYN_UNIT_SRCS) $(SYN_GLUE),$(SYN_SOURCES))
 
 # Unit parameters set by hic_core that differ from the unit defaults
 TOP_PARAMS_f_hic_cfg   := FAR_EN=1
@@ -268,15 +286,19 @@ TOP_PARAMS_f_hic_heat  := FAR_EN=1 HOLD_CYCLES=0
 TOP_PARAMS_n_hic_lock  := FAR_EN=0
 TOP_PARAMS_n_hic_heat  := HOLD_CYCLES=0
 
-.PHONY: synth-sta synth-top synth-units
+.PHONY: synth-sta synth-top synth-units sta-top
 
 synth-units: $(TOP_NETLISTS)
 
-$(TOP_OUT)/%/netlist.v: $(SYN_SOURCES) syn/synth.tcl | $(SYN_LIBS)
-	$(MAKE) --no-print-directory synth UNIT=$* SYN_OUT=$(TOP_OUT)/$* \
-	  SYN_PARAMS="$(TOP_PARAMS_$(VARIANT)_$*)"
+define top_unit_rule
+$(TOP_OUT)/$(1)/netlist.v: $(filter $(RTL_DIR)/$(1).v $(RTL_DIR)/$(1)_%.v,$(SYN_SOURCES)) \
+    $(SYN_COMMON) syn/synth.tcl | $(SYN_LIBS)
+	$$(MAKE) --no-print-directory synth UNIT=$(1) SYN_OUT=$(TOP_OUT)/$(1) \
+	  SYN_PARAMS="$(TOP_PARAMS_$(VARIANT)_$(1))"
+endef
+$(foreach unit,$(TOP_UNITS),$(eval $(call top_unit_rule,$(unit))))
 
-$(TOP_OUT)/hic_top_$(VARIANT)/netlist.v: $(SYN_SOURCES) syn/synth.tcl | $(SYN_LIBS)
+$(TOP_NETLIST): $(SYN_SOURCES) syn/synth.tcl | $(SYN_LIBS)
 	@mkdir -p $(dir $@)
 	SYN_TOP=hic_top_$(VARIANT) SYN_LIST="$(RTL_DIR)/hic_$(VARIANT).f" \
 	  SYN_OUT=$(dir $@) SYN_LIBS="$(SYN_LIBS)" \
@@ -284,6 +306,15 @@ $(TOP_OUT)/hic_top_$(VARIANT)/netlist.v: $(SYN_SOURCES) syn/synth.tcl | $(SYN_LI
 	  SYN_PARAMS="" SYN_BLACKBOX="$(TOP_UNITS)" \
 	  yosys -q -l $(dir $@)yosys.log -c syn/synth.tcl
 
-synth-top: $(TOP_NETLISTS) $(TOP_OUT)/hic_top_$(VARIANT)/netlist.v
-	$(MAKE) --no-print-directory synth-sta UNIT=hic_top_$(VARIANT) \
-	  SYN_OUT=$(TOP_OUT) SYN_NETLISTS="$^"
+$(TOP_STUBS): $(TOP_NETLIST)
+
+synth-top: $(TOP_NETLISTS) $(TOP_NETLIST)
+	$(MAKE) --no-print-directory sta-top
+
+sta-top: | $(SYN_LIBS)
+	@for netlist in $(TOP_NETLIST) $(TOP_NETLISTS) $(TOP_STUBS); do \
+	  test -f $$netlist || { echo "sta-top: $$netlist is missing"; exit 1; }; \
+	done
+	@echo "sta-top: port-only models: $(if $(TOP_BLACKBOX),$(TOP_BLACKBOX),none)"
+	$(MAKE) --no-print-directory synth-sta UNIT=hic_top_$(VARIANT) SYN_OUT=$(TOP_OUT) \
+	  SYN_NETLISTS="$(TOP_NETLIST) $(TOP_NETLISTS) $(TOP_STUBS)"

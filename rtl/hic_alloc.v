@@ -518,8 +518,34 @@ module hic_alloc #(
   assign ar_index = ar_index_reg;
 
   // demand head
-  assign fd_valid = rst_n && head_ok[Frame] && !sweep_pending_reg[Frame] && !op_clear && !op_flush;
-  assign fd_frame = cache_head[Frame*IdxW+:IdxW];
+  // The head is offered from registers to keep the cache read and the pool
+  // compare off the start decision of hic_lock. An offer is registered only
+  // in a cycle in which the head stays and its bounds hold, so it still names
+  // the head when it is taken, and after a take the next head is offered one
+  // cycle later.
+  reg fd_valid_reg;
+  reg [IdxW-1:0] fd_frame_reg;
+
+  wire frame_bounds_hold = (frame_bound_set_reg || (cfg_pool_limit == pool_limit_reg)) &&
+      (cfg_mgd_chunks == mgd_chunks_reg) && !bound_move && !al_start;
+  wire frame_head_moves = (req_valid_reg && (req_slot == 2'd1)) || reject_go[Frame];
+  wire fd_offer = head_ok[Frame] && !sweep_pending_reg[Frame] && !op_clear && !op_flush &&
+      frame_bounds_hold && !frame_head_moves;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fd_valid_reg <= 1'b0;
+    end else begin
+      fd_valid_reg <= fd_offer && !fd_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    fd_frame_reg <= cache_head[Frame*IdxW+:IdxW];
+  end
+
+  assign fd_valid = rst_n && fd_valid_reg;
+  assign fd_frame = fd_frame_reg;
 
   // The pool holds a free frame, or the count scan has not ended yet. It is
   // registered to keep the count adder off the dispatch decision.

@@ -37,6 +37,13 @@ foreach param $params {
 yosys read_slang {*}$read_args
 yosys hierarchy -check -top $top
 
+# Port-only models of the unit blackboxes, with the widths the top gives them
+foreach unit $units {
+  yosys select =$unit
+  yosys write_verilog -noattr -blackboxes -selected $out/$unit.stub.v
+  yosys select -clear
+}
+
 # ----------------------------------------------------------------------------
 # Generic synthesis
 # ----------------------------------------------------------------------------

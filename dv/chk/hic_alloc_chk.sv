@@ -42,6 +42,8 @@ module hic_alloc_chk #(
     input logic [ `HIC_IDX_W-1:0] fd_frame,
     input logic                   fd_free,
     input logic                   fd_pop,
+    input logic [ `HIC_IDX_W-1:0] frame_head,
+    input logic                   frame_empty,
 
     input logic                   mr_valid,
     input logic                   mr_ready,
@@ -231,6 +233,9 @@ module hic_alloc_chk #(
   assert property (fd_valid |-> within_pool(Frame, fd_frame));
   demand_not_answered_twice :
   assert property (fd_take && ar_take && ar_pool == `HIC_POOL_FRAME |-> ar_index != fd_frame);
+  // the registered offer still names the head of the frame cache when taken
+  demand_is_head :
+  assert property (fd_take |-> !frame_empty && fd_frame == frame_head);
   // a frame at the head is counted, so the pool is not reported empty after it
   demand_head_counted :
   assert property (fd_valid |=> fd_free);
@@ -337,6 +342,8 @@ bind hic_alloc hic_alloc_chk #(
     .fd_frame      (fd_frame),
     .fd_free       (fd_free),
     .fd_pop        (fd_pop),
+    .frame_head    (cache_head[`HIC_IDX_W+:`HIC_IDX_W]),
+    .frame_empty   (cache_empty[1]),
     .mr_valid      (mr_valid),
     .mr_ready      (mr_ready),
     .mr_addr       (mr_addr),
