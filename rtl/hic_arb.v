@@ -407,16 +407,23 @@ module hic_arb #(
   wire r_host0 = m0_rid[IdW-2];
   wire r_host1 = m1_rid[IdW-2];
 
-  wire [1:0] rr_from0 = {2{r_demand0 && r_pass0}} & {r_host0, !r_host0};
-  wire [1:0] rr_from1 = {2{r_demand1 && r_pass1}} & {r_host1, !r_host1};
-
   assign m0_rready = r_pass0;
   assign m1_rready = r_pass1;
 
-  assign rr_valid = rr_from0 | rr_from1;
+  // A demand lane is valid when either port returns to it, because one of two
+  // clashing ports always passes, so the ID compare of the clash stays off
+  // rr_valid. The slot select is formed apart from the data select, so the
+  // buffer tree of the 512 data bits stays off rr_slot. Both selects name the
+  // passing port whenever the lane is valid.
+  wire [1:0] rr_lane0 = {2{r_demand0}} & {r_host0, !r_host0};
+  wire [1:0] rr_lane1 = {2{r_demand1}} & {r_host1, !r_host1};
+  wire [1:0] rr_from1 = rr_lane1 & (~rr_lane0 | {2{r_turn_reg}});
+  wire [1:0] rr_slot_from0 = rr_lane0 & (~rr_lane1 | {2{!r_turn_reg}});
+
+  assign rr_valid = {2{rst_n}} & (rr_lane0 | rr_lane1);
   assign rr_slot = {
-    rr_from1[1] ? m1_rid[`HIC_SLOT_W-1:0] : m0_rid[`HIC_SLOT_W-1:0],
-    rr_from1[0] ? m1_rid[`HIC_SLOT_W-1:0] : m0_rid[`HIC_SLOT_W-1:0]
+    rr_slot_from0[1] ? m0_rid[`HIC_SLOT_W-1:0] : m1_rid[`HIC_SLOT_W-1:0],
+    rr_slot_from0[0] ? m0_rid[`HIC_SLOT_W-1:0] : m1_rid[`HIC_SLOT_W-1:0]
   };
   assign rr_data = {rr_from1[1] ? m1_rdata : m0_rdata, rr_from1[0] ? m1_rdata : m0_rdata};
   assign rr_resp = {rr_from1[1] ? m1_rresp : m0_rresp, rr_from1[0] ? m1_rresp : m0_rresp};

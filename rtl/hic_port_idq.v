@@ -5,8 +5,9 @@
 `include "hic_defs.vh"
 
 module hic_port_idq #(
-    parameter integer ENTRIES = 64,
-    parameter integer INDEX_W = 6
+    parameter integer ENTRIES   = 64,
+    parameter integer INDEX_W   = 6,
+    parameter integer FREE_LATE = 0
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -87,6 +88,9 @@ module hic_port_idq #(
   assign peek_next = next_valid_reg[peek_index] ?
       entry_one << next_index_reg[peek_index] : {ENTRIES{1'b0}};
 
-  assign head = head_reg;
+  // With FREE_LATE the free arrives one cycle after its entry finished, and
+  // the heads are shown with that free already applied, so they are the same
+  // as with a free in the cycle the entry finished.
+  assign head = (FREE_LATE != 0) ? ((head_reg & ~free_bit) | successor_bit) : head_reg;
 
 endmodule

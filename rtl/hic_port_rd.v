@@ -188,7 +188,9 @@ module hic_port_rd #(
   // ----------------------------------------------------------------------------
   // AR acceptance
   // ----------------------------------------------------------------------------
-  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~haz_release;
+  // A burst whose release from its ID list is still pending is not reused.
+  wire [Txns-1:0] order_free_bit;
+  wire [Txns-1:0] txn_allocatable = ~txn_valid_reg & ~haz_release & ~order_free_bit;
   wire txn_available;
   wire [TxnW-1:0] new_txn;
 
@@ -526,9 +528,34 @@ module hic_port_rd #(
     end
   endgenerate
 
+  // ID list release
+  // A finished burst is released from its ID list one cycle after its last
+  // beat, which keeps the list update off the downstream return of the same
+  // cycle. The list shows its heads with the release applied, and the entry
+  // is not reused until the release is done.
+  reg order_free_reg;
+  reg [TxnW-1:0] order_free_txn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_free_reg <= 1'b0;
+    end else begin
+      order_free_reg <= fire && src_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fire && src_last) begin
+      order_free_txn_reg <= src_txn;
+    end
+  end
+
+  assign order_free_bit = order_free_reg ? txn_one << order_free_txn_reg : {Txns{1'b0}};
+
   hic_port_idq #(
-      .ENTRIES(Txns),
-      .INDEX_W(TxnW)
+      .ENTRIES  (Txns),
+      .INDEX_W  (TxnW),
+      .FREE_LATE(1)
   ) u_order (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -536,8 +563,8 @@ module hic_port_rd #(
       .alloc_valid(ar_accept),
       .alloc_index(new_txn),
       .alloc_id   (s_arid),
-      .free_valid (fire && src_last),
-      .free_index (src_txn),
+      .free_valid (order_free_reg),
+      .free_index (order_free_txn_reg),
       .peek_index (service_txn),
       .peek_next  (service_next),
       .head       (head_of_id)

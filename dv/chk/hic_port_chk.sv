@@ -117,6 +117,8 @@ module hic_port_chk #(
     input wire [      RD_SLOTS-1:0] rd1_txn_valid,
     input wire [      RD_SLOTS-1:0] rd0_id_head,
     input wire [      RD_SLOTS-1:0] rd1_id_head,
+    input wire [      RD_SLOTS-1:0] rd0_order_free,
+    input wire [      RD_SLOTS-1:0] rd1_order_free,
     input wire [      WR_SLOTS-1:0] wr0_txn_valid,
     input wire [      WR_SLOTS-1:0] wr1_txn_valid,
     input wire [      WR_SLOTS-1:0] wr0_id_head,
@@ -697,6 +699,11 @@ module hic_port_chk #(
   assert property ((rd0_id_head & ~rd0_txn_valid) == '0);
   rd1_head_valid :
   assert property ((rd1_id_head & ~rd1_txn_valid) == '0);
+  // a read burst whose ID list release is pending is not reused
+  rd0_release_done :
+  assert property ((rd0_order_free & rd0_txn_valid) == '0);
+  rd1_release_done :
+  assert property ((rd1_order_free & rd1_txn_valid) == '0);
   wr0_head_valid :
   assert property ((wr0_id_head & ~wr0_txn_valid) == '0);
   wr1_head_valid :
@@ -820,6 +827,8 @@ bind hic_port hic_port_chk #(
     .rd1_txn_valid(u_rd1.txn_valid_reg),
     .rd0_id_head(u_rd0.head_of_id),
     .rd1_id_head(u_rd1.head_of_id),
+    .rd0_order_free(u_rd0.order_free_bit),
+    .rd1_order_free(u_rd1.order_free_bit),
     .wr0_txn_valid(u_wr0.txn_valid_reg),
     .wr1_txn_valid(u_wr1.txn_valid_reg),
     .wr0_id_head(u_wr0.head_of_id),
