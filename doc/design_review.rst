@@ -988,6 +988,50 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+   * - DR-97
+     - Variant F timed from its unit netlists at the slow corner, with four
+       units left out. The frame head of ``hic_alloc`` was read from its
+       cache by the read pointer and checked against the frame pool bounds,
+       and ``hic_lock`` decided a promote start from it in the dispatch stage
+       and woke held requests from that decision. The path through 30 cells
+       of ``hic_alloc`` and 50 of ``hic_lock`` into the wake bits of
+       ``hic_lock_hold`` missed 3.0 ns by 497 ps, although each unit met
+       its own run, because each run gave the other unit's half a 900 ps
+       port budget.
+     - major
+     - ``hic_alloc`` offers the head from registers. An offer is registered
+       only in a cycle in which the head is not popped and neither a bound
+       nor a geometry input moves, so the offered frame is still the head
+       when it is taken. After a take the next frame is offered one cycle
+       later, so a second demand promote in the next cycle waits one cycle
+       for its frame.
+     - ``make sta-top VARIANT=f`` (Hualpen-IMC Timing, Section 3), where
+       ``fd_valid`` and ``fd_frame`` leave ``hic_alloc`` from flops; the
+       ``demand_is_head`` assertion of the allocator checker; ``make
+       test-alloc``, ``make formal-alloc``; ``promote_read``,
+       ``promote_write``, ``lock_burst_comp_promote`` and
+       ``lock_promote_partial_write`` on both variants
+   * - DR-98
+     - ``make synth-top VARIANT=f`` at the slow corner. A read line from a
+       master port (900 ps input budget) was routed by ``hic_arb``, whose
+       lane valid waited for the compare of the two ports' return IDs, and
+       ``hic_port`` started its burst from the return lane, released the
+       burst from its ID list and read the list for the next head in the
+       same cycle. 709 registers of ``hic_port`` missed 3.0 ns, the worst
+       (``head_of_id``) by 332 ps, although each unit met its own run.
+     - major
+     - The lane valid of ``hic_arb`` is the OR of the two returns, because
+       one of two ports that return to one lane always passes, and the slot
+       select is formed apart from the data select. ``hic_port`` releases a
+       finished burst from its ID list one cycle after its last beat and
+       shows the list heads with the release applied, so the heads and the
+       response order are unchanged. The burst's entry is not reused until
+       the release is done. No cycle of the read latency changes.
+     - ``make synth-top VARIANT=f`` (Hualpen-IMC Timing, Section 3);
+       ``rd0_release_done`` and ``rd1_release_done`` and the response order
+       rules of the port checker; ``make test-port-rd`` and ``make
+       test-arb-mig``; ``latency``, ``throughput``, ``id_order``,
+       ``outstanding``, ``hazard`` and ``random`` on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

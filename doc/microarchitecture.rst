@@ -135,7 +135,9 @@ it is served from there in a later cycle, so the round robin over 64 bursts
 and the reads of the burst tables fall in different cycles. The next burst of
 the ID being served may be picked before it heads its list, and it is served
 only after the burst ahead of it has sent its last beat, so bursts of one ID
-still leave back to back. The beats of a
+still leave back to back. A burst leaves its ID list one cycle after its last
+beat, which keeps the list update off a downstream return in the same cycle,
+and its entry is not given to a new burst in that cycle. The beats of a
 burst then leave one after another, each once its line has data, and no
 other burst's beat goes between them. A returning line that is next in order
 bypasses the read buffer into the R register, which is how the first line of
@@ -480,7 +482,9 @@ one lane per host port, *no ready*. The read return is combinational from the
 master R channel, so ``hic_port`` can bypass its read buffer. ``hic_arb``
 serialises returns of both master ports to one destination (a host port or
 the metadata cache) with ``m*_rready`` and ``m*_bready``, and the two master
-ports alternate priority.
+ports alternate priority. One of two ports that return to one lane always
+passes, so ``rr_valid`` of a lane is the OR of the two returns and does not
+wait for the compare of the two IDs.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -819,15 +823,20 @@ Signal              Width    Meaning
 ``hic_lock`` starts a demand promote in the dispatch stage of the triggering
 line, at most one a cycle over the four banks. It pops a frame from the
 allocator's demand head in that cycle, so the start can never find the frame
-gone. The following table gives the frame head (``hic_alloc`` to
+gone. ``hic_alloc`` offers the head from registers, so the cache read and
+the pool compare stay out of the dispatch stage. An offer is registered only
+in a cycle in which the head is not popped and the frame bounds do not move,
+so the offered frame is still the head when it is taken, and after a take
+the next frame is offered one cycle later. The following table gives the
+frame head (``hic_alloc`` to
 ``hic_lock``) and the promote start (``hic_lock`` to ``hic_mig``), *no
 ready*, because the context is free by construction.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
 ==================  =======  ==============================================================
-``fd_valid``        1        a frame is available to a demand promote
-``fd_frame``        28       the frame
+``fd_valid``        1        a frame is available to a demand promote (registered)
+``fd_frame``        28       the frame (registered)
 ``fd_free``         1        the frame pool holds a free frame, or a count scan has not
                              ended (registered)
 ``fd_pop``          1        taken (from ``hic_lock``)
