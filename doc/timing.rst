@@ -59,19 +59,42 @@ pessimistic, and the whole-variant run of Section 1.2 times it as it is.
 -----------------
 
 A flat synthesis of a variant does not fit the memory of the host (Section
-3). ``make synth-top VARIANT=f`` (or ``VARIANT=n``) therefore synthesizes every
-unit of ``hic_core`` alone, with the parameters that ``hic_core`` gives it,
-to ``build/synth/top_<variant>/<unit>/``. It then synthesizes
+3). ``make synth-top VARIANT=f`` (or ``VARIANT=n``, which is also the
+default) therefore synthesizes every unit of ``hic_core`` alone, with the
+parameters that ``hic_core`` gives it, to ``build/synth/top_<variant>/<unit>/``
+and times each unit as in Section 1.1. It then synthesizes
 ``hic_top_<variant>`` with the units as blackboxes, which leaves the logic of
-``hic_core``, ``hic_meta_mux`` and the far-tier glue, and OpenSTA links the
-top-level netlist with all unit netlists and times it against the same SDC.
-Paths that cross units are then timed through both units, and only the chip
-ports carry the 900 ps budgets. A unit netlist is made again only when an RTL
-file is newer, and ``make -j2 synth-top`` maps two units at once. The link
-fails if a unit netlist is missing.
+``hic_core``, ``hic_meta_mux`` and the far-tier glue, and writes a port-only
+model of every unit beside that netlist. OpenSTA links the top-level netlist
+with the unit netlists and times it against the same SDC, so a path that
+crosses units is timed through each of them and only the chip ports carry
+the 900 ps budgets. The reports of Section 1.1 are written to
+``build/synth/top_<variant>/``.
+
+A unit netlist is made again only when a file of that unit or a shared module
+is newer, so a change to one unit maps that unit and the top level only.
+``make sta-top`` times the netlists as they stand and maps nothing. The
+following table gives the variables of both targets.
+
+=========================  ==============================================================
+Variable                   Meaning
+=========================  ==============================================================
+``VARIANT``                ``f`` or ``n``
+``TOP_NETLIST_<unit>``     netlist of a unit mapped elsewhere, in place of
+                           ``build/synth/top_<variant>/<unit>/netlist.v``
+``TOP_BLACKBOX``           units linked as their port-only models, for example
+                           ``"hic_lock hic_mig hic_comp"``
+=========================  ==============================================================
+
+Every path that starts or ends in a unit of ``TOP_BLACKBOX`` is left
+untimed, because the model has no timing arcs. The run prints the units it
+linked as models. A unit with neither a netlist nor a model stops the run
+before OpenSTA starts, and OpenSTA itself refuses to link an instance whose
+module is missing.
 
 The following table gives the unit parameters that differ from the unit
-defaults. The top-level size parameters keep their defaults.
+defaults. The top-level size parameters keep their defaults. Every other unit
+has the same parameters in both variants, so its netlist serves both.
 
 =============  ==================================  ==========================
 Unit           Variant F                           Variant N
@@ -313,37 +336,200 @@ did not finish. After 48 minutes it was still in the generic optimization of
 the flattened design, with 4.4 GB resident, when the host ran out of memory
 and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
 
-``make synth-top VARIANT=f`` did not run to the end in this landing. The
-top level (``hic_core`` with ``hic_meta_mux`` and the far-tier glue) mapped to
-24,661 cells and 2,824 flops, and seven of the eleven unit netlists were
-made: ``hic_cfg``, ``hic_lock``, ``hic_mig``, ``hic_alloc``, ``hic_heat``,
-``hic_arb`` and ``hic_far``. ``hic_port`` was mapped after the timing run
-below, and ``hic_mcache``, ``hic_comp`` and ``hic_decomp`` were not started,
-because at most two units were mapped at once on a shared host and a large
-unit takes 20 to 45 minutes. Variant N was not started.
+3.1 Variant F
+-------------
 
-The seven netlists and the top level were linked and timed once by hand with
-the same script and SDC, with the four missing units as empty blackboxes, so
-the paths that enter or leave them are not timed. That run used the
-``hic_mig`` netlist from before the change of Section 5. The following table
-gives its worst path of each group.
+``make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp"`` ran
+to the end in this landing. ``hic_lock``, ``hic_mig`` and ``hic_comp`` were
+being changed on other branches and were not mapped, so they were linked as
+port-only models, and every path that starts or ends in them is untimed in
+this run. The other eight units were mapped one at a time, with at most
+1.9 GB resident (``hic_mcache``), and the top-level timing of the linked
+netlists took a few minutes with 3.3 GB resident. The following table gives
+the mapped units of the run. ``hic_alloc``, ``hic_arb`` and ``hic_port``
+include the changes of Section 3.2.
 
-=========  ======  ==============================================  ==========================================
-Group      Slack   Start                                           End
-=========  ======  ==============================================  ==========================================
-reg2reg    -497    ``u_alloc`` frame cache read pointer            ``u_lock.u_hold.wake_reg``
-in2reg     179     ``m0_bid[6]``                                   ``u_mig.u_copy.t_pending``
-in2out     894     ``m1_rid[6]``                                   ``m0_rready``
-reg2out    1,584   ``u_far.u_w_queue`` read pointer                ``m_far_wdata[210]``
-=========  ======  ==============================================  ==========================================
+==================  ========  ======  ==========  =======  =====
+Unit                Cells     Flops   Area (um2)  Setup    Hold
+==================  ========  ======  ==========  =======  =====
+``hic_cfg``         24,881    5,244   3,761       1,142    12
+``hic_heat``        9,159     1,690   1,427       766      15
+``hic_far``         47,801    8,599   6,871       403      -34
+``hic_arb``         59,166    10,069  8,300       752      -35
+``hic_alloc``       92,088    13,099  12,196      66       -14
+``hic_port``        190,527   26,617  25,784      193      -35
+``hic_mcache``      269,469   27,401  34,283      246      -0.3
+``hic_decomp``      282,491   20,667  31,872      894      19
+top level           24,661    2,824   3,268
+==================  ========  ======  ==========  =======  =====
 
-The worst hold slack of that run is -2 ps, and its total negative slack is
--1,481 ns. The failing path runs through 30 cells of ``hic_alloc``, from the
-head of the frame cache to the frame offered to ``hic_lock``, and through 50
-cells of ``hic_lock`` to the same wake bits as in Section 4, so the lock unit
-misses by 497 ps when its inputs are timed from their flops. The five worst
-register paths of the run all end there.
+The setup and hold columns are the worst slacks of each unit's own run, in
+picoseconds, with the 900 ps and 50 ps port budgets of Section 1.1. The
+following table gives the worst path of each group of the top-level run.
+Its total negative slack is zero.
 
+=========  ======  ==================================================  ==============================================
+Group      Slack   Start                                               End
+=========  ======  ==================================================  ==============================================
+in2reg     46      ``m1_rvalid``, through ``hic_arb``                  ``u_port.u_rd1`` read buffer macro (``ren_in``)
+reg2reg    298     ``u_mcache`` park list occupied bits                ``u_mcache.u_park.line_reg``
+in2out     843     ``m1_rid[6]``                                       ``m1_rready``
+reg2out    1,423   ``u_port.u_rd0.order_free_txn_reg``                 ``s0_arready``
+=========  ======  ==================================================  ==============================================
+
+The worst path is the read return of Section 3.2, which starts at a chip
+port and crosses ``hic_arb`` into ``hic_port``. The worst register path
+stays inside ``hic_mcache``, so no path between two mapped units is the
+worst of its group.
+
+3.2 Paths between units
+-----------------------
+
+A unit run gives every unit port a 900 ps budget, so a path that leaves the
+flops of one unit through logic and reaches the flops of another through
+logic can need up to 1,800 ps of the cycle between the two budgets, and more
+with the glue of ``hic_core``. The following table lists the paths of this
+kind found in the port logic of the units and in ``hic_core``, with the run
+that timed each. A slack in the last column is that of the top-level run of
+Section 3.1 unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 26 26
+
+   * - Path
+     - Units
+     - Slack (ps)
+   * - frame cache head, ``fd_valid`` and ``fd_frame``, promote start, wake bits of ``hic_lock_hold``
+     - ``hic_alloc``, ``hic_lock``
+     - -497 in an earlier run, fixed (DR-97), not timed here
+   * - master R channel, return routing, ``rr_*``, return lane, response pick and ID lists of ``hic_port``
+     - chip port, ``hic_arb``, ``hic_port``
+     - -332 in the first run of this landing, 46 after the fix (DR-98)
+   * - far line queue, ``fr_*``, read buffer of ``hic_port``
+     - ``hic_far``, ``hic_port``
+     - 596
+   * - master R channel, ``mrr_*``, bitmap engine
+     - chip port, ``hic_arb``, ``hic_alloc``
+     - 651
+   * - master B channel, ``mbr_*``, write-back of ``hic_mcache``
+     - chip port, ``hic_arb``, ``hic_mcache``
+     - 842
+   * - sweep and cache line requests, request guard, ``hic_meta_mux``, ``mr_*`` and ``mw_*``, metadata queues of ``hic_arb``
+     - ``hic_heat`` or ``hic_mcache``, top level, ``hic_arb``
+     - 879 from ``hic_heat``, 1,000 from ``hic_mcache``
+   * - ``fd_pop`` from the start requests into the frame cache pointers and the request answer
+     - ``hic_lock``, ``hic_alloc``
+     - not timed, 1,439 from ``fd_pop`` in the ``hic_alloc`` run
+   * - master R and B channels, ``rr_*`` and ``br_*``, grace counts and held requests
+     - chip port, ``hic_arb``, ``hic_lock``
+     - not timed
+   * - ``dq_ready``, ``dp_ready``, bank pipeline accept
+     - ``hic_arb``, ``hic_lock``, ``hic_mcache``
+     - not timed, ``dq_ready`` leaves ``hic_arb`` 229 ps after the clock
+   * - free queue head, ``af_*``, free routing, ``af_ready`` back to the free queue
+     - ``hic_mig``, ``hic_alloc``
+     - not timed, 251 from ``af_index`` to ``af_ready`` between two budgets
+   * - ``ab_valid`` and ``ab_bound`` from the bound compare, free frame count
+     - ``hic_mig``, ``hic_alloc``
+     - not timed, 66 from ``ab_bound`` in the ``hic_alloc`` run
+   * - ``fr_ready``, the negation of ``rr_valid``, into the forwarded line source
+     - chip port, ``hic_arb``, ``hic_port``, ``hic_mig``
+     - not timed
+
+Below 500 ps of slack, the top-level run has no path from the flops of one
+mapped unit to the flops of another, and the only paths that cross a unit
+boundary start at the master R channel and cross ``hic_arb`` into
+``hic_port``. The figures of the other measured rows come from
+``report_checks`` through the output pins of one unit and the input pins of
+the next on the linked netlists. A row marked "not timed" has a port-only
+model at one end, and its figure, where given, is the unit run's slack with a
+900 ps budget at the other end.
+
+The frame head path (Hualpen-IMC Design Review, DR-97) was found by an
+earlier run that linked the ``hic_lock`` and ``hic_mig`` netlists of the last
+landing with the top level by hand, with ``hic_port``, ``hic_mcache``,
+``hic_comp`` and ``hic_decomp`` left out. Its head of the frame cache went
+through 30 cells of ``hic_alloc`` to the frame offered to ``hic_lock`` and
+through 50 cells of ``hic_lock`` to the wake bits of ``hic_lock_hold``, and
+missed 3.0 ns by 497 ps, with -1,481 ns of total negative slack. ``fd_valid``
+and ``fd_frame`` now leave ``hic_alloc`` from flops, 142 ps and 108 ps after
+the clock in its unit run. In the ``hic_lock`` run of Section 2 every path
+from an input to a flop met the clock with at least 140 ps after its 900 ps
+input budget, so the path should now meet with about 900 ps, but it is not
+timed until the ``hic_lock`` netlist is linked.
+
+The read return path (Hualpen-IMC Design Review, DR-98) was found by the
+first top-level run of this landing, with the ``hic_arb`` and ``hic_port`` of
+the last landing. It missed 3.0 ns by 332 ps at 709 endpoints of the two
+read channels of ``hic_port``, with -131 ns of total negative slack. From
+``m1_rid`` the clash compare of ``hic_arb`` took 385 ps to ``rr_valid``, and
+``hic_port`` took 1,975 ps from there to ``head_of_id``, through the start of
+a burst from the return lane, its release from the ID list and the read of
+the list for the next head. One inverter in that path drove 16 loads
+(44.7 fF) and took 312 ps, because a netlist before placement is not
+buffered (Section 1.1). After the changes ``rr_valid`` leaves ``hic_arb``
+1,063 ps after the clock in its unit run (163 ps after its input budget),
+the ID list is updated from registers, and the worst path of the group meets
+the clock with 46 ps. The worst in2reg path of the ``hic_port`` unit run,
+which starts at ``rr_valid`` in both runs, went from 20 ps to 193 ps.
+
+3.3 Variant N
+-------------
+
+``make synth-top VARIANT=n`` ran with the same three port-only models and
+with the ``hic_port``, ``hic_mcache``, ``hic_decomp`` and ``hic_arb`` netlists
+of Section 3.1 given through ``TOP_NETLIST_<unit>``, because those units have
+the same parameters in both variants. The following table gives the units
+mapped for variant N.
+
+==================  ========  ======  ==========  =======  =====
+Unit                Cells     Flops   Area (um2)  Setup    Hold
+==================  ========  ======  ==========  =======  =====
+``hic_cfg``         24,774    5,242   3,753       1,141    12
+``hic_heat``        7,327     1,324   1,160       783      15
+``hic_alloc``       83,994    13,050  11,781      125      -14
+top level           24,275    2,821   3,217
+==================  ========  ======  ==========  =======  =====
+
+The top-level run of variant N has the same worst paths as that of variant F
+(46 ps in2reg, 298 ps reg2reg, 843 ps in2out), no negative setup slack and a
+worst hold slack of -35 ps.
+
+3.4 Hold
+--------
+
+The worst hold slack of both top-level runs is -35 ps, from ``s0_wdata`` and
+``s1_wdata`` into the write buffer macros of ``hic_port``, against the 50 ps
+minimum input delay with an ideal clock. The following table gives every
+group of paths with negative hold slack in the top-level run of variant F.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Paths
+     - Slack (ps)
+     - Endpoints
+   * - host write data into the ``hic_port`` write buffer macros
+     - -35
+     - 1,208
+   * - far read data into the ``hic_far`` line macros
+     - -34
+     - 256
+   * - ``lq_tag`` flops into the write line table macros of ``hic_port``
+     - -0.5
+     - 5
+   * - miss handler fill codeword flops into the fill macros of ``hic_mcache``
+     - -0.3
+     - 24
+
+No path between two units has negative hold slack. Each failing path ends at
+a macro pin, whose hold time the ideal clock leaves uncovered. The hold
+repair of the layout flow, which would close them, was not run.
+
+3.5 Reduced block
+-----------------
 
 A layout trial of a reduced block sets the top-level parameters of the
 Interface Specification, Section 2.6, and ``make elab`` and ``make synth``
