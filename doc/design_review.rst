@@ -1017,7 +1017,7 @@ were shown with a failing case.
        lane valid waited for the compare of the two ports' return IDs, and
        ``hic_port`` started its burst from the return lane, released the
        burst from its ID list and read the list for the next head in the
-       same cycle. 709 registers of ``hic_port`` missed 3.0 ns, the worst
+       same cycle. 709 endpoints of ``hic_port`` missed 3.0 ns, the worst
        (``head_of_id``) by 332 ps, although each unit met its own run.
      - major
      - The lane valid of ``hic_arb`` is the OR of the two returns, because
