@@ -827,7 +827,9 @@ gone. ``hic_alloc`` offers the head from registers, so the cache read and
 the pool compare stay out of the dispatch stage. An offer is registered only
 in a cycle in which the head is not popped and the frame bounds do not move,
 so the offered frame is still the head when it is taken, and after a take
-the next frame is offered one cycle later. The following table gives the
+the next frame is offered one cycle later. No frame is offered while a frame
+request of ``hic_mig`` waits in the request register, also when that request
+waits for the end of a count scan. The following table gives the
 frame head (``hic_alloc`` to
 ``hic_lock``) and the promote start (``hic_lock`` to ``hic_mig``), *no
 ready*, because the context is free by construction.
