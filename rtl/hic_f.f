@@ -43,6 +43,9 @@ rtl/hic_arb_port.v
 rtl/hic_arb.v
 rtl/hic_mig_share.v
 rtl/hic_mig_ctx.v
+rtl/hic_mig_copy_task.v
+rtl/hic_mig_copy_line.v
+rtl/hic_mig_copy_write.v
 rtl/hic_mig_copy.v
 rtl/hic_mig_dj.v
 rtl/hic_mig_cmd_walk.v

@@ -132,8 +132,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_core.v" -match "*'fqr_ready'"
 
 // Variant N builds no far master, so the copy engine's far branch and its fq_ready are not built,
 // and nothing pops the far read queue
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'fq_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'frq_head'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'fq_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'frq_empty'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'frq_addr'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'frq_slot'"
 
 // ----------------------------------------------------------------------------
 // Shared record fields read elsewhere
@@ -195,21 +197,28 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'ff_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wr_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wr_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'wq_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'dq_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'cq_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'yq_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'kq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'wr_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'wr_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'wq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'dq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'cq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'yq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'kq_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'co_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'go_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'mq_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'ws_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'xs_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'cs_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'pf_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'mq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'ws_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'xs_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'cs_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_task.v" -match "*'pf_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'fq_count'"
+
+// Grants of the round-robin arbiters are one-hot, so the encoder's found flag repeats the request OR
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rd_found'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'cl_found'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_task.v" -match "*'xj_pick_found'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_task.v" -match "*'cj_pick_found'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_task.v" -match "*'done_found'"
 
 // Walker queue full flags, checked by the command block checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_cmd_walk.v" -match "*'even_full'"
