@@ -115,6 +115,7 @@ module hic_mig_copy_write #(
   assign tags_idle = !(|wt_busy);
 
   // retries of failed writes
+  wire [SlotW-1:0] wb_tag;
   wire             wr_push;
   wire             wr_pop;
   wire [SlotW-1:0] wr_head;
@@ -265,10 +266,10 @@ module hic_mig_copy_write #(
   // ----------------------------------------------------------------------------
   // Write responses
   // ----------------------------------------------------------------------------
-  wire             wb_valid = gbr_valid || ((FAR_EN != 0) && fqb_valid && !gbr_valid);
-  wire [SlotW-1:0] wb_tag = gbr_valid ? gbr_tag : fqb_tag;
-  wire             wb_error = wb_valid && wb_resp[1];
-  wire             wb_retry = wb_error && !wt_retried[wb_tag];
+  wire wb_valid = gbr_valid || ((FAR_EN != 0) && fqb_valid && !gbr_valid);
+  assign wb_tag = gbr_valid ? gbr_tag : fqb_tag;
+  wire wb_error = wb_valid && wb_resp[1];
+  wire wb_retry = wb_error && !wt_retried[wb_tag];
 
   assign wb_resp = gbr_valid ? gbr_resp : fqb_resp;
   assign wb_far  = !gbr_valid;
