@@ -919,6 +919,7 @@ module hic_mig_copy #(
       .alloc_rd_done  (xo_take || co_take || (go_can && go_is_zero)),
       .alloc_zero     (go_can && go_is_zero && !xo_take),
       .alloc_claimed  (xo_take || go_can),
+      .alloc_demote   (co_take),
       .buf_wen        (buf_wen),
       .buf_waddr      (buf_waddr),
       .buf_wdata      (buf_wdata),

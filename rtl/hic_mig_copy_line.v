@@ -29,6 +29,7 @@ module hic_mig_copy_line #(
     input wire                           alloc_rd_done,
     input wire                           alloc_zero,
     input wire                           alloc_claimed,
+    input wire                           alloc_demote,
 
     // line writes into the buffer
     input wire                   buf_wen,
@@ -152,9 +153,9 @@ module hic_mig_copy_line #(
   reg  [Slots-1:0] s_claimed;
   reg  [Slots-1:0] s_src_far;
   reg  [Slots-1:0] s_dst_far;
+  reg  [Slots-1:0] s_demote;
   reg  [TaskW-1:0] s_task                                   [0:Slots-1];
   reg  [LineW-1:0] s_line                                   [0:Slots-1];
-  reg  [AddrW-1:0] s_dst_addr                               [0:Slots-1];
 
   // free slot search
   wire [Slots-1:0] one = {{(Slots - 1) {1'b0}}, 1'b1};
@@ -194,6 +195,7 @@ module hic_mig_copy_line #(
   );
 
   assign retry_far = s_src_far[retry_slot];
+
 
   // ----------------------------------------------------------------------------
   // Line buffer, one line per slot
@@ -405,6 +407,47 @@ module hic_mig_copy_line #(
   assign wq_push_slot = cr_go_slot ? cr_slot : mq_head_write ? mq_head : yq_head;
 
   // ----------------------------------------------------------------------------
+  // Destination addresses
+  // ----------------------------------------------------------------------------
+  // The address generator writes the destination of every line it starts,
+  // and the chunk step writes that of a compressor output line, so each has
+  // its own register file and a slot flag picks between them. Both are read
+  // when the write takes its tag, and the address arrives with the line.
+  wire [AddrW-1:0] dst_rdata;
+  wire [AddrW-1:0] demote_rdata;
+  reg              wf_demote_reg;
+
+  hic_ram_1r1w #(
+      .WIDTH     (AddrW),
+      .DEPTH     (Slots),
+      .FLOP_LIMIT(0)
+  ) u_dst_addr (
+      .clk  (clk),
+      .wen  (ag_valid),
+      .waddr(ag_slot),
+      .wdata(ag_dst_addr),
+      .ren  (wf_from_queue),
+      .raddr(wq_head),
+      .rdata(dst_rdata)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH     (AddrW),
+      .DEPTH     (Slots),
+      .FLOP_LIMIT(0)
+  ) u_demote_addr (
+      .clk  (clk),
+      .wen  (mq_head_write),
+      .waddr(mq_head),
+      .wdata(mgd_line + {3'b000, mq_chunk, mq_line[2:0]}),
+      .ren  (wf_from_queue),
+      .raddr(wq_head),
+      .rdata(demote_rdata)
+  );
+
+  assign wf_addr = wf_demote_reg ? demote_rdata : dst_rdata;
+
+  // ----------------------------------------------------------------------------
   // Engine feeds from the buffer read port
   // ----------------------------------------------------------------------------
   // The read port serves writes first, then the decompressor, then the
@@ -449,25 +492,26 @@ module hic_mig_copy_line #(
   // later, when its data leaves the buffer.
   assign wf_task    = s_task[wq_head];
   assign wf_line    = s_line[wq_head];
-  assign wf_addr    = s_dst_addr[wq_head];
   assign wf_far     = s_dst_far[wq_head];
   assign wf_claimed = s_claimed[wq_head];
   assign wf_zero    = s_zero[wq_head];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wf_take_reg  <= 1'b0;
+      wf_take_reg <= 1'b0;
       xf_valid_reg <= 1'b0;
       cf_valid_reg <= 1'b0;
-      wf_slot_reg  <= {SlotW{1'b0}};
-      xf_task_reg  <= {TaskW{1'b0}};
-      cf_ctx_reg   <= {CTX_W{1'b0}};
+      wf_slot_reg <= {SlotW{1'b0}};
+      wf_demote_reg <= 1'b0;
+      xf_task_reg <= {TaskW{1'b0}};
+      cf_ctx_reg <= {CTX_W{1'b0}};
     end else begin
       wf_take_reg  <= wf_from_queue;
       xf_valid_reg <= xf_fire;
       cf_valid_reg <= cf_fire;
       if (wf_from_queue) begin
-        wf_slot_reg <= wq_head;
+        wf_slot_reg   <= wq_head;
+        wf_demote_reg <= s_demote[wq_head];
       end
       if (xf_fire) begin
         xf_task_reg <= xf_task;
@@ -548,6 +592,7 @@ module hic_mig_copy_line #(
       s_claimed      <= {Slots{1'b0}};
       s_src_far      <= {Slots{1'b0}};
       s_dst_far      <= {Slots{1'b0}};
+      s_demote       <= {Slots{1'b0}};
       free_count_reg <= Slots[SlotW:0];
     end else begin
       s_busy         <= (s_busy & ~slot_free) | slot_alloc;
@@ -559,6 +604,7 @@ module hic_mig_copy_line #(
           s_retried[i] <= 1'b0;
           s_zero[i]    <= alloc_zero;
           s_claimed[i] <= alloc_claimed;
+          s_demote[i]  <= alloc_demote;
           s_src_far[i] <= 1'b0;
           s_dst_far[i] <= 1'b0;
         end else begin
@@ -582,12 +628,6 @@ module hic_mig_copy_line #(
       if (slot_alloc[i]) begin
         s_task[i] <= alloc_task;
         s_line[i] <= alloc_line;
-      end
-      if (ag_valid && (ag_slot == i[SlotW-1:0])) begin
-        s_dst_addr[i] <= ag_dst_addr;
-      end
-      if (mq_head_write && (mq_head == i[SlotW-1:0])) begin
-        s_dst_addr[i] <= mgd_line + {3'b000, mq_chunk, mq_line[2:0]};
       end
     end
   end

@@ -151,7 +151,6 @@ module hic_mig_copy_write #(
   reg wf_valid_reg;
   reg wf_retry_reg;
   reg [SlotW-1:0] wf_tag_reg;
-  reg [AddrW-1:0] wf_addr_reg;
   reg wf_zero_reg;
 
   wire ws_room = ({1'b0, ws_count} + {{StageCountW{1'b0}}, wf_valid_reg}) < StageDepth[StageCountW:0];
@@ -166,14 +165,12 @@ module hic_mig_copy_write #(
       wf_valid_reg <= 1'b0;
       wf_retry_reg <= 1'b0;
       wf_tag_reg   <= {SlotW{1'b0}};
-      wf_addr_reg  <= {AddrW{1'b0}};
       wf_zero_reg  <= 1'b0;
     end else begin
       wf_valid_reg <= wf_fire;
       if (wf_fire) begin
         wf_retry_reg <= wf_from_retry;
         wf_tag_reg   <= wf_from_retry ? wr_head : free_tag;
-        wf_addr_reg  <= wf_addr;
         wf_zero_reg  <= wf_zero;
       end
     end
@@ -185,7 +182,7 @@ module hic_mig_copy_write #(
   wire wf_first = wf_valid_reg && !wf_retry_reg;
   wire [DataW-1:0] wf_data = wf_retry_reg ? tag_rdata[DataW-1:0] :
       wf_zero_reg ? {DataW{1'b0}} : buf_rdata;
-  wire [AddrW-1:0] wf_line_addr = wf_retry_reg ? tag_rdata[CopyW-1:DataW] : wf_addr_reg;
+  wire [AddrW-1:0] wf_line_addr = wf_retry_reg ? tag_rdata[CopyW-1:DataW] : wf_addr;
 
   hic_ram_1r1w #(
       .WIDTH(CopyW),
