@@ -25,7 +25,8 @@ MIG_COMMON   := hic_secded_check hic_secded_enc hic_secded_dec hic_entry_enc hic
                 hic_prefix_or hic_prio_enc hic_rr_arb hic_ram_sp hic_ram_1r1w hic_heat_decay
 MIG_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(MIG_COMMON))) \
                 $(wildcard $(RTL_DIR)/hic_mig*.v)
-MIG_CHECKERS := dv/chk/hic_mig_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+MIG_CHECKERS := dv/chk/hic_mig_chk.sv dv/chk/hic_mig_copy_chk.sv dv/chk/hic_mig_copy_line_chk.sv \
+                dv/chk/hic_mig_copy_write_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 MIG_SOURCES  := $(MIG_DIR)/hic_mig_tb_top.sv
 MIG_DEPS     := $(MIG_SOURCES) $(MIG_RTL) $(RTL_DIR)/hic_defs.vh $(RTL_DIR)/macro.f \
                 $(MIG_CHECKERS) $(wildcard $(RTL_DIR)/macro/*.v)
