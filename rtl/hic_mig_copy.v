@@ -247,6 +247,7 @@ module hic_mig_copy #(
   wire                rs_far_lookup;
   wire [   AddrW-1:0] rs_addr;
   wire                kq_empty;
+  wire                kq_none;
   wire [   SlotW-1:0] kq_head;
   wire [   CTX_W-1:0] kq_task;
   wire [   LineW-1:0] kq_line;
@@ -373,7 +374,7 @@ module hic_mig_copy #(
   wire [  SlotW:0] rr_count;
   wire [SlotW-1:0] ret_slot;
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_read_retry (
@@ -688,7 +689,7 @@ module hic_mig_copy #(
   wire claim_room = ({1'b0, co_count} + {1'b0, go_count} + {5'd0, lc_valid}) < ClaimLimit;
   wire slot_claim_room = ({1'b0, co_count} + {5'd0, lc_valid}) < ClaimLimit;
   wire lc_from_slot = lc_free && slot_claim_room && !kq_empty;
-  wire lc_from_gen = lc_free && claim_room && kq_empty && (|cl_want);
+  wire lc_from_gen = lc_free && claim_room && kq_none && (|cl_want);
   wire [CONTEXTS-1:0] cl_pick_req;
   wire [CTX_W-1:0] cl_task;
   wire cl_found;
@@ -949,6 +950,7 @@ module hic_mig_copy #(
       .retry_addr     (rs_addr),
       .kq_pop         (lc_from_slot),
       .kq_empty       (kq_empty),
+      .kq_none        (kq_none),
       .kq_head        (kq_head),
       .kq_task        (kq_task),
       .kq_line        (kq_line),
@@ -1060,6 +1062,6 @@ module hic_mig_copy #(
   // Idle
   // ----------------------------------------------------------------------------
   assign copy_idle = !(|task_active) && slots_idle && tags_idle && rq_empty && frq_empty &&
-      !rs_valid_reg && rr_empty && pf_empty && !lc_valid && co_empty && ca_idle;
+      !rs_valid_reg && (rr_count == {(SlotW + 1) {1'b0}}) && pf_empty && !lc_valid && co_empty && ca_idle;
 
 endmodule

@@ -67,6 +67,7 @@ module hic_mig_copy_line #(
     // decompressed lines waiting for their claim
     input  wire                           kq_pop,
     output wire                           kq_empty,
+    output wire                           kq_none,
     output wire [             SLOT_W-1:0] kq_head,
     output wire [              CTX_W-1:0] kq_task,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] kq_line,
@@ -234,7 +235,7 @@ module hic_mig_copy_line #(
   wire [  SlotW:0] yq_count;
   wire [  SlotW:0] kq_count;
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_decomp_order (
@@ -249,7 +250,7 @@ module hic_mig_copy_line #(
       .count    (dq_count)
   );
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_comp_order (
@@ -264,7 +265,7 @@ module hic_mig_copy_line #(
       .count    (cq_count)
   );
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_copy_order (
@@ -280,7 +281,7 @@ module hic_mig_copy_line #(
   );
 
   // decompressed lines waiting for their claim
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_claim_slots (
@@ -295,6 +296,7 @@ module hic_mig_copy_line #(
       .count    (kq_count)
   );
 
+  assign kq_none = (kq_count == {(SlotW + 1) {1'b0}});
   assign kq_task = s_task[kq_head][CTX_W-1:0];
   assign kq_line = s_line[kq_head];
 
@@ -327,7 +329,7 @@ module hic_mig_copy_line #(
   wire             wq_full;
   wire [  SlotW:0] wq_count;
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_write_queue (

@@ -775,17 +775,21 @@ module hic_mig_copy_task #(
   wire                   any_raises = rd_raises || wr_raises || mal_err_ev;
   wire                   rd_pick = any_raises ? rd_raises : rd_err_ev;
   wire                   wr_pick = !rd_pick && (any_raises ? wr_raises : wr_err_ev);
+  wire [      TaskW-1:0] ev_task = rd_pick ? ret_task : wr_pick ? wb_task : xs_job;
 
+  // The page is read only for an error record, so it sits in a register file
+  // macro rather than in flops.
   hic_ram_1r1w #(
-      .WIDTH(`HIC_PAGE_W),
-      .DEPTH(Tasks)
+      .WIDTH     (`HIC_PAGE_W),
+      .DEPTH     (Tasks),
+      .FLOP_LIMIT(0)
   ) u_page_ram (
       .clk  (clk),
       .wen  (ts_start),
       .waddr(ts_task),
       .wdata(ts_page),
       .ren  (err_events != 3'd0),
-      .raddr(rd_pick ? ret_task : wr_pick ? wb_task : xs_job),
+      .raddr(ev_task),
       .rdata(ev_page)
   );
 

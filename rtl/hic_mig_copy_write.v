@@ -123,7 +123,7 @@ module hic_mig_copy_write #(
   wire             wr_full;
   wire [  SlotW:0] wr_count;
 
-  hic_fifo #(
+  hic_fifo_ram #(
       .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_write_retry (
@@ -157,7 +157,9 @@ module hic_mig_copy_write #(
   wire wf_from_retry = ws_room && !wr_empty;
   wire wf_fire = wf_from_retry || wf_from_queue;
 
-  assign wf_queue_ok = ws_room && wr_empty && any_tag;
+  // A retry goes ahead of every first issue, also while it is read from the
+  // retry queue's register file.
+  assign wf_queue_ok = ws_room && (wr_count == {(SlotW + 1) {1'b0}}) && any_tag;
   assign wr_pop = wf_from_retry;
 
   always @(posedge clk) begin

@@ -5,6 +5,7 @@ rtl/hic_secded_dec.v
 rtl/hic_entry_enc.v
 rtl/hic_entry_dec.v
 rtl/hic_fifo.v
+rtl/hic_fifo_ram.v
 rtl/hic_prefix_or.v
 rtl/hic_prio_enc.v
 rtl/hic_rr_arb.v

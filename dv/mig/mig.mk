@@ -21,12 +21,13 @@ MIG_RUNS := smoke:1 smoke:2 smoke:3 promote_err:1 promote_err:2 read_retry:1 mal
             frame_bound:1 demote_pinned:1 demote_pinned:2 demote_abort:1 demote_abort:2 \
             evacuate_left:1 evacuate_left:2
 
-MIG_COMMON   := hic_secded_check hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo \
+MIG_COMMON   := hic_secded_check hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo hic_fifo_ram \
                 hic_prefix_or hic_prio_enc hic_rr_arb hic_ram_sp hic_ram_1r1w hic_heat_decay
 MIG_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(MIG_COMMON))) \
                 $(wildcard $(RTL_DIR)/hic_mig*.v)
 MIG_CHECKERS := dv/chk/hic_mig_chk.sv dv/chk/hic_mig_copy_chk.sv dv/chk/hic_mig_copy_line_chk.sv \
-                dv/chk/hic_mig_copy_write_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+                dv/chk/hic_mig_copy_task_chk.sv dv/chk/hic_mig_copy_write_chk.sv \
+                dv/chk/hic_fifo_chk.sv dv/chk/hic_fifo_ram_chk.sv dv/chk/hic_rr_arb_chk.sv
 MIG_SOURCES  := $(MIG_DIR)/hic_mig_tb_top.sv
 MIG_DEPS     := $(MIG_SOURCES) $(MIG_RTL) $(RTL_DIR)/hic_defs.vh $(RTL_DIR)/macro.f \
                 $(MIG_CHECKERS) $(wildcard $(RTL_DIR)/macro/*.v)
