@@ -247,6 +247,51 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        taken only by a start from that register, so a flag kept this way is
        never set while fewer than two engines are free.
      - ``make test-mig``, ``promote_read`` and ``demote`` top-level tests
+   * - DR-84
+     - The copier's line read pick compares every task's read counter with
+       its line count, grants through the share and round-robin arbiters,
+       encodes the grant and compares the result with every task number
+       before it adds to that task's pending line count. The path from
+       ``t_rd_next`` into ``t_pending`` misses 3.0 ns by 42 ps.
+     - major
+     - Each task keeps a flag for lines left to read, set with its counter,
+       and every step of the pending count takes its bit from a one-hot
+       vector, for a pick the grant itself. The pick then starts from
+       registers, and no encoder or compare lies on the path.
+     - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, ``make test-mig``,
+       ``promote_read``, ``demote``, ``compact`` and ``lock_recopy_bound``
+       on both variants
+   * - DR-85
+     - A decompressor output line looks up its task by ``xo_job``, and the
+       take of the line blocks the copy and read picks of the generator,
+       which the compressor output waits for. ``xo_job`` reaches ``co_ready``
+       38 ps late between two port budgets.
+     - minor
+     - The compressor output is refused in every cycle with a decompressor
+       line offered, so its take uses the generator's picks as formed
+       without a decompressed line, which are the same picks in the cycles
+       where it can be taken.
+     - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, ``make test-mig``
+       (``demote_*`` runs), ``demote`` and ``heat_far_promote`` top-level
+       tests
+   * - DR-86
+     - The copier kept every slot and write tag address, seven 64-entry slot
+       queues and the task pages in flops read through 64-way multiplexers,
+       and searched for a free slot and a free tag with two copies of the
+       same loop. ``hic_mig`` mapped to 312,998 cells, twice the aim of
+       150,000 cells a unit, with the copier its largest part.
+     - minor
+     - State read by one number a cycle moved into register file macros:
+       source and destination addresses, the write tag's address with its
+       data copy, the task pages, and the slot queues through a FIFO with a
+       head buffer of flops (``hic_fifo_ram``). A macro returns unknown data
+       for a row written in the same cycle, so a bound checker asserts for
+       every such port that its read and write never meet on one row. The
+       free slot and tag come from ``hic_prio_enc`` and the free count is a
+       running count. The copier was split into four modules.
+     - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` (Hualpen-IMC Timing,
+       Section 5.3), ``make test-mig`` with the copier and FIFO checkers,
+       the top-level tests of DR-84 and DR-85
 
 2 Budgets rechecked
 ===================

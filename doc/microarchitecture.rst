@@ -61,14 +61,25 @@ Module                    Behaviour
 ``hic_ram_sp``            single-port RAM, ``en``, ``we``, ``addr``, ``wdata``,
                           ``rdata`` one cycle after a read
 ``hic_ram_1r1w``          one read and one write port, ``wen``, ``waddr``, ``wdata``,
-                          ``ren``, ``raddr``, ``rdata`` one cycle after a read
+                          ``ren``, ``raddr``, ``rdata`` one cycle after a read;
+                          ``FLOP_LIMIT`` sets the largest array kept in flops
+``hic_fifo_ram``          ``hic_fifo`` with its entries in a ``hic_ram_1r1w`` macro
+                          and the two oldest in a head buffer of flops; ``empty``
+                          is low only while the head is visible, so an entry can
+                          be counted a cycle before it can be popped
+``hic_prio_enc``          lowest set bit of ``in`` as ``index``, and ``found``;
+                          with ``ONE_HOT`` set, the index of a one-hot vector
 ========================  ============================================================
 
 RAM read data is valid only in the cycle after the read, and it is undefined
 after a read of an address that is written in the same cycle, so the caller
 forwards. Neither wrapper has a write mask. Arrays of more than 4,096 bits are
 tiled from the ASAP7 fakeram and fakeregfile macros listed in the layout flow
-notes, and smaller ones are flops. The simulation models of the macros are in
+notes, and smaller ones are flops unless ``FLOP_LIMIT`` is lowered.
+``hic_fifo_ram`` passes a push straight to its head buffer while its macro
+holds nothing, so an entry is visible in the cycle after its push, as in
+``hic_fifo``. An entry that went through the macro is visible two cycles
+after its push. The simulation models of the macros are in
 ``rtl/macro/`` and are never synthesised.
 
 The SECDED codeword places the overall parity in bit 0 and Hamming position
@@ -1078,27 +1089,80 @@ Signal              Width    Meaning
 ``gbr_resp``        2        AXI response
 ==================  =======  ==============================================================
 
+The copier is ``hic_mig_copy`` with three parts below it. The following
+table gives the part of the copier that each module holds.
+
+=======================  ============================================================
+Module                   Holds
+=======================  ============================================================
+``hic_mig_copy``         task lists, line read generator, read queues, read retries,
+                         line claims, buffer write port
+``hic_mig_copy_task``    task table, pending line counts, engine job starts, task
+                         completions, forwarded trigger lines, error records
+``hic_mig_copy_line``    line slots, line buffer, order queues, destination
+                         addresses, chunk requests, decompressor and compressor feeds
+``hic_mig_copy_write``   write tags, write issue, far line port, write responses,
+                         line done reports
+=======================  ============================================================
+
 The copier holds every line in one of 64 slots of a line buffer, from its
-read (or the engine output that made it) until its write is issued. The
-write then takes one of 64 write tags, which keep its task, line and
-destination and a copy of its data until the last write response, so a
-failed write is retried from the tag. The slot is freed as soon as the data
-is copied to the tag, and never waits for the DRAM or far write latency.
-New line reads are generated only while more than 18 slots are free, which
-keeps room for the decompressor and compressor outputs. Reads wait in two
-queues of 8 entries, one for ``gr_*`` and one for ``fq_*``, so a far read
-that ``hic_far`` holds back never stalls a chunk read behind it.
+read (or the engine output that made it) until its write is issued. A line is
+written once into the line buffer, and every queue behind it carries only the
+slot number. The buffer's one read port serves the write issue first, then
+the decompressor input, then the compressor input. Each of the three keeps
+two lines in a stage ahead of its port, so a port that accepts every cycle
+never waits for the buffer. The write then takes one of 64 write tags, which
+keep its task and line, while a tag register file keeps its destination
+address and a copy of its data until the last write response, so a failed
+write is retried from the tag. The slot is freed once its data has been read
+from the buffer, and never waits for the DRAM or far write latency. New line
+reads are generated only while more than 18 slots are free, which keeps room
+for the decompressor and compressor outputs. The free slot and the free tag
+are each the lowest free bit of their busy vector (``hic_prio_enc``), and the
+free slot count is kept as a running count of allocations and frees. Reads
+wait in two queues of 8 entries, one for ``gr_*`` and one for ``fq_*``, so a
+far read that ``hic_far`` holds back never stalls a chunk read behind it.
 
-The following table gives the buffers of the copier.
+State read by a slot, tag or task number sits in register files, and state
+that the copier searches or reads at several numbers in one cycle (busy bits,
+slot task and line, per-task counts and flags) stays in flops. The following
+table gives the buffers and register files of the copier.
 
-=================  =======  ============================================================
-Buffer             Entries  Held from and to
-=================  =======  ============================================================
-line slot          64       read or engine output to the copy of its data into a tag
-write tag          64       write issue to the final write response
-DRAM read queue    8        line read generated to ``gr_*`` handshake
-far read queue     8        line read generated to ``fq_*`` handshake
-=================  =======  ============================================================
+=====================  ===============  ============================================================
+Buffer                 Entries x bits   Held from and to
+=====================  ===============  ============================================================
+line buffer            64 x 512         read or engine output to the read for its write or engine
+source address         64 x 34          line read generated to its one retry
+destination address    64 x 34          line read generated to its write issue
+demote address         64 x 34          chunk known to the write issue of a compressor output line
+write tag copy         64 x 546         write issue to the final write response
+order queues (6)       64 x 6 each      slot numbers for the write issue, each engine feed, the copy
+                                        order, the claims of decompressed lines and read retries
+write retry queue      64 x 6           failed write to its retry
+task page              64 x 28          task start to its last error record
+write, engine stages   2 lines each     buffer read to the ``gw_*``/``fq_*``, ``xi_*``, ``ci_*``
+                                        handshake
+DRAM read queue        8                line read generated to ``gr_*`` handshake
+far read queue         8                line read generated to ``fq_*`` handshake
+=====================  ===============  ============================================================
+
+A read that fails is retried once. Its slot number waits in the read retry
+queue, and its source address is read back from the register file into a
+retry stage a cycle before it joins its read queue. The destination address
+of a line comes from the generator's register file, or from the demote
+address register file for a compressor output line, whose chunk is known only
+when the line leaves the chunk queue. A slot flag set at the allocation picks
+between them, and both are read in the cycle the write takes its tag, so the
+address arrives with the line.
+
+Each task counts its lines in flight. A pick adds to the count of the task
+whose bit its one-hot grant holds, without encoding the grant first, and a
+task's read counter keeps a flag for lines left to read, so the read pick
+starts from registers. The compressor output is accepted only in a cycle
+with no decompressor output line offered and no pick of the line read
+generator. That choice uses the generator's picks as formed without a
+decompressed line, which are the same picks in those cycles, so the
+decompressor's job number does not reach ``co_ready``.
 
 The copier in ``hic_mig_copy`` sets the order of the migration class, because
 ``hic_arb`` keeps the order of ``gr_*`` and ``gw_*`` in its queues. A task is

@@ -578,8 +578,13 @@ module hic_mig_copy_line #(
   // by the number of events.
   wire [2:0] freed = {2'b00, wf_take_reg} + {2'b00, cr_nogo_slot} + {2'b00, xf_fire} +
       {2'b00, cf_fire} + {2'b00, yq_to_fail} + {2'b00, mq_drop};
-  wire [SlotW:0] free_count_next = free_count_reg + {{(SlotW - 2) {1'b0}}, freed} -
-      {{SlotW{1'b0}}, alloc};
+  // The allocation comes late, from the decompressor output's task lookup,
+  // so both sums are formed and it selects one with an AND-OR, which keeps
+  // Yosys from sharing the adders ahead of it.
+  wire [SlotW:0] count_kept = free_count_reg + {{(SlotW - 2) {1'b0}}, freed};
+  wire [SlotW:0] count_taken = count_kept - {{SlotW{1'b0}}, 1'b1};
+  wire [SlotW:0] free_count_next = ({(SlotW + 1) {alloc}} & count_taken) |
+      ({(SlotW + 1) {!alloc}} & count_kept);
 
   // A slot is allocated and freed in the same cycle only when the free one is
   // the registered copy of a different slot.
