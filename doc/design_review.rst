@@ -257,7 +257,9 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - Each task keeps a flag for lines left to read, set with its counter,
        and every step of the pending count takes its bit from a one-hot
        vector, for a pick the grant itself. The pick then starts from
-       registers, and no encoder or compare lies on the path.
+       registers, and no encoder or compare lies on the path. The worst
+       copier path then has 97 ps of slack (Hualpen-IMC Timing, Section
+       5.3).
      - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, ``make test-mig``,
        ``promote_read``, ``demote``, ``compact`` and ``lock_recopy_bound``
        on both variants

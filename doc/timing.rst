@@ -105,16 +105,8 @@ parameters reached the top level and the pinned-set commit wait was added,
 and after the fixes of Sections 4 and 5.1, and their rows give those runs.
 The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
 change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1 SYN_OUT=build/synth/top_f/hic_mig`` on the merged RTL of
-this landing, after the ``xj_spare`` change of Section 5.1 and the copier's
-write tags (Hualpen-IMC Design Review, DR-64). Before the write tags the
-same run met the clock with 3 ps. The write tags added the 64-line data
-copy (eight ``fakeregfile_64x64``). The merged run misses by 42 ps from the
-copier's read pick (``t_rd_next``) into the per-task pending count
-(``t_pending``), and the ``xo_job`` input reaches ``co_ready`` 38 ps late
-between two port budgets. Which change of the merge lengthened the first
-path was not traced, and no change was made for either path in this
-landing. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
+SYN_PARAMS=FAR_EN=1`` after the copier changes of Section 5.3, and that
+section gives the run on the RTL before them. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
 (``make synth UNIT=hic_far SYN_PARAMS=FAR_EN=1``) were synthesized again on
 the merged RTL, with the far master's 32 transactions, and their rows give
 those runs. The ``hic_heat`` and ``hic_cfg`` runs came before those changes
@@ -127,7 +119,7 @@ the standard cells only, because the macro models carry no area.
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
 ``hic_lock``        this         297,909   35,155  8 fakeregfile_128x64                        39,386
-``hic_mig``         this         312,998   51,494  20 fakeregfile_32x46, 24 fakeregfile_64x64  43,473
+``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871
 ``hic_alloc``       this         91,716    13,070  none                                        12,167
@@ -149,7 +141,8 @@ Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        140      -21    ``pol_promote_th`` input through the promote start into
                                     ``u_grace.count_reg``
-``hic_mig``         -42      -35    ``u_copy.t_rd_next`` into ``u_copy.t_pending``
+``hic_mig``         -7       -35    ``hc_promote_page`` input through the far promote drop to
+                                    ``hc_demote_ready``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
 ``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
@@ -175,10 +168,10 @@ Unit           Group    Slack   Start                                       End
 ``hic_lock``   in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
 ``hic_lock``   reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
 ``hic_lock``   reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
-``hic_mig``    in2out   -38     ``xo_job[1]``                               ``co_ready``
-``hic_mig``    in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
-``hic_mig``    reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
-``hic_mig``    reg2reg  -42     ``u_copy.t_rd_next[32]``                    ``u_copy.t_pending[0]``
+``hic_mig``    in2out   -7      ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``    in2reg   97      ``xo_job[1]``                               ``u_copy.u_task.t_pending``
+``hic_mig``    reg2out  693     ``ax_first``                                ``hc_demote_ready``
+``hic_mig``    reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
 ``hic_port``   in2out   823     ``rr_valid[0]``                             ``fr_ready``
 ``hic_port``   in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
 ``hic_port``   reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
@@ -211,8 +204,9 @@ The following table gives the cells of the submodules of ``hic_lock``,
 ``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
 submodules below it. The own logic of a unit is the logic outside its
 submodules. The rows of ``hic_lock`` come from its run before the merge of
-this landing, and those of ``hic_mig`` and ``hic_far`` from the last
-landing's runs, so they do not add up to the totals of Section 2.
+this landing and those of ``hic_far`` from the last landing's run, so they
+do not add up to the totals of Section 2. The ``hic_mig`` rows come from the
+run of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
@@ -225,10 +219,13 @@ Unit           Submodule                                    Cells
 ``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,807
 ``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       94
 ``hic_lock``   own logic                                    7,180
-``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,351
-``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,463
-``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  31,957
-``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    27,827
+``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  98,446
+``hic_mig``    ``u_copy`` (``hic_mig_copy``)                95,358
+``hic_mig``    ``u_copy.u_task`` (``hic_mig_copy_task``)    48,725
+``hic_mig``    ``u_copy.u_line`` (``hic_mig_copy_line``)    23,975
+``hic_mig``    ``u_copy.u_write`` (``hic_mig_copy_write``)  11,056
+``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  32,461
+``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    27,908
 ``hic_mig``    own logic                                    2,600
 ``hic_heat``   ``g_half[0..1]`` entry decoders, each        1,183
 ``hic_heat``   ``g_promote`` and ``u_demote_queue``, each   1,213
@@ -575,7 +572,60 @@ Worst hold slack (ps)        38        -35
 The W output FIFOs (8,749 cells a port) and the demand lane queues (1,685
 cells a queue, 16 queues) now hold most of the remaining cells.
 
-5.3 Earlier landings
+5.3 ``hic_mig`` copier
+----------------------
+
+``hic_mig`` mapped to 312,998 cells on the RTL before this change and
+missed the clock on two copier paths. The copier kept every slot and write
+tag address, its 64-entry slot queues and the task pages in flops behind
+64-way multiplexers, and copied the destination address of each written line
+into its write tag. State read by one number a cycle now sits in register
+file macros, the slot queues use ``hic_fifo_ram``, the free slot and tag come
+from ``hic_prio_enc`` with a running free count, and the copier is split
+into four modules (Hualpen-IMC Microarchitecture, Section 8.1, and
+Hualpen-IMC Design Review, DR-84 to DR-86). The following table gives
+``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` before the change, after the
+split alone, and after the whole change.
+
+===========================  ===========  ===========  ===========
+Figure                       Before       Split        After
+===========================  ===========  ===========  ===========
+Cells of ``hic_mig``         312,998      291,468      256,653
+Cells of ``u_copy``          not kept     130,384      95,358
+Flops of ``hic_mig``         51,494       47,225       40,684
+``fakeregfile_64x64``        24           24           36
+Worst setup slack (ps)       -42          -1.8         -7.2
+Worst copier slack (ps)      -42          79           97
+Worst hold slack (ps)        -35          -35          -35
+===========================  ===========  ===========  ===========
+
+The split run still kept the destination addresses, the slot queues and the
+task pages in flops. The following table gives the copier paths that missed
+3.0 ns and the change made for each.
+
+==========================================  ======  ==========================================  ======
+Path                                        Slack   Change                                      After
+==========================================  ======  ==========================================  ======
+``u_copy.t_rd_next`` through the read pick  -42     lines-left flag per task, pending count     met
+into ``u_copy.t_pending``                           steps taken from one-hot grants
+``xo_job`` input through the decompressed   -38     compressor take formed from the picks       met
+line take to ``co_ready``                           without a decompressed line
+``xo_job`` input through the slot           -2.7    both sums formed, the allocation selects    met
+allocation into the running free count              one with an AND-OR
+==========================================  ======  ==========================================  ======
+
+The third path appeared with the running free count, in the run before the
+last. The worst copier paths of the last run are ``xo_job`` into the pending
+count (97 ps), ``xo_job`` to ``xo_ready`` (201 ps) and ``co_ctx`` to
+``co_ready`` (383 ps). The unit misses the clock only on the
+``hc_promote_page`` path of Section 5.1, outside the copier, by 1.8 ps in
+the split run and 7.2 ps in the last one, with no change to its logic. The
+hold slack of -35 ps is ``dj_entry`` into the entry macros of ``u_dj``.
+``u_ctx`` (98,446 cells) and the task table of the copier (48,725) are now
+the largest parts, and ``hic_mig`` stays above the aim of 150,000 cells a
+unit.
+
+5.4 Earlier landings
 --------------------
 
 The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two
