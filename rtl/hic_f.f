@@ -5,6 +5,7 @@ rtl/hic_secded_dec.v
 rtl/hic_entry_enc.v
 rtl/hic_entry_dec.v
 rtl/hic_fifo.v
+rtl/hic_fifo_ram.v
 rtl/hic_prefix_or.v
 rtl/hic_prio_enc.v
 rtl/hic_rr_arb.v
@@ -43,6 +44,9 @@ rtl/hic_arb_port.v
 rtl/hic_arb.v
 rtl/hic_mig_share.v
 rtl/hic_mig_ctx.v
+rtl/hic_mig_copy_task.v
+rtl/hic_mig_copy_line.v
+rtl/hic_mig_copy_write.v
 rtl/hic_mig_copy.v
 rtl/hic_mig_dj.v
 rtl/hic_mig_cmd_walk.v
