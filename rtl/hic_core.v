@@ -370,6 +370,7 @@ module hic_core #(
   wire [`HIC_IDX_W-1:0] st_pool_limit;
   wire st_gap;
   wire [1:0] st_far;
+  wire far_draining = (st_far == `HIC_FAR_DRAINING);
   wire mig_idle;
   wire far_idle;
   wire mig_err_valid;
@@ -1074,6 +1075,7 @@ module hic_core #(
       .pc_zero          (pc_zero),
       .pol_en           (pol_en),
       .pol_promote_th   (pol_promote_th),
+      .far_draining     (far_draining),
       .epoch            (epoch),
       .cfg_alloc_timeout(cfg_alloc_timeout),
       .dis_valid        (dis_valid),

@@ -139,6 +139,7 @@ module hic_lock #(
     // policy, ranges and configuration
     input wire [              3:0] pol_en,
     input wire [              7:0] pol_promote_th,
+    input wire                     far_draining,
     input wire [             31:0] epoch,
     input wire [             31:0] cfg_alloc_timeout,
     input wire [              3:0] dis_valid,
@@ -422,6 +423,14 @@ module hic_lock #(
   endgenerate
 
   // ----------------------------------------------------------------------------
+  // Read promotes
+  // ----------------------------------------------------------------------------
+  // A far drain needs a frame for every far page it moves, and writes to
+  // compressed or zero pages need theirs, so reads of compressed pages are
+  // served by decompress-only jobs while the tier drains.
+  wire read_promote_enable = pol_en[1] && !((FAR_EN != 0) && far_draining);
+
+  // ----------------------------------------------------------------------------
   // Per-lane dispatch
   // ----------------------------------------------------------------------------
   generate
@@ -494,7 +503,7 @@ module hic_lock #(
           .disp_keep       (disp_keep[lane]),
           .job_push        (job_push[lane]),
           .count_valid     (count_valid[lane]),
-          .promote_enable  (pol_en[1]),
+          .promote_enable  (read_promote_enable),
           .pol_promote_th  (pol_promote_th),
           .epoch_low       (epoch[7:0]),
           .entry_page      (entry_pages[lane*PageW+:PageW]),

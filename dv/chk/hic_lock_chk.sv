@@ -80,6 +80,7 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] far_addr,
     input wire [`HIC_MC_BANKS-1:0] start_lane,
     input wire writes_waiting,
+    input wire far_draining,
     input wire [`HIC_MC_BANKS-1:0] act_install,
     input wire [`HIC_MC_BANKS-1:0] act_release,
     input wire [`HIC_MC_BANKS-1:0] act_fail,
@@ -369,6 +370,11 @@ module hic_lock_chk #(
     read_start_behind_write :
     assert property (start_lane[lane] && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] |->
         !writes_waiting);
+  end
+  // a read takes no frame while the far tier drains
+  for (genvar lane = 0; lane < `HIC_MC_BANKS; lane++) begin : g_drain_reads
+    read_start_in_drain :
+    assert property (start_lane[lane] && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] |-> !far_draining);
   end
   start_installs :
   assert property ((start_lane & ~act_install) == '0);
@@ -1010,6 +1016,7 @@ bind hic_lock hic_lock_chk #(
     .far_addr      (far_addr),
     .start_lane    (start_lane),
     .writes_waiting(write_wait_reg),
+    .far_draining  (far_draining),
     .act_install   (act_install),
     .act_release   (act_release),
     .act_fail      (act_fail),

@@ -111,6 +111,7 @@ module hic_lock_tb;
   wire [Lanes-1:0] pc_zero;
   logic [3:0] pol_en;
   logic [7:0] pol_promote_th;
+  logic far_draining;
   logic [31:0] epoch;
   logic [31:0] cfg_alloc_timeout;
   logic [3:0] dis_valid;
@@ -547,6 +548,31 @@ module hic_lock_tb;
     pol_en = 4'b0010;
   endtask
 
+  // HIC-PG-04: while the far tier drains, a read of a compressed page is a
+  // decompress-only job even with a frame at the head, and a write still
+  // starts its promote.
+  task automatic test_drain_job();
+    int starts;
+    clear_seen();
+    entries[53] = make_entry(`HIC_ST_COMP, 37);
+    fd_valid = 1'b1;
+    fd_frame = 28'd610;
+    far_draining = 1'b1;
+    wait_cycles(2);
+    starts = ps_seen;
+    host(read_tag(1, 21), 53, 9);
+    wait_cycles(8);
+    if (dj_seen_tag.size() != 1 || dj_seen_tag[0] != read_tag(1, 21))
+      fail("drain job: a read during a far drain did not become a decompress-only job");
+    if (ps_seen != starts) fail("drain job: a read during a far drain started a promote");
+    host(write_tag(1, 22), 53, 9);
+    wait_cycles(8);
+    if (ps_seen != starts + 1 || ps_seen_tag != write_tag(1, 22) || ps_seen_trig)
+      fail("drain job: a write during a far drain did not start its promote");
+    far_draining = 1'b0;
+    fd_valid = 1'b0;
+  endtask
+
   // HIC-PG-05: a write that cannot start waits, then times out
   task automatic test_alloc_timeout();
     clear_seen();
@@ -949,6 +975,7 @@ module hic_lock_tb;
     fr_ready = 1'b1;
     pol_en = 4'b0010;
     pol_promote_th = 8'd0;
+    far_draining = 1'b0;
     epoch = 32'd0;
     cfg_alloc_timeout = 32'(Timeout);
     dis_valid = '0;
@@ -975,6 +1002,7 @@ module hic_lock_tb;
     test_grace_held();
     test_fenced_promote();
     test_pinned_commit();
+    test_drain_job();
     wait_cycles(40);
     if (errors == 0) $display("PASS lock %s", name);
     else $display("FAIL lock %s errors=%0d", name, errors);
