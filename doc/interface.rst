@@ -651,9 +651,10 @@ as ERROR, answers SLVERR, makes no memory access and increments
 
 **HIC-PG-04** A read of a compressed page starts a promote when promotion is
 enabled (``POLICY_EN.PROMOTE``), the page's heat is at or above
-``PROMOTE_TH``, a frame and a lock entry are free, and the page is not in a
-disabled range. Otherwise it is served by a decompress-only job that returns
-the requested lines and changes nothing. Either way each line is returned as
+``PROMOTE_TH``, a frame and a lock entry are free, the page is not in a
+disabled range, and (variant F) the far tier is not draining (``STATUS.FAR``
+is not 2). Otherwise it is served by a decompress-only job that returns the
+requested lines and changes nothing. Either way each line is returned as
 soon as the decompressor produces it.
 
 A frame is free while the frame pool holds one, even when it has not yet been
@@ -1559,6 +1560,16 @@ the drain completes with status ERROR with the tier back online and the
 far-frame pool open. A drain that ends with NO_SPACE does the same.
 FAR_DRAIN of a tier that is already offline completes with status OK and
 count 0.
+
+While the tier is draining, reads of compressed pages start no promote
+(HIC-PG-04), so the free frames are left to the drain's promotes and to
+writes to compressed and zero pages, which still promote (HIC-PG-05). A
+heat promote of a far page still starts, because it moves a page that the
+drain would otherwise move. With demotion disabled, a drain that meets no
+far error completes with status OK when the free frames at its start exceed
+``FRAME_LOW_WM`` by at least its far pages plus the compressed and zero
+pages that host writes promote while it runs. Otherwise it can end with
+NO_SPACE (HIC-MIG-12).
 
 **HIC-CMD-12** FAR_ONLINE brings an offline tier online, and completes with
 status OK and no effect when the tier is online. In variant F the

@@ -891,6 +891,15 @@ registered flag equals the flag of the tag in the dispatch stage. The
 lock checker asserts both facts. This takes the lookup over 192 tags off the
 promote start and its arbitration.
 
+In variant F a read starts no promote while the far tier drains.
+``hic_core`` decodes ``far_draining`` from ``STATUS.FAR`` of ``hic_mig_cmd``,
+and ``hic_lock`` clears the promote enable of every lane with it, so the read
+becomes a decompress-only job and never parks for a frame. A write still
+starts its promote. The frames that read promotes would take are those the
+drain needs last, because nothing returns frames while demotion is off
+(HIC-CMD-11). The lock checker asserts that no read starts a promote while
+``far_draining`` is high (``read_start_in_drain``).
+
 Writes waiting for a frame go ahead of reads. While the allocation time-out
 of any held write is armed (registered, one cycle late), a read takes no
 frame from the head and does not park for one. It becomes a decompress-only
