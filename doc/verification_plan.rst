@@ -618,7 +618,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-PRF-04, HIC-MIG-11, HIC-MIG-13, HIC-DN-07
    * - ``reconfig_bound_drain``
      - TC-HIC-52
-     - pending
+     - built (seed 1); passes on F seeds 1 to 3
      - The FAR_DRAIN run of ``reconfig_bound`` in the same way, which also
        reports the far pages moved per 1,000 cycles from the push of the
        command to its completion (``walk_rate_far_drain``). In variant N it
@@ -1060,6 +1060,18 @@ and passes in its make target, and "planned run" one that is not written yet.
        ``random_mig``. Passes on seeds 1 to 3 of both variants.
      - HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
+   * - ``far_drain_read_job``
+     - TC-HIC-157
+     - built
+     - Variant F: FAR_DRAIN of 24 far pages with the far model at 800 to
+       1,200 cycles of latency. While ``STATUS.FAR`` reads 2, reads of 32
+       compressed pages with promotion on and ``PROMOTE_TH`` 0 and writes to
+       8 more, then reads of 8 others after the drain has completed OK. The
+       test fails if the drain has ended before the reads complete. The read
+       pages stay compressed, and the written pages, the pages read after
+       the drain and the far pages end near. Variant N: FAR_DRAIN completes
+       with BAD_COMMAND.
+     - HIC-PG-04, HIC-CMD-11
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1215,7 +1227,7 @@ test cases.
    * - HIC-PG-02, HIC-PG-03
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
-     - TC-HIC-32, TC-HIC-100, TC-HIC-101, TC-HIC-103
+     - TC-HIC-32, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1307,7 +1319,8 @@ test cases.
    * - HIC-CMD-10
      - TC-HIC-43, TC-HIC-108
    * - HIC-CMD-11, HIC-CMD-12
-     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99, TC-HIC-107, TC-HIC-110
+     - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-99, TC-HIC-107, TC-HIC-110,
+       TC-HIC-157
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15

@@ -2154,6 +2154,79 @@
     finish_full();
   endtask
 
+  // Reads of compressed pages while the far tier drains are served by
+  // decompress-only jobs and leave the pages compressed, writes to compressed
+  // pages still promote them, and once the drain has ended reads promote
+  // again (HIC-PG-04, HIC-CMD-11). The far model answers slowly, so the drain
+  // is still walking when the reads have completed, which the test checks.
+  localparam int ReadJobPages = 32;
+  localparam int ReadJobWrites = 8;
+  localparam int ReadJobAfter = 8;
+  localparam int ReadJobFarPages = 24;
+
+  task test_far_drain_read_job();
+    bit [31:0] value;
+    bit slverr;
+    longint unsigned start;
+    int status;
+    int count;
+    int write_first;
+    int after_first;
+    if (!is_f()) begin
+      bringup_tiers();
+      run_cmd("FAR_DRAIN in variant N", `HIC_CMD_FAR_DRAIN, 0, 0, 0, 1 << CPL_BAD_COMMAND, 0, 0);
+      finish_full();
+      return;
+    end
+    write_first = 1000 + ReadJobPages;
+    after_first = write_first + ReadJobWrites;
+    bringup_small(16, CONTENT_CHUNKS, 2, ReadJobPages + ReadJobWrites + ReadJobAfter,
+                  ReadJobFarPages);
+    set_backpressure(90, 85, 10, 60);
+    far_lat_min = 800;
+    far_lat_max = 1200;
+
+    // The tier comes online after the enable, and only then is the drain
+    // taken from the command queue.
+    cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, ReadJobFarPages, ReadJobFarPages);
+    start = cycle;
+    do begin
+      apb_read_raw(`HIC_REG_STATUS, value, slverr);
+      if (cycle - start > 2000) begin
+        tb_fail($sformatf("STATUS.FAR is %0d 2,000 cycles after the FAR_DRAIN push", value[5:4]));
+        end_test();
+      end
+    end while (value[5:4] != 2'd2);
+
+    // reads and writes while the drain walks
+    for (int i = 0; i < ReadJobPages; i++) begin
+      wait_queue_room(8);
+      push_read(i % 2, i, longint'(1000 + i) * 4096 + 64 * (i % 48), i % 16);
+    end
+    for (int i = 0; i < ReadJobWrites; i++) begin
+      wait_queue_room(8);
+      push_write(i % 2, i, longint'(write_first + i) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6, 0,
+                 0);
+    end
+    wait_idle();
+    apb_read_raw(`HIC_REG_STATUS, value, slverr);
+    if (value[5:4] != 2'd2)
+      tb_fail($sformatf("the drain ended before the reads completed (STATUS.FAR %0d)", value[5:4]));
+    wait_cpl("FAR_DRAIN beside reads of compressed pages", CmdLimit, status, count);
+
+    // reads promote again once the tier is offline
+    for (int i = 0; i < ReadJobAfter; i++)
+      push_read(i % 2, i, longint'(after_first + i) * 4096 + 64 * i, 0);
+    wait_idle();
+    read_pages(2000, ReadJobFarPages, 63);
+    wait_idle();
+    expect_tiers(1000, ReadJobPages, M_COMP);
+    expect_tiers(write_first, ReadJobWrites, M_NEAR);
+    expect_tiers(after_first, ReadJobAfter, M_NEAR);
+    expect_tiers(2000, ReadJobFarPages, M_NEAR);
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // Reconfiguration bound (HIC-PRF-04)
   // --------------------------------------------------------------------------
@@ -3644,6 +3717,7 @@
       "far_err_drain":                test_far_err_drain();
       "far_write_starve":             test_far_write_starve();
       "lock_heat_far_drain":          test_lock_heat_far_drain();
+      "far_drain_read_job":           test_far_drain_read_job();
       "random_mig":                   test_random_mig();
       "random_mig_sched":             test_random_mig_sched();
       "reset_mid_mig":                test_reset_mid_mig();
