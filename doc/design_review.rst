@@ -756,9 +756,9 @@ were shown with a failing case.
        through the write latency, the migration class's quarter of the AW
        issues, the 16-entry far table and the four holding moves. With all
        four fixed the drain moves 4.87 far pages per 1,000 cycles on F seed
-       1, but it still ends NO_SPACE after 1,518 of the 1,536 pages, so the
-       finding stays open. What limits the rate now was not traced.
-     - ``reconfig_bound_drain`` and ``reconfig_bound`` (pending)
+       1, but it still ends NO_SPACE after 1,518 of the 1,536 pages. Closed
+       by DR-76, after which the drain completes on F seeds 1 to 3.
+     - ``reconfig_bound_drain``; ``reconfig_bound`` (pending)
    * - DR-61
      - With the far port ready 85% of the time, a range disable of 256
        pages that promotes far pages runs beside heat promotes and demotes
@@ -988,6 +988,32 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+   * - DR-76
+     - FAR_DRAIN under the traffic of HIC-PRF-04 with DR-64 to DR-67 fixed
+       (F seeds 1 to 3). At bring-up 2,560 frames are free, the drain needs
+       1,536 and ``FRAME_LOW_WM`` is 64, so 960 are left for demand promotes.
+       Nothing is demoted, and demand promotes of compressed and zero pages,
+       by reads and writes, took about 3.1 frames per 1,000 cycles on seed
+       1, so the free frames reached the watermark first and the drain ended
+       NO_SPACE after 1,473 to 1,523 pages, although it had frames for every
+       far page at its start. A read promote is optional, because the read
+       can be served by a decompress-only job.
+     - major
+     - While ``STATUS.FAR`` is 2, a read of a compressed page starts no
+       promote and is served by a decompress-only job (HIC-PG-04,
+       HIC-CMD-11). Writes still promote, and heat promotes of far pages
+       still start. A reserve of ``FRAME_LOW_WM`` plus the far pages left
+       was considered instead. It lets reads promote until the margin is
+       spent, after which every write promote takes a frame that the drain
+       needs, so at the rates above it would still end a few pages short.
+       That estimate comes from the figures above and was not run. The
+       drain now promotes every far page on seeds 1 to 3, at 5.31 to 5.37
+       pages per 1,000 cycles, with longest host waits of 1,732 to 1,758
+       cycles. Demand promotes took 592 frames in the 344,111 cycles of
+       seed 1, with reads promoting only before and after the drain.
+     - ``reconfig_bound_drain`` on F seeds 1 to 3 (seed 1 in ``make
+       test``), ``far_drain_read_job``, ``make test-lock`` (drain job), the
+       ``read_start_in_drain`` assertion of the lock checker
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
