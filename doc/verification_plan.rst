@@ -592,7 +592,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-MD-05, HIC-MD-06, HIC-MD-08, HIC-CMD-04, HIC-CMD-13, HIC-CMD-15
    * - ``reconfig_bound``
      - TC-HIC-52
-     - pending
+     - built (seed 1)
      - The three reconfigurations of HIC-PRF-04 under full traffic, one after
        the other. Each fails on its own when a host request waits more than
        4,000 cycles, and reports ``MEASURE max_wait_<operation>``, with the

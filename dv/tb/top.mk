@@ -38,11 +38,11 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
-             reconfig_bound_drain
+             reconfig_bound_drain reconfig_bound
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := reconfig_bound random_mig random_reset_mig random_mig_sched
+TOP_TESTS_PENDING := random_mig random_reset_mig random_mig_sched
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -194,8 +194,9 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # Tests of over 30,000 cycles on seed 1, longest first, each followed by its
 # runs on other seeds. They start first, so that the parallel runs end close
 # together. A test that joins TOP_TESTS with as many cycles belongs here too.
-TOP_TESTS_LONG := random_reset_mig random_mig cmd_under_traffic reconfig_bound_drain \
-             resize_grow resize_shrink reconfig_bound_resize reconfig_bound_disable mig_share_starve \
+TOP_TESTS_LONG := random_reset_mig random_mig reconfig_bound cmd_under_traffic \
+             reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
+             reconfig_bound_disable mig_share_starve \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
