@@ -758,7 +758,7 @@ were shown with a failing case.
        four fixed the drain moves 4.87 far pages per 1,000 cycles on F seed
        1, but it still ends NO_SPACE after 1,518 of the 1,536 pages. Closed
        by DR-76, after which the drain completes on F seeds 1 to 3.
-     - ``reconfig_bound_drain``; ``reconfig_bound`` (pending)
+     - ``reconfig_bound_drain`` and ``reconfig_bound``
    * - DR-61
      - With the far port ready 85% of the time, a range disable of 256
        pages that promotes far pages runs beside heat promotes and demotes
@@ -1012,7 +1012,9 @@ were shown with a failing case.
        cycles. Demand promotes took 592 frames in the 344,111 cycles of
        seed 1, with reads promoting only before and after the drain.
      - ``reconfig_bound_drain`` on F seeds 1 to 3 (seed 1 in ``make
-       test``), ``far_drain_read_job``, ``make test-lock`` (drain job), the
+       test``), ``reconfig_bound`` (F seed 1, where the drain follows the
+       shrink and the range disable and moves 5.41 pages per 1,000 cycles),
+       ``far_drain_read_job``, ``make test-lock`` (drain job), the
        ``read_start_in_drain`` assertion of the lock checker
 
 The status of every test named above (built and run in ``make test``,
