@@ -371,6 +371,7 @@ module hic_lock_chk #(
     assert property (start_lane[lane] && !dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] |->
         !writes_waiting);
   end
+
   // a read takes no frame while the far tier drains
   for (genvar lane = 0; lane < `HIC_MC_BANKS; lane++) begin : g_drain_reads
     read_start_in_drain :
