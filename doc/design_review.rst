@@ -1045,8 +1045,13 @@ were shown with a failing case.
        walk, and for over 1,000 cycles in a disable pushed right after
        bring-up. Every read, completion and table check of the first run
        passes.
-     - major
-     - Not fixed. The cause was not traced at the ports.
+     - minor
+     - A fault of the checker, not of the design. A far promote started from
+       a heat candidate can take a context that last ran a walker move, and
+       the checker kept the context's walker mark, so the promote counted as
+       a fifth holding walker move. The checker now clears the mark when a
+       heat far promote starts, as it already did for a heat demote. Both
+       runs pass with no assertion error.
      - ``random_reset_mig`` on F, seed 1, and ``random_mig`` on F, seed 3
    * - DR-97
      - Variant F timed from its unit netlists at the slow corner, with four

@@ -1007,9 +1007,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        15% of the time, six demand transfers to frame or far lines take
        SLVERR before the reset and six after it, and ``ALLOC_TIMEOUT`` is
        raised to 1,000,000, so every write that takes no injected error must
-       complete OKAY. Seeds 1 and 2 run in ``make test``. Seed 3 fails on F,
-       where five walker migrations hold host requests during the first
-       RANGE_DISABLE (Hualpen-IMC Design Review, DR-95), and is pending.
+       complete OKAY. Seeds 1 to 3 run in ``make test``.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-02, HIC-MEM-05, HIC-PG-01, HIC-PG-04,
        HIC-PG-06, HIC-CMD-03, HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to
        HIC-CMD-13, HIC-RST-02, HIC-RST-03
@@ -1028,7 +1026,7 @@ and passes in its make target, and "planned run" one that is not written yet.
      - HIC-RST-01 to HIC-RST-03, HIC-CMD-11
    * - ``random_reset_mig``
      - TC-HIC-148
-     - pending
+     - built
      - The layout, traffic, policy, checks, backpressure and error injection
        of ``random_mig``. The schedule of every command kind drawn from the
        seed runs up to a walker command (RESIZE, RANGE_DISABLE, COMPACT or,
@@ -1042,9 +1040,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        from the interrupted command. A grow, enable or online whose shrink,
        disable or drain ran before the reset gets that command again first.
        Every read and completion is checked, and the tables at every quiet
-       point and at the end. Seeds 2 and 3 run in ``make test``. Seed 1
-       fails on F, where five walker migrations hold host requests during
-       the RANGE_DISABLE after the reset (Hualpen-IMC Design Review, DR-95).
+       point and at the end. Seeds 1 to 3 run in ``make test``.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06, HIC-CMD-04,
        HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13, HIC-RST-01 to HIC-RST-03
    * - ``random_mig_sched``
