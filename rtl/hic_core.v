@@ -454,6 +454,7 @@ module hic_core #(
   wire fd_want;
   wire [LOCK_ENTRIES-1:0] ctx_waited;
   wire ps_valid;
+  wire demand_open;
   wire [CtxW-1:0] ps_ctx;
   wire [`HIC_MK_W-1:0] ps_kind;
   wire [`HIC_PAGE_W-1:0] ps_page;
@@ -1023,6 +1024,7 @@ module hic_core #(
       .ps_trig          (ps_trig),
       .ps_tag           (ps_tag),
       .ps_line          (ps_line),
+      .demand_open      (demand_open),
       .dj_valid         (dj_valid),
       .dj_ready         (dj_ready),
       .dj_page          (dj_page),
@@ -1474,6 +1476,7 @@ module hic_core #(
       .ps_trig          (ps_trig),
       .ps_tag           (ps_tag),
       .ps_line          (ps_line),
+      .demand_open      (demand_open),
       .dj_valid         (dj_valid),
       .dj_ready         (dj_ready),
       .dj_page          (dj_page),

@@ -62,6 +62,7 @@ module hic_lock #(
     output wire                           ps_trig,
     output wire [         `HIC_TAG_W-1:0] ps_tag,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
+    input  wire                           demand_open,
 
     // decompress-only reads
     output wire                           dj_valid,
@@ -362,7 +363,7 @@ module hic_lock #(
   // decompress-only job.
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_can_start
-      assign lane_can_start[lane] = spare_valid && !initing_reg[lane] &&
+      assign lane_can_start[lane] = spare_valid && demand_open && !initing_reg[lane] &&
           (dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE] ? fd_valid :
           ((frame_coming && !flag_expired[lane]) || (fd_valid && !write_wait_reg)));
     end

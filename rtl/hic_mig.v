@@ -36,15 +36,16 @@ module hic_mig #(
     input  wire [               `HIC_MC_BANKS-1:0] wf_valid,
 
     // demand promote starts
-    input wire                           ps_valid,
-    input wire [              CTX_W-1:0] ps_ctx,
-    input wire [          `HIC_MK_W-1:0] ps_kind,
-    input wire [        `HIC_PAGE_W-1:0] ps_page,
-    input wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
-    input wire [         `HIC_IDX_W-1:0] ps_frame,
-    input wire                           ps_trig,
-    input wire [         `HIC_TAG_W-1:0] ps_tag,
-    input wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
+    input  wire                           ps_valid,
+    input  wire [              CTX_W-1:0] ps_ctx,
+    input  wire [          `HIC_MK_W-1:0] ps_kind,
+    input  wire [        `HIC_PAGE_W-1:0] ps_page,
+    input  wire [     `HIC_PAYLOAD_W-1:0] ps_entry,
+    input  wire [         `HIC_IDX_W-1:0] ps_frame,
+    input  wire                           ps_trig,
+    input  wire [         `HIC_TAG_W-1:0] ps_tag,
+    input  wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
+    output wire                           demand_open,
 
     // decompress-only reads
     input  wire                           dj_valid,
@@ -581,6 +582,7 @@ module hic_mig #(
       .cn_valid         (cn_valid),
       .cn_ok            (cn_ok),
       .cn_index         (cn_index),
+      .demand_open      (demand_open),
       .ctx_idle         (ctx_idle)
   );
 

@@ -128,6 +128,7 @@ module hic_mig_ctx #(
     output reg                                cn_ok,
     output reg  [             `HIC_IDX_W-1:0] cn_index,
 
+    output wire demand_open,
     output wire ctx_idle
 );
 
@@ -183,6 +184,8 @@ module hic_mig_ctx #(
 
   // free record: {grace, pool, count, list}
   localparam integer RecW = 1 + `HIC_POOL_W + 3 + ListW;
+  // stored record, {pool, count, list}, the grace flag being kept per context
+  localparam integer StoreW = RecW - 1;
   localparam integer GraceW = 4;
 
   // service actions
@@ -218,6 +221,13 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] force_release;
   reg  [               Ctxs-1:0] free_pend;
   reg  [               Ctxs-1:0] free_abort;
+  reg  [               Ctxs-1:0] free_grace;
+  reg  [               Ctxs-1:0] free_ripe;
+  reg  [             GraceW-1:0] free_stamp    [0:Ctxs-1];
+  reg  [               Ctxs-1:0] grace_ok;
+  reg  [               Ctxs-1:0] grace_abort;
+  reg  [               Ctxs-1:0] free_due;
+  reg  [               Ctxs-1:0] free_ready;
   reg  [               Ctxs-1:0] md_pend;
   reg  [          `HIC_MD_W-1:0] md_result     [0:Ctxs-1];
   reg  [          `HIC_MD_W-1:0] md_plan       [0:Ctxs-1];
@@ -801,18 +811,18 @@ module hic_mig_ctx #(
   assign mo_entry = mo_entry_reg;
 
   // free records written with the operation that publishes them
-  wire [2*RecW-1:0] rec_rdata;
-  wire              fp_fire;
-  wire [  CtxW-1:0] fp_ctx;
+  wire [2*StoreW-1:0] rec_rdata;
+  wire                fp_fire;
+  wire [    CtxW-1:0] fp_ctx;
 
   hic_ram_1r1w #(
-      .WIDTH(2 * RecW),
+      .WIDTH(2 * StoreW),
       .DEPTH(Ctxs)
   ) u_record_ram (
       .clk  (clk),
       .wen  (s1_commit),
       .waddr(x),
-      .wdata({rec_abort, rec_ok}),
+      .wdata({rec_abort[StoreW-1:0], rec_ok[StoreW-1:0]}),
       .ren  (fp_fire),
       .raddr(fp_ctx),
       .rdata(rec_rdata)
@@ -950,27 +960,41 @@ module hic_mig_ctx #(
   reg  [CtxW-1:0] new_ctx;
   reg  [  CtxW:0] idle_count;
   reg  [  CtxW:0] idle_count_reg;
+  reg  [  CtxW:0] background_count;
+  reg  [  CtxW:0] background_count_reg;
+  reg  [  CtxW:0] demand_count;
   reg  [     2:0] hold_count;
 
   always @(*) begin : b_new_ctx
     integer c;
-    new_ctx    = {CtxW{1'b0}};
-    idle_count = {(CtxW + 1) {1'b0}};
-    hold_count = 3'd0;
+    new_ctx          = {CtxW{1'b0}};
+    idle_count       = {(CtxW + 1) {1'b0}};
+    background_count = {(CtxW + 1) {1'b0}};
+    demand_count     = {(CtxW + 1) {1'b0}};
+    hold_count       = 3'd0;
     for (c = 0; c < Ctxs; c = c + 1) begin
       if (idle_onehot[c]) begin
         new_ctx = c[CtxW-1:0];
       end
       idle_count = idle_count + {{CtxW{1'b0}}, idle_vec[c]};
+      if (phase[c] != PhIdle) begin
+        background_count = background_count + {{CtxW{1'b0}}, !demand[c]};
+        demand_count     = demand_count + {{CtxW{1'b0}}, demand[c]};
+      end
       if ((phase[c] != PhIdle) && walker[c] && (!source_copy[c] || final_place[c])) begin
         hold_count = hold_count + 3'd1;
       end
     end
   end
 
-  // background starts keep RESERVE lock entries for demand promotes, and one
-  // start a cycle keeps the registered counts exact enough
-  wire starts_open = (idle_count_reg > Reserve[CtxW:0]) && !ps_valid;
+  // Background starts keep RESERVE lock entries for demand promotes, and one
+  // start a cycle keeps the registered counts exact enough. While background
+  // work waits, demand promotes in turn leave RESERVE entries to it, so that
+  // a steady stream of demand promotes cannot starve a command walk or
+  // demotion. Below the reserve the idle count lags a promote that took the
+  // last idle context, so the start looks at the idle contexts themselves.
+  wire starts_open = ((idle_count_reg > Reserve[CtxW:0]) ||
+      ((background_count_reg < Reserve[CtxW:0]) && (|idle_vec))) && !ps_valid;
   // Frame compacts and far promotes serve host requests at their source, so
   // they hold none until a final pass and take a place only for it.
   wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT) && (ms_kind != `HIC_MK_PROMOTE_FAR);
@@ -1022,13 +1046,31 @@ module hic_mig_ctx #(
   assign hc_demote_ready = (starts_open && !ms_valid && pol_en[0] && budget_free) || cand_drop;
   wire hc_fire = hc_demote_valid && hc_demote_ready && !cand_drop;
 
+  // background work waiting for a lock entry
+  wire background_waits = ms_valid || (hc_demote_valid && pol_en[0] && budget_free && !cand_drop);
+  localparam integer DemandShare = Ctxs - Reserve;
+  reg demand_open_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      idle_count_reg  <= {(CtxW + 1) {1'b0}};
-      hold_count_reg  <= 3'd0;
+      demand_open_reg <= 1'b1;
+    end else begin
+      demand_open_reg <= !background_waits ||
+          ((demand_count + {{CtxW{1'b0}}, ps_valid}) < DemandShare[CtxW:0]);
+    end
+  end
+
+  assign demand_open = demand_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count_reg <= {(CtxW + 1) {1'b0}};
+      background_count_reg <= {(CtxW + 1) {1'b0}};
+      hold_count_reg <= 3'd0;
       budget_used_reg <= 16'd0;
     end else begin
       idle_count_reg <= idle_count - {{CtxW{1'b0}}, ms_fire || hc_fire};
+      background_count_reg <= background_count + {{CtxW{1'b0}}, ms_fire || hc_fire};
       hold_count_reg <= hold_count + {2'd0, ms_fire && ms_holding} + {2'd0, place_take};
       if (epoch_tick) begin
         budget_used_reg <= 16'd0;
@@ -1115,6 +1157,10 @@ module hic_mig_ctx #(
       force_release  <= {Ctxs{1'b0}};
       free_pend      <= {Ctxs{1'b0}};
       free_abort     <= {Ctxs{1'b0}};
+      free_grace     <= {Ctxs{1'b0}};
+      free_ripe      <= {Ctxs{1'b0}};
+      grace_ok       <= {Ctxs{1'b0}};
+      grace_abort    <= {Ctxs{1'b0}};
       md_pend        <= {Ctxs{1'b0}};
       md_ends        <= {Ctxs{1'b0}};
       md_again       <= {Ctxs{1'b0}};
@@ -1131,6 +1177,7 @@ module hic_mig_ctx #(
         have[c]    <= 3'd0;
         status[c]  <= StatusOk;
         dchunks[c] <= 3'd0;
+        free_stamp[c] <= {GraceW{1'b0}};
       end
     end else begin
       // acquired entries, one holding register and one ACQUIRE per lane
@@ -1155,6 +1202,7 @@ module hic_mig_ctx #(
       if (fp_fire) begin
         free_pend[fp_ctx] <= 1'b0;
       end
+      free_ripe <= free_ripe | (free_pend & free_due);
 
       for (c = 0; c < Ctxs; c = c + 1) begin
         // new lives; a demand promote that takes a context whose ACQUIRE is
@@ -1226,6 +1274,8 @@ module hic_mig_ctx #(
             sent_release[c] <= op_release;
             md_plan[c]      <= op_md;
             fenced[c]       <= commit_fenced;
+            grace_ok[c]     <= rec_ok[RecW-1];
+            grace_abort[c]  <= rec_abort[RecW-1];
           end
 
           // operation results
@@ -1306,6 +1356,9 @@ module hic_mig_ctx #(
                 phase[c]      <= PhIdle;
                 free_pend[c]  <= 1'b1;
                 free_abort[c] <= (res_status[c] == `HIC_OS_ABORT);
+                free_grace[c] <= (res_status[c] == `HIC_OS_ABORT) ? grace_abort[c] : grace_ok[c];
+                free_ripe[c]  <= 1'b0;
+                free_stamp[c] <= gp_count;
                 if (walker[c] || (fenced[c] && (res_status[c] == `HIC_OS_OK))) begin
                   md_pend[c]   <= 1'b1;
                   md_result[c] <= aborted_md(res_status[c], md_plan[c]);
@@ -1322,6 +1375,9 @@ module hic_mig_ctx #(
                 if (sent_release[c]) begin
                   free_pend[c]  <= 1'b1;
                   free_abort[c] <= 1'b0;
+                  free_grace[c] <= grace_ok[c];
+                  free_ripe[c]  <= 1'b0;
+                  free_stamp[c] <= gp_count;
                   if (walker[c]) begin
                     md_pend[c]   <= 1'b1;
                     md_result[c] <= `HIC_MD_ERROR;
@@ -1400,17 +1456,28 @@ module hic_mig_ctx #(
   end
 
   // ----------------------------------------------------------------------------
-  // Free records: push after the result, wait for grace, return
+  // Free records: wait for grace in place, then queue and return
   // ----------------------------------------------------------------------------
-  wire [       Ctxs-1:0] fp_grant;
-  reg  [       CtxW-1:0] fp_pick;
-  reg                    fp_valid_reg;
-  reg                    fp_abort_reg;
-  wire                   ff_full;
-  wire                   ff_empty;
-  wire [            3:0] ff_count;
-  wire [RecW+GraceW-1:0] ff_head;
-  wire                   ff_pop;
+  // A record waits for its grace period in the record RAM, against the stamp
+  // of its own context, and is queued only when ripe. Records that wait in
+  // the queue would let a few slow grace periods hold up every later commit.
+  always @(*) begin : b_free_ready
+    integer c;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      free_due[c]   = ((gp_count - free_stamp[c]) >= 4'd2);
+      free_ready[c] = free_pend[c] && (!free_grace[c] || free_ripe[c] || free_due[c]);
+    end
+  end
+
+  wire [  Ctxs-1:0] fp_grant;
+  reg  [  CtxW-1:0] fp_pick;
+  reg               fp_valid_reg;
+  reg               fp_abort_reg;
+  wire              ff_full;
+  wire              ff_empty;
+  wire [       3:0] ff_count;
+  wire [StoreW-1:0] ff_head;
+  wire              ff_pop;
 
   always @(*) begin : b_fp_pick
     integer c;
@@ -1422,7 +1489,7 @@ module hic_mig_ctx #(
     end
   end
 
-  assign fp_fire = (|free_pend) && !fp_valid_reg && (ff_count < 4'd7);
+  assign fp_fire = (|free_ready) && !fp_valid_reg && (ff_count < 4'd7);
   assign fp_ctx  = fp_pick;
 
   hic_rr_arb #(
@@ -1430,7 +1497,7 @@ module hic_mig_ctx #(
   ) u_free_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (free_pend),
+      .req    (free_ready),
       .advance(fp_fire),
       .grant  (fp_grant)
   );
@@ -1447,17 +1514,17 @@ module hic_mig_ctx #(
     end
   end
 
-  wire [RecW-1:0] fp_rec = fp_abort_reg ? rec_rdata[2*RecW-1:RecW] : rec_rdata[RecW-1:0];
-  wire [     2:0] fp_count = fp_rec[ListW+:3];
+  wire [StoreW-1:0] fp_rec = fp_abort_reg ? rec_rdata[2*StoreW-1:StoreW] : rec_rdata[StoreW-1:0];
+  wire [       2:0] fp_count = fp_rec[ListW+:3];
 
   hic_fifo #(
-      .WIDTH(RecW + GraceW),
+      .WIDTH(StoreW),
       .DEPTH(8)
   ) u_free_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (fp_valid_reg && (fp_count != 3'd0)),
-      .push_data({fp_rec, gp_count}),
+      .push_data(fp_rec),
       .full     (ff_full),
       .pop      (ff_pop),
       .pop_data (ff_head),
@@ -1465,39 +1532,26 @@ module hic_mig_ctx #(
       .count    (ff_count)
   );
 
-  wire [     GraceW-1:0] ff_stamp = ff_head[GraceW-1:0];
-  wire [       RecW-1:0] ff_rec = ff_head[RecW+GraceW-1:GraceW];
-  wire                   ff_grace = ff_rec[RecW-1];
-  wire [`HIC_POOL_W-1:0] ff_pool = ff_rec[ListW+3+:`HIC_POOL_W];
-  wire [            2:0] ff_total = ff_rec[ListW+:3];
-  reg                    ff_ripe_reg;
+  wire [`HIC_POOL_W-1:0] ff_pool = ff_head[ListW+3+:`HIC_POOL_W];
+  wire [            2:0] ff_total = ff_head[ListW+:3];
   reg  [            2:0] ff_index_reg;
 
-  // The head stays ripe until it is popped, because the 4-bit count it is
-  // compared with wraps while the allocator holds off the free.
-  wire                   ff_ripe = !ff_grace || ((gp_count - ff_stamp) >= 4'd2) || ff_ripe_reg;
-
-  assign af_valid = !ff_empty && ff_ripe;
+  assign af_valid = !ff_empty;
   assign af_pool  = ff_pool;
-  assign af_index = ff_rec[ff_index_reg*IdxW+:IdxW];
+  assign af_index = ff_head[ff_index_reg*IdxW+:IdxW];
   assign ff_pop   = af_valid && af_ready && (ff_index_reg + 3'd1 == ff_total);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ff_index_reg <= 3'd0;
-      ff_ripe_reg  <= 1'b0;
     end else if (ff_pop) begin
       ff_index_reg <= 3'd0;
-      ff_ripe_reg  <= 1'b0;
-    end else begin
-      ff_ripe_reg <= af_valid;
-      if (af_valid && af_ready) begin
-        ff_index_reg <= ff_index_reg + 3'd1;
-      end
+    end else if (af_valid && af_ready) begin
+      ff_index_reg <= ff_index_reg + 3'd1;
     end
   end
 
-  assign gp_req = grace_wait_any || (!ff_empty && !ff_ripe);
+  assign gp_req = grace_wait_any || (|(free_pend & ~free_ready));
 
   assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
       !(|mo_busy_reg) && !(|acq_busy_reg) && !(|hold_valid_reg) && !s1_valid_reg && !ts_valid;

@@ -124,6 +124,7 @@ module hic_lock_tb;
   wire [2:0] err_drop;
   wire [`HIC_MC_BANK_W:0] ev_zero_rd;
   wire [`HIC_MC_BANK_W:0] ev_err_page;
+  wire demand_open = 1'b1;
 
   hic_lock #(
       .ERR_DROP_W(3)

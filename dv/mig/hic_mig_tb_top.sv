@@ -157,6 +157,7 @@ module hic_mig_tb_top;
       .ps_trig(ps_trig),
       .ps_tag(ps_tag),
       .ps_line(ps_line),
+      .demand_open(),
       .dj_valid(dj_valid),
       .dj_ready(dj_ready),
       .dj_page(dj_page),
