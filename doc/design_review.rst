@@ -888,8 +888,10 @@ were shown with a failing case.
        running job could not issue its chunk reads and kept its engine. A
        fix needs the larger queue together with a limit on that load, which
        was not designed in time. The shrink passes its bound after the
-       changes of DR-64 and DR-65 (DR-63), but the coupling of a commit to
-       the frees of other pages remains.
+       changes of DR-64 and DR-65 (DR-63). Closed by DR-80, which keeps
+       each record in the record RAM until it is ripe, so a commit no longer
+       waits for the frees of other pages. ``reconfig_bound_resize`` seed 1
+       then passed with longest waits of 1,689 cycles (N) and 2,520 (F).
      - ``reconfig_bound_resize`` on N seeds 1 to 5 (``make test-seeds``)
    * - DR-69
      - Closes DR-62. Writes in every cycle over all 64 lines of a page that a
@@ -988,6 +990,74 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+   * - DR-80
+     - ``random_mig_sched``, seed 1 of both variants. Random bursts over all
+       8,192 pages with 40% writes and ``PROMOTE_TH`` 0 run beside the
+       first command (a RESIZE shrink on N, COMPACT on F), which had not
+       completed after 400,000 cycles. In every sample all 32 contexts were
+       busy and all 32 had a free record waiting, and 10 to 29 of them sat
+       at their commit. A context's next commit waited until its previous
+       record had entered the eight-record free queue, where each record
+       waited for two grace periods of about 1,300 cycles, so about seven
+       frees left per two grace periods and every commit waited for the
+       frees of other pages (the coupling of DR-68).
+     - critical
+     - A record waits for its grace period in the record RAM, against a
+       stamp kept by its own context, and enters the free queue only when
+       ripe, so the queue drains at the allocator's rate. A commit waits at
+       most for its own context's previous record. Found with a monitor of
+       the command sequencer, walker and contexts in a run of the test.
+     - ``random_mig_sched`` on both variants; ``make test-mig``
+   * - DR-81
+     - The run of DR-80. Demand promotes took every lock entry that came
+       free, so the free count never rose above the eight of
+       ``LOCK_RESERVE``. The walker's next move waited with ``ms_ready``
+       low from cycle 45,510 to the end of the run (5 pages moved), no
+       demote started, and the free frames fell from 2,033 to 987 on N.
+     - critical
+     - The two sides share the lock entries (HIC-MIG-11). A walker move or
+       demote also starts while background migrations hold fewer than
+       ``LOCK_RESERVE`` entries and one is idle, and while such work waits, a
+       demand promote starts only while demand promotes hold fewer than
+       ``LOCK_ENTRIES - LOCK_RESERVE``. A refused read is served by a
+       decompress-only job and a refused write waits as for a frame
+       (HIC-PG-05). With DR-80 and this change the N shrink moved 505 pages
+       and completed after 374,557 cycles and the F COMPACT moved 303 pages
+       in 335,777 cycles, on seed 1.
+     - ``random_mig_sched`` on both variants; the ``acquire_unlocked``
+       assertion of the migration checker caught a first form of the start
+       rule that read the registered idle count below the reserve
+   * - DR-82
+     - The runs of DR-81. Grace periods took about 3,700 cycles while the
+       bursts ran, so a demote, which waits for a grace period after its
+       lock and frees its frame two grace periods after its commit, kept its
+       lock entry for over 10,000 cycles. Demand promotes of written zero and
+       compressed pages took frames faster than demotion returned them, the
+       free frames fell to 0 on both variants, the RANGE_DISABLE and the
+       RESIZE grow ended NO_SPACE (HIC-MIG-12), and writes waited for a frame
+       until the bursts stopped. The walks moved one page per 740 cycles (N
+       shrink, 505 pages) and per 1,110 cycles (F COMPACT, 303 pages).
+     - major
+     - Not fixed. The length of the grace periods under this load was not
+       traced to a class of demand access. On N seed 1 every command
+       completed, both quiescent checks passed and every write completed
+       OKAY.
+     - ``random_mig_sched`` on both variants (pending)
+   * - DR-83
+     - The runs of DR-81, after the reset. The four walker promotes of a
+       RANGE_DISABLE of 64 pages stayed in their copy for over 100,000
+       cycles each under the bursts, and the walk moved 7 pages in 270,000
+       cycles (N seed 1) before it ended NO_SPACE with 11. A walker promote
+       holds no host request until one reaches its page, so its
+       decompressor job is a background job, which HIC-ENG-12 offers only
+       while two engines are free, and demand decompress jobs were many
+       under these bursts.
+     - major
+     - Not fixed. The wait of the copy tasks was not traced, so the job
+       start rule is the likely cause and not a proven one (see DR-75). A
+       share of engine starts for background jobs belongs to the copier and
+       the decompressor.
+     - ``random_mig_sched`` on both variants (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -241,10 +241,10 @@ Slot numbers in downstream IDs stay below ``RD_SLOTS`` or ``WR_SLOTS``, and
 migration slot numbers below ``COPY_SLOTS``. Miss handler and write-back
 buffer numbers in metadata source IDs stay below ``MC_MSHRS`` and
 ``MC_WBUF``, and the metadata cache holds ``4 x 8 x MC_SETS`` entries. At
-most ``LOCK_ENTRIES`` pages are in transition, and background migrations
-start only while more than ``LOCK_RESERVE`` lock entries are free. Because a walker job never takes the last free
-decompressor engine, a block with two decompressor engines runs one walker
-job at a time.
+most ``LOCK_ENTRIES`` pages are in transition, and lock entries are shared
+between demand promotes and background migrations as HIC-MIG-11 gives.
+Because a walker job never takes the last free decompressor engine, a block
+with two decompressor engines runs one walker job at a time.
 
 Both variants have been linted and elaborated at the defaults and at the
 reduced block of ``make reduced`` (``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32
@@ -821,6 +821,15 @@ none before a final pass and count only against the walker's limit of eight
 moves. The walker takes a lock only when an engine can start the page at
 once.
 
+Lock entries are shared between demand promotes and the other migrations
+(walker moves and demotes), each side keeping ``LOCK_RESERVE`` entries that
+the other cannot take. A migration that is not demand-triggered takes a lock
+entry while more than ``LOCK_RESERVE`` entries are free, or while such
+migrations hold fewer than ``LOCK_RESERVE`` entries. While a walker move or
+a demote candidate waits for an entry, a demand promote takes one only while
+demand promotes hold fewer than ``LOCK_ENTRIES - LOCK_RESERVE`` entries, and
+for HIC-PG-04 and HIC-PG-05 no lock entry is free otherwise.
+
 Within the migration class, work is served in two groups. The urgent group
 holds demand-triggered promotes, decompress-only jobs and every migration on
 which a host request is held at that moment, whether it was started by the
@@ -862,8 +871,9 @@ in four on each master port. The urgent group has ``S = 3`` and at most 36
 requesters (32 migrations and the decompress-only jobs that hold one of the
 four decompressor engines). The background group has ``S = 1`` and at most 24
 requesters, because a migration that is not demand-triggered takes a lock
-only while more than eight entries are free. A demote reads its frame only
-while its compressor job runs. At most 24 demotes are in flight and the block
+only while more than eight entries are free or while fewer than eight such
+migrations hold one. A demote reads its frame only while its compressor job
+runs. At most 24 demotes are in flight and the block
 has four compressors, so a demote waits for at most five jobs ahead of its
 own and ``K = 6 * (max(P, 1100) + 8) + 512``, where 1,100 cycles covers a
 compressor job whose input is not held back and 512 cycles one clear of its

@@ -636,10 +636,25 @@ demand access dispatched before it began has completed. A copy from a frame
 it takes its lock and before its first copy read, so that writes dispatched
 before the lock have reached the frame.
 
+The free record of a commit or release is written to a record RAM with the
+operation, one record a context, and the context keeps the ``gp_count`` of
+its result beside it. The record goes to the free queue only once that count
+has advanced by two, so every record in the queue is ripe and the queue
+drains at the allocator's rate. A context may take a new lock as soon as its
+result arrives, but its next commit waits until its previous record has left
+the RAM. A commit therefore waits at most for its own context's last grace
+period, never for the frees of other pages.
+
 Lock entry ``i`` and migration context ``i`` are the same index (``ctx``, 0 to
 31). A context is busy from the dispatch that installs its lock until the
-dispatch that releases it. Background and command migrations take a lock only
-while more than eight entries are free, so eight stay for demand promotes.
+dispatch that releases it. Background and command migrations take a lock
+while more than eight entries are free, or while they hold fewer than eight.
+While a walker move or a demote candidate waits for an entry, a demand
+promote starts only while demand promotes hold fewer than 24 entries.
+Otherwise its read is served by a decompress-only job and its write waits
+for an entry as it would for a frame. Each side thus keeps eight entries
+that the other cannot take, so neither a command walk nor demotion can starve
+under a steady stream of demand promotes.
 
 7.2 Bank operations
 -------------------

@@ -1033,14 +1033,18 @@ and passes in its make target, and "planned run" one that is not written yet.
        every command is pushed under demand traffic. Before the reset a
        RESIZE shrink and the grow back, RANGE_DISABLE with its RANGE_ENABLE,
        COMPACT and FLUSH each run once in an order drawn from the seed, and
-       after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. It fails on seed
-       1 of both variants. On N the grow ends NO_SPACE and host requests are
-       still pending 400,000 cycles later. The cause was not traced, but the
-       NO_SPACE points at the frame shortage of HIC-MIG-12 with
-       ``ALLOC_TIMEOUT`` raised. On F the first shrink does not complete
-       within 400,000 cycles.
-     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-12, HIC-PG-05, HIC-RST-02,
-       HIC-RST-03
+       after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. A command may
+       end OK or NO_SPACE, and a RESIZE that ends NO_SPACE ends the resizes
+       of its phase. Every read and write response, completion record and
+       both quiescent checks are checked against the model. N seed 1 passes
+       (1,467,824 cycles, 960 s of wall time), with the grow and both
+       RANGE_DISABLE commands ending NO_SPACE after the free frames fell to
+       0 (HIC-MIG-12). It stays pending because a run takes longer than the
+       600 s allowed a top-level run, seeds 2 and 3 were not run, and the
+       walks are slow (Hualpen-IMC Design Review, Section 3, DR-82 and
+       DR-83).
+     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-PG-05,
+       HIC-RST-02, HIC-RST-03
    * - ``cmd_under_traffic``
      - TC-HIC-156
      - built
