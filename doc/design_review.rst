@@ -1007,7 +1007,10 @@ were shown with a failing case.
        ripe, so the queue drains at the allocator's rate. A commit waits at
        most for its own context's previous record. Found with a monitor of
        the command sequencer, walker and contexts in a run of the test.
-     - ``random_mig_sched`` on both variants; ``make test-mig``
+     - ``random_mig_sched`` on both variants (pending);
+       ``reconfig_bound_resize`` on N seeds 1 to 5 and F seed 1; the
+       ``free_after_grace`` assertion of the migration checker, which counts
+       the grace periods itself; ``make test-mig``
    * - DR-81
      - The run of DR-80. Demand promotes took every lock entry that came
        free, so the free count never rose above the eight of
@@ -1024,9 +1027,10 @@ were shown with a failing case.
        (HIC-PG-05). With DR-80 and this change the N shrink moved 505 pages
        and completed after 374,557 cycles and the F COMPACT moved 303 pages
        in 335,777 cycles, on seed 1.
-     - ``random_mig_sched`` on both variants; the ``acquire_unlocked``
-       assertion of the migration checker caught a first form of the start
-       rule that read the registered idle count below the reserve
+     - ``random_mig_sched`` on both variants (pending); the
+       ``start_on_idle`` assertion of the migration checker. Its
+       ``acquire_unlocked`` assertion caught a first form of the start rule
+       that read the registered idle count below the reserve
    * - DR-82
      - The runs of DR-81. Grace periods took about 3,700 cycles while the
        bursts ran, so a demote, which waits for a grace period after its
@@ -1039,9 +1043,9 @@ were shown with a failing case.
        shrink, 505 pages) and per 1,110 cycles (F COMPACT, 303 pages).
      - major
      - Not fixed. The length of the grace periods under this load was not
-       traced to a class of demand access. On N seed 1 every command
-       completed, both quiescent checks passed and every write completed
-       OKAY.
+       traced to a class of demand access. On seed 1 of both variants every
+       command completed, both quiescent checks passed and every write
+       completed OKAY, but the longest read waited 67,136 cycles on F.
      - ``random_mig_sched`` on both variants (pending)
    * - DR-83
      - The runs of DR-81, after the reset. The four walker promotes of a

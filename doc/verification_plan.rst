@@ -1036,13 +1036,15 @@ and passes in its make target, and "planned run" one that is not written yet.
        after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. A command may
        end OK or NO_SPACE, and a RESIZE that ends NO_SPACE ends the resizes
        of its phase. Every read and write response, completion record and
-       both quiescent checks are checked against the model. N seed 1 passes
-       (1,467,824 cycles, 960 s of wall time), with the grow and both
-       RANGE_DISABLE commands ending NO_SPACE after the free frames fell to
-       0 (HIC-MIG-12). It stays pending because a run takes longer than the
-       600 s allowed a top-level run, seeds 2 and 3 were not run, and the
-       walks are slow (Hualpen-IMC Design Review, Section 3, DR-82 and
-       DR-83).
+       both quiescent checks are checked against the model. Seed 1 passes
+       on N (1,467,824 cycles, 960 s of wall time) and on F (1,288,040
+       cycles, 2,211 s of wall time on a loaded host), with the grow and a
+       RANGE_DISABLE ending NO_SPACE after the free frames fell to 0
+       (HIC-MIG-12). The longest read waited 8,491 cycles on N and 67,136 on
+       F, which this test does not bound. It stays pending because a run
+       takes longer than the 600 s allowed a top-level run, seeds 2 and 3
+       were not run, and the walks are slow (Hualpen-IMC Design Review,
+       Section 3, DR-82 and DR-83).
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-PG-05,
        HIC-RST-02, HIC-RST-03
    * - ``cmd_under_traffic``

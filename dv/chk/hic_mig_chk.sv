@@ -547,3 +547,81 @@ bind hic_mig hic_mig_chk #(
     .ms_kind        (ms_kind),
     .ms_ctx         (ctx_ms_ctx)
 );
+
+// ----------------------------------------------------------------------------
+// Context starts and free records
+// ----------------------------------------------------------------------------
+module hic_mig_ctx_chk #(
+    parameter integer CONTEXTS = `HIC_LK_ENTRIES,
+    parameter integer CTX_W    = `HIC_CTX_W
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire [         3:0] gp_count,
+    input wire [CONTEXTS-1:0] free_pend,
+    input wire [CONTEXTS-1:0] free_grace,
+    input wire                fp_fire,
+    input wire [   CTX_W-1:0] fp_ctx,
+    input wire [CONTEXTS-1:0] idle_vec,
+    input wire [   CTX_W-1:0] new_ctx,
+    input wire                ms_fire,
+    input wire                hc_fire
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Grace periods completed since each record's result, counted here from
+  // every step of gp_count and held at 2.
+  logic [1:0] periods[CONTEXTS];
+  logic [3:0] gp_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gp_last <= 4'd0;
+      for (int c = 0; c < CONTEXTS; c++) periods[c] <= 2'd0;
+    end else begin
+      gp_last <= gp_count;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (!free_pend[c]) begin
+          periods[c] <= 2'd0;
+        end else if ((gp_count != gp_last) && (periods[c] != 2'd2)) begin
+          periods[c] <= periods[c] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // A record that needs a grace period leaves for the free queue only after
+  // two periods have ended since its result, the step of this cycle included.
+  wire step = (gp_count != gp_last);
+  wire [2:0] periods_now = {1'b0, periods[fp_ctx]} + {2'd0, step && free_pend[fp_ctx]};
+
+  free_after_grace :
+  assert property (fp_fire && free_grace[fp_ctx] |-> periods_now >= 3'd2)
+  else $error("context %0d freed after %0d grace periods", fp_ctx, periods_now);
+
+  // A walker move or demote starts only on an idle context.
+  start_on_idle :
+  assert property (ms_fire || hc_fire |-> idle_vec[new_ctx])
+  else $error("background start on busy context %0d", new_ctx);
+
+endmodule
+
+bind hic_mig_ctx hic_mig_ctx_chk #(
+    .CONTEXTS(CONTEXTS),
+    .CTX_W   (CTX_W)
+) u_hic_mig_ctx_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .gp_count  (gp_count),
+    .free_pend (free_pend),
+    .free_grace(free_grace),
+    .fp_fire   (fp_fire),
+    .fp_ctx    (fp_ctx),
+    .idle_vec  (idle_vec),
+    .new_ctx   (new_ctx),
+    .ms_fire   (ms_fire),
+    .hc_fire   (hc_fire)
+);
