@@ -574,7 +574,7 @@ module hic_mig_ctx_chk #(
 
   // Grace periods completed since each record's result, counted here from
   // every step of gp_count and held at 2.
-  logic [1:0] periods[CONTEXTS];
+  logic [1:0] periods [CONTEXTS];
   logic [3:0] gp_last;
 
   always_ff @(posedge clk) begin
