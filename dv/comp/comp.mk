@@ -7,6 +7,7 @@
 # ----------------------------------------------------------------------------
 COMP_DIR        := dv/comp
 COMP_BUILD      := $(BUILD_DIR)/comp
+COMP_ONE_BUILD  := $(BUILD_DIR)/comp_one
 COMP_VERILATOR  ?= verilator
 COMP_JOBS       ?= 8
 COMP_BUILD_JOBS ?= 0
@@ -56,6 +57,9 @@ COMP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000 +corpus=$(
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
+# The one-engine build has a folder of its own beside the other. Verilator's
+# makefile searches the parent folder (VPATH ..) for its targets, so inside
+# build/comp it took that build's precompiled header as its own and failed.
 # The C sources are compiled as C, apart from the Verilator build, which
 # would compile them as C++ without C linkage
 define comp_object
@@ -71,9 +75,9 @@ $(COMP_BUILD)/Vhic_comp_tb_top: $(COMP_DEPS)
 	  -f $(RTL_DIR)/macro.f $(COMP_RTL) $(COMP_CHECKERS) $(COMP_SOURCES) \
 	  -LDFLAGS "$(abspath $(COMP_OBJECTS)) -llz4"
 
-$(COMP_BUILD)/one/Vhic_comp_tb_top: $(COMP_DEPS)
-	@mkdir -p $(COMP_BUILD)/one
-	$(COMP_VERILATOR) $(COMP_VFLAGS) -GENGINES=1 --Mdir $(COMP_BUILD)/one -o Vhic_comp_tb_top \
+$(COMP_ONE_BUILD)/Vhic_comp_tb_top: $(COMP_DEPS)
+	@mkdir -p $(COMP_ONE_BUILD)
+	$(COMP_VERILATOR) $(COMP_VFLAGS) -GENGINES=1 --Mdir $(COMP_ONE_BUILD) -o Vhic_comp_tb_top \
 	  -f $(RTL_DIR)/macro.f $(COMP_RTL) $(COMP_CHECKERS) $(COMP_SOURCES) \
 	  -LDFLAGS "$(abspath $(COMP_OBJECTS)) -llz4"
 
@@ -84,19 +88,20 @@ $(COMP_BUILD)/one/Vhic_comp_tb_top: $(COMP_DEPS)
 # and so does a PASS line in a log that holds a failed assertion.
 .PHONY: test-comp test-corpus comp-build comp-build-one
 
-comp-build:
+# Both builds link the model objects, which are made once before either.
+comp-build: $(COMP_OBJECTS)
 	@mkdir -p $(COMP_BUILD)/log
 	@if ! $(MAKE) --no-print-directory $(COMP_BUILD)/Vhic_comp_tb_top \
 	    > $(COMP_BUILD)/log/build.log 2>&1; then \
 	  tail -n 20 $(COMP_BUILD)/log/build.log; \
 	  echo "FAIL comp build, see $(COMP_BUILD)/log/build.log"; exit 1; fi
 
-comp-build-one:
-	@mkdir -p $(COMP_BUILD)/one/log
-	@if ! $(MAKE) --no-print-directory $(COMP_BUILD)/one/Vhic_comp_tb_top \
-	    > $(COMP_BUILD)/one/log/build.log 2>&1; then \
-	  tail -n 20 $(COMP_BUILD)/one/log/build.log; \
-	  echo "FAIL comp build, see $(COMP_BUILD)/one/log/build.log"; exit 1; fi
+comp-build-one: $(COMP_OBJECTS)
+	@mkdir -p $(COMP_ONE_BUILD)/log
+	@if ! $(MAKE) --no-print-directory $(COMP_ONE_BUILD)/Vhic_comp_tb_top \
+	    > $(COMP_ONE_BUILD)/log/build.log 2>&1; then \
+	  tail -n 20 $(COMP_ONE_BUILD)/log/build.log; \
+	  echo "FAIL comp build, see $(COMP_ONE_BUILD)/log/build.log"; exit 1; fi
 
 # $(1) build directory, $(2) runs
 define comp_runs
@@ -126,7 +131,7 @@ endef
 
 test-comp: comp-build comp-build-one
 	$(call comp_runs,$(COMP_BUILD),$(COMP_RUNS) corpus:1)
-	$(call comp_runs,$(COMP_BUILD)/one,$(COMP_ONE_RUNS))
+	$(call comp_runs,$(COMP_ONE_BUILD),$(COMP_ONE_RUNS))
 
 # The corpus is built from installed files at run time, so the run fails when
 # a listed file is missing
