@@ -46,6 +46,13 @@ PROTOCOL_MK   := dv/protocol/protocol.mk
 UNIT_MKS      := $(filter-out $(TOP_MK) $(PROTOCOL_MK),$(wildcard dv/*/*.mk))
 UNIT_TESTS    :=
 
+# Unit testbenches whose runs take seconds compile the fast path of their
+# generated C++ at -O0, which halves the build. Every mutant rebuilds its
+# testbench in full, because the design is flattened into one class and one
+# changed RTL line changes every generated file, so the compiler cache has
+# little to supply.
+UNIT_OPT_FAST ?= -O0
+
 -include $(TOP_MK)
 -include $(UNIT_MKS)
 -include $(PROTOCOL_MK)

@@ -32,6 +32,8 @@ AL_DEPS     := $(AL_SOURCES) $(AL_DIR)/hic_alloc_tb_tests.svh $(AL_RTL) $(RTL_DI
 #                            written with blocking assignments in clocked blocks
 AL_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 
+# The fast path stays at -O1, where the other unit testbenches use -O0,
+# because these runs took twenty times as long at -O0.
 AL_VFLAGS := --binary --timing --assert -j 2 --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_alloc_tb_top +incdir+$(RTL_DIR) -I$(AL_DIR) \

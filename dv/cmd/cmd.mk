@@ -42,7 +42,7 @@ CMD_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 
 CMD_VFLAGS := --binary --timing --assert -j $(CMD_BUILD_JOBS) --timescale 1ps/1ps \
               --x-assign unique --x-initial unique \
-              +incdir+$(RTL_DIR) -I$(CMD_DIR) $(CMD_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+              +incdir+$(RTL_DIR) -I$(CMD_DIR) $(CMD_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log

@@ -44,6 +44,8 @@ COMP_DEPS     := $(COMP_SOURCES) $(COMP_RTL) $(COMP_OBJECTS) $(RTL_DIR)/hic_defs
 #                            with blocking assignments in the clocked monitor
 COMP_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 
+# The fast path stays at -O1, where the other unit testbenches use -O0,
+# because these runs took several times as long at -O0.
 COMP_VFLAGS := --binary --timing --assert -j $(COMP_BUILD_JOBS) --timescale 1ps/1ps \
                --x-assign unique --x-initial unique \
                --top-module hic_comp_tb_top +incdir+$(RTL_DIR) -I$(COMP_DIR) \

@@ -38,7 +38,7 @@ DX_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ -Wno-
 DX_VFLAGS := --binary --timing --assert -j $(DX_JOBS) --timescale 1ps/1ps \
              --x-assign unique --x-initial unique \
              --top-module hic_decomp_tb +incdir+$(RTL_DIR) -I$(DX_DIR) \
-             $(DX_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -LDFLAGS -llz4
+             $(DX_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1 -LDFLAGS -llz4
 
 # A failing assertion stops the run unless the error limit is raised. It is
 # raised so that the run ends with its own result, and any %Error in the log

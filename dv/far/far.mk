@@ -36,7 +36,7 @@ FAR_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ -Wno
 FAR_VFLAGS := --binary --timing --assert -j $(FAR_BUILD_JOBS) --timescale 1ps/1ps \
               --x-assign unique --x-initial unique \
               --top-module hic_far_tb_top +incdir+$(RTL_DIR) -I$(FAR_DIR) \
-              $(FAR_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+              $(FAR_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 FAR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000
 
@@ -101,7 +101,7 @@ HEAT_DEPS     := $(HEAT_SOURCES) $(HEAT_RTL) $(RTL_DIR)/hic_defs.vh $(HEAT_CHECK
 HEAT_VFLAGS := --binary --timing --assert -j $(FAR_BUILD_JOBS) --timescale 1ps/1ps \
                --x-assign unique --x-initial unique \
                --top-module hic_heat_tb_top +incdir+$(RTL_DIR) -I$(FAR_DIR) \
-               $(FAR_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+               $(FAR_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 $(HEAT_BUILD)/Vhic_heat_tb_top: $(HEAT_DEPS)
 	@mkdir -p $(HEAT_BUILD)

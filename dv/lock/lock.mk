@@ -69,7 +69,7 @@ UNIT_TESTS      += test-lock
 LOCK_UNIT_VFLAGS := --binary --timing --assert -j $(LOCK_TB_JOBS) --timescale 1ps/1ps \
                     --x-assign unique --x-initial unique --top-module hic_lock_tb \
                     +incdir+$(RTL_DIR) -Wno-BLKANDNBLK -Wno-BLKSEQ -Wno-WIDTHTRUNC \
-                    -Wno-WIDTHEXPAND -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+                    -Wno-WIDTHEXPAND -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 $(LOCK_UNIT_BUILD)/Vhic_lock_tb: $(LOCK_UNIT_DEPS)
 	@mkdir -p $(LOCK_UNIT_BUILD)

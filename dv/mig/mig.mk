@@ -39,7 +39,7 @@ MIG_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 MIG_VFLAGS := --binary --timing --assert -j $(MIG_BUILD_JOBS) --timescale 1ps/1ps \
               --x-assign unique --x-initial unique \
               --top-module hic_mig_tb_top +incdir+$(RTL_DIR) -I$(MIG_DIR) \
-              $(MIG_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+              $(MIG_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 # The error limit is raised so that a run ends with its own result, and any
 # %Error in the log still fails the test.

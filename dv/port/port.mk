@@ -34,7 +34,7 @@ PORT_WAIVERS := -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-BLKANDNBLK -Wno-BLKSEQ
 PORT_VFLAGS := --binary --timing --assert -j $(PORT_BUILD_JOBS) --timescale 1ps/1ps \
                --x-assign unique --x-initial unique \
                --top-module hic_port_rd_tb +incdir+$(RTL_DIR) -I$(PORT_DIR) \
-               $(PORT_WAIVERS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+               $(PORT_WAIVERS) -MAKEFLAGS OPT_FAST=$(UNIT_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=-O1
 
 # The error limit is raised so that a run ends with its own result, and any
 # %Error in the log still fails the test.
