@@ -56,13 +56,10 @@ module hic_mcache_park #(
   localparam integer TagW = `HIC_TAG_W;
   localparam integer HandlerW = $clog2(MSHRS);
   localparam integer LineBankLsb = `HIC_LINE_IN_PAGE_W;
-  localparam integer BankW = `HIC_MC_BANK_W;
 
   localparam [1:0] ParkWait = 2'd0;
   localparam [1:0] ParkRetry = 2'd1;
   localparam [1:0] ParkReady = 2'd2;
-
-  localparam [DEPTH-1:0] SlotOne = {{(DEPTH - 1) {1'b0}}, 1'b1};
 
 
   // --------------------------------------------------------------------------
@@ -77,104 +74,46 @@ module hic_mcache_park #(
   reg [DEPTH-1:0] full_reg;
 
   // --------------------------------------------------------------------------
-  // Slot status
+  // Free slot assignment
   // --------------------------------------------------------------------------
-  // The bank of each entry's line is kept as one slot vector per bank bit,
-  // so the replay requests of a bank are a few vector operations.
-  reg [DEPTH-1:0] ready;
-  reg [DEPTH-1:0] waiting;
-  reg [BankW*DEPTH-1:0] slot_bank;
+  reg [DEPTH-1:0] free_left;
+  reg [IndexW-1:0] assigned[0:Banks-1];
+  reg [Banks-1:0] assigned_valid;
 
-  always @(*) begin : slot_status
-    integer slot;
-    integer bank_bit;
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      ready[slot]   = valid_reg[slot] && (mode_reg[slot] == ParkReady);
-      waiting[slot] = valid_reg[slot] && (mode_reg[slot] != ParkReady);
-      for (bank_bit = 0; bank_bit < BankW; bank_bit = bank_bit + 1) begin
-        slot_bank[bank_bit*DEPTH+slot] = line_reg[slot][LineBankLsb+bank_bit];
-      end
-    end
-  end
-
-  reg [Banks*DEPTH-1:0] replay_request;
-
-  always @(*) begin : replay_match
+  always @(*) begin : slot_assign
     integer bank;
-    integer bank_bit;
+    integer slot;
+    free_left = ~valid_reg;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
-      replay_request[bank*DEPTH+:DEPTH] = ready;
-      for (bank_bit = 0; bank_bit < BankW; bank_bit = bank_bit + 1) begin
-        if (bank[bank_bit]) begin
-          replay_request[bank*DEPTH+:DEPTH] = replay_request[bank*DEPTH+:DEPTH] &
-              slot_bank[bank_bit*DEPTH+:DEPTH];
-        end else begin
-          replay_request[bank*DEPTH+:DEPTH] = replay_request[bank*DEPTH+:DEPTH] &
-              ~slot_bank[bank_bit*DEPTH+:DEPTH];
-        end
+      assigned[bank] = {IndexW{1'b0}};
+      assigned_valid[bank] = |free_left;
+      for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
+        if (free_left[slot]) assigned[bank] = slot[IndexW-1:0];
       end
+      if (assigned_valid[bank]) free_left[assigned[bank]] = 1'b0;
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Slot picks
-  // --------------------------------------------------------------------------
-  // Each bank is assigned the lowest free slot left by the banks below it,
-  // and replays the lowest ready slot whose line maps to it.
-  wire [ Banks*DEPTH-1:0] free_left;
-  wire [Banks*IndexW-1:0] assigned_index;
-  wire [       Banks-1:0] assigned_valid;
-  wire [Banks*IndexW-1:0] replay_index;
-  wire [       Banks-1:0] replay_valid;
-
-  assign free_left[0+:DEPTH] = ~valid_reg;
-
-  genvar bank_index;
-  generate
-    for (bank_index = 0; bank_index < Banks; bank_index = bank_index + 1) begin : g_bank
-      hic_prio_enc #(
-          .N      (DEPTH),
-          .W      (IndexW),
-          .ONE_HOT(0)
-      ) u_free_pick (
-          .in   (free_left[bank_index*DEPTH+:DEPTH]),
-          .found(assigned_valid[bank_index]),
-          .index(assigned_index[bank_index*IndexW+:IndexW])
-      );
-
-      if (bank_index < Banks - 1) begin : g_next
-        wire [DEPTH-1:0] taken = assigned_valid[bank_index] ?
-            (SlotOne << assigned_index[bank_index*IndexW+:IndexW]) : {DEPTH{1'b0}};
-
-        assign free_left[(bank_index+1)*DEPTH+:DEPTH] = free_left[bank_index*DEPTH+:DEPTH] & ~taken;
-      end
-
-      hic_prio_enc #(
-          .N      (DEPTH),
-          .W      (IndexW),
-          .ONE_HOT(0)
-      ) u_replay_pick (
-          .in   (replay_request[bank_index*DEPTH+:DEPTH]),
-          .found(replay_valid[bank_index]),
-          .index(replay_index[bank_index*IndexW+:IndexW])
-      );
-    end
-  endgenerate
 
   assign m_slot_valid = assigned_valid;
 
   // --------------------------------------------------------------------------
-  // Replay offer
+  // Replay selection
   // --------------------------------------------------------------------------
-  reg [IndexW-1:0] assigned[0:Banks-1];
   reg [IndexW-1:0] replay_slot[0:Banks-1];
 
-  always @(*) begin : replay_offer
+  always @(*) begin : replay_select
     integer bank;
+    integer slot;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
-      assigned[bank] = assigned_index[bank*IndexW+:IndexW];
-      replay_slot[bank] = replay_index[bank*IndexW+:IndexW];
-      m_rp_valid[bank] = replay_valid[bank];
+      m_rp_valid[bank]  = 1'b0;
+      replay_slot[bank] = {IndexW{1'b0}};
+      for (slot = DEPTH - 1; slot >= 0; slot = slot - 1) begin
+        if (valid_reg[slot] && (mode_reg[slot] == ParkReady) &&
+            (line_reg[slot][LineBankLsb+:`HIC_MC_BANK_W] == bank[`HIC_MC_BANK_W-1:0])) begin
+          m_rp_valid[bank]  = 1'b1;
+          replay_slot[bank] = slot[IndexW-1:0];
+        end
+      end
       m_rp_line[bank*LineW+:LineW] = line_reg[replay_slot[bank]];
       m_rp_tag[bank*TagW+:TagW] = tag_reg[replay_slot[bank]];
       m_rp_kind[bank*`HIC_LK_W+:`HIC_LK_W] = kind_reg[replay_slot[bank]];
@@ -260,6 +199,15 @@ module hic_mcache_park #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
+  reg [DEPTH-1:0] waiting;
+
+  always @(*) begin : park_waiting
+    integer slot;
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      waiting[slot] = valid_reg[slot] && (mode_reg[slot] != ParkReady);
+    end
+  end
+
   assign m_occupied = valid_reg;
   assign m_waiting  = waiting;
 
