@@ -189,7 +189,7 @@ module hic_comp #(
   end
 
   always @(posedge clk) begin
-    if (out_load) begin
+    if (out_load && (out_request != {ENGINES{1'b0}})) begin
       co_ctx_reg   <= out_ctx_mux;
       co_index_reg <= out_index_mux;
       co_data_reg  <= out_data_mux;

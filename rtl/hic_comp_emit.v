@@ -165,11 +165,16 @@ module hic_comp_emit #(
   reg [ 15:0] second_mask;
   reg [  8:0] lane_byte;
 
+  // Item bytes are formed only for an item that issues
   always @(*) begin
+    item_bytes  = 128'd0;
+    first_mask  = 16'd0;
+    second_mask = 16'd0;
+    lane_byte   = 9'd0;
     for (lane = 0; lane < ChunkBytes; lane = lane + 1) begin
-      first_mask[lane]  = 1'b0;
-      second_mask[lane] = 1'b0;
-      if (pair && (lane[12:0] >= first_total)) begin
+      if (!item_valid) begin
+        lane_byte = 9'd0;
+      end else if (pair && (lane[12:0] >= first_total)) begin
         lane_byte = sequence_byte(
           lane[12:0] - first_total,
           second_token,
@@ -238,7 +243,9 @@ module hic_comp_emit #(
 
   always @(*) begin
     for (stage_byte = 0; stage_byte < ChunkBytes; stage_byte = stage_byte + 1) begin
-      if (stage1_first_mask_reg[stage_byte]) begin
+      if (!stage1_valid_reg) begin
+        stage1_merged[stage_byte*8+:8] = 8'd0;
+      end else if (stage1_first_mask_reg[stage_byte]) begin
         stage1_merged[stage_byte*8+:8] = s_literal_data[stage_byte*8+:8];
       end else if (stage1_second_mask_reg[stage_byte]) begin
         stage1_merged[stage_byte*8+:8] = s_pair_data[stage_byte*8+:8];
@@ -285,14 +292,18 @@ module hic_comp_emit #(
   wire append = stage2_valid_reg && !stopped_reg;
   wire [6:0] fill_sum = {1'b0, fill_reg} + {2'd0, append_count};
   wire line_full = append && fill_sum[6];
-  wire [BufferBytes*8-1:0] shifted = {{(BufferBytes - ChunkBytes) * 8{1'b0}}, stage2_bytes_reg} <<
-      {fill_reg, 3'b000};
+  reg [BufferBytes*8-1:0] shifted;
   reg [BufferBytes*8-1:0] merged;
 
   always @(*) begin
-    for (merge_byte = 0; merge_byte < BufferBytes; merge_byte = merge_byte + 1) begin
-      merged[merge_byte*8+:8] = (merge_byte[6:0] < {1'b0, fill_reg}) ? buffer_reg[merge_byte*8+:8] :
-          shifted[merge_byte*8+:8];
+    shifted = {(BufferBytes * 8) {1'b0}};
+    merged  = {(BufferBytes * 8) {1'b0}};
+    if (append) begin
+      shifted = {{(BufferBytes - ChunkBytes) * 8{1'b0}}, stage2_bytes_reg} << {fill_reg, 3'b000};
+      for (merge_byte = 0; merge_byte < BufferBytes; merge_byte = merge_byte + 1) begin
+        merged[merge_byte*8+:8] = (merge_byte[6:0] < {1'b0, fill_reg}) ?
+            buffer_reg[merge_byte*8+:8] : shifted[merge_byte*8+:8];
+      end
     end
   end
 

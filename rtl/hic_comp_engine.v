@@ -324,6 +324,7 @@ module hic_comp_engine #(
 
   hic_comp_hist u_source_history (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_write_valid(history_write),
       .s_write_row  (history_row),
       .s_write_data (history_data),
@@ -334,6 +335,7 @@ module hic_comp_engine #(
 
   hic_comp_hist u_current_history (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_write_valid(history_write),
       .s_write_row  (history_row),
       .s_write_data (history_data),
@@ -344,6 +346,7 @@ module hic_comp_engine #(
 
   hic_comp_hist u_literal_history (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_write_valid(history_write),
       .s_write_row  (history_row),
       .s_write_data (history_data),
@@ -354,6 +357,7 @@ module hic_comp_engine #(
 
   hic_comp_hist u_pair_history (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_write_valid(history_write),
       .s_write_row  (history_row),
       .s_write_data (history_data),
@@ -475,11 +479,13 @@ module hic_comp_engine #(
   end
 
   always @(posedge clk) begin
-    code_last_reg          <= parse_last;
-    code_literal_start_reg <= parse_literal_start;
-    code_literal_count_reg <= parse_literal_count;
-    code_offset_reg        <= parse_offset;
-    code_match_length_reg  <= parse_match_length;
+    if (parse_count != 2'd0) begin
+      code_last_reg          <= parse_last;
+      code_literal_start_reg <= parse_literal_start;
+      code_literal_count_reg <= parse_literal_count;
+      code_offset_reg        <= parse_offset;
+      code_match_length_reg  <= parse_match_length;
+    end
   end
 
   genvar lane;

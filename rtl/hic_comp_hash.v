@@ -48,7 +48,6 @@ module hic_comp_hash #(
 
   integer             mul_lane;
   integer             write_bank;
-  integer             product_lane;
   integer             hash_lane;
   integer             select_lane;
   integer             other;
@@ -159,14 +158,18 @@ module hic_comp_hash #(
   reg [ Lanes-1:0] mul2_active_reg;
   reg [BytesW-1:0] mul2_word_reg      [0:Lanes-1];
   reg [ HashW-1:0] mul2_hash_reg      [0:Lanes-1];
-  reg [      15:0] product_high       [0:Lanes-1];
 
   // upper half of the 32-bit product
-  always @(*) begin
-    for (product_lane = 0; product_lane < Lanes; product_lane = product_lane + 1) begin
-      product_high[product_lane] = mul1_low_reg[product_lane][31:16] + mul1_cross_reg[product_lane] + mul1_side_reg[product_lane];
+  function [HashW-1:0] product_high;
+    input [31:0] low_product;
+    input [15:0] cross_product;
+    input [15:0] side_product;
+    reg [15:0] high;
+    begin
+      high         = low_product[31:16] + cross_product + side_product;
+      product_high = high[15:16-HashW];
     end
-  end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || s_abort) begin
@@ -197,7 +200,9 @@ module hic_comp_hash #(
       mul2_active_reg <= mul1_active_reg;
       for (hash_lane = 0; hash_lane < Lanes; hash_lane = hash_lane + 1) begin
         mul2_word_reg[hash_lane] <= mul1_word_reg[hash_lane];
-        mul2_hash_reg[hash_lane] <= product_high[hash_lane][15:16-HashW];
+        mul2_hash_reg[hash_lane] <= product_high(
+            mul1_low_reg[hash_lane], mul1_cross_reg[hash_lane], mul1_side_reg[hash_lane]
+        );
       end
     end
   end
@@ -218,27 +223,38 @@ module hic_comp_hash #(
   reg [BytesW-1:0] bank_word    [0:Banks-1];
   reg [  PosW-1:0] bank_next_pos[0:Banks-1];
 
+  // An idle stage selects nothing, so the lanes are not decoded
   always @(*) begin
     for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
-      lane_bank[select_lane] = mul2_hash_reg[select_lane][2:0];
-      kept[select_lane] = mul2_active_reg[select_lane];
-      for (other = select_lane + 1; other < Lanes; other = other + 1) begin
-        if (mul2_active_reg[other] && (mul2_hash_reg[other][2:0] == mul2_hash_reg[select_lane][2:0])) begin
-          kept[select_lane] = 1'b0;
-        end
-      end
+      lane_bank[select_lane] = 3'd0;
+      kept[select_lane] = 1'b0;
     end
     for (select_bank = 0; select_bank < Banks; select_bank = select_bank + 1) begin
       bank_used[select_bank] = 1'b0;
       bank_row[select_bank] = {RowW{1'b0}};
       bank_word[select_bank] = {BytesW{1'b0}};
       bank_next_pos[select_bank] = {PosW{1'b0}};
+    end
+
+    if (mul2_valid_reg) begin
       for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
-        if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
-          bank_used[select_bank] = 1'b1;
-          bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
-          bank_word[select_bank] = mul2_word_reg[select_lane];
-          bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
+        lane_bank[select_lane] = mul2_hash_reg[select_lane][2:0];
+        kept[select_lane] = mul2_active_reg[select_lane];
+        for (other = select_lane + 1; other < Lanes; other = other + 1) begin
+          if (mul2_active_reg[other] &&
+              (mul2_hash_reg[other][2:0] == mul2_hash_reg[select_lane][2:0])) begin
+            kept[select_lane] = 1'b0;
+          end
+        end
+      end
+      for (select_bank = 0; select_bank < Banks; select_bank = select_bank + 1) begin
+        for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
+          if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
+            bank_used[select_bank] = 1'b1;
+            bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
+            bank_word[select_bank] = mul2_word_reg[select_lane];
+            bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
+          end
         end
       end
     end
@@ -294,10 +310,15 @@ module hic_comp_hash #(
   // A scrub never meets an insert, because it holds a slot with no group
   always @(*) begin
     for (write_bank = 0; write_bank < Banks; write_bank = write_bank + 1) begin
-      write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
-      write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
-      write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + BytesW) {1'b0}}} :
-          insert_data[write_bank];
+      write_valid[write_bank] = 1'b0;
+      write_row[write_bank]   = {RowW{1'b0}};
+      write_data[write_bank]  = {EntryW{1'b0}};
+      if (look_valid_reg || look_scrub_reg) begin
+        write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
+        write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
+        write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + BytesW) {1'b0}}} :
+            insert_data[write_bank];
+      end
     end
   end
 
@@ -360,30 +381,41 @@ module hic_comp_hash #(
   reg [CandW*Lanes-1:0] cand_row;
 
   always @(*) begin
+    entry    = {EntryW{1'b0}};
+    cand_row = {(CandW * Lanes) {1'b0}};
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
-      entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
-      bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
-          (entry[WordW-1:0] == look_word_reg[check_bank][WordW-1:0]);
-      bank_pos[check_bank] = entry[BytesW+:PosW];
+      bank_hit[check_bank]  = 1'b0;
+      bank_pos[check_bank]  = {PosW{1'b0}};
       bank_code[check_bank] = {CodeW{1'b0}};
-      code_open = 1'b1;
-      for (code_byte = 4; code_byte < 8; code_byte = code_byte + 1) begin
-        if (code_open && (entry[code_byte*8+:8] == look_word_reg[check_bank][code_byte*8+:8])) begin
-          bank_code[check_bank] = bank_code[check_bank] + 1'b1;
-        end else begin
-          code_open = 1'b0;
+    end
+    code_open = 1'b0;
+
+    if (look_valid_reg) begin
+      for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
+        entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
+        bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
+          (entry[WordW-1:0] == look_word_reg[check_bank][WordW-1:0]);
+        bank_pos[check_bank] = entry[BytesW+:PosW];
+        bank_code[check_bank] = {CodeW{1'b0}};
+        code_open = 1'b1;
+        for (code_byte = 4; code_byte < 8; code_byte = code_byte + 1) begin
+          if (code_open && (entry[code_byte*8+:8] == look_word_reg[check_bank][code_byte*8+:8])) begin
+            bank_code[check_bank] = bank_code[check_bank] + 1'b1;
+          end else begin
+            code_open = 1'b0;
+          end
+        end
+        if ((bank_code[check_bank] == CodeLong) && (look_next_pos_reg[check_bank] >= ClipPos)) begin
+          bank_code[check_bank] = CodeLong - 1'b1;
         end
       end
-      if ((bank_code[check_bank] == CodeLong) && (look_next_pos_reg[check_bank] >= ClipPos)) begin
-        bank_code[check_bank] = CodeLong - 1'b1;
+      for (check_lane = 0; check_lane < Lanes; check_lane = check_lane + 1) begin
+        cand_row[check_lane*CandW+:CandW] = {
+          look_kept_reg[check_lane] && bank_hit[look_lane_bank_reg[check_lane]],
+          bank_code[look_lane_bank_reg[check_lane]],
+          bank_pos[look_lane_bank_reg[check_lane]]
+        };
       end
-    end
-    for (check_lane = 0; check_lane < Lanes; check_lane = check_lane + 1) begin
-      cand_row[check_lane*CandW+:CandW] = {
-        look_kept_reg[check_lane] && bank_hit[look_lane_bank_reg[check_lane]],
-        bank_code[look_lane_bank_reg[check_lane]],
-        bank_pos[look_lane_bank_reg[check_lane]]
-      };
     end
   end
 

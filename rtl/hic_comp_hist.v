@@ -4,13 +4,14 @@
 
 module hic_comp_hist (
     input wire clk,
+    input wire rst_n,
 
     // row write
     input wire         s_write_valid,
     input wire [  8:0] s_write_row,
     input wire [127:0] s_write_data,
 
-    // unaligned 16-byte read, data in the next cycle
+    // unaligned 16-byte read, data in the next cycle only
     input  wire         s_read_valid,
     input  wire [ 12:0] s_read_addr,
     output wire [127:0] m_read_data
@@ -71,8 +72,19 @@ module hic_comp_hist (
   // --------------------------------------------------------------------------
   // Alignment
   // --------------------------------------------------------------------------
+  // Read data is valid for the one cycle after its read, and is zero
+  // otherwise, so an idle copy does not shift stale rows.
   reg [3:0] byte_offset_reg;
   reg       odd_first_reg;
+  reg       read_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= s_read_valid;
+    end
+  end
 
   always @(posedge clk) begin
     if (s_read_valid) begin
@@ -81,13 +93,18 @@ module hic_comp_hist (
     end
   end
 
-  wire    [2*RowW-1:0] window = odd_first_reg ? {even_data, odd_data} : {odd_data, even_data};
+  reg     [2*RowW-1:0] window;
   reg     [  RowW-1:0] aligned;
   integer              byte_index;
 
   always @(*) begin
-    for (byte_index = 0; byte_index < RowBytes; byte_index = byte_index + 1) begin
-      aligned[byte_index*8+:8] = window[({1'b0, byte_offset_reg}+byte_index[4:0])*8+:8];
+    window  = {(2 * RowW) {1'b0}};
+    aligned = {RowW{1'b0}};
+    if (read_valid_reg) begin
+      window = odd_first_reg ? {even_data, odd_data} : {odd_data, even_data};
+      for (byte_index = 0; byte_index < RowBytes; byte_index = byte_index + 1) begin
+        aligned[byte_index*8+:8] = window[({1'b0, byte_offset_reg}+byte_index[4:0])*8+:8];
+      end
     end
   end
 

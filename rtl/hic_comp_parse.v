@@ -156,28 +156,44 @@ module hic_comp_parse (
   // --------------------------------------------------------------------------
   // Window lanes
   // --------------------------------------------------------------------------
-  reg [      WindowLanes-1:0] lane_valid;
-  reg [      WindowLanes-1:0] lane_long;
-  reg [                  1:0] lane_code  [0:WindowLanes-1];
-  reg [             PosW-1:0] lane_source[0:WindowLanes-1];
-  reg [             RelW-1:0] lane_end   [0:WindowLanes-1];
+  reg [WindowLanes-1:0] lane_valid;
+  reg [WindowLanes-1:0] lane_long;
+  reg [1:0] lane_code[0:WindowLanes-1];
+  reg [PosW-1:0] lane_source[0:WindowLanes-1];
+  reg [RelW-1:0] lane_end[0:WindowLanes-1];
   reg [WindowLanes*LinkW-1:0] lane_link;
-  reg [         RowDataW-1:0] row_data;
-  reg [            CandW-1:0] cand;
+  reg [RowDataW-1:0] row_data;
+  reg [CandW-1:0] cand;
+
+  // The window is decoded only in the states that read it
+  wire window_active = (state_reg == StateChain) || (state_reg == StateExtend);
 
   always @(*) begin
+    row_data  = {RowDataW{1'b0}};
+    cand      = {CandW{1'b0}};
+    lane_link = {(WindowLanes * LinkW) {1'b0}};
     for (window_lane = 0; window_lane < WindowLanes; window_lane = window_lane + 1) begin
-      row_data = bank_data[(base_reg[1:0]+window_lane[4:3])];
-      cand = row_data[window_lane[2:0]*CandW+:CandW];
-      lane_valid[window_lane] = cand[CandW-1] &&
+      lane_valid[window_lane]  = 1'b0;
+      lane_long[window_lane]   = 1'b0;
+      lane_code[window_lane]   = 2'd0;
+      lane_source[window_lane] = {PosW{1'b0}};
+      lane_end[window_lane]    = {RelW{1'b0}};
+    end
+
+    if (window_active) begin
+      for (window_lane = 0; window_lane < WindowLanes; window_lane = window_lane + 1) begin
+        row_data = bank_data[(base_reg[1:0]+window_lane[4:3])];
+        cand = row_data[window_lane[2:0]*CandW+:CandW];
+        lane_valid[window_lane] = cand[CandW-1] &&
           ({1'b0, base_reg, 3'd0} + window_lane[CursorW-1:0] <= LastStart);
-      lane_long[window_lane] = (cand[PosW+:CodeW] == CodeLong);
-      lane_code[window_lane] = cand[PosW+:2];
-      lane_source[window_lane] = cand[PosW-1:0];
-      lane_end[window_lane] = window_lane[RelW-1:0] + 6'd4 + {4'd0, lane_code[window_lane]};
-      lane_link[window_lane*LinkW+:LinkW] = {
-        window_lane[LaneW-1:0], lane_long[window_lane], lane_end[window_lane]
-      };
+        lane_long[window_lane] = (cand[PosW+:CodeW] == CodeLong);
+        lane_code[window_lane] = cand[PosW+:2];
+        lane_source[window_lane] = cand[PosW-1:0];
+        lane_end[window_lane] = window_lane[RelW-1:0] + 6'd4 + {4'd0, lane_code[window_lane]};
+        lane_link[window_lane*LinkW+:LinkW] = {
+          window_lane[LaneW-1:0], lane_long[window_lane], lane_end[window_lane]
+        };
+      end
     end
   end
 
@@ -210,18 +226,23 @@ module hic_comp_parse (
   reg [LinkW-1:0] follow_link;
 
   always @(*) begin
+    lane_pair    = {(WindowLanes * PairW) {1'b0}};
+    follow_found = 1'b0;
+    follow_link  = {LinkW{1'b0}};
     for (pair_lane = 0; pair_lane < WindowLanes; pair_lane = pair_lane + 1) begin
-      follow_found = 1'b0;
-      follow_link  = {LinkW{1'b0}};
-      for (step = 0; step < 4; step = step + 1) begin
-        if (lane_code[pair_lane] == step[1:0]) begin
-          follow_found = padded_found[pair_lane+4+step];
-          follow_link  = padded_link[(pair_lane+4+step)*LinkW+:LinkW];
+      if (window_active) begin
+        follow_found = 1'b0;
+        follow_link  = {LinkW{1'b0}};
+        for (step = 0; step < 4; step = step + 1) begin
+          if (lane_code[pair_lane] == step[1:0]) begin
+            follow_found = padded_found[pair_lane+4+step];
+            follow_link  = padded_link[(pair_lane+4+step)*LinkW+:LinkW];
+          end
         end
+        lane_pair[pair_lane*PairW+:PairW] = {
+          lane_link[pair_lane*LinkW+:LinkW], follow_found, follow_link
+        };
       end
-      lane_pair[pair_lane*PairW+:PairW] = {
-        lane_link[pair_lane*LinkW+:LinkW], follow_found, follow_link
-      };
     end
   end
 
@@ -276,9 +297,12 @@ module hic_comp_parse (
   reg [ChunkBytes-1:0] byte_equal;
 
   always @(*) begin
-    for (byte_index = 0; byte_index < ChunkBytes; byte_index = byte_index + 1) begin
-      byte_equal[byte_index] = (s_source_data[byte_index*8+:8] == s_current_data[byte_index*8+:8]) &&
+    byte_equal = {ChunkBytes{1'b0}};
+    if (state_reg == StateExtend) begin
+      for (byte_index = 0; byte_index < ChunkBytes; byte_index = byte_index + 1) begin
+        byte_equal[byte_index] = (s_source_data[byte_index*8+:8] == s_current_data[byte_index*8+:8]) &&
           ({1'b0, current_reg} + byte_index[CursorW-1:0] < {1'b0, MatchLimit});
+      end
     end
   end
 
@@ -488,14 +512,18 @@ module hic_comp_parse (
   end
 
   always @(posedge clk) begin
-    decided_pos_reg[0]     <= decide_long ? match_pos_reg : low_pos;
-    decided_stop_reg[0]    <= decide_long ? match_end : low_stop;
-    decided_current_reg[0] <= decide_long ? current_reg : low_current;
-    decided_source_reg[0]  <= decide_long ? source_reg : low_source;
-    decided_pos_reg[1]     <= high_pos;
-    decided_stop_reg[1]    <= high_stop;
-    decided_current_reg[1] <= high_current;
-    decided_source_reg[1]  <= high_source;
+    if (decide_count != 2'd0) begin
+      decided_pos_reg[0]     <= decide_long ? match_pos_reg : low_pos;
+      decided_stop_reg[0]    <= decide_long ? match_end : low_stop;
+      decided_current_reg[0] <= decide_long ? current_reg : low_current;
+      decided_source_reg[0]  <= decide_long ? source_reg : low_source;
+    end
+    if (decide_count == 2'd2) begin
+      decided_pos_reg[1]     <= high_pos;
+      decided_stop_reg[1]    <= high_stop;
+      decided_current_reg[1] <= high_current;
+      decided_source_reg[1]  <= high_source;
+    end
   end
 
   // the literals of each sequence start where the match before it stopped

@@ -93,32 +93,38 @@ module hic_decomp_exec (
     end
   endfunction
 
-  reg [Lanes*4-1:0] fifo_first_phase;
-  reg [Lanes*4-1:0] fifo_next_phase;
-  integer phase_lane;
+  reg                   head_valid_reg;
+  wire                  head_pop;
+  wire                  head_load;
+  reg     [Lanes*4-1:0] fifo_first_phase;
+  reg     [Lanes*4-1:0] fifo_next_phase;
+  integer               phase_lane;
   always @(*) begin : phase_calc
     reg [3:0] j;
     reg short_period;
     short_period = (fifo_offset < 12'd16);
-    for (phase_lane = 0; phase_lane < Lanes; phase_lane = phase_lane + 1) begin
-      j = phase_lane[3:0] - fifo_count[3:0];
-      fifo_first_phase[phase_lane*4+:4] = short_period ? pattern_index(j, fifo_offset[3:0]) : j;
-      fifo_next_phase[phase_lane*4+:4] = short_period ?
-          pattern_index(phase_lane[3:0], fifo_offset[3:0]) : phase_lane[3:0];
+    j = 4'd0;
+    fifo_first_phase = {(Lanes * 4) {1'b0}};
+    fifo_next_phase = {(Lanes * 4) {1'b0}};
+    if (head_load) begin
+      for (phase_lane = 0; phase_lane < Lanes; phase_lane = phase_lane + 1) begin
+        j = phase_lane[3:0] - fifo_count[3:0];
+        fifo_first_phase[phase_lane*4+:4] = short_period ? pattern_index(j, fifo_offset[3:0]) : j;
+        fifo_next_phase[phase_lane*4+:4] = short_period ?
+            pattern_index(phase_lane[3:0], fifo_offset[3:0]) : phase_lane[3:0];
+      end
     end
   end
 
-  reg                head_valid_reg;
-  reg  [      127:0] head_literals;
-  reg  [        4:0] head_count;
-  reg  [       12:0] head_match;
-  reg  [       11:0] head_offset;
-  reg  [Lanes*4-1:0] head_first_phase;
-  reg  [Lanes*4-1:0] head_next_phase;
-  wire               head_pop;
+  reg [      127:0] head_literals;
+  reg [        4:0] head_count;
+  reg [       12:0] head_match;
+  reg [       11:0] head_offset;
+  reg [Lanes*4-1:0] head_first_phase;
+  reg [Lanes*4-1:0] head_next_phase;
 
-  wire               head_load = !rec_empty && (!head_valid_reg || head_pop);
-  assign rec_pop = head_load;
+  assign head_load = !rec_empty && (!head_valid_reg || head_pop);
+  assign rec_pop   = head_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -185,19 +191,25 @@ module hic_decomp_exec (
     reg [4:0] ram_byte;
     reg [3:0] own_byte;
     step_select = {(Lanes * SelW) {1'b0}};
+    k = 4'd0;
+    back = {(PosW + 2) {1'b0}};
+    ram_byte = 5'd0;
+    own_byte = 4'd0;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      k = step_phase[lane*4+:4];
-      back = $signed({3'b000, step_offset}) - $signed({10'd0, step_count}) - $signed({11'd0, k});
-      ram_byte = {1'b0, source[3:0]} + {1'b0, k};
-      own_byte = step_count[3:0] + k - step_offset[3:0];
-      if (lane[4:0] < step_count) begin
-        step_select[lane*SelW+:SelW] = lane[SelW-1:0];
-      end else if (back <= 0) begin
-        step_select[lane*SelW+:SelW] = {3'd0, own_byte};
-      end else if (back <= $signed(15'd48)) begin
-        step_select[lane*SelW+:SelW] = SelRecent[SelW-1:0] + back[SelW-1:0] - 7'd1;
-      end else begin
-        step_select[lane*SelW+:SelW] = SelRam[SelW-1:0] + {2'b00, source[4] ^ ram_byte[4], ram_byte[3:0]};
+      if (issue) begin
+        k = step_phase[lane*4+:4];
+        back = $signed({3'b000, step_offset}) - $signed({10'd0, step_count}) - $signed({11'd0, k});
+        ram_byte = {1'b0, source[3:0]} + {1'b0, k};
+        own_byte = step_count[3:0] + k - step_offset[3:0];
+        if (lane[4:0] < step_count) begin
+          step_select[lane*SelW+:SelW] = lane[SelW-1:0];
+        end else if (back <= 0) begin
+          step_select[lane*SelW+:SelW] = {3'd0, own_byte};
+        end else if (back <= $signed(15'd48)) begin
+          step_select[lane*SelW+:SelW] = SelRecent[SelW-1:0] + back[SelW-1:0] - 7'd1;
+        end else begin
+          step_select[lane*SelW+:SelW] = SelRam[SelW-1:0] + {2'b00, source[4] ^ ram_byte[4], ram_byte[3:0]};
+        end
       end
     end
   end
@@ -273,8 +285,11 @@ module hic_decomp_exec (
   reg [8*Lanes-1:0] out_bytes;
   integer out_lane;
   always @(*) begin
-    for (out_lane = 0; out_lane < Lanes; out_lane = out_lane + 1) begin
-      out_bytes[8*out_lane+:8] = source_bytes[8*data_select_reg[out_lane*SelW+:SelW]+:8];
+    out_bytes = {(8 * Lanes) {1'b0}};
+    if (data_valid_reg) begin
+      for (out_lane = 0; out_lane < Lanes; out_lane = out_lane + 1) begin
+        out_bytes[8*out_lane+:8] = source_bytes[8*data_select_reg[out_lane*SelW+:SelW]+:8];
+      end
     end
   end
 
@@ -292,8 +307,11 @@ module hic_decomp_exec (
   reg [8*RecentBytes-1:0] recent_next;
   integer distance;
   always @(*) begin
-    for (distance = 0; distance < RecentBytes; distance = distance + 1) begin
-      recent_next[8*distance+:8] = recent_joined[8*(distance+$signed({27'd0, recent_skip}))+:8];
+    recent_next = recent_reg;
+    if (data_valid_reg) begin
+      for (distance = 0; distance < RecentBytes; distance = distance + 1) begin
+        recent_next[8*distance+:8] = recent_joined[8*(distance+$signed({27'd0, recent_skip}))+:8];
+      end
     end
   end
 
@@ -325,12 +343,17 @@ module hic_decomp_exec (
     end
   end
 
-  wire [8*RecentBytes-1:0] word_window = recent_reg >> {write_shift_reg, 3'd0};
+  reg [8*RecentBytes-1:0] word_window;
   reg [WordW-1:0] write_data;
   integer wb;
   always @(*) begin
-    for (wb = 0; wb < 16; wb = wb + 1) begin
-      write_data[8*wb+:8] = word_window[8*(15-wb)+:8];
+    word_window = {(8 * RecentBytes) {1'b0}};
+    write_data  = {WordW{1'b0}};
+    if (write_valid_reg) begin
+      word_window = recent_reg >> {write_shift_reg, 3'd0};
+      for (wb = 0; wb < 16; wb = wb + 1) begin
+        write_data[8*wb+:8] = word_window[8*(15-wb)+:8];
+      end
     end
   end
 

@@ -349,13 +349,25 @@ module hic_decomp_parse (
   assign s_line_ready = (state_reg != StIdle) && (lines_left_reg != 7'd0) &&
       (draining || fill_reg <= LineBytes[FillW-1:0]);
 
-  wire [8*WindowBytes-1:0] line_placed = {{(8 * (WindowBytes - LineBytes)) {1'b0}}, s_line_data}
-      << {fill_reg, 3'd0};
-  wire [8*WindowBytes-1:0] line_bytes = {8 * WindowBytes{line_append}} &
-      ({8 * WindowBytes{1'b1}} << {fill_reg, 3'd0});
-  wire [8*WindowBytes-1:0] window_filled = (line_placed & line_bytes) | (window_reg & ~line_bytes);
-
   wire [ConsumeW-1:0] consumed = advance ? consume : {ConsumeW{1'b0}};
+  wire window_load = line_append || (consumed != {ConsumeW{1'b0}});
+
+  // The window shifts only in a cycle that appends a line or consumes bytes
+  reg [8*WindowBytes-1:0] line_placed;
+  reg [8*WindowBytes-1:0] line_bytes;
+  reg [8*WindowBytes-1:0] window_next;
+
+  always @(*) begin
+    line_placed = {(8 * WindowBytes) {1'b0}};
+    line_bytes  = {(8 * WindowBytes) {1'b0}};
+    window_next = window_reg;
+    if (window_load) begin
+      line_placed = {{(8 * (WindowBytes - LineBytes)) {1'b0}}, s_line_data} << {fill_reg, 3'd0};
+      line_bytes  = {8 * WindowBytes{line_append}} & ({8 * WindowBytes{1'b1}} << {fill_reg, 3'd0});
+      window_next = ((line_placed & line_bytes) | (window_reg & ~line_bytes)) >> {consumed, 3'd0};
+    end
+  end
+
   wire [FillW-1:0] fill_added = fill_reg + (line_append ? LineBytes[FillW-1:0] : {FillW{1'b0}});
 
   // ----------------------------------------------------------------------------
@@ -414,7 +426,9 @@ module hic_decomp_parse (
 
   // Data registers need no reset.
   always @(posedge clk) begin
-    window_reg <= window_filled >> {consumed, 3'd0};
+    if (window_load) begin
+      window_reg <= window_next;
+    end
     if (advance && to_match_ext) begin
       held_literals_reg <= run_literals;
       held_count_reg    <= final_count;
