@@ -18,7 +18,7 @@ module hic_decomp #(
     input  wire [`HIC_BLOCK_LEN_W-1:0] xj_length,
     input  wire                        xj_demand,
     output wire                        xj_spare,
-    input  wire [    (1<<JOB_W)-1:0] xj_urgent,
+    input  wire [      (1<<JOB_W)-1:0] xj_urgent,
 
     // block lines
     input  wire                   xi_valid,
@@ -167,10 +167,11 @@ module hic_decomp #(
   // ----------------------------------------------------------------------------
   // Output line register, urgent engines first
   // ----------------------------------------------------------------------------
+  // The line data is the read register of the granted engine's line RAM, read
+  // in the cycle of the load, and it holds until that engine's next take.
   reg                            xo_valid_reg;
   reg  [              JOB_W-1:0] xo_job_reg;
   reg  [`HIC_LINE_IN_PAGE_W-1:0] xo_line_reg;
-  reg  [        `HIC_DATA_W-1:0] xo_data_reg;
   reg  [            EngineW-1:0] xo_engine_reg;
 
   wire [            Engines-1:0] out_demand = out_valid & demand_reg & busy_reg;
@@ -193,19 +194,16 @@ module hic_decomp #(
   reg     [            EngineW-1:0] grant_index;
   reg     [              JOB_W-1:0] grant_job;
   reg     [`HIC_LINE_IN_PAGE_W-1:0] grant_line;
-  reg     [        `HIC_DATA_W-1:0] grant_data;
   integer                           pick;
   always @(*) begin
     grant_index = {EngineW{1'b0}};
     grant_job   = {JOB_W{1'b0}};
     grant_line  = {`HIC_LINE_IN_PAGE_W{1'b0}};
-    grant_data  = {`HIC_DATA_W{1'b0}};
     for (pick = 0; pick < Engines; pick = pick + 1) begin
       if (out_grant[pick]) begin
         grant_index = pick[EngineW-1:0];
         grant_job   = job_reg[pick*JOB_W+:JOB_W];
         grant_line  = out_index[pick*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W];
-        grant_data  = out_data[pick*`HIC_DATA_W+:`HIC_DATA_W];
       end
     end
   end
@@ -222,7 +220,6 @@ module hic_decomp #(
     if (xo_load && |out_request) begin
       xo_job_reg    <= grant_job;
       xo_line_reg   <= grant_line;
-      xo_data_reg   <= grant_data;
       xo_engine_reg <= grant_index;
     end
   end
@@ -230,7 +227,7 @@ module hic_decomp #(
   assign xo_valid = xo_valid_reg && rst_n;
   assign xo_job   = xo_job_reg;
   assign xo_line  = xo_line_reg;
-  assign xo_data  = xo_data_reg;
+  assign xo_data  = out_data[xo_engine_reg*`HIC_DATA_W+:`HIC_DATA_W];
 
   // ----------------------------------------------------------------------------
   // Job end, one a cycle

@@ -19,7 +19,7 @@ module hic_decomp_exec (
     input  wire [ 12:0] s_rec_match,
     input  wire [ 11:0] s_rec_offset,
 
-    // finished page lines in order
+    // finished page lines in order, data in the cycle after the take
     output wire                           m_line_valid,
     input  wire                           m_line_ready,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] m_line_index,
@@ -30,8 +30,11 @@ module hic_decomp_exec (
 
   localparam integer RecW = 128 + 5 + 13 + 12;
   localparam integer RecDepth = 4;
-  localparam integer OutW = `HIC_LINE_IN_PAGE_W + `HIC_DATA_W;
   localparam integer OutDepth = 3;
+  localparam integer SlotW = 2;
+  localparam integer OutW = SlotW + `HIC_LINE_IN_PAGE_W;
+  localparam integer LineWords = `HIC_DATA_W / 128;
+  localparam integer LineFlops = 0;
   localparam integer PosW = 13;
   localparam integer SelW = 7;
   localparam integer Lanes = 16;
@@ -383,22 +386,49 @@ module hic_decomp_exec (
       .rdata(odd_rdata)
   );
 
-  // line assembly
-  reg [3*WordW-1:0] line_words_reg;
+  // ----------------------------------------------------------------------------
+  // Line slots
+  // ----------------------------------------------------------------------------
+  // Each word is written to its column of the line RAM in the slot of the line
+  // being built, and the queue takes the slot and line index with the last
+  // word. The issue rule keeps a queued line out of the slot being built, and
+  // the slot at the queue head is read in the cycle of the take, so the data
+  // follows one cycle after it.
+  reg  [SlotW-1:0] build_slot_reg;
+  wire             line_push = write_valid_reg && (write_word_reg[1:0] == 2'd3);
+  wire             line_take = m_line_valid && m_line_ready;
+  wire [ OutW-1:0] out_head;
+  wire [SlotW-1:0] read_slot = out_head[OutW-1-:SlotW];
+
   always @(posedge clk) begin
-    if (write_valid_reg) begin
-      case (write_word_reg[1:0])
-        2'd0: line_words_reg[0*WordW+:WordW] <= write_data;
-        2'd1: line_words_reg[1*WordW+:WordW] <= write_data;
-        2'd2: line_words_reg[2*WordW+:WordW] <= write_data;
-        default: begin
-        end
-      endcase
+    if (!rst_n) begin
+      build_slot_reg <= {SlotW{1'b0}};
+    end else if (line_push) begin
+      build_slot_reg <= (build_slot_reg == OutDepth[SlotW-1:0] - 1'b1) ? {SlotW{1'b0}} :
+          build_slot_reg + 1'b1;
     end
   end
 
-  wire line_push = write_valid_reg && (write_word_reg[1:0] == 2'd3);
-  wire [OutW-1:0] out_head;
+  genvar column;
+  generate
+    for (column = 0; column < LineWords; column = column + 1) begin : g_column
+      localparam [1:0] Column = column;
+
+      hic_ram_1r1w #(
+          .WIDTH     (WordW),
+          .DEPTH     (OutDepth),
+          .FLOP_LIMIT(LineFlops)
+      ) u_line_data (
+          .clk  (clk),
+          .wen  (write_valid_reg && (write_word_reg[1:0] == Column)),
+          .waddr(build_slot_reg),
+          .wdata(write_data),
+          .ren  (line_take),
+          .raddr(read_slot),
+          .rdata(m_line_data[column*WordW+:WordW])
+      );
+    end
+  endgenerate
 
   hic_fifo #(
       .WIDTH(OutW),
@@ -407,17 +437,16 @@ module hic_decomp_exec (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (line_push),
-      .push_data({write_word_reg[7:2], write_data, line_words_reg}),
+      .push_data({build_slot_reg, write_word_reg[7:2]}),
       .full     (out_full),
-      .pop      (m_line_valid && m_line_ready),
+      .pop      (line_take),
       .pop_data (out_head),
       .empty    (out_empty),
       .count    (out_count)
   );
 
   assign m_line_valid = !out_empty;
-  assign m_line_data = out_head[`HIC_DATA_W-1:0];
-  assign m_line_index = out_head[OutW-1:`HIC_DATA_W];
+  assign m_line_index = out_head[`HIC_LINE_IN_PAGE_W-1:0];
 
   assign idle = !match_busy_reg && !head_valid_reg && rec_empty && !data_valid_reg && !write_valid_reg && out_empty;
 

@@ -21,7 +21,7 @@ DX_RUNS := lz4_default:1 lz4_default:2 lz4_hc:1 lz4_hc:2 text:1 offsets:1 long_l
 DX_COMMON   := hic_fifo hic_prefix_or hic_rr_arb hic_ram_1r1w
 DX_RTL      := $(addprefix $(RTL_DIR)/,$(addsuffix .v,$(DX_COMMON))) \
                $(wildcard $(RTL_DIR)/hic_decomp*.v)
-DX_CHECKERS := dv/chk/hic_decomp_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
+DX_CHECKERS := dv/chk/hic_decomp_chk.sv dv/chk/hic_decomp_exec_chk.sv dv/chk/hic_fifo_chk.sv dv/chk/hic_rr_arb_chk.sv
 DX_SOURCES  := $(DX_DIR)/hic_decomp_tb.sv
 DX_DPI      := $(DX_DIR)/hic_decomp_dpi.c
 DX_DEPS     := $(DX_SOURCES) $(DX_DIR)/hic_decomp_tb_tests.svh $(DX_DPI) $(DX_RTL) \
