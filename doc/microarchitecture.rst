@@ -1228,18 +1228,38 @@ bytes. The literals of an item come from two history reads, one for each
 sequence, each placed so that item byte ``j`` reads history byte ``j``. The
 line packer then fills 64-byte lines and stops at the 3,585th byte.
 
+Finished lines are written to a line RAM of four slots, and the line queue
+holds only the slot and the line index of each line. ``hic_comp`` reads the
+slot at the head of an engine's queue in the cycle in which it loads that
+line into its output register, so the RAM's read register holds the data of
+``co_data`` and the output register holds only the context, the index and
+the engine. The read register changes only at the next take from the same
+engine, which comes only with the next load, so ``co_data`` is stable while
+``co_valid`` waits. The encoder writes a slot only while the queue has room,
+so the slot at the head is never written in the cycle in which it is read
+(Hualpen-IMC Design Review, DR-90).
+
+A pipeline stage loads its data registers only when it holds valid work, and
+the wide functions of a stage are formed only while it is valid: the hash
+products, the bank selection and candidate check of the hash pass, the
+window decode of the parse, the history alignment, and the item bytes and
+line merge of the encoder. An idle engine therefore does not switch its
+datapath, and in simulation its stages cost almost nothing.
+
 The following table gives the RAMs of one engine and the macros that the RAM
 wrapper maps them to.
 
-================  =========  ============  =====================  ======
+================  =========  ============  =====================  ===========================
 RAM               Copies     Shape         Content                Macros
-================  =========  ============  =====================  ======
-hash table bank   8          512 x 86      tag, position, bytes   64
-history bank      4 x 2      256 x 128     two page slots         32
-candidate rows    4          256 x 128     two page slots         16
-================  =========  ============  =====================  ======
+================  =========  ============  =====================  ===========================
+hash table bank   8          512 x 86      tag, position, bytes   64 fakeregfile_128x64
+history bank      4 x 2      256 x 128     two page slots         32 fakeregfile_128x64
+candidate rows    4          256 x 128     two page slots         16 fakeregfile_128x64
+output lines      1          4 x 512       line slots             12 fakeregfile_32x46
+================  =========  ============  =====================  ===========================
 
-The macros are fakeregfile_128x64, 112 for each engine and 448 for the four.
+The four engines hold 448 fakeregfile_128x64 and 48 fakeregfile_32x46
+macros.
 
 8.3 Decompressor
 ----------------
@@ -1272,6 +1292,21 @@ Signal              Width    Meaning
 ``xs_ok``           1        the block decoded to exactly 4,096 bytes
 ``xs_reason``       3        malformed-block reason of HIC-ERR-04 when not ok
 ==================  =======  ==============================================================
+
+Each engine writes one 16-byte word of its page a cycle. The words of a line
+go to the four 128-bit columns of a line RAM of three slots, in the slot of
+the line being built, and the line queue takes the slot and the line index
+with the last word. A step issues only while at most one line is queued, so
+the slot being built never holds a queued line (Hualpen-IMC Design Review,
+DR-91). As in the compressor, ``hic_decomp`` reads the slot at the head of
+the granted engine's queue in the cycle in which it loads its output
+register, and ``xo_data`` is the read register of that engine's line RAM.
+Each column maps to three fakeregfile_32x46 macros, 12 for each engine and
+48 for the four.
+
+The parser shifts its 128-byte window only in a cycle that appends a line or
+consumes bytes, and the pattern phases, byte selects, output bytes and
+history word of the writer are formed only while their stage is valid.
 
 8.4 Allocator
 -------------

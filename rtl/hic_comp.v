@@ -48,6 +48,7 @@ module hic_comp #(
   localparam integer DataW = 512;
   localparam integer StatusW = `HIC_CS_W;
   localparam integer LengthW = `HIC_BLOCK_LEN_W;
+  localparam integer EngineW = (ENGINES > 1) ? $clog2(ENGINES) : 1;
 
   integer                       start_engine;
   integer                       out_engine;
@@ -139,12 +140,14 @@ module hic_comp #(
   // --------------------------------------------------------------------------
   // Output lines
   // --------------------------------------------------------------------------
-  // The output register holds a line until it is taken, so a line never
-  // changes under a waiting co_valid. A cancel drops the line of its job.
+  // The data of a line is the read register of its engine's line RAM, read
+  // in the cycle of the load. It holds until that engine's next take, which
+  // comes only with the next load, so a line never changes under a waiting
+  // co_valid. A cancel drops the line of its job.
   reg                co_valid_reg;
   reg  [   CtxW-1:0] co_ctx_reg;
   reg  [ IndexW-1:0] co_index_reg;
-  reg  [  DataW-1:0] co_data_reg;
+  reg  [EngineW-1:0] co_engine_reg;
 
   wire               co_cancel = cx_valid && (cx_ctx == co_ctx_reg);
   wire               co_take = co_valid && co_ready;
@@ -153,7 +156,7 @@ module hic_comp #(
   wire [ENGINES-1:0] out_grant;
   reg  [   CtxW-1:0] out_ctx_mux;
   reg  [ IndexW-1:0] out_index_mux;
-  reg  [  DataW-1:0] out_data_mux;
+  reg  [EngineW-1:0] out_engine_mux;
 
   hic_rr_arb #(
       .N(ENGINES)
@@ -166,14 +169,14 @@ module hic_comp #(
   );
 
   always @(*) begin
-    out_ctx_mux   = {CtxW{1'b0}};
+    out_ctx_mux = {CtxW{1'b0}};
     out_index_mux = {IndexW{1'b0}};
-    out_data_mux  = {DataW{1'b0}};
+    out_engine_mux = {EngineW{1'b0}};
     for (out_engine = 0; out_engine < ENGINES; out_engine = out_engine + 1) begin
       if (out_grant[out_engine]) begin
-        out_ctx_mux   = out_ctx[out_engine*CtxW+:CtxW];
-        out_index_mux = out_index[out_engine*IndexW+:IndexW];
-        out_data_mux  = out_data[out_engine*DataW+:DataW];
+        out_ctx_mux    = out_ctx[out_engine*CtxW+:CtxW];
+        out_index_mux  = out_index[out_engine*IndexW+:IndexW];
+        out_engine_mux = out_engine[EngineW-1:0];
       end
     end
   end
@@ -190,16 +193,16 @@ module hic_comp #(
 
   always @(posedge clk) begin
     if (out_load && (out_request != {ENGINES{1'b0}})) begin
-      co_ctx_reg   <= out_ctx_mux;
-      co_index_reg <= out_index_mux;
-      co_data_reg  <= out_data_mux;
+      co_ctx_reg    <= out_ctx_mux;
+      co_index_reg  <= out_index_mux;
+      co_engine_reg <= out_engine_mux;
     end
   end
 
   assign co_valid = co_valid_reg && !co_cancel;
   assign co_ctx   = co_ctx_reg;
   assign co_index = co_index_reg;
-  assign co_data  = co_data_reg;
+  assign co_data  = out_data[co_engine_reg*DataW+:DataW];
 
   // --------------------------------------------------------------------------
   // Job end

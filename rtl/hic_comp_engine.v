@@ -29,7 +29,7 @@ module hic_comp_engine #(
     output wire         s_line_ready,
     input  wire [511:0] s_line_data,
 
-    // output lines
+    // output lines, data in the cycle after the take
     output wire         m_out_valid,
     input  wire         m_out_ready,
     output wire [  5:0] m_out_index,
@@ -46,7 +46,11 @@ module hic_comp_engine #(
   // Constants
   // --------------------------------------------------------------------------
   localparam integer SpaceW = $clog2(LINE_DEPTH + 1);
-  localparam integer OutW = 6 + 512;
+  localparam integer SlotW = (LINE_DEPTH > 1) ? $clog2(LINE_DEPTH) : 1;
+  localparam integer IndexW = 6;
+  localparam integer LineW = 512;
+  localparam integer OutW = SlotW + IndexW;
+  localparam integer LineFlops = 0;
   localparam integer StatusW = `HIC_CS_W;
   localparam integer LengthW = `HIC_BLOCK_LEN_W;
 
@@ -578,6 +582,24 @@ module hic_comp_engine #(
       .m_line_data         (line_push_data)
   );
 
+  // The line queue holds the slot and index of each line, and the lines sit
+  // in a register file read in the cycle of the take. A slot is written only
+  // while its queue entry is free, so a slot is never read and written in one
+  // cycle.
+  reg  [SlotW-1:0] write_slot_reg;
+  wire             line_write = line_push && !out_full;
+  wire             out_take = m_out_valid && m_out_ready;
+  wire [SlotW-1:0] read_slot = out_head[OutW-1-:SlotW];
+
+  always @(posedge clk) begin
+    if (!rst_n || back_cancel) begin
+      write_slot_reg <= {SlotW{1'b0}};
+    end else if (line_write) begin
+      write_slot_reg <= (write_slot_reg == LINE_DEPTH[SlotW-1:0] - 1'b1) ? {SlotW{1'b0}} :
+          write_slot_reg + 1'b1;
+    end
+  end
+
   hic_fifo #(
       .WIDTH(OutW),
       .DEPTH(LINE_DEPTH)
@@ -585,12 +607,26 @@ module hic_comp_engine #(
       .clk      (clk),
       .rst_n    (rst_n && !back_cancel),
       .push     (line_push),
-      .push_data({line_push_index, line_push_data}),
+      .push_data({write_slot_reg, line_push_index}),
       .full     (out_full),
-      .pop      (m_out_valid && m_out_ready),
+      .pop      (out_take),
       .pop_data (out_head),
       .empty    (out_empty),
       .count    (out_count)
+  );
+
+  hic_ram_1r1w #(
+      .WIDTH     (LineW),
+      .DEPTH     (LINE_DEPTH),
+      .FLOP_LIMIT(LineFlops)
+  ) u_line_data (
+      .clk  (clk),
+      .wen  (line_write),
+      .waddr(write_slot_reg),
+      .wdata(line_push_data),
+      .ren  (out_take),
+      .raddr(read_slot),
+      .rdata(m_out_data)
   );
 
   // --------------------------------------------------------------------------
@@ -602,8 +638,7 @@ module hic_comp_engine #(
   assign m_out_bound    = out_bound;
   assign m_out_ctx      = back_ctx_reg;
   assign m_out_valid    = !out_empty;
-  assign m_out_index    = out_head[OutW-1-:6];
-  assign m_out_data     = out_head[511:0];
+  assign m_out_index    = out_head[IndexW-1:0];
   assign m_status_valid = (back_state_reg == BackStatus);
   assign m_status       = status_reg;
   assign m_length       = length_reg;

@@ -37,6 +37,7 @@ module hic_comp_hash #(
   localparam integer WordW = 32;
   localparam integer BytesW = 64;
   localparam integer EntryW = TAG_W + PosW + BytesW;
+  localparam integer GroupBytesW = (Lanes + 7) * 8;
   localparam integer CodeW = 3;
   localparam integer CandW = 1 + CodeW + PosW;
   localparam [CodeW-1:0] CodeLong = 3'd4;
@@ -98,16 +99,16 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Multiply, first stage
   // --------------------------------------------------------------------------
-  reg              mul1_valid_reg;
-  reg              mul1_scrub_reg;
-  reg [ TAG_W-1:0] mul1_tag_reg;
-  reg [  RowW-1:0] mul1_scrub_row_reg;
-  reg [GroupW-1:0] mul1_group_reg;
-  reg [ Lanes-1:0] mul1_active_reg;
-  reg [BytesW-1:0] mul1_word_reg      [0:Lanes-1];
-  reg [      31:0] mul1_low_reg       [0:Lanes-1];
-  reg [      15:0] mul1_cross_reg     [0:Lanes-1];
-  reg [      15:0] mul1_side_reg      [0:Lanes-1];
+  reg                   mul1_valid_reg;
+  reg                   mul1_scrub_reg;
+  reg [      TAG_W-1:0] mul1_tag_reg;
+  reg [       RowW-1:0] mul1_scrub_row_reg;
+  reg [     GroupW-1:0] mul1_group_reg;
+  reg [      Lanes-1:0] mul1_active_reg;
+  reg [GroupBytesW-1:0] mul1_bytes_reg;
+  reg [           31:0] mul1_low_reg       [0:Lanes-1];
+  reg [           15:0] mul1_cross_reg     [0:Lanes-1];
+  reg [           15:0] mul1_side_reg      [0:Lanes-1];
 
   // A scrub is not dropped by an abort, because the tag has already moved on
   always @(posedge clk) begin
@@ -136,8 +137,8 @@ module hic_comp_hash #(
   always @(posedge clk) begin
     if (group_valid) begin
       mul1_group_reg <= group_index;
+      mul1_bytes_reg <= group_bytes[GroupBytesW-1:0];
       for (mul_lane = 0; mul_lane < Lanes; mul_lane = mul_lane + 1) begin
-        mul1_word_reg[mul_lane] <= group_bytes[mul_lane*8+:BytesW];
         mul1_active_reg[mul_lane] <= (group_index < LastGroup) ||
             ((group_index == LastGroup) && (mul_lane[2:0] <= LastLane));
         mul1_low_reg[mul_lane] <= group_bytes[mul_lane*8+:16] * MultiplierLow;
@@ -150,14 +151,14 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Multiply, second stage
   // --------------------------------------------------------------------------
-  reg              mul2_valid_reg;
-  reg              mul2_scrub_reg;
-  reg [ TAG_W-1:0] mul2_tag_reg;
-  reg [  RowW-1:0] mul2_scrub_row_reg;
-  reg [GroupW-1:0] mul2_group_reg;
-  reg [ Lanes-1:0] mul2_active_reg;
-  reg [BytesW-1:0] mul2_word_reg      [0:Lanes-1];
-  reg [ HashW-1:0] mul2_hash_reg      [0:Lanes-1];
+  reg                   mul2_valid_reg;
+  reg                   mul2_scrub_reg;
+  reg [      TAG_W-1:0] mul2_tag_reg;
+  reg [       RowW-1:0] mul2_scrub_row_reg;
+  reg [     GroupW-1:0] mul2_group_reg;
+  reg [      Lanes-1:0] mul2_active_reg;
+  reg [GroupBytesW-1:0] mul2_bytes_reg;
+  reg [      HashW-1:0] mul2_hash_reg      [0:Lanes-1];
 
   // upper half of the 32-bit product
   function [HashW-1:0] product_high;
@@ -197,12 +198,11 @@ module hic_comp_hash #(
   always @(posedge clk) begin
     if (mul1_valid_reg) begin
       mul2_group_reg  <= mul1_group_reg;
+      mul2_bytes_reg  <= mul1_bytes_reg;
       mul2_active_reg <= mul1_active_reg;
       for (hash_lane = 0; hash_lane < Lanes; hash_lane = hash_lane + 1) begin
-        mul2_word_reg[hash_lane] <= mul1_word_reg[hash_lane];
-        mul2_hash_reg[hash_lane] <= product_high(
-            mul1_low_reg[hash_lane], mul1_cross_reg[hash_lane], mul1_side_reg[hash_lane]
-        );
+        mul2_hash_reg[hash_lane] <= product_high(mul1_low_reg[hash_lane], mul1_cross_reg[hash_lane],
+                                                 mul1_side_reg[hash_lane]);
       end
     end
   end
@@ -252,7 +252,7 @@ module hic_comp_hash #(
           if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
             bank_used[select_bank] = 1'b1;
             bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
-            bank_word[select_bank] = mul2_word_reg[select_lane];
+            bank_word[select_bank] = mul2_bytes_reg[select_lane*8+:BytesW];
             bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
           end
         end

@@ -21,7 +21,14 @@ module hic_comp_engine_chk (
     input wire [7:0] queue_count,
     input wire       pop_turn,
     input wire [1:0] emit_valid,
-    input wire [1:0] emit_pop
+    input wire [1:0] emit_pop,
+
+    input wire       line_push,
+    input wire       out_full,
+    input wire       line_write,
+    input wire       out_take,
+    input wire [1:0] write_slot,
+    input wire [1:0] read_slot
 );
 
   default clocking cb @(posedge clk);
@@ -60,6 +67,16 @@ module hic_comp_engine_chk (
   pop_count_legal :
   assert property (emit_pop != 2'd3);
 
+  // --------------------------------------------------------------------------
+  // Output line slots
+  // --------------------------------------------------------------------------
+  // The encoder pushes only into free space, and a slot being read is never
+  // written, because the RAM returns undefined data for that read.
+  push_has_room :
+  assert property (line_push |-> !out_full);
+  take_not_written :
+  assert property (line_write && out_take |-> write_slot != read_slot);
+
 endmodule
 
 bind hic_comp_engine hic_comp_engine_chk u_engine_chk (
@@ -79,5 +96,11 @@ bind hic_comp_engine hic_comp_engine_chk u_engine_chk (
     .queue_count(queue_count),
     .pop_turn   (pop_turn_reg),
     .emit_valid (emit_valid),
-    .emit_pop   (emit_pop)
+    .emit_pop   (emit_pop),
+    .line_push  (line_push),
+    .out_full   (out_full),
+    .line_write (line_write),
+    .out_take   (out_take),
+    .write_slot (write_slot_reg),
+    .read_slot  (read_slot)
 );
