@@ -166,6 +166,8 @@ module hic_comp_parse (
   reg [CandW-1:0] cand;
 
   // The window is decoded only in the states that read it
+  reg [1:0] state_reg;
+  reg [1:0] state_next;
   wire window_active = (state_reg == StateChain) || (state_reg == StateExtend);
 
   always @(*) begin
@@ -263,8 +265,6 @@ module hic_comp_parse (
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg [     1:0] state_reg;
-  reg [     1:0] state_next;
   reg [     2:0] cursor_offset_reg;
   reg [     2:0] cursor_offset_next;
   reg [PosW-1:0] match_pos_reg;
