@@ -49,6 +49,7 @@ module hic_comp_hash #(
 
   integer             mul_lane;
   integer             write_bank;
+  integer             product_lane;
   integer             hash_lane;
   integer             select_lane;
   integer             other;
@@ -160,17 +161,18 @@ module hic_comp_hash #(
   reg [GroupBytesW-1:0] mul2_bytes_reg;
   reg [      HashW-1:0] mul2_hash_reg      [0:Lanes-1];
 
-  // upper half of the 32-bit product
-  function [HashW-1:0] product_high;
-    input [31:0] low_product;
-    input [15:0] cross_product;
-    input [15:0] side_product;
-    reg [15:0] high;
-    begin
-      high         = low_product[31:16] + cross_product + side_product;
-      product_high = high[15:16-HashW];
+  reg [           15:0] product_high       [0:Lanes-1];
+
+  // upper half of the 32-bit product, formed only for a valid group
+  always @(*) begin
+    for (product_lane = 0; product_lane < Lanes; product_lane = product_lane + 1) begin
+      product_high[product_lane] = 16'd0;
+      if (mul1_valid_reg) begin
+        product_high[product_lane] = mul1_low_reg[product_lane][31:16] +
+            mul1_cross_reg[product_lane] + mul1_side_reg[product_lane];
+      end
     end
-  endfunction
+  end
 
   always @(posedge clk) begin
     if (!rst_n || s_abort) begin
@@ -201,8 +203,7 @@ module hic_comp_hash #(
       mul2_bytes_reg  <= mul1_bytes_reg;
       mul2_active_reg <= mul1_active_reg;
       for (hash_lane = 0; hash_lane < Lanes; hash_lane = hash_lane + 1) begin
-        mul2_hash_reg[hash_lane] <= product_high(mul1_low_reg[hash_lane], mul1_cross_reg[hash_lane],
-                                                 mul1_side_reg[hash_lane]);
+        mul2_hash_reg[hash_lane] <= product_high[hash_lane][15:16-HashW];
       end
     end
   end
