@@ -1062,3 +1062,33 @@ introduced.
        ``demote``, ``demote_3584``, ``demote_3585`` and
        ``write_mid_compress`` on both variants; ``make synth UNIT=hic_comp``
        (meets 3.0 ns with 326 ps)
+   * - DR-90
+     - The compressor's output lines leave the four-entry flop queue of each
+       engine for a line RAM of four slots, read in the cycle in which
+       ``hic_comp`` loads the line into its output register. The macro
+       returns unknown data for a read of a slot written in the same cycle,
+       and a read register that changed under a waiting ``co_valid`` would
+       change ``co_data``.
+     - major
+     - The encoder writes a slot only while the line queue has room, so the
+       slot being written never holds a queued line. An engine's line RAM is
+       read only at a take, which comes only with a load of the output
+       register. The engine checker asserts that a take never reads the
+       slot being written, and the unit checker that ``co_data`` holds while
+       ``co_valid`` waits.
+     - ``comp_unit`` TC-HIC-54, every run on one and four engines, with the
+       same rate, latency and corpus figures as before the change;
+       ``demote``, ``promote_read`` and ``compact`` on both variants
+   * - DR-91
+     - The decompressor's output lines leave the three-entry flop queue and
+       the three-word line register of each engine for a line RAM of three
+       slots in four 128-bit columns, written a word at a time. A word
+       written into a slot that still holds a queued line, or into the slot
+       read in the same cycle, would corrupt a page line.
+     - major
+     - A step issues only while at most one line is queued, so at most two
+       lines are queued when a word is written and the slot being built is
+       free. The exec checker asserts both rules, and the unit checker that
+       ``xo_data`` holds while ``xo_valid`` waits.
+     - ``make test-decomp``, every run, with the same cycle figures as
+       before the change; ``promote_read`` and ``compact`` on both variants

@@ -93,9 +93,12 @@ parameters of variant F, by the unit step of ``make synth-top VARIANT=f``
 these are the unit defaults, so ``make synth UNIT=<unit>`` maps the same
 netlist. ``hic_heat`` was also run with its defaults (``make synth
 UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
-gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
-``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
-give the flat runs of earlier landings. ``hic_port`` was synthesized again
+gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``
+was not synthesized again, and its rows give the flat run of an earlier
+landing. ``hic_comp`` and ``hic_decomp`` were synthesized with ``make synth
+UNIT=hic_comp`` and ``make synth UNIT=hic_decomp`` (the unit defaults, which
+``hic_core`` keeps) after the storage changes of Section 2.4, and their rows
+give those runs. ``hic_port`` was synthesized again
 after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
 rows give that run. ``hic_lock`` (``make synth UNIT=hic_lock``, on the
 merged RTL of this landing with the per-line re-copy compare) and
@@ -137,7 +140,8 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
 ``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
-``hic_decomp``      earlier      280,960   20,667  16 fakeregfile_128x64                       31,512
+``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423
+                                                   48 fakeregfile_32x46
 ==================  ===========  ========  ======  ==========================================  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
@@ -159,7 +163,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_port``        20       -35    ``rr_valid`` input into ``u_rd0.head_of_id``
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
 ``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
-``hic_decomp``      901             parser ``remaining_reg`` (earlier landing)
+``hic_decomp``      899      19     parser ``remaining_reg``
 ==================  =======  =====  ===================================================================
 
 2.1 Worst path of each group
@@ -168,41 +172,45 @@ Unit                Setup    Hold   Worst setup path
 The following table gives the worst setup path of each path group for the
 units synthesized in this landing. Register names are those of the RTL.
 
-=============  =======  ======  ==========================================  ==========================================
-Unit           Group    Slack   Start                                       End
-=============  =======  ======  ==========================================  ==========================================
-``hic_lock``   in2out   606     ``pol_promote_th[2]``                       ``fd_pop``
-``hic_lock``   in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
-``hic_lock``   reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
-``hic_lock``   reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
-``hic_mig``    in2out   -38     ``xo_job[1]``                               ``co_ready``
-``hic_mig``    in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
-``hic_mig``    reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
-``hic_mig``    reg2reg  -42     ``u_copy.t_rd_next[32]``                    ``u_copy.t_pending[0]``
-``hic_port``   in2out   823     ``rr_valid[0]``                             ``fr_ready``
-``hic_port``   in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
-``hic_port``   reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
-``hic_port``   reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
-``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
-``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
-``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
-``hic_heat``   reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
-``hic_far``    in2out   406     ``fq_addr[9]``                              ``fw_req``
-``hic_far``    in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
-``hic_far``    reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
-``hic_far``    reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``  in2out   276     ``af_index[1]``                             ``af_ready``
-``hic_alloc``  in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``  reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
-``hic_alloc``  reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
-``hic_cfg``    in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
-``hic_cfg``    reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
-``hic_cfg``    reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``    in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
-``hic_arb``    in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
-``hic_arb``    reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
-``hic_arb``    reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
-=============  =======  ======  ==========================================  ==========================================
+==============  =======  ======  ==========================================  ==========================================
+Unit            Group    Slack   Start                                       End
+==============  =======  ======  ==========================================  ==========================================
+``hic_lock``    in2out   606     ``pol_promote_th[2]``                       ``fd_pop``
+``hic_lock``    in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
+``hic_lock``    reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
+``hic_lock``    reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
+``hic_mig``     in2out   -38     ``xo_job[1]``                               ``co_ready``
+``hic_mig``     in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
+``hic_mig``     reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
+``hic_mig``     reg2reg  -42     ``u_copy.t_rd_next[32]``                    ``u_copy.t_pending[0]``
+``hic_port``    in2out   823     ``rr_valid[0]``                             ``fr_ready``
+``hic_port``    in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
+``hic_port``    reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
+``hic_port``    reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_heat``    in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
+``hic_heat``    in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
+``hic_heat``    reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
+``hic_heat``    reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
+``hic_far``     in2out   406     ``fq_addr[9]``                              ``fw_req``
+``hic_far``     in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
+``hic_far``     reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
+``hic_far``     reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
+``hic_alloc``   in2out   276     ``af_index[1]``                             ``af_ready``
+``hic_alloc``   in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
+``hic_alloc``   reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
+``hic_alloc``   reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
+``hic_cfg``     in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
+``hic_cfg``     reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
+``hic_cfg``     reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
+``hic_arb``     in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
+``hic_arb``     in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
+``hic_arb``     reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
+``hic_arb``     reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
+``hic_decomp``  in2out   990     ``xj_demand``                               ``xj_ready``
+``hic_decomp``  in2reg   1,405   ``xj_demand``                               ``xs_reason_reg``
+``hic_decomp``  reg2out  1,432   ``u_parse.fill_reg``                        ``xi_ready``
+``hic_decomp``  reg2reg  899     ``u_parse.window_reg``                      ``u_parse.remaining_reg``
+==============  =======  ======  ==========================================  ==========================================
 
 2.2 Cells per submodule
 -----------------------
@@ -305,6 +313,60 @@ the ``hic_port`` rows of Sections 2 and 2.1 give that run. No run reached the
 aim of 120,000 cells, and the unit stays above 150,000 cells. The hazard
 table and the two read channels are its largest parts.
 
+2.4 ``hic_comp`` and ``hic_decomp`` storage
+--------------------------------------------
+
+At the start of this landing ``make synth UNIT=hic_comp`` mapped the unit to
+364,041 cells and 32,740 flops (44,369 um2), with 277 ps of setup slack and
+25 ps of hold slack. The aim is a unit of no more than 150,000 cells at full
+size before placement. Each engine's four-line output queue held its 512-bit
+lines in flops and mapped to 9,662 cells, and the unit's output register
+held another copy. The lines now sit in a register file of four slots in
+each engine, the queue carries the slot and the line index, and the RAM's
+read register is the output data (Hualpen-IMC Microarchitecture, Section
+8.2). The hash pass keeps the 15 bytes of a group once instead of eight
+8-byte words, which changed no count because Yosys had already merged the
+duplicate flops. In ``hic_decomp`` the three-line output queue and the
+three-word line register of each engine became a line RAM of three slots in
+four 128-bit columns, and the unit's output register holds no data (Section
+8.3 of the same document).
+
+The following table gives the cells of each submodule of one ``hic_comp``
+engine from ``modules.txt``, before and after the changes, with the flops of
+the unit. The other three engines are identical.
+
+=================================================  =======  =======
+Submodule                                          Before   After
+=================================================  =======  =======
+``u_hash`` (``hic_comp_hash``)                     23,389   23,318
+``u_emit`` (``hic_comp_emit``)                     11,394   10,933
+``u_parse`` (``hic_comp_parse``) with its scans    14,709   15,790
+``u_lines`` and ``u_line_data``, output lines       9,662    209
+history alignment, four copies                     9,048    9,411
+sequence queues, two                               6,692    6,692
+engine own logic (input lines, coding, control)    6,536    6,881
+unit own logic (routing and output register)       3,958    3,335
+Unit after flattening                              364,041  330,762
+Unit flops                                         32,740   24,094
+=================================================  =======  =======
+
+``hic_decomp`` mapped to 247,342 cells and 12,505 flops (26,423 um2) after
+its change, against 280,960 cells and 20,667 flops in the flat run of an
+earlier landing, which used a different flow, so only the flop counts
+compare directly. Its engines are 33,787 cells of output writer
+(``hic_decomp_exec``) and 23,597 of parser each. ``hic_decomp`` was not
+synthesized before the change in this landing.
+
+Neither unit reaches the aim. What remains is logic rather than storage: the
+hash bank selection, candidate check and multipliers (``u_hash``), the
+encoder's item bytes and line merge (``u_emit``), the window scans of the
+parse, the unaligned history reads and, in ``hic_decomp``, the byte
+selection of the writer and the 128-byte window of the parser. The window,
+the hash pipeline and the sequence queues are read in parallel or every
+cycle, so they stay in flops. The idle gating of Hualpen-IMC
+Microarchitecture, Section 8.2, adds about 900 cells an engine, in the parse
+and the history alignment, and it is part of the ``After`` column.
+
 3 Whole variant
 ===============
 
@@ -366,14 +428,14 @@ Unit                                  Parameters                        Macros
 ``hic_port``                          ``RD_SLOTS=32 WR_SLOTS=16``       54 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=16 WR_SLOTS=8``        52 fakeregfile_32x46
 ``hic_port``                          ``RD_SLOTS=8 WR_SLOTS=4``         none
-``hic_comp``                          ``ENGINES=4`` (default)           448 fakeregfile_128x64
-``hic_comp``                          ``ENGINES=2``                     224 fakeregfile_128x64
-``hic_decomp``                        ``ENGINES=4`` (default)           16 fakeregfile_128x64
-``hic_decomp``                        ``ENGINES=2``                     8 fakeregfile_128x64
+``hic_comp``                          ``ENGINES=4`` (default)           448 fakeregfile_128x64, 48 fakeregfile_32x46
+``hic_comp``                          ``ENGINES=2``                     224 fakeregfile_128x64, 24 fakeregfile_32x46
+``hic_decomp``                        ``ENGINES=4`` (default)           16 fakeregfile_128x64, 48 fakeregfile_32x46
+``hic_decomp``                        ``ENGINES=2``                     8 fakeregfile_128x64, 24 fakeregfile_32x46
 ====================================  ================================  ==============================================
 
-The ``hic_comp`` counts follow from the mapping rule of the RAM wrapper and
-were not counted by Yosys. The RAM wrapper maps a buffer of 32 entries or
+The ``hic_comp`` and ``hic_decomp`` counts with ``ENGINES=2`` follow from
+the mapping rule of the RAM wrapper and were not counted by Yosys. The RAM wrapper maps a buffer of 32 entries or
 fewer onto the 32-entry register files, so halving the host slots adds port
 macros rather than removing them. The read and write buffers fall below the
 4,096-bit macro threshold only at 8 read and 4 write slots, where they are
