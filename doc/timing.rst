@@ -139,7 +139,8 @@ Unit                Run          Cells     Flops   Macros                       
 ``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727
 ``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
                                                    11 fakeregfile_32x46
-``hic_comp``        earlier      341,393   32,704  448 fakeregfile_128x64                      42,312
+``hic_comp``        this         330,762   24,094  448 fakeregfile_128x64,                     39,193
+                                                   48 fakeregfile_32x46
 ``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423
                                                    48 fakeregfile_32x46
 ==================  ===========  ========  ======  ==========================================  ==========
@@ -162,7 +163,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_arb``         708      -35    ``m1_rid`` input to ``grr_data`` output
 ``hic_port``        20       -35    ``rr_valid`` input into ``u_rd0.head_of_id``
 ``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
-``hic_comp``        326      21     hash multiply into ``u_hash.mul1_low_reg`` (earlier landing)
+``hic_comp``        151      30     parse state into the source history read address
 ``hic_decomp``      899      19     parser ``remaining_reg``
 ==================  =======  =====  ===================================================================
 
@@ -206,6 +207,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_arb``     in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
 ``hic_arb``     reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
 ``hic_arb``     reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
+``hic_comp``    in2out   751     ``cx_ctx[2]``                               ``ci_ready``
+``hic_comp``    in2reg   997     ``cx_ctx[2]``                               ``u_parse`` candidate row read address
+``hic_comp``    reg2out  1,602   ``front_state_reg``                         ``ci_ready``
+``hic_comp``    reg2reg  151     ``u_parse.state_reg``                       ``u_source_history`` read address
 ``hic_decomp``  in2out   990     ``xj_demand``                               ``xj_ready``
 ``hic_decomp``  in2reg   1,405   ``xj_demand``                               ``xs_reason_reg``
 ``hic_decomp``  reg2out  1,432   ``u_parse.fill_reg``                        ``xi_ready``
@@ -317,8 +322,12 @@ table and the two read channels are its largest parts.
 --------------------------------------------
 
 At the start of this landing ``make synth UNIT=hic_comp`` mapped the unit to
-364,041 cells and 32,740 flops (44,369 um2), with 277 ps of setup slack and
-25 ps of hold slack. The aim is a unit of no more than 150,000 cells at full
+364,041 cells and 32,740 flops (44,369 um2), with 277 ps of setup slack on
+the hash multiply into ``u_hash.mul1_low_reg`` and 25 ps of hold slack.
+After the changes it met 3.0 ns with 151 ps, from the parse state through
+the extension compare into the source history read address. The state now
+gates the compare in that path, and its fanout takes about a tenth of the
+path in buffers. The aim is a unit of no more than 150,000 cells at full
 size before placement. Each engine's four-line output queue held its 512-bit
 lines in flops and mapped to 9,662 cells, and the unit's output register
 held another copy. The lines now sit in a register file of four slots in
@@ -365,7 +374,11 @@ selection of the writer and the 128-byte window of the parser. The window,
 the hash pipeline and the sequence queues are read in parallel or every
 cycle, so they stay in flops. The idle gating of Hualpen-IMC
 Microarchitecture, Section 8.2, adds about 900 cells an engine, in the parse
-and the history alignment, and it is part of the ``After`` column.
+and the history alignment, and it is part of the ``After`` column. The ``After`` run read the upper
+product half of the hash pass as a function in the D path of
+``mul2_hash_reg``. The RTL now forms it as an array gated by the stage valid,
+to pass Verilator's lint, which adds at most 128 AND gates an engine, and
+that form was not synthesized.
 
 3 Whole variant
 ===============
