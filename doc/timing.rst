@@ -359,12 +359,12 @@ Unit after flattening                              364,041  330,762
 Unit flops                                         32,740   24,094
 =================================================  =======  =======
 
-``hic_decomp`` mapped to 247,342 cells and 12,505 flops (26,423 um2) after
-its change, against 280,960 cells and 20,667 flops in the flat run of an
-earlier landing, which used a different flow, so only the flop counts
-compare directly. Its engines are 33,787 cells of output writer
-(``hic_decomp_exec``) and 23,597 of parser each. ``hic_decomp`` was not
-synthesized before the change in this landing.
+``make synth UNIT=hic_decomp`` mapped the unit to 282,491 cells and 20,667
+flops (31,872 um2) before its change, with 894 ps of setup slack, and to
+247,342 cells and 12,505 flops (26,423 um2) after it, with 899 ps. The output
+queue of each engine went from 7,869 cells to 163 and its output writer
+(``hic_decomp_exec``) from 34,816 to 33,787, and the unit's own logic from
+4,626 to 3,739. The parser of each engine stays at about 23,600 cells.
 
 Neither unit reaches the aim. What remains is logic rather than storage: the
 hash bank selection, candidate check and multipliers (``u_hash``), the
