@@ -37,6 +37,7 @@ module hic_comp_hash #(
   localparam integer WordW = 32;
   localparam integer BytesW = 64;
   localparam integer EntryW = TAG_W + PosW + BytesW;
+  localparam integer GroupBytesW = (Lanes + 7) * 8;
   localparam integer CodeW = 3;
   localparam integer CandW = 1 + CodeW + PosW;
   localparam [CodeW-1:0] CodeLong = 3'd4;
@@ -99,16 +100,16 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Multiply, first stage
   // --------------------------------------------------------------------------
-  reg              mul1_valid_reg;
-  reg              mul1_scrub_reg;
-  reg [ TAG_W-1:0] mul1_tag_reg;
-  reg [  RowW-1:0] mul1_scrub_row_reg;
-  reg [GroupW-1:0] mul1_group_reg;
-  reg [ Lanes-1:0] mul1_active_reg;
-  reg [BytesW-1:0] mul1_word_reg      [0:Lanes-1];
-  reg [      31:0] mul1_low_reg       [0:Lanes-1];
-  reg [      15:0] mul1_cross_reg     [0:Lanes-1];
-  reg [      15:0] mul1_side_reg      [0:Lanes-1];
+  reg                   mul1_valid_reg;
+  reg                   mul1_scrub_reg;
+  reg [      TAG_W-1:0] mul1_tag_reg;
+  reg [       RowW-1:0] mul1_scrub_row_reg;
+  reg [     GroupW-1:0] mul1_group_reg;
+  reg [      Lanes-1:0] mul1_active_reg;
+  reg [GroupBytesW-1:0] mul1_bytes_reg;
+  reg [           31:0] mul1_low_reg       [0:Lanes-1];
+  reg [           15:0] mul1_cross_reg     [0:Lanes-1];
+  reg [           15:0] mul1_side_reg      [0:Lanes-1];
 
   // A scrub is not dropped by an abort, because the tag has already moved on
   always @(posedge clk) begin
@@ -137,8 +138,8 @@ module hic_comp_hash #(
   always @(posedge clk) begin
     if (group_valid) begin
       mul1_group_reg <= group_index;
+      mul1_bytes_reg <= group_bytes[GroupBytesW-1:0];
       for (mul_lane = 0; mul_lane < Lanes; mul_lane = mul_lane + 1) begin
-        mul1_word_reg[mul_lane] <= group_bytes[mul_lane*8+:BytesW];
         mul1_active_reg[mul_lane] <= (group_index < LastGroup) ||
             ((group_index == LastGroup) && (mul_lane[2:0] <= LastLane));
         mul1_low_reg[mul_lane] <= group_bytes[mul_lane*8+:16] * MultiplierLow;
@@ -151,20 +152,25 @@ module hic_comp_hash #(
   // --------------------------------------------------------------------------
   // Multiply, second stage
   // --------------------------------------------------------------------------
-  reg              mul2_valid_reg;
-  reg              mul2_scrub_reg;
-  reg [ TAG_W-1:0] mul2_tag_reg;
-  reg [  RowW-1:0] mul2_scrub_row_reg;
-  reg [GroupW-1:0] mul2_group_reg;
-  reg [ Lanes-1:0] mul2_active_reg;
-  reg [BytesW-1:0] mul2_word_reg      [0:Lanes-1];
-  reg [ HashW-1:0] mul2_hash_reg      [0:Lanes-1];
-  reg [      15:0] product_high       [0:Lanes-1];
+  reg                   mul2_valid_reg;
+  reg                   mul2_scrub_reg;
+  reg [      TAG_W-1:0] mul2_tag_reg;
+  reg [       RowW-1:0] mul2_scrub_row_reg;
+  reg [     GroupW-1:0] mul2_group_reg;
+  reg [      Lanes-1:0] mul2_active_reg;
+  reg [GroupBytesW-1:0] mul2_bytes_reg;
+  reg [      HashW-1:0] mul2_hash_reg      [0:Lanes-1];
 
-  // upper half of the 32-bit product
+  reg [           15:0] product_high       [0:Lanes-1];
+
+  // upper half of the 32-bit product, formed only for a valid group
   always @(*) begin
     for (product_lane = 0; product_lane < Lanes; product_lane = product_lane + 1) begin
-      product_high[product_lane] = mul1_low_reg[product_lane][31:16] + mul1_cross_reg[product_lane] + mul1_side_reg[product_lane];
+      product_high[product_lane] = 16'd0;
+      if (mul1_valid_reg) begin
+        product_high[product_lane] = mul1_low_reg[product_lane][31:16] +
+            mul1_cross_reg[product_lane] + mul1_side_reg[product_lane];
+      end
     end
   end
 
@@ -194,9 +200,9 @@ module hic_comp_hash #(
   always @(posedge clk) begin
     if (mul1_valid_reg) begin
       mul2_group_reg  <= mul1_group_reg;
+      mul2_bytes_reg  <= mul1_bytes_reg;
       mul2_active_reg <= mul1_active_reg;
       for (hash_lane = 0; hash_lane < Lanes; hash_lane = hash_lane + 1) begin
-        mul2_word_reg[hash_lane] <= mul1_word_reg[hash_lane];
         mul2_hash_reg[hash_lane] <= product_high[hash_lane][15:16-HashW];
       end
     end
@@ -218,27 +224,38 @@ module hic_comp_hash #(
   reg [BytesW-1:0] bank_word    [0:Banks-1];
   reg [  PosW-1:0] bank_next_pos[0:Banks-1];
 
+  // An idle stage selects nothing, so the lanes are not decoded
   always @(*) begin
     for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
-      lane_bank[select_lane] = mul2_hash_reg[select_lane][2:0];
-      kept[select_lane] = mul2_active_reg[select_lane];
-      for (other = select_lane + 1; other < Lanes; other = other + 1) begin
-        if (mul2_active_reg[other] && (mul2_hash_reg[other][2:0] == mul2_hash_reg[select_lane][2:0])) begin
-          kept[select_lane] = 1'b0;
-        end
-      end
+      lane_bank[select_lane] = 3'd0;
+      kept[select_lane] = 1'b0;
     end
     for (select_bank = 0; select_bank < Banks; select_bank = select_bank + 1) begin
       bank_used[select_bank] = 1'b0;
       bank_row[select_bank] = {RowW{1'b0}};
       bank_word[select_bank] = {BytesW{1'b0}};
       bank_next_pos[select_bank] = {PosW{1'b0}};
+    end
+
+    if (mul2_valid_reg) begin
       for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
-        if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
-          bank_used[select_bank] = 1'b1;
-          bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
-          bank_word[select_bank] = mul2_word_reg[select_lane];
-          bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
+        lane_bank[select_lane] = mul2_hash_reg[select_lane][2:0];
+        kept[select_lane] = mul2_active_reg[select_lane];
+        for (other = select_lane + 1; other < Lanes; other = other + 1) begin
+          if (mul2_active_reg[other] &&
+              (mul2_hash_reg[other][2:0] == mul2_hash_reg[select_lane][2:0])) begin
+            kept[select_lane] = 1'b0;
+          end
+        end
+      end
+      for (select_bank = 0; select_bank < Banks; select_bank = select_bank + 1) begin
+        for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
+          if (kept[select_lane] && (lane_bank[select_lane] == select_bank[2:0])) begin
+            bank_used[select_bank] = 1'b1;
+            bank_row[select_bank] = mul2_hash_reg[select_lane][HashW-1:3];
+            bank_word[select_bank] = mul2_bytes_reg[select_lane*8+:BytesW];
+            bank_next_pos[select_bank] = {mul2_group_reg, select_lane[2:0]} + 12'd8;
+          end
         end
       end
     end
@@ -294,10 +311,15 @@ module hic_comp_hash #(
   // A scrub never meets an insert, because it holds a slot with no group
   always @(*) begin
     for (write_bank = 0; write_bank < Banks; write_bank = write_bank + 1) begin
-      write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
-      write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
-      write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + BytesW) {1'b0}}} :
-          insert_data[write_bank];
+      write_valid[write_bank] = 1'b0;
+      write_row[write_bank]   = {RowW{1'b0}};
+      write_data[write_bank]  = {EntryW{1'b0}};
+      if (look_valid_reg || look_scrub_reg) begin
+        write_valid[write_bank] = insert_valid[write_bank] || look_scrub_reg;
+        write_row[write_bank] = look_scrub_reg ? look_scrub_row_reg : look_row_reg[write_bank];
+        write_data[write_bank] = look_scrub_reg ? {look_tag_reg, {(PosW + BytesW) {1'b0}}} :
+            insert_data[write_bank];
+      end
     end
   end
 
@@ -360,30 +382,41 @@ module hic_comp_hash #(
   reg [CandW*Lanes-1:0] cand_row;
 
   always @(*) begin
+    entry    = {EntryW{1'b0}};
+    cand_row = {(CandW * Lanes) {1'b0}};
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
-      entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
-      bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
-          (entry[WordW-1:0] == look_word_reg[check_bank][WordW-1:0]);
-      bank_pos[check_bank] = entry[BytesW+:PosW];
+      bank_hit[check_bank]  = 1'b0;
+      bank_pos[check_bank]  = {PosW{1'b0}};
       bank_code[check_bank] = {CodeW{1'b0}};
-      code_open = 1'b1;
-      for (code_byte = 4; code_byte < 8; code_byte = code_byte + 1) begin
-        if (code_open && (entry[code_byte*8+:8] == look_word_reg[check_bank][code_byte*8+:8])) begin
-          bank_code[check_bank] = bank_code[check_bank] + 1'b1;
-        end else begin
-          code_open = 1'b0;
+    end
+    code_open = 1'b0;
+
+    if (look_valid_reg) begin
+      for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin
+        entry = look_forward_reg[check_bank] ? look_forward_data_reg[check_bank] : read_data[check_bank];
+        bank_hit[check_bank] = look_used_reg[check_bank] && (entry[EntryW-1-:TAG_W] == look_tag_reg) &&
+          (entry[WordW-1:0] == look_word_reg[check_bank][WordW-1:0]);
+        bank_pos[check_bank] = entry[BytesW+:PosW];
+        bank_code[check_bank] = {CodeW{1'b0}};
+        code_open = 1'b1;
+        for (code_byte = 4; code_byte < 8; code_byte = code_byte + 1) begin
+          if (code_open && (entry[code_byte*8+:8] == look_word_reg[check_bank][code_byte*8+:8])) begin
+            bank_code[check_bank] = bank_code[check_bank] + 1'b1;
+          end else begin
+            code_open = 1'b0;
+          end
+        end
+        if ((bank_code[check_bank] == CodeLong) && (look_next_pos_reg[check_bank] >= ClipPos)) begin
+          bank_code[check_bank] = CodeLong - 1'b1;
         end
       end
-      if ((bank_code[check_bank] == CodeLong) && (look_next_pos_reg[check_bank] >= ClipPos)) begin
-        bank_code[check_bank] = CodeLong - 1'b1;
+      for (check_lane = 0; check_lane < Lanes; check_lane = check_lane + 1) begin
+        cand_row[check_lane*CandW+:CandW] = {
+          look_kept_reg[check_lane] && bank_hit[look_lane_bank_reg[check_lane]],
+          bank_code[look_lane_bank_reg[check_lane]],
+          bank_pos[look_lane_bank_reg[check_lane]]
+        };
       end
-    end
-    for (check_lane = 0; check_lane < Lanes; check_lane = check_lane + 1) begin
-      cand_row[check_lane*CandW+:CandW] = {
-        look_kept_reg[check_lane] && bank_hit[look_lane_bank_reg[check_lane]],
-        bank_code[look_lane_bank_reg[check_lane]],
-        bank_pos[look_lane_bank_reg[check_lane]]
-      };
     end
   end
 

@@ -19,7 +19,7 @@ module hic_decomp_exec (
     input  wire [ 12:0] s_rec_match,
     input  wire [ 11:0] s_rec_offset,
 
-    // finished page lines in order
+    // finished page lines in order, data in the cycle after the take
     output wire                           m_line_valid,
     input  wire                           m_line_ready,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] m_line_index,
@@ -30,8 +30,11 @@ module hic_decomp_exec (
 
   localparam integer RecW = 128 + 5 + 13 + 12;
   localparam integer RecDepth = 4;
-  localparam integer OutW = `HIC_LINE_IN_PAGE_W + `HIC_DATA_W;
   localparam integer OutDepth = 3;
+  localparam integer SlotW = 2;
+  localparam integer OutW = SlotW + `HIC_LINE_IN_PAGE_W;
+  localparam integer LineWords = `HIC_DATA_W / 128;
+  localparam integer LineFlops = 0;
   localparam integer PosW = 13;
   localparam integer SelW = 7;
   localparam integer Lanes = 16;
@@ -93,32 +96,38 @@ module hic_decomp_exec (
     end
   endfunction
 
-  reg [Lanes*4-1:0] fifo_first_phase;
-  reg [Lanes*4-1:0] fifo_next_phase;
-  integer phase_lane;
+  reg                   head_valid_reg;
+  wire                  head_pop;
+  wire                  head_load;
+  reg     [Lanes*4-1:0] fifo_first_phase;
+  reg     [Lanes*4-1:0] fifo_next_phase;
+  integer               phase_lane;
   always @(*) begin : phase_calc
     reg [3:0] j;
     reg short_period;
     short_period = (fifo_offset < 12'd16);
-    for (phase_lane = 0; phase_lane < Lanes; phase_lane = phase_lane + 1) begin
-      j = phase_lane[3:0] - fifo_count[3:0];
-      fifo_first_phase[phase_lane*4+:4] = short_period ? pattern_index(j, fifo_offset[3:0]) : j;
-      fifo_next_phase[phase_lane*4+:4] = short_period ?
-          pattern_index(phase_lane[3:0], fifo_offset[3:0]) : phase_lane[3:0];
+    j = 4'd0;
+    fifo_first_phase = {(Lanes * 4) {1'b0}};
+    fifo_next_phase = {(Lanes * 4) {1'b0}};
+    if (head_load) begin
+      for (phase_lane = 0; phase_lane < Lanes; phase_lane = phase_lane + 1) begin
+        j = phase_lane[3:0] - fifo_count[3:0];
+        fifo_first_phase[phase_lane*4+:4] = short_period ? pattern_index(j, fifo_offset[3:0]) : j;
+        fifo_next_phase[phase_lane*4+:4] = short_period ?
+            pattern_index(phase_lane[3:0], fifo_offset[3:0]) : phase_lane[3:0];
+      end
     end
   end
 
-  reg                head_valid_reg;
-  reg  [      127:0] head_literals;
-  reg  [        4:0] head_count;
-  reg  [       12:0] head_match;
-  reg  [       11:0] head_offset;
-  reg  [Lanes*4-1:0] head_first_phase;
-  reg  [Lanes*4-1:0] head_next_phase;
-  wire               head_pop;
+  reg [      127:0] head_literals;
+  reg [        4:0] head_count;
+  reg [       12:0] head_match;
+  reg [       11:0] head_offset;
+  reg [Lanes*4-1:0] head_first_phase;
+  reg [Lanes*4-1:0] head_next_phase;
 
-  wire               head_load = !rec_empty && (!head_valid_reg || head_pop);
-  assign rec_pop = head_load;
+  assign head_load = !rec_empty && (!head_valid_reg || head_pop);
+  assign rec_pop   = head_load;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -185,19 +194,25 @@ module hic_decomp_exec (
     reg [4:0] ram_byte;
     reg [3:0] own_byte;
     step_select = {(Lanes * SelW) {1'b0}};
+    k = 4'd0;
+    back = {(PosW + 2) {1'b0}};
+    ram_byte = 5'd0;
+    own_byte = 4'd0;
     for (lane = 0; lane < Lanes; lane = lane + 1) begin
-      k = step_phase[lane*4+:4];
-      back = $signed({3'b000, step_offset}) - $signed({10'd0, step_count}) - $signed({11'd0, k});
-      ram_byte = {1'b0, source[3:0]} + {1'b0, k};
-      own_byte = step_count[3:0] + k - step_offset[3:0];
-      if (lane[4:0] < step_count) begin
-        step_select[lane*SelW+:SelW] = lane[SelW-1:0];
-      end else if (back <= 0) begin
-        step_select[lane*SelW+:SelW] = {3'd0, own_byte};
-      end else if (back <= $signed(15'd48)) begin
-        step_select[lane*SelW+:SelW] = SelRecent[SelW-1:0] + back[SelW-1:0] - 7'd1;
-      end else begin
-        step_select[lane*SelW+:SelW] = SelRam[SelW-1:0] + {2'b00, source[4] ^ ram_byte[4], ram_byte[3:0]};
+      if (issue) begin
+        k = step_phase[lane*4+:4];
+        back = $signed({3'b000, step_offset}) - $signed({10'd0, step_count}) - $signed({11'd0, k});
+        ram_byte = {1'b0, source[3:0]} + {1'b0, k};
+        own_byte = step_count[3:0] + k - step_offset[3:0];
+        if (lane[4:0] < step_count) begin
+          step_select[lane*SelW+:SelW] = lane[SelW-1:0];
+        end else if (back <= 0) begin
+          step_select[lane*SelW+:SelW] = {3'd0, own_byte};
+        end else if (back <= $signed(15'd48)) begin
+          step_select[lane*SelW+:SelW] = SelRecent[SelW-1:0] + back[SelW-1:0] - 7'd1;
+        end else begin
+          step_select[lane*SelW+:SelW] = SelRam[SelW-1:0] + {2'b00, source[4] ^ ram_byte[4], ram_byte[3:0]};
+        end
       end
     end
   end
@@ -273,8 +288,11 @@ module hic_decomp_exec (
   reg [8*Lanes-1:0] out_bytes;
   integer out_lane;
   always @(*) begin
-    for (out_lane = 0; out_lane < Lanes; out_lane = out_lane + 1) begin
-      out_bytes[8*out_lane+:8] = source_bytes[8*data_select_reg[out_lane*SelW+:SelW]+:8];
+    out_bytes = {(8 * Lanes) {1'b0}};
+    if (data_valid_reg) begin
+      for (out_lane = 0; out_lane < Lanes; out_lane = out_lane + 1) begin
+        out_bytes[8*out_lane+:8] = source_bytes[8*data_select_reg[out_lane*SelW+:SelW]+:8];
+      end
     end
   end
 
@@ -292,8 +310,11 @@ module hic_decomp_exec (
   reg [8*RecentBytes-1:0] recent_next;
   integer distance;
   always @(*) begin
-    for (distance = 0; distance < RecentBytes; distance = distance + 1) begin
-      recent_next[8*distance+:8] = recent_joined[8*(distance+$signed({27'd0, recent_skip}))+:8];
+    recent_next = recent_reg;
+    if (data_valid_reg) begin
+      for (distance = 0; distance < RecentBytes; distance = distance + 1) begin
+        recent_next[8*distance+:8] = recent_joined[8*(distance+$signed({27'd0, recent_skip}))+:8];
+      end
     end
   end
 
@@ -325,12 +346,17 @@ module hic_decomp_exec (
     end
   end
 
-  wire [8*RecentBytes-1:0] word_window = recent_reg >> {write_shift_reg, 3'd0};
+  reg [8*RecentBytes-1:0] word_window;
   reg [WordW-1:0] write_data;
   integer wb;
   always @(*) begin
-    for (wb = 0; wb < 16; wb = wb + 1) begin
-      write_data[8*wb+:8] = word_window[8*(15-wb)+:8];
+    word_window = {(8 * RecentBytes) {1'b0}};
+    write_data  = {WordW{1'b0}};
+    if (write_valid_reg) begin
+      word_window = recent_reg >> {write_shift_reg, 3'd0};
+      for (wb = 0; wb < 16; wb = wb + 1) begin
+        write_data[8*wb+:8] = word_window[8*(15-wb)+:8];
+      end
     end
   end
 
@@ -360,22 +386,49 @@ module hic_decomp_exec (
       .rdata(odd_rdata)
   );
 
-  // line assembly
-  reg [3*WordW-1:0] line_words_reg;
+  // ----------------------------------------------------------------------------
+  // Line slots
+  // ----------------------------------------------------------------------------
+  // Each word is written to its column of the line RAM in the slot of the line
+  // being built, and the queue takes the slot and line index with the last
+  // word. The issue rule keeps a queued line out of the slot being built, and
+  // the slot at the queue head is read in the cycle of the take, so the data
+  // follows one cycle after it.
+  reg  [SlotW-1:0] build_slot_reg;
+  wire             line_push = write_valid_reg && (write_word_reg[1:0] == 2'd3);
+  wire             line_take = m_line_valid && m_line_ready;
+  wire [ OutW-1:0] out_head;
+  wire [SlotW-1:0] read_slot = out_head[OutW-1-:SlotW];
+
   always @(posedge clk) begin
-    if (write_valid_reg) begin
-      case (write_word_reg[1:0])
-        2'd0: line_words_reg[0*WordW+:WordW] <= write_data;
-        2'd1: line_words_reg[1*WordW+:WordW] <= write_data;
-        2'd2: line_words_reg[2*WordW+:WordW] <= write_data;
-        default: begin
-        end
-      endcase
+    if (!rst_n) begin
+      build_slot_reg <= {SlotW{1'b0}};
+    end else if (line_push) begin
+      build_slot_reg <= (build_slot_reg == OutDepth[SlotW-1:0] - 1'b1) ? {SlotW{1'b0}} :
+          build_slot_reg + 1'b1;
     end
   end
 
-  wire line_push = write_valid_reg && (write_word_reg[1:0] == 2'd3);
-  wire [OutW-1:0] out_head;
+  genvar column;
+  generate
+    for (column = 0; column < LineWords; column = column + 1) begin : g_column
+      localparam [1:0] Column = column;
+
+      hic_ram_1r1w #(
+          .WIDTH     (WordW),
+          .DEPTH     (OutDepth),
+          .FLOP_LIMIT(LineFlops)
+      ) u_line_data (
+          .clk  (clk),
+          .wen  (write_valid_reg && (write_word_reg[1:0] == Column)),
+          .waddr(build_slot_reg),
+          .wdata(write_data),
+          .ren  (line_take),
+          .raddr(read_slot),
+          .rdata(m_line_data[column*WordW+:WordW])
+      );
+    end
+  endgenerate
 
   hic_fifo #(
       .WIDTH(OutW),
@@ -384,17 +437,16 @@ module hic_decomp_exec (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (line_push),
-      .push_data({write_word_reg[7:2], write_data, line_words_reg}),
+      .push_data({build_slot_reg, write_word_reg[7:2]}),
       .full     (out_full),
-      .pop      (m_line_valid && m_line_ready),
+      .pop      (line_take),
       .pop_data (out_head),
       .empty    (out_empty),
       .count    (out_count)
   );
 
   assign m_line_valid = !out_empty;
-  assign m_line_data = out_head[`HIC_DATA_W-1:0];
-  assign m_line_index = out_head[OutW-1:`HIC_DATA_W];
+  assign m_line_index = out_head[`HIC_LINE_IN_PAGE_W-1:0];
 
   assign idle = !match_busy_reg && !head_valid_reg && rec_empty && !data_valid_reg && !write_valid_reg && out_empty;
 
