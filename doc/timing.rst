@@ -227,6 +227,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
 ``hic_lock``    reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
 ``hic_lock``    reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
+``hic_mig``     in2out   -7      ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``     in2reg   97      ``xo_job[1]``                               ``u_copy.u_task.t_pending``
+``hic_mig``     reg2out  693     ``ax_first``                                ``hc_demote_ready``
+``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
 ``hic_port``    in2out   823     ``rr_valid[0]``                             ``fr_ready``
 ``hic_port``    in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
 ``hic_port``    reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
