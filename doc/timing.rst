@@ -189,37 +189,6 @@ Unit                Setup    Hold   Worst setup path
 The following table gives the worst setup path of each path group for the
 units synthesized in this landing. Register names are those of the RTL.
 
-Unit           Group    Slack   Start                                       End
-=============  =======  ======  ==========================================  ==========================================
-``hic_lock``   in2out   606     ``pol_promote_th[2]``                       ``fd_pop``
-``hic_lock``   in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
-``hic_lock``   reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
-``hic_lock``   reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
-``hic_port``   in2out   823     ``rr_valid[0]``                             ``fr_ready``
-``hic_port``   in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
-``hic_port``   reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
-``hic_port``   reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
-``hic_heat``   in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
-``hic_heat``   in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
-``hic_heat``   reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
-``hic_heat``   reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
-``hic_far``    in2out   406     ``fq_addr[9]``                              ``fw_req``
-``hic_far``    in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
-``hic_far``    reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
-``hic_far``    reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``  in2out   276     ``af_index[1]``                             ``af_ready``
-``hic_alloc``  in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``  reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
-``hic_alloc``  reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
-``hic_cfg``    in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
-``hic_cfg``    reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
-``hic_cfg``    reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``    in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
-``hic_arb``    in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
-``hic_arb``    reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
-``hic_arb``    reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
-=============  =======  ======  ==========================================  ==========================================
-=======
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
 ==============  =======  ======  ==========================================  ==========================================
