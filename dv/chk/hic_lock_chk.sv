@@ -945,6 +945,70 @@ module hic_lock_grace_chk #(
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Merge queues
+// ----------------------------------------------------------------------------
+// Every lane queue is modelled beside the register file, and the merged
+// output must be the head of the lane it was read from, held while stalled.
+module hic_lock_merge_chk #(
+    parameter integer LANES = 4,
+    parameter integer DEPTH = 8,
+    parameter integer WIDTH = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [      LANES-1:0] push,
+    input wire [LANES*WIDTH-1:0] push_data,
+    input wire [      LANES-1:0] full,
+    input wire [      LANES-1:0] pop,
+    input wire                   m_valid,
+    input wire                   m_ready,
+    input wire [      WIDTH-1:0] m_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [WIDTH-1:0] model[LANES][$];
+  logic [WIDTH-1:0] expected;
+  logic             expected_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) model[lane].delete();
+      expected_valid <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pop[lane]) begin
+          merge_pop_modelled :
+          assert (model[lane].size() > 0)
+          else $error("lane %0d pops an empty queue", lane);
+          if (model[lane].size() > 0) begin
+            expected <= model[lane].pop_front();
+            expected_valid <= 1'b1;
+          end
+        end
+        if (push[lane] && !full[lane]) model[lane].push_back(push_data[lane*WIDTH+:WIDTH]);
+        merge_depth :
+        assert (model[lane].size() <= DEPTH);
+      end
+    end
+  end
+
+  merge_no_push_full :
+  assert property ((push & full) == '0);
+  merge_one_pop :
+  assert property ($onehot0(pop));
+  merge_pop_when_free :
+  assert property (pop != '0 |-> !m_valid || m_ready);
+  merge_head_out :
+  assert property (m_valid |-> expected_valid && m_data == expected);
+  merge_hold :
+  assert property (m_valid && !m_ready |=> m_valid && $stable(m_data));
+
+endmodule
+
 bind hic_lock hic_lock_chk #(
     .ERR_DROP_W(ERR_DROP_W),
     .ENTRIES   (ENTRIES),
@@ -1094,4 +1158,20 @@ bind hic_lock_grace hic_lock_grace_chk #(
     .finished    (finished),
     .count_even  (count_reg[0]),
     .count_odd   (count_reg[1])
+);
+
+bind hic_lock_merge hic_lock_merge_chk #(
+    .LANES(LANES),
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_hic_lock_merge_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .full     (full),
+    .pop      (pop),
+    .m_valid  (m_valid),
+    .m_ready  (m_ready),
+    .m_data   (m_data)
 );
