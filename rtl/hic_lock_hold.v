@@ -65,6 +65,14 @@ module hic_lock_hold #(
   localparam integer WaitW = 2;
   localparam integer TimeW = 32;
 
+  // Deadlines are kept whole in a register file per lane and swept one tag a
+  // cycle. Once a deadline is nearer than one sweep, its low bits are
+  // compared against the timer, which fires it in exactly the same cycle as
+  // a full compare would.
+  localparam integer NearW = $clog2(TAGS + 2);
+  localparam [TimeW-1:0] NearSpan = 1 << NearW;
+  localparam [INDEX_W-1:0] LastTag = TAGS - 1;
+
   // ----------------------------------------------------------------------------
   // Wait reasons
   // ----------------------------------------------------------------------------
@@ -116,7 +124,8 @@ module hic_lock_hold #(
   reg  [       TAGS-1:0] failed_reg;
   reg  [       TAGS-1:0] armed_reg;
   reg  [       TAGS-1:0] expired_reg;
-  reg  [ TimeW*TAGS-1:0] deadline_reg;
+  reg  [       TAGS-1:0] near_reg;
+  reg  [ NearW*TAGS-1:0] low_reg;
 
   reg  [      TimeW-1:0] now_reg;
   reg                    fd_valid_reg;
@@ -261,11 +270,10 @@ module hic_lock_hold #(
         entry_failed   = entry_failed | (ev_fail_reg[index] ? same_ctx : {TAGS{1'b0}});
       end
     end
-    if (|armed_reg) begin
-      due = {TAGS{1'b1}};
-      for (plane = 0; plane < TimeW; plane = plane + 1) begin
-        due = due & (now_reg[plane] ? deadline_reg[plane*TAGS+:TAGS] :
-            ~deadline_reg[plane*TAGS+:TAGS]);
+    if (|near_reg) begin
+      due = near_reg;
+      for (plane = 0; plane < NearW; plane = plane + 1) begin
+        due = due & (now_reg[plane] ? low_reg[plane*TAGS+:TAGS] : ~low_reg[plane*TAGS+:TAGS]);
       end
     end
   end
@@ -407,15 +415,81 @@ module hic_lock_hold #(
     end
   end
 
-  always @(posedge clk) begin : b_deadline
+  wire near_at_arm = (timeout < NearSpan);
+
+  always @(posedge clk) begin : b_low
     integer plane;
     if (!rst_n) begin
-      deadline_reg <= {(TimeW * TAGS) {1'b0}};
+      low_reg <= {(NearW * TAGS) {1'b0}};
     end else if (|arm) begin
-      for (plane = 0; plane < TimeW; plane = plane + 1) begin
-        deadline_reg[plane*TAGS+:TAGS] <= (deadline_reg[plane*TAGS+:TAGS] & ~arm) |
+      for (plane = 0; plane < NearW; plane = plane + 1) begin
+        low_reg[plane*TAGS+:TAGS] <= (low_reg[plane*TAGS+:TAGS] & ~arm) |
             (deadline_new[plane] ? arm : {TAGS{1'b0}});
       end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Deadline sweep
+  // ----------------------------------------------------------------------------
+  // A tag is read again within TAGS + 1 cycles, so the read that first finds
+  // its deadline nearer than NearSpan still finds it in the future. A read
+  // in the cycle of the tag's own arm is dropped, because the register file
+  // does not return data written in that cycle.
+  reg  [INDEX_W-1:0] sweep_reg;
+  reg  [INDEX_W-1:0] sweep_tag_reg;
+  reg  [  LaneW-1:0] sweep_lane_reg;
+  reg                sweep_valid_reg;
+  wire [  LaneW-1:0] sweep_lane;
+  wire [LANES*TimeW-1:0] lane_deadline;
+
+  generate
+    for (index_bit = 0; index_bit < LaneW; index_bit = index_bit + 1) begin : g_sweep_lane
+      wire [TAGS-1:0] plane = lane_reg[index_bit*TAGS+:TAGS];
+      assign sweep_lane[index_bit] = plane[sweep_reg];
+    end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_deadline
+      hic_ram_1r1w #(
+          .WIDTH(TimeW),
+          .DEPTH(TAGS)
+      ) u_deadline (
+          .clk  (clk),
+          .wen  (|(arm & park_lane[lane*TAGS+:TAGS])),
+          .waddr(hold_index[lane*INDEX_W+:INDEX_W]),
+          .wdata(deadline_new),
+          .ren  (1'b1),
+          .raddr(sweep_reg),
+          .rdata(lane_deadline[lane*TimeW+:TimeW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reg       <= {INDEX_W{1'b0}};
+      sweep_tag_reg   <= {INDEX_W{1'b0}};
+      sweep_lane_reg  <= {LaneW{1'b0}};
+      sweep_valid_reg <= 1'b0;
+    end else begin
+      sweep_reg       <= (sweep_reg == LastTag) ? {INDEX_W{1'b0}} : sweep_reg + 1'b1;
+      sweep_tag_reg   <= sweep_reg;
+      sweep_lane_reg  <= sweep_lane;
+      sweep_valid_reg <= armed_reg[sweep_reg] && !arm[sweep_reg];
+    end
+  end
+
+  wire [TimeW-1:0] sweep_deadline = lane_deadline[sweep_lane_reg*TimeW+:TimeW];
+  wire [TimeW-1:0] sweep_left = sweep_deadline - now_reg;
+  wire sweep_near = sweep_valid_reg && (sweep_left < NearSpan);
+  wire [TAGS-1:0] sweep_hit = {{(TAGS - 1) {1'b0}}, sweep_near} << sweep_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      near_reg <= {TAGS{1'b0}};
+    end else begin
+      near_reg <= ((near_reg | sweep_hit) & armed_reg & ~clear & ~expiring & ~arm) |
+          (near_at_arm ? arm : {TAGS{1'b0}});
     end
   end
 

@@ -814,7 +814,14 @@ module hic_lock_hold_chk #(
     input wire [         TAGS-1:0] held_reg,
     input wire [         TAGS-1:0] wake_reg,
     input wire [       TAGS*2-1:0] wait_reg,
-    input wire [         TAGS-1:0] picked
+    input wire [         TAGS-1:0] picked,
+    input wire [         TAGS-1:0] armed_reg,
+    input wire [         TAGS-1:0] arm,
+    input wire [         TAGS-1:0] expiring,
+    input wire [         TAGS-1:0] clear,
+    input wire [         TAGS-1:0] park,
+    input wire [ LANES*TAGS-1:0] park_lane,
+    input wire [         TAGS-1:0] near_reg
 );
 
   // A request is released from its wait for a frame within ALLOC_TIMEOUT
@@ -841,6 +848,58 @@ module hic_lock_hold_chk #(
   assert property ((picked & ~(held_reg & wake_reg)) == '0);
   held_kept :
   assert property ((($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
+
+  // ----------------------------------------------------------------------------
+  // Allocation deadlines
+  // ----------------------------------------------------------------------------
+  // The deadline of every arm is kept here in full. An armed tag must expire
+  // in exactly the cycle its deadline is reached, unless it is cleared first,
+  // and it parks again only on the lane whose register file holds its
+  // deadline.
+  longint unsigned cycle;
+  longint unsigned deadline[TAGS];
+  int              arm_lane[TAGS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (armed_reg[tag] && !clear[tag]) begin
+          deadline_exact :
+          assert (expiring[tag] == (cycle == deadline[tag]))
+          else
+            $error(
+                "tag index %0d expiring=%0b at cycle %0d, deadline %0d",
+                tag,
+                expiring[tag],
+                cycle,
+                deadline[tag]
+            );
+        end
+        if (arm[tag]) begin
+          deadline[tag] <= cycle + longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout);
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (park_lane[lane*TAGS+tag]) arm_lane[tag] <= lane;
+          end
+        end
+        if (armed_reg[tag] && park[tag] && !arm[tag]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (park_lane[lane*TAGS+tag]) begin
+              armed_park_lane :
+              assert (lane == arm_lane[tag])
+              else $error("armed tag index %0d parks on lane %0d, armed on %0d", tag, lane,
+                          arm_lane[tag]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  near_only_armed :
+  assert property ((near_reg & ~armed_reg) == '0);
 
   // ----------------------------------------------------------------------------
   // Wait for a frame
@@ -1143,7 +1202,14 @@ bind hic_lock_hold hic_lock_hold_chk #(
     .held_reg         (held_reg),
     .wake_reg         (wake_reg),
     .wait_reg         (wait_reg),
-    .picked           (picked)
+    .picked           (picked),
+    .armed_reg        (armed_reg),
+    .arm              (arm),
+    .expiring         (expiring),
+    .clear            (clear),
+    .park             (park),
+    .park_lane        (park_lane),
+    .near_reg         (near_reg)
 );
 
 bind hic_lock_grace hic_lock_grace_chk #(

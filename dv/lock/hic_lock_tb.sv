@@ -10,6 +10,7 @@ module hic_lock_tb;
   localparam int Lanes = `HIC_MC_BANKS;
   localparam int MgdBase = 28'h100;
   localparam int Timeout = 60;
+  localparam int LongTimeout = 700;
 
   // ----------------------------------------------------------------------------
   // Clock, reset and DUT ports
@@ -563,6 +564,19 @@ module hic_lock_tb;
       fail("timeout: no ALLOC_TO record for the write");
   endtask
 
+  // HIC-PG-05 with a time-out longer than one deadline sweep
+  task automatic test_alloc_timeout_long();
+    clear_seen();
+    cfg_alloc_timeout = 32'(LongTimeout);
+    fd_valid = 1'b0;
+    host(write_tag(1, 11), 46, 3);
+    wait_cycles(LongTimeout - 20);
+    expect_none("long timeout write held", write_tag(1, 11));
+    wait_cycles(40);
+    expect_completion("long timeout write", write_tag(1, 11), `HIC_RESP_SLVERR, 1'b0);
+    cfg_alloc_timeout = 32'(Timeout);
+  endtask
+
   // HIC-MIG-05: a demote with a host write aborts
   task automatic test_demote();
     clear_seen();
@@ -966,6 +980,7 @@ module hic_lock_tb;
     test_promote();
     test_job();
     test_alloc_timeout();
+    test_alloc_timeout_long();
     test_demote();
     test_copy();
     test_copy_dirty();
