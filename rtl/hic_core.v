@@ -387,6 +387,7 @@ module hic_core #(
   // compare stage and dispatch of operations
   wire [Banks-1:0] cq_valid;
   wire [Banks*`HIC_PAGE_W-1:0] cq_page;
+  wire [Banks*`HIC_LINE_IN_PAGE_W-1:0] cq_line;
   wire [Banks*`HIC_TAG_W-1:0] cq_tag;
   wire [Banks*`HIC_OP_W-1:0] dp_op;
   wire [Banks*CtxW-1:0] dp_ctx;
@@ -913,6 +914,7 @@ module hic_core #(
       .ho_page      (ho_page),
       .cq_valid     (cq_valid),
       .cq_page      (cq_page),
+      .cq_line      (cq_line),
       .cq_tag       (cq_tag),
       .dp_valid     (dp_valid),
       .dp_tag       (dp_tag),
@@ -983,6 +985,7 @@ module hic_core #(
       .rst_n            (rst_n),
       .cq_valid         (cq_valid),
       .cq_page          (cq_page),
+      .cq_line          (cq_line),
       .cq_tag           (cq_tag),
       .dp_valid         (dp_valid),
       .dp_tag           (dp_tag),

@@ -14,9 +14,10 @@ module hic_lock #(
     input wire rst_n,
 
     // compare stage of the bank pipelines
-    input wire [            `HIC_MC_BANKS-1:0] cq_valid,
-    input wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
-    input wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    input wire [                    `HIC_MC_BANKS-1:0] cq_valid,
+    input wire [        `HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
+    input wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    input wire [`HIC_MC_BANKS*`HIC_LINE_IN_PAGE_W-1:0] cq_line,
 
     // dispatch from the bank pipelines
     input  wire [               `HIC_MC_BANKS-1:0] dp_valid,
@@ -374,16 +375,16 @@ module hic_lock #(
   localparam integer JobW = PageW + `HIC_PAYLOAD_W + `HIC_TAG_W + LineW;
   localparam integer FarReqW = 1 + 2 * `HIC_LINE_W + `HIC_TAG_W;
 
-  wire [Lanes*LineW-1:0] view_lines;
+  wire [Lanes*LineW-1:0] dp_lines;
   wire [Lanes*PageW-1:0] dp_pages;
   wire [Lanes*JobW-1:0] job_data;
   wire [Lanes*FarReqW-1:0] far_data;
 
   generate
     for (lane = 0; lane < Lanes; lane = lane + 1) begin : g_split
-      assign view_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
-      assign dp_pages[lane*PageW+:PageW]   = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
-      assign far_write[lane]               = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
+      assign dp_lines[lane*LineW+:LineW] = dp_line[lane*`HIC_LINE_W+:LineW];
+      assign dp_pages[lane*PageW+:PageW] = dp_line[lane*`HIC_LINE_W+LineW+:PageW];
+      assign far_write[lane]             = dp_tag[lane*`HIC_TAG_W+`HIC_TAG_WRITE];
     end
   endgenerate
 
@@ -394,7 +395,7 @@ module hic_lock #(
         dp_pages[lane*PageW+:PageW],
         dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W],
         dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W],
-        view_lines[lane*LineW+:LineW]
+        dp_lines[lane*LineW+:LineW]
       };
       assign far_data[lane*FarReqW+:FarReqW] = {
         far_write[lane],
@@ -668,8 +669,8 @@ module hic_lock #(
       .rst_n       (rst_n),
       .cq_valid    (cq_valid),
       .cq_page     (cq_page),
+      .cq_line     (cq_line),
       .hit         (hit),
-      .view_line   (view_lines),
       .view_kind   (view_kind),
       .view_final  (view_final),
       .view_direct (view_direct),

@@ -22,10 +22,10 @@ module hic_lock_table #(
     // compare stage
     input  wire [        LANES-1:0] cq_valid,
     input  wire [ LANES*PAGE_W-1:0] cq_page,
+    input  wire [ LANES*LINE_W-1:0] cq_line,
     output wire [LANES*ENTRIES-1:0] hit,
 
     // dispatch view of the entry each lane hit
-    input  wire [   LANES*LINE_W-1:0] view_line,
     output wire [LANES*`HIC_MK_W-1:0] view_kind,
     output wire [          LANES-1:0] view_final,
     output wire [          LANES-1:0] view_direct,
@@ -89,8 +89,6 @@ module hic_lock_table #(
   localparam integer SlotW = WTAG_W - 1;
   localparam integer CountW = WTagW + 1;
   localparam integer RowW = LINES * StateW;
-  localparam integer OffsetW = $clog2(RowW);
-  localparam [OffsetW-1:0] StateStep = StateW[OffsetW-1:0];
 
   // ----------------------------------------------------------------------------
   // Line states
@@ -175,7 +173,13 @@ module hic_lock_table #(
   // The operation one stage behind the dispatch stage compares against the
   // registered table, so installs and releases made by the dispatch stage in
   // this cycle are folded into its result here.
-  reg [LANES*ENTRIES-1:0] hit_reg;
+  reg  [LANES*ENTRIES-1:0] hit_reg;
+  wire [LANES*ENTRIES-1:0] hit_next;
+
+  // Every page belongs to one bank lane, so an entry is hit by one lane at
+  // most, and each entry keeps the line of the request that hit it.
+  reg  [ENTRIES*LineW-1:0] entry_line_reg;
+  reg  [ENTRIES*LineW-1:0] entry_line_next;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_compare
@@ -189,16 +193,32 @@ module hic_lock_table #(
         assign match[entry] = busy_reg[entry] && (page_reg[entry*PAGE_W+:PAGE_W] == page);
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          hit_reg[lane*ENTRIES+:ENTRIES] <= {ENTRIES{1'b0}};
-        end else begin
-          hit_reg[lane*ENTRIES+:ENTRIES] <= cq_valid[lane] ?
-              ((match & ~release_mask) | install_hit) : {ENTRIES{1'b0}};
-        end
-      end
+      assign hit_next[lane*ENTRIES+:ENTRIES] = cq_valid[lane] ?
+          ((match & ~release_mask) | install_hit) : {ENTRIES{1'b0}};
     end
   endgenerate
+
+  always @(*) begin : b_entry_line
+    integer index;
+    integer lane_index;
+    entry_line_next = {(ENTRIES * LineW) {1'b0}};
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+        entry_line_next[index*LineW+:LineW] = entry_line_next[index*LineW+:LineW] |
+            (cq_line[lane_index*LineW+:LineW] & {LineW{hit_next[lane_index*ENTRIES+index]}});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_reg        <= {(LANES * ENTRIES) {1'b0}};
+      entry_line_reg <= {(ENTRIES * LineW) {1'b0}};
+    end else begin
+      hit_reg        <= hit_next;
+      entry_line_reg <= entry_line_next;
+    end
+  end
 
   assign hit = hit_reg;
 
@@ -212,41 +232,61 @@ module hic_lock_table #(
     end
   endgenerate
 
+  // two state bits of every line named by a one-hot
+  function automatic [RowW-1:0] field_mask;
+    input [LINES-1:0] onehot;
+    integer line;
+    begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        field_mask[line*StateW+:StateW] = {StateW{onehot[line]}};
+      end
+    end
+  endfunction
+
   // ----------------------------------------------------------------------------
   // Dispatch views
   // ----------------------------------------------------------------------------
+  // Each entry picks the state of its own line from registers, and a lane
+  // then takes the state of the entry it hit.
+  wire [ENTRIES*StateW-1:0] entry_state;
+  wire [ ENTRIES*LINES-1:0] entry_onehot;
+  wire [  ENTRIES*RowW-1:0] entry_field;
+
   generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry_state
+      wire [ RowW-1:0] row = line_reg[entry*RowW+:RowW];
+      wire [LineW-1:0] line = entry_line_reg[entry*LineW+:LineW];
+      wire [LINES-1:0] onehot = {{(LINES - 1) {1'b0}}, 1'b1} << line;
+
+      assign entry_state[entry*StateW+:StateW] = row[line*StateW+:StateW];
+      assign entry_onehot[entry*LINES+:LINES]  = onehot;
+      assign entry_field[entry*RowW+:RowW]     = field_mask(onehot);
+    end
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_view
-      wire [       ENTRIES-1:0] lane_hit = hit_reg[lane*ENTRIES+:ENTRIES];
-      wire [         LineW-1:0] line = view_line[lane*LineW+:LineW];
-      wire [          CtxW-1:0] ctx = op_ctx[lane*CtxW+:CtxW];
-      reg  [         KindW-1:0] kind_sel;
-      reg                       final_sel;
-      reg                       direct_sel;
-      reg  [        PAGE_W-1:0] dest_sel;
-      reg  [        StateW-1:0] state_sel;
+      wire [ENTRIES-1:0] lane_hit = hit_reg[lane*ENTRIES+:ENTRIES];
+      wire [   CtxW-1:0] ctx = op_ctx[lane*CtxW+:CtxW];
+      reg  [  KindW-1:0] kind_sel;
+      reg                final_sel;
+      reg                direct_sel;
+      reg  [ PAGE_W-1:0] dest_sel;
+      reg  [ StateW-1:0] state_sel;
 
-      wire [       OffsetW-1:0] offset = {{(OffsetW - LINE_W) {1'b0}}, line} * StateStep;
-      reg  [          RowW-1:0] row_sel;
-
-      // One-hot select of the entry found by the compare. The row is selected
-      // from registered state before the line of the dispatch stage picks its
-      // state, so the late line drives one small mux rather than one per entry.
+      // one-hot select of the entry found by the compare
       always @(*) begin : b_view
         integer index;
         kind_sel   = {KindW{1'b0}};
         final_sel  = 1'b0;
         direct_sel = 1'b0;
         dest_sel   = {PAGE_W{1'b0}};
-        row_sel    = {RowW{1'b0}};
+        state_sel  = {StateW{1'b0}};
         for (index = 0; index < ENTRIES; index = index + 1) begin
           kind_sel   = kind_sel | (kind_reg[index*KindW+:KindW] & {KindW{lane_hit[index]}});
           final_sel  = final_sel | (final_pass[index] & lane_hit[index]);
           direct_sel = direct_sel | (direct_reg[index] & lane_hit[index]);
           dest_sel   = dest_sel | (dest_reg[index*PAGE_W+:PAGE_W] & {PAGE_W{lane_hit[index]}});
-          row_sel    = row_sel | (line_reg[index*RowW+:RowW] & {RowW{lane_hit[index]}});
+          state_sel  = state_sel | (entry_state[index*StateW+:StateW] & {StateW{lane_hit[index]}});
         end
-        state_sel = row_sel[offset+:StateW];
       end
 
       assign view_kind[lane*KindW+:KindW]    = kind_sel;
@@ -345,46 +385,41 @@ module hic_lock_table #(
   // and every row applies the masks of the sources that name it. The writes
   // are made in rising priority (copy write, claim, host action, install), so
   // the later one wins on a line named twice in a cycle.
-  function automatic [RowW-1:0] field_mask;
-    input [LINES-1:0] onehot;
-    integer line;
-    begin
-      for (line = 0; line < LINES; line = line + 1) begin
-        field_mask[line*StateW+:StateW] = {StateW{onehot[line]}};
-      end
-    end
-  endfunction
-
   wire [LINES-1:0] line_one = {{(LINES - 1) {1'b0}}, 1'b1};
   wire [LINES-1:0] copy_onehot = line_one << ld_line;
   wire [LINES-1:0] claim_onehot = line_one << lc_line;
   wire [RowW-1:0] copy_field = field_mask(copy_onehot);
   wire [RowW-1:0] claim_field = field_mask(claim_onehot);
-  wire [LANES*LINES-1:0] act_onehot;
-  wire [LANES*RowW-1:0] act_field;
 
   wire [ENTRIES-1:0] written;
   wire [ENTRIES*RowW-1:0] line_next;
   wire [ENTRIES*LINES-1:0] dirty_next;
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_act_line
-      assign act_onehot[lane*LINES+:LINES] = line_one << act_line[lane*LineW+:LineW];
-      assign act_field[lane*RowW+:RowW]    = field_mask(act_onehot[lane*LINES+:LINES]);
-    end
-
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_written
       wire [RowW-1:0] row = line_reg[entry*RowW+:RowW];
       assign written[entry] = ld_valid && ld_ok && ld_ctx == entry &&
           row[ld_line*StateW+:StateW] == LineInFlight;
     end
 
+    // A redirect or a dirty mark comes from the host request that hit the
+    // entry, so its line is the entry's own line.
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_row
       reg [ RowW-1:0] row_next;
       reg [LINES-1:0] row_dirty_next;
+      reg             redirect_here;
+      reg             dirty_here;
 
       always @(*) begin : b_row
         integer index;
+        redirect_here = 1'b0;
+        dirty_here    = 1'b0;
+        for (index = 0; index < LANES; index = index + 1) begin
+          if (act_ctx[index*CtxW+:CtxW] == entry) begin
+            redirect_here = redirect_here | act_redirect[index];
+            dirty_here    = dirty_here | act_dirty[index];
+          end
+        end
         row_next       = line_reg[entry*RowW+:RowW];
         row_dirty_next = dirty_reg[entry*LINES+:LINES];
         if (written[entry]) begin
@@ -396,16 +431,12 @@ module hic_lock_table #(
         if (claim_clean && lc_ctx == entry) begin
           row_dirty_next = row_dirty_next & ~claim_onehot;
         end
-        for (index = 0; index < LANES; index = index + 1) begin
-          if (act_ctx[index*CtxW+:CtxW] == entry) begin
-            if (act_redirect[index]) begin
-              row_next = (row_next & ~act_field[index*RowW+:RowW]) |
-                  (act_field[index*RowW+:RowW] & {LINES{LineRedirected}});
-            end
-            if (act_dirty[index]) begin
-              row_dirty_next = row_dirty_next | act_onehot[index*LINES+:LINES];
-            end
-          end
+        if (redirect_here) begin
+          row_next = (row_next & ~entry_field[entry*RowW+:RowW]) |
+              (entry_field[entry*RowW+:RowW] & {LINES{LineRedirected}});
+        end
+        if (dirty_here) begin
+          row_dirty_next = row_dirty_next | entry_onehot[entry*LINES+:LINES];
         end
         if (installed[entry]) begin
           row_next       = {LINES{LineIdle}};

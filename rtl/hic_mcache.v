@@ -43,9 +43,10 @@ module hic_mcache #(
     input  wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] ho_page,
 
     // lock compare stage
-    output wire [            `HIC_MC_BANKS-1:0] cq_valid,
-    output wire [`HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
-    output wire [ `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    output wire [                    `HIC_MC_BANKS-1:0] cq_valid,
+    output wire [        `HIC_MC_BANKS*`HIC_PAGE_W-1:0] cq_page,
+    output wire [`HIC_MC_BANKS*`HIC_LINE_IN_PAGE_W-1:0] cq_line,
+    output wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
 
     // dispatch
     output wire [               `HIC_MC_BANKS-1:0] dp_valid,
@@ -424,6 +425,7 @@ module hic_mcache #(
           .s_wake              (wake),
           .cq_valid            (cq_valid[bank_index]),
           .cq_page             (cq_page[bank_index*PageW+:PageW]),
+          .cq_line             (cq_line[bank_index*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W]),
           .cq_tag              (cq_tag[bank_index*TagW+:TagW]),
           .dp_valid            (bank_dp_valid[bank_index]),
           .dp_tag              (dp_tag[bank_index*TagW+:TagW]),

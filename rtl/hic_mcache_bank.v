@@ -104,9 +104,10 @@ module hic_mcache_bank #(
     input wire s_wake,
 
     // lock compare stage
-    output wire                   cq_valid,
-    output wire [`HIC_PAGE_W-1:0] cq_page,
-    output wire [ `HIC_TAG_W-1:0] cq_tag,
+    output wire                           cq_valid,
+    output wire [        `HIC_PAGE_W-1:0] cq_page,
+    output wire [`HIC_LINE_IN_PAGE_W-1:0] cq_line,
+    output wire [         `HIC_TAG_W-1:0] cq_tag,
 
     // dispatch lane
     output wire                      dp_valid,
@@ -552,6 +553,7 @@ module hic_mcache_bank #(
 
   assign cq_valid = rst_n && (s2_op_reg == OpLookup) && (s2_code_reg <= CodeHeat);
   assign cq_page  = s2_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
+  assign cq_line  = s2_line_reg[`HIC_LINE_IN_PAGE_W-1:0];
   assign cq_tag   = s2_tag_reg;
 
   wire [EntryW-1:0] data_codeword;

@@ -15,17 +15,18 @@ module hic_lock_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire [               `HIC_MC_BANKS-1:0] dp_valid,
-    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] dp_tag,
-    input wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
-    input wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
-    input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
-    input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
-    input wire [               `HIC_MC_BANKS-1:0] dp_miss,
-    input wire [               `HIC_MC_BANKS-1:0] dp_ready,
-    input wire [               `HIC_MC_BANKS-1:0] cq_valid,
-    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
-    input wire [         `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_valid,
+    input wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] dp_tag,
+    input wire [        `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
+    input wire [          `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
+    input wire [     `HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
+    input wire [          `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_miss,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_ready,
+    input wire [                    `HIC_MC_BANKS-1:0] cq_valid,
+    input wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    input wire [`HIC_MC_BANKS*`HIC_LINE_IN_PAGE_W-1:0] cq_line,
+    input wire [              `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
 
     input wire [            `HIC_MC_BANKS-1:0] dq_valid,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
@@ -92,13 +93,13 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS*ENTRIES-1:0] hit,
 
     // hold state
-    input wire [             191:0] held_reg,
-    input wire [             191:0] wake_reg,
-    input wire [         2*192-1:0] wait_reg,
+    input wire [        191:0] held_reg,
+    input wire [        191:0] wake_reg,
+    input wire [    2*192-1:0] wait_reg,
     input wire [192*CTX_W-1:0] hold_ctx_reg,
-    input wire [             191:0] frame_wait,
-    input wire [             191:0] failed_reg,
-    input wire [             191:0] expired_reg,
+    input wire [        191:0] frame_wait,
+    input wire [        191:0] failed_reg,
+    input wire [        191:0] expired_reg,
 
     // grace counts
     input wire [191:0] counted_reg
@@ -398,12 +399,7 @@ module hic_lock_chk #(
         if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) inside {2'd0, 2'd1}) begin
           held_on_busy_entry :
           assert (busy[ctx_of(tag)] || released_before[ctx_of(tag)])
-          else
-            $error(
-                "tag index %0d waits on free entry %0d",
-                tag,
-                ctx_of(tag)
-            );
+          else $error("tag index %0d waits on free entry %0d", tag, ctx_of(tag));
         end
         if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) == 2'd2 && (tag % 96) < 64) begin
           read_waits_for_coming_frame :
@@ -426,13 +422,21 @@ module hic_lock_chk #(
     wire [`HIC_TAG_W-1:0] tag = dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
 
     host_tag_from_compare :
-    assert property (running && $past(running) && host[lane] |->
-        tag == $past(cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]));
+    assert property (running && $past(
+        running
+    ) && host[lane] |-> tag == $past(
+        cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]
+    ));
+    host_line_from_compare :
+    assert property (running && $past(
+        running
+    ) && host[lane] |-> dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W] == $past(
+        cq_line[lane*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W]
+    ));
     flag_failed_of_tag :
     assert property (running && host[lane] |-> flag_failed[lane] == failed_reg[tag_index(tag)]);
     flag_expired_of_tag :
-    assert property (running && host[lane] |->
-        flag_expired[lane] == expired_reg[tag_index(tag)]);
+    assert property (running && host[lane] |-> flag_expired[lane] == expired_reg[tag_index(tag)]);
 
     // releases and failures are decoded from the operation's own entry
     release_on_op_entry :
@@ -529,6 +533,8 @@ module hic_lock_table_chk #(
     input wire [                                    ENTRIES-1:0] release_mask,
     input wire [                              ENTRIES*LINES-1:0] dirty_reg,
     input wire [                                      LANES-1:0] act_dirty,
+    input wire [                                      LANES-1:0] act_redirect,
+    input wire [                      ENTRIES*$clog2(LINES)-1:0] entry_line_reg,
     input wire [                                LANES*CTX_W-1:0] act_ctx,
     input wire [                        LANES*$clog2(LINES)-1:0] act_line,
     input wire                                                   claim_go,
@@ -557,6 +563,31 @@ module hic_lock_table_chk #(
     assert property ($onehot0(hit_reg[lane*ENTRIES+:ENTRIES]));
     compare_busy :
     assert property ((hit_reg[lane*ENTRIES+:ENTRIES] & ~busy_reg) == '0);
+
+    // a redirect or dirty mark names the entry its lane hit, and that
+    // entry's registered line
+    host_mark_on_hit :
+    assert property (act_redirect[lane] || act_dirty[lane] |->
+        hit_reg[lane*ENTRIES+act_ctx[lane*CTX_W+:CTX_W]] &&
+        entry_line_reg[act_ctx[lane*CTX_W+:CTX_W]*$clog2(
+        LINES
+    )+:$clog2(
+        LINES
+    )] == act_line[lane*$clog2(
+        LINES
+    )+:$clog2(
+        LINES
+    )]);
+  end
+
+  // every page belongs to one bank lane, so no entry is hit by two lanes
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    logic [LANES-1:0] lanes_hit;
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
+      assign lanes_hit[lane] = hit_reg[lane*ENTRIES+entry];
+    end
+    entry_one_lane :
+    assert property ($onehot0(lanes_hit));
   end
 
   // one lock per page, ever
@@ -742,8 +773,9 @@ module hic_lock_table_chk #(
       written_reg <= '0;
       fresh_reg   <= '0;
     end else begin
-      if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES &&
-          !line_in_flight(src_valid_reg, src_ctx_reg, src_line_reg, lc_ctx, lc_line)) begin
+      if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES && !line_in_flight(
+              src_valid_reg, src_ctx_reg, src_line_reg, lc_ctx, lc_line
+          )) begin
         fresh_reg[int'(lc_ctx)*LINES+int'(lc_line)] <= 1'b1;
       end
       for (int lane = 0; lane < LANES; lane++) begin
@@ -820,7 +852,7 @@ module hic_lock_hold_chk #(
     input wire [         TAGS-1:0] expiring,
     input wire [         TAGS-1:0] clear,
     input wire [         TAGS-1:0] park,
-    input wire [ LANES*TAGS-1:0] park_lane,
+    input wire [   LANES*TAGS-1:0] park_lane,
     input wire [         TAGS-1:0] near_reg
 );
 
@@ -889,8 +921,10 @@ module hic_lock_hold_chk #(
             if (park_lane[lane*TAGS+tag]) begin
               armed_park_lane :
               assert (lane == arm_lane[tag])
-              else $error("armed tag index %0d parks on lane %0d, armed on %0d", tag, lane,
-                          arm_lane[tag]);
+              else
+                $error(
+                    "armed tag index %0d parks on lane %0d, armed on %0d", tag, lane, arm_lane[tag]
+                );
             end
           end
         end
@@ -912,9 +946,9 @@ module hic_lock_hold_chk #(
   // frame, and its episode ends there too. The largest wait is read by the
   // testbench.
   longint unsigned now;
-  longint unsigned frame_since[TAGS];
-  longint unsigned frame_limit[TAGS];
-  bit              in_episode[TAGS];
+  longint unsigned frame_since    [TAGS];
+  longint unsigned frame_limit    [TAGS];
+  bit              in_episode     [TAGS];
   longint unsigned max_frame_wait;
 
   function automatic bit is_write(int tag);
@@ -962,7 +996,7 @@ module hic_lock_hold_chk #(
         end
         if (disp_valid[lane] && tag < TAGS) begin
           if (parked && for_frame && !in_episode[tag]) begin
-            in_episode[tag]  <= 1'b1;
+            in_episode[tag] <= 1'b1;
             frame_since[tag] <= now;
             frame_limit[tag] <= longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout) +
                 FrameSlack;
@@ -1029,7 +1063,7 @@ module hic_lock_merge_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  logic [WIDTH-1:0] model[LANES][$];
+  logic [WIDTH-1:0] model          [LANES][$];
   logic [WIDTH-1:0] expected;
   logic             expected_valid;
 
@@ -1049,8 +1083,7 @@ module hic_lock_merge_chk #(
           end
         end
         if (push[lane] && !full[lane]) model[lane].push_back(push_data[lane*WIDTH+:WIDTH]);
-        merge_depth :
-        assert (model[lane].size() <= DEPTH);
+        merge_depth : assert (model[lane].size() <= DEPTH);
       end
     end
   end
@@ -1085,6 +1118,7 @@ bind hic_lock hic_lock_chk #(
     .dp_ready      (dp_ready),
     .cq_valid      (cq_valid),
     .cq_tag        (cq_tag),
+    .cq_line       (cq_line),
     .dp_ctx        (dp_ctx),
     .dq_valid      (dq_valid),
     .dq_addr       (dq_addr),
@@ -1162,26 +1196,28 @@ bind hic_lock_table hic_lock_table_chk #(
     .WTAGS   (WTAGS),
     .LSTATE_W(LSTATE_W)
 ) u_hic_lock_table_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .busy_reg     (busy_reg),
-    .page_reg     (page_reg),
-    .line_reg     (line_reg),
-    .writes_reg   (writes_reg),
-    .src_valid_reg(src_valid_reg),
-    .src_ctx_reg  (src_ctx_reg),
-    .src_line_reg (src_line_reg),
-    .hit_reg      (hit_reg),
-    .install_mask (install_mask),
-    .release_mask (release_mask),
-    .dirty_reg    (dirty_reg),
-    .act_dirty    (act_dirty),
-    .act_ctx      (act_ctx),
-    .act_line     (act_line),
-    .claim_go     (claim_go),
-    .lc_redo      (lc_redo),
-    .lc_ctx       (lc_ctx),
-    .lc_line      (lc_line)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .busy_reg      (busy_reg),
+    .page_reg      (page_reg),
+    .line_reg      (line_reg),
+    .writes_reg    (writes_reg),
+    .src_valid_reg (src_valid_reg),
+    .src_ctx_reg   (src_ctx_reg),
+    .src_line_reg  (src_line_reg),
+    .hit_reg       (hit_reg),
+    .install_mask  (install_mask),
+    .release_mask  (release_mask),
+    .dirty_reg     (dirty_reg),
+    .act_dirty     (act_dirty),
+    .act_redirect  (act_redirect),
+    .entry_line_reg(entry_line_reg),
+    .act_ctx       (act_ctx),
+    .act_line      (act_line),
+    .claim_go      (claim_go),
+    .lc_redo       (lc_redo),
+    .lc_ctx        (lc_ctx),
+    .lc_line       (lc_line)
 );
 
 bind hic_lock_hold hic_lock_hold_chk #(

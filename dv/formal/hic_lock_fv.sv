@@ -98,8 +98,8 @@ module hic_lock_table_fv (
       .rst_n       (rst_n),
       .cq_valid    (cq_valid),
       .cq_page     (cq_page),
+      .cq_line     (4'd0),
       .hit         (hit),
-      .view_line   (4'd0),
       .view_kind   (),
       .view_final  (),
       .view_dest   (),
@@ -219,11 +219,11 @@ module hic_lock_dirty_fv (
     input wire       rst_n,
     input wire [1:0] cq_valid,
     input wire [3:0] cq_page,
+    input wire [1:0] cq_line,
     input wire [1:0] want_install,
     input wire [1:0] want_release,
     input wire [1:0] pick_ctx,
     input wire [1:0] want_write,
-    input wire [1:0] write_line,
     input wire [3:0] write_wtag,
     input wire [1:0] br_valid,
     input wire [1:0] br_slot,
@@ -254,16 +254,20 @@ module hic_lock_dirty_fv (
     assume (cq_page[2] == 1'b1);
   end
 
+  // A host write writes the line it carried through the compare stage.
   reg [Lanes-1:0] dp_valid_reg;
   reg [Lanes*PageW-1:0] dp_page_reg;
+  reg [Lanes-1:0] write_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dp_valid_reg <= 2'b00;
       dp_page_reg  <= 4'd0;
+      write_line   <= 2'b00;
     end else begin
       dp_valid_reg <= cq_valid;
       dp_page_reg  <= cq_page;
+      write_line   <= cq_line;
     end
   end
 
@@ -313,8 +317,8 @@ module hic_lock_dirty_fv (
       .rst_n       (rst_n),
       .cq_valid    (cq_valid),
       .cq_page     (cq_page),
+      .cq_line     (cq_line),
       .hit         (hit),
-      .view_line   (2'd0),
       .view_kind   (),
       .view_final  (),
       .view_dest   (),

@@ -22,6 +22,7 @@ module hic_lock_tb;
   logic [Lanes-1:0] cq_valid;
   logic [Lanes*`HIC_PAGE_W-1:0] cq_page;
   logic [Lanes*`HIC_TAG_W-1:0] cq_tag;
+  logic [Lanes*`HIC_LINE_IN_PAGE_W-1:0] cq_line;
   logic [Lanes-1:0] dp_valid;
   logic [Lanes*`HIC_TAG_W-1:0] dp_tag;
   logic [Lanes*`HIC_LINE_W-1:0] dp_line;
@@ -193,6 +194,7 @@ module hic_lock_tb;
       cq_valid[lane] = stage2_valid[lane];
       cq_page[lane*`HIC_PAGE_W+:`HIC_PAGE_W] = stage2[lane].line[`HIC_LINE_W-1:6];
       cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] = stage2[lane].tag;
+      cq_line[lane*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W] = stage2[lane].line[5:0];
       lr_ready[lane] = lr_valid[lane];
     end
   end
@@ -899,8 +901,7 @@ module hic_lock_tb;
               `HIC_LK_PINNED);
     wait_cycles(12);
     expect_status("pinned failed promote", `HIC_OS_WAIT);
-    expect_completion("pinned failed promote held read", read_tag(0, 16), `HIC_RESP_SLVERR,
-                      1'b0);
+    expect_completion("pinned failed promote held read", read_tag(0, 16), `HIC_RESP_SLVERR, 1'b0);
     if (entry_of(50) != make_entry(`HIC_ST_COMP, 25))
       fail("pinned failed promote: the entry was written although the set is pinned");
     operation(`HIC_OP_COMMIT, 50, ctx, `HIC_MK_PROMOTE, make_entry(`HIC_ST_ERROR, 784));

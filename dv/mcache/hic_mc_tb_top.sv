@@ -88,6 +88,7 @@ module hic_mc_tb_top;
   wire  [          LANES-1:0] cq_valid;
   wire  [   LANES*PAGE_W-1:0] cq_page;
   wire  [    LANES*TAG_W-1:0] cq_tag;
+  wire  [LANES*`HIC_LINE_IN_PAGE_W-1:0] cq_line;
   wire  [   LANES*CODE_W-1:0] dp_op;
   wire  [    LANES*CTX_W-1:0] dp_ctx;
   wire  [     LANES*MK_W-1:0] dp_mkind;
@@ -142,6 +143,7 @@ module hic_mc_tb_top;
       .ho_page      (ho_page),
       .cq_valid     (cq_valid),
       .cq_page      (cq_page),
+      .cq_line      (cq_line),
       .cq_tag       (cq_tag),
       .dp_valid     (dp_valid),
       .dp_tag       (dp_tag),
