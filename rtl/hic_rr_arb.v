@@ -40,12 +40,8 @@ module hic_rr_arb #(
   wire [N-1:0] plain_grant = plain_prefix & ~(plain_prefix << 1);
   wire [N-1:0] grant_next = (|masked_req) ? masked_grant : plain_grant;
 
-  hic_prefix_or #(
-      .N(N)
-  ) u_granted_prefix (
-      .in (grant_next),
-      .out(granted_prefix)
-  );
+  // The prefix of a one-hot grant equals the prefix it was taken from.
+  assign granted_prefix = (|masked_req) ? masked_prefix : plain_prefix;
 
   assign grant = grant_next;
 
