@@ -38,15 +38,15 @@ module hic_lock_hold #(
     input  wire [      LANES-1:0] ev_release,
     input  wire [      LANES-1:0] ev_fail,
     input  wire [LANES*CTX_W-1:0] ev_ctx,
-    input  wire               ld_valid,
-    input  wire               ld_ok,
-    input  wire [  CTX_W-1:0] ld_ctx,
-    input  wire [ LINE_W-1:0] ld_line,
-    input  wire               fd_valid,
-    input  wire               alloc_retry,
-    output wire               alloc_wait,
-    output wire               write_wait,
-    input  wire [       31:0] cfg_alloc_timeout,
+    input  wire                   ld_valid,
+    input  wire                   ld_ok,
+    input  wire [      CTX_W-1:0] ld_ctx,
+    input  wire [     LINE_W-1:0] ld_line,
+    input  wire                   fd_valid,
+    input  wire                   alloc_retry,
+    output wire                   alloc_wait,
+    output wire                   write_wait,
+    input  wire [           31:0] cfg_alloc_timeout,
 
     // contexts that host requests are held on
     output wire [ENTRIES-1:0] ctx_waited,
@@ -168,8 +168,8 @@ module hic_lock_hold #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg       <= {TimeW{1'b0}};
-      fd_valid_reg  <= 1'b0;
+      now_reg        <= {TimeW{1'b0}};
+      fd_valid_reg   <= 1'b0;
       ev_release_reg <= {LANES{1'b0}};
       ev_fail_reg    <= {LANES{1'b0}};
       ev_ctx_reg     <= {(LANES * CTX_W) {1'b0}};
@@ -436,11 +436,11 @@ module hic_lock_hold #(
   // its deadline nearer than NearSpan still finds it in the future. A read
   // in the cycle of the tag's own arm is dropped, because the register file
   // does not return data written in that cycle.
-  reg  [INDEX_W-1:0] sweep_reg;
-  reg  [INDEX_W-1:0] sweep_tag_reg;
-  reg  [  LaneW-1:0] sweep_lane_reg;
-  reg                sweep_valid_reg;
-  wire [  LaneW-1:0] sweep_lane;
+  reg  [    INDEX_W-1:0] sweep_reg;
+  reg  [    INDEX_W-1:0] sweep_tag_reg;
+  reg  [      LaneW-1:0] sweep_lane_reg;
+  reg                    sweep_valid_reg;
+  wire [      LaneW-1:0] sweep_lane;
   wire [LANES*TimeW-1:0] lane_deadline;
 
   generate
@@ -496,44 +496,74 @@ module hic_lock_hold #(
   // ----------------------------------------------------------------------------
   // Contexts with held requests
   // ----------------------------------------------------------------------------
-  // The held set changes only at a park or a replay, so the context vector
-  // is computed again only in the cycle after one.
+  // The context vector only orders the copier's picks, so it is gathered
+  // over WaitGroups cycles from one group of tags a cycle and may lag the
+  // held set by up to twice that.
+  localparam integer WaitGroups = 4;
+  localparam integer GroupTags = (TAGS + WaitGroups - 1) / WaitGroups;
+  localparam integer PaddedTags = GroupTags * WaitGroups;
+  localparam integer GroupW = $clog2(WaitGroups);
+  localparam [GroupW-1:0] LastGroup = WaitGroups - 1;
+
   function automatic [ENTRIES-1:0] waited_on;
-    input [TAGS-1:0] waiting;
-    input [CTX_W*TAGS-1:0] planes;
+    input [GroupTags-1:0] waiting;
+    input [CTX_W*GroupTags-1:0] planes;
     integer entry;
     integer plane;
     integer width;
-    reg [ENTRIES*TAGS-1:0] level;
+    reg [ENTRIES*GroupTags-1:0] level;
     begin
-      level = {(ENTRIES * TAGS) {1'b0}};
-      level[0+:TAGS] = waiting;
+      level = {(ENTRIES * GroupTags) {1'b0}};
+      level[0+:GroupTags] = waiting;
       width = 1;
       for (plane = 0; plane < CTX_W; plane = plane + 1) begin
         for (entry = 0; entry < width; entry = entry + 1) begin
-          level[(entry+width)*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & planes[plane*TAGS+:TAGS];
-          level[entry*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & ~planes[plane*TAGS+:TAGS];
+          level[(entry+width)*GroupTags+:GroupTags] =
+              level[entry*GroupTags+:GroupTags] & planes[plane*GroupTags+:GroupTags];
+          level[entry*GroupTags+:GroupTags] =
+              level[entry*GroupTags+:GroupTags] & ~planes[plane*GroupTags+:GroupTags];
         end
         width = width * 2;
       end
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        waited_on[entry] = |level[entry*TAGS+:TAGS];
+        waited_on[entry] = |level[entry*GroupTags+:GroupTags];
       end
     end
   endfunction
 
-  reg [ENTRIES-1:0] ctx_waited_reg;
-  reg               held_moved_reg;
+  reg [         GroupW-1:0] scan_group_reg;
+  reg [        ENTRIES-1:0] waited_sum_reg;
+  reg [        ENTRIES-1:0] ctx_waited_reg;
+  reg [      GroupTags-1:0] group_waiting;
+  reg [CTX_W*GroupTags-1:0] group_planes;
+
+  always @(*) begin : b_group
+    integer                  plane;
+    reg     [PaddedTags-1:0] padded;
+    padded           = {PaddedTags{1'b0}};
+    padded[TAGS-1:0] = held_reg & on_entry;
+    group_waiting    = padded[scan_group_reg*GroupTags+:GroupTags];
+    for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+      padded = {PaddedTags{1'b0}};
+      padded[TAGS-1:0] = ctx_reg[plane*TAGS+:TAGS];
+      group_planes[plane*GroupTags+:GroupTags] = padded[scan_group_reg*GroupTags+:GroupTags];
+    end
+  end
+
+  wire [ENTRIES-1:0] group_waited = waited_on(group_waiting, group_planes);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      scan_group_reg <= {GroupW{1'b0}};
+      waited_sum_reg <= {ENTRIES{1'b0}};
       ctx_waited_reg <= {ENTRIES{1'b0}};
-      held_moved_reg <= 1'b0;
+    end else if (scan_group_reg == LastGroup) begin
+      scan_group_reg <= {GroupW{1'b0}};
+      waited_sum_reg <= {ENTRIES{1'b0}};
+      ctx_waited_reg <= waited_sum_reg | group_waited;
     end else begin
-      held_moved_reg <= (|park) || (|picked);
-      if (held_moved_reg) begin
-        ctx_waited_reg <= waited_on(held_reg & on_entry, ctx_reg);
-      end
+      scan_group_reg <= scan_group_reg + 1'b1;
+      waited_sum_reg <= waited_sum_reg | group_waited;
     end
   end
 
