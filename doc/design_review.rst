@@ -988,6 +988,44 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+   * - DR-87
+     - ``make synth UNIT=hic_lock`` maps the unit to 297,909 cells, about
+       twice the aim of 150,000 a unit. The hold block keeps a 32-bit
+       allocation deadline for each of the 192 tags (6,144 flops) and
+       compares all of them with the cycle counter every cycle. The job and
+       far line queues keep eight entries of 270 and 77 bits a lane in
+       flops. Each of the four lanes selects a 128-bit line state row out of
+       32 entries, and every row decodes the redirect and dirty marks of all
+       four lanes.
+     - minor
+     - Each deadline is kept whole in a register file of its lane and read
+       by a sweep of one tag a cycle. A tag within 256 cycles of its
+       deadline compares only its low eight bits, and it expires in the same
+       cycle as before. The lane queues are register files. Each entry
+       registers the line of the request that hit it from ``cq_line``, so
+       the view and the host marks select one line per entry. Held contexts
+       are gathered over four cycles. The arbiters take the prefix of the
+       grant from the prefix it came from.
+     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4); the lock
+       checker rules ``deadline_exact``, ``armed_park_lane``,
+       ``entry_one_lane``, ``host_mark_on_hit``, ``host_line_from_compare``
+       and the merge queue model in every top-level test; ``make test-lock``
+       with a time-out longer than one sweep; ``make formal-lock``, whose
+       dirty proof now takes the line of a host write from the compare
+       stage; the ``lock_*`` tests on both variants
+   * - DR-88
+     - A write held for a frame answers SLVERR some cycles before
+       ``ALLOC_TIMEOUT`` has passed. The frame wait rule of the hold checker
+       bounds a wait only from above (``ALLOC_TIMEOUT + 16``), so an early
+       expiry passes every check. Found by reading the checker.
+     - minor
+     - The hold checker keeps a full-width copy of every deadline and
+       asserts that an armed tag expires exactly in its cycle, unless a
+       dispatch clears it first. No early expiry was seen in the design
+       before or after the change of DR-87.
+     - ``deadline_exact`` in ``make test-lock`` and every top-level test. A
+       deliberately late near bit was caught by it and by the frame wait
+       rule in ``make test-lock``.
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -867,8 +867,24 @@ cleared by the first dispatch that does not park the request. The deadline
 replaced a time-out on the allocator's head, which every arriving frame
 restarted, so a read that kept losing frames could wait without a bound.
 
-``hic_lock_hold`` keeps the wait reason, context, line, lane and deadline of
-its tags as bit planes, one vector of all tags per field bit. A park or a
+The whole 32-bit deadline is written at the arm into a register file of the
+lane that parks the tag (``hic_ram_1r1w``, 192 entries a lane). In flops each
+tag keeps only a near bit and the low eight bits of its deadline. A sweep
+reads one tag a cycle from the four register files and sets the near bit of
+an armed tag whose deadline lies less than 256 cycles ahead, and an arm with
+a time-out below 256 sets it at once. A near tag expires when its low bits
+equal those of the cycle counter. Every tag is read again within 193 cycles,
+so the read that first finds its deadline within 256 cycles finds it at
+least 63 cycles ahead, and the tag expires in exactly the cycle of a full
+compare. A read in the cycle of the tag's own arm is dropped, because the
+register file does not return data written in that cycle. A request parks on
+the lane of its page's bank every time, so its deadline is always in the
+register file the sweep selects by the lane plane. The hold checker asserts
+the lane and the expiry cycle of every arm against a full-width copy of the
+deadline.
+
+``hic_lock_hold`` keeps the wait reason, context, line, lane, near bit and low
+deadline bits of its tags as bit planes, one vector of all tags per field bit. A park or a
 dispatch is decoded once per lane into a vector of tags, and each wake rule
 (line written, entry released or failed, frame event, deadline reached) is
 one comparison of the event's value against the planes. A release or a
@@ -878,10 +894,10 @@ context planes in the next cycle. Requests held on a released entry therefore
 wake one cycle after the release, which keeps the commit decision off the
 comparison over every tag. A tag picked for replay in the cycle of a failure
 still takes the failed flag. The context and line comparisons are evaluated
-only in a cycle with their event, and ``ctx_waited`` is recomputed only in
-the cycle after a park or a replay, because the held set changes at no other
-time. The replay lanes encode the grant of their round-robin arbiter with
-constant masks.
+only in a cycle with their event. ``ctx_waited`` only orders the picks of the
+copier, so it is gathered from a quarter of the tags a cycle and loaded every
+four cycles, and it can lag the held set by up to eight cycles. The replay
+lanes encode the grant of their round-robin arbiter with constant masks.
 
 The failed and expired flags of a host request are read in the compare
 stage, by ``cq_tag``, and registered for the dispatch stage. The bank
@@ -946,7 +962,14 @@ The copier claims each line before it writes the line to the destination,
 and reports each line written. ``hic_lock`` keeps the per-line state of every
 context (not copied, copy in flight, copied, redirected) and, beside it, a
 dirty bit per line, so the claim and a host write to that line are ordered in
-one place. A host write served at the source of a copy sets the dirty bit,
+one place. A page belongs to one bank, so an entry is hit by at most one lane
+in a cycle, and the compare stage registers beside every entry the line of
+the host request that hit it (``cq_line``). In the dispatch stage each entry
+selects the state of that line from its own row and each lane takes the
+state of the entry it hit, so the dispatch line does not enter the line
+state view. A redirect or a dirty mark is made by the host request that hit
+the entry, and it is applied to the entry's registered line. The table
+checker asserts both facts. A host write served at the source of a copy sets the dirty bit,
 and its write tag records the context and the line until its response. A
 claim goes only while no such write to its line is in flight. A first pass
 claims every line not yet copied, dirty or not, and a re-copy pass claims
@@ -1010,7 +1033,8 @@ four write completions a cycle, two per port.
 
 The bank pipeline of ``hic_mcache`` and the lock table of ``hic_lock`` meet
 through the interface of the following table, one lane per bank. The lock
-compare runs in stage 2 on ``cq_page``. The dispatch lane ``dp_*`` of Section
+compare runs in stage 2 on ``cq_page``, and ``cq_line`` selects the line state
+of the entry it finds. The dispatch lane ``dp_*`` of Section
 4.4 also carries operations, and a lookup of an operation that misses reaches
 ``hic_lock`` with ``dp_miss`` set after the cache has started its fill, so
 ``hic_lock`` can report ``HIC_OS_MISS``. ``dw_*`` is registered in
@@ -1023,6 +1047,7 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``cq_valid``        4        an operation or lookup is in the compare stage
 ``cq_page``         4x28     its page
+``cq_line``         4x6      its line in the page
 ``cq_tag``          4x8      its host tag, in the dispatch stage one cycle later
 ``dp_op``           4x3      ``HIC_OP_*`` of the dispatched operation
 ``dp_ctx``          4x5      its context
@@ -1530,7 +1555,10 @@ Inside ``hic_lock`` each bank lane pushes its far lines into an 8-entry
 queue (``hic_lock_merge``, the same module that queues the decompress-only
 jobs). A lane takes new lookups only while its queue holds at most four
 lines, which leaves room for the lines already in its pipeline, and the four
-queues are served round robin into ``fh_*``. Far write completions
+queues are served round robin into ``fh_*``. Each lane queue is a register
+file (``hic_ram_1r1w`` with a flop limit of 512 bits). The head of the granted
+lane is read in the cycle of the grant, and the register file output serves
+as the output register, which holds while no lane is read. Far write completions
 (``fb_*``) have no ready. Each goes to ``hic_port`` and to the grace and
 copy counts of ``hic_lock`` in the cycle after its ``m_far_`` handshake,
 beside any DRAM write response of the same host port, so ``hic_lock``
