@@ -1006,8 +1006,8 @@ were shown with a failing case.
        the view and the host marks select one line per entry. Held contexts
        are gathered over four cycles. The arbiters take the prefix of the
        grant from the prefix it came from.
-     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4); the lock
-       checker rules ``deadline_exact``, ``armed_park_lane``,
+     - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4.1); the
+       lock checker rules ``deadline_exact``, ``armed_park_lane``,
        ``entry_one_lane``, ``host_mark_on_hit``, ``host_line_from_compare``
        and the merge queue model in every top-level test; ``make test-lock``
        with a time-out longer than one sweep; ``make formal-lock``, whose

@@ -97,12 +97,11 @@ gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` were not synthesized again, and their rows
 give the flat runs of earlier landings. ``hic_port`` was synthesized again
 after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
-rows give that run. ``hic_lock`` (``make synth UNIT=hic_lock``, on the
-merged RTL of this landing with the per-line re-copy compare) and
-``hic_alloc`` (``make synth UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) were
-synthesized again after the lock hold state took its plane form, the size
+rows give that run. The ``hic_lock`` rows give ``make synth UNIT=hic_lock``
+after the storage changes of Section 4.1. ``hic_alloc`` (``make synth
+UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) was synthesized again after the size
 parameters reached the top level and the pinned-set commit wait was added,
-and after the fixes of Sections 4 and 5.1, and their rows give those runs.
+and after the fixes of Section 5.1, and its rows give that run.
 The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
 change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
 SYN_PARAMS=FAR_EN=1 SYN_OUT=build/synth/top_f/hic_mig`` on the merged RTL of
@@ -126,7 +125,7 @@ the standard cells only, because the macro models carry no area.
 ==================  ===========  ========  ======  ==========================================  ==========
 Unit                Run          Cells     Flops   Macros                                      Area (um2)
 ==================  ===========  ========  ======  ==========================================  ==========
-``hic_lock``        this         297,909   35,155  8 fakeregfile_128x64                        39,386
+``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64, 32 fakeregfile_32x46  25,628
 ``hic_mig``         this         312,998   51,494  20 fakeregfile_32x46, 24 fakeregfile_64x64  43,473
 ``hic_heat``        this         8,669     1,690   none                                        1,349
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871
@@ -147,8 +146,8 @@ slack and the path that sets the setup slack. A negative slack misses the
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        140      -21    ``pol_promote_th`` input through the promote start into
-                                    ``u_grace.count_reg``
+``hic_lock``        97       -32    ``dp_tag`` input through the park decision into the write
+                                    enable of a ``u_hold`` deadline register file
 ``hic_mig``         -42      -35    ``u_copy.t_rd_next`` into ``u_copy.t_pending``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
@@ -171,10 +170,10 @@ units synthesized in this landing. Register names are those of the RTL.
 =============  =======  ======  ==========================================  ==========================================
 Unit           Group    Slack   Start                                       End
 =============  =======  ======  ==========================================  ==========================================
-``hic_lock``   in2out   606     ``pol_promote_th[2]``                       ``fd_pop``
-``hic_lock``   in2reg   140     ``pol_promote_th[2]``                       ``u_grace.count_reg``
-``hic_lock``   reg2out  687     ``u_table.busy_reg[21]``                    ``fd_pop``
-``hic_lock``   reg2reg  221     ``u_table.busy_reg[21]``                    ``u_grace.count_reg``
+``hic_lock``   in2out   517     ``dp_tag[30]``                              ``fd_pop``
+``hic_lock``   in2reg   97      ``dp_tag[6]``                               ``u_hold`` deadline register file
+``hic_lock``   reg2out  614     ``u_table.busy_reg[16]``                    ``fd_pop``
+``hic_lock``   reg2reg  195     ``u_table.busy_reg[16]``                    ``u_hold`` deadline register file
 ``hic_mig``    in2out   -38     ``xo_job[1]``                               ``co_ready``
 ``hic_mig``    in2reg   99      ``dj_line[0]``                              ``u_dj.req_valid[1]``
 ``hic_mig``    reg2out  356     ``u_copy.t_rd_next[32]``                    ``co_ready``
@@ -210,21 +209,21 @@ Unit           Group    Slack   Start                                       End
 The following table gives the cells of the submodules of ``hic_lock``,
 ``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
 submodules below it. The own logic of a unit is the logic outside its
-submodules. The rows of ``hic_lock`` come from its run before the merge of
-this landing, and those of ``hic_mig`` and ``hic_far`` from the last
-landing's runs, so they do not add up to the totals of Section 2.
+submodules. The rows of ``hic_lock`` come from the run of Section 2, and
+those of ``hic_mig`` and ``hic_far`` from the last landing's runs, so the
+latter do not add up to the totals of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
 =============  ===========================================  ========
-``hic_lock``   ``u_hold`` (``hic_lock_hold``)               110,116
-``hic_lock``   ``u_table`` (``hic_lock_table``)             103,004
-``hic_lock``   ``u_jobs`` (``hic_lock_merge``)              43,786
-``hic_lock``   ``g_far`` far queues                         12,717
-``hic_lock``   ``g_lane[0..3]`` (``hic_lock_lane``), each   3,065
-``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,807
-``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       94
-``hic_lock``   own logic                                    7,180
+``hic_lock``   ``u_hold`` (``hic_lock_hold``)               69,919
+``hic_lock``   ``u_table`` (``hic_lock_table``)             95,589
+``hic_lock``   ``u_jobs`` (``hic_lock_merge``)              1,798
+``hic_lock``   ``g_far`` far queues                         698
+``hic_lock``   ``g_lane[0..3]`` (``hic_lock_lane``), each   2,975
+``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,800
+``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       83
+``hic_lock``   own logic                                    7,005
 ``hic_mig``    ``u_copy`` (``hic_mig_copy``)                132,351
 ``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  96,463
 ``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  31,957
@@ -455,13 +454,56 @@ which adds the per-line re-copy compare of ``hic_lock_table`` (Hualpen-IMC
 Design Review, DR-69), maps to 297,909 cells and 35,155 flops and meets the
 clock with 140 ps on the same path.
 
-The unit remains about twice the aim of 150,000 cells a unit. The hold block
-keeps the wait reason, context, line and lane of 192 tags as 15 bit planes,
-a 32-bit deadline for every tag and four 192-way replay arbiters. The table
-keeps 2 bits of state and a dirty bit for each of 64 lines of 32 entries,
-written by up to seven sources a cycle, and the job queues keep eight 270-bit
-entries per lane. These are compared or written in parallel, so none of them
-fits a register file.
+4.1 Storage structure
+---------------------
+
+The run above left the unit at 297,909 cells and 35,155 flops, about twice
+the aim of 150,000 cells a unit (Hualpen-IMC Design Review, DR-87). The hold
+block kept a 32-bit deadline for every tag as bit planes and compared them
+all with the cycle counter in every cycle. The job and far line queues kept
+eight entries a lane in flops. Each lane selected a 128-bit line state row
+out of 32 entries, and every row decoded the redirect and dirty marks of all
+four lanes. The following changes were made, with the same features and the
+same cycles on the latency path.
+
+* Each deadline is kept whole in a register file of its lane and read by a
+  sweep of one tag a cycle. A tag within 256 cycles of its deadline compares
+  only its low eight bits, so it expires in the same cycle as before
+  (Hualpen-IMC Microarchitecture, Section 7.3).
+* The lane queues of ``hic_lock_merge`` are register files, and the head of
+  the granted lane is read at the grant.
+* Each lock entry registers the line of the request that hit it from
+  ``cq_line`` of the cache's compare stage, so the line state view and the
+  host marks select one line per entry from registers.
+* The contexts with held requests are gathered from a quarter of the tags a
+  cycle.
+* ``hic_rr_arb`` takes the prefix of its grant from the prefix the grant
+  came from, in place of a third prefix OR. Yosys proved the two forms equal
+  at ``N=24`` (``equiv_make``, ``equiv_simple``, ``equiv_induct``). The
+  arbiter is shared, and only ``hic_lock`` was synthesized again.
+
+The following table gives ``make synth UNIT=hic_lock`` before and after the
+changes.
+
+===========================  ========  ==============================
+Figure                       Before    After
+===========================  ========  ==============================
+Cells                        297,909   204,490
+Flops                        35,155    19,516
+Standard cell area (um2)     39,386    25,628
+``fakeregfile_128x64``       8         16
+``fakeregfile_32x46``        none      32
+Worst setup slack (ps)       140       97
+Worst hold slack (ps)        -21       -32
+===========================  ========  ==============================
+
+The run took 19 minutes and 0.9 GB. The unit stays above 150,000 cells. The
+table (95,589 cells) keeps 2 bits of state and a dirty bit for each of 64
+lines of 32 entries, written in one cycle by a copy write, a claim, the host
+marks and the installs, and read by every entry for the view, so it stays in
+flops. The hold block (69,919 cells) keeps 29 bits of each of 192 tags in
+planes that are matched in parallel, and four 192-way replay arbiters of
+2,254 cells each.
 
 5 Failing paths and fixes
 =========================
@@ -634,7 +676,7 @@ geometry inputs and two internal paths were registered, and the first
 Before placement the worst hold slack is -35 ps in ``hic_port`` (host write
 data from the input ports into the write buffer macros), -35 ps in ``hic_mig``
 and in ``hic_arb`` (``mw_data`` into the metadata line buffer macros), -21 ps
-in ``hic_lock`` (``dp_full`` into the replay store macros), -34 ps in
+in ``hic_lock`` (``dp_entry`` into the job queue register files), -34 ps in
 ``hic_far`` (``m_far_rdata`` into the low-half line macros), -14 ps in ``hic_alloc``
 (``cfg_cbmp_base`` into a flop) and -2 ps in ``hic_mcache``. Each runs
 against the 50 ps minimum input delay with an ideal clock, and they have to
