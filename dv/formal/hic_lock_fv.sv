@@ -596,3 +596,154 @@ module hic_lock_hold_fv (
   end
 
 endmodule
+
+// ----------------------------------------------------------------------------
+// Allocation deadlines: exact expiry through the sweep
+// ----------------------------------------------------------------------------
+// Two lanes and four tags, with a time-out longer than the near span of the
+// sweep, so every deadline reaches its low-bit compare through a sweep read.
+// A tag parks again only on the lane that armed it, as a request does on the
+// bank of its page. An armed tag must expire exactly when its full deadline
+// is reached, unless a dispatch clears it first.
+module hic_lock_deadline_fv (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [1:0] hold_valid,
+    input wire [3:0] hold_index,
+    input wire [3:0] hold_wait,
+    input wire [3:0] hold_ctx,
+    input wire [3:0] hold_line,
+    input wire [1:0] disp_valid,
+    input wire [3:0] disp_index,
+    input wire [1:0] disp_keep,
+    input wire [1:0] ev_release,
+    input wire [1:0] ev_fail,
+    input wire [3:0] ev_ctx,
+    input wire       ld_valid,
+    input wire       ld_ok,
+    input wire [1:0] ld_ctx,
+    input wire [1:0] ld_line,
+    input wire       fd_valid,
+    input wire       alloc_retry,
+    input wire [1:0] admit,
+    input wire [1:0] lr_ready
+);
+
+  localparam integer Tags = 4;
+  localparam [31:0] Timeout = 32'd10;
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  wire [              1:0] lr_valid;
+  wire [2*`HIC_LINE_W-1:0] lr_line;
+  wire [ 2*`HIC_TAG_W-1:0] lr_tag;
+  wire [              1:0] lr_full;
+
+  reg  [         Tags-1:0] inside_reg;
+  reg  [         Tags-1:0] arm_lane_reg;
+  reg  [             31:0] cycle_reg;
+  reg  [      32*Tags-1:0] deadline_reg;
+
+  wire [              1:0] index0 = hold_index[1:0];
+  wire [              1:0] index1 = hold_index[3:2];
+
+  // environment: as for the hold proof, and an armed tag keeps its lane
+  always @(*) begin
+    if (hold_valid[0]) assume (!inside_reg[index0]);
+    if (hold_valid[1]) assume (!inside_reg[index1]);
+    if (hold_valid[0] && hold_valid[1]) assume (index0 != index1);
+    if (disp_valid[0]) assume (!inside_reg[disp_index[1:0]]);
+    if (disp_valid[1]) assume (!inside_reg[disp_index[3:2]]);
+    if (hold_valid[0] && u_hold.armed_reg[index0]) assume (!arm_lane_reg[index0]);
+    if (hold_valid[1] && u_hold.armed_reg[index1]) assume (arm_lane_reg[index1]);
+  end
+
+  wire [1:0] replayed = lr_valid & lr_ready;
+
+  integer tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inside_reg   <= {Tags{1'b0}};
+      arm_lane_reg <= {Tags{1'b0}};
+      cycle_reg    <= 32'd0;
+      deadline_reg <= {(32 * Tags) {1'b0}};
+    end else begin
+      inside_reg <= (inside_reg | ({3'd0, hold_valid[0]} << index0) |
+                     ({3'd0, hold_valid[1]} << index1)) &
+          ~({3'd0, replayed[0]} << lr_tag[1:0]) &
+          ~({3'd0, replayed[1]} << lr_tag[`HIC_TAG_W+:2]);
+      cycle_reg <= cycle_reg + 32'd1;
+      for (tag = 0; tag < Tags; tag = tag + 1) begin
+        if (u_hold.arm[tag]) begin
+          deadline_reg[tag*32+:32] <= cycle_reg + Timeout;
+          arm_lane_reg[tag] <= u_hold.park_lane[Tags+tag];
+        end
+      end
+    end
+  end
+
+  hic_lock_hold #(
+      .TAGS       (Tags),
+      .INDEX_W    (2),
+      .PORT_TAGS  (2),
+      .WRITE_FIRST(1),
+      .ENTRIES    (4),
+      .CTX_W      (2),
+      .LINE_W     (2),
+      .LANES      (2)
+  ) u_hold (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hold_valid       (hold_valid),
+      .hold_index       (hold_index),
+      .hold_tag         ({6'd0, index1, 6'd0, index0}),
+      .hold_line        ({32'd0, hold_line[3:2], 32'd0, hold_line[1:0]}),
+      .hold_full        (2'b00),
+      .hold_wait        (hold_wait),
+      .hold_ctx         (hold_ctx),
+      .look_index       (disp_index),
+      .disp_valid       (disp_valid),
+      .disp_index       (disp_index),
+      .disp_keep        (disp_keep),
+      .flag_failed      (),
+      .flag_expired     (),
+      .ev_release       (ev_release),
+      .ev_fail          (ev_fail),
+      .ev_ctx           (ev_ctx),
+      .ld_valid         (ld_valid),
+      .ld_ok            (ld_ok),
+      .ld_ctx           (ld_ctx),
+      .ld_line          (ld_line),
+      .fd_valid         (fd_valid),
+      .alloc_retry      (alloc_retry),
+      .alloc_wait       (),
+      .write_wait       (),
+      .cfg_alloc_timeout(Timeout),
+      .ctx_waited       (),
+      .admit            (admit),
+      .lr_valid         (lr_valid),
+      .lr_ready         (lr_ready),
+      .lr_line          (lr_line),
+      .lr_tag           (lr_tag),
+      .lr_full          (lr_full)
+  );
+
+  // ----------------------------------------------------------------------------
+  // Properties
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && started) begin
+      for (tag = 0; tag < Tags; tag = tag + 1) begin
+        if (u_hold.armed_reg[tag] && !u_hold.clear[tag]) begin
+          assert (u_hold.expiring[tag] == (cycle_reg == deadline_reg[tag*32+:32]));
+        end
+      end
+    end
+  end
+
+endmodule
