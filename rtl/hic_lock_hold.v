@@ -71,7 +71,7 @@ module hic_lock_hold #(
   // a full compare would.
   localparam integer NearW = $clog2(TAGS + 2);
   localparam [TimeW-1:0] NearSpan = 1 << NearW;
-  localparam [INDEX_W-1:0] LastTag = TAGS - 1;
+  localparam integer LastTag = TAGS - 1;
 
   // ----------------------------------------------------------------------------
   // Wait reasons
@@ -472,7 +472,7 @@ module hic_lock_hold #(
       sweep_lane_reg  <= {LaneW{1'b0}};
       sweep_valid_reg <= 1'b0;
     end else begin
-      sweep_reg       <= (sweep_reg == LastTag) ? {INDEX_W{1'b0}} : sweep_reg + 1'b1;
+      sweep_reg       <= (sweep_reg == LastTag[INDEX_W-1:0]) ? {INDEX_W{1'b0}} : sweep_reg + 1'b1;
       sweep_tag_reg   <= sweep_reg;
       sweep_lane_reg  <= sweep_lane;
       sweep_valid_reg <= armed_reg[sweep_reg] && !arm[sweep_reg];
@@ -503,7 +503,7 @@ module hic_lock_hold #(
   localparam integer GroupTags = (TAGS + WaitGroups - 1) / WaitGroups;
   localparam integer PaddedTags = GroupTags * WaitGroups;
   localparam integer GroupW = $clog2(WaitGroups);
-  localparam [GroupW-1:0] LastGroup = WaitGroups - 1;
+  localparam integer LastGroup = WaitGroups - 1;
 
   function automatic [ENTRIES-1:0] waited_on;
     input [GroupTags-1:0] waiting;
@@ -557,7 +557,7 @@ module hic_lock_hold #(
       scan_group_reg <= {GroupW{1'b0}};
       waited_sum_reg <= {ENTRIES{1'b0}};
       ctx_waited_reg <= {ENTRIES{1'b0}};
-    end else if (scan_group_reg == LastGroup) begin
+    end else if (scan_group_reg == LastGroup[GroupW-1:0]) begin
       scan_group_reg <= {GroupW{1'b0}};
       waited_sum_reg <= {ENTRIES{1'b0}};
       ctx_waited_reg <= waited_sum_reg | group_waited;

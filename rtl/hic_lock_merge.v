@@ -25,7 +25,7 @@ module hic_lock_merge #(
   localparam integer CountW = $clog2(DEPTH + 1);
   localparam integer PointerW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LaneW = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam [PointerW-1:0] LastSlot = DEPTH - 1;
+  localparam integer LastSlot = DEPTH - 1;
 
   // A lane takes new lookups only while its queue has room for every
   // request that can still reach the dispatch stage.
@@ -65,11 +65,11 @@ module hic_lock_merge #(
           count_reg         <= {CountW{1'b0}};
         end else begin
           if (do_push) begin
-            write_pointer_reg <= (write_pointer_reg == LastSlot) ?
+            write_pointer_reg <= (write_pointer_reg == LastSlot[PointerW-1:0]) ?
                 {PointerW{1'b0}} : write_pointer_reg + 1'b1;
           end
           if (pop[lane]) begin
-            read_pointer_reg <= (read_pointer_reg == LastSlot) ?
+            read_pointer_reg <= (read_pointer_reg == LastSlot[PointerW-1:0]) ?
                 {PointerW{1'b0}} : read_pointer_reg + 1'b1;
           end
           if (do_push && !pop[lane]) begin
