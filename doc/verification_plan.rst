@@ -24,7 +24,8 @@ Bound SystemVerilog checkers assert the handshakes, FIFOs and invariants of
 each unit in every test. Two message models and a bank pipeline model of the
 protocol are checked with rumur, and each of their counterexamples is
 repeated as a test at the ports. SymbiYosys proves the lock table without a
-depth bound and the allocator to a depth of 10 (``make formal-lock``,
+depth bound, the exact expiry of the lock hold block's allocation deadlines
+to a depth of 24 and the allocator to a depth of 10 (``make formal-lock``,
 ``make formal-alloc``), outside CI.
 
 Tests of features that do not yet pass in the RTL are listed as planned.
@@ -1092,7 +1093,8 @@ and passes in its make target, and "planned run" one that is not written yet.
      - TC-HIC-64
      - planned run
      - SymbiYosys proof of the lock table at small sizes: one lock per page,
-       held requests released within a bound.
+       held requests released within a bound, and a held request's
+       allocation deadline expiring exactly on time (bounded, depth 24).
      - HIC-MIG-01, HIC-MIG-06
    * - ``synth``
      - TC-HIC-65
