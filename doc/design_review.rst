@@ -1008,8 +1008,8 @@ were shown with a failing case.
        grant from the prefix it came from.
      - ``make synth UNIT=hic_lock`` (Hualpen-IMC Timing, Section 4.1); the
        lock checker rules ``deadline_exact``, ``armed_park_lane``,
-       ``entry_one_lane``, ``host_mark_on_hit``, ``host_line_from_compare``
-       and the merge queue model in every top-level test; ``make test-lock``
+       ``line_marks_on_hit``, ``host_line_from_compare`` and
+       ``merge_rules`` in every top-level test; ``make test-lock``
        with a time-out longer than one sweep; ``make formal-lock``, whose
        dirty proof now takes the line of a host write from the compare
        stage; the ``lock_*`` tests on both variants

@@ -564,31 +564,38 @@ module hic_lock_table_chk #(
     compare_busy :
     assert property ((hit_reg[lane*ENTRIES+:ENTRIES] & ~busy_reg) == '0);
 
-    // a redirect or dirty mark names the entry its lane hit, and that
-    // entry's registered line
-    host_mark_on_hit :
-    assert property (act_redirect[lane] || act_dirty[lane] |->
-        hit_reg[lane*ENTRIES+act_ctx[lane*CTX_W+:CTX_W]] &&
-        entry_line_reg[act_ctx[lane*CTX_W+:CTX_W]*$clog2(
-        LINES
-    )+:$clog2(
-        LINES
-    )] == act_line[lane*$clog2(
-        LINES
-    )+:$clog2(
-        LINES
-    )]);
   end
 
-  // every page belongs to one bank lane, so no entry is hit by two lanes
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    logic [LANES-1:0] lanes_hit;
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_hit
-      assign lanes_hit[lane] = hit_reg[lane*ENTRIES+entry];
+  // A redirect or dirty mark names the entry its lane hit, and that entry's
+  // registered line. Every page belongs to one bank lane, so no entry is hit
+  // by two lanes. Both are checked by one assertion for every entry and lane.
+  function automatic logic line_marks_wrong(
+      input logic [LANES*ENTRIES-1:0] hits, input logic [LANES-1:0] marks,
+      input logic [LANES*CTX_W-1:0] ctxs, input logic [LANES*$clog2(LINES)-1:0] lines,
+      input logic [ENTRIES*$clog2(LINES)-1:0] entry_lines);
+    localparam int LineBits = $clog2(LINES);
+    line_marks_wrong = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      int lanes_hit;
+      lanes_hit = 0;
+      for (int lane = 0; lane < LANES; lane++) lanes_hit += int'(hits[lane*ENTRIES+entry]);
+      if (lanes_hit > 1) line_marks_wrong = 1'b1;
     end
-    entry_one_lane :
-    assert property ($onehot0(lanes_hit));
-  end
+    for (int lane = 0; lane < LANES; lane++) begin
+      int entry;
+      entry = int'(ctxs[lane*CTX_W+:CTX_W]);
+      if (marks[lane] && (entry >= ENTRIES || !hits[lane*ENTRIES+entry] ||
+                          entry_lines[entry*LineBits+:LineBits] !=
+                          lines[lane*LineBits+:LineBits])) begin
+        line_marks_wrong = 1'b1;
+      end
+    end
+  endfunction
+
+  line_marks_on_hit :
+  assert property (!line_marks_wrong(
+      hit_reg, act_redirect | act_dirty, act_ctx, act_line, entry_line_reg
+  ));
 
   // one lock per page, ever
   function automatic logic page_clash(input logic [ENTRIES-1:0] busy,
@@ -892,23 +899,19 @@ module hic_lock_hold_chk #(
   longint unsigned deadline[TAGS];
   int              arm_lane[TAGS];
 
+  // The tags are scanned without an assertion each, because Verilator spends
+  // two assertion control calls on every assertion it reaches in a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
     end else begin
+      automatic int wrong_expiry = -1;
+      automatic int wrong_lane = -1;
+      automatic int parked_lane = 0;
       cycle <= cycle + 1;
       for (int tag = 0; tag < TAGS; tag++) begin
-        if (armed_reg[tag] && !clear[tag]) begin
-          deadline_exact :
-          assert (expiring[tag] == (cycle == deadline[tag]))
-          else
-            $error(
-                "tag index %0d expiring=%0b at cycle %0d, deadline %0d",
-                tag,
-                expiring[tag],
-                cycle,
-                deadline[tag]
-            );
+        if (armed_reg[tag] && !clear[tag] && expiring[tag] != (cycle == deadline[tag])) begin
+          wrong_expiry = tag;
         end
         if (arm[tag]) begin
           deadline[tag] <= cycle + longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout);
@@ -918,17 +921,32 @@ module hic_lock_hold_chk #(
         end
         if (armed_reg[tag] && park[tag] && !arm[tag]) begin
           for (int lane = 0; lane < LANES; lane++) begin
-            if (park_lane[lane*TAGS+tag]) begin
-              armed_park_lane :
-              assert (lane == arm_lane[tag])
-              else
-                $error(
-                    "armed tag index %0d parks on lane %0d, armed on %0d", tag, lane, arm_lane[tag]
-                );
+            if (park_lane[lane*TAGS+tag] && lane != arm_lane[tag]) begin
+              wrong_lane  = tag;
+              parked_lane = lane;
             end
           end
         end
       end
+      deadline_exact :
+      assert (wrong_expiry < 0)
+      else
+        $error(
+            "tag index %0d expiring=%0b at cycle %0d, deadline %0d",
+            wrong_expiry,
+            expiring[wrong_expiry],
+            cycle,
+            deadline[wrong_expiry]
+        );
+      armed_park_lane :
+      assert (wrong_lane < 0)
+      else
+        $error(
+            "armed tag index %0d parks on lane %0d, armed on %0d",
+            wrong_lane,
+            parked_lane,
+            arm_lane[wrong_lane]
+        );
     end
   end
 
@@ -1063,41 +1081,55 @@ module hic_lock_merge_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // rule bits
+  localparam int PushFull = 0;
+  localparam int PopEmpty = 1;
+  localparam int PopTwice = 2;
+  localparam int PopStalled = 3;
+  localparam int Depth = 4;
+  localparam int HeadOut = 5;
+  localparam int HeldOut = 6;
+  localparam int Rules = 7;
+
   logic [WIDTH-1:0] model          [LANES][$];
   logic [WIDTH-1:0] expected;
   logic             expected_valid;
+  logic             stalled_before;
+  logic [WIDTH-1:0] data_before;
 
+  // The rules are checked by one assertion, because Verilator spends two
+  // assertion control calls on every assertion each cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int lane = 0; lane < LANES; lane++) model[lane].delete();
       expected_valid <= 1'b0;
+      stalled_before <= 1'b0;
     end else begin
+      automatic logic [Rules-1:0] broken = '0;
+      broken[PushFull]   = (push & full) != '0;
+      broken[PopTwice]   = !$onehot0(pop);
+      broken[PopStalled] = pop != '0 && m_valid && !m_ready;
+      broken[HeadOut]    = m_valid && !(expected_valid && m_data == expected);
+      broken[HeldOut]    = stalled_before && !(m_valid && m_data == data_before);
       for (int lane = 0; lane < LANES; lane++) begin
         if (pop[lane]) begin
-          merge_pop_modelled :
-          assert (model[lane].size() > 0)
-          else $error("lane %0d pops an empty queue", lane);
-          if (model[lane].size() > 0) begin
+          if (model[lane].size() == 0) begin
+            broken[PopEmpty] = 1'b1;
+          end else begin
             expected <= model[lane].pop_front();
             expected_valid <= 1'b1;
           end
         end
         if (push[lane] && !full[lane]) model[lane].push_back(push_data[lane*WIDTH+:WIDTH]);
-        merge_depth : assert (model[lane].size() <= DEPTH);
+        if (model[lane].size() > DEPTH) broken[Depth] = 1'b1;
       end
+      stalled_before <= m_valid && !m_ready;
+      data_before    <= m_data;
+      merge_rules :
+      assert (broken == '0)
+      else $error("merge queue rules broken: %b", broken);
     end
   end
-
-  merge_no_push_full :
-  assert property ((push & full) == '0);
-  merge_one_pop :
-  assert property ($onehot0(pop));
-  merge_pop_when_free :
-  assert property (pop != '0 |-> !m_valid || m_ready);
-  merge_head_out :
-  assert property (m_valid |-> expected_valid && m_data == expected);
-  merge_hold :
-  assert property (m_valid && !m_ready |=> m_valid && $stable(m_data));
 
 endmodule
 
