@@ -38,15 +38,15 @@ module hic_lock_hold #(
     input  wire [      LANES-1:0] ev_release,
     input  wire [      LANES-1:0] ev_fail,
     input  wire [LANES*CTX_W-1:0] ev_ctx,
-    input  wire               ld_valid,
-    input  wire               ld_ok,
-    input  wire [  CTX_W-1:0] ld_ctx,
-    input  wire [ LINE_W-1:0] ld_line,
-    input  wire               fd_valid,
-    input  wire               alloc_retry,
-    output wire               alloc_wait,
-    output wire               write_wait,
-    input  wire [       31:0] cfg_alloc_timeout,
+    input  wire                   ld_valid,
+    input  wire                   ld_ok,
+    input  wire [      CTX_W-1:0] ld_ctx,
+    input  wire [     LINE_W-1:0] ld_line,
+    input  wire                   fd_valid,
+    input  wire                   alloc_retry,
+    output wire                   alloc_wait,
+    output wire                   write_wait,
+    input  wire [           31:0] cfg_alloc_timeout,
 
     // contexts that host requests are held on
     output wire [ENTRIES-1:0] ctx_waited,
@@ -64,6 +64,14 @@ module hic_lock_hold #(
   localparam integer LaneW = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer WaitW = 2;
   localparam integer TimeW = 32;
+
+  // Deadlines are kept whole in a register file per lane and swept one tag a
+  // cycle. Once a deadline is nearer than one sweep, its low bits are
+  // compared against the timer, which fires it in exactly the same cycle as
+  // a full compare would.
+  localparam integer NearW = $clog2(TAGS + 2);
+  localparam [TimeW-1:0] NearSpan = 1 << NearW;
+  localparam integer LastTag = TAGS - 1;
 
   // ----------------------------------------------------------------------------
   // Wait reasons
@@ -116,7 +124,8 @@ module hic_lock_hold #(
   reg  [       TAGS-1:0] failed_reg;
   reg  [       TAGS-1:0] armed_reg;
   reg  [       TAGS-1:0] expired_reg;
-  reg  [ TimeW*TAGS-1:0] deadline_reg;
+  reg  [       TAGS-1:0] near_reg;
+  reg  [ NearW*TAGS-1:0] low_reg;
 
   reg  [      TimeW-1:0] now_reg;
   reg                    fd_valid_reg;
@@ -159,8 +168,8 @@ module hic_lock_hold #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg       <= {TimeW{1'b0}};
-      fd_valid_reg  <= 1'b0;
+      now_reg        <= {TimeW{1'b0}};
+      fd_valid_reg   <= 1'b0;
       ev_release_reg <= {LANES{1'b0}};
       ev_fail_reg    <= {LANES{1'b0}};
       ev_ctx_reg     <= {(LANES * CTX_W) {1'b0}};
@@ -261,11 +270,10 @@ module hic_lock_hold #(
         entry_failed   = entry_failed | (ev_fail_reg[index] ? same_ctx : {TAGS{1'b0}});
       end
     end
-    if (|armed_reg) begin
-      due = {TAGS{1'b1}};
-      for (plane = 0; plane < TimeW; plane = plane + 1) begin
-        due = due & (now_reg[plane] ? deadline_reg[plane*TAGS+:TAGS] :
-            ~deadline_reg[plane*TAGS+:TAGS]);
+    if (|near_reg) begin
+      due = near_reg;
+      for (plane = 0; plane < NearW; plane = plane + 1) begin
+        due = due & (now_reg[plane] ? low_reg[plane*TAGS+:TAGS] : ~low_reg[plane*TAGS+:TAGS]);
       end
     end
   end
@@ -407,59 +415,155 @@ module hic_lock_hold #(
     end
   end
 
-  always @(posedge clk) begin : b_deadline
+  wire near_at_arm = (timeout < NearSpan);
+
+  always @(posedge clk) begin : b_low
     integer plane;
     if (!rst_n) begin
-      deadline_reg <= {(TimeW * TAGS) {1'b0}};
+      low_reg <= {(NearW * TAGS) {1'b0}};
     end else if (|arm) begin
-      for (plane = 0; plane < TimeW; plane = plane + 1) begin
-        deadline_reg[plane*TAGS+:TAGS] <= (deadline_reg[plane*TAGS+:TAGS] & ~arm) |
+      for (plane = 0; plane < NearW; plane = plane + 1) begin
+        low_reg[plane*TAGS+:TAGS] <= (low_reg[plane*TAGS+:TAGS] & ~arm) |
             (deadline_new[plane] ? arm : {TAGS{1'b0}});
       end
     end
   end
 
   // ----------------------------------------------------------------------------
+  // Deadline sweep
+  // ----------------------------------------------------------------------------
+  // A tag is read again within TAGS + 1 cycles, so the read that first finds
+  // its deadline nearer than NearSpan still finds it in the future. A read
+  // in the cycle of the tag's own arm is dropped, because the register file
+  // does not return data written in that cycle.
+  reg  [    INDEX_W-1:0] sweep_reg;
+  reg  [    INDEX_W-1:0] sweep_tag_reg;
+  reg  [      LaneW-1:0] sweep_lane_reg;
+  reg                    sweep_valid_reg;
+  wire [      LaneW-1:0] sweep_lane;
+  wire [LANES*TimeW-1:0] lane_deadline;
+
+  generate
+    for (index_bit = 0; index_bit < LaneW; index_bit = index_bit + 1) begin : g_sweep_lane
+      wire [TAGS-1:0] plane = lane_reg[index_bit*TAGS+:TAGS];
+      assign sweep_lane[index_bit] = plane[sweep_reg];
+    end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_deadline
+      hic_ram_1r1w #(
+          .WIDTH(TimeW),
+          .DEPTH(TAGS)
+      ) u_deadline (
+          .clk  (clk),
+          .wen  (|(arm & park_lane[lane*TAGS+:TAGS])),
+          .waddr(hold_index[lane*INDEX_W+:INDEX_W]),
+          .wdata(deadline_new),
+          .ren  (1'b1),
+          .raddr(sweep_reg),
+          .rdata(lane_deadline[lane*TimeW+:TimeW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reg       <= {INDEX_W{1'b0}};
+      sweep_tag_reg   <= {INDEX_W{1'b0}};
+      sweep_lane_reg  <= {LaneW{1'b0}};
+      sweep_valid_reg <= 1'b0;
+    end else begin
+      sweep_reg       <= (sweep_reg == LastTag[INDEX_W-1:0]) ? {INDEX_W{1'b0}} : sweep_reg + 1'b1;
+      sweep_tag_reg   <= sweep_reg;
+      sweep_lane_reg  <= sweep_lane;
+      sweep_valid_reg <= armed_reg[sweep_reg] && !arm[sweep_reg];
+    end
+  end
+
+  wire [TimeW-1:0] sweep_deadline = lane_deadline[sweep_lane_reg*TimeW+:TimeW];
+  wire [TimeW-1:0] sweep_left = sweep_deadline - now_reg;
+  wire sweep_near = sweep_valid_reg && (sweep_left < NearSpan);
+  wire [TAGS-1:0] sweep_hit = {{(TAGS - 1) {1'b0}}, sweep_near} << sweep_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      near_reg <= {TAGS{1'b0}};
+    end else begin
+      near_reg <= ((near_reg | sweep_hit) & armed_reg & ~clear & ~expiring & ~arm) |
+          (near_at_arm ? arm : {TAGS{1'b0}});
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Contexts with held requests
   // ----------------------------------------------------------------------------
-  // The held set changes only at a park or a replay, so the context vector
-  // is computed again only in the cycle after one.
+  // The context vector only orders the copier's picks, so it is gathered
+  // over WaitGroups cycles from one group of tags a cycle and may lag the
+  // held set by up to twice that.
+  localparam integer WaitGroups = 4;
+  localparam integer GroupTags = (TAGS + WaitGroups - 1) / WaitGroups;
+  localparam integer PaddedTags = GroupTags * WaitGroups;
+  localparam integer GroupW = $clog2(WaitGroups);
+  localparam integer LastGroup = WaitGroups - 1;
+
   function automatic [ENTRIES-1:0] waited_on;
-    input [TAGS-1:0] waiting;
-    input [CTX_W*TAGS-1:0] planes;
+    input [GroupTags-1:0] waiting;
+    input [CTX_W*GroupTags-1:0] planes;
     integer entry;
     integer plane;
     integer width;
-    reg [ENTRIES*TAGS-1:0] level;
+    reg [ENTRIES*GroupTags-1:0] level;
     begin
-      level = {(ENTRIES * TAGS) {1'b0}};
-      level[0+:TAGS] = waiting;
+      level = {(ENTRIES * GroupTags) {1'b0}};
+      level[0+:GroupTags] = waiting;
       width = 1;
       for (plane = 0; plane < CTX_W; plane = plane + 1) begin
         for (entry = 0; entry < width; entry = entry + 1) begin
-          level[(entry+width)*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & planes[plane*TAGS+:TAGS];
-          level[entry*TAGS+:TAGS] = level[entry*TAGS+:TAGS] & ~planes[plane*TAGS+:TAGS];
+          level[(entry+width)*GroupTags+:GroupTags] =
+              level[entry*GroupTags+:GroupTags] & planes[plane*GroupTags+:GroupTags];
+          level[entry*GroupTags+:GroupTags] =
+              level[entry*GroupTags+:GroupTags] & ~planes[plane*GroupTags+:GroupTags];
         end
         width = width * 2;
       end
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        waited_on[entry] = |level[entry*TAGS+:TAGS];
+        waited_on[entry] = |level[entry*GroupTags+:GroupTags];
       end
     end
   endfunction
 
-  reg [ENTRIES-1:0] ctx_waited_reg;
-  reg               held_moved_reg;
+  reg [         GroupW-1:0] scan_group_reg;
+  reg [        ENTRIES-1:0] waited_sum_reg;
+  reg [        ENTRIES-1:0] ctx_waited_reg;
+  reg [      GroupTags-1:0] group_waiting;
+  reg [CTX_W*GroupTags-1:0] group_planes;
+
+  always @(*) begin : b_group
+    integer                  plane;
+    reg     [PaddedTags-1:0] padded;
+    padded           = {PaddedTags{1'b0}};
+    padded[TAGS-1:0] = held_reg & on_entry;
+    group_waiting    = padded[scan_group_reg*GroupTags+:GroupTags];
+    for (plane = 0; plane < CTX_W; plane = plane + 1) begin
+      padded = {PaddedTags{1'b0}};
+      padded[TAGS-1:0] = ctx_reg[plane*TAGS+:TAGS];
+      group_planes[plane*GroupTags+:GroupTags] = padded[scan_group_reg*GroupTags+:GroupTags];
+    end
+  end
+
+  wire [ENTRIES-1:0] group_waited = waited_on(group_waiting, group_planes);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      scan_group_reg <= {GroupW{1'b0}};
+      waited_sum_reg <= {ENTRIES{1'b0}};
       ctx_waited_reg <= {ENTRIES{1'b0}};
-      held_moved_reg <= 1'b0;
+    end else if (scan_group_reg == LastGroup[GroupW-1:0]) begin
+      scan_group_reg <= {GroupW{1'b0}};
+      waited_sum_reg <= {ENTRIES{1'b0}};
+      ctx_waited_reg <= waited_sum_reg | group_waited;
     end else begin
-      held_moved_reg <= (|park) || (|picked);
-      if (held_moved_reg) begin
-        ctx_waited_reg <= waited_on(held_reg & on_entry, ctx_reg);
-      end
+      scan_group_reg <= scan_group_reg + 1'b1;
+      waited_sum_reg <= waited_sum_reg | group_waited;
     end
   end
 

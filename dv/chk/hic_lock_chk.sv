@@ -15,17 +15,18 @@ module hic_lock_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire [               `HIC_MC_BANKS-1:0] dp_valid,
-    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] dp_tag,
-    input wire [   `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
-    input wire [     `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
-    input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
-    input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
-    input wire [               `HIC_MC_BANKS-1:0] dp_miss,
-    input wire [               `HIC_MC_BANKS-1:0] dp_ready,
-    input wire [               `HIC_MC_BANKS-1:0] cq_valid,
-    input wire [    `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
-    input wire [         `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_valid,
+    input wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] dp_tag,
+    input wire [        `HIC_MC_BANKS*`HIC_LINE_W-1:0] dp_line,
+    input wire [          `HIC_MC_BANKS*`HIC_LK_W-1:0] dp_kind,
+    input wire [     `HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] dp_entry,
+    input wire [          `HIC_MC_BANKS*`HIC_OP_W-1:0] dp_op,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_miss,
+    input wire [                    `HIC_MC_BANKS-1:0] dp_ready,
+    input wire [                    `HIC_MC_BANKS-1:0] cq_valid,
+    input wire [         `HIC_MC_BANKS*`HIC_TAG_W-1:0] cq_tag,
+    input wire [`HIC_MC_BANKS*`HIC_LINE_IN_PAGE_W-1:0] cq_line,
+    input wire [              `HIC_MC_BANKS*CTX_W-1:0] dp_ctx,
 
     input wire [            `HIC_MC_BANKS-1:0] dq_valid,
     input wire [`HIC_MC_BANKS*`HIC_LINE_W-1:0] dq_addr,
@@ -93,13 +94,13 @@ module hic_lock_chk #(
     input wire [`HIC_MC_BANKS*ENTRIES-1:0] hit,
 
     // hold state
-    input wire [             191:0] held_reg,
-    input wire [             191:0] wake_reg,
-    input wire [         2*192-1:0] wait_reg,
+    input wire [        191:0] held_reg,
+    input wire [        191:0] wake_reg,
+    input wire [    2*192-1:0] wait_reg,
     input wire [192*CTX_W-1:0] hold_ctx_reg,
-    input wire [             191:0] frame_wait,
-    input wire [             191:0] failed_reg,
-    input wire [             191:0] expired_reg,
+    input wire [        191:0] frame_wait,
+    input wire [        191:0] failed_reg,
+    input wire [        191:0] expired_reg,
 
     // grace counts
     input wire [191:0] counted_reg
@@ -405,12 +406,7 @@ module hic_lock_chk #(
         if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) inside {2'd0, 2'd1}) begin
           held_on_busy_entry :
           assert (busy[ctx_of(tag)] || released_before[ctx_of(tag)])
-          else
-            $error(
-                "tag index %0d waits on free entry %0d",
-                tag,
-                ctx_of(tag)
-            );
+          else $error("tag index %0d waits on free entry %0d", tag, ctx_of(tag));
         end
         if (held_reg[tag] && !wake_reg[tag] && wait_of(tag) == 2'd2 && (tag % 96) < 64) begin
           read_waits_for_coming_frame :
@@ -433,13 +429,21 @@ module hic_lock_chk #(
     wire [`HIC_TAG_W-1:0] tag = dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W];
 
     host_tag_from_compare :
-    assert property (running && $past(running) && host[lane] |->
-        tag == $past(cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]));
+    assert property (running && $past(
+        running
+    ) && host[lane] |-> tag == $past(
+        cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]
+    ));
+    host_line_from_compare :
+    assert property (running && $past(
+        running
+    ) && host[lane] |-> dp_line[lane*`HIC_LINE_W+:`HIC_LINE_IN_PAGE_W] == $past(
+        cq_line[lane*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W]
+    ));
     flag_failed_of_tag :
     assert property (running && host[lane] |-> flag_failed[lane] == failed_reg[tag_index(tag)]);
     flag_expired_of_tag :
-    assert property (running && host[lane] |->
-        flag_expired[lane] == expired_reg[tag_index(tag)]);
+    assert property (running && host[lane] |-> flag_expired[lane] == expired_reg[tag_index(tag)]);
 
     // releases and failures are decoded from the operation's own entry
     release_on_op_entry :
@@ -536,6 +540,8 @@ module hic_lock_table_chk #(
     input wire [                                    ENTRIES-1:0] release_mask,
     input wire [                              ENTRIES*LINES-1:0] dirty_reg,
     input wire [                                      LANES-1:0] act_dirty,
+    input wire [                                      LANES-1:0] act_redirect,
+    input wire [                      ENTRIES*$clog2(LINES)-1:0] entry_line_reg,
     input wire [                                LANES*CTX_W-1:0] act_ctx,
     input wire [                        LANES*$clog2(LINES)-1:0] act_line,
     input wire                                                   claim_go,
@@ -564,7 +570,39 @@ module hic_lock_table_chk #(
     assert property ($onehot0(hit_reg[lane*ENTRIES+:ENTRIES]));
     compare_busy :
     assert property ((hit_reg[lane*ENTRIES+:ENTRIES] & ~busy_reg) == '0);
+
   end
+
+  // A redirect or dirty mark names the entry its lane hit, and that entry's
+  // registered line. Every page belongs to one bank lane, so no entry is hit
+  // by two lanes. Both are checked by one assertion for every entry and lane.
+  function automatic logic line_marks_wrong(
+      input logic [LANES*ENTRIES-1:0] hits, input logic [LANES-1:0] marks,
+      input logic [LANES*CTX_W-1:0] ctxs, input logic [LANES*$clog2(LINES)-1:0] lines,
+      input logic [ENTRIES*$clog2(LINES)-1:0] entry_lines);
+    localparam int LineBits = $clog2(LINES);
+    line_marks_wrong = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      int lanes_hit;
+      lanes_hit = 0;
+      for (int lane = 0; lane < LANES; lane++) lanes_hit += int'(hits[lane*ENTRIES+entry]);
+      if (lanes_hit > 1) line_marks_wrong = 1'b1;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      int entry;
+      entry = int'(ctxs[lane*CTX_W+:CTX_W]);
+      if (marks[lane] && (entry >= ENTRIES || !hits[lane*ENTRIES+entry] ||
+                          entry_lines[entry*LineBits+:LineBits] !=
+                          lines[lane*LineBits+:LineBits])) begin
+        line_marks_wrong = 1'b1;
+      end
+    end
+  endfunction
+
+  line_marks_on_hit :
+  assert property (!line_marks_wrong(
+      hit_reg, act_redirect | act_dirty, act_ctx, act_line, entry_line_reg
+  ));
 
   // one lock per page, ever
   function automatic logic page_clash(input logic [ENTRIES-1:0] busy,
@@ -749,8 +787,9 @@ module hic_lock_table_chk #(
       written_reg <= '0;
       fresh_reg   <= '0;
     end else begin
-      if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES &&
-          !line_in_flight(src_valid_reg, src_ctx_reg, src_line_reg, lc_ctx, lc_line)) begin
+      if (claim_go && int'(lc_ctx) < ENTRIES && int'(lc_line) < LINES && !line_in_flight(
+              src_valid_reg, src_ctx_reg, src_line_reg, lc_ctx, lc_line
+          )) begin
         fresh_reg[int'(lc_ctx)*LINES+int'(lc_line)] <= 1'b1;
       end
       for (int lane = 0; lane < LANES; lane++) begin
@@ -821,7 +860,14 @@ module hic_lock_hold_chk #(
     input wire [         TAGS-1:0] held_reg,
     input wire [         TAGS-1:0] wake_reg,
     input wire [       TAGS*2-1:0] wait_reg,
-    input wire [         TAGS-1:0] picked
+    input wire [         TAGS-1:0] picked,
+    input wire [         TAGS-1:0] armed_reg,
+    input wire [         TAGS-1:0] arm,
+    input wire [         TAGS-1:0] expiring,
+    input wire [         TAGS-1:0] clear,
+    input wire [         TAGS-1:0] park,
+    input wire [   LANES*TAGS-1:0] park_lane,
+    input wire [         TAGS-1:0] near_reg
 );
 
   // A request is released from its wait for a frame within ALLOC_TIMEOUT
@@ -850,6 +896,71 @@ module hic_lock_hold_chk #(
   assert property ((($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
 
   // ----------------------------------------------------------------------------
+  // Allocation deadlines
+  // ----------------------------------------------------------------------------
+  // The deadline of every arm is kept here in full. An armed tag must expire
+  // in exactly the cycle its deadline is reached, unless it is cleared first,
+  // and it parks again only on the lane whose register file holds its
+  // deadline.
+  longint unsigned cycle;
+  longint unsigned deadline[TAGS];
+  int              arm_lane[TAGS];
+
+  // The tags are scanned without an assertion each, because Verilator spends
+  // two assertion control calls on every assertion it reaches in a cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      automatic int wrong_expiry = -1;
+      automatic int wrong_lane = -1;
+      automatic int parked_lane = 0;
+      cycle <= cycle + 1;
+      for (int tag = 0; tag < TAGS; tag++) begin
+        if (armed_reg[tag] && !clear[tag] && expiring[tag] != (cycle == deadline[tag])) begin
+          wrong_expiry = tag;
+        end
+        if (arm[tag]) begin
+          deadline[tag] <= cycle + longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout);
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (park_lane[lane*TAGS+tag]) arm_lane[tag] <= lane;
+          end
+        end
+        if (armed_reg[tag] && park[tag] && !arm[tag]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (park_lane[lane*TAGS+tag] && lane != arm_lane[tag]) begin
+              wrong_lane  = tag;
+              parked_lane = lane;
+            end
+          end
+        end
+      end
+      deadline_exact :
+      assert (wrong_expiry < 0)
+      else
+        $error(
+            "tag index %0d expiring=%0b at cycle %0d, deadline %0d",
+            wrong_expiry,
+            expiring[wrong_expiry],
+            cycle,
+            deadline[wrong_expiry]
+        );
+      armed_park_lane :
+      assert (wrong_lane < 0)
+      else
+        $error(
+            "armed tag index %0d parks on lane %0d, armed on %0d",
+            wrong_lane,
+            parked_lane,
+            arm_lane[wrong_lane]
+        );
+    end
+  end
+
+  near_only_armed :
+  assert property ((near_reg & ~armed_reg) == '0);
+
+  // ----------------------------------------------------------------------------
   // Wait for a frame
   // ----------------------------------------------------------------------------
   // A request is timed from its first park for a frame. While it is parked
@@ -860,9 +971,9 @@ module hic_lock_hold_chk #(
   // frame, and its episode ends there too. The largest wait is read by the
   // testbench.
   longint unsigned now;
-  longint unsigned frame_since[TAGS];
-  longint unsigned frame_limit[TAGS];
-  bit              in_episode[TAGS];
+  longint unsigned frame_since    [TAGS];
+  longint unsigned frame_limit    [TAGS];
+  bit              in_episode     [TAGS];
   longint unsigned max_frame_wait;
 
   function automatic bit is_write(int tag);
@@ -910,7 +1021,7 @@ module hic_lock_hold_chk #(
         end
         if (disp_valid[lane] && tag < TAGS) begin
           if (parked && for_frame && !in_episode[tag]) begin
-            in_episode[tag]  <= 1'b1;
+            in_episode[tag] <= 1'b1;
             frame_since[tag] <= now;
             frame_limit[tag] <= longint'(cfg_alloc_timeout == 0 ? 1 : cfg_alloc_timeout) +
                 FrameSlack;
@@ -952,6 +1063,83 @@ module hic_lock_grace_chk #(
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Merge queues
+// ----------------------------------------------------------------------------
+// Every lane queue is modelled beside the register file, and the merged
+// output must be the head of the lane it was read from, held while stalled.
+module hic_lock_merge_chk #(
+    parameter integer LANES = 4,
+    parameter integer DEPTH = 8,
+    parameter integer WIDTH = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [      LANES-1:0] push,
+    input wire [LANES*WIDTH-1:0] push_data,
+    input wire [      LANES-1:0] full,
+    input wire [      LANES-1:0] pop,
+    input wire                   m_valid,
+    input wire                   m_ready,
+    input wire [      WIDTH-1:0] m_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // rule bits
+  localparam int PushFull = 0;
+  localparam int PopEmpty = 1;
+  localparam int PopTwice = 2;
+  localparam int PopStalled = 3;
+  localparam int Depth = 4;
+  localparam int HeadOut = 5;
+  localparam int HeldOut = 6;
+  localparam int Rules = 7;
+
+  logic [WIDTH-1:0] model          [LANES][$];
+  logic [WIDTH-1:0] expected;
+  logic             expected_valid;
+  logic             stalled_before;
+  logic [WIDTH-1:0] data_before;
+
+  // The rules are checked by one assertion, because Verilator spends two
+  // assertion control calls on every assertion each cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) model[lane].delete();
+      expected_valid <= 1'b0;
+      stalled_before <= 1'b0;
+    end else begin
+      automatic logic [Rules-1:0] broken = '0;
+      broken[PushFull]   = (push & full) != '0;
+      broken[PopTwice]   = !$onehot0(pop);
+      broken[PopStalled] = pop != '0 && m_valid && !m_ready;
+      broken[HeadOut]    = m_valid && !(expected_valid && m_data == expected);
+      broken[HeldOut]    = stalled_before && !(m_valid && m_data == data_before);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (pop[lane]) begin
+          if (model[lane].size() == 0) begin
+            broken[PopEmpty] = 1'b1;
+          end else begin
+            expected <= model[lane].pop_front();
+            expected_valid <= 1'b1;
+          end
+        end
+        if (push[lane] && !full[lane]) model[lane].push_back(push_data[lane*WIDTH+:WIDTH]);
+        if (model[lane].size() > DEPTH) broken[Depth] = 1'b1;
+      end
+      stalled_before <= m_valid && !m_ready;
+      data_before    <= m_data;
+      merge_rules :
+      assert (broken == '0)
+      else $error("merge queue rules broken: %b", broken);
+    end
+  end
+
+endmodule
+
 bind hic_lock hic_lock_chk #(
     .ERR_DROP_W(ERR_DROP_W),
     .ENTRIES   (ENTRIES),
@@ -969,6 +1157,7 @@ bind hic_lock hic_lock_chk #(
     .dp_ready      (dp_ready),
     .cq_valid      (cq_valid),
     .cq_tag        (cq_tag),
+    .cq_line       (cq_line),
     .dp_ctx        (dp_ctx),
     .dq_valid      (dq_valid),
     .dq_addr       (dq_addr),
@@ -1047,26 +1236,28 @@ bind hic_lock_table hic_lock_table_chk #(
     .WTAGS   (WTAGS),
     .LSTATE_W(LSTATE_W)
 ) u_hic_lock_table_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .busy_reg     (busy_reg),
-    .page_reg     (page_reg),
-    .line_reg     (line_reg),
-    .writes_reg   (writes_reg),
-    .src_valid_reg(src_valid_reg),
-    .src_ctx_reg  (src_ctx_reg),
-    .src_line_reg (src_line_reg),
-    .hit_reg      (hit_reg),
-    .install_mask (install_mask),
-    .release_mask (release_mask),
-    .dirty_reg    (dirty_reg),
-    .act_dirty    (act_dirty),
-    .act_ctx      (act_ctx),
-    .act_line     (act_line),
-    .claim_go     (claim_go),
-    .lc_redo      (lc_redo),
-    .lc_ctx       (lc_ctx),
-    .lc_line      (lc_line)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .busy_reg      (busy_reg),
+    .page_reg      (page_reg),
+    .line_reg      (line_reg),
+    .writes_reg    (writes_reg),
+    .src_valid_reg (src_valid_reg),
+    .src_ctx_reg   (src_ctx_reg),
+    .src_line_reg  (src_line_reg),
+    .hit_reg       (hit_reg),
+    .install_mask  (install_mask),
+    .release_mask  (release_mask),
+    .dirty_reg     (dirty_reg),
+    .act_dirty     (act_dirty),
+    .act_redirect  (act_redirect),
+    .entry_line_reg(entry_line_reg),
+    .act_ctx       (act_ctx),
+    .act_line      (act_line),
+    .claim_go      (claim_go),
+    .lc_redo       (lc_redo),
+    .lc_ctx        (lc_ctx),
+    .lc_line       (lc_line)
 );
 
 bind hic_lock_hold hic_lock_hold_chk #(
@@ -1087,7 +1278,14 @@ bind hic_lock_hold hic_lock_hold_chk #(
     .held_reg         (held_reg),
     .wake_reg         (wake_reg),
     .wait_reg         (wait_reg),
-    .picked           (picked)
+    .picked           (picked),
+    .armed_reg        (armed_reg),
+    .arm              (arm),
+    .expiring         (expiring),
+    .clear            (clear),
+    .park             (park),
+    .park_lane        (park_lane),
+    .near_reg         (near_reg)
 );
 
 bind hic_lock_grace hic_lock_grace_chk #(
@@ -1102,4 +1300,20 @@ bind hic_lock_grace hic_lock_grace_chk #(
     .finished    (finished),
     .count_even  (count_reg[0]),
     .count_odd   (count_reg[1])
+);
+
+bind hic_lock_merge hic_lock_merge_chk #(
+    .LANES(LANES),
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_hic_lock_merge_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .full     (full),
+    .pop      (pop),
+    .m_valid  (m_valid),
+    .m_ready  (m_ready),
+    .m_data   (m_data)
 );

@@ -10,6 +10,7 @@ module hic_lock_tb;
   localparam int Lanes = `HIC_MC_BANKS;
   localparam int MgdBase = 28'h100;
   localparam int Timeout = 60;
+  localparam int LongTimeout = 700;
 
   // ----------------------------------------------------------------------------
   // Clock, reset and DUT ports
@@ -21,6 +22,7 @@ module hic_lock_tb;
   logic [Lanes-1:0] cq_valid;
   logic [Lanes*`HIC_PAGE_W-1:0] cq_page;
   logic [Lanes*`HIC_TAG_W-1:0] cq_tag;
+  logic [Lanes*`HIC_LINE_IN_PAGE_W-1:0] cq_line;
   logic [Lanes-1:0] dp_valid;
   logic [Lanes*`HIC_TAG_W-1:0] dp_tag;
   logic [Lanes*`HIC_LINE_W-1:0] dp_line;
@@ -194,6 +196,7 @@ module hic_lock_tb;
       cq_valid[lane] = stage2_valid[lane];
       cq_page[lane*`HIC_PAGE_W+:`HIC_PAGE_W] = stage2[lane].line[`HIC_LINE_W-1:6];
       cq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W] = stage2[lane].tag;
+      cq_line[lane*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W] = stage2[lane].line[5:0];
       lr_ready[lane] = lr_valid[lane];
     end
   end
@@ -590,6 +593,19 @@ module hic_lock_tb;
       fail("timeout: no ALLOC_TO record for the write");
   endtask
 
+  // HIC-PG-05 with a time-out longer than one deadline sweep
+  task automatic test_alloc_timeout_long();
+    clear_seen();
+    cfg_alloc_timeout = 32'(LongTimeout);
+    fd_valid = 1'b0;
+    host(write_tag(1, 11), 46, 3);
+    wait_cycles(LongTimeout - 20);
+    expect_none("long timeout write held", write_tag(1, 11));
+    wait_cycles(40);
+    expect_completion("long timeout write", write_tag(1, 11), `HIC_RESP_SLVERR, 1'b0);
+    cfg_alloc_timeout = 32'(Timeout);
+  endtask
+
   // HIC-MIG-05: a demote with a host write aborts
   task automatic test_demote();
     clear_seen();
@@ -912,8 +928,7 @@ module hic_lock_tb;
               `HIC_LK_PINNED);
     wait_cycles(12);
     expect_status("pinned failed promote", `HIC_OS_WAIT);
-    expect_completion("pinned failed promote held read", read_tag(0, 16), `HIC_RESP_SLVERR,
-                      1'b0);
+    expect_completion("pinned failed promote held read", read_tag(0, 16), `HIC_RESP_SLVERR, 1'b0);
     if (entry_of(50) != make_entry(`HIC_ST_COMP, 25))
       fail("pinned failed promote: the entry was written although the set is pinned");
     operation(`HIC_OP_COMMIT, 50, ctx, `HIC_MK_PROMOTE, make_entry(`HIC_ST_ERROR, 784));
@@ -994,6 +1009,7 @@ module hic_lock_tb;
     test_promote();
     test_job();
     test_alloc_timeout();
+    test_alloc_timeout_long();
     test_demote();
     test_copy();
     test_copy_dirty();
