@@ -126,7 +126,7 @@ module hic_comp_emit #(
 
   // Byte of a sequence at an index from its token, and whether it is a
   // literal to be taken from history
-  function [8:0] sequence_byte;
+  function automatic [8:0] sequence_byte;
     input [12:0] index;
     input [7:0] token;
     input [4:0] header;
@@ -296,6 +296,7 @@ module hic_comp_emit #(
   reg [BufferBytes*8-1:0] merged;
 
   always @(*) begin
+    merge_byte = 0;
     shifted = {(BufferBytes * 8) {1'b0}};
     merged  = {(BufferBytes * 8) {1'b0}};
     if (append) begin

@@ -226,6 +226,7 @@ module hic_comp_hash #(
 
   // An idle stage selects nothing, so the lanes are not decoded
   always @(*) begin
+    other = 0;
     for (select_lane = 0; select_lane < Lanes; select_lane = select_lane + 1) begin
       lane_bank[select_lane] = 3'd0;
       kept[select_lane] = 1'b0;
@@ -382,6 +383,8 @@ module hic_comp_hash #(
   reg [CandW*Lanes-1:0] cand_row;
 
   always @(*) begin
+    code_byte = 0;
+    check_lane = 0;
     entry    = {EntryW{1'b0}};
     cand_row = {(CandW * Lanes) {1'b0}};
     for (check_bank = 0; check_bank < Banks; check_bank = check_bank + 1) begin

@@ -98,6 +98,7 @@ module hic_comp_hist (
   integer              byte_index;
 
   always @(*) begin
+    byte_index = 0;
     window  = {(2 * RowW) {1'b0}};
     aligned = {RowW{1'b0}};
     if (read_valid_reg) begin

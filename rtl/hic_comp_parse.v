@@ -228,6 +228,7 @@ module hic_comp_parse (
   reg [LinkW-1:0] follow_link;
 
   always @(*) begin
+    step = 0;
     lane_pair    = {(WindowLanes * PairW) {1'b0}};
     follow_found = 1'b0;
     follow_link  = {LinkW{1'b0}};
@@ -297,6 +298,7 @@ module hic_comp_parse (
   reg [ChunkBytes-1:0] byte_equal;
 
   always @(*) begin
+    byte_index = 0;
     byte_equal = {ChunkBytes{1'b0}};
     if (state_reg == StateExtend) begin
       for (byte_index = 0; byte_index < ChunkBytes; byte_index = byte_index + 1) begin

@@ -105,6 +105,7 @@ module hic_decomp_exec (
   always @(*) begin : phase_calc
     reg [3:0] j;
     reg short_period;
+    phase_lane = 0;
     short_period = (fifo_offset < 12'd16);
     j = 4'd0;
     fifo_first_phase = {(Lanes * 4) {1'b0}};
@@ -288,6 +289,7 @@ module hic_decomp_exec (
   reg [8*Lanes-1:0] out_bytes;
   integer out_lane;
   always @(*) begin
+    out_lane = 0;
     out_bytes = {(8 * Lanes) {1'b0}};
     if (data_valid_reg) begin
       for (out_lane = 0; out_lane < Lanes; out_lane = out_lane + 1) begin
@@ -310,6 +312,7 @@ module hic_decomp_exec (
   reg [8*RecentBytes-1:0] recent_next;
   integer distance;
   always @(*) begin
+    distance = 0;
     recent_next = recent_reg;
     if (data_valid_reg) begin
       for (distance = 0; distance < RecentBytes; distance = distance + 1) begin
@@ -350,6 +353,7 @@ module hic_decomp_exec (
   reg [WordW-1:0] write_data;
   integer wb;
   always @(*) begin
+    wb = 0;
     word_window = {(8 * RecentBytes) {1'b0}};
     write_data  = {WordW{1'b0}};
     if (write_valid_reg) begin
