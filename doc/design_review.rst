@@ -247,7 +247,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        taken only by a start from that register, so a flag kept this way is
        never set while fewer than two engines are free.
      - ``make test-mig``, ``promote_read`` and ``demote`` top-level tests
-   * - DR-84
+   * - DR-81
      - The copier's line read pick compares every task's read counter with
        its line count, grants through the share and round-robin arbiters,
        encodes the grant and compares the result with every task number
@@ -263,7 +263,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, ``make test-mig``,
        ``promote_read``, ``demote``, ``compact`` and ``lock_recopy_bound``
        on both variants
-   * - DR-85
+   * - DR-82
      - A decompressor output line looks up its task by ``xo_job``, and the
        take of the line blocks the copy and read picks of the generator,
        which the compressor output waits for. ``xo_job`` reaches ``co_ready``
@@ -276,7 +276,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, ``make test-mig``
        (``demote_*`` runs), ``demote`` and ``heat_far_promote`` top-level
        tests
-   * - DR-86
+   * - DR-83
      - The copier kept every slot and write tag address, seven 64-entry slot
        queues and the task pages in flops read through 64-way multiplexers,
        and searched for a free slot and a free tag with two copies of the
@@ -293,7 +293,7 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        running count. The copier was split into four modules.
      - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` (Hualpen-IMC Timing,
        Section 5.3), ``make test-mig`` with the copier and FIFO checkers,
-       the top-level tests of DR-84 and DR-85
+       the top-level tests of DR-81 and DR-82
 
 2 Budgets rechecked
 ===================
@@ -935,7 +935,7 @@ were shown with a failing case.
        running job could not issue its chunk reads and kept its engine. A
        fix needs the larger queue together with a limit on that load, which
        was not designed in time. The shrink passes its bound after the
-       changes of DR-64 and DR-65 (DR-63). Closed by DR-80, which keeps
+       changes of DR-64 and DR-65 (DR-63). Closed by DR-77, which keeps
        each record in the record RAM until it is ripe, so a commit no longer
        waits for the frees of other pages. ``reconfig_bound_resize`` seed 1
        then passed with longest waits of 1,689 cycles (N) and 2,520 (F).
@@ -1037,7 +1037,7 @@ were shown with a failing case.
        waiting for two free decompressor engines (HIC-ENG-12) behind the
        decompress-only jobs, which was not checked.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
-   * - DR-95
+   * - DR-88
      - Variant F. A RANGE_DISABLE of 128 of 1,024 pages runs under random
        bursts over every tier while, with the reset policy, reads of most
        compressed pages start demand promotes. About 30,000 to 40,000 cycles
@@ -1055,7 +1055,7 @@ were shown with a failing case.
        heat far promote starts, as it already did for a heat demote. Both
        runs pass with no assertion error.
      - ``random_reset_mig`` on F, seed 1, and ``random_mig`` on F, seed 3
-   * - DR-97
+   * - DR-89
      - Variant F timed from its unit netlists at the slow corner, with four
        units left out. The frame head of ``hic_alloc`` was read from its
        cache by the read pointer and checked against the frame pool bounds,
@@ -1078,7 +1078,7 @@ were shown with a failing case.
        test-alloc``, ``make formal-alloc``; ``promote_read``,
        ``promote_write``, ``lock_burst_comp_promote`` and
        ``lock_promote_partial_write`` on both variants
-   * - DR-98
+   * - DR-90
      - ``make synth-top VARIANT=f`` at the slow corner. A read line from a
        master port (900 ps input budget) was routed by ``hic_arb``, whose
        lane valid waited for the compare of the two ports' return IDs, and
@@ -1127,7 +1127,7 @@ were shown with a failing case.
        shrink and the range disable and moves 5.41 pages per 1,000 cycles),
        ``far_drain_read_job``, ``make test-lock`` (drain job), the
        ``read_start_in_drain`` assertion of the lock checker
-   * - DR-80
+   * - DR-77
      - ``random_mig_sched``, seed 1 of both variants. Random bursts over all
        8,192 pages with 40% writes and ``PROMOTE_TH`` 0 run beside the
        first command (a RESIZE shrink on N, COMPACT on F), which had not
@@ -1148,8 +1148,8 @@ were shown with a failing case.
        ``reconfig_bound_resize`` on N seeds 1 to 5 and F seed 1; the
        ``free_after_grace`` assertion of the migration checker, which counts
        the grace periods itself; ``make test-mig``
-   * - DR-81
-     - The run of DR-80. Demand promotes took every lock entry that came
+   * - DR-78
+     - The run of DR-77. Demand promotes took every lock entry that came
        free, so the free count never rose above the eight of
        ``LOCK_RESERVE``. The walker's next move waited with ``ms_ready``
        low from cycle 45,510 to the end of the run (5 pages moved), no
@@ -1161,15 +1161,15 @@ were shown with a failing case.
        demand promote starts only while demand promotes hold fewer than
        ``LOCK_ENTRIES - LOCK_RESERVE``. A refused read is served by a
        decompress-only job and a refused write waits as for a frame
-       (HIC-PG-05). With DR-80 and this change the N shrink moved 505 pages
+       (HIC-PG-05). With DR-77 and this change the N shrink moved 505 pages
        and completed after 374,557 cycles and the F COMPACT moved 303 pages
        in 335,777 cycles, on seed 1.
      - ``random_mig_sched`` on both variants (pending); the
        ``start_on_idle`` assertion of the migration checker. Its
        ``acquire_unlocked`` assertion caught a first form of the start rule
        that read the registered idle count below the reserve
-   * - DR-82
-     - The runs of DR-81. Grace periods took about 3,700 cycles while the
+   * - DR-79
+     - The runs of DR-78. Grace periods took about 3,700 cycles while the
        bursts ran, so a demote, which waits for a grace period after its
        lock and frees its frame two grace periods after its commit, kept its
        lock entry for over 10,000 cycles. Demand promotes of written zero and
@@ -1184,8 +1184,8 @@ were shown with a failing case.
        command completed, both quiescent checks passed and every write
        completed OKAY, but the longest read waited 67,136 cycles on F.
      - ``random_mig_sched`` on both variants (pending)
-   * - DR-83
-     - The runs of DR-81, after the reset. The four walker promotes of a
+   * - DR-80
+     - The runs of DR-78, after the reset. The four walker promotes of a
        RANGE_DISABLE of 64 pages stayed in their copy for over 100,000
        cycles each under the bursts, and the walk moved 7 pages in 270,000
        cycles (N seed 1) before it ended NO_SPACE with 11. A walker promote
@@ -1199,7 +1199,7 @@ were shown with a failing case.
        share of engine starts for background jobs belongs to the copier and
        the decompressor.
      - ``random_mig_sched`` on both variants (pending)
-   * - DR-87
+   * - DR-84
      - ``make synth UNIT=hic_lock`` maps the unit to 297,909 cells, about
        twice the aim of 150,000 a unit. The hold block keeps a 32-bit
        allocation deadline for each of the 192 tags (6,144 flops) and
@@ -1224,7 +1224,7 @@ were shown with a failing case.
        with a time-out longer than one sweep; ``make formal-lock``, whose
        dirty proof now takes the line of a host write from the compare
        stage; the ``lock_*`` tests on both variants
-   * - DR-88
+   * - DR-85
      - A write held for a frame answers SLVERR some cycles before
        ``ALLOC_TIMEOUT`` has passed. The frame wait rule of the hold checker
        bounds a wait only from above (``ALLOC_TIMEOUT + 16``), so an early
@@ -1233,7 +1233,7 @@ were shown with a failing case.
      - The hold checker keeps a full-width copy of every deadline and
        asserts that an armed tag expires exactly in its cycle, unless a
        dispatch clears it first. No early expiry was seen in the design
-       before or after the change of DR-87.
+       before or after the change of DR-84.
      - ``deadline_exact`` in ``make test-lock`` and every top-level test. A
        deliberately late near bit was caught by it and by the frame wait
        rule in ``make test-lock``.
@@ -1311,7 +1311,7 @@ introduced.
        ``demote``, ``demote_3584``, ``demote_3585`` and
        ``write_mid_compress`` on both variants; ``make synth UNIT=hic_comp``
        (meets 3.0 ns with 326 ps)
-   * - DR-90
+   * - DR-86
      - The compressor's output lines leave the four-entry flop queue of each
        engine for a line RAM of four slots, read in the cycle in which
        ``hic_comp`` loads the line into its output register. The macro
@@ -1328,7 +1328,7 @@ introduced.
      - ``comp_unit`` TC-HIC-54, every run on one and four engines, with the
        same rate, latency and corpus figures as before the change;
        ``demote``, ``promote_read`` and ``compact`` on both variants
-   * - DR-91
+   * - DR-87
      - The decompressor's output lines leave the three-entry flop queue and
        the three-word line register of each engine for a line RAM of three
        slots in four 128-bit columns, written a word at a time. A word

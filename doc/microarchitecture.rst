@@ -1361,7 +1361,7 @@ the engine. The read register changes only at the next take from the same
 engine, which comes only with the next load, so ``co_data`` is stable while
 ``co_valid`` waits. The encoder writes a slot only while the queue has room,
 so the slot at the head is never written in the cycle in which it is read
-(Hualpen-IMC Design Review, DR-90).
+(Hualpen-IMC Design Review, DR-86).
 
 A pipeline stage loads its data registers only when it holds valid work, and
 the wide functions of a stage are formed only while it is valid: the hash
@@ -1422,7 +1422,7 @@ go to the four 128-bit columns of a line RAM of three slots, in the slot of
 the line being built, and the line queue takes the slot and the line index
 with the last word. A step issues only while at most one line is queued, so
 the slot being built never holds a queued line (Hualpen-IMC Design Review,
-DR-91). As in the compressor, ``hic_decomp`` reads the slot at the head of
+DR-87). As in the compressor, ``hic_decomp`` reads the slot at the head of
 the granted engine's queue in the cycle in which it loads its output
 register, and ``xo_data`` is the read register of that engine's line RAM.
 Each column maps to three fakeregfile_32x46 macros, 12 for each engine and

@@ -474,10 +474,10 @@ Section 3.1 unless the row says otherwise.
      - Slack (ps)
    * - frame cache head, ``fd_valid`` and ``fd_frame``, promote start, wake bits of ``hic_lock_hold``
      - ``hic_alloc``, ``hic_lock``
-     - -497 in an earlier run, fixed (DR-97), not timed here
+     - -497 in an earlier run, fixed (DR-89), not timed here
    * - master R channel, return routing, ``rr_*``, return lane, response pick and ID lists of ``hic_port``
      - chip port, ``hic_arb``, ``hic_port``
-     - -332 in the first run of this landing, 46 after the fix (DR-98)
+     - -332 in the first run of this landing, 46 after the fix (DR-90)
    * - far line queue, ``fr_*``, read buffer of ``hic_port``
      - ``hic_far``, ``hic_port``
      - 596
@@ -518,7 +518,7 @@ the next on the linked netlists. A row marked "not timed" has a port-only
 model at one end, and its figure, where given, is the unit run's slack with a
 900 ps budget at the other end.
 
-The frame head path (Hualpen-IMC Design Review, DR-97) was found by an
+The frame head path (Hualpen-IMC Design Review, DR-89) was found by an
 earlier run that linked the ``hic_lock`` and ``hic_mig`` netlists of the last
 landing with the top level by hand, with ``hic_port``, ``hic_mcache``,
 ``hic_comp`` and ``hic_decomp`` left out. Its head of the frame cache went
@@ -531,7 +531,7 @@ from an input to a flop met the clock with at least 140 ps after its 900 ps
 input budget, so the path should now meet with about 900 ps, but it is not
 timed until the ``hic_lock`` netlist is linked.
 
-The read return path (Hualpen-IMC Design Review, DR-98) was found by the
+The read return path (Hualpen-IMC Design Review, DR-90) was found by the
 first top-level run of this landing, with the ``hic_arb`` and ``hic_port`` of
 the last landing. It missed 3.0 ns by 332 ps at 709 endpoints of the two
 read channels of ``hic_port``, with -131 ns of total negative slack. From
@@ -717,7 +717,7 @@ clock with 140 ps on the same path.
 ---------------------
 
 The run above left the unit at 297,909 cells and 35,155 flops, about twice
-the aim of 150,000 cells a unit (Hualpen-IMC Design Review, DR-87). The hold
+the aim of 150,000 cells a unit (Hualpen-IMC Design Review, DR-84). The hold
 block kept a 32-bit deadline for every tag as bit planes and compared them
 all with the cycle counter in every cycle. The job and far line queues kept
 eight entries a lane in flops. Each lane selected a 128-bit line state row
@@ -887,7 +887,7 @@ into its write tag. State read by one number a cycle now sits in register
 file macros, the slot queues use ``hic_fifo_ram``, the free slot and tag come
 from ``hic_prio_enc`` with a running free count, and the copier is split
 into four modules (Hualpen-IMC Microarchitecture, Section 8.1, and
-Hualpen-IMC Design Review, DR-84 to DR-86). The following table gives
+Hualpen-IMC Design Review, DR-81 to DR-83). The following table gives
 ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` before the change, after the
 split alone, and after the whole change.
 

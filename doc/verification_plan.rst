@@ -1063,7 +1063,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        F, which this test does not bound. It stays pending because a run
        takes longer than the 600 s allowed a top-level run, seeds 2 and 3
        were not run, and the walks are slow (Hualpen-IMC Design Review,
-       Section 3, DR-82 and DR-83).
+       Section 3, DR-79 and DR-80).
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-PG-05,
        HIC-RST-02, HIC-RST-03
    * - ``cmd_under_traffic``
