@@ -1055,6 +1055,19 @@ were shown with a failing case.
        heat far promote starts, as it already did for a heat demote. Both
        runs pass with no assertion error.
      - ``random_reset_mig`` on F, seed 1, and ``random_mig`` on F, seed 3
+   * - DR-91
+     - Variant F, ``random_reset_mig`` seed 3 on the merged design. A
+       RANGE_DISABLE pushed right after bring-up walks for about 39,600
+       cycles while reads of most compressed pages start demand promotes.
+       The quiet point after it counts 197 promotes and no demote in 40,425
+       cycles of active policy. Walker moves and demotes share the reserve
+       of lock entries of HIC-MIG-11, so while the walker holds its eight
+       moves and demand promotes are at their cap no entry is left for a
+       demote. The seed passed before the lock entry sharing of DR-78.
+     - major
+     - Not fixed. A share of the non-demand entries for demotes, or a
+       demote place beside the walker's eight, is the likely remedy.
+     - ``random_reset_mig`` seed 3 (pending)
    * - DR-89
      - Variant F timed from its unit netlists at the slow corner, with four
        units left out. The frame head of ``hic_alloc`` was read from its

@@ -98,6 +98,18 @@ variants (`make test`).
 - Every command kind pushed while random bursts run on both ports, two
   policy commits among them, with the tables checked at two quiet points
   (`cmd_under_traffic`, seeds 1 to 3 of both variants).
+- Every command kind of the variant, RANGE_ENABLE and FAR_ONLINE included,
+  run once per seed in a seeded order under random bursts with background
+  demotion and promotion, host and memory backpressure and injected errors,
+  with the tables and the tier moves checked at every quiet point
+  (`random_mig`, seeds 1 to 3, and `random_reset_mig`, which resets the
+  block in the middle of a walker command and runs on, seeds 1 and 2 of
+  both variants in `make test`; seed 3 is pending, see the known issues).
+- Migration contexts keep the free record of a finished migration until
+  its own grace period has passed, so a commit never waits for the frees
+  of other pages, and lock entries are shared between demand promotes and
+  the other migrations with `LOCK_RESERVE` entries kept for each side
+  (Hualpen-IMC Interface Specification, HIC-MIG-11).
 - A 25% RESIZE shrink and a RANGE_DISABLE, each under the traffic of the
   reconfiguration bound, with the longest host wait within 4,000 cycles on
   seeds 1 to 5 of both variants (`reconfig_bound_resize`: 1,506 to 2,457
@@ -139,7 +151,9 @@ variants (`make test`).
 - The policy set, committed whole at the epoch tick, with thresholds moved
   mid-traffic taking effect at the tick after the commit.
 - Variant F: demand reads and writes of far pages through the `m_far_`
-  master, far drains, demotion to far during a drain, a drain that meets an
+  master, far drains (under full traffic too, where reads of compressed
+  pages are served by decompress-only jobs while the tier drains, so the
+  drain keeps its frames), demotion to far during a drain, a drain that meets an
   error far page, and reset in the middle of a far drain. The host B of a
   far write follows its far response within 3 cycles whatever the DRAM
   write traffic (HIC-PRF-06), and `STATUS.IDLE` includes the far master.
@@ -156,7 +170,12 @@ variants (`make test`).
 - The copier frees a line's slot when its write is issued and keeps the
   line under a write tag until the write response, DRAM and far line reads
   wait in separate queues, and the far master keeps 32 transactions in
-  flight.
+  flight. Each line is written once into a 64-line buffer, the copier's
+  queues carry slot numbers, and its addresses, task pages and slot queues
+  sit in register files. The lock table keeps its deadlines and job queues
+  in register files, and the compressor and decompressor keep their output
+  lines in line RAMs. Idle compressor and decompressor stages hold their
+  data and skip their wide logic.
 - APB registers for geometry, enable, status, the shadow and active policy
   sets, the epoch, the command and completion queues, interrupts, an error
   log of 16 records and ten event counters.
@@ -169,15 +188,6 @@ variants (`make test`).
   Interface Specification, Section 2.6). `make reduced` lints and
   elaborates a reduced block, and `make reduced-test` runs `smoke`,
   `promote_read` and `demote` on N with reduced lock and copier sizes.
-
-The following are in the RTL and wired in, but their top-level tests do not
-all pass yet (see the known issues).
-
-- FAR_DRAIN under the full traffic of the reconfiguration bound
-  (`reconfig_bound_drain`, and `reconfig_bound`, which runs the shrink, the
-  range disable and the far drain in turn), RANGE_ENABLE and
-  FAR_ONLINE, run by the table walker of `hic_mig`, which keeps one lock
-  acquisition in flight per metadata bank.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and its three proofs passed on the branches of this
@@ -350,51 +360,31 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
-- FAR_DRAIN under the traffic of HIC-PRF-04 ends NO_SPACE on F
-  (`reconfig_bound_drain`, DR-60, DR-64 to DR-67). Four limits of the copy
-  were found and removed in this landing: copier slots held until the DRAM
-  write response, the migration class's one write position in four, the
-  16-entry far transaction table, and far promotes counted among the four
-  holding walker moves. The drain now moves 4.87, 4.90 and 4.75 far pages
-  per 1,000 cycles on seeds 1 to 3 (2.79 before), against about 5.1 needed,
-  and ends NO_SPACE after 1,518, 1,523 and 1,473 of the 1,536 far pages,
-  because demand promotes of compressed and zero pages take the free frames
-  down to `FRAME_LOW_WM` first and nothing is demoted (`POLICY_EN` at its
-  reset value). The longest host waits were 1,826, 2,005 and 1,835 cycles.
-  What limits the rate now was not traced, and whether the test's layout
-  can be drained at all without demotion or a frame reserve is a question
-  for the specification as much as for the RTL. These runs used the drain
-  branch's binary, before the merge. On the merged design seed 1 moves 4.82
-  pages per 1,000 cycles, ends NO_SPACE the same way, and its longest host
-  wait is 1,594 cycles.
-- `random_mig` passed, on the design of the landing before the previous
-  one, on F seeds 1 to 3 (426,958 to 566,748 cycles, 442 to
-  473 s of CPU time) and on N seeds 1 to 3 (N seed 1 with the previous
-  landing's form of the test, which adds far backpressure, host errors and a quiet
-  point check; 301 to 520 s of CPU time), but runs 532 to 895 s of wall
-  time on a loaded host, over the 600-second limit of a top-level run, so it
-  stays out of CI. On this landing's merged design N seed 1 passes (587,758
-  cycles, 344 s of CPU time, 482 s of wall time). Its commands mostly meet
-  an idle host, because its bursts
-  are pushed between commands, and its command kinds are drawn at random, so
-  a seed may miss a kind.
-- `random_reset_mig` (random bursts with far backpressure and host errors,
-  heat migrations and commands, a quiet-point check, and a reset at a random
-  cycle of a migration) passed on the previous landing's design on seeds 1
-  to 3 of both variants (505,471 to 628,508 cycles), after the migration far
-  request was made to hold while stalled (DR-61). Its runs took 268 to 658 s
-  of CPU time on a host running other simulations (257 s on N seed 1 after
-  the allocator checker change), too close to the 600-second limit of a
-  top-level run, so it stays out of CI. On this landing's merged design F
-  seed 1 passes (505,638 cycles, 409 s of CPU time, 630 s of wall time).
-- `random_mig_sched` (the layout, backpressure, errors and reset of
-  `random_mig`, with bursts over all 8,192 pages running while every
-  command kind runs once in an order drawn from the seed) fails on seed 1 of
-  both variants. On N the shrink completes in about 147,000 cycles, the grow
-  back ends NO_SPACE and host requests are still pending 400,000 cycles
-  later. On F the first shrink does not complete within 400,000 cycles.
-  Cause not traced; the NO_SPACE points at the frame shortage of HIC-MIG-12
-  with `ALLOC_TIMEOUT` raised to 1,000,000 as in `random_mig`.
+- `random_reset_mig` seed 3 fails on F (pending on both variants; N passes).
+  Its quiet point after the first command counts 40,425 cycles of active
+  policy with 197 promotes and no demote, and the test requires both in
+  such a phase. The first command is a RANGE_DISABLE pushed right after
+  bring-up while reads of most compressed pages start demand promotes.
+  With the lock entry sharing of this landing, walker moves and demotes
+  share one reserve: while the walker holds its eight moves and demand
+  promotes are at their cap, no entry is left for a demote, so demotion
+  waits for the whole walk (about 39,600 cycles). The seed passed on the
+  test's branch before the sharing rule was merged. Demotes starved in the
+  same way in `random_mig_sched` (DR-79, DR-91).
+- `random_mig_sched` (bursts over all 8,192 pages while every command kind
+  runs once in a seeded order, with the backpressure, errors and reset of
+  `random_mig`) passed seed 1 of both variants on the branch of the context
+  and lock entry changes of this landing (1,467,824 cycles and 526 s of CPU
+  time on N, 1,288,040 cycles and 666 s on F; 960 and 2,211 s of wall time
+  on a loaded host), so it stays out of CI for its run time. Seeds 2 and 3
+  were not run, and it was not run on the merged design. Under its bursts
+  the grace periods grow to about 3,700 cycles, demotion does not keep up
+  and the free frames reach zero, so a grow and RANGE_DISABLE end
+  NO_SPACE (DR-79), and after the reset four walker promotes of a
+  RANGE_DISABLE stay in their copy for over 100,000 cycles each (DR-80,
+  cause not proven). The test accepts NO_SPACE on every RESIZE and
+  RANGE_DISABLE without the reference model predicting it, and does not
+  bound its read waits (67,136 cycles on F).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -405,16 +395,6 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
-- The shrink passes its bound on seeds 1 to 5 of both variants after the
-  copier and arbiter changes of this landing, but the change that brought
-  it under the bound was not isolated, and the cause found on seed 2 of the
-  last landing's design remains (DR-68): once a context's migration has
-  ended, its next commit waits until the old free record enters an
-  8-record queue whose records stay two grace periods, which reached 4,388
-  cycles. A promote waited up to 8,060 cycles there with host reads held on
-  it. A 128-record queue alone removed those waits but moved the longest
-  wait to the decompressor job start and failed two seeds, so it was not
-  kept.
 - A walker frame compact or far promote waits for one of the four hold
   places of HIC-MIG-11 before its final pass (DR-70). The wait is part of
   the bound of HIC-MIG-14 on paper only, and no test shows a commit waiting
@@ -505,9 +485,30 @@ Section 3, where a finding has a number):
   lines, hazard waits or reset under traffic. No directed test frees a line
   buffer slot of `hic_arb` and reuses it in the next cycle (the arbiter
   checker and the W data checks of random runs cover it).
-- `hic_mig_copy` finds a free line slot and a free write tag with the same
-  prefix, one-hot and index search written twice, and counts free slots
-  with a 64-term add loop (found by reading, not changed).
+- `hic_alloc` offers a frame to demand promotes from registers (DR-89), and
+  holds the offer while a frame request of `hic_mig` is pending, also one
+  that waits out a count scan, so a demand promote can wait that long.
+- With demotion off, a FAR_DRAIN still ends NO_SPACE when host writes
+  promote more pages than the free frames over `FRAME_LOW_WM` at its start
+  leave beside the far pages (HIC-CMD-11 states the condition).
+  `far_drain_read_job` reports reads waiting up to 7,250 cycles, and
+  `cmd_under_traffic` up to 5,886 on N, with no bound stated for their
+  traffic; `random_mig` reached 8,907 with host backpressure.
+- The copier's write stage, decompressor and compressor stages and forward
+  FIFO still hold 512-bit lines in 2-deep flop FIFOs, and each written line
+  is copied into the tag RAM for its retry. An entry of a register-file FIFO
+  (`hic_fifo_ram`) is visible two cycles after its push.
+- `hic_lock` reads the line state of an entry through the line of the last
+  request that hit it, which relies on every page belonging to one bank
+  lane. That is asserted in simulation and assumed by the proof harnesses.
+  The held-context flags gather a quarter of the tags a cycle and can lag
+  by up to 8 cycles.
+- The quiet-stage gating of the compressor adds about 900 cells an engine
+  and lowered its setup slack from 277 to 151 ps.
+- The random migration tests count net tier moves at their quiet points,
+  and few demotes happen in the first 40,000 cycles after bring-up, while
+  the demand promotes run. A COMPACT pushed then moved 13 to 32 pages in
+  70,000 to 85,000 cycles on N (as DR-75).
 
 Figures and checks that are missed or not run:
 
