@@ -110,11 +110,13 @@ variants (`make test`).
   of other pages, and lock entries are shared between demand promotes and
   the other migrations with `LOCK_RESERVE` entries kept for each side
   (Hualpen-IMC Interface Specification, HIC-MIG-11).
-- A 25% RESIZE shrink and a RANGE_DISABLE, each under the traffic of the
-  reconfiguration bound, with the longest host wait within 4,000 cycles on
-  seeds 1 to 5 of both variants (`reconfig_bound_resize`: 1,506 to 2,457
-  cycles on N and 1,449 to 2,520 on F; `reconfig_bound_disable`: 1,667 to
-  1,957 on N and 1,608 to 2,448 on F).
+- A 25% RESIZE shrink, a RANGE_DISABLE and (variant F) a FAR_DRAIN, each
+  under the traffic of the reconfiguration bound, with the longest host
+  wait within 4,000 cycles (`reconfig_bound_resize` and
+  `reconfig_bound_disable` on seeds 1 to 5 of both variants,
+  `reconfig_bound_drain` on seed 1 of F, and `reconfig_bound`, which runs
+  the three in turn, on seed 1 of both variants; figures in Measured
+  results).
 - Every read or write that waits for a frame has its own deadline of
   `ALLOC_TIMEOUT` cycles from its first wait (4,096 cycles at reset, above
   the 4,000-cycle bound of HIC-MIG-13). A read of a compressed page
@@ -317,14 +319,14 @@ measured in this landing, with the make target that measured each.
 | Target | Required | Measured | Target that measured it |
 |---|---|---|---|
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
-| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.47 (N), 2.49 (F) | `make test-top`, test `throughput` |
+| throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.48 (N), 2.48 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,457 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,448 (F) over seeds 1 to 5; far drain: 1,594 on F seed 1, but the drain ends NO_SPACE before its last far pages (fails) | `make test-top`, tests `reconfig_bound_resize` and `reconfig_bound_disable` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="1 2 3 4 5"`; `make test-top-pending`, test `reconfig_bound_drain` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 5; far drain: 1,738 (F seed 1), every far page moved; `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4 5"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | met on the merged RTL of this landing by `hic_lock` (+140 ps), `hic_arb` (+708) and `hic_far` (+403), and by `hic_alloc` (+86, `FAR_EN=1`) and `hic_port` (+20) on their branches before the merge; missed by `hic_mig` on the merged RTL (-42 ps with `FAR_EN=1`, the copier's read pick into its pending count; +3 on its branch before the merge); met by `hic_heat` (+766) and `hic_cfg` (+1,142) in the last landing and by `hic_mcache` (+104), `hic_comp` (+326) and `hic_decomp` (+901) in earlier ones; no whole variant timed | `make synth UNIT=<unit>`, Hualpen-IMC Timing, Section 2 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | unit runs: met by `hic_lock` (+97), `hic_comp` (+151), `hic_decomp` (+899), `hic_arb` (+752), `hic_alloc` (+66), `hic_port` (+193), `hic_mcache` (+246), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+1,142), each on its branch of this landing or the last; missed by `hic_mig` (-7 ps, `hc_promote_page` to `hc_demote_ready` between two port budgets, `FAR_EN=1`); whole variant F and N with `hic_lock`, `hic_mig` and `hic_comp` as port-only models: +46 ps | `make synth UNIT=<unit>`, `make synth-top VARIANT=<f\|n>`, Hualpen-IMC Timing, Sections 2 and 3 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
-| lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 1,138 (N) and 881 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
+| lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -337,19 +339,17 @@ on every page class, and the four together give 18.1 bytes a cycle (`make
 test-decomp`, test `throughput`). A metadata miss whose victim is dirty
 dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
 victim's write-back and the fill are issued together (`make test-mcache`,
-test `dirty_victim`). Under traffic, RANGE_DISABLE walks 5.29 pages per
-1,000 cycles on N and 4.61 on F, COMPACT 10.04 on N and 9.89 on F, a shrink
-RESIZE 6.82 and then 5.51 on N and 6.57 and then 4.28 on F, and a grow
-RESIZE 4.62 and then 4.32 on N and 4.92 and then 4.53 on F (seed 1, MEASURE
+test `dirty_victim`). Under traffic, RANGE_DISABLE walks 5.65 pages per
+1,000 cycles on N and 6.03 on F, COMPACT 9.05 on N and 10.25 on F, a shrink
+RESIZE 6.90 and then 4.92 on N and 6.76 and then 4.44 on F, and a grow
+RESIZE 4.43 and then 4.31 on N and 4.70 and then 4.70 on F (seed 1, MEASURE
 `walk_rate_*` of `make test-top`, tests `range_disable`, `compact`,
-`resize_shrink` and `resize_grow`, on 4,096 pages), against 3.19 and 4.07,
-3.72 and 7.63, 5.65 and 5.84, and 1.97 and 2.58 (first walk, N and F) in
-the last landing. The copier now frees a line's slot when its write is
-issued and the migration class takes the metadata position that metadata
-leaves, which shortens every copy. FAR_DRAIN walks 4.82 far pages per 1,000
-cycles under the traffic of HIC-PRF-04 on F seed 1, against 2.79 before
-(MEASURE `walk_rate_far_drain` of `reconfig_bound_drain`, run from the
-binary of `make test`). A host write that aborts a demote
+`resize_shrink` and `resize_grow`, on 4,096 pages), against 5.29 and 4.61,
+10.04 and 9.89, 6.82 and 6.57, and 4.62 and 4.92 (first walk, N and F) in
+the last landing. FAR_DRAIN moves all 1,536 far pages under the traffic of
+HIC-PRF-04 at 5.48 far pages per 1,000 cycles on F seed 1 (MEASURE
+`walk_rate_far_drain` of `make test-top`, test `reconfig_bound_drain`),
+against 4.82 before, when it ended NO_SPACE. A host write that aborts a demote
 whose compressor job was offered but not taken completes 88 cycles after
 it is issued (`make test-top`, test `lock_write_offered_demote`).
 
