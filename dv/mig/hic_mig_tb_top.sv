@@ -895,6 +895,7 @@ module hic_mig_tb_top;
   fwd_t fwd[$];
   logic [7:0] err_codes[$];
   logic [39:0] err_addrs[$];
+  logic [23:0] err_infos[$];
 
   always @(posedge clk) begin
     if (rst_n && fr_valid && fr_ready) begin
@@ -907,6 +908,7 @@ module hic_mig_tb_top;
     if (rst_n && err_valid) begin
       err_codes.push_back(err_rec[`HIC_ERR_CODE]);
       err_addrs.push_back(err_rec[`HIC_ERR_ADDR]);
+      err_infos.push_back(err_rec[`HIC_ERR_INFO]);
     end
     if (rst_n) cycle++;
   end
@@ -968,6 +970,14 @@ module hic_mig_tb_top;
     int hit = 0;
     foreach (err_codes[i]) begin
       if (err_codes[i] == code && err_addrs[i] == {page[27:0], 12'd0}) hit++;
+      // info fields of the Interface Specification: the reason the
+      // testbench gave for a malformed block, a response code otherwise
+      if ((err_codes[i] == `HIC_EC_MALFORMED && err_infos[i] != 24'd5) ||
+          (err_codes[i] != `HIC_EC_MALFORMED && err_infos[i][23:2] != 22'd0)) begin
+        $display("FAIL mig %s seed=%0d error record %0d of code %0h has info %0h", test_name,
+                 seed, i, err_codes[i], err_infos[i]);
+        errors++;
+      end
     end
     if (hit != count || err_codes.size() != count) begin
       $display("FAIL mig %s seed=%0d %0d error records of code %0h for page %0h, %0d in all",
