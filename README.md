@@ -512,53 +512,61 @@ Section 3, where a finding has a number):
 
 Figures and checks that are missed or not run:
 
-- Area, with every unit mapped module by module (Hualpen-IMC Timing,
-  Section 2): `hic_lock` 297,909 cells, `hic_mig` 312,998, `hic_port`
-  189,858 (252,452 before its change in this landing), `hic_alloc` 91,716,
-  `hic_arb` 58,808 (108,237 before) and `hic_far` 47,801, and from earlier flat runs
-  `hic_comp` 341,393, `hic_decomp` 280,960 and `hic_mcache` 250,870.
-  `hic_port` and `hic_mcache` miss the aim of 120,000 cells after two
-  attempts, and the aims of 150,000 cells a unit and 900,000 cells and
-  120,000 flops for variant F are missed. Of the lines queued in small flop
-  FIFOs, those of the arbiter now sit once in line buffers with queues of
-  indices, and those of the copier, the compressor and decompressor queues
-  and the far master do not. The hold state, the table and the job queues
-  of `hic_lock` (about 110,000, 103,000 and 44,000 cells) are compared or
-  written in parallel every cycle, and `hic_lock_hold` keeps a 32-bit
-  deadline for each of the 192 host line slots (6,144 flops). The hazard
-  table of `hic_port` (38,796 cells) is unchanged.
-- Timing at 3.0 ns: `hic_lock`, `hic_mig`, `hic_arb` and `hic_far` were
-  synthesized again on the merged RTL, and `hic_alloc` and `hic_port` on
-  their branches before the merge, which did not change them. `hic_mig` was synthesized again on the merged RTL (`make synth
-  UNIT=hic_mig SYN_PARAMS=FAR_EN=1`): 312,998 cells, and it misses by 42 ps
-  from the copier's read pick into its per-task pending count and by 38 ps
-  from `xo_job` to `co_ready` between two port budgets (on its branch it
-  met with 3 ps, and missed by 28 ps with the unit defaults). `make synth-top VARIANT=f` did not
-  finish in the last landing (8 of 11 unit netlists, -497 ps with three
-  units as blackboxes) and was not run in this one, and variant N was not
-  started. Mapping module by module gives no optimization across module
-  boundaries, and ABC runs with no delay target. Hold slack before
-  placement is -35 ps in `hic_port`, `hic_mig` and `hic_arb`, -34 ps in
-  `hic_far`, -21 ps in `hic_lock` and -14 ps in `hic_alloc`; the layout
-  flow's hold repair has not been run.
+- Area before placement (Hualpen-IMC Timing, Sections 2 and 3), each unit
+  from its latest run: `hic_comp` 330,762 cells, `hic_mcache` 269,469,
+  `hic_mig` 256,653 (312,998 before the copier change of this landing),
+  `hic_decomp` 247,342 (282,491), `hic_lock` 204,490 (297,909),
+  `hic_port` 190,527, `hic_alloc` 92,088, `hic_arb` 59,166, `hic_far`
+  47,801, `hic_cfg` 24,881, `hic_heat` 9,159 and the top level 24,661,
+  about 1.76 million in all for variant F. Six units miss the aim of
+  150,000 cells a unit, and variant F misses its aims of 900,000 cells and
+  120,000 flops, after the storage changes of the last two landings (the
+  arbiter and host port in the last, the copier, lock table, compressor and
+  decompressor in this one). `hic_port` and `hic_mcache` also miss the
+  earlier aim of 120,000 after two attempts. What remains is mostly logic
+  searched or written in parallel every cycle: the lock table's line states
+  (95,589 cells) and hold planes (69,919), the migration contexts (98,446),
+  the copier's task table (48,725), the compressor's hash, encoder and
+  parse scans, and the hazard table of `hic_port` (38,796).
+- Timing at 3.0 ns: `hic_mig` misses by 7 ps from `hc_promote_page` to
+  `hc_demote_ready`, an input-to-output path between two port budgets
+  outside the copier (`make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1` on the
+  copier's branch; -42 ps before the copier change). `hic_lock` (+97 ps)
+  was synthesized on its branch before the drain rule and the lock entry
+  sharing added one input each to its promote start, and `hic_comp` (+151
+  ps) before its hash product took its gated form. The whole-variant runs
+  of `make synth-top` timed variants F and N with `hic_lock`, `hic_mig`
+  and `hic_comp` as port-only models (+46 ps), so paths into and out of
+  those three units are not timed there. Mapping module by module gives no
+  optimization across module boundaries, and ABC runs with no delay
+  target. Hold slack before placement is -35 ps in `hic_port`, `hic_mig`
+  and `hic_arb`, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14 ps in
+  `hic_alloc`; the layout flow's hold repair has not been run.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
-  with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) ran
-  `smoke`, `promote_read`, `demote`, `alloc_timeout` and three lock tests on
-  N, on a binary from before the last change to `hic_lock_hold`. The limits
+  with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
+  linted and elaborated by `make reduced`, and `make reduced-test` runs
+  `smoke`, `promote_read` and `demote` on N with it. The limits
   between the parameters (for example `COPY_TASKS` at least twice
   `LOCK_ENTRIES`) are not checked at elaboration, the walker checker keeps
   its bound of 32 contexts, and the testbench cannot take reduced host slot
   or cache sizes because it reaches into the cache macros.
-- Simulation speed: `random_mig`, `random_reset_mig`, `cmd_under_traffic`
-  and `reconfig_bound_resize` run close to or over the 600-second limit of
-  a top-level run on a loaded host. Idle compressor hash pipelines take
-  about a fifth of a migration run's time. `--threads 2` was not measured.
+- Simulation speed: `valgrind --tool=callgrind` counts 535,700 instructions
+  a simulated cycle of `random` (N, seed 1, 16,088 cycles) on the merged
+  design of this landing, against 626,600 on the last one, after the idle
+  compressor and decompressor stages were made quiet (524,900 on that
+  branch alone) and the lock table's checker and deadline sweep added about
+  5%. `random_mig_sched` and `reconfig_bound` on F run close to or over the
+  600-second limit of a top-level run on a loaded host. `--threads 2` was
+  not measured.
 - Coverage, `make pnr` and the gate-level test have not been run. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
-- `hic_mig_copy.v`, `hic_mig_ctx.v`, `hic_mig.v`, `hic_mig_cmd.v`,
-  `hic_mcache_bank.v`, `hic_alloc.v`, `hic_alloc_engine.v` and `hic_lock.v`
-  are past the 600-line split guideline.
+- `hic_core.v` (mostly wiring), `hic_mig_ctx.v`, `hic_mcache_bank.v`,
+  `hic_alloc.v`, `hic_mig_copy.v` (its logic is about 500 lines, the rest
+  instance wiring), `hic_lock.v`, `hic_mcache.v`, `hic_mig.v`,
+  `hic_mig_copy_task.v`, `hic_alloc_engine.v`, `hic_port_rd.v`, `hic_cfg.v`
+  and `hic_port_wr.v` are past 600 lines; the copier was split into four
+  modules in this landing.
 - Mutants: M24 is proved equivalent in both variants by `make
   formal-equiv` (run before the changes of `hic_heat` that moved its heat
   decay into `hic_heat_decay` and added the hot-page lanes, and not run
@@ -566,15 +574,14 @@ Figures and checks that are missed or not run:
   waived by argument (reasons in `dv/mutants/waived.tsv`): M07's miter was
   run on an earlier `hic_lock` only, and the M29 proof of `hic_mig_ctx` did
   not finish in 20 minutes, so `make formal-equiv` fails on its rows. `make
-  mutants` fails if any other row survives. M16 left the table because the
-  two-job compressor removed its line. M32's line in `hic_lock` is gone
-  after the timing change of the lock hold flags, so it left the table and
-  M35 was drawn in `hic_lock` by `dv/mutants/draw.sh`, which keeps the table
-  at 30 rows. M01 follows its line into `hic_port_cpl.v`, where the shared
-  completion block now holds it, and M30 follows a renamed term of its
-  line. M01, M11, M12, M30 and M35 were run after the merge and are killed.
-  No mutant has been drawn for the promote, demote and far paths of
-  `hic_mig`.
+  mutants` fails if any other row survives. M30's line left the copier
+  with its restructuring, so M36 was drawn in its task table by
+  `dv/mutants/draw.sh`, which keeps the table at 30 rows. M36 first
+  survived the migration unit test, which now checks the info field of
+  every error record against the Interface Specification and kills it.
+  The other rows follow their lines into the merged RTL, and all 30 were
+  run on it (27 killed, M07, M24 and M29 survived as waived). No mutant
+  has been drawn for the promote, demote and far paths of `hic_mig`.
 - CI time: on 2 cores the previous landing's commit took 101 minutes
   (measured), over the aim of 100 and inside the 120-minute limit, and this
   landing's is estimated at about 101. On 8 cores this landing's run took
