@@ -192,9 +192,9 @@ variants (`make test`).
   `promote_read` and `demote` on N with reduced lock and copier sizes.
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
-without a depth bound, and its three proofs passed on the branches of this
-landing that changed `hic_lock` (the re-copy rule and the timing changes),
-each on its own; they were not run on the merged RTL.
+without a depth bound, and the exact expiry of a held request's deadline to
+a depth of 24 cycles on a harness of four tags. All four passed on the
+merged RTL of this landing.
 `make formal-alloc` proves that `hic_alloc`
 hands out no index twice and none outside a bound, to a depth of 10.
 
