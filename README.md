@@ -234,42 +234,44 @@ and times the whole variant with OpenSTA reading them all.
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
-run must stay well inside its 120-minute limit. The previous landing's
-commit, with the mutant change below, passed `.ci/run` on a clean clone
-(empty HOME, CI=true, empty compiler cache) under `taskset -c 0,1`, with
-every other process kept off those two cores, in 6,055 s (101 minutes):
-about 69 minutes for lint, tests and elaboration, of which the two
-testbench builds took about 1,040 s side by side with one compile job
-each, and about 32 minutes for the 30 mutants. It used 11,972 s of CPU
-time (user and system), 5,026 s of it in the 198 top-level runs. The aim of
-100 minutes was missed by one minute.
+run must stay inside its 120-minute limit (aim 100 minutes). This landing's
+commit (b1db60b) passed `.ci/run` on a clean clone with an empty HOME,
+CI=true and an empty compiler cache in 1,309 s on 8 cores, while two
+syntheses ran beside it: 406 passed and 0 failed (218 top-level runs), lint
+and elaboration clean, and 27 of 30 mutants killed with the three waived
+survivors. It used 9,410 s of CPU time (user and system) against 11,964 s
+for the last landing, although this landing adds 16 top-level runs
+(`random_mig` and `random_reset_mig` on two or three seeds,
+`reconfig_bound`, `reconfig_bound_drain` and `far_drain_read_job` on both
+variants). The last 2-core measurement (`taskset -c 0,1`, every other
+process kept off those cores) took 6,055 s of wall time for 11,972 s of
+CPU time; scaled by that ratio this landing would take about 79 minutes on
+2 cores (estimated, not measured).
 
-The last landing failed in CI on a full disk: eight mutant trees at a time
-each copied the unit build folders they reuse, Verilator's generated C++
-and objects included, and the compressor tests of the test run before them
-also found no space. The mutant trees now take those folders without the
-generated C++ and objects (a few megabytes a tree instead of several
-hundred), and a unit testbench that a mutant rebuilds regenerates them with
-the compiler cache supplying the unchanged objects. The 2-core run above is
-the first that used it.
+The savings come from three changes. The random migration tests were
+rewritten to cover every command kind per seed in 180,000 to 270,000
+cycles (76 to 134 s of CPU a run) instead of 430,000 to 630,000. The idle
+stages of the compressor and decompressor no longer evaluate their wide
+logic (Simulation speed below). The unit testbenches other than those of
+the allocator and the compressor compile their fast path at `-O0`, because
+a mutant rebuilds its flattened testbench in full: a migration mutant took
+85.6 s of CPU against 149.3 s, and a metadata cache mutant 108.0 s against
+234.9 s (host load 14 to 28 on 8 cores). At `-O0` the allocator runs took
+twenty times as long and the compressor's `rate` run timed out, so those
+two stay at `-O1`.
 
-Copying two associative arrays of the allocator checker (the indices each
-pool has handed out, and the open bitmap lines) took 21% of the CPU time of
-`resize_grow`, 33% of `compact` and 16% of `random_reset_mig` on N, because
-Verilator keeps a sampled copy of every variable that a concurrent assertion
-reads. The checker now looks them up in its clocked block and its
-properties read one registered flag each. This landing adds
-`cmd_under_traffic` (255 to 410 s of CPU time a run) and `lock_recopy_bound`
-to `make test`. The clean-clone run of this landing (empty HOME, CI=true,
-empty compiler cache) passed in 1,987 s on 8 cores while syntheses and
-other simulations ran beside it, about 1,620 s for lint, tests and
-elaboration and 370 s for the mutants, with 11,964 s of CPU time. Scaled by
-the ratio of wall time to CPU time of the 2-core run above, it would take
-about 101 minutes on 2 cores (not measured).
+The compressor's one-engine testbench builds in `build/comp_one`, beside
+the four-engine build rather than inside it, where Verilator's makefile had
+found the parent's precompiled header. The corpus run is part of
+`test-comp`: as a target of its own it built the same testbench in the
+same folder at the same time as `test-comp`, and the last landing's CI run
+failed on that race with a corpus run that gave no result.
+
+### Simulation speed
 
 The following table gives the ten costliest blocks of a `random_mig` run on
-N (seed 1, 145 s of `perf` samples on the normal build, after the checker
-change above and before the other changes of this landing). Verilator
+N in the last landing (seed 1, the earlier form of the test, 145 s of
+`perf` samples on the normal build). Verilator
 flattens the design into about 30 generated functions, so each function's
 share was split over the modules whose signals it names, in proportion to
 the count of names. The split is an estimate, not a per-module time.
@@ -287,16 +289,23 @@ the count of names. The split is an estimate, not a per-module time.
 | `hic_lock_table` | 3.3% |
 | `hic_arb` ports | 2.4% |
 
-`random` on N (seed 1) ran in 4.58 s of CPU time on the branch of the
-checker change and 4.63 s on the design it started from (16,562 cycles,
-about 3,600 cycles a second), with about ten simulations beside it. On the
-merged design of this landing the same run (16,519 cycles) took 7.2 to 16.7
-s while the CI run and two syntheses shared the host, so CPU time on this
-host is not a stable measure. `valgrind --tool=callgrind` counts 626,600
-instructions a simulated cycle on the merged design against 597,100 on the
-previous landing's (`random`, N, seed 1), 5% more. Scaled from the 4.63 s
-above, that is about 3,450 cycles a second on one core, above the aim of
-3,000, but that figure is derived and not measured on a quiet host. The generated C++ of the fast path was built
+The compressor's share was cost of idle stages, which this landing
+removed: every stage of the compressor and decompressor loads its data
+registers only with valid work and forms its wide logic in the enabled
+path. `valgrind --tool=callgrind` counts 535,700 instructions a simulated
+cycle of `random` (N, seed 1) on the merged design of this landing against
+626,600 on the last one (524,900 on the branch of the compressor change
+alone, and 661,200 on the branch of the lock table change alone, whose
+deadline sweep and checker rules added about 5%). The compressor unit's
+`rate` run takes 53% fewer instructions. A `perf` profile of `random_mig`
+on N (the base binary of this landing, capped at 150,000 cycles) put 92.6%
+of the time in the flattened model (design, bound checkers and testbench
+modules), 2.2% in Verilator's assertion control, 0.4% in the testbench
+classes and 0.2% in the C reference model, so the testbench's own code is
+not worth speeding up. On the last landing `random` ran at about 3,600
+cycles a CPU-second on a loaded host (4.63 s for 16,562 cycles); scaled by
+the instruction counts this landing's design runs at about 4,200, above the
+aim of 3,000 (derived, not measured on a quiet host). The generated C++ of the fast path was built
 at `-O2` as well as the current `-O1`: it compiled in 2.5 times the time and
 ran no faster (`random` 4.3 to 6.4 s against 4.3 to 5.4 s, `range_disable`
 36 to 40 s against 26 s, run in alternate pairs), so `-O1` stays. Verilator's
