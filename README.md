@@ -591,9 +591,11 @@ Figures and checks that are missed or not run:
   The other rows follow their lines into the merged RTL, and all 30 were
   run on it (27 killed, M07, M24 and M29 survived as waived). No mutant
   has been drawn for the promote, demote and far paths of `hic_mig`.
-- CI time: on 2 cores the previous landing's commit took 101 minutes
-  (measured), over the aim of 100 and inside the 120-minute limit, and this
-  landing's is estimated at about 101. On 8 cores this landing's run took
-  1,987 s against the aim of 1,800, and about 1,620 s for lint, tests and
-  elaboration against the aim of 600, with other work running beside it.
-  The testbench builds and the 202 top-level runs take most of it.
+- CI time: the 2-core time of this landing (about 79 minutes) is
+  estimated from its CPU time and was not measured. On 8 cores the
+  clean-clone run took 1,309 s against the aim of 1,800 with two syntheses
+  beside it; `make lint test elab` alone took 942 s on the merged tree
+  (15.7 minutes, 6,505 s of CPU) against the aim of 600. The two testbench
+  builds and the 218 top-level runs take most of it. A top-level run is
+  stopped at 600 s of wall time, which a loaded host can reach with far
+  less CPU time.
