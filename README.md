@@ -594,7 +594,8 @@ Figures and checks that are missed or not run:
 - CI time: the 2-core time of this landing (about 79 minutes) is
   estimated from its CPU time and was not measured. On 8 cores the
   clean-clone run took 1,309 s against the aim of 1,800 with two syntheses
-  beside it; `make lint test elab` alone took 942 s on the merged tree
+  beside it; `make lint test elab` alone took 942 s on the merged tree,
+  also beside two syntheses
   (15.7 minutes, 6,505 s of CPU) against the aim of 600. The two testbench
   builds and the 218 top-level runs take most of it. A top-level run is
   stopped at 600 s of wall time, which a loaded host can reach with far
