@@ -644,6 +644,52 @@ register files are replaced by flops. The top-level parameters ``MC_MSHRS``,
 ``MC_WBUF``, ``COMP_ENGINES`` and ``DECOMP_ENGINES`` reach these unit
 parameters.
 
+3.6 Variant F with every unit mapped
+------------------------------------
+
+After the merge of this landing, ``make synth-top VARIANT=f`` ran once more
+on the merged RTL (commit 3d1c873, whose RTL is that of the landing) with
+every unit mapped and no port-only model. The following table gives the
+unit runs it made.
+
+==================  ========  ======  ==========  =======  =====
+Unit                Cells     Flops   Area (um2)  Setup    Hold
+==================  ========  ======  ==========  =======  =====
+``hic_cfg``         24,877    5,244   3,761       1,142    12
+``hic_heat``        9,154     1,690   1,427       766      15
+``hic_far``         47,801    8,599   6,871       403      -34
+``hic_arb``         59,162    10,069  8,300       752      -35
+``hic_alloc``       92,088    13,099  12,196      62       -14
+``hic_port``        190,559   26,617  25,803      193      -35
+``hic_mcache``      269,325   27,401  34,215      283      -0.3
+``hic_lock``        204,363   19,516  25,615      92       -33
+``hic_mig``         258,184   40,903  35,649      -10      -35
+``hic_comp``        330,437   24,094  39,104      104      30
+``hic_decomp``      247,342   12,505  26,423      938      19
+==================  ========  ======  ==========  =======  =====
+
+The ``hic_mig`` unit run misses by 10 ps from ``hc_promote_page`` to
+``hc_demote_ready``, an input-to-output path between two 900 ps budgets.
+
+The linked netlists miss 3.0 ns by 580 ps, with -1,389 ns of total negative
+slack, all in the reg2reg group. The worst path starts at the state of a
+miss handler of ``hic_mcache``, leaves ``hic_mcache`` through its dispatch
+after 1,700 ps, and ends 1,780 ps later at the write enable of a deadline
+register file of ``hic_lock_hold``, through the park decision of the lock
+table. The other groups meet the clock: in2reg with 42 ps (the read return
+of Section 3.2), in2out with 843 ps and reg2out with 1,419 ps. Hold is
+-35 ps.
+
+The unit runs did not see this path because their port budgets do not add
+up to one cycle. A unit output must arrive 900 ps before the clock, so it
+may leave as late as 2,100 ps, while the unit that reads it assumes its
+inputs arrive 900 ps after the clock. The deadline register files of
+Section 4.1 put a write enable behind the park decision, which lengthened
+the lock half of the path. The remedy is RTL (a registered deadline write,
+or the dispatch of ``hic_mcache`` from flops) together with budgets that
+split the cycle between the two units, and it was not made in this landing.
+Variant N was not run with every unit mapped.
+
 4 ``hic_lock``
 ==============
 
