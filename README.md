@@ -333,7 +333,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 5; far drain: 1,738 (F seed 1), every far page moved; `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4 5"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | unit runs: met by `hic_lock` (+97), `hic_comp` (+151), `hic_decomp` (+899), `hic_arb` (+752), `hic_alloc` (+66), `hic_port` (+193), `hic_mcache` (+246), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+1,142), each on its branch of this landing or the last; missed by `hic_mig` (-7 ps, `hc_promote_page` to `hc_demote_ready` between two port budgets, `FAR_EN=1`); whole variant F and N with `hic_lock`, `hic_mig` and `hic_comp` as port-only models: +46 ps | `make synth UNIT=<unit>`, `make synth-top VARIANT=<f\|n>`, Hualpen-IMC Timing, Sections 2 and 3 |
+| setup timing at 3.0 ns, slow corner, before placement | no negative slack | unit runs on the merged RTL: met by `hic_lock` (+92), `hic_comp` (+104), `hic_decomp` (+938), `hic_arb` (+752), `hic_alloc` (+62), `hic_port` (+193), `hic_mcache` (+283), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+1,142); missed by `hic_mig` (-10 ps, `hc_promote_page` to `hc_demote_ready` between two port budgets); whole variant F with every unit mapped: missed by 580 ps (-1,389 ns total) from a miss handler of `hic_mcache` through its dispatch into a deadline register file of `hic_lock`; variant N not run with every unit mapped | `make synth-top VARIANT=f` (unit runs and the linked top), Hualpen-IMC Timing, Section 3.6 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
@@ -537,19 +537,25 @@ Figures and checks that are missed or not run:
   (95,589 cells) and hold planes (69,919), the migration contexts (98,446),
   the copier's task table (48,725), the compressor's hash, encoder and
   parse scans, and the hazard table of `hic_port` (38,796).
-- Timing at 3.0 ns: `hic_mig` misses by 7 ps from `hc_promote_page` to
-  `hc_demote_ready`, an input-to-output path between two port budgets
-  outside the copier (`make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1` on the
-  copier's branch; -42 ps before the copier change). `hic_lock` (+97 ps)
-  was synthesized on its branch before the drain rule and the lock entry
-  sharing added one input each to its promote start, and `hic_comp` (+151
-  ps) before its hash product took its gated form. The whole-variant runs
-  of `make synth-top` timed variants F and N with `hic_lock`, `hic_mig`
-  and `hic_comp` as port-only models (+46 ps), so paths into and out of
-  those three units are not timed there. Mapping module by module gives no
-  optimization across module boundaries, and ABC runs with no delay
-  target. Hold slack before placement is -35 ps in `hic_port`, `hic_mig`
-  and `hic_arb`, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14 ps in
+- Timing at 3.0 ns (Hualpen-IMC Timing, Section 3.6, `make synth-top
+  VARIANT=f` on the merged RTL): the linked netlists of variant F miss by
+  580 ps with -1,389 ns of total negative slack, all between registers. The
+  worst path leaves a miss handler of `hic_mcache` through its dispatch
+  after 1,700 ps and reaches the write enable of a deadline register file
+  of `hic_lock_hold` through the park decision 1,780 ps later. The unit
+  runs missed it because their port budgets (900 ps on each side) do not
+  add up to one cycle, and the deadline register files of this landing
+  lengthened the lock half. A registered deadline write or a dispatch from
+  flops, with budgets that split the cycle, would remove it; neither was
+  made. This is the second whole-variant attempt (the first found the
+  frame head path of DR-89, now fixed), so it is listed as a miss with this
+  figure. `hic_mig` alone misses by 10 ps on an input-to-output path
+  between two port budgets (-42 ps before the copier change). Variant N
+  was timed only with `hic_lock`, `hic_mig` and `hic_comp` as port-only
+  models (+46 ps). Mapping module by module gives no optimization across
+  module boundaries, and ABC runs with no delay target. Hold slack before
+  placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb` and the linked
+  top, -34 ps in `hic_far`, -33 ps in `hic_lock` and -14 ps in
   `hic_alloc`; the layout flow's hold repair has not been run.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
