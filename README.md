@@ -521,13 +521,13 @@ Section 3, where a finding has a number):
 
 Figures and checks that are missed or not run:
 
-- Area before placement (Hualpen-IMC Timing, Sections 2 and 3), each unit
-  from its latest run: `hic_comp` 330,762 cells, `hic_mcache` 269,469,
-  `hic_mig` 256,653 (312,998 before the copier change of this landing),
-  `hic_decomp` 247,342 (282,491), `hic_lock` 204,490 (297,909),
-  `hic_port` 190,527, `hic_alloc` 92,088, `hic_arb` 59,166, `hic_far`
-  47,801, `hic_cfg` 24,881, `hic_heat` 9,159 and the top level 24,661,
-  about 1.76 million in all for variant F. Six units miss the aim of
+- Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
+  VARIANT=f` on the merged RTL): `hic_comp` 330,437 cells, `hic_mcache`
+  269,325, `hic_mig` 258,184 (312,998 before the copier change of this
+  landing), `hic_decomp` 247,342 (282,491), `hic_lock` 204,363 (297,909),
+  `hic_port` 190,559, `hic_alloc` 92,088, `hic_arb` 59,162, `hic_far`
+  47,801, `hic_cfg` 24,877, `hic_heat` 9,154 and the top level 23,672,
+  1,756,964 cells and 192,561 flops in all for variant F. Six units miss the aim of
   150,000 cells a unit, and variant F misses its aims of 900,000 cells and
   120,000 flops, after the storage changes of the last two landings (the
   arbiter and host port in the last, the copier, lock table, compressor and
