@@ -113,7 +113,7 @@ variants (`make test`).
 - A 25% RESIZE shrink, a RANGE_DISABLE and (variant F) a FAR_DRAIN, each
   under the traffic of the reconfiguration bound, with the longest host
   wait within 4,000 cycles (`reconfig_bound_resize` and
-  `reconfig_bound_disable` on seeds 1 to 5 of both variants,
+  `reconfig_bound_disable` on seeds 1 to 4 of both variants,
   `reconfig_bound_drain` on seed 1 of F, and `reconfig_bound`, which runs
   the three in turn, on seed 1 of both variants; figures in Measured
   results).
@@ -330,7 +330,7 @@ measured in this landing, with the make target that measured each.
 | added latency of a near read with a metadata hit | at most 6 cycles | 6 cycles (both variants) | `make test-top`, test `latency` |
 | throughput, random 64-byte reads and writes to near pages | at least 1.8 lines a cycle | 2.48 (N), 2.48 (F) | `make test-top`, test `throughput` |
 | compressed size against liblz4's default compressor | within 115% | 105.0% (1,536 chunks against 1,463 over 291 corpus pages) | `make test-corpus` |
-| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 5; range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 5; far drain: 1,738 (F seed 1), every far page moved; `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4 5"` |
+| largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement | no negative slack | unit runs on the merged RTL: met by `hic_lock` (+92), `hic_comp` (+104), `hic_decomp` (+938), `hic_arb` (+752), `hic_alloc` (+62), `hic_port` (+193), `hic_mcache` (+283), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+1,142); missed by `hic_mig` (-10 ps, `hc_promote_page` to `hc_demote_ready` between two port budgets); whole variant F with every unit mapped: missed by 580 ps (-1,389 ns total) from a miss handler of `hic_mcache` through its dispatch into a deadline register file of `hic_lock`; variant N not run with every unit mapped | `make synth-top VARIANT=f` (unit runs and the linked top), Hualpen-IMC Timing, Section 3.6 |
@@ -415,7 +415,8 @@ Section 3, where a finding has a number):
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
   is measured without migration and is unchanged. The reconfiguration
-  tests pass with it on seeds 1 to 5.
+  tests passed with it on seeds 1 to 5 in the last landing and on seeds 1
+  to 4 in this one.
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
