@@ -26,7 +26,7 @@ The following table lists the reports that a run writes to
 ==================  ========================================================
 Report              Contents
 ==================  ========================================================
-``area.txt``        cells and area of the flattened netlist
+``area.txt``        cells and area of the flattened netlist, RAM macros included
 ``modules.txt``     cells of every module after mapping, before flattening
 ``paths_max.txt``   five worst setup paths of each path group
 ``paths_min.txt``   five worst hold paths
@@ -36,6 +36,26 @@ Report              Contents
 The counts of ``modules.txt`` add up to more than the flattened netlist,
 because flattening removes the logic whose outputs the parent module leaves
 unconnected.
+
+The statistics step reads the Liberty files of the RAM macros beside those of
+the standard cells, so both reports include the area of the macros. The runs
+reported in this document read the standard cell files alone in that step,
+so their area is that of the standard cells. The macro area of Sections 2
+and 3.6 is the macro count of each unit multiplied by the ``area`` attribute
+of the macro's cell in the ASAP7 platform's Liberty files (``lib/NLDM``),
+which the following table gives. An elaboration of ``hic_top_f`` in Yosys on
+the RTL of Section 3.6 counts the same macros in every unit.
+
+======================  ==========
+Macro                   Area (um2)
+======================  ==========
+``fakeram7_256x256``    2,751.883
+``fakeram7_128x64``     343.985
+``fakeram7_64x256``     1,517.411
+``fakeregfile_128x64``  275.188
+``fakeregfile_64x64``   229.324
+``fakeregfile_32x46``   82.413
+======================  ==========
 
 The following table gives the constraints. Times are in picoseconds, the unit
 of the ASAP7 libraries.
@@ -137,28 +157,29 @@ the merged RTL, with the far master's 32 transactions, and their rows give
 those runs. The ``hic_heat`` and ``hic_cfg`` runs came before those changes
 and were not made again.
 
-The following table gives the size of each unit after mapping. Area counts
-the standard cells only, because the macro models carry no area.
+The following table gives the size of each unit after mapping. Cell area is
+the standard cell area of the run, and macro area is found as in Section 1.1.
+Areas are in um2.
 
-==================  ===========  ========  ======  ==========================================  ==========
-Unit                Run          Cells     Flops   Macros                                      Area (um2)
-==================  ===========  ========  ======  ==========================================  ==========
-``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64,                      25,628
-                                                     32 fakeregfile_32x46
-``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404
-``hic_heat``        this         8,669     1,690   none                                        1,349
-``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871
-``hic_alloc``       this         91,716    13,070  none                                        12,167
-``hic_cfg``         this         24,880    5,244   none                                        3,762
-``hic_arb``         this         58,808    10,069  26 fakeregfile_32x46                        8,282
-``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727
-``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094
+==================  ===========  ========  ======  ==========================================  =========  ==========
+Unit                Run          Cells     Flops   Macros                                      Cell area  Macro area
+==================  ===========  ========  ======  ==========================================  =========  ==========
+``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64,                      25,628     7,040
+                                                   32 fakeregfile_32x46
+``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
+``hic_heat``        this         8,669     1,690   none                                        1,349      0
+``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
+``hic_alloc``       this         91,716    13,070  none                                        12,167     0
+``hic_cfg``         this         24,880    5,244   none                                        3,762      0
+``hic_arb``         this         58,808    10,069  26 fakeregfile_32x46                        8,282      2,143
+``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727     6,600
+``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094     49,064
                                                    11 fakeregfile_32x46
-``hic_comp``        this         330,762   24,094  448 fakeregfile_128x64,                     39,193
+``hic_comp``        this         330,762   24,094  448 fakeregfile_128x64,                     39,193     127,240
                                                    48 fakeregfile_32x46
-``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423
+``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423     8,359
                                                    48 fakeregfile_32x46
-==================  ===========  ========  ======  ==========================================  ==========
+==================  ===========  ========  ======  ==========================================  =========  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
 slack and the path that sets the setup slack. A negative slack misses the
@@ -418,11 +439,12 @@ port-only models, and every path that starts or ends in them is untimed in
 this run. The other eight units were mapped one at a time, with at most
 1.9 GB resident (``hic_mcache``), and the top-level timing of the linked
 netlists took a few minutes with 3.3 GB resident. The following table gives
-the mapped units of the run. ``hic_alloc``, ``hic_arb`` and ``hic_port``
-include the changes of Section 3.2.
+the mapped units of the run, with the standard cell area in um2.
+``hic_alloc``, ``hic_arb`` and ``hic_port`` include the changes of Section
+3.2.
 
 ==================  ========  ======  ==========  =======  =====
-Unit                Cells     Flops   Area (um2)  Setup    Hold
+Unit                Cells     Flops   Cell area   Setup    Hold
 ==================  ========  ======  ==========  =======  =====
 ``hic_cfg``         24,881    5,244   3,761       1,142    12
 ``hic_heat``        9,159     1,690   1,427       766      15
@@ -553,10 +575,10 @@ which starts at ``rr_valid`` in both runs, went from 20 ps to 193 ps.
 with the ``hic_port``, ``hic_mcache``, ``hic_decomp`` and ``hic_arb`` netlists
 of Section 3.1 given through ``TOP_NETLIST_<unit>``, because those units have
 the same parameters in both variants. The following table gives the units
-mapped for variant N.
+mapped for variant N, with the standard cell area in um2.
 
 ==================  ========  ======  ==========  =======  =====
-Unit                Cells     Flops   Area (um2)  Setup    Hold
+Unit                Cells     Flops   Cell area   Setup    Hold
 ==================  ========  ======  ==========  =======  =====
 ``hic_cfg``         24,774    5,242   3,753       1,141    12
 ``hic_heat``        7,327     1,324   1,160       783      15
@@ -650,23 +672,31 @@ parameters.
 After the merge of this landing, ``make synth-top VARIANT=f`` ran once more
 on the merged RTL (commit 3d1c873, whose RTL is that of the landing) with
 every unit mapped and no port-only model. The following table gives the
-unit runs it made.
+unit runs it made, with the cell area of each run and the macro area of
+Section 1.1 in um2.
 
-==================  ========  ======  ==========  =======  =====
-Unit                Cells     Flops   Area (um2)  Setup    Hold
-==================  ========  ======  ==========  =======  =====
-``hic_cfg``         24,877    5,244   3,761       1,142    12
-``hic_heat``        9,154     1,690   1,427       766      15
-``hic_far``         47,801    8,599   6,871       403      -34
-``hic_arb``         59,162    10,069  8,300       752      -35
-``hic_alloc``       92,088    13,099  12,196      62       -14
-``hic_port``        190,559   26,617  25,803      193      -35
-``hic_mcache``      269,325   27,401  34,215      283      -0.3
-``hic_lock``        204,363   19,516  25,615      92       -33
-``hic_mig``         258,184   40,903  35,649      -10      -35
-``hic_comp``        330,437   24,094  39,104      104      30
-``hic_decomp``      247,342   12,505  26,423      938      19
-==================  ========  ======  ==========  =======  =====
+==================  =========  =======  =========  ==========  =======  =====
+Unit                Cells      Flops    Cell area  Macro area  Setup    Hold
+==================  =========  =======  =========  ==========  =======  =====
+``hic_cfg``         24,877     5,244    3,761      0           1,142    12
+``hic_heat``        9,154      1,690    1,427      0           766      15
+``hic_far``         47,801     8,599    6,871      494         403      -34
+``hic_arb``         59,162     10,069   8,300      2,143       752      -35
+``hic_alloc``       92,088     13,099   12,196     0           62       -14
+``hic_port``        190,559    26,617   25,803     6,600       193      -35
+``hic_mcache``      269,325    27,401   34,215     49,064      283      -0.3
+``hic_lock``        204,363    19,516   25,615     7,040       92       -33
+``hic_mig``         258,184    40,903   35,649     9,904       -10      -35
+``hic_comp``        330,437    24,094   39,104     127,240     104      30
+``hic_decomp``      247,342    12,505   26,423     8,359       938      19
+Units               1,733,292  189,737  219,364    210,845
+==================  =========  =======  =========  ==========  =======  =====
+
+The units hold 430,209 um2 in all, of which the RAM macros take 49%. The 448
+``fakeregfile_128x64`` of ``hic_comp`` (hash tables, histories and candidate
+rows) alone take 123,284 um2. The top-level logic (23,672 cells and 2,824
+flops in this run) holds no macro, and its cell area is not part of these
+figures.
 
 The ``hic_mig`` unit run misses by 10 ps from ``hc_promote_page`` to
 ``hc_demote_ready``, an input-to-output path between two 900 ps budgets.

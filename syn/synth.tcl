@@ -67,6 +67,12 @@ foreach lib $libs {
   lappend liberty_args -liberty $lib
 }
 
+# Macro areas, for the statistics only
+set stat_args $liberty_args
+foreach lib $::env(SYN_MACRO_LIBS) {
+  lappend stat_args -liberty $lib
+}
+
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -80,7 +86,7 @@ yosys abc {*}$liberty_args {*}$dont_use_args -constr $out/abc.constr
 yosys setundef -zero
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
-yosys tee -q -o $out/modules.txt stat {*}$liberty_args -top $top
+yosys tee -q -o $out/modules.txt stat {*}$stat_args -top $top
 
 yosys flatten
 yosys opt_clean -purge
@@ -104,6 +110,6 @@ yosys autoname t:*DFF*
 # Results
 # ----------------------------------------------------------------------------
 
-yosys tee -q -o $out/area.txt stat {*}$liberty_args
+yosys tee -q -o $out/area.txt stat {*}$stat_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
 puts "synth $top: netlist in $out/netlist.v, area in $out/area.txt"
