@@ -289,7 +289,9 @@ this limits INCR bursts to 64 beats.
 
 **HIC-AXI-03** In a write, ``WSTRB`` selects the bytes written. Bytes whose
 strobe is low keep their previous value. A beat with no strobe set changes
-no byte and otherwise follows the rules of any write.
+no byte and otherwise follows the rules of any write. On a near page it is
+written downstream with every strobe low, and B waits for that write's
+response (HIC-ORD-06).
 
 **HIC-AXI-04** ``AxLOCK`` is treated as a normal access and the response is
 never EXOKAY. ``AxCACHE``, ``AxPROT`` and ``AxQOS`` have no effect.
@@ -561,7 +563,9 @@ ERROR      other fields carry no meaning, and the page answers SLVERR until INIT
 =========  ===========================================================================
 
 **HIC-MEM-10** A reserved state (5 to 7) is treated as ERROR. In variant N the
-FAR state is also treated as ERROR.
+FAR state is also treated as ERROR. An access to such a page does not change
+its entry, and a write-back of the entry (for example after a corrected
+single error) keeps its state, except where Section 7.2 sets it to ERROR.
 
 4.3 Compressed page layout
 --------------------------
@@ -595,9 +599,9 @@ addresses. A write address is issued only when all its data can follow
 without waiting for the host.
 
 **HIC-DN-05** The block accepts responses in any order across IDs. It keeps
-at most one read and one write in flight per ID. The downstream ID and ``AxQOS`` name
-the traffic class, as in the following table. ``AxQOS`` is meaningful only
-while ``AxVALID`` is high.
+at most one read and one write in flight per ID on each master port. The
+downstream ID and ``AxQOS`` name the traffic class, as in the following
+table. ``AxQOS`` is meaningful only while ``AxVALID`` is high.
 
 ==========  ====================================  ==========  ============================
 Class       ``AxID``                              ``AxQOS``   Traffic
@@ -704,7 +708,8 @@ Kind                    Source to destination        Started by
 Promote (compressed)    chunks to a new frame        demand read (HIC-PG-04), demand write, range disable
 Promote (zero)          nothing to a new frame       demand write
 Demote                  frame to chunks, or to zero  background demotion of a cold near page
-Demote to far (F)       frame to a far frame         background demotion of an incompressible page
+Demote to far (F)       frame to a far frame         background demotion of a near page whose
+                                                     incompressible flag is set
 Promote from far (F)    far frame to a frame         background promotion of a hot far page, FAR_DRAIN
 Frame compact           frame to a new frame         RESIZE that grows the pool
 Evacuate                chunks to new chunks         RESIZE that shrinks the pool
@@ -718,13 +723,14 @@ locations it allocated to their pools.
 **HIC-MIG-02** A demote reads the frame into a compressor. An all-zero page
 becomes a zero page and uses no chunk. A page whose block fits in seven
 chunks becomes a compressed page. A page whose block exceeds 3,584 bytes
-stays near and gets its incompressible flag set, except that in variant F,
-with the far tier online and ``POLICY_EN.FAR_DEMOTE`` set, it is demoted to
-the far tier instead. A demote that cannot allocate a chunk still compresses
-the whole page. It then aborts, unless the block exceeds 3,584 bytes, in which
-case the page gets its incompressible flag set as above. A demote candidate in
-a disabled range or in the range of a running INIT is dropped before it takes
-a lock.
+stays near and gets its incompressible flag set. A near page whose flag is
+set is never compressed again. In variant F, with the far tier online and
+``POLICY_EN.FAR_DEMOTE`` set, a later demote moves it to a far frame, and
+otherwise it is not demoted. A demote that cannot allocate a chunk still
+compresses the whole page. It then aborts, unless the block exceeds 3,584
+bytes, in which case the page gets its incompressible flag set as above. A
+demote candidate in a disabled range or in the range of a running INIT is
+dropped before it takes a lock.
 
 **HIC-MIG-03** A location that host requests could reach is returned to its
 pool only after every demand access that could still reach it has completed.
@@ -808,8 +814,8 @@ every line not yet returned, and every request held by the promote answers
 SLVERR. A held write is then not performed.
 
 **HIC-MIG-10** A decompress-only read whose block is malformed after the
-second attempt answers SLVERR for its lines, writes one record with
-``HIC_EC_MALFORMED`` and leaves the page compressed.
+second attempt answers SLVERR for its lines not yet returned, writes one
+record with ``HIC_EC_MALFORMED`` and leaves the page compressed.
 
 6.4 Bounds and reserve
 ----------------------
@@ -910,8 +916,9 @@ The metadata cache holds 4,096 translation entries, 8 ways by 512 sets, in
 four banks. Page number bits [1:0] select the bank and bits [8:2] the set, so
 pages that share bits [8:0] compete for one set of eight ways. A lookup that
 misses fetches the 64-byte line holding the entry from the translation table.
-A dirty entry is written back when it is evicted and on FLUSH. An entry write
-sets the 32 strobes of its half of the line.
+A fill installs only the entry that missed. A dirty entry is written back
+when it is evicted and on FLUSH. An entry write sets the 32 strobes of its
+half of the line.
 
 **HIC-MD-01** After reset the cache is empty. Every entry in it was read from
 DRAM or written by the block.
@@ -1065,9 +1072,16 @@ entry.
 -------------
 
 The error log is a FIFO of 16 records. Records from different sources may
-reach it in either order when they occur close together.
+reach it in either order when they occur close together. A record can reach
+the log long after the response of its host request, and no bound is given
+for that delay. Every record of an event is in the log, or counted in
+``ELOG_STATUS.DROPPED``, from the eighth cycle after a cycle in which
+``STATUS.IDLE`` is 1.
 
-**HIC-ERR-02** A record is captured in the following fields.
+**HIC-ERR-02** A record is captured in the fields of the following table.
+``ELOG_DATA3`` holds the number of rising ``clk`` edges after the edge that
+samples ``rst_n`` high, up to and including the edge that captures the
+record.
 
 ===============  ============  =============================================================
 Register         Bits          Field
@@ -1080,7 +1094,7 @@ Register         Bits          Field
 ``ELOG_DATA1``   [31:0]        address bits [31:0]
 ``ELOG_DATA2``   [7:0]         address bits [39:32]
 ``ELOG_DATA2``   [31:8]        info, by code as below
-``ELOG_DATA3``   [31:0]        cycle counter at capture (counts from 0 after reset, wraps)
+``ELOG_DATA3``   [31:0]        cycle counter at capture, wraps
 ===============  ============  =============================================================
 
 **HIC-ERR-03** The host fields (AXI ID, port, direction and response) and
@@ -1147,8 +1161,8 @@ Index  Name                 Counts
 1      ``CNT_WR_LINES``     write lines completed, one per W beat of a burst whose B was sent
 2      ``CNT_META_HIT``     demand lines whose first lookup hit
 3      ``CNT_META_MISS``    demand lines whose first lookup missed
-4      ``CNT_META_WB``      entry write-backs issued, retries included
-5      ``CNT_ECC_CORR``     single errors corrected, in fetched entries or the SRAM copy
+4      ``CNT_META_WB``      entry writes issued, retries and INIT's entry writes included
+5      ``CNT_ECC_CORR``     once per entry with a single error, fetched or in the SRAM copy
 6      ``CNT_ECC_UNCORR``   double errors detected, in fetched entries or the SRAM copy
 7      ``CNT_ERR_PAGE``     lines answered SLVERR because of the page's error state
 8      ``CNT_ZERO_RD``      zero-page read lines completed
@@ -1193,8 +1207,8 @@ its old value, and a W1C, W1S or clear bit in that lane is not acted on. A
 write to ``ELOG_POP``, ``CMD_PUSH`` or ``CPL_POP`` acts when at least one
 strobe is high, and a write with every strobe low changes nothing.
 
-**HIC-REG-03** ``FAR_BASE`` and ``FAR_FRAMES`` exist in both variants.
-Variant N stores them and makes no other use of them.
+**HIC-REG-03** ``FAR_BASE``, ``FAR_FRAMES`` and bits 3:2 of ``POLICY_EN``
+exist in both variants. Variant N stores them and makes no other use of them.
 
 9.2 Register map
 ----------------
@@ -1316,7 +1330,13 @@ there was none.
 **HIC-REG-06** ``ALLOC_TIMEOUT`` can be written at any time. A held write, and
 a read waiting for a frame, use the value at the moment it first waits for a
 frame. The reset value of 4,096 cycles lies above the bound of HIC-MIG-13, so
-under the conditions of HIC-PRF-04 no held write reaches its time-out.
+under the conditions of HIC-PRF-04 no held write reaches its time-out. Outside
+those conditions no bound is given for the time from AW to B of a write whose
+page needs a promote, except for a held write that times out. On an
+otherwise idle block whose metadata cache holds the page's entry, its B comes
+at most ``ALLOC_TIMEOUT + 11`` cycles after the later of its AW and last W
+handshakes, with ``BREADY`` high, and a miss on the entry adds the time of its
+fill.
 
 9.5 Policy set and epochs
 -------------------------
@@ -1340,7 +1360,8 @@ Register             Bits       Field
 ``EPOCH_CYCLES``     [31:0]     epoch length, values below 64 act as 64
 ``POLICY_EN``        [0]        DEMOTE, background demotion of cold near pages
 ``POLICY_EN``        [1]        PROMOTE, reads of compressed pages may promote
-``POLICY_EN``        [2]        FAR_DEMOTE, incompressible pages may demote to far (F)
+``POLICY_EN``        [2]        FAR_DEMOTE, a near page whose incompressible flag is set
+                                is demoted to a far frame (F)
 ``POLICY_EN``        [3]        FAR_PROMOTE, hot far pages are promoted (F)
 ===================  =========  ============================================================
 
@@ -1555,8 +1576,8 @@ and a range disabled twice is held twice and needs two RANGE_ENABLE commands.
 A RANGE_DISABLE that ends with ERROR or NO_SPACE leaves its range disabled.
 
 **HIC-CMD-10** COMPACT closes the chunk range to allocation while it runs,
-moves every compressed page with a chunk in the range to chunks outside it,
-lowest free chunk first, and reopens the range. A range that reaches past the
+moves every compressed page with a chunk in the range to free chunks outside
+it, in no stated order, and reopens the range. A range that reaches past the
 pool limit (``POOL_LIMIT``) completes with BAD_COMMAND.
 
 **HIC-CMD-11** FAR_DRAIN closes the far-frame pool and marks the tier draining
@@ -1589,7 +1610,7 @@ nonzero.
 **HIC-CMD-13** FLUSH writes back every dirty entry in the metadata cache and
 returns every index held in the on-chip free caches to its bitmap. The
 entries of pinned ways are not written back by FLUSH, and a FLUSH that finds
-one completes with status ERROR.
+one, or whose own write-back pins one, completes with status ERROR.
 
 **HIC-CMD-14** The walker's reads of the table are hints. Every page move
 re-reads the entry when it takes the lock, so pages that change during a
@@ -1606,8 +1627,10 @@ they fence (the bound, range or far state of the command), wait for the
 migrations in flight as in HIC-CMD-06 step 2 (for FAR_DRAIN only those with a
 far source or destination), write back every dirty metadata entry as FLUSH
 does, and walk the table. A pinned entry found by the write-back makes the
-command complete with status ERROR before any page is moved. A walk read that gets an error response, or an uncorrectable entry
-of a page inside the walked range, also ends the command with status ERROR.
+command complete with status ERROR before any page is moved. A walk read that
+gets an error response, or an uncorrectable entry of a page inside the walked
+range, also ends the command with status ERROR, with no error log record and
+no counter change.
 The first page move that fails or runs out of space stops the walk, and the
 count of such a completion is the number of pages moved until then.
 
@@ -1628,9 +1651,11 @@ register holds its reset value, and geometry is unlocked. The content of DRAM
 is not changed by a reset, but dirty entries that were cached before it are
 lost.
 
-**HIC-RST-03** From the first cycle after ``rst_n`` is sampled high, every
-port may accept a transfer. A host burst accepted then answers SLVERR
-(``HIC_EC_DISABLED``), and an APB access completes normally.
+**HIC-RST-03** The ready outputs of the host AR and AW channels follow
+``rst_n``, so a host port can accept a burst at the ``clk`` edge that samples
+``rst_n`` high. Every port may accept a transfer from then on. A host burst
+accepted before ``CTRL.ENABLE`` is set answers SLVERR (``HIC_EC_DISABLED``),
+and an APB access completes normally.
 
 **HIC-RST-04** Setting ``CTRL.ENABLE`` starts service of new bursts and locks
 the geometry registers until the next reset. Clearing it makes new bursts
@@ -1659,9 +1684,13 @@ the LZ4 block format description. Matches lie within the page.
 **HIC-ENG-02** A decompressor writes up to 16 output bytes a cycle, and one
 cycle can hold the literals of a sequence and the start of its match. A page
 with ``S`` sequences takes at most ``256 + S + 16`` cycles from its first
-chunk beat to its last output line. Matches of every offset from 1 to 4,095,
-including offsets below 16 and overlapping matches, decode as liblz4 decodes
-them.
+chunk beat to its last output line. At the ports, take a single-beat read of
+line 63 of a compressed page on an otherwise idle block, served by a
+decompress-only job or by the promote it starts, with a fixed DRAM latency,
+no backpressure and ``RREADY`` high. Its R beat comes at most
+``256 + S + 21`` cycles after the R handshake of the block's first chunk line
+on a master port. Matches of every offset from 1 to 4,095, including offsets
+below 16 and overlapping matches, decode as liblz4 decodes them.
 
 **HIC-ENG-03** A decompressor reports a malformed block, with the reasons of
 HIC-ERR-04, for a zero offset, an offset reaching before the start of the
