@@ -537,7 +537,14 @@ Figures and checks that are missed or not run:
   searched or written in parallel every cycle: the lock table's line states
   (95,589 cells) and hold planes (69,919), the migration contexts (98,446),
   the copier's task table (48,725), the compressor's hash, encoder and
-  parse scans, and the hazard table of `hic_port` (38,796).
+  parse scans, and the hazard table of `hic_port` (38,796). In area the
+  eleven units of variant F hold 219,364 um2 of standard cells and 210,845
+  um2 of RAM macros (430,209 um2, the macros 49%); `hic_comp` holds
+  127,240 um2 of macros (448 `fakeregfile_128x64`) beside 39,104 um2 of
+  cells, and `hic_mcache` 49,064 beside 34,215. The macro area is the macro
+  count of each unit times the Liberty area of its macro, because that run
+  read only the standard-cell libraries in its statistics step, and the
+  top level's 23,672 cells are not in these area figures.
 - Timing at 3.0 ns (Hualpen-IMC Timing, Section 3.6, `make synth-top
   VARIANT=f` on the merged RTL): the linked netlists of variant F miss by
   580 ps with -1,389 ns of total negative slack, all between registers. The
