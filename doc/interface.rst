@@ -840,9 +840,11 @@ and decompressor job starts are granted in turns of four while both groups
 ask, three to the urgent group and one to the background group. A group
 alone is granted every turn. A line read of the urgent group also goes ahead
 of a claimed copy line of the background group, except on every fourth such
-choice. A background job is offered to the decompressors only while two
-engines are free (HIC-ENG-12), so it never waits at the job start ahead of
-an urgent job.
+choice. Decompressor job starts follow the same turns. A background job
+that takes the background turn is offered as a demand job (HIC-ENG-12) and
+starts on the first free engine. While no urgent job asks for a start, a
+background job is offered only while two engines are free, so a job that
+waits for an engine never holds back an urgent job that asks later.
 
 **HIC-MIG-12** Walker migrations that allocate a frame (range-disable
 promotes, far-drain promotes and frame compacts) leave ``FRAME_LOW_WM``
@@ -856,9 +858,10 @@ ends with status NO_SPACE.
 than 4,000 cycles, and every started migration finishes.
 
 **HIC-MIG-14** A migration that has taken its lock commits or releases it
-within ``B = A + 3(G + P + C)`` cycles, and a demote within
-``B = A + G + K + C``. ``A`` covers the lock acquisition and the allocation
-of up to seven destinations, ``G`` is one grace period (the longest demand
+within ``B = A + 3(G + P + C)`` cycles, a promote of a compressed page within
+``B = A + G + E + P + C`` and a demote within ``B = A + G + K + C``, under
+any demand traffic. ``A`` covers the lock acquisition and the allocation of
+up to seven destinations, ``G`` is one grace period (the longest demand
 access), ``P`` is one pass of 64 line copies, ``C`` is one commit, including
 the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
 together with its own compressor job. A copy migration runs at most three
@@ -884,6 +887,22 @@ is at most 12,468 cycles in the urgent group and 24,756 cycles in the
 background group. ``B`` is then at most 29,206 cycles for one pass and
 87,300 cycles for a copy migration, and 153,600 cycles for a demote.
 
+``E`` is the wait of a promote's decompressor job for its start. Job starts
+are made in turns of four, as line reads are, and the jobs of one group
+share its starts round robin. The four engines make at least four starts in
+every ``J + 16`` cycles in which a job waits, where ``J`` is the longest
+decompressor job from its start to its status. A job reads at most 56 chunk
+lines and hands over 64 lines at the pace of its task, so ``J`` is at most
+``P`` of the background group, 24,756 cycles. A job therefore starts within
+``E = (N / S)(J + 16)`` cycles, where ``N`` is the number of jobs of its
+group that ask for a start. The background group holds at most four such
+jobs, the promotes of a range disable, so ``E`` is at most 99,088 cycles
+and a walker promote on which no host request is held commits or is
+released within 128,294 cycles. The urgent group holds at most 64 (32
+migrations and 32 decompress-only jobs), so ``E`` is at most 528,470 cycles
+and a demand promote, or a walker promote that a host request reaches
+before its job starts, commits or is released within 545,388 cycles.
+
 A frame compact started by the walker holds host writes only in its final
 pass, so the commit that can start that pass first waits for one of the four
 places of HIC-MIG-11, and its bound is ``B + W``. Waiting commits take the
@@ -895,6 +914,25 @@ so ``W`` is at most 29,206 cycles and a walker frame compact finishes within
 116,506 cycles. In variant F a promote from far holds a place for up to three
 passes and up to two heat promotes may hold places beside the walker's moves,
 so ``W`` is at most 87,300 + 29,206 = 116,506 cycles and the bound is 203,806
+cycles.
+
+The following table gives the bound of each kind of migration for the
+default sizes, with the terms taken at the limits of HIC-PRF-04 and any
+demand traffic.
+
+============  ============  ==============================================================
+Variant N     Variant F     Migration
+============  ============  ==============================================================
+128,294       128,294       promote of a compressed page on which no host request is held
+                            before its decompressor job starts (background)
+545,388       545,388       any other promote of a compressed page (urgent)
+29,206        29,206        promote of a zero page, evacuate, chunk compact
+none          87,300        demote to far, promote from far started by heat
+116,506       203,806       frame compact or far promote started by the walker
+153,600       153,600       demote
+============  ============  ==============================================================
+
+Every started migration therefore commits or is released within 545,388
 cycles.
 
 A promote whose commit waits for a way of a pinned set (HIC-MD-10) is outside
@@ -1746,9 +1784,9 @@ cycles before its first job, and no later job waits for a clear.
 
 **HIC-ENG-12** ``hic_decomp`` holds four engines, and each runs one job at a
 time. A demand job (``xj_demand`` high) is accepted while an engine is free,
-and a walker job only while at least two are free, so one engine is always
-kept for a demand job. ``xj_spare`` is high while at least two engines are
-free. Among finished lines waiting for the output lane, lines
+and any other job only while at least two are free. ``hic_mig`` offers a
+background job as a demand job on its turn of HIC-MIG-11. ``xj_spare`` is
+high while at least two engines are free. Among finished lines waiting for the output lane, lines
 of demand jobs are presented first. Input lines of a job may be sent from the
 cycle in which its start is accepted, and lines of different jobs may
 interleave.
