@@ -1250,6 +1250,43 @@ were shown with a failing case.
      - ``deadline_exact`` in ``make test-lock`` and every top-level test. A
        deliberately late near bit was caught by it and by the frame wait
        rule in ``make test-lock``.
+   * - DR-104
+     - An INCR read of 64 lines of a compressed page, served by
+       decompress-only jobs with promotion off or no frame free. A job held
+       four request slots, so the read opened a job for every four lines,
+       each of which read and decoded the whole block. The chunk lines of a
+       block of 37 lines were read 592 times, a WRAP read of 16 lines read
+       its block four times, and a malformed block wrote 16
+       ``HIC_EC_MALFORMED`` records for the one read, enough to fill the log
+       (HIC-MIG-10, HIC-ERR-05).
+     - major
+     - ``hic_mig_dj`` keeps its requests by host read tag, each with its
+       job and line, so a job takes any number of lines and every line of a
+       read joins the job its first line opened. Every way into a
+       decompress-only job (a read that falls back from a promote, a read
+       during a far drain, a read after a frame wait) goes through it. The
+       migration checker asserts that a tag is never accepted twice.
+     - ``dj_read_burst`` TC-HIC-158 (each good chunk line read once, the
+       malformed block twice with one record), ``mig dj_burst`` unit test
+   * - DR-105
+     - The runs of DR-80, and a RANGE_DISABLE of 64 compressed pages while
+       single-line reads of other compressed pages keep decompress-only jobs
+       waiting. The copier loaded a background job into the decompressor's
+       start register only while two engines were free, which never happens
+       while an urgent job is always waiting to take the engine that frees,
+       so the turn of DR-23 was never offered. A walker promote held its lock
+       for over 128,000 cycles with its job never started.
+     - major
+     - Decompressor job starts take the turns of DR-23 with the background
+       group asking whether or not two engines are free. A background job
+       loaded on its turn is offered as a demand job and takes the next free
+       engine. With no urgent job asking, the two-engine rule still keeps a
+       background job from waiting in the register. HIC-MIG-14 adds the
+       start wait ``E`` and states the bound of every migration kind, and
+       the copier checker asserts that the background group never sees more
+       than three urgent loads in a row while it asks.
+     - ``mig_bg_decomp_starve`` TC-HIC-159, ``background_start_turn`` of
+       the copier task checker in every top-level test
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -967,11 +967,16 @@ decompress-only job. The following table gives its request (``hic_lock`` to
 lowers ``dp_ready`` before its queue overflows.
 
 ``hic_mig`` serves every queued line of a block with one job. A request joins a
-job whose first chunk equals slot 0 of ``dj_entry`` and that has a free
-request slot (four per job), when that job is queued or is running and has not
-yet produced the line after the next one it will produce. Otherwise it opens a
-new job. A chunk is not reused while a job that reads it is counted in the
-grace period, so the first chunk names both the page and the block.
+job whose first chunk equals slot 0 of ``dj_entry``, when that job is queued
+or is running and has not yet produced the line after the next one it will
+produce. Otherwise it opens a new job. A chunk is not reused while a job that
+reads it is counted in the grace period, so the first chunk names both the
+page and the block. Requests are kept by host read tag (128 entries, each
+with its job and line), because a tag is in flight at most once, so a job
+takes any number of lines and the lines of one read share one job and one
+error record. Each output line is compared with every entry, and a line that
+two reads asked for is forwarded to one tag a cycle. A job that has ended
+answers its remaining entries with SLVERR, one a cycle.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
@@ -1245,13 +1250,21 @@ go queue              may go ahead of a background head, three    waits behind u
                       times in a row                              times
 line read             three grants in four                        one grant in four
 line claim            three grants in four                        one grant in four
-decompressor start    any free engine (``xj_demand`` high)        only while ``xj_spare`` is high
-decompressor output   every line, ahead of background lines       only while no urgent engine has a line
+decompressor start    any free engine (``xj_demand`` high)        one start in four on any free engine while
+                                                                  urgent jobs ask, otherwise only while
+                                                                  ``xj_spare`` is high
+decompressor output   every line, ahead of background lines       as an urgent line after a start on its turn,
+                                                                  otherwise only while no urgent engine has a
+                                                                  line
 ====================  ==========================================  ==========================================
 
 ``xj_demand`` is registered with the job in the start register and is set
 there if the task becomes urgent while it waits, so a job never sits in that
-register with a reserve it cannot pass. The copier also gives the
+register with a reserve it cannot pass. A background job loaded on its turn
+while an urgent job asks is loaded with ``xj_demand`` high, so it takes the
+next free engine and its output lines rank with those of demand jobs. Its
+start is therefore never held off by demand jobs, and an urgent job waits
+behind it for one engine at most. The copier also gives the
 decompressors its urgent set on ``xj_urgent``, one bit a job id. An engine
 whose job id has its bit set is raised to urgent for the rest of its job, so
 a walker job that a host request comes to wait on after its start no longer

@@ -1097,6 +1097,29 @@ and passes in its make target, and "planned run" one that is not written yet.
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
        with BAD_COMMAND.
      - HIC-PG-04, HIC-CMD-11
+   * - ``dj_read_burst``
+     - TC-HIC-158
+     - built
+     - With promotion off, an INCR read of 64 lines of a compressed page of
+       five chunks, a WRAP read of 16 lines of another, and an INCR read of
+       64 lines of a block with a zero match offset in its first sequence,
+       each alone in the block. Every migration read of the pool is counted
+       by line. No chunk line of a good block is read more than once and none
+       of the malformed block more than twice, the malformed read answers
+       SLVERR for every line and writes exactly one ``HIC_EC_MALFORMED``
+       record, and the pages stay compressed. The read counts are reported.
+     - HIC-PG-04, HIC-MIG-08, HIC-MIG-10, HIC-ERR-05
+   * - ``mig_bg_decomp_starve``
+     - TC-HIC-159
+     - built
+     - RANGE_DISABLE of 64 compressed pages with the DRAM latency and
+       backpressure of HIC-PRF-04, while single-line reads of 192 other
+       compressed pages keep 24 reads a port outstanding with promotion off,
+       so decompress-only jobs always wait for the four engines. No host
+       request reaches the range. The test fails as soon as a walker promote
+       holds its lock longer than the bound of HIC-MIG-14 for a promote with
+       no held request (128,294 cycles), and reports the longest hold.
+     - HIC-MIG-11, HIC-MIG-14, HIC-ENG-12
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1253,7 +1276,8 @@ test cases.
    * - HIC-PG-02, HIC-PG-03
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
-     - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157
+     - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
+       TC-HIC-158
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1274,15 +1298,15 @@ test cases.
    * - HIC-MIG-07
      - TC-HIC-31, TC-HIC-32, TC-HIC-62, TC-HIC-70 to TC-HIC-73
    * - HIC-MIG-08 to HIC-MIG-10
-     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83
+     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
    * - HIC-MIG-11
-     - TC-HIC-52, TC-HIC-108
+     - TC-HIC-52, TC-HIC-108, TC-HIC-159
    * - HIC-MIG-12
      - TC-HIC-42
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108
+     - TC-HIC-80, TC-HIC-108, TC-HIC-159
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

@@ -355,11 +355,14 @@ module hic_mig_copy_task #(
   wire xj_fire = xj_valid && xj_ready;
   wire cj_fire = cj_valid && cj_ready;
 
-  // Background jobs are offered only while two engines are free, so one never
-  // waits in the start register ahead of an urgent job. The spare flag is
-  // taken from the previous cycle to keep the decompressor input off the job
-  // pick. Engines are only taken by a start from this register, so a flag
-  // sampled in a cycle without a start still holds.
+  // A background job that wins its turn against urgent jobs is offered as a
+  // demand job, so it takes the next free engine and demand jobs cannot hold
+  // it off. Without an urgent job asking, a background job is offered only
+  // while two engines are free, so it never waits in the start register
+  // ahead of an urgent job that asks later. The spare flag is taken from the
+  // previous cycle to keep the decompressor input off the job pick. Engines
+  // are only taken by a start from this register, so a flag sampled in a
+  // cycle without a start still holds.
   reg  xj_spare_reg;
 
   always @(posedge clk) begin
@@ -370,8 +373,10 @@ module hic_mig_copy_task #(
     end
   end
 
-  wire [Tasks-1:0] xj_want_ready = xj_spare_reg ? xj_want : (xj_want & t_urgent);
-  wire xj_load = !xj_valid_reg && (|xj_want_ready);
+  wire xj_urgent_asks = |(xj_want & t_urgent);
+  wire xj_background_offer = |(xj_pick_req & ~t_urgent);
+  wire xj_load = !xj_valid_reg && (|xj_want) &&
+      (!xj_background_offer || xj_urgent_asks || xj_spare_reg);
   wire cj_load = !cj_valid_reg && (|cj_want);
 
   reg [Tasks-1:0] cancel_ok;
@@ -393,7 +398,7 @@ module hic_mig_copy_task #(
   ) u_xj_share (
       .clk    (clk),
       .rst_n  (rst_n),
-      .want   (xj_want_ready),
+      .want   (xj_want),
       .demand (t_urgent),
       .advance(xj_load),
       .req    (xj_pick_req)
@@ -430,7 +435,7 @@ module hic_mig_copy_task #(
       if (xj_load) begin
         xj_valid_reg  <= 1'b1;
         xj_job_reg    <= xj_pick;
-        xj_demand_reg <= t_urgent[xj_pick];
+        xj_demand_reg <= !xj_background_offer || xj_urgent_asks;
       end else if (xj_fire) begin
         xj_valid_reg <= 1'b0;
       end else if (xj_valid_reg && t_urgent[xj_job_reg]) begin

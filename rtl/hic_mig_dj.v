@@ -51,7 +51,9 @@ module hic_mig_dj #(
   localparam integer Jobs = JOBS;
   localparam integer JobW = $clog2(JOBS);
   localparam integer IdW = TASK_W - 1;
-  localparam integer Reqs = 4;
+  localparam integer SlotW = `HIC_SLOT_W;
+  localparam integer Tags = 2 * `HIC_RD_SLOTS;
+  localparam integer TagIndexW = SlotW + 1;
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer PageW = `HIC_PAGE_W;
   localparam integer EntryW = `HIC_PAYLOAD_W;
@@ -66,13 +68,18 @@ module hic_mig_dj #(
   localparam [1:0] JobDrain = 2'd3;
 
 
-  reg  [           1:0] job_state                         [0:Jobs-1];
-  reg  [     PageW-1:0] job_page                          [0:Jobs-1];
-  reg  [      IdxW-1:0] job_chunk                         [0:Jobs-1];
-  reg  [     NextW-1:0] job_next                          [0:Jobs-1];
-  reg  [      Reqs-1:0] req_valid                         [0:Jobs-1];
-  reg  [`HIC_TAG_W-1:0] req_tag                           [0:Jobs-1] [0:Reqs-1];
-  reg  [     LineW-1:0] req_line                          [0:Jobs-1] [0:Reqs-1];
+  reg  [      1:0] job_state [0:Jobs-1];
+  reg  [  PageW-1:0] job_page  [0:Jobs-1];
+  reg  [   IdxW-1:0] job_chunk [0:Jobs-1];
+  reg  [  NextW-1:0] job_next  [0:Jobs-1];
+
+  // Requests are kept by host tag, each with its job and line. A read tag is
+  // in flight at most once, so the lines of one read can all join one job.
+  reg  [   Tags-1:0] tag_valid;
+  reg  [   JobW-1:0] tag_job   [0:Tags-1];
+  reg  [  LineW-1:0] tag_line  [0:Tags-1];
+
+  wire [TagIndexW-1:0] dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
 
   // ----------------------------------------------------------------------------
   // Merge into a queued job, or a running one that has not yet passed the
@@ -88,7 +95,7 @@ module hic_mig_dj #(
   always @(*) begin : b_merge_hit
     integer j;
     for (j = 0; j < Jobs; j = j + 1) begin
-      merge_hit[j] = (job_chunk[j] == dj_chunk) && !(&req_valid[j]) &&
+      merge_hit[j] = (job_chunk[j] == dj_chunk) &&
           ((job_state[j] == JobStart) ||
            ((job_state[j] == JobRun) && ({1'b0, dj_line} > job_next[j])));
       free_vec[j] = (job_state[j] == JobFree);
@@ -131,18 +138,6 @@ module hic_mig_dj #(
   wire do_merge = dj_valid && (|merge_hit);
   wire do_open = dj_valid && !(|merge_hit) && (|free_vec);
   assign dj_ready = (|merge_hit) || (|free_vec);
-
-  // first free request slot of the merged job
-  reg [1:0] merge_slot;
-  always @(*) begin : b_merge_slot
-    integer r;
-    merge_slot = 2'd0;
-    for (r = Reqs - 1; r >= 0; r = r - 1) begin
-      if (!req_valid[merge_job][r]) begin
-        merge_slot = r[1:0];
-      end
-    end
-  end
 
   // ----------------------------------------------------------------------------
   // Entry RAM and task start
@@ -228,38 +223,44 @@ module hic_mig_dj #(
   // Output lines: forward each requested line, one request a cycle
   // ----------------------------------------------------------------------------
   wire [JobW-1:0] out_job = xo_job[JobW-1:0];
-  reg  [Reqs-1:0] line_match;
+  reg  [Tags-1:0] line_match;
   always @(*) begin : b_line_match
-    integer r;
-    for (r = 0; r < Reqs; r = r + 1) begin
-      line_match[r] = req_valid[out_job][r] && (req_line[out_job][r] == xo_line);
+    integer t;
+    for (t = 0; t < Tags; t = t + 1) begin
+      line_match[t] = tag_valid[t] && (tag_job[t] == out_job) && (tag_line[t] == xo_line);
     end
   end
 
-  reg [1:0] match_slot;
-  reg [2:0] match_count;
-  always @(*) begin : b_match_slot
-    integer r;
-    match_slot  = 2'd0;
-    match_count = 3'd0;
-    for (r = Reqs - 1; r >= 0; r = r - 1) begin
-      if (line_match[r]) begin
-        match_slot = r[1:0];
-      end
-    end
-    for (r = 0; r < Reqs; r = r + 1) begin
-      match_count = match_count + {2'd0, line_match[r]};
-    end
-  end
+  wire [     Tags-1:0] match_prefix;
+  wire [TagIndexW-1:0] match_index;
+  wire                 match_any;
+  hic_prefix_or #(
+      .N(Tags)
+  ) u_match_prefix (
+      .in (line_match),
+      .out(match_prefix)
+  );
+  wire [Tags-1:0] match_first = match_prefix & ~(match_prefix << 1);
+  wire match_more = |(line_match & ~match_first);
+
+  hic_prio_enc #(
+      .N      (Tags),
+      .W      (TagIndexW),
+      .ONE_HOT(1)
+  ) u_match_index (
+      .in   (match_first),
+      .found(match_any),
+      .index(match_index)
+  );
 
   // drain answers the requests left after the job ended
-  reg [Jobs-1:0] drain_want;
+  reg  [Jobs-1:0] drain_want;
   wire [Jobs-1:0] drain_grant;
-  reg [JobW-1:0] drain_pick;
-  reg [1:0] drain_slot;
+  reg  [JobW-1:0] drain_pick;
+  reg  [Tags-1:0] drain_match;
   always @(*) begin : b_drain_pick
     integer j;
-    integer r;
+    integer t;
     drain_pick = {JobW{1'b0}};
     for (j = 0; j < Jobs; j = j + 1) begin
       drain_want[j] = (job_state[j] == JobDrain);
@@ -267,13 +268,22 @@ module hic_mig_dj #(
         drain_pick = j[JobW-1:0];
       end
     end
-    drain_slot = 2'd0;
-    for (r = Reqs - 1; r >= 0; r = r - 1) begin
-      if (req_valid[drain_pick][r]) begin
-        drain_slot = r[1:0];
-      end
+    for (t = 0; t < Tags; t = t + 1) begin
+      drain_match[t] = tag_valid[t] && (tag_job[t] == drain_pick);
     end
   end
+
+  wire [TagIndexW-1:0] drain_index;
+  wire                 drain_found;
+  hic_prio_enc #(
+      .N      (Tags),
+      .W      (TagIndexW),
+      .ONE_HOT(0)
+  ) u_drain_index (
+      .in   (drain_match),
+      .found(drain_found),
+      .index(drain_index)
+  );
 
   localparam integer ForwardW = `HIC_TAG_W + 2 + DataW;
   wire fq_full;
@@ -282,13 +292,12 @@ module hic_mig_dj #(
   wire [ForwardW-1:0] fq_head;
 
   wire xo_live = (job_state[out_job] == JobRun);
-  wire xo_send = xo_valid && xo_live && !job_bad[out_job] && (match_count != 3'd0) && !fq_full;
-  assign xo_ready = !xo_live || job_bad[out_job] || (match_count == 3'd0) ||
-      ((match_count == 3'd1) && !fq_full);
+  wire xo_send = xo_valid && xo_live && !job_bad[out_job] && match_any && !fq_full;
+  assign xo_ready = !xo_live || job_bad[out_job] || !match_any || (!match_more && !fq_full);
 
   wire drain_any = |drain_want;
-  wire drain_send = drain_any && !xo_send && !fq_full && (|req_valid[drain_pick]);
-  wire drain_close = drain_any && !(|req_valid[drain_pick]);
+  wire drain_send = drain_any && !xo_send && !fq_full && drain_found;
+  wire drain_close = drain_any && !drain_found;
 
   hic_rr_arb #(
       .N(Jobs)
@@ -300,6 +309,13 @@ module hic_mig_dj #(
       .grant  (drain_grant)
   );
 
+  // host tag of a request index
+  wire [TagIndexW-1:0] send_index = xo_send ? match_index : drain_index;
+  wire [`HIC_TAG_W-1:0] send_tag;
+  assign send_tag[`HIC_TAG_PORT]  = send_index[SlotW];
+  assign send_tag[`HIC_TAG_WRITE] = 1'b0;
+  assign send_tag[`HIC_TAG_SLOT]  = send_index[SlotW-1:0];
+
   hic_fifo #(
       .WIDTH(ForwardW),
       .DEPTH(2)
@@ -307,8 +323,8 @@ module hic_mig_dj #(
       .clk(clk),
       .rst_n(rst_n),
       .push(xo_send || drain_send),
-      .push_data(xo_send ? {req_tag[out_job][match_slot], `HIC_RESP_OKAY, xo_data} :
-                 {req_tag[drain_pick][drain_slot], `HIC_RESP_SLVERR, {DataW{1'b0}}}),
+      .push_data({send_tag, xo_send ? `HIC_RESP_OKAY : `HIC_RESP_SLVERR,
+                  xo_send ? xo_data : {DataW{1'b0}}}),
       .full(fq_full),
       .pop(fv_valid && fv_ready),
       .pop_data(fq_head),
@@ -329,29 +345,17 @@ module hic_mig_dj #(
     if (!rst_n) begin
       for (j = 0; j < Jobs; j = j + 1) begin
         job_state[j] <= JobFree;
-        req_valid[j] <= {Reqs{1'b0}};
       end
     end else begin
       for (j = 0; j < Jobs; j = j + 1) begin
         if (do_open && (new_job == j[JobW-1:0])) begin
-          job_state[j]   <= JobStart;
-          job_page[j]    <= dj_page;
-          job_chunk[j]   <= dj_chunk;
-          job_next[j]    <= {NextW{1'b0}};
-          req_valid[j]   <= {{(Reqs - 1) {1'b0}}, 1'b1};
-          req_tag[j][0]  <= dj_tag;
-          req_line[j][0] <= dj_line;
+          job_state[j] <= JobStart;
+          job_page[j]  <= dj_page;
+          job_chunk[j] <= dj_chunk;
+          job_next[j]  <= {NextW{1'b0}};
         end else begin
-          if (do_merge && (merge_job == j[JobW-1:0])) begin
-            req_valid[j][merge_slot] <= 1'b1;
-            req_tag[j][merge_slot]   <= dj_tag;
-            req_line[j][merge_slot]  <= dj_line;
-          end
           if (start_fire && (start_pick == j[JobW-1:0])) begin
             job_state[j] <= JobRun;
-          end
-          if (xo_send && (xo_job == j[IdW-1:0])) begin
-            req_valid[j][match_slot] <= 1'b0;
           end
           if (xo_valid && xo_ready && xo_live && (xo_job == j[IdW-1:0]) &&
               ({1'b0, xo_line} >= job_next[j])) begin
@@ -360,12 +364,30 @@ module hic_mig_dj #(
           if (td_valid && (td_job == j[IdW-1:0])) begin
             job_state[j] <= JobDrain;
           end
-          if (drain_send && (drain_pick == j[JobW-1:0])) begin
-            req_valid[j][drain_slot] <= 1'b0;
-          end
           if (drain_close && (drain_pick == j[JobW-1:0])) begin
             job_state[j] <= JobFree;
           end
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
+  // Requests by tag
+  // ----------------------------------------------------------------------------
+  always @(posedge clk) begin : b_tags
+    integer t;
+    if (!rst_n) begin
+      tag_valid <= {Tags{1'b0}};
+    end else begin
+      for (t = 0; t < Tags; t = t + 1) begin
+        if ((do_open || do_merge) && (dj_index == t[TagIndexW-1:0])) begin
+          tag_valid[t] <= 1'b1;
+          tag_job[t]   <= do_open ? new_job : merge_job;
+          tag_line[t]  <= dj_line;
+        end else if ((xo_send && (match_index == t[TagIndexW-1:0])) ||
+                     (drain_send && (drain_index == t[TagIndexW-1:0]))) begin
+          tag_valid[t] <= 1'b0;
         end
       end
     end

@@ -631,3 +631,47 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
     .ms_fire   (ms_fire),
     .hc_fire   (hc_fire)
 );
+
+// ============================================================================
+// Decompress-only requests
+// ============================================================================
+module hic_mig_dj_chk #(
+    parameter integer TAGS = 128
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  dj_valid,
+    input wire                  dj_ready,
+    input wire [`HIC_TAG_W-1:0] dj_tag,
+    input wire [      TAGS-1:0] tag_valid,
+    input wire                  fv_valid,
+    input wire [`HIC_TAG_W-1:0] fv_tag
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Requests are kept by read tag, so a tag is never accepted twice.
+  dj_read_tag :
+  assert property (dj_valid |-> !dj_tag[`HIC_TAG_WRITE]);
+  dj_tag_free :
+  assert property (dj_valid && dj_ready |->
+                   !tag_valid[{dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]}]);
+  fv_read_tag :
+  assert property (fv_valid |-> !fv_tag[`HIC_TAG_WRITE]);
+
+endmodule
+
+bind hic_mig_dj hic_mig_dj_chk #(
+    .TAGS(Tags)
+) u_hic_mig_dj_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .dj_valid (dj_valid),
+    .dj_ready (dj_ready),
+    .dj_tag   (dj_tag),
+    .tag_valid(tag_valid),
+    .fv_valid (fv_valid),
+    .fv_tag   (fv_tag)
+);

@@ -11,7 +11,10 @@ module hic_mig_copy_task_chk #(
     input wire [TASK_W-1:0] ts_task,
     input wire              ev_read,
     input wire [TASK_W-1:0] ev_task,
-    input wire              ev_active
+    input wire              ev_active,
+    input wire              xj_load,
+    input wire              xj_background_asks,
+    input wire              xj_background_offer
 );
 
   default clocking cb @(posedge clk);
@@ -26,6 +29,22 @@ module hic_mig_copy_task_chk #(
   error_task_active :
   assert property (ev_read |-> ev_active);
 
+  // Decompressor job starts give the background group one load in four
+  // while it asks, so it never sees more than three urgent loads in a row.
+  reg [2:0] urgent_run;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_run <= 3'd0;
+    end else if (xj_load) begin
+      urgent_run <= (xj_background_asks && !xj_background_offer) ? urgent_run + 3'd1 : 3'd0;
+    end
+  end
+
+  background_start_turn :
+  assert property (urgent_run <= 3'd3);
+
+  cover property (xj_load && xj_background_offer && urgent_run == 3'd3);
+
 endmodule
 
 bind hic_mig_copy_task hic_mig_copy_task_chk #(
@@ -37,5 +56,8 @@ bind hic_mig_copy_task hic_mig_copy_task_chk #(
     .ts_task  (ts_task),
     .ev_read  (err_events != 3'd0),
     .ev_task  (ev_task),
-    .ev_active(t_active[ev_task])
+    .ev_active(t_active[ev_task]),
+    .xj_load  (xj_load),
+    .xj_background_asks(|(xj_want & ~t_urgent)),
+    .xj_background_offer(xj_background_offer)
 );

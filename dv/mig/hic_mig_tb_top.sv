@@ -1047,6 +1047,19 @@ module hic_mig_tb_top;
     dj_valid <= 0;
   endtask
 
+  // the 64 lines of one read, one a cycle, each on its own tag
+  task automatic read_burst(int page, logic [7:0] first_tag);
+    dj_valid <= 1;
+    dj_page  <= page;
+    dj_entry <= tt[page];
+    for (int li = 0; li < 64; li++) begin
+      dj_tag  <= first_tag + 8'(li);
+      dj_line <= li;
+      do @(posedge clk); while (!dj_ready);
+    end
+    dj_valid <= 0;
+  endtask
+
   task automatic demote(int page);
     hc_demote_valid <= 1;
     hc_demote_page  <= page;
@@ -1118,10 +1131,10 @@ module hic_mig_tb_top;
     dj_valid <= 1;
     dj_page  <= PageRead;
     dj_entry <= tt[PageRead];
-    dj_tag   <= 8'h41;
+    dj_tag   <= 8'h81;
     dj_line  <= 7;
     do @(posedge clk); while (!dj_ready);
-    dj_tag  <= 8'h42;
+    dj_tag  <= 8'h82;
     dj_line <= 9;
     do @(posedge clk); while (!dj_ready);
     dj_valid <= 0;
@@ -1161,8 +1174,8 @@ module hic_mig_tb_top;
     repeat (20) @(posedge clk);
 
     check_forward(8'h21, page_line(SeedPromote, 5));
-    check_forward(8'h41, page_line(SeedRead, 7));
-    check_forward(8'h42, page_line(SeedRead, 9));
+    check_forward(8'h81, page_line(SeedRead, 7));
+    check_forward(8'h82, page_line(SeedRead, 9));
     check_entry(PagePromote, near_entry('h950));
     check_frame('h950, SeedPromote, 0);
     check_entry(PageZero, near_entry('h951));
@@ -1248,11 +1261,11 @@ module hic_mig_tb_top;
       // a decompress-only read whose block is malformed twice
       malformed_seed = SeedRead;
       malformed_left = 1000;
-      read_only(PageRead, 8'h41, 7);
-      read_only(PageRead, 8'h42, 9);
+      read_only(PageRead, 8'h81, 7);
+      read_only(PageRead, 8'h82, 9);
       wait_idle(0, 0);
-      check_forward(8'h41, '0, 1);
-      check_forward(8'h42, '0, 1);
+      check_forward(8'h81, '0, 1);
+      check_forward(8'h82, '0, 1);
       check_entry(PageRead, comp_entry(700, 11, 12));
       // every job decodes twice and writes one record
       if (xj_count == 0 || xj_count % 2 != 0) begin
@@ -1473,27 +1486,52 @@ module hic_mig_tb_top;
     end else if (test_name == "dj_merge") begin
       // a read of a line the running job has not produced yet joins it, and a
       // read of a line it has passed opens a second job
-      read_only(PageRead, 8'h41, 60);
+      read_only(PageRead, 8'h81, 60);
       @(posedge clk iff (xo_valid && xo_ready && xo_job[5] && xo_line == 10));
-      read_only(PageRead, 8'h42, 62);
+      read_only(PageRead, 8'h82, 62);
       wait_idle(0, 0);
       if (xj_count != 1) begin
         $display("FAIL mig %s seed=%0d %0d decompress jobs, expected 1", test_name, seed, xj_count);
         errors++;
       end
-      read_only(PageRead, 8'h43, 60);
+      read_only(PageRead, 8'h83, 60);
       @(posedge clk iff (xo_valid && xo_ready && xo_job[5] && xo_line == 10));
-      read_only(PageRead, 8'h44, 2);
+      read_only(PageRead, 8'h84, 2);
       wait_idle(0, 0);
       if (xj_count != 3) begin
         $display("FAIL mig %s seed=%0d %0d decompress jobs, expected 3", test_name, seed, xj_count);
         errors++;
       end
-      check_forward(8'h41, page_line(SeedRead, 60));
-      check_forward(8'h42, page_line(SeedRead, 62));
-      check_forward(8'h43, page_line(SeedRead, 60));
-      check_forward(8'h44, page_line(SeedRead, 2));
+      check_forward(8'h81, page_line(SeedRead, 60));
+      check_forward(8'h82, page_line(SeedRead, 62));
+      check_forward(8'h83, page_line(SeedRead, 60));
+      check_forward(8'h84, page_line(SeedRead, 2));
       check_errors(8'h00, 0, 0);
+    end else if (test_name == "dj_burst") begin
+      // every line of a 64-line read joins one job, on a good block and on a
+      // malformed one, which decodes twice and writes one record
+      read_burst(PageRead, 8'h00);
+      wait_idle(0, 0);
+      if (xj_count != 1) begin
+        $display("FAIL mig %s seed=%0d %0d decompressor starts for one read, expected 1",
+                 test_name, seed, xj_count);
+        errors++;
+      end
+      for (int li = 0; li < 64; li++) check_forward(8'(li), page_line(SeedRead, li));
+      check_errors(8'h00, 0, 0);
+      fwd.delete();
+      malformed_seed = SeedRead;
+      malformed_left = 1000;
+      read_burst(PageRead, 8'h80);
+      wait_idle(0, 0);
+      if (xj_count != 3) begin
+        $display("FAIL mig %s seed=%0d %0d decompressor starts for a malformed read, expected 2",
+                 test_name, seed, xj_count - 1);
+        errors++;
+      end
+      for (int li = 0; li < 64; li++) check_forward(8'h80 + 8'(li), '0, 1);
+      check_entry(PageRead, comp_entry(700, 11, 12));
+      check_errors(`HIC_EC_MALFORMED, PageRead, 1);
     end else if (test_name == "demote_incomp_nospace") begin
       // the third chunk cannot be allocated and the block then overflows: the
       // page stays near with its incompressible flag set

@@ -1052,6 +1052,146 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Decompress-only reads of several lines
+  // --------------------------------------------------------------------------
+  // Promotion is off, so each read is served by decompress-only jobs
+  // (HIC-PG-04). Every line of one read joins one job, so each chunk line of
+  // a good block is read once, and a malformed block is read twice and
+  // writes one record (HIC-MIG-08, HIC-MIG-10). Nothing else reads the pool
+  // while a read runs, so every migration read of the pool is the job's own.
+  task dj_burst_case(string what, int page, int line, int len, bit [1:0] burst, bit malformed);
+    int reads_of_line[longint unsigned];
+    int most;
+    int records;
+    bit [31:0] log_before;
+    bit [31:0] log_after;
+    string label;
+    read_elog_status(log_before);
+    watch_log_line.delete();
+    watch_log_cycle.delete();
+    watch_log_on = 1'b1;
+    push_read(0, 7, longint'(page) * 4096 + 64 * line, len, burst);
+    wait_idle();
+    watch_log_on = 1'b0;
+    read_elog_status(log_after);
+    most = 0;
+    foreach (watch_log_line[i]) begin
+      if (!reads_of_line.exists(watch_log_line[i])) reads_of_line[watch_log_line[i]] = 0;
+      reads_of_line[watch_log_line[i]]++;
+      if (reads_of_line[watch_log_line[i]] > most) most = reads_of_line[watch_log_line[i]];
+    end
+    records = int'(log_after[4:0]) + int'(log_after[31:16]) - int'(log_before[4:0]) -
+        int'(log_before[31:16]);
+    $display("INFO %s of page %0d: %0d chunk line reads of %0d lines, at most %0d of one line, %0d %s",
+             what, page, watch_log_line.size(), reads_of_line.num(), most, records,
+             "error log records");
+    label = malformed ? "malformed" : (burst == BURST_WRAP ? "wrap" : "incr");
+    $display("MEASURE dj_line_reads_%s=%0d", label, watch_log_line.size());
+    if (reads_of_line.num() == 0) tb_fail($sformatf("%s: no chunk line of page %0d was read", what,
+                                                    page));
+    if (most > (malformed ? 2 : 1))
+      tb_fail($sformatf("%s: a chunk line of page %0d was read %0d times, expected at most %0d",
+                        what, page, most, malformed ? 2 : 1));
+    if (malformed) begin
+      $display("MEASURE dj_malformed_records=%0d", records);
+      if (records != 1)
+        tb_fail($sformatf("%s: %0d error log records for one malformed read, expected 1", what,
+                          records));
+    end else if (records != 0) begin
+      tb_fail($sformatf("%s: %0d error log records for a good block", what, records));
+    end
+    expect_tiers(page, 1, M_COMP);
+  endtask
+
+  task test_dj_read_burst();
+    bringup_tiers(5);
+    set_backpressure(100, 100, 30, 60);
+    policy_set(0, 0, 6, 64, 64, 256, 2000, 0);
+    watch_lines(chunk_line(0), frame_line(POOL_FRAMES) - 1, 1'b0, 1'b0);
+    dj_burst_case("INCR read of 64 lines", CompFirst + 4, 0, 63, BURST_INCR, 1'b0);
+    dj_burst_case("WRAP read of 16 lines", CompFirst + 3, 21, 15, BURST_WRAP, 1'b0);
+    corrupt_block(CompFirst + 9);
+    dj_burst_case("INCR read of 64 lines of a malformed block", CompFirst + 9, 0, 63, BURST_INCR,
+                  1'b1);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Walker promotes beside decompress-only jobs
+  // --------------------------------------------------------------------------
+  // A RANGE_DISABLE walks compressed pages while single-line reads of other
+  // compressed pages keep more decompress-only jobs waiting than the four
+  // engines run. No host request reaches the range, so its promotes stay in
+  // the background group, and HIC-MIG-14 bounds each by A + G + E + P + C
+  // with E = 4 (J + 16) and J = P of the background group.
+  localparam int BgStarveRange = 64;
+  localparam int BgStarveOutstanding = 24;
+  localparam int BgStarveBound = MigAcquire + MigGrace + MigCommit + 5 * (MigBound - MigAcquire -
+      MigGrace - MigCommit) + 4 * 16;
+
+  task dj_read_stream();
+    int next;
+    next = 0;
+    while (stream_on) begin
+      @(tick);
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 4 &&
+               rd_out[port] < BgStarveOutstanding) begin
+          push_read(port, $urandom_range(255), longint'(stream_pages[next]) * 4096 +
+                    64 * $urandom_range(63), 0);
+          next = (next + 1) % stream_pages.size();
+        end
+      end
+    end
+  endtask
+
+  task test_mig_bg_decomp_starve();
+    int comp;
+    int status;
+    int count;
+    longint unsigned start;
+    bit [31:0] value;
+    bringup_tiers();
+    set_backpressure(100, 88, 30, 90);
+    policy_set(0, 0, 6, 64, 4, 8, 2000, 0);
+    comp = ref_pages_in_state(CompFirst, BgStarveRange, ST_COMP);
+    stream_pages.delete();
+    for (int page = CompFirst + BgStarveRange; page < CompFirst + CompCount; page++)
+      if (ref_table_state(page) == ST_COMP) stream_pages.push_back(page);
+    stream_pages.shuffle();
+    stream_on = 1'b1;
+    fork
+      dj_read_stream();
+    join_none
+    wait_cycles(3000);
+    for (int kind = 0; kind < 16; kind++) max_lock_hold[kind] = 0;
+    cmd_push(`HIC_CMD_RANGE_DISABLE, 5, CompFirst, BgStarveRange, 0, 1 << CPL_OK, comp, comp);
+    start = cycle;
+    forever begin
+      wait_cycles(256);
+      apb_read(`HIC_REG_CPL_STATUS, value);
+      if (value[3:0] != 0) break;
+      if (max_lock_hold[`HIC_MK_PROMOTE] > BgStarveBound) begin
+        $display("MEASURE walker_promote_hold_max=%0d", max_lock_hold[`HIC_MK_PROMOTE]);
+        tb_fail($sformatf("a walker promote held its lock %0d cycles, past the bound of %0d",
+                          max_lock_hold[`HIC_MK_PROMOTE], BgStarveBound));
+        end_test();
+      end
+    end
+    wait_cpl("RANGE_DISABLE beside decompress-only jobs", CmdLimit, status, count);
+    $display("INFO RANGE_DISABLE of %0d pages took %0d cycles", BgStarveRange, cycle - start);
+    $display("MEASURE walker_promote_hold_max=%0d", max_lock_hold[`HIC_MK_PROMOTE]);
+    $display("MEASURE walker_promote_hold_bound=%0d", BgStarveBound);
+    if (max_lock_hold[`HIC_MK_PROMOTE] > BgStarveBound)
+      tb_fail($sformatf("a walker promote held its lock %0d cycles, past the bound of %0d",
+                        max_lock_hold[`HIC_MK_PROMOTE], BgStarveBound));
+    stream_on = 1'b0;
+    wait_idle();
+    expect_tiers(CompFirst, BgStarveRange, M_NEAR | M_ZERO);
+    finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
   // INIT, FLUSH and the queues
   // --------------------------------------------------------------------------
   task test_init_flush();
@@ -4133,6 +4273,8 @@
       "heat_far_promote":             test_heat_far_promote();
       "heat_far_promote_drain":       test_heat_far_promote_drain();
       "mig_share_starve":             test_mig_share_starve();
+      "mig_bg_decomp_starve":         test_mig_bg_decomp_starve();
+      "dj_read_burst":                test_dj_read_burst();
       "cmd_under_traffic":            test_cmd_under_traffic();
       default:                        run_pinned(name);
     endcase

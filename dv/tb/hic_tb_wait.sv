@@ -144,9 +144,11 @@ module hic_tb_wait
 
 
   // ----------------------------------------------------------------------------
-  // Lock timeline (+trace_hold=N prints every lock held over N cycles)
+  // Lock timeline (+trace_hold=N prints every lock held over N cycles, and
+  // +trace_from=C only those released from cycle C on)
   // ----------------------------------------------------------------------------
   int unsigned trace_hold;
+  longint unsigned trace_from;
   string trace_text[ENTRIES];
   bit [3:0] trace_phase[ENTRIES];
   bit [1:0] trace_pass[ENTRIES];
@@ -167,6 +169,8 @@ module hic_tb_wait
 
   initial begin
     trace_hold = 0;
+    trace_from = 0;
+    void'($value$plusargs("trace_from=%d", trace_from));
     trace_printed = 0;
     void'($value$plusargs("trace_hold=%d", trace_hold));
   end
@@ -270,7 +274,7 @@ module hic_tb_wait
       // print at the release
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (!lock_busy[entry] && trace_was[entry] && now - trace_since[entry] > trace_hold &&
-            trace_printed < 40) begin
+            now >= trace_from && trace_printed < 40) begin
           trace_printed++;
           $display("TRACE lock %0d held %0d at %0d (last write %0d, longest grace %0d): %s", entry,
                    now - trace_since[entry], now, trace_last_write[entry], grace_longest,
