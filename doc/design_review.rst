@@ -1033,9 +1033,14 @@ were shown with a failing case.
        time of a walk, and no host request or started migration broke a
        rule.
      - minor
-     - Not fixed. The cause was not traced at the ports. The evacuates may be
-       waiting for two free decompressor engines (HIC-ENG-12) behind the
-       decompress-only jobs, which was not checked.
+     - Not fixed. An evacuate copies chunk lines without a decompressor
+       job, so the start rule of DR-80 is not the cause. Lock timelines of
+       the shrink on N seed 1 show evacuates whose commit waits for a grace
+       period (up to 5,683 cycles, with grace periods of up to 7,678 cycles
+       under these bursts) while they hold one of the four places of
+       HIC-MIG-11, and about 2.5 pages moved per grace period. The length of
+       the grace periods is the likely cause, shared with DR-79, and was not
+       proven.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3
    * - DR-88
      - Variant F. A RANGE_DISABLE of 128 of 1,024 pages runs under random
@@ -1207,11 +1212,11 @@ were shown with a failing case.
        while two engines are free, and demand decompress jobs were many
        under these bursts.
      - major
-     - Not fixed. The wait of the copy tasks was not traced, so the job
-       start rule is the likely cause and not a proven one (see DR-75). A
-       share of engine starts for background jobs belongs to the copier and
-       the decompressor.
-     - ``random_mig_sched`` on both variants (pending)
+     - The job start rule was the cause. A directed run of the same meeting
+       held a walker promote for over 128,000 cycles with its job never
+       started, and background starts now take the turns of DR-23 (DR-105).
+     - ``mig_bg_decomp_starve`` TC-HIC-159; ``random_mig_sched`` on both
+       variants (pending, not run with the fix)
    * - DR-84
      - ``make synth UNIT=hic_lock`` maps the unit to 297,909 cells, about
        twice the aim of 150,000 a unit. The hold block keeps a 32-bit

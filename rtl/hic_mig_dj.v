@@ -81,6 +81,9 @@ module hic_mig_dj #(
 
   wire [TagIndexW-1:0] dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
 
+  // the write bit of a read tag is always clear
+  wire unused_tag_write = dj_tag[`HIC_TAG_WRITE];
+
   // ----------------------------------------------------------------------------
   // Merge into a queued job, or a running one that has not yet passed the
   // line, or open a new one

@@ -195,9 +195,9 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # Tests of over 30,000 cycles on seed 1, longest first, each followed by its
 # runs on other seeds. They start first, so that the parallel runs end close
 # together. A test that joins TOP_TESTS with as many cycles belongs here too.
-TOP_TESTS_LONG := random_reset_mig random_mig reconfig_bound cmd_under_traffic \
+TOP_TESTS_LONG := random_reset_mig random_mig reconfig_bound cmd_under_traffic mig_bg_decomp_starve \
              reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
-             reconfig_bound_disable mig_share_starve \
+             reconfig_bound_disable mig_share_starve dj_read_burst \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
