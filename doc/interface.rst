@@ -900,6 +900,41 @@ cycles.
 A promote whose commit waits for a way of a pinned set (HIC-MD-10) is outside
 this bound until a way of that set is clean.
 
+**HIC-MIG-15** Outside the conditions of HIC-PRF-04, the wait of a host read
+is bounded by what it can meet. It is counted as in HIC-PRF-04, leaving out
+every cycle in which a read response of its port is valid and the host holds
+``RREADY`` low. A read waits at most ``F + H + P + E`` cycles, where ``F`` is
+its wait for a frame (HIC-PG-04), ``H`` its hold behind a migration of its
+page, ``P`` the urgent pass of HIC-MIG-14 (``12,288 + 2L``), within which its
+decompressor job gets its chunk reads and its engine, and ``E`` is the job
+itself, 1,297 cycles by HIC-ENG-02 for the 1,025 sequences that a 4,096-byte
+page can hold at most. Where frames are handed out as they are asked for,
+``F`` is ``A`` of HIC-MIG-14. Where more requests wait for frames than the
+pool returns, a read can lose each frame to others until its deadline, and
+``F`` is ``ALLOC_TIMEOUT + 16``. A read is held only by a promote, an
+evacuate or a chunk compact (Section 6.2), each of one pass, so ``H`` is at
+most ``B`` of one pass, ``29,026 + 2L``. The figures ``A``, ``G`` and ``C``
+of HIC-MIG-14 are taken as stated there. A held write is bounded by
+HIC-PG-05 while it waits for a frame or lock entry, and then by the bound of
+the migration that holds it.
+
+The following table gives the bound for each traffic condition that the
+top-level tests drive, with ``L`` the largest latency of the DRAM model.
+
+============================================================  =====  ======  ======  ===========
+Traffic condition                                             L      F       H       Bound
+============================================================  =====  ======  ======  ===========
+64 demand promotes of compressed pages against a frame        40     1,016   0       14,681
+pool that returns one frame at a time, ``ALLOC_TIMEOUT``
+of 1,000, no other migration
+RESIZE walks under the traffic of HIC-PRF-04 with random      90     200     29,206  43,171
+bursts, host backpressure
+every command kind under random bursts of one to eight        120    200     29,266  43,291
+beats over every tier, host, DRAM and far backpressure
+FAR_DRAIN from a slow far port, with reads of compressed      60     200     29,146  43,051
+pages served by decompress-only jobs and writes that promote
+============================================================  =====  ======  ======  ===========
+
 7 Metadata cache and errors
 ===========================
 

@@ -481,16 +481,18 @@ and passes in its make target, and "planned run" one that is not written yet.
      - Shrinks by every legal step under traffic, with migrations and
        decompress-only reads in flight and free-cache indices above the new
        limit. The layout of HIC-PRF-04 is cut to its first 4,096 pages, so
-       each walk reads half the table.
-     - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05
+       each walk reads half the table. The longest read wait is checked
+       against HIC-MIG-15 (43,171 cycles).
+     - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05, HIC-MIG-15
    * - ``resize_grow``
      - TC-HIC-40
      - built
      - Grows twice under traffic, including a promote holding a redirected
        write whose frame falls in the space handed over. The layout of
        HIC-PRF-04 is cut to its first 4,096 pages, so every page fits in a
-       frame above the reserve after both grows (HIC-MIG-12).
-     - HIC-CMD-06, HIC-CMD-07
+       frame above the reserve after both grows (HIC-MIG-12). The longest
+       read wait is checked against HIC-MIG-15 (43,171 cycles).
+     - HIC-CMD-06, HIC-CMD-07, HIC-MIG-15
    * - ``resize_fail``
      - TC-HIC-41
      - built
@@ -659,10 +661,10 @@ and passes in its make target, and "planned run" one that is not written yet.
        with one free frame per bitmap line, so that every refill hands out
        one frame, and ``ALLOC_TIMEOUT`` at 1,000. Fails when the hold
        checker times a wait for a frame past ``ALLOC_TIMEOUT + 16``, or when
-       a read waits longer than that plus the decompression of all 64 pages
-       on four engines at the bound of HIC-ENG-02. Reports ``MEASURE
-       max_read_wait`` and ``MEASURE max_frame_wait``.
-     - HIC-MIG-07, HIC-PG-04, HIC-PG-05
+       a read waits longer than the bound of HIC-MIG-15 for this traffic
+       (14,681 cycles). Reports ``MEASURE max_read_wait`` and ``MEASURE
+       max_frame_wait``.
+     - HIC-MIG-07, HIC-PG-04, HIC-PG-05, HIC-MIG-15
    * - ``lock_write_behind_commit``
      - TC-HIC-71
      - built
@@ -1047,25 +1049,23 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``random_mig_sched``
      - TC-HIC-155
      - pending
-     - The layout, backpressure, error injection and reset of ``random_mig``,
-       with the bursts run from their own thread over all 8,192 pages so that
-       every command is pushed under demand traffic. Before the reset a
-       RESIZE shrink and the grow back, RANGE_DISABLE with its RANGE_ENABLE,
-       COMPACT and FLUSH each run once in an order drawn from the seed, and
-       after it a shrink, RANGE_DISABLE, COMPACT and FLUSH. A command may
-       end OK or NO_SPACE, and a RESIZE that ends NO_SPACE ends the resizes
-       of its phase. Every read and write response, completion record and
-       both quiescent checks are checked against the model. Seed 1 passes
-       on N (1,467,824 cycles, 960 s of wall time) and on F (1,288,040
-       cycles, 2,211 s of wall time on a loaded host), with the grow and a
-       RANGE_DISABLE ending NO_SPACE after the free frames fell to 0
-       (HIC-MIG-12). The longest read waited 8,491 cycles on N and 67,136 on
-       F, which this test does not bound. It stays pending because a run
-       takes longer than the 600 s allowed a top-level run, seeds 2 and 3
-       were not run, and the walks are slow (Hualpen-IMC Design Review,
-       Section 3, DR-79 and DR-80).
-     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-PG-05,
-       HIC-RST-02, HIC-RST-03
+     - The backpressure, error injection and reset of ``random_mig`` on half
+       the layout of HIC-PRF-04 (4,096 pages), with the bursts run from their
+       own thread over every page so that every command is pushed under
+       demand traffic. Before the reset a RESIZE shrink and the grow back,
+       RANGE_DISABLE of 64 pages with its RANGE_ENABLE, COMPACT of chunks 0
+       to 1,023 and FLUSH each run once in an order drawn from the seed, and
+       after it RANGE_DISABLE, COMPACT and FLUSH. RESIZE and RANGE_DISABLE
+       must end OK unless the reference model predicts a shortage from the
+       worst case of HIC-MIG-12 and HIC-CMD-08, counted from the table at the
+       last exact point and the pages the host touched since. A RESIZE that
+       ends NO_SPACE ends the resizes of its phase. Every read and write
+       response, completion record and both quiescent checks are checked
+       against the model, and the longest read wait against HIC-MIG-15
+       (43,291 cycles). Seed 1 runs in ``make test`` on both variants, and
+       seeds 2 and 3 with ``make test-seeds``.
+     - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-MIG-15,
+       HIC-CMD-08, HIC-PG-05, HIC-RST-02, HIC-RST-03
    * - ``cmd_under_traffic``
      - TC-HIC-156
      - built
@@ -1082,8 +1082,9 @@ and passes in its make target, and "planned run" one that is not written yet.
        commands run again, RANGE_DISABLE, RESIZE grow and FLUSH queued
        together. Every read, completion record and status is checked, with
        the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
-       ``random_mig``. Passes on seeds 1 to 3 of both variants.
-     - HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
+       ``random_mig``. The longest read wait is checked against HIC-MIG-15
+       (43,291 cycles).
+     - HIC-MIG-15, HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``far_drain_read_job``
      - TC-HIC-157
@@ -1095,8 +1096,22 @@ and passes in its make target, and "planned run" one that is not written yet.
        test fails if the drain has ended before the reads complete. The read
        pages stay compressed, and the written pages, the pages read after
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
-       with BAD_COMMAND.
-     - HIC-PG-04, HIC-CMD-11
+       with BAD_COMMAND. The longest read wait is checked against
+       HIC-MIG-15 (43,051 cycles).
+     - HIC-PG-04, HIC-CMD-11, HIC-MIG-15
+   * - ``walker_hold_wait``
+     - TC-HIC-158
+     - built
+     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
+       pages while host writes reach one of them in every cycle, 12,000 in
+       all, so each compact has its commits cancelled and more than four
+       want a hold place for their final pass at once (HIC-MIG-11). The
+       migration checker counts the commits that can start a final pass and
+       are issued within 8 cycles of a place leaving after the context had
+       seen all four places taken. The test fails if no commit waited, or if
+       a frame compact held its lock past ``B + W`` (116,506 cycles in N,
+       203,806 in F), which ``hold_bounded`` also asserts.
+     - HIC-MIG-11, HIC-MIG-14
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1276,13 +1291,15 @@ test cases.
    * - HIC-MIG-08 to HIC-MIG-10
      - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83
    * - HIC-MIG-11
-     - TC-HIC-52, TC-HIC-108
+     - TC-HIC-52, TC-HIC-108, TC-HIC-158
    * - HIC-MIG-12
      - TC-HIC-42
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108
+     - TC-HIC-80, TC-HIC-108, TC-HIC-158
+   * - HIC-MIG-15
+     - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

@@ -5,10 +5,19 @@
 `include "hic_defs.vh"
 
 module hic_mig_chk #(
+    parameter integer FAR_EN   = 0,
     parameter integer CONTEXTS = `HIC_LK_ENTRIES,
     parameter integer SLOTS    = 64,
     parameter integer CTX_W    = `HIC_CTX_W,
-    parameter integer TASK_W   = `HIC_JOB_W
+    parameter integer TASK_W   = `HIC_JOB_W,
+    // Lock hold bounds of HIC-MIG-14, Interface Specification, Section 6.4,
+    // under the conditions of HIC-PRF-04: one pass, a copy migration of three
+    // passes, a demote, and a walker frame compact or far promote with its
+    // wait for a hold place (B + W).
+    parameter longint BOUND_ONE_PASS    = 29206,
+    parameter longint BOUND_COPY        = 87300,
+    parameter longint BOUND_DEMOTE      = 153600,
+    parameter longint BOUND_WALKER_COPY = FAR_EN ? 203806 : 116506
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,6 +27,7 @@ module hic_mig_chk #(
     input wire [     `HIC_MC_BANKS*`HIC_OP_W-1:0] mo_code,
     input wire [    `HIC_MC_BANKS*CTX_W-1:0] mo_ctx,
     input wire [   `HIC_MC_BANKS*`HIC_PAGE_W-1:0] mo_page,
+    input wire [     `HIC_MC_BANKS*`HIC_MK_W-1:0] mo_kind,
     input wire [`HIC_MC_BANKS*`HIC_PAYLOAD_W-1:0] mo_entry,
     input wire [               `HIC_MC_BANKS-1:0] mres_valid,
     input wire [    `HIC_MC_BANKS*CTX_W-1:0] mres_ctx,
@@ -26,6 +36,8 @@ module hic_mig_chk #(
 
     input wire                  ps_valid,
     input wire [CTX_W-1:0] ps_ctx,
+    input wire [`HIC_MK_W-1:0] ps_kind,
+    input wire [`HIC_PAGE_W-1:0] ps_page,
     input wire [`HIC_IDX_W-1:0] ps_frame,
 
     input wire                   gr_valid,
@@ -368,6 +380,145 @@ module hic_mig_chk #(
   else $error("%0d walker migrations hold host requests", $countones(walker_holding));
 
   // ----------------------------------------------------------------------------
+  // Lock hold bound of every started migration (HIC-MIG-14)
+  // ----------------------------------------------------------------------------
+  logic [`HIC_MK_W-1:0] acquire_kind[Ctxs];
+  logic [`HIC_PAGE_W-1:0] acquire_page[Ctxs];
+  logic [`HIC_MK_W-1:0] held_kind[Ctxs];
+  logic [`HIC_PAGE_W-1:0] held_page[Ctxs];
+  logic [Ctxs-1:0] held_walker;
+  longint unsigned held_age[Ctxs];
+  logic [Ctxs-1:0] held_over;
+  logic [Ctxs-1:0] commit_pinned;
+
+  // longest hold so far by kind, read by the testbench
+  longint unsigned max_hold[16];
+
+  function automatic longint unsigned hold_bound(logic [`HIC_MK_W-1:0] kind, logic walker);
+    case (kind)
+      `HIC_MK_DEMOTE: return BOUND_DEMOTE;
+      `HIC_MK_DEMOTE_FAR: return BOUND_COPY;
+      `HIC_MK_PROMOTE_FAR, `HIC_MK_FRAME_COMPACT: return walker ? BOUND_WALKER_COPY : BOUND_COPY;
+      default: return BOUND_ONE_PASS;
+    endcase
+  endfunction
+
+  always_comb begin
+    commit_pinned = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (mres_valid[l] && mres_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_COMMIT &&
+          mres_status[l*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_PINNED) begin
+        commit_pinned[mres_ctx[l*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_over   <= '0;
+      held_walker <= '0;
+      for (int c = 0; c < Ctxs; c++) held_age[c] <= 0;
+      for (int k = 0; k < 16; k++) max_hold[k] <= 0;
+    end else begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (mo_valid[l] && mo_ready[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+          acquire_kind[mo_ctx[l*CTX_W+:CTX_W]] <= mo_kind[l*`HIC_MK_W+:`HIC_MK_W];
+          acquire_page[mo_ctx[l*CTX_W+:CTX_W]] <= mo_page[l*`HIC_PAGE_W+:`HIC_PAGE_W];
+        end
+      end
+      for (int c = 0; c < Ctxs; c++) begin
+        if (lock_set[c]) begin
+          held_age[c]    <= 1;
+          held_over[c]   <= 1'b0;
+          held_walker[c] <= ps_valid && ps_ctx == c ? 1'b0 : walker_move[c];
+          held_kind[c]   <= ps_valid && ps_ctx == c ? ps_kind : acquire_kind[c];
+          held_page[c]   <= ps_valid && ps_ctx == c ? ps_page : acquire_page[c];
+        end else if (locked[c]) begin
+          // A commit refused for a pinned set is outside the bound until a
+          // way is clean, so the count starts again at every refusal.
+          held_age[c] <= commit_pinned[c] ? 1 : held_age[c] + 1;
+          if (held_age[c] > hold_bound(held_kind[c], held_walker[c])) held_over[c] <= 1'b1;
+          if (held_age[c] > max_hold[held_kind[c]]) max_hold[held_kind[c]] <= held_age[c];
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Ctxs; c++) begin : g_hold
+    hold_bounded :
+    assert property (locked[c] && !held_over[c] |->
+                     held_age[c] <= hold_bound(held_kind[c], held_walker[c]))
+    else
+      $error("context %0d page 0x%0h kind %0d%s held its lock over %0d cycles (HIC-MIG-14)",
+             c, held_page[c], held_kind[c], held_walker[c] ? " (walker)" : "",
+             hold_bound(held_kind[c], held_walker[c]));
+  end
+
+  // ----------------------------------------------------------------------------
+  // Waits for a hold place before the final pass
+  // ----------------------------------------------------------------------------
+  // A walker copy after its first cancelled commit issues the commit that can
+  // start its final pass only with a place (HIC-MIG-11). A wait is counted
+  // when that commit follows within PlaceSlack cycles of a place leaving,
+  // after the context had seen all four places taken.
+  localparam int PlaceSlack = 8;
+
+  longint unsigned cycle_count;
+  logic [Ctxs-1:0] place_blocked;
+  longint unsigned place_blocked_since[Ctxs];
+  longint unsigned place_freed_age;
+  int unsigned holders_last;
+  longint unsigned place_waits;
+  longint unsigned max_place_wait;
+  longint unsigned max_place_wait_hold;
+  logic [Ctxs-1:0] place_commit;
+
+  always_comb begin
+    place_commit = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (mo_valid[l] && mo_ready[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_COMMIT) begin
+        place_commit[mo_ctx[l*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count         <= 0;
+      place_blocked       <= '0;
+      place_freed_age     <= 64'hFFFF;
+      holders_last        <= 0;
+      place_waits         <= 0;
+      max_place_wait      <= 0;
+      max_place_wait_hold <= 0;
+    end else begin
+      cycle_count  <= cycle_count + 1;
+      holders_last <= $countones(walker_holding);
+      if ($countones(walker_holding) < holders_last) place_freed_age <= 0;
+      else if (place_freed_age != 64'hFFFF) place_freed_age <= place_freed_age + 1;
+      for (int c = 0; c < Ctxs; c++) begin
+        automatic logic waiting_copy = locked[c] && walker_move[c] && walker_copy[c] &&
+            cancels[c] == 2'd1;
+        if (!waiting_copy || lock_set[c]) begin
+          place_blocked[c] <= 1'b0;
+        end else if (place_commit[c]) begin
+          place_blocked[c] <= 1'b0;
+          if (place_blocked[c] && place_freed_age <= PlaceSlack) begin
+            place_waits <= place_waits + 1;
+            if (cycle_count - place_blocked_since[c] > max_place_wait) begin
+              max_place_wait      <= cycle_count - place_blocked_since[c];
+              max_place_wait_hold <= held_age[c];
+            end
+          end
+        end else if (!place_blocked[c] && $countones(walker_holding) == WalkerHoldLimit) begin
+          place_blocked[c]       <= 1'b1;
+          place_blocked_since[c] <= cycle_count;
+        end
+      end
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Walker move events and the INIT range
   // ----------------------------------------------------------------------------
   md_has_meaning :
@@ -460,6 +611,7 @@ module hic_mig_chk #(
 endmodule
 
 bind hic_mig hic_mig_chk #(
+    .FAR_EN  (FAR_EN),
     .CONTEXTS(CONTEXTS),
     .SLOTS   (SLOTS),
     .CTX_W   (CTX_W),
@@ -472,6 +624,7 @@ bind hic_mig hic_mig_chk #(
     .mo_code        (mo_code),
     .mo_ctx         (mo_ctx),
     .mo_page        (mo_page),
+    .mo_kind        (mo_kind),
     .mo_entry       (mo_entry),
     .mres_valid     (mres_valid),
     .mres_ctx       (mres_ctx),
@@ -479,6 +632,8 @@ bind hic_mig hic_mig_chk #(
     .mres_status    (mres_status),
     .ps_valid       (ps_valid),
     .ps_ctx         (ps_ctx),
+    .ps_kind        (ps_kind),
+    .ps_page        (ps_page),
     .ps_frame       (ps_frame),
     .gr_valid       (gr_valid),
     .gr_ready       (gr_ready),

@@ -713,9 +713,36 @@ static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t l
 
 static void drain_early(int port);
 
+// Tier state of every page at the last point where the DRAM table was exact,
+// and the host accesses since, for the space prediction of RESIZE and
+// RANGE_DISABLE (see space_short)
+static struct {
+  int on;
+  uint32_t pages;
+  uint32_t limit;
+  uint32_t free_frames;
+  uint32_t near_pages;
+  uint8_t *state;
+  uint8_t *chunks;
+  uint32_t *top_chunk;
+  uint32_t *low_chunks;
+  uint8_t *touched;
+  uint32_t frames_taken;
+  uint32_t chunks_taken;
+  uint32_t predicted;
+  uint64_t cycle;
+} S;
+
+static void space_touch(const burst_t *b, uint8_t how) {
+  if (!S.on) return;
+  for (uint32_t i = 0; i < b->beats; i++)
+    if (b->lines[i].page < S.pages) S.touched[b->lines[i].page] |= how;
+}
+
 int ref_ar(int port, int id, uint64_t addr, int len, int size, int burst, uint64_t cycle) {
   uint64_t before = M.errors;
   burst_t *b = burst_new(port, id, 0, addr, (uint32_t)len, (uint32_t)size, (uint32_t)burst, cycle);
+  space_touch(b, 1);
   erec_take_host(b);
   bq_push(&M.rq[port][id], b);
   M.outstanding++;
@@ -725,6 +752,7 @@ int ref_ar(int port, int id, uint64_t addr, int len, int size, int burst, uint64
 int ref_aw(int port, int id, uint64_t addr, int len, int size, int burst, uint64_t cycle) {
   uint64_t before = M.errors;
   burst_t *b = burst_new(port, id, 1, addr, (uint32_t)len, (uint32_t)size, (uint32_t)burst, cycle);
+  space_touch(b, 2);
   for (uint32_t i = 0; i < b->beats; i++) {
     rline_t *rl = &b->lines[i];
     if (b->port_resp != RESP_OKAY) continue;
@@ -2550,10 +2578,133 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Space prediction (HIC-MIG-12, HIC-CMD-08)
+// ----------------------------------------------------------------------------
+// A walker move that allocates a frame pauses while the free frames are at or
+// below FRAME_LOW_WM, and its command may end NO_SPACE four ticks later. A
+// RESIZE shrink ends NO_SPACE when the chunks below the new limit run out.
+// Between exact points the model knows only the table at the last one and
+// the pages the host has touched since, so it predicts that NO_SPACE may
+// happen when the worst case of the specification runs out: every touched
+// compressed page (and written zero page, and in F touched far page) takes a
+// frame by a demand or heat promote, every command since the mark took all
+// it could and demotion frees nothing. With POLICY_EN.DEMOTE set, each epoch
+// since the mark may demote DEMOTE_BUDGET pages into seven chunks each, and
+// every near page once the frames are short, when the budget is lifted.
+void ref_space_mark(int on, uint64_t cycle) {
+  uint32_t pages = geo(GEO_HOST_PAGES);
+  uint32_t limit = pool_limit();
+  uint32_t frames = geo(GEO_MGD_CHUNKS) / 8;
+  uint8_t *frame_held;
+  if (S.pages != pages) {
+    free(S.state);
+    free(S.chunks);
+    free(S.top_chunk);
+    free(S.low_chunks);
+    free(S.touched);
+    S.pages = pages;
+    S.state = calloc(pages ? pages : 1, 1);
+    S.chunks = calloc(pages ? pages : 1, 1);
+    S.top_chunk = calloc(pages ? pages : 1, sizeof(uint32_t));
+    S.low_chunks = calloc(pages ? pages : 1, sizeof(uint32_t));
+    S.touched = calloc(pages ? pages : 1, 1);
+  }
+  S.on = on;
+  S.cycle = cycle;
+  S.limit = limit;
+  S.frames_taken = 0;
+  S.chunks_taken = 0;
+  S.near_pages = 0;
+  memset(S.touched, 0, pages ? pages : 1);
+  frame_held = calloc(frames ? frames : 1, 1);
+  for (uint32_t page = 0; page < pages; page++) {
+    uint64_t words[ENTRY_WORDS];
+    entry_t e;
+    entry_read(page, words);
+    entry_unpack(words, &e);
+    S.state[page] = e.ecc == 2 ? ST_ERROR : e.state;
+    S.chunks[page] = 0;
+    S.top_chunk[page] = 0;
+    if (e.ecc == 2) continue;
+    if ((e.state == ST_NEAR || e.state == ST_ERROR) && e.slot[0] < frames) frame_held[e.slot[0]] = 1;
+    if (e.state == ST_NEAR) S.near_pages++;
+    if (e.state == ST_COMP && e.length >= 1 && e.length <= 3584) {
+      S.chunks[page] = (uint8_t)chunks_of(e.length);
+      for (uint32_t k = 0; k < S.chunks[page]; k++)
+        if (e.slot[k] > S.top_chunk[page]) S.top_chunk[page] = e.slot[k];
+    }
+  }
+  S.free_frames = 0;
+  for (uint32_t f = (limit + 7) / 8; f < frames; f++) S.free_frames += !frame_held[f];
+  free(frame_held);
+}
+
+int ref_space_predicted(void) { return (int)S.predicted; }
+
+// Frames a command may take, from the table at the mark
+static uint32_t space_frames_needed(const cmd_t *c) {
+  uint32_t need = 0;
+  if (c->op == 0x03) {
+    for (uint32_t p = c->arg[0]; p < c->arg[0] + c->arg[1] && p < S.pages; p++)
+      need += S.state[p] == ST_COMP;
+  } else if (c->op == 0x02 && c->arg[0] > pool_limit()) {
+    need = (c->arg[0] - pool_limit()) / 8;
+  }
+  return need;
+}
+
+static uint32_t space_chunks_needed(const cmd_t *c) {
+  uint32_t need = 0;
+  if (c->op != 0x02 || c->arg[0] >= pool_limit()) return 0;
+  for (uint32_t p = 0; p < S.pages; p++)
+    if (S.chunks[p] && S.top_chunk[p] >= c->arg[0]) need += S.chunks[p];
+  return need;
+}
+
+static int space_frames_short(const cmd_t *c, uint64_t promotes) {
+  uint64_t low_wm = X.active[4] > X.shadow[4] ? X.active[4] : X.shadow[4];
+  return (int64_t)S.free_frames - (int64_t)S.frames_taken - (int64_t)promotes -
+             (int64_t)space_frames_needed(c) <= (int64_t)low_wm;
+}
+
+static int space_short(const cmd_t *c, uint64_t cycle) {
+  uint64_t promotes = 0;
+  int demote = ((X.active[7] | X.shadow[7]) & 1) != 0;
+  if (!S.on || (c->op != 0x02 && c->op != 0x03)) return 0;
+  for (uint32_t p = 0; p < S.pages; p++) {
+    uint8_t t = S.touched[p];
+    if ((S.state[p] == ST_COMP && t) || (S.state[p] == ST_ZERO && (t & 2)) ||
+        (S.state[p] == ST_FAR && t))
+      promotes++;
+  }
+  if (c->op == 0x02 && c->arg[0] < pool_limit()) {
+    uint64_t used = 0;
+    uint64_t need = space_chunks_needed(c) + S.chunks_taken;
+    for (uint32_t p = 0; p < S.pages; p++)
+      if (S.chunks[p] && S.top_chunk[p] < c->arg[0]) used += S.chunks[p];
+    if (demote) {
+      uint64_t budget = X.active[3] > X.shadow[3] ? X.active[3] : X.shadow[3];
+      uint64_t demotes = budget * ((cycle - S.cycle) / epoch_length() + 1);
+      if (demotes > S.near_pages + promotes || space_frames_short(c, promotes))
+        demotes = S.near_pages + promotes;
+      need += 7 * demotes;
+    }
+    return used + need > c->arg[0];
+  }
+  return space_frames_short(c, promotes);
+}
+
+// The worst case of a completed command stays taken until the next mark.
+static void space_account(const cmd_t *c) {
+  if (!S.on) return;
+  S.frames_taken += space_frames_needed(c);
+  S.chunks_taken += space_chunks_needed(c);
+}
+
 // Checks the head completion against the oldest command not yet completed.
 int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
   uint64_t before = M.errors;
-  (void)cycle;
   if (!cmd_outstanding()) {
     fail("completion opcode %02x tag %02x status %u with no command pushed", d0 & 0xFF,
          (d0 >> 8) & 0xFF, (d0 >> 16) & 0xF);
@@ -2564,7 +2715,13 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
   if ((d0 & 0xFF) != c->op || ((d0 >> 8) & 0xFF) != c->tag)
     fail("completion opcode %02x tag %02x, expected opcode %02x tag %02x (push order)", d0 & 0xFF,
          (d0 >> 8) & 0xFF, c->op, c->tag);
-  else if (!((c->status_mask >> status) & 1))
+  else if (status == HIC_REF_CPL_NO_SPACE && !((c->status_mask >> status) & 1) &&
+           (c->status_mask & (1u << HIC_REF_CPL_OK)) && S.on && (c->op == 0x02 || c->op == 0x03)) {
+    if (space_short(c, cycle)) S.predicted++;
+    else
+      fail("completion of opcode %02x tag %02x: status NO_SPACE with space for the worst case "
+           "(HIC-MIG-12)", c->op, c->tag);
+  } else if (!((c->status_mask >> status) & 1))
     fail("completion of opcode %02x tag %02x: status %u, expected one of mask %x", c->op, c->tag,
          status, c->status_mask);
   else if (d1 < c->count_lo || d1 > c->count_hi)
@@ -2574,6 +2731,7 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
     fail("completion of INIT tag %02x: status OK with count %u, expected every page, %u", c->tag,
          d1, c->arg[1]);
   if (d0 & 0xFFF00000u) fail("completion word 0 %08x has reserved bits set", d0);
+  space_account(c);
   cmd_apply(c, status);
   X.cmd_head++;
   X.irq_must |= IRQ_CMD_DONE;

@@ -239,8 +239,11 @@
   task test_cmd_under_traffic();
     cmd_traffic_bringup();
     random_backpressure();
+    host_wait_begin();
     cmd_traffic_start();
     cmd_traffic_phase_a();
     cmd_traffic_phase_b();
+    wait_idle();
+    host_wait_end(wait_bound_walk(dram_lat_max));
     finish_full();
   endtask

@@ -202,6 +202,11 @@ package hic_tb_pkg;
     input int host_finds
   );
   import "DPI-C" context function int ref_free_frames();
+  import "DPI-C" context function void ref_space_mark(
+    input int on,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function int ref_space_predicted();
   import "DPI-C" function void ref_block_corrupt(input int page);
   import "DPI-C" context function void ref_mark_incompressible(
     input int first,
@@ -431,6 +436,9 @@ package hic_tb_pkg;
   longint unsigned max_read_wait;
   longint unsigned max_write_wait;
   longint unsigned max_burst_read_wait;
+  // the same waits without the cycles in which the host withholds READY
+  longint unsigned max_read_wait_net;
+  longint unsigned max_write_wait_net;
   bit wait_measure;
   longint unsigned max_frame_wait;
 
@@ -450,6 +458,12 @@ package hic_tb_pkg;
   bit wait_worst_write;
   // longest lock hold of a migration so far, by migration kind
   longint unsigned max_lock_hold[16];
+  // from the migration checker: longest lock by kind since reset, and the
+  // commits that waited for a hold place before a final pass
+  longint unsigned mig_hold_max[16];
+  longint unsigned mig_place_waits;
+  longint unsigned mig_place_wait_max;
+  longint unsigned mig_place_wait_age;
   // when nonzero, only requests accepted up to this cycle are measured
   longint unsigned measure_cutoff;
   // longest wait of a measured request still pending, taken on request

@@ -754,6 +754,7 @@
   task test_resize_shrink();
     bringup_prf04(-1, -1, ResizeHostPages);
     set_backpressure(90, 88, 30, 90);
+    host_wait_begin();
     traffic_start(0, 2048, ResizeHostPages);
     mixed_bursts(100, 2048, 2048);
     run_cmd("RESIZE to 12288", `HIC_CMD_RESIZE, 12288, 0, 0, 1 << CPL_OK);
@@ -764,6 +765,8 @@
     report_walk_rate("resize_shrink_second");
     check_pool_limit(8192);
     traffic_stop();
+    wait_idle();
+    host_wait_end(wait_bound_walk(dram_lat_max));
     ref_expect_no_chunks(8192, PrfChunks);
     finish_full();
   endtask
@@ -785,6 +788,7 @@
   task test_resize_grow();
     bringup_prf04(-1, -1, ResizeHostPages);
     set_backpressure(90, 88, 30, 90);
+    host_wait_begin();
     traffic_start(0, 2048, ResizeHostPages);
     for (int i = 0; i < 16; i++) begin
       push_read(i % 2, i, longint'(prf_comp_page(i)) * 4096, 7);
@@ -798,6 +802,8 @@
     report_walk_rate("resize_grow_second");
     check_pool_limit(24576);
     traffic_stop();
+    wait_idle();
+    host_wait_end(wait_bound_walk(dram_lat_max));
     finish_full();
   endtask
 
@@ -2199,6 +2205,7 @@
     end while (value[5:4] != 2'd2);
 
     // reads and writes while the drain walks
+    host_wait_begin();
     for (int i = 0; i < ReadJobPages; i++) begin
       wait_queue_room(8);
       push_read(i % 2, i, longint'(1000 + i) * 4096 + 64 * (i % 48), i % 16);
@@ -2209,6 +2216,7 @@
                  0);
     end
     wait_idle();
+    host_wait_end(wait_bound_walk(dram_lat_max));
     apb_read_raw(`HIC_REG_STATUS, value, slverr);
     if (value[5:4] != 2'd2)
       tb_fail($sformatf("the drain ended before the reads completed (STATUS.FAR %0d)", value[5:4]));
@@ -2225,6 +2233,53 @@
     expect_tiers(after_first, ReadJobAfter, M_NEAR);
     expect_tiers(2000, ReadJobFarPages, M_NEAR);
     finish_full();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Host wait bounds outside HIC-PRF-04 (HIC-MIG-15)
+  // --------------------------------------------------------------------------
+  // Terms of the bound, with L the DRAM model's largest latency: A of
+  // HIC-MIG-14, one background pass B = 29,026 + 2L, one urgent pass
+  // P = 12,288 + 2L and a decompressor job of 1,025 sequences (HIC-ENG-02).
+  localparam int WaitAllocCycles = 200;
+  localparam int WaitJobCycles = 256 + 1025 + 16;
+
+  function automatic longint unsigned urgent_pass(int latency);
+    return 64'd12288 + 2 * latency;
+  endfunction
+
+  // A read under walker and background migrations with frames handed out
+  // as they are asked for: F = A, H = B, then its own job.
+  function automatic longint unsigned wait_bound_walk(int latency);
+    return WaitAllocCycles + 64'd29026 + 2 * latency + urgent_pass(latency) + WaitJobCycles;
+  endfunction
+
+  // A read of a compressed page that may lose frames to other requests
+  // until its deadline, with no other migration: F = ALLOC_TIMEOUT + 16.
+  function automatic longint unsigned wait_bound_frames(int timeout, int latency);
+    return timeout + 64'd16 + urgent_pass(latency) + WaitJobCycles;
+  endfunction
+
+  task host_wait_begin();
+    max_burst_read_wait = 0;
+    max_write_wait = 0;
+    max_read_wait_net = 0;
+    max_write_wait_net = 0;
+    measure_cutoff = 0;
+    wait_measure = 1'b1;
+  endtask
+
+  // Reads are judged, and writes reported only, because a held write is
+  // bounded by ALLOC_TIMEOUT (HIC-PG-05), which these tests raise.
+  task host_wait_end(longint unsigned bound);
+    wait_measure = 1'b0;
+    $display("INFO host waits without host stalls: read %0d, write %0d cycles (with them %0d and %0d), read bound %0d",
+             max_read_wait_net, max_write_wait_net, max_burst_read_wait, max_write_wait, bound);
+    $display("MEASURE max_read_wait=%0d", max_read_wait_net);
+    $display("MEASURE max_write_wait=%0d", max_write_wait_net);
+    if (max_read_wait_net > bound)
+      tb_fail($sformatf("a read waited %0d cycles, past the bound of %0d (HIC-MIG-15)",
+                        max_read_wait_net, bound));
   endtask
 
   // --------------------------------------------------------------------------
@@ -2399,7 +2454,14 @@
   // Random mix with a fixed schedule of command kinds
   // --------------------------------------------------------------------------
   // Each kind of command once a phase, in an order drawn from the seed, with
-  // RESIZE twice in a phase that grows the pool back after its shrink.
+  // RESIZE twice in a phase that grows the pool back after its shrink. The
+  // run lays out half the table of HIC-PRF-04, as the resize tests do, and
+  // COMPACT takes a quarter of the first pool quarter, so that the run stays
+  // within the time of a top-level test.
+  localparam int SchedHostPages = 4096;
+  localparam int SchedCompactChunks = 1024;
+  localparam int SchedDisablePages = 64;
+
   int sched_kinds[$];
 
   task shuffle_kinds(int resizes);
@@ -2418,6 +2480,8 @@
 
   int sched_limit;
 
+  // RESIZE and RANGE_DISABLE must end OK, and the reference model accepts
+  // NO_SPACE only where the worst case of HIC-MIG-12 runs out of space.
   task sched_command(int kind, int round);
     int status;
     int count;
@@ -2426,16 +2490,16 @@
         if (sched_limit > PrfLimit) return;
         sched_limit = (sched_limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
         run_cmd_status($sformatf("RESIZE to %0d", sched_limit), `HIC_CMD_RESIZE, sched_limit, 0,
-                       0, (1 << CPL_OK) | (1 << CPL_NO_SPACE), status, count);
+                       0, 1 << CPL_OK, status, count);
         if (status != CPL_OK) sched_limit = PrfLimit + 1;
       end
       1: begin
-        run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + 64 * round, 64, 0,
-                (1 << CPL_OK) | (1 << CPL_NO_SPACE));
-        run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + 64 * round, 64, 0,
-                1 << CPL_OK, 0, 0);
+        run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + SchedDisablePages * round,
+                SchedDisablePages, 0, 1 << CPL_OK);
+        run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + SchedDisablePages * round,
+                SchedDisablePages, 0, 1 << CPL_OK, 0, 0);
       end
-      2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, 4096, 0,
+      2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, SchedCompactChunks, 0,
                  (1 << CPL_OK) | (1 << CPL_NO_SPACE));
       default: run_cmd("random FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
     endcase
@@ -2446,7 +2510,7 @@
   task sched_commands(int resizes);
     sched_limit = PrfLimit;
     shuffle_kinds(resizes);
-    bursts_start(PrfHostPages, 40);
+    bursts_start(SchedHostPages, 40);
     foreach (sched_kinds[round]) begin
       wait_cycles(500 + $urandom_range(2500));
       sched_command(sched_kinds[round], round);
@@ -2454,15 +2518,24 @@
     bursts_stop();
   endtask
 
-  task test_random_mig_sched();
-    bit hit;
-    bringup_prf04();
+  task sched_bringup();
+    bringup_prf04(-1, -1, SchedHostPages);
     raise_alloc_timeout();
-    random_backpressure();
     inject_demand_errors(6);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
+    ref_space_mark(1, cycle);
+  endtask
+
+  // The reset falls in a background migration after the first phase, and
+  // the second phase runs every kind but RESIZE.
+  task test_random_mig_sched();
+    bit hit;
+    sched_bringup();
+    random_backpressure();
+    host_wait_begin();
     sched_commands(2);
     quiescent_check();
+    ref_space_mark(1, cycle);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
 
     // reset while a migration is copying, an access in the first cycle after
@@ -2473,12 +2546,13 @@
     wait_idle();
     epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
-    bringup_prf04();
-    raise_alloc_timeout();
-    inject_demand_errors(6);
-    policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
-    sched_commands(1);
+    sched_bringup();
+    sched_commands(0);
     report_injected();
+    wait_idle();
+    host_wait_end(wait_bound_walk(dram_lat_max));
+    $display("INFO %0d NO_SPACE completions accepted on a predicted shortage",
+             ref_space_predicted());
     finish_full();
   endtask
 
@@ -3160,11 +3234,6 @@
     localparam int Pages = 64;
     localparam int Timeout = 1000;
     localparam int FrameSlack = 16;
-    // Decompression of every page after the wait, four engines, each page at
-    // the bound of HIC-ENG-02 with at most 1,025 sequences, plus two DRAM
-    // latencies of 40 cycles for its chunk reads.
-    localparam int JobCycles = 256 + 1025 + 16 + 80;
-    localparam int ServiceCycles = (Pages / 4) * JobCycles;
     longint unsigned frame_wait;
     int near_after;
     bringup_tiers(3, 1'b0);
@@ -3173,24 +3242,19 @@
     apb_write(`HIC_REG_CTRL, 32'h1);
     apb_write(`HIC_REG_ALLOC_TIMEOUT, Timeout);
     set_backpressure(100, 100, 20, 40);
-    max_burst_read_wait = 0;
-    wait_measure = 1'b1;
+    host_wait_begin();
     for (int i = 0; i < Pages; i++) begin
       push_read(i % 2, i, longint'(CompFirst + i) * 4096 + 64 * (i % 60), 1);
       push_read((i + 1) % 2, 64 + i, longint'(CompFirst + i) * 4096 + 64 * 62, 1);
     end
     wait_idle();
-    wait_measure = 1'b0;
+    host_wait_end(wait_bound_frames(Timeout, dram_lat_max));
     frame_wait = max_frame_wait;
     flush_tables();
     near_after = ref_pages_in_state(CompFirst, Pages, ST_NEAR);
     $display("INFO %0d of %0d pages promoted, the others served by decompress-only jobs",
              near_after, Pages);
-    $display("MEASURE max_read_wait=%0d", max_burst_read_wait);
     $display("MEASURE max_frame_wait=%0d", frame_wait);
-    if (max_burst_read_wait > Timeout + FrameSlack + ServiceCycles)
-      tb_fail($sformatf("a read waited %0d cycles, bound %0d", max_burst_read_wait,
-                        Timeout + FrameSlack + ServiceCycles));
     if (frame_wait > Timeout + FrameSlack)
       tb_fail($sformatf("a request waited %0d cycles for a frame, bound %0d", frame_wait,
                         Timeout + FrameSlack));
@@ -3552,6 +3616,32 @@
     policy_quiet();
     flush_tables();
     expect_tiers(2000, 1, M_NEAR);
+    finish_full();
+  endtask
+
+  // A pool grow frame compacts twelve pages while host writes reach each of
+  // them every twelve cycles, so every compact has its commits cancelled and
+  // more than four at once want a hold place for their final pass
+  // (HIC-MIG-11). The migration checker counts the commits that waited for a
+  // place and times every lock against HIC-MIG-14 (B + W).
+  localparam int HoldWaitPages = 12;
+
+  task test_walker_hold_wait();
+    longint unsigned bound;
+    bound = is_f() ? 203806 : 116506;
+    compact_copy_writes(HoldWaitPages, 0, 12000);
+    wait_idle();
+    $display("INFO %0d commits waited for a hold place, the longest %0d cycles at a lock age of %0d",
+             mig_place_waits, mig_place_wait_max, mig_place_wait_age);
+    $display("INFO longest frame compact lock %0d cycles, bound %0d", mig_hold_max[`HIC_MK_FRAME_COMPACT],
+             bound);
+    $display("MEASURE hold_place_waits=%0d", mig_place_waits);
+    $display("MEASURE hold_place_wait_max=%0d", mig_place_wait_max);
+    $display("MEASURE frame_compact_hold_max=%0d", mig_hold_max[`HIC_MK_FRAME_COMPACT]);
+    if (mig_place_waits == 0) tb_fail("no frame compact commit waited for a hold place");
+    if (mig_hold_max[`HIC_MK_FRAME_COMPACT] > bound)
+      tb_fail($sformatf("a frame compact held its lock %0d cycles, past the bound of %0d",
+                        mig_hold_max[`HIC_MK_FRAME_COMPACT], bound));
     finish_full();
   endtask
 
@@ -4116,6 +4206,7 @@
       "lock_write_before_lock":       test_lock_write_before_lock();
       "lock_read_before_free":        test_lock_read_before_free();
       "lock_recopy_bound":            test_lock_recopy_bound();
+      "walker_hold_wait":             test_walker_hold_wait();
       "lock_promote_partial_write":   test_lock_promote_partial_write();
       "lock_promote_err_after_write": test_lock_promote_err_after_write();
       "lock_promote_err_no_write":    test_lock_promote_err_no_write();

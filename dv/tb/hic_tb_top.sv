@@ -543,6 +543,13 @@ module hic_tb_top #(
   longint unsigned wr_ready_q[2][256][$];
   longint unsigned rd_ar_q[2][256][$];
 
+  // Cycles in which the host withholds RREADY or BREADY from a valid
+  // response of its port, counted since reset and left out of the waits
+  longint unsigned r_held[2];
+  longint unsigned b_held[2];
+  longint unsigned rd_held_q[2][256][$];
+  longint unsigned wr_held_q[2][256][$];
+
   function automatic bit measured(longint unsigned start);
     return measure_cutoff == 0 || start <= measure_cutoff;
   endfunction
@@ -558,7 +565,11 @@ module hic_tb_top #(
         for (int id = 0; id < 256; id++) begin
           wr_ready_q[port][id].delete();
           rd_ar_q[port][id].delete();
+          wr_held_q[port][id].delete();
+          rd_held_q[port][id].delete();
         end
+        r_held[port] = 0;
+        b_held[port] = 0;
       end
     end
     if (rst_n) begin
@@ -690,6 +701,7 @@ module hic_tb_top #(
           aw_order_left[port][0]--;
           if (aw_order_left[port][0] == 0) begin
             wr_ready_q[port][aw_order_id[port][0]].push_back(cycle);
+            wr_held_q[port][aw_order_id[port][0]].push_back(b_held[port]);
             void'(aw_order_id[port].pop_front());
             void'(aw_order_left[port].pop_front());
             void'(aw_order_cycle[port].pop_front());
@@ -724,6 +736,7 @@ module hic_tb_top #(
           ar_cycle_by_id[port][s_arid[port]] = cycle;
           ar_cycle_by_page[int'(s_araddr[port][39:12])] = cycle;
           rd_ar_q[port][s_arid[port]].push_back(cycle);
+          rd_held_q[port][s_arid[port]].push_back(r_held[port]);
           errors += ref_ar(
               port,
               int'(s_arid[port]),
@@ -760,6 +773,8 @@ module hic_tb_top #(
 
       // host responses
       for (int port = 0; port < 2; port++) begin
+        if (s_rvalid[port] && !s_rready[port]) r_held[port]++;
+        if (s_bvalid[port] && !s_bready[port]) b_held[port]++;
         if (s_rvalid[port] && !rvalid_seen[port]) begin
           rvalid_seen[port] = 1'b1;
           first_rvalid_cycle[port] = cycle;
@@ -776,10 +791,14 @@ module hic_tb_top #(
               cycle
           );
           if (s_rlast[port] && rd_ar_q[port][s_rid[port]].size() > 0) begin
-            if (wait_measure && measured(rd_ar_q[port][s_rid[port]][0]) &&
-                cycle - rd_ar_q[port][s_rid[port]][0] > max_burst_read_wait)
-              max_burst_read_wait = cycle - rd_ar_q[port][s_rid[port]][0];
+            automatic longint unsigned waited = cycle - rd_ar_q[port][s_rid[port]][0];
+            automatic longint unsigned held = r_held[port] - rd_held_q[port][s_rid[port]][0];
+            if (wait_measure && measured(rd_ar_q[port][s_rid[port]][0])) begin
+              if (waited > max_burst_read_wait) max_burst_read_wait = waited;
+              if (waited - held > max_read_wait_net) max_read_wait_net = waited - held;
+            end
             void'(rd_ar_q[port][s_rid[port]].pop_front());
+            void'(rd_held_q[port][s_rid[port]].pop_front());
           end
           if (s_rlast[port]) begin
             rd_out[port]--;
@@ -790,10 +809,14 @@ module hic_tb_top #(
         end
         if (s_bvalid[port] && s_bready[port] && wr_ready_q[port][s_bid[port]].size() > 0) begin
           // a write waits from the later of its AW and last W to its B
-          if (wait_measure && measured(wr_ready_q[port][s_bid[port]][0]) &&
-              cycle - wr_ready_q[port][s_bid[port]][0] > max_write_wait)
-            max_write_wait = cycle - wr_ready_q[port][s_bid[port]][0];
+          automatic longint unsigned waited = cycle - wr_ready_q[port][s_bid[port]][0];
+          automatic longint unsigned held = b_held[port] - wr_held_q[port][s_bid[port]][0];
+          if (wait_measure && measured(wr_ready_q[port][s_bid[port]][0])) begin
+            if (waited > max_write_wait) max_write_wait = waited;
+            if (waited - held > max_write_wait_net) max_write_wait_net = waited - held;
+          end
           void'(wr_ready_q[port][s_bid[port]].pop_front());
+          void'(wr_held_q[port][s_bid[port]].pop_front());
         end
         if (s_bvalid[port] && s_bready[port]) begin
           last_progress = cycle;
@@ -828,6 +851,15 @@ module hic_tb_top #(
 
   // largest wait for a frame, timed by the hold checker
   always @(posedge clk) max_frame_wait = u_dut.u_core.u_lock.u_hold.u_hic_lock_hold_chk.max_frame_wait;
+
+  // lock holds and hold place waits, seen by the migration checker
+  always @(posedge clk) begin
+    for (int kind = 0; kind < 16; kind++)
+      mig_hold_max[kind] = u_dut.u_core.u_mig.u_hic_mig_chk.max_hold[kind];
+    mig_place_waits = u_dut.u_core.u_mig.u_hic_mig_chk.place_waits;
+    mig_place_wait_max = u_dut.u_core.u_mig.u_hic_mig_chk.max_place_wait;
+    mig_place_wait_age = u_dut.u_core.u_mig.u_hic_mig_chk.max_place_wait_hold;
+  end
 
   // AxQOS of each downstream class (HIC-DN-05)
   function automatic logic [3:0] class_qos(logic [7:0] id);

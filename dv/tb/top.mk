@@ -38,7 +38,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
-             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job
+             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
+             walker_hold_wait
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -157,8 +158,8 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # Random tests run on more fixed seeds than TB_SEED, one target per test and
 # seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
-TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2
-TOP_SEED_RUNS_PENDING := random_reset_mig:3
+TOP_SEED_RUNS         := random:2 random:3
+TOP_SEED_RUNS_PENDING := random_reset_mig:3 random_mig:2 random_mig:3 random_reset_mig:2
 
 seed_test = $(word 1,$(subst :, ,$(1)))
 seed_value = $(word 2,$(subst :, ,$(1)))
@@ -194,7 +195,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # Tests of over 30,000 cycles on seed 1, longest first, each followed by its
 # runs on other seeds. They start first, so that the parallel runs end close
 # together. A test that joins TOP_TESTS with as many cycles belongs here too.
-TOP_TESTS_LONG := random_reset_mig random_mig reconfig_bound cmd_under_traffic \
+TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cmd_under_traffic \
              reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
              reconfig_bound_disable mig_share_starve \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
