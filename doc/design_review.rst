@@ -1250,6 +1250,59 @@ were shown with a failing case.
      - ``deadline_exact`` in ``make test-lock`` and every top-level test. A
        deliberately late near bit was caught by it and by the frame wait
        rule in ``make test-lock``.
+   * - DR-112
+     - The bound of HIC-MIG-14 was derived on paper and no check timed a
+       lock. With the ``hold_bounded`` assertion of the migration checker,
+       which times every lock from its ACQUIRE or promote start to its
+       commit or release against the bound of its kind, variant N fails on
+       ``random_mig`` seeds 2 and 3, ``random_reset_mig`` seeds 2 and 3 and
+       ``random_mig_sched`` seed 1. In each, walker promotes of a
+       RANGE_DISABLE (kind 0) under random bursts with demand promotes hold
+       their locks past 29,206 cycles, one to four pages a run. Variant F
+       passed the same seeds of ``random_mig`` and ``random_reset_mig``
+       (seed 3 of ``random_reset_mig`` fails DR-91 first).
+     - major
+     - The assertion stays, with the figures of the specification as
+       checker parameters (one pass 29,206, copy 87,300, demote 153,600, a
+       walker frame compact or far promote 116,506 in N and 203,806 in F).
+       The lock count restarts at a commit refused PINNED (HIC-MD-10). The
+       failing runs show the starvation of DR-80, and the fix of DR-80
+       closes them.
+     - ``hold_bounded`` in every top-level test; ``random_mig`` seeds 2 and
+       3 and ``random_reset_mig`` seed 2 (pending), ``random_mig_sched``
+       (pending)
+   * - DR-113
+     - Five tests reported read waits with no bound stated:
+       ``lock_burst_comp_promote`` (4,871 cycles), ``far_drain_read_job``
+       (7,250), ``cmd_under_traffic`` (5,886), ``resize_shrink`` (6,716)
+       and ``resize_grow`` (3,940). The waits also counted cycles in which
+       the host held ``RREADY`` low.
+     - minor
+     - HIC-MIG-15 bounds a read outside the conditions of HIC-PRF-04 by its
+       frame wait, its hold behind a one-pass migration, an urgent pass and
+       its own decompressor job, and gives the figure of each traffic
+       condition. The testbench leaves out the cycles in which the host
+       withholds ``RREADY`` or ``BREADY`` from a valid response of the port.
+       Each test fails above its bound and reports ``MEASURE
+       max_read_wait``. A held write is bounded only through
+       ``ALLOC_TIMEOUT``, which these tests raise, so writes are reported
+       and not judged.
+     - ``lock_burst_comp_promote``, ``far_drain_read_job``,
+       ``cmd_under_traffic``, ``resize_shrink``, ``resize_grow`` and
+       ``random_mig_sched`` on both variants
+   * - DR-114
+     - No test showed a walker frame compact waiting for one of the four
+       hold places of HIC-MIG-11 before its final pass (DR-70).
+     - minor
+     - ``walker_hold_wait`` frame compacts 12 pages in a grow while host
+       writes reach them in every cycle. The migration checker counts a
+       wait when the commit that can start a final pass is issued within 8
+       cycles of a place leaving after the context saw all four places
+       taken, so a count is evidence of a wait and not a measurement of it.
+       On N seed 1 two commits waited, the longest 304 cycles, and the
+       longest frame compact lock was 2,149 cycles against 116,506.
+     - ``walker_hold_wait`` on both variants, with ``walker_hold_cap`` and
+       ``hold_bounded`` active
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
