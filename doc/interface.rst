@@ -846,11 +846,43 @@ an urgent job.
 
 **HIC-MIG-12** Walker migrations that allocate a frame (range-disable
 promotes, far-drain promotes and frame compacts) leave ``FRAME_LOW_WM``
-frames free for demand promotes. When the free frame count is at or below
-the watermark the walker pauses, and background demotion runs without its
-budget limit until the count rises above it. If the count has not risen above
-the watermark by the fourth epoch tick after the pause began, the command
-ends with status NO_SPACE.
+frames free for demand promotes. The walker starts such a move only while the
+free frame count is above the watermark. A started move that asks for its
+frame while the count is at or below the watermark is refused the frame and
+released with its page unchanged. Requests held on it replay on the page, the
+move is not counted as moved, and the walker queues it again ahead of the
+moves it has read from the table.
+
+The walker is paused while the next move it would start needs a frame and
+the count is at or below the watermark. A pause starts frame recovery, in
+which background demotion runs whether or not ``POLICY_EN.DEMOTE`` is set
+and without its budget limit. Candidates are chosen as for background
+demotion (Section 9.5, HIC-POL-04), so a near page is demoted when its heat
+is at or below ``DEMOTE_TH``, and pages in a disabled range or flagged
+incompressible are passed over. Recovery lasts until the count reaches ``FRAME_HIGH_WM`` or the
+command ends, and the walker resumes as soon as the count is above
+``FRAME_LOW_WM``.
+
+A command ends with status NO_SPACE in exactly the following cases:
+
+1. The walker stays paused through four epoch ticks. The pause must hold
+   without a break from before the first of the four ticks until the fourth,
+   and any cycle in which the count is above the watermark, or no waiting
+   move needs a frame, ends it and clears its ticks.
+2. An evacuate or a chunk compact asks for a chunk while the chunk pool holds
+   no free chunk below its bound ``C``. The walk then stops at once.
+
+No other shortage of frames ends a command. The free frame count is the
+number of frames between ``F / 8`` and ``MGD_CHUNKS / 8 - 1`` that no entry
+names and no migration holds. At a point where no migration is in flight it
+is that number less the frames of near pages and of pages in the error state
+that hold a frame (HIC-CMD-08). While a command runs, migrations hold at most
+64 frames beyond those (a destination and a source waiting for its grace
+period for each lock entry). A command can therefore end NO_SPACE for want of
+frames only when it has run for at least three epochs after its walker first
+paused, and when, at its completion, the frames that near and error pages
+leave free are at most ``FRAME_LOW_WM + 64`` while recovery has found no
+page to demote.
 
 **HIC-MIG-13** Under the conditions of HIC-PRF-04, no host request waits more
 than 4,000 cycles, and every started migration finishes.
@@ -1338,7 +1370,8 @@ Register             Bits       Field
 ``FRAME_LOW_WM``     [27:0]     frames kept free for demand promotes (HIC-MIG-12)
 ``FRAME_HIGH_WM``    [27:0]     free frame count below which demotion ignores its budget
 ``EPOCH_CYCLES``     [31:0]     epoch length, values below 64 act as 64
-``POLICY_EN``        [0]        DEMOTE, background demotion of cold near pages
+``POLICY_EN``        [0]        DEMOTE, background demotion of cold near pages, also run
+                                by the frame recovery of a walk (HIC-MIG-12)
 ``POLICY_EN``        [1]        PROMOTE, reads of compressed pages may promote
 ``POLICY_EN``        [2]        FAR_DEMOTE, incompressible pages may demote to far (F)
 ``POLICY_EN``        [3]        FAR_PROMOTE, hot far pages are promoted (F)
@@ -1537,7 +1570,7 @@ commits in the error state there ends the RESIZE with status ERROR
 (HIC-CMD-08).
 
 **HIC-CMD-08** When a page move of RESIZE fails, the command completes with
-status ERROR. When it runs out of space, it completes with NO_SPACE. A page
+status ERROR. When it runs out of space (HIC-MIG-12), it completes with NO_SPACE. A page
 in the error state that holds space being handed over cannot be moved, and
 the command completes with status ERROR. Such a page is taken to hold the
 chunks of slots 0 to ``n-1`` (``n`` = ceil(length/512)) when its length field
@@ -1575,11 +1608,12 @@ While the tier is draining, reads of compressed pages start no promote
 (HIC-PG-04), so the free frames are left to the drain's promotes and to
 writes to compressed and zero pages, which still promote (HIC-PG-05). A
 heat promote of a far page still starts, because it moves a page that the
-drain would otherwise move. With demotion disabled, a drain that meets no
-far error completes with status OK when the free frames at its start exceed
-``FRAME_LOW_WM`` by at least its far pages plus the compressed and zero
-pages that host writes promote while it runs. Otherwise it can end with
-NO_SPACE (HIC-MIG-12).
+drain would otherwise move. When the free frames fall to ``FRAME_LOW_WM``,
+the drain pauses and recovers frames by demotion whatever ``POLICY_EN``
+holds (HIC-MIG-12). Recovery may demote pages that the drain has already
+promoted, and it demotes to the compressed pool only, because a demote to
+far aborts while the tier is draining. The drain ends with NO_SPACE only in
+the cases of HIC-MIG-12.
 
 **HIC-CMD-12** FAR_ONLINE brings an offline tier online, and completes with
 status OK and no effect when the tier is online. In variant F the
@@ -1813,7 +1847,8 @@ host masters keep ``RREADY`` and ``BREADY`` high unless stated.
        from 30 to 90 cycles and drops each of its ready outputs with
        probability 1/8 each cycle. Three runs are made: a RESIZE from 16,384
        to 12,288 chunks, a RANGE_DISABLE of pages 2,048 to 3,071 and (variant
-       F) a FAR_DRAIN. A read waits from its AR handshake to its first
+       F) a FAR_DRAIN. Frame recovery (HIC-MIG-12) may demote pages while
+       a command runs. A read waits from its AR handshake to its first
        ``RVALID`` with ``RLAST``, and a write from the later of its AW
        handshake and its last W handshake to its ``BVALID``. Every command
        must complete with status OK.
