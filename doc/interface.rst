@@ -734,6 +734,10 @@ destination that was never reachable (that of an aborted demote, including a
 demote to far aborted by a drain, or of a demote that found an all-zero or
 incompressible page) is returned at once.
 
+A read served by a decompressor (the triggering read of a promote or a
+decompress-only read) reaches only chunks. A frame or far frame is therefore
+returned without waiting for such reads, while a chunk waits for them too.
+
 6.2 Host requests during a migration
 ------------------------------------
 
@@ -890,8 +894,9 @@ than 4,000 cycles, and every started migration finishes.
 **HIC-MIG-14** A migration that has taken its lock commits or releases it
 within ``B = A + 3(G + P + C)`` cycles, and a demote within
 ``B = A + G + K + C``. ``A`` covers the lock acquisition and the allocation
-of up to seven destinations, ``G`` is one grace period (the longest demand
-access), ``P`` is one pass of 64 line copies, ``C`` is one commit, including
+of up to seven destinations, ``G`` is one grace period of the accesses that
+reach a frame (the longest demand access to a near or far page, or
+redirected to a destination), ``P`` is one pass of 64 line copies, ``C`` is one commit, including
 the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
 together with its own compressor job. A copy migration runs at most three
 passes, because the pass after the second cancelled commit holds host writes

@@ -637,7 +637,10 @@ whichever comes first. It ends only when it has moved the page or found it
 changed, so a page that leaves its lock still in the space being handed over
 is always moved. A demand promote may take the context of a walker move that
 holds no lock. The move is then sent back to the walker (``md_requeue``),
-which starts it again.
+which starts it again. A walker move that asks for a frame while the free
+frames are at the reserve is refused by ``hic_alloc`` (``aq_walker``), and
+its context releases the lock and sends the move back in the same way, as
+skipped, so that the walker pauses on it rather than ending the walk.
 
 Demote candidates are dropped before they take a context when their page lies
 in a disabled range or in the range of a running INIT. The commit keeps its
@@ -647,9 +650,18 @@ A location is returned to its pool only after a grace period that began after
 the event that unpublished it (a commit, or the abort of a promote whose frame
 may have received redirected requests). The grace period ends when every
 demand access dispatched before it began has completed. A copy from a frame
-(demote, demote to far and frame compact) also waits for a grace period after
-it takes its lock and before its first copy read, so that writes dispatched
-before the lock have reached the frame.
+(demote, demote to far, frame compact and promote from far) also waits for a
+grace period after it takes its lock and before its first copy read, so that
+writes dispatched before the lock have reached the frame.
+
+Two grace periods run side by side. The first counts every demand access,
+and the second only those that reach a frame or a far frame (reads and
+writes of near and far pages and redirected accesses). Reads served by the
+decompressors, a promote's triggering read and a decompress-only read, read
+only chunks and wait for an engine, so under bursts of compressed reads they
+stretch the first period to thousands of cycles. Frees of frames and far
+frames and the waits of copies from a frame use the second period, which is
+bounded by the DRAM and far latencies. Frees of chunks use the first.
 
 The free record of a commit or release is written to a record RAM with the
 operation, one record a context, and the context keeps the ``gp_count`` of
@@ -1053,20 +1065,24 @@ Signal              Width    Meaning
 ==================  =======  ==============================================================
 
 A grace period is requested by level and counted by ``hic_lock``. A context
-that samples ``gp_count`` at an event may reuse what the event unpublished
-once ``gp_count`` has advanced by two, because the first period to end may
-have begun before the event.
+that samples ``gp_count`` or ``gp_frame_count`` at an event may reuse what
+the event unpublished once that count has advanced by two, because the first
+period to end may have begun before the event.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning
 ==================  =======  ==============================================================
 ``gp_req``          1        some context waits for a grace period (``hic_mig``)
 ``gp_count``        4        grace periods completed, wraps (``hic_lock``)
+``gp_frame_req``    1        some context waits for a period of the accesses that reach a
+                             frame (``hic_mig``)
+``gp_frame_count``  4        such periods completed, wraps (``hic_lock``)
 ==================  =======  ==============================================================
 
 ``hic_lock`` counts a demand access from the dispatch that sends it
 downstream, redirects it, starts its promote or hands it to a decompress-only
-job, until its last completion. A request parked in the dispatch stage is not
+job, until its last completion. The second count takes only the accesses
+sent downstream, to the far port or redirected. A request parked in the dispatch stage is not
 counted while it is held, and it is counted again from the dispatch of its
 replay. ``hic_lock`` observes the downstream returns ``rr_*`` and ``br_*``,
 the far write completions ``fb_*`` and the forwarded lines ``fr_*`` for
@@ -1534,7 +1550,9 @@ or far promotes in flight. Neither of those two kinds counts toward the four.
 
 An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
-is set. Both are set for a walker move whose context a demand promote took.
+is set. Both are set for a walker move whose context a demand promote took,
+and for a walker move refused a frame at the reserve, which reports
+``HIC_MD_SKIPPED`` and its own kind.
 Only ``md_requeue`` is set for a promote that committed with its frame below
 ``bnd_frame`` (allowed once a host write was redirected to it, Section 7.2).
 The walker moves such a page as a frame compact before the space is handed
@@ -1587,6 +1605,14 @@ Signal              Width    Meaning
 ``ini_count``       28       its page count
 ==================  =======  ==============================================================
 
+``hic_mig`` drives ``frame_recover`` from the walker. It is set by the first
+cycle in which the walker is paused at the frame reserve and cleared when
+``al_frames`` reaches ``pol_frame_high_wm`` or the walk ends. While it is
+high the top level ORs it into bit 0 (DEMOTE) of the ``pol_en`` that
+``hic_heat`` and the migration contexts see, so the sweep runs and demote
+candidates are taken whatever ``POLICY_EN`` holds (HIC-MIG-12). The budget
+is already ignored at or below ``FRAME_LOW_WM``.
+
 ``hic_lock`` must start no demand promote of a page in the ``ini_*`` range
 while ``ini_valid`` is high. A read there is served as a decompress-only job,
 and a write is held as when no frame is free.
@@ -1635,8 +1661,9 @@ whatever burst holds read slot 0 of port 0.
 ``al_frames`` of Section 8.4; ``ms_*``, ``md_*``, ``ctx_busy``, ``ctx_far``,
 ``dis_*``, ``bnd_*``, ``far_state`` and ``ini_*`` of Section 8.6; ``gp_req`` (named
 ``cmd_gp_req`` at the ``hic_mig`` level, where it is ORed with the contexts'
-request) and ``gp_count`` of Section 7.4; ``pol_frame_low_wm`` and
-``epoch_tick`` of Section 8.7; the geometry ``cfg_host_pages``,
+request) and ``gp_count`` of Section 7.4; ``pol_frame_low_wm``,
+``pol_frame_high_wm`` and ``epoch_tick`` of Section 8.7; the output
+``frame_recover``; the geometry ``cfg_host_pages``,
 ``cfg_tt_base``, ``cfg_mgd_chunks``, ``cfg_pool_limit`` and
 ``cfg_far_frames``; and the walker's metadata read port of the following
 table, which ``hic_mig`` passes to ``hic_meta_mux``.

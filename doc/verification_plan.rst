@@ -1097,6 +1097,19 @@ and passes in its make target, and "planned run" one that is not written yet.
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
        with BAD_COMMAND.
      - HIC-PG-04, HIC-CMD-11
+   * - ``far_drain_frame_reserve``
+     - TC-HIC-158
+     - built
+     - A walk of 48 frame moves (variant F: FAR_DRAIN of 48 far pages with
+       the far model at 800 to 1,200 cycles, variant N: RANGE_DISABLE of
+       48 compressed pages) starts with ``FRAME_LOW_WM`` 12 frames below
+       the free count and ``POLICY_EN.DEMOTE`` off. Reads of the moved pages
+       run throughout, and writes to 40 zero pages, one every 100 cycles,
+       take the count to the watermark while moves are in flight. The
+       command must complete OK with every page moved, at least one page
+       must have been demoted by frame recovery, and every page reads back
+       its data.
+     - HIC-MIG-12, HIC-CMD-11
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1278,7 +1291,7 @@ test cases.
    * - HIC-MIG-11
      - TC-HIC-52, TC-HIC-108
    * - HIC-MIG-12
-     - TC-HIC-42
+     - TC-HIC-42, TC-HIC-158
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
@@ -1348,7 +1361,7 @@ test cases.
      - TC-HIC-43, TC-HIC-97, TC-HIC-108, TC-HIC-148
    * - HIC-CMD-11, HIC-CMD-12
      - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-97, TC-HIC-99, TC-HIC-107,
-       TC-HIC-110, TC-HIC-148, TC-HIC-157
+       TC-HIC-110, TC-HIC-148, TC-HIC-157, TC-HIC-158
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15

@@ -511,6 +511,8 @@ module hic_core #(
   wire ld_ok;
   wire gp_req;
   wire [3:0] gp_count;
+  wire gp_frame_req;
+  wire [3:0] gp_frame_count;
 
   // disabled ranges and the running INIT
   wire ini_valid;
@@ -605,6 +607,7 @@ module hic_core #(
   wire al_busy;
   wire [`HIC_IDX_W-1:0] al_frames;
   wire [`HIC_IDX_W-1:0] al_reserve;
+  wire frame_recover;
 
   // metadata requesters ahead of the multiplexer
   wire cache_mr_valid;
@@ -1050,6 +1053,8 @@ module hic_core #(
       .ld_ok            (ld_ok),
       .gp_req           (gp_req),
       .gp_count         (gp_count),
+      .gp_frame_req     (gp_frame_req),
+      .gp_frame_count   (gp_frame_count),
       .hs_valid         (hs_valid),
       .hs_page          (hs_page),
       .hot_valid        (hot_valid),
@@ -1509,6 +1514,8 @@ module hic_core #(
       .ctx_waited       (ctx_waited),
       .gp_req           (gp_req),
       .gp_count         (gp_count),
+      .gp_frame_req     (gp_frame_req),
+      .gp_frame_count   (gp_frame_count),
       .gr_valid         (gr_valid),
       .gr_ready         (gr_ready),
       .gr_addr          (gr_addr),
@@ -1587,6 +1594,7 @@ module hic_core #(
       .al_busy          (al_busy),
       .al_frames        (al_frames),
       .al_reserve       (al_reserve),
+      .frame_recover    (frame_recover),
       .cmd_valid        (cmd_valid),
       .cmd_ready        (cmd_ready),
       .cmd_rec          (cmd_rec),
@@ -1783,6 +1791,9 @@ module hic_core #(
   // Access tracking
   // ==========================================================================
 
+  // Frame recovery of a paused walk sweeps for demote candidates.
+  wire [3:0] heat_pol_en = pol_en | {3'b000, frame_recover};
+
   // The bank pipelines take valid/ready requests that stay until accepted,
   // so a heat update is never withdrawn here.
   hic_heat #(
@@ -1815,7 +1826,7 @@ module hic_core #(
       .pol_promote_th  (pol_promote_th),
       .pol_demote_th   (pol_demote_th),
       .pol_sample_rate (pol_sample_rate),
-      .pol_en          (pol_en),
+      .pol_en          (heat_pol_en),
       .epoch           (epoch),
       .epoch_tick      (epoch_tick),
       .cfg_enable      (cfg_enable),

@@ -94,9 +94,11 @@ module hic_lock #(
     // contexts that host requests are held on
     output wire [ENTRIES-1:0] ctx_waited,
 
-    // grace periods
+    // grace periods, of every demand access and of those that reach a frame
     input  wire       gp_req,
     output wire [3:0] gp_count,
+    input  wire       gp_frame_req,
+    output wire [3:0] gp_frame_count,
 
     // heat samples
     output wire [            `HIC_MC_BANKS-1:0] hs_valid,
@@ -234,6 +236,7 @@ module hic_lock #(
   wire [           Lanes-1:0] flag_expired;
 
   wire [           Lanes-1:0] count_valid;
+  wire [           Lanes-1:0] count_frame;
   wire [           Lanes-1:0] job_push;
   wire [           Lanes-1:0] job_room;
   wire [           Lanes-1:0] far_push;
@@ -505,6 +508,7 @@ module hic_lock #(
           .disp_keep       (disp_keep[lane]),
           .job_push        (job_push[lane]),
           .count_valid     (count_valid[lane]),
+          .count_frame     (count_frame[lane]),
           .promote_enable  (read_promote_enable),
           .pol_promote_th  (pol_promote_th),
           .epoch_low       (epoch[7:0]),
@@ -872,6 +876,32 @@ module hic_lock #(
       .fr_index   (tag_index(fr_tag)),
       .gp_req     (gp_req),
       .gp_count   (gp_count)
+  );
+
+  // Reads served by the decompressors wait for an engine, and only chunks
+  // are read for them, so the frees of frames and the copies from frames
+  // wait for a period that leaves them out.
+  hic_lock_grace #(
+      .TAGS       (Tags),
+      .INDEX_W    (IndexW),
+      .PORT_TAGS  (PortTags),
+      .WRITE_FIRST(`HIC_RD_SLOTS),
+      .LANES      (Lanes),
+      .DONES      (4)
+  ) u_grace_frame (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count_valid(count_valid & count_frame),
+      .count_index(disp_index),
+      .rr_valid   (rr_valid),
+      .rr_slot    (rr_slot),
+      .br_valid   (done_valid),
+      .br_slot    (done_slot),
+      .fr_valid   (fr_valid),
+      .fr_ready   (fr_ready),
+      .fr_index   (tag_index(fr_tag)),
+      .gp_req     (gp_frame_req),
+      .gp_count   (gp_frame_count)
   );
 
   // ----------------------------------------------------------------------------

@@ -76,6 +76,7 @@ module hic_lock_lane #(
     output wire             disp_keep,
     output wire             job_push,
     output wire             count_valid,
+    output wire             count_frame,
 
     // DRAM pages of the entry frame and of the redirect destination
     input wire [`HIC_PAGE_W-1:0] entry_page,
@@ -525,6 +526,7 @@ module hic_lock_lane #(
   assign job_push = (outcome == OutJob);
   assign count_valid = (outcome == OutDemand) || (outcome == OutRedirect) ||
       (outcome == OutStart) || (outcome == OutJob) || (outcome == OutFar);
+  assign count_frame = (outcome == OutDemand) || (outcome == OutRedirect) || (outcome == OutFar);
 
   // ----------------------------------------------------------------------------
   // Far demand line

@@ -81,6 +81,8 @@ module hic_mig #(
     // grace periods
     output wire       gp_req,
     input  wire [3:0] gp_count,
+    output wire       gp_frame_req,
+    input  wire [3:0] gp_frame_count,
 
     // migration class of hic_arb
     output wire                   gr_valid,
@@ -167,6 +169,7 @@ module hic_mig #(
     input  wire                   al_busy,
     input  wire [ `HIC_IDX_W-1:0] al_frames,
     output wire [ `HIC_IDX_W-1:0] al_reserve,
+    output wire                   frame_recover,
 
     // commands, completions and status
     input  wire                      cmd_valid,
@@ -327,6 +330,7 @@ module hic_mig #(
       .al_op           (al_op),
       .al_busy         (al_busy),
       .al_frames       (al_frames),
+      .frame_recover   (frame_recover),
       .ms_valid        (ms_valid),
       .ms_ready        (ms_ready),
       .ms_kind         (ms_kind),
@@ -351,6 +355,7 @@ module hic_mig #(
       .gp_req          (cmd_gp_req),
       .gp_count        (gp_count),
       .pol_frame_low_wm(pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
       .epoch_tick      (epoch_tick),
       .cfg_host_pages  (cfg_host_pages),
       .cfg_tt_base     (cfg_tt_base),
@@ -442,6 +447,9 @@ module hic_mig #(
   // ----------------------------------------------------------------------------
   // Contexts
   // ----------------------------------------------------------------------------
+  // Frame recovery of a paused walk demotes whatever POLICY_EN.DEMOTE holds.
+  wire [3:0] ctx_pol_en = pol_en | {3'b000, frame_recover};
+
   wire                           ctx_ts_valid;
   wire [             TASK_W-1:0] ctx_ts_task;
   wire [                    2:0] ctx_ts_mode;
@@ -535,13 +543,15 @@ module hic_mig #(
       .pol_demote_budget(pol_demote_budget),
       .pol_frame_low_wm (pol_frame_low_wm),
       .pol_frame_high_wm(pol_frame_high_wm),
-      .pol_en           (pol_en),
+      .pol_en           (ctx_pol_en),
       .pol_demote_th    (pol_demote_th),
       .epoch_low        (epoch_low),
       .epoch_tick       (epoch_tick),
       .al_frames        (al_frames),
       .gp_req           (ctx_gp_req),
       .gp_count         (gp_count),
+      .gp_frame_req     (gp_frame_req),
+      .gp_frame_count   (gp_frame_count),
       .aq_valid         (aq_valid),
       .aq_ready         (aq_ready),
       .aq_pool          (aq_pool),

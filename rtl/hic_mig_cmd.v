@@ -46,6 +46,7 @@ module hic_mig_cmd #(
     output wire [            1:0] al_op,
     input  wire                   al_busy,
     input  wire [ `HIC_IDX_W-1:0] al_frames,
+    output wire                   frame_recover,
 
     // page moves in the context block
     output wire                     ms_valid,
@@ -76,6 +77,7 @@ module hic_mig_cmd #(
 
     // policy and geometry
     input wire [ `HIC_IDX_W-1:0] pol_frame_low_wm,
+    input wire [ `HIC_IDX_W-1:0] pol_frame_high_wm,
     input wire                   epoch_tick,
     input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
     input wire [`HIC_PAGE_W-1:0] cfg_tt_base,
@@ -278,8 +280,10 @@ module hic_mig_cmd #(
       .walk_error      (walk_error),
       .walk_no_space   (walk_no_space),
       .walk_moved      (walk_moved),
+      .walk_frame_recover(frame_recover),
       .cfg_tt_base     (cfg_tt_base),
       .pol_frame_low_wm(pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
       .al_frames       (al_frames),
       .epoch_tick      (epoch_tick),
       .wm_valid        (wm_valid),

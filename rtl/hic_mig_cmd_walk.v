@@ -24,10 +24,12 @@ module hic_mig_cmd_walk #(
     output wire                   walk_error,
     output wire                   walk_no_space,
     output wire [           31:0] walk_moved,
+    output wire                   walk_frame_recover,
 
     // geometry and frame reserve
     input wire [`HIC_PAGE_W-1:0] cfg_tt_base,
     input wire [ `HIC_IDX_W-1:0] pol_frame_low_wm,
+    input wire [ `HIC_IDX_W-1:0] pol_frame_high_wm,
     input wire [ `HIC_IDX_W-1:0] al_frames,
     input wire                   epoch_tick,
 
@@ -93,6 +95,7 @@ module hic_mig_cmd_walk #(
   reg [LineW:0] lines_left_reg;
   reg [OutW-1:0] moves_out_reg;
   reg [PauseW-1:0] pause_ticks_reg;
+  reg recover_reg;
 
   // The last line holds page walk_end - 1.
   wire [LineW:0] first_line = {1'b0, walk_first[PageW-1:1]};
@@ -594,10 +597,29 @@ module hic_mig_cmd_walk #(
     end
   end
 
+  // ----------------------------------------------------------------------------
+  // Frame recovery
+  // ----------------------------------------------------------------------------
+  // A pause at the reserve turns demotion on until the free frames reach the
+  // high watermark, so that the walker is not paused again by the next frame
+  // it takes.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recover_reg <= 1'b0;
+    end else if (walk_start || !active_reg || stop_reg) begin
+      recover_reg <= 1'b0;
+    end else if (paused) begin
+      recover_reg <= 1'b1;
+    end else if (al_frames >= pol_frame_high_wm) begin
+      recover_reg <= 1'b0;
+    end
+  end
+
   assign walk_busy        = active_reg;
   assign walk_fix_pending = !fix_empty;
   assign walk_error       = error_reg;
   assign walk_no_space    = no_space_reg;
   assign walk_moved       = moved_reg;
+  assign walk_frame_recover = recover_reg;
 
 endmodule

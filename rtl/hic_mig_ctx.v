@@ -80,9 +80,11 @@ module hic_mig_ctx #(
     input  wire                   epoch_tick,
     input  wire [ `HIC_IDX_W-1:0] al_frames,
 
-    // grace periods
+    // grace periods, of every demand access and of those that reach a frame
     output wire       gp_req,
     input  wire [3:0] gp_count,
+    output wire       gp_frame_req,
+    input  wire [3:0] gp_frame_count,
 
     // allocator
     output reg                    aq_valid,
@@ -226,6 +228,9 @@ module hic_mig_ctx #(
   reg  [             GraceW-1:0] free_stamp    [0:Ctxs-1];
   reg  [               Ctxs-1:0] grace_ok;
   reg  [               Ctxs-1:0] grace_abort;
+  reg  [               Ctxs-1:0] frame_ok;
+  reg  [               Ctxs-1:0] frame_abort;
+  reg  [               Ctxs-1:0] free_frame;
   reg  [               Ctxs-1:0] free_due;
   reg  [               Ctxs-1:0] free_ready;
   reg  [               Ctxs-1:0] md_pend;
@@ -240,6 +245,7 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] cancel_sent;
   reg  [               Ctxs-1:0] way_freed;
   reg  [               Ctxs-1:0] final_place;
+  reg  [               Ctxs-1:0] frame_short;
   reg  [              Lanes-1:0] acq_busy_reg;
 
   wire [               Ctxs-1:0] idle_vec;
@@ -1161,6 +1167,9 @@ module hic_mig_ctx #(
       free_ripe      <= {Ctxs{1'b0}};
       grace_ok       <= {Ctxs{1'b0}};
       grace_abort    <= {Ctxs{1'b0}};
+      frame_ok       <= {Ctxs{1'b0}};
+      frame_abort    <= {Ctxs{1'b0}};
+      free_frame     <= {Ctxs{1'b0}};
       md_pend        <= {Ctxs{1'b0}};
       md_ends        <= {Ctxs{1'b0}};
       md_again       <= {Ctxs{1'b0}};
@@ -1169,6 +1178,7 @@ module hic_mig_ctx #(
       cancel_sent    <= {Ctxs{1'b0}};
       way_freed      <= {Ctxs{1'b0}};
       final_place    <= {Ctxs{1'b0}};
+      frame_short    <= {Ctxs{1'b0}};
       for (c = 0; c < Ctxs; c = c + 1) begin
         phase[c]   <= PhIdle;
         kind[c]    <= `HIC_MK_PROMOTE;
@@ -1221,6 +1231,7 @@ module hic_mig_ctx #(
           abort_seen[c]    <= 1'b0;
           cancel_sent[c]   <= 1'b0;
           final_place[c]   <= 1'b0;
+          frame_short[c]   <= 1'b0;
           kind[c]          <= ps_kind;
           page[c]          <= ps_page;
           walker[c]        <= 1'b0;
@@ -1242,6 +1253,7 @@ module hic_mig_ctx #(
           abort_seen[c]    <= 1'b0;
           cancel_sent[c]   <= 1'b0;
           final_place[c]   <= 1'b0;
+          frame_short[c]   <= 1'b0;
           kind[c]          <= ms_fire ? ms_kind : `HIC_MK_DEMOTE;
           page[c]          <= ms_fire ? ms_page : hc_demote_page;
           walker[c]        <= ms_fire;
@@ -1276,6 +1288,8 @@ module hic_mig_ctx #(
             fenced[c]       <= commit_fenced;
             grace_ok[c]     <= rec_ok[RecW-1];
             grace_abort[c]  <= rec_abort[RecW-1];
+            frame_ok[c]     <= (rec_ok[RecW-2-:`HIC_POOL_W] != `HIC_POOL_CHUNK);
+            frame_abort[c]  <= (rec_abort[RecW-2-:`HIC_POOL_W] != `HIC_POOL_CHUNK);
           end
 
           // operation results
@@ -1289,13 +1303,13 @@ module hic_mig_ctx #(
                   far_route[c]   <= 1'b1;
                   need[c]        <= 3'd1;
                   phase[c]       <= PhGrace;
-                  grace_stamp[c] <= gp_count;
+                  grace_stamp[c] <= gp_frame_count;
                 end else if (acq_incomp[page[c][`HIC_PG_BANK]]) begin
                   skip[c]  <= 1'b1;
                   phase[c] <= PhCommit;
                 end else begin
                   phase[c]       <= PhGrace;
-                  grace_stamp[c] <= gp_count;
+                  grace_stamp[c] <= gp_frame_count;
                 end
               end else if ((kind[c] == `HIC_MK_EVACUATE) &&
                            !acq_chunk_high[page[c][`HIC_PG_BANK]]) begin
@@ -1315,7 +1329,7 @@ module hic_mig_ctx #(
               end else begin
                 need[c]        <= 3'd1;
                 phase[c]       <= PhGrace;
-                grace_stamp[c] <= gp_count;
+                grace_stamp[c] <= gp_frame_count;
               end
             end else if ((res_status[c] == `HIC_OS_MISS) &&
                          (walker[c] || ((kind[c] == `HIC_MK_DEMOTE) && !refetch[c]))) begin
@@ -1350,7 +1364,7 @@ module hic_mig_ctx #(
               `HIC_OS_CANCEL: begin
                 pass[c]        <= (pass[c] == 2'd2) ? 2'd2 : pass[c] + 2'd1;
                 phase[c]       <= PhGrace;
-                grace_stamp[c] <= gp_count;
+                grace_stamp[c] <= gp_frame_count;
               end
               `HIC_OS_OK, `HIC_OS_ABORT: begin
                 phase[c]      <= PhIdle;
@@ -1358,14 +1372,17 @@ module hic_mig_ctx #(
                 free_abort[c] <= (res_status[c] == `HIC_OS_ABORT);
                 free_grace[c] <= (res_status[c] == `HIC_OS_ABORT) ? grace_abort[c] : grace_ok[c];
                 free_ripe[c]  <= 1'b0;
-                free_stamp[c] <= gp_count;
+                free_frame[c] <= (res_status[c] == `HIC_OS_ABORT) ? frame_abort[c] : frame_ok[c];
+                free_stamp[c] <= ((res_status[c] == `HIC_OS_ABORT) ? frame_abort[c] : frame_ok[c]) ?
+                    gp_frame_count : gp_count;
                 if (walker[c] || (fenced[c] && (res_status[c] == `HIC_OS_OK))) begin
                   md_pend[c]   <= 1'b1;
-                  md_result[c] <= aborted_md(res_status[c], md_plan[c]);
+                  md_result[c] <= frame_short[c] ? `HIC_MD_SKIPPED :
+                      aborted_md(res_status[c], md_plan[c]);
                   md_pg[c]     <= page[c];
                   md_ends[c]   <= walker[c];
-                  md_again[c]  <= fenced[c] && (res_status[c] == `HIC_OS_OK);
-                  md_knd[c]    <= `HIC_MK_FRAME_COMPACT;
+                  md_again[c]  <= frame_short[c] || (fenced[c] && (res_status[c] == `HIC_OS_OK));
+                  md_knd[c]    <= frame_short[c] ? kind[c] : `HIC_MK_FRAME_COMPACT;
                 end
               end
               default: begin
@@ -1377,7 +1394,8 @@ module hic_mig_ctx #(
                   free_abort[c] <= 1'b0;
                   free_grace[c] <= grace_ok[c];
                   free_ripe[c]  <= 1'b0;
-                  free_stamp[c] <= gp_count;
+                  free_frame[c] <= frame_ok[c];
+                  free_stamp[c] <= frame_ok[c] ? gp_frame_count : gp_count;
                   if (walker[c]) begin
                     md_pend[c]   <= 1'b1;
                     md_result[c] <= `HIC_MD_ERROR;
@@ -1409,18 +1427,21 @@ module hic_mig_ctx #(
           end
 
           // grace wait, then allocate or start
-          if ((phase[c] == PhGrace) && ((gp_count - grace_stamp[c]) >= 4'd2)) begin
+          if ((phase[c] == PhGrace) && ((gp_frame_count - grace_stamp[c]) >= 4'd2)) begin
             phase[c] <= (have[c] < need[c]) ? PhAlloc : PhStart;
           end
 
-          // allocation answers, one request at a time per context
+          // Allocation answers, one request at a time per context. A walker
+          // move refused a frame at the reserve is released and goes back to
+          // the walker, which pauses on it instead of ending the walk.
           if (ar_valid && !route_copy && (route_ctx == c[CtxW-1:0])) begin
             if (ar_ok) begin
               have[c]  <= have[c] + 3'd1;
               phase[c] <= (have[c] + 3'd1 < need[c]) ? PhAlloc : PhStart;
             end else begin
-              status[c] <= StatusNoSpace;
-              phase[c]  <= PhCommit;
+              status[c]      <= StatusNoSpace;
+              frame_short[c] <= walker[c] && (ar_pool == `HIC_POOL_FRAME);
+              phase[c]       <= PhCommit;
             end
           end
           if (ar_valid && route_copy && ar_ok && (route_ctx == c[CtxW-1:0])) begin
@@ -1461,10 +1482,12 @@ module hic_mig_ctx #(
   // A record waits for its grace period in the record RAM, against the stamp
   // of its own context, and is queued only when ripe. Records that wait in
   // the queue would let a few slow grace periods hold up every later commit.
+  // A record of frames counts the periods of the accesses that reach frames,
+  // so decompressor reads, which read only chunks, never delay it.
   always @(*) begin : b_free_ready
     integer c;
     for (c = 0; c < Ctxs; c = c + 1) begin
-      free_due[c]   = ((gp_count - free_stamp[c]) >= 4'd2);
+      free_due[c]   = (((free_frame[c] ? gp_frame_count : gp_count) - free_stamp[c]) >= 4'd2);
       free_ready[c] = free_pend[c] && (!free_grace[c] || free_ripe[c] || free_due[c]);
     end
   end
@@ -1551,7 +1574,8 @@ module hic_mig_ctx #(
     end
   end
 
-  assign gp_req = grace_wait_any || (|(free_pend & ~free_ready));
+  assign gp_req = |(free_pend & ~free_ready & ~free_frame);
+  assign gp_frame_req = grace_wait_any || (|(free_pend & ~free_ready & free_frame));
 
   assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
       !(|mo_busy_reg) && !(|acq_busy_reg) && !(|hold_valid_reg) && !s1_valid_reg && !ts_valid;

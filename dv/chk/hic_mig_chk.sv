@@ -564,8 +564,10 @@ module hic_mig_ctx_chk #(
     input wire                clk,
     input wire                rst_n,
     input wire [         3:0] gp_count,
+    input wire [         3:0] gp_frame_count,
     input wire [CONTEXTS-1:0] free_pend,
     input wire [CONTEXTS-1:0] free_grace,
+    input wire [CONTEXTS-1:0] free_frame,
     input wire                fp_fire,
     input wire [   CTX_W-1:0] fp_ctx,
     input wire [CONTEXTS-1:0] idle_vec,
@@ -579,20 +581,26 @@ module hic_mig_ctx_chk #(
   default disable iff (!rst_n);
 
   // Grace periods completed since each record's result, counted here from
-  // every step of gp_count and held at 2.
+  // every step of the count of the record's class and held at 2. A record
+  // of frames counts gp_frame_count, a record of chunks gp_count.
   logic [1:0] periods [CONTEXTS];
   logic [3:0] gp_last;
+  logic [3:0] gp_frame_last;
+  wire step_all = (gp_count != gp_last);
+  wire step_frame = (gp_frame_count != gp_frame_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gp_last <= 4'd0;
+      gp_frame_last <= 4'd0;
       for (int c = 0; c < CONTEXTS; c++) periods[c] <= 2'd0;
     end else begin
       gp_last <= gp_count;
+      gp_frame_last <= gp_frame_count;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (!free_pend[c]) begin
           periods[c] <= 2'd0;
-        end else if ((gp_count != gp_last) && (periods[c] != 2'd2)) begin
+        end else if ((free_frame[c] ? step_frame : step_all) && (periods[c] != 2'd2)) begin
           periods[c] <= periods[c] + 2'd1;
         end
       end
@@ -601,7 +609,7 @@ module hic_mig_ctx_chk #(
 
   // A record that needs a grace period leaves for the free queue only after
   // two periods have ended since its result, the step of this cycle included.
-  wire step = (gp_count != gp_last);
+  wire step = free_frame[fp_ctx] ? step_frame : step_all;
   wire [2:0] periods_now = {1'b0, periods[fp_ctx]} + {2'd0, step && free_pend[fp_ctx]};
 
   free_after_grace :
@@ -622,8 +630,10 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .gp_count  (gp_count),
+    .gp_frame_count(gp_frame_count),
     .free_pend (free_pend),
     .free_grace(free_grace),
+    .free_frame(free_frame),
     .fp_fire   (fp_fire),
     .fp_ctx    (fp_ctx),
     .idle_vec  (idle_vec),

@@ -82,6 +82,8 @@ module hic_cmd_tb_top;
   wire                       gp_req;
   logic [               3:0] gp_count = '0;
   logic [         IDX_W-1:0] pol_frame_low_wm = 28'd64;
+  logic [         IDX_W-1:0] pol_frame_high_wm = 28'd256;
+  wire                       frame_recover;
   logic                      epoch_tick = 1'b0;
   wire                       wm_valid;
   logic                      wm_ready = 1'b0;
@@ -127,6 +129,7 @@ module hic_cmd_tb_top;
       .al_op           (al_op),
       .al_busy         (al_busy),
       .al_frames       (al_frames),
+      .frame_recover   (frame_recover),
       .ms_valid        (ms_valid),
       .ms_ready        (ms_ready),
       .ms_kind         (ms_kind),
@@ -151,6 +154,7 @@ module hic_cmd_tb_top;
       .gp_req          (gp_req),
       .gp_count        (gp_count),
       .pol_frame_low_wm(pol_frame_low_wm),
+      .pol_frame_high_wm(pol_frame_high_wm),
       .epoch_tick      (epoch_tick),
       .cfg_host_pages  (28'(HOST_PAGES)),
       .cfg_tt_base     (28'(TT_BASE)),
@@ -842,6 +846,7 @@ module hic_cmd_tb_top;
       begin
         wait_cycles(3000);
         if (moved_kind.size() != 0) fail("walker promoted below the frame reserve");
+        if (!frame_recover) fail("a walker paused at the reserve did not start frame recovery");
         repeat (2) begin
           @(negedge clk) epoch_tick = 1'b1;
           @(negedge clk) epoch_tick = 1'b0;
@@ -852,6 +857,7 @@ module hic_cmd_tb_top;
     join
     expect_completion("disable with the reserve refilled", `HIC_CPL_OK, -1);
     if (moved_kind.size() == 0) fail("walker did not resume after the reserve was refilled");
+    if (frame_recover) fail("frame recovery outlasted its walk");
 
     moved_kind.delete();
     al_frames = 28'd64;

@@ -83,6 +83,8 @@ module hic_lock_tb;
   logic ld_ok;
   logic gp_req;
   wire [3:0] gp_count;
+  logic gp_frame_req = 1'b0;
+  wire [3:0] gp_frame_count;
   wire [Lanes-1:0] hs_valid;
   wire [Lanes*`HIC_PAGE_W-1:0] hs_page;
   wire [Lanes-1:0] hot_valid;
@@ -756,9 +758,12 @@ module hic_lock_tb;
   endtask
 
   // A parked request leaves the grace count, and a write parked for a frame
-  // asks for one and starts its promote when the frame arrives.
+  // asks for one and starts its promote when the frame arrives. A read given
+  // to a decompress-only job holds the period of every access but not the
+  // period of the accesses that reach a frame.
   task automatic test_grace_held();
     logic [3:0] start_count;
+    logic [3:0] start_frame;
     clear_seen();
     operation(`HIC_OP_ACQUIRE, 45, 28, `HIC_MK_EVACUATE);
     wait_cycles(6);
@@ -778,12 +783,17 @@ module hic_lock_tb;
     wait_cycles(12);
     expect_status("grace evacuate release", `HIC_OS_OK);
     start_count = gp_count;
+    start_frame = gp_frame_count;
     @(negedge clk);
     gp_req = 1'b1;
+    gp_frame_req = 1'b1;
     @(negedge clk);
     gp_req = 1'b0;
+    gp_frame_req = 1'b0;
     wait_cycles(3);
     if (gp_count != start_count) fail("grace: the replayed read was not counted");
+    if (gp_frame_count != start_frame + 4'd1)
+      fail("grace: the frame period waited for a decompress-only read");
     wait_cycles(30);
     if (gp_count != start_count + 4'd1) fail("grace: period did not end after the job");
     pol_en = 4'b0010;

@@ -65,6 +65,9 @@ module hic_mig_tb_top;
   logic [5:0] ld_line;
   logic gp_req;
   logic [3:0] gp_count = 0;
+  logic gp_frame_req;
+  logic [3:0] gp_frame_count = 0;
+  logic frame_recover;
   logic gr_valid, gr_ready = 0;
   logic [33:0] gr_addr;
   logic [5:0] gr_slot;
@@ -185,6 +188,8 @@ module hic_mig_tb_top;
       .ctx_waited('0),
       .gp_req(gp_req),
       .gp_count(gp_count),
+      .gp_frame_req(gp_frame_req),
+      .gp_frame_count(gp_frame_count),
       .gr_valid(gr_valid),
       .gr_ready(gr_ready),
       .gr_addr(gr_addr),
@@ -263,6 +268,7 @@ module hic_mig_tb_top;
       .al_busy(1'b0),
       .al_frames(28'd1000),
       .al_reserve(al_reserve),
+      .frame_recover(frame_recover),
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_ready),
       .cmd_rec(cmd_rec),
@@ -695,6 +701,7 @@ module hic_mig_tb_top;
         lcr_go <= 1;
       end
       if (cycle % 16 == 0) gp_count <= gp_count + 1;
+      if (cycle % 16 == 8) gp_frame_count <= gp_frame_count + 1;
       if (alloc_q.size() != 0) begin
         ar_valid <= 1;
         ar_pool <= alloc_q[0];

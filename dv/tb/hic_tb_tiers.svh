@@ -2227,6 +2227,106 @@
     finish_full();
   endtask
 
+  // A walk whose frame moves have started meets a free frame count that host
+  // writes to zero pages drive down to FRAME_LOW_WM (HIC-MIG-12, HIC-CMD-11).
+  // Variant F drains the far tier, variant N disables a range of compressed
+  // pages. Reads of the pages being moved keep demand accesses in flight, so
+  // each move waits a while between its start and its frame request, and the
+  // writes come in that window. DEMOTE is off, so only the frame recovery of
+  // the paused walk can return frames, and the command must still end OK with
+  // every page moved, some near pages having been demoted to make room.
+  localparam int ReserveNear = 96;
+  localparam int ReserveMoves = 48;
+  localparam int ReserveWrites = 40;
+  localparam int ReserveMargin = 12;
+  localparam int ReserveFirst = 3000;
+
+  bit reserve_reads_on;
+
+  task reserve_reads(int first);
+    int i;
+    i = 0;
+    while (reserve_reads_on) begin
+      wait_queue_room(4);
+      push_read(i % 2, $urandom_range(255), longint'(first + (i % ReserveMoves)) * 4096 +
+                64 * $urandom_range(63), 0);
+      i++;
+      wait_cycles(40);
+    end
+  endtask
+
+  task test_far_drain_frame_reserve();
+    bit [31:0] value;
+    bit slverr;
+    longint unsigned start;
+    int free_frames;
+    int first;
+    int status;
+    int count;
+    int demoted;
+    first = is_f() ? 2000 : 1000;
+    bringup_small(ReserveNear, CONTENT_CHUNKS, 2, is_f() ? 0 : ReserveMoves,
+                  is_f() ? ReserveMoves : 0);
+    set_backpressure(90, 85, 10, 60);
+    far_lat_min = 800;
+    far_lat_max = 1200;
+    wait_status_idle();
+
+    // The frame pool runs from the pool limit to the top of the region, and
+    // only the near pages hold frames.
+    free_frames = (MGD_CHUNKS - 16384) / 8 - ReserveNear;
+    policy_set(0, 0, 6, 64, free_frames - ReserveMargin, free_frames - 4, 20000, 2);
+
+    reserve_reads_on = 1'b1;
+    fork
+      reserve_reads(first);
+    join_none
+    if (is_f()) begin
+      cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, ReserveMoves, ReserveMoves);
+      start = cycle;
+      do begin
+        apb_read_raw(`HIC_REG_STATUS, value, slverr);
+        if (cycle - start > 2000) begin
+          tb_fail($sformatf("STATUS.FAR is %0d 2,000 cycles after the FAR_DRAIN push",
+                            value[5:4]));
+          end_test();
+        end
+      end while (value[5:4] != 2'd2);
+    end else begin
+      cmd_push(`HIC_CMD_RANGE_DISABLE, 1, first, ReserveMoves, 0, 1 << CPL_OK, ReserveMoves,
+               ReserveMoves);
+    end
+
+    // one written zero page every 100 cycles while the moves run
+    for (int i = 0; i < ReserveWrites; i++) begin
+      wait_queue_room(8);
+      push_write(i % 2, i, longint'(ReserveFirst + i) * 4096 + 64 * (i % 64), 0, BURST_INCR, 6,
+                 0, 0);
+      wait_cycles(100);
+    end
+    wait_cpl(is_f() ? "FAR_DRAIN at the frame reserve" : "RANGE_DISABLE at the frame reserve",
+             CmdLimit, status, count);
+    reserve_reads_on = 1'b0;
+    wait_idle();
+    if (!is_f()) run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, first, ReserveMoves, 0,
+                         1 << CPL_OK, 0, 0);
+    flush_tables();
+    expect_tiers(first, ReserveMoves, M_NEAR | M_COMP);
+    expect_tiers(ReserveFirst, ReserveWrites, M_NEAR | M_COMP);
+
+    // the frames for the writes beyond the margin came from recovery
+    demoted = ref_pages_in_state(0, ReserveNear, ST_COMP) +
+        ref_pages_in_state(ReserveFirst, ReserveWrites, ST_COMP) +
+        ref_pages_in_state(first, ReserveMoves, ST_COMP);
+    $display("INFO %0d pages demoted by frame recovery with DEMOTE off", demoted);
+    $display("MEASURE reserve_recovery_demotes=%0d", demoted);
+    if (demoted == 0) tb_fail("no page was demoted while the walk was paused at the reserve");
+    read_pages(first, ReserveMoves, 63);
+    read_pages(ReserveFirst, ReserveWrites, 63);
+    read_pages(0, ReserveNear, 63);
+    finish_full();
+  endtask
+
   // --------------------------------------------------------------------------
   // Reconfiguration bound (HIC-PRF-04)
   // --------------------------------------------------------------------------
@@ -4085,6 +4185,7 @@
       "irq_full_log":                 test_irq_full_log();
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
+      "far_drain_frame_reserve":      test_far_drain_frame_reserve();
       "reconfig_bound":               test_reconfig_bound();
       "reconfig_bound_resize":        test_reconfig_bound_resize();
       "reconfig_bound_disable":       test_reconfig_bound_disable();

@@ -38,7 +38,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
-             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job
+             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
+             far_drain_frame_reserve
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -206,7 +207,7 @@ TOP_TESTS_LONG := random_reset_mig random_mig reconfig_bound cmd_under_traffic \
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
              heat_far_promote_drain lock_grow_redirected lock_resize_error_page lock_recopy_bound \
-             far_drain_read_job
+             far_drain_read_job far_drain_frame_reserve
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS)) \
                     $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(t),$(call seed_test,$(r))), \
                       $(call seed_target,$(r))))) \
