@@ -1192,10 +1192,13 @@ were shown with a failing case.
        until the bursts stopped. The walks moved one page per 740 cycles (N
        shrink, 505 pages) and per 1,110 cycles (F COMPACT, 303 pages).
      - major
-     - Not fixed. The length of the grace periods under this load was not
-       traced to a class of demand access. On seed 1 of both variants every
-       command completed, both quiescent checks passed and every write
-       completed OKAY, but the longest read waited 67,136 cycles on F.
+     - The grace periods were stretched by reads served by the
+       decompressors, and frames now wait only for the accesses that reach
+       frames (DR-109). A walker move refused a frame pauses the walk and
+       starts frame recovery rather than ending it (DR-108). Before these
+       changes, on seed 1 of both variants every command completed, both
+       quiescent checks passed and every write completed OKAY, but the
+       longest read waited 67,136 cycles on F.
      - ``random_mig_sched`` on both variants (pending)
    * - DR-80
      - The runs of DR-78, after the reset. The four walker promotes of a
@@ -1212,6 +1215,46 @@ were shown with a failing case.
        share of engine starts for background jobs belongs to the copier and
        the decompressor.
      - ``random_mig_sched`` on both variants (pending)
+   * - DR-108
+     - FAR_DRAIN under the traffic of HIC-PRF-04 (F, one run in 16). Host
+       writes to zero and compressed pages took the free frames to 28,
+       below ``FRAME_LOW_WM`` of 64, while far promotes of the drain had
+       started. The first such promote to ask for its frame was refused at
+       the reserve, its context ended the move with NO_SPACE and the walker
+       ended the whole walk on it, after 1,535 of 1,536 pages, without the
+       pause of HIC-MIG-12. With ``POLICY_EN.DEMOTE`` off nothing returned
+       frames, so a pause alone would have ended NO_SPACE at its fourth
+       epoch tick.
+     - major
+     - A walker move refused a frame is released with its page unchanged
+       and sent back to the walker as skipped, ahead of the table's moves,
+       so the walker pauses on it. A pause starts frame recovery, in which
+       the heat sweep and demote starts run whatever ``POLICY_EN.DEMOTE``
+       holds, without the budget, until the free count reaches
+       ``FRAME_HIGH_WM``. HIC-MIG-12 lists the two cases that end a command
+       with NO_SPACE. The sweep reads the DRAM copy of the table, so pages
+       made near by a promote are found only after their entry is written
+       back.
+     - ``far_drain_frame_reserve`` (F: completed NO_SPACE with 0 of 48
+       pages moved before the change); ``reconfig_bound_drain`` and
+       ``far_drain`` on F seed 1; ``test-cmd`` (frame recovery while paused)
+   * - DR-109
+     - The runs of DR-79. A grace period ends when every demand access
+       dispatched before it has completed, and reads served by the
+       decompressors (the triggering read of a promote and decompress-only
+       reads) wait for an engine, which under bursts of compressed reads
+       takes thousands of cycles. Every demote waited for two such periods
+       after its lock and two after its commit before its frame was free.
+     - major
+     - ``hic_lock`` runs a second grace period that counts only the accesses
+       that reach a frame or far frame (near, far and redirected), which
+       the DRAM and far latencies bound. Copies from a frame and frees of
+       frames and far frames wait for it, and frees of chunks, which the
+       decompressor reads reach, still wait for the period of every access
+       (HIC-MIG-03, HIC-MIG-14).
+     - ``test-lock`` (a decompress-only read holds the first period and not
+       the second); the ``free_after_grace`` assertion, which counts each
+       record's own period; ``random_mig_sched`` F seed 1 (pending)
    * - DR-84
      - ``make synth UNIT=hic_lock`` maps the unit to 297,909 cells, about
        twice the aim of 150,000 a unit. The hold block keeps a 32-bit

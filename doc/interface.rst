@@ -1575,9 +1575,9 @@ commits in the error state there ends the RESIZE with status ERROR
 (HIC-CMD-08).
 
 **HIC-CMD-08** When a page move of RESIZE fails, the command completes with
-status ERROR. When it runs out of space (HIC-MIG-12), it completes with NO_SPACE. A page
-in the error state that holds space being handed over cannot be moved, and
-the command completes with status ERROR. Such a page is taken to hold the
+status ERROR. When it runs out of space (HIC-MIG-12), it completes with
+NO_SPACE. A page in the error state that holds space being handed over cannot
+be moved, and the command completes with status ERROR. Such a page is taken to hold the
 chunks of slots 0 to ``n-1`` (``n`` = ceil(length/512)) when its length field
 is nonzero, and otherwise the frame in slot 0 when slot 0 is nonzero.
 In every case step 4 is not done. The receiving pool's bound stays where it
