@@ -883,10 +883,11 @@ is that number less the frames of near pages and of pages in the error state
 that hold a frame (HIC-CMD-08). While a command runs, migrations hold at most
 64 frames beyond those (a destination and a source waiting for its grace
 period for each lock entry). A command can therefore end NO_SPACE for want of
-frames only when it has run for at least three epochs after its walker first
-paused, and when, at its completion, the frames that near and error pages
-leave free are at most ``FRAME_LOW_WM + 64`` while recovery has found no
-page to demote.
+frames only when at least three whole epochs have passed between its first
+pause and its completion, and when, at its completion, the frames that near
+and error pages leave free are at most ``FRAME_LOW_WM + 64``. Recovery runs
+throughout the pause, so with short epochs a pause can reach its fourth tick
+while demotes that would have raised the count are still in flight.
 
 **HIC-MIG-13** Under the conditions of HIC-PRF-04, no host request waits more
 than 4,000 cycles, and every started migration finishes.
