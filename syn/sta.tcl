@@ -27,12 +27,6 @@ foreach netlist $netlists {
 link_design -no_black_boxes $top
 read_sdc [file join [file dirname [info script]] hic.sdc]
 
-# The reset net is not buffered before placement, so its fanout delay would
-# hide the data paths. Reset timing is signed off after placement.
-if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_false_path -from [get_ports rst_n]
-}
-
 # ----------------------------------------------------------------------------
 # Path groups
 # ----------------------------------------------------------------------------
