@@ -280,7 +280,8 @@ TOP_NETLISTS  := $(foreach unit,$(TOP_TIMED),$(TOP_NETLIST_$(unit)))
 TOP_STUBS     := $(foreach unit,$(TOP_BLACKBOX),$(TOP_OUT)/hic_top_$(VARIANT)/$(unit).stub.v)
 
 # A unit netlist depends on its own files and the shared modules only.
-SYN_GLUE      := $(addprefix $(RTL_DIR)/,hic_core.v hic_top_n.v hic_top_f.v hic_meta_mux.v)
+SYN_GLUE      := $(addprefix $(RTL_DIR)/,hic_core.v hic_top_n.v hic_top_f.v hic_meta_mux.v \
+                   hic_reset.v)
 SYN_UNIT_SRCS := $(foreach unit,$(TOP_UNITS) hic_far,\
                    $(filter $(RTL_DIR)/$(unit).v $(RTL_DIR)/$(unit)_%.v,$(SYN_SOURCES)))
 SYN_COMMON    := $(filter-out $(SYN_UNIT_SRCS) $(SYN_GLUE),$(SYN_SOURCES))

@@ -668,6 +668,91 @@ module hic_core #(
   wire [1:0] fqb_resp;
 
   // ==========================================================================
+  // Reset distribution
+  // ==========================================================================
+
+  // Every unit and the glue logic take their reset through a gate of their
+  // own, so the net of rst_n reaches a few gates rather than the reset of
+  // every flop of the block.
+  wire cfg_rst_n;
+  wire port_rst_n;
+  wire mcache_rst_n;
+  wire lock_rst_n;
+  wire arb_rst_n;
+  wire mig_rst_n;
+  wire comp_rst_n;
+  wire decomp_rst_n;
+  wire alloc_rst_n;
+  wire heat_rst_n;
+  wire glue_rst_n;
+
+  hic_reset u_cfg_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(cfg_rst_n)
+  );
+
+  hic_reset u_port_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(port_rst_n)
+  );
+
+  hic_reset u_mcache_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(mcache_rst_n)
+  );
+
+  hic_reset u_lock_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(lock_rst_n)
+  );
+
+  hic_reset u_arb_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(arb_rst_n)
+  );
+
+  hic_reset u_mig_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(mig_rst_n)
+  );
+
+  hic_reset u_comp_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(comp_rst_n)
+  );
+
+  hic_reset u_decomp_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(decomp_rst_n)
+  );
+
+  hic_reset u_alloc_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(alloc_rst_n)
+  );
+
+  hic_reset u_heat_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(heat_rst_n)
+  );
+
+  hic_reset u_glue_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(glue_rst_n)
+  );
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -677,7 +762,7 @@ module hic_core #(
       .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET)
   ) u_cfg (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (cfg_rst_n),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
       .s_apb_pwrite     (s_apb_pwrite),
@@ -761,7 +846,7 @@ module hic_core #(
       .WR_SLOTS  (WR_SLOTS)
   ) u_port (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (port_rst_n),
       .s0_awid       (s0_awid),
       .s0_awaddr     (s0_awaddr),
       .s0_awlen      (s0_awlen),
@@ -893,7 +978,7 @@ module hic_core #(
       .CTX_W(CtxW)
   ) u_mcache (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (mcache_rst_n),
       .lq_valid     (lq_valid),
       .lq_ready     (lq_ready),
       .lq_line      (lq_line),
@@ -984,7 +1069,7 @@ module hic_core #(
       .CTX_W     (CtxW)
   ) u_lock (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (lock_rst_n),
       .cq_valid         (cq_valid),
       .cq_page          (cq_page),
       .cq_line          (cq_line),
@@ -1103,7 +1188,7 @@ module hic_core #(
 
   hic_arb u_arb (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (arb_rst_n),
       .dq_valid  (dq_valid),
       .dq_write  (dq_write),
       .dq_addr   (dq_addr),
@@ -1311,7 +1396,7 @@ module hic_core #(
   wire cache_mr_go = cache_mr_valid && !fill_blocked;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!glue_rst_n) begin
       guard_write_busy_reg <= {WriteSources{1'b0}};
       guard_read_busy_reg  <= {ScanSources{1'b0}};
       wm_waiting_reg       <= 1'b0;
@@ -1367,7 +1452,7 @@ module hic_core #(
 
   hic_meta_mux u_meta_mux (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (glue_rst_n),
       .cache_mr_valid (cache_mr_go),
       .cache_mr_ready (cache_mr_ready),
       .cache_mr_addr  (cache_mr_addr),
@@ -1456,7 +1541,7 @@ module hic_core #(
       .TASK_W    (TaskW)
   ) u_mig (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (mig_rst_n),
       .mo_valid         (mo_valid),
       .mo_ready         (mo_ready),
       .mo_code          (mo_code),
@@ -1668,7 +1753,7 @@ module hic_core #(
       .CTX_W  (CtxW)
   ) u_comp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (comp_rst_n),
       .cj_valid (cj_valid),
       .cj_ready (cj_ready),
       .cj_ctx   (cj_ctx),
@@ -1694,7 +1779,7 @@ module hic_core #(
       .JOB_W  (TaskW)
   ) u_decomp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (decomp_rst_n),
       .xj_valid (xj_valid),
       .xj_ready (xj_ready),
       .xj_job   (xj_job),
@@ -1725,7 +1810,7 @@ module hic_core #(
       .FAR_EN(FAR_EN)
   ) u_alloc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (alloc_rst_n),
       .cfg_cbmp_base (cfg_cbmp_base),
       .cfg_fbmp_base (cfg_fbmp_base),
       .cfg_mgd_chunks(cfg_mgd_chunks),
@@ -1790,7 +1875,7 @@ module hic_core #(
       .HOLD_CYCLES(0)
   ) u_heat (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (heat_rst_n),
       .hs_valid        (hs_valid),
       .hs_page         (hs_page),
       .hot_valid       (hot_valid),
@@ -1839,11 +1924,19 @@ module hic_core #(
       wire [`HIC_WSLOT_W-1:0] far_wd_slot;
       wire [1:0] far_wd_busy;
 
+      wire far_rst_n;
+
+      hic_reset u_far_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(far_rst_n)
+      );
+
       hic_far #(
           .ERR_DROP_W(DropW)
       ) u_far (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (far_rst_n),
           .fh_valid     (fh_valid),
           .fh_ready     (fh_ready),
           .fh_write     (fh_write),
@@ -1925,7 +2018,7 @@ module hic_core #(
 
       hic_far_fr u_far_fr (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (glue_rst_n),
           .mig_fr_valid(mig_fr_valid),
           .mig_fr_ready(mig_fr_ready),
           .mig_fr_tag  (mig_fr_tag),

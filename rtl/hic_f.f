@@ -69,5 +69,6 @@ rtl/hic_heat_decay.v
 rtl/hic_far_wd.v
 rtl/hic_far_fr.v
 rtl/hic_far.v
+rtl/hic_reset.v
 rtl/hic_core.v
 rtl/hic_top_f.v

@@ -66,5 +66,6 @@ rtl/hic_meta_mux.v
 rtl/hic_heat_queue.v
 rtl/hic_heat.v
 rtl/hic_heat_decay.v
+rtl/hic_reset.v
 rtl/hic_core.v
 rtl/hic_top_n.v
