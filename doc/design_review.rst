@@ -1250,6 +1250,24 @@ were shown with a failing case.
      - ``deadline_exact`` in ``make test-lock`` and every top-level test. A
        deliberately late near bit was caught by it and by the frame wait
        rule in ``make test-lock``.
+   * - DR-118
+     - ``rst_n`` drove the synchronous reset and the port gates of every unit
+       as one net from the chip port. In the linked netlists of variant F,
+       with four units as port-only models, it had 317 loads (174 fF) and
+       took 559 ps after its 900 ps input budget, and the paths from it
+       missed 3.0 ns by 713 ps with -1,566 ns of total negative slack. The
+       timing runs had declared a false path from ``rst_n``, so no run
+       showed it.
+     - major
+     - The false path is removed. Each unit takes its reset from a gate of
+       its own in ``hic_core`` (``hic_reset``), which releases it one cycle
+       after ``rst_n``. The net of ``rst_n`` has 24 loads, and the worst
+       path from it misses by 216 ps, through ``rr_valid`` of ``hic_arb``
+       into the read return of ``hic_port`` (Hualpen-IMC Timing, Section
+       3.7). Not fixed further.
+     - ``make synth-top VARIANT=f`` with ``TOP_BLACKBOX``; ``first_cycle``,
+       ``disabled``, ``reset_mid``, ``reset_mid_drain``, ``reset_mid_mig``
+       and ``random_reset_mig`` on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -36,6 +36,15 @@ sender guarantees that the receiver has room.
 Vectors of lanes are flattened with lane 0 in the least significant bits, so
 lane ``i`` of a field of width ``W`` is ``field[i*W +: W]``.
 
+``rst_n`` drives one reset gate (``hic_reset``) for each unit and one for the
+glue logic of ``hic_core``, and each unit takes its reset from its own gate.
+The gate is ``rst_n`` ANDed with a register that holds ``rst_n`` of the
+previous cycle, so a unit enters reset in the cycle in which ``rst_n`` goes
+low and is released in the cycle after ``rst_n`` is first sampled high, which is
+the first cycle in which a port may accept a transfer (Hualpen-IMC
+Interface Specification, HIC-RST-03). Each gate drives the reset net of one
+unit, so the net of ``rst_n`` itself has few loads.
+
 2 Common modules
 ================
 
@@ -69,6 +78,8 @@ Module                    Behaviour
                           be counted a cycle before it can be popped
 ``hic_prio_enc``          lowest set bit of ``in`` as ``index``, and ``found``;
                           with ``ONE_HOT`` set, the index of a one-hot vector
+``hic_reset``             reset gate of one unit, ``unit_rst_n`` falls with ``rst_n``
+                          and rises one cycle after it
 ========================  ============================================================
 
 RAM read data is valid only in the cycle after the read, and it is undefined

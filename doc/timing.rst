@@ -17,8 +17,9 @@ small, and it gives the cell count of every module. No logic is optimized
 across a module boundary, so a count can differ from that of the earlier flat
 runs. The RAM macros are blackboxes timed from their own Liberty models. The
 netlist is not placed, so the clock is ideal, wires carry no load and no net
-is buffered beyond what ABC inserts. Paths from ``rst_n`` are not timed before
-placement because the reset net is not buffered yet.
+is buffered beyond what ABC inserts within a module. ``rst_n`` is timed as
+every other input, with the same budgets, and the runs declare no timing
+exception.
 
 The following table lists the reports that a run writes to
 ``build/synth/<unit>/``, or below ``BUILD_DIR`` when it is given.
@@ -106,6 +107,21 @@ Unit           Variant F                           Variant N
 ``hic_lock``                                       ``FAR_EN=0``
 ``hic_far``    defaults                            not present
 =============  ==================================  ==========================
+
+1.3 Reset
+---------
+
+``rst_n`` is a synchronous reset, so its paths are data paths. It reaches
+the flops of a unit through the unit's reset logic and the valid and ready
+outputs through the AND gates of each unit. In the block, ``rst_n`` drives
+one ``hic_reset`` gate for each unit and one for the glue logic of
+``hic_core`` (Hualpen-IMC Microarchitecture, Section 1), and each gate drives
+the reset net of its unit. A unit run gives the unit's ``rst_n`` the 900 ps
+input budget and the BUFx2 drive of every other input.
+
+Before placement, ABC buffers a reset net only inside a module, so a net that
+reaches many module instances is timed as one unbuffered net. The layout flow
+buffers it (Section 3.8).
 
 2 Unit results
 ==============
@@ -689,6 +705,87 @@ the lock half of the path. The remedy is RTL (a registered deadline write,
 or the dispatch of ``hic_mcache`` from flops) together with budgets that
 split the cycle between the two units, and it was not made in this landing.
 Variant N was not run with every unit mapped.
+
+3.7 Paths from ``rst_n``
+------------------------
+
+The following table gives the paths from ``rst_n`` in the unit runs of
+``make synth-top VARIANT=f`` on the RTL of this landing, with the slack of the
+worst path to an output and to a flop, the worst hold slack and the loads of
+the ``rst_n`` net after flattening. The other units were not mapped.
+
+==================  ==============  ==============  =====  =====
+Unit                To an output    To a flop       Hold   Loads
+==================  ==============  ==============  =====  =====
+``hic_cfg``         877 (``irq``)   1,684           47     11
+``hic_heat``        948             1,553           53     10
+``hic_far``         585             601             57     36
+``hic_arb``         633             957             114    91
+``hic_alloc``       759             252             86     36
+``hic_port``        751             527             116    83
+``hic_mcache``      -1.7            233             65     36
+==================  ==============  ==============  =====  =====
+
+The worst path of ``hic_cfg`` (877 ps) and of ``hic_arb`` (633 ps, to
+``grr_data``) now starts at ``rst_n``, below the figures of Section 2. The
+``hic_mcache`` path runs from ``rst_n`` through the admission gate of the
+input crossbar and the bank dispatch to ``dp_valid``, and it misses by
+1.7 ps between two port budgets.
+
+The following table gives the linked netlists of variant F with ``hic_lock``,
+``hic_mig``, ``hic_comp`` and ``hic_decomp`` as port-only models, so the
+``rst_n`` loads of those four units are missing. The first column is the RTL
+before the reset gates, the second the RTL of this landing.
+
+=========================  ================  ================
+Figure                     Before            After
+=========================  ================  ================
+Loads of the ``rst_n`` net  317 (174 fF)      24 (18 fF)
+Worst ``rst_n`` setup       -713              -216
+``rst_n`` to an output      148               688
+Worst setup, all paths      -713              -216
+Total negative slack (ns)   -1,566            -41
+Worst hold                  -35               -35
+=========================  ================  ================
+
+Before the change, the unbuffered ``rst_n`` net took 559 ps with a slew of
+1,237 ps. Both worst paths run from ``rst_n`` through the return routing of
+``hic_arb`` (``rr_valid``, which ``rst_n`` gates) and the read return of
+``hic_port`` to the read enable of a read buffer macro of ``u_rd1``. After
+the change the ``hic_reset`` gate of ``hic_arb`` takes 116 ps to 91 loads,
+and the path misses by 216 ps. A unit run times this path against two
+900 ps budgets, so neither unit run finds it. A reset register alone, with
+no gate, met every ``rst_n`` path of this run (1,010 ps to an output and
+1,976 ps to a flop, and 46 ps worst overall), but it leaves each unit out of
+reset at the first clock edge (Hualpen-IMC Microarchitecture, Section 1).
+
+3.8 Layout trial of ``hic_heat``
+--------------------------------
+
+``hic_heat`` with ``FAR_EN=1 HOLD_CYCLES=0`` was taken through the stock
+OpenROAD flow for ASAP7 with ``syn/hic.sdc``, the WC and BC corners,
+``NUM_CORES=2`` and 50% utilization. With the default hold repair the flow
+stopped at clock tree synthesis (RSZ-0060, maximum buffer count) after
+inserting 2,139 hold buffers. Every input feeds a flop through two or three
+cells, and after the clock tree (92 to 188 ps of latency) the 50 ps minimum
+input delay and the 50 ps uncertainty leave those paths up to 119 ps short
+of hold. With hold repair turned off (``HOLD_SLACK_MARGIN=-300``) the flow
+ran to the end in 60 minutes, 53 of them in detailed routing, with at most
+3.7 GB, and the router ended with no DRC violation. The following table
+gives the routed figures in picoseconds.
+
+=========================  ======  ======
+Figure                     WC      BC
+=========================  ======  ======
+Worst setup slack          471     846
+Worst hold slack           -95     -59
+``rst_n`` to a flop        1,290   1,734
+``rst_n`` to an output     753     965
+``rst_n`` worst hold       -82     -48
+=========================  ======  ======
+
+The flow buffered the ``rst_n`` net in four levels (39, 21, 12 and 23
+loads). The negative hold slack is the input hold of the previous paragraph.
 
 4 ``hic_lock``
 ==============
