@@ -1,4 +1,5 @@
-========================Hualpen-IMC Design Review
+===============================
+Hualpen-IMC Design Review
 ===============================
 
 1 Result
@@ -1334,7 +1335,6 @@ were shown with a failing case.
        than three urgent loads in a row while it asks.
      - ``mig_bg_decomp_starve`` TC-HIC-159, ``background_start_turn`` of
        the copier task checker in every top-level test
-=======
    * - DR-112
      - The bound of HIC-MIG-14 was derived on paper and no check timed a
        lock. With the ``hold_bounded`` assertion of the migration checker,
@@ -1388,6 +1388,24 @@ were shown with a failing case.
        longest frame compact lock was 2,149 cycles against 116,506.
      - ``walker_hold_wait`` on both variants, with ``walker_hold_cap`` and
        ``hold_bounded`` active
+   * - DR-118
+     - ``rst_n`` drove the synchronous reset and the port gates of every unit
+       as one net from the chip port. In the linked netlists of variant F,
+       with four units as port-only models, it had 317 loads (174 fF) and
+       took 559 ps after its 900 ps input budget, and the paths from it
+       missed 3.0 ns by 713 ps with -1,566 ns of total negative slack. The
+       timing runs had declared a false path from ``rst_n``, so no run
+       showed it.
+     - major
+     - The false path is removed. Each unit takes its reset from a gate of
+       its own in ``hic_core`` (``hic_reset``), which releases it one cycle
+       after ``rst_n``. The net of ``rst_n`` has 24 loads, and the worst
+       path from it misses by 216 ps, through ``rr_valid`` of ``hic_arb``
+       into the read return of ``hic_port`` (Hualpen-IMC Timing, Section
+       3.7). Not fixed further.
+     - ``make synth-top VARIANT=f`` with ``TOP_BLACKBOX``; ``first_cycle``,
+       ``disabled``, ``reset_mid``, ``reset_mid_drain``, ``reset_mid_mig``
+       and ``random_reset_mig`` on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
