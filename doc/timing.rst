@@ -767,16 +767,16 @@ The following table gives the linked netlists of variant F with ``hic_lock``,
 ``rst_n`` loads of those four units are missing. The first column is the RTL
 before the reset gates, the second the RTL of this landing.
 
-=========================  ================  ================
-Figure                     Before            After
-=========================  ================  ================
+==========================  ================  ================
+Figure                      Before            After
+==========================  ================  ================
 Loads of the ``rst_n`` net  317 (174 fF)      24 (18 fF)
 Worst ``rst_n`` setup       -713              -216
 ``rst_n`` to an output      148               688
 Worst setup, all paths      -713              -216
 Total negative slack (ns)   -1,566            -41
 Worst hold                  -35               -35
-=========================  ================  ================
+==========================  ================  ================
 
 Before the change, the unbuffered ``rst_n`` net took 559 ps with a slew of
 1,237 ps. Both worst paths run from ``rst_n`` through the return routing of
