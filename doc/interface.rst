@@ -1190,9 +1190,9 @@ for that delay. Every record of an event is in the log, or counted in
 ``STATUS.IDLE`` is 1.
 
 **HIC-ERR-02** A record is captured in the fields of the following table.
-``ELOG_DATA3`` holds the number of rising ``clk`` edges after the edge that
-samples ``rst_n`` high, up to and including the edge that captures the
-record.
+``ELOG_DATA3`` holds the number of rising ``clk`` edges after the one that
+follows the first edge sampling ``rst_n`` high, up to and including the edge
+that captures the record.
 
 ===============  ============  =============================================================
 Register         Bits          Field
@@ -1754,9 +1754,10 @@ The block, its host masters and the DDR and far controllers leave reset
 together, so no response from before a reset arrives after it. There is one
 clock domain, so there is no reset of one domain alone.
 
-**HIC-RST-01** While ``rst_n`` is low every valid and ready output is low and
-``irq`` is low, so no port accepts a transfer while the logic behind it is in
-reset.
+**HIC-RST-01** While ``rst_n`` is low, and until the first ``clk`` edge that
+samples it high, every valid and ready output is low and ``irq`` is low, so
+no port accepts a transfer while the logic behind it is in reset. Every flop
+is reset at that edge as well.
 
 **HIC-RST-02** After reset the block is disabled, the metadata cache, every
 queue, the error log and the free caches are empty, every counter and
@@ -1764,9 +1765,9 @@ register holds its reset value, and geometry is unlocked. The content of DRAM
 is not changed by a reset, but dirty entries that were cached before it are
 lost.
 
-**HIC-RST-03** The ready outputs of the host AR and AW channels follow
-``rst_n``, so a host port can accept a burst at the ``clk`` edge that samples
-``rst_n`` high. Every port may accept a transfer from then on. A host burst
+**HIC-RST-03** The ready outputs of the host AR and AW channels rise after
+the first ``clk`` edge that samples ``rst_n`` high, so a host port can accept
+a burst from the next edge on. Every port may accept a transfer from then on. A host burst
 accepted before ``CTRL.ENABLE`` is set answers SLVERR (``HIC_EC_DISABLED``),
 and an APB access completes normally.
 
