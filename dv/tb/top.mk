@@ -39,11 +39,12 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
-             dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve
+             dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
+             random_mig_sched
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := random_mig_sched
+TOP_TESTS_PENDING :=
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \
@@ -158,8 +159,8 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # Random tests run on more fixed seeds than TB_SEED, one target per test and
 # seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
-TOP_SEED_RUNS         := random:2 random:3
-TOP_SEED_RUNS_PENDING := random_reset_mig:3 random_mig:2 random_mig:3 random_reset_mig:2
+TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2
+TOP_SEED_RUNS_PENDING := random_reset_mig:3
 
 seed_test = $(word 1,$(subst :, ,$(1)))
 seed_value = $(word 2,$(subst :, ,$(1)))
