@@ -111,6 +111,7 @@ module hic_port_rd #(
   reg  [       Txns-1:0] txn_valid_reg;
   reg  [       Txns-1:0] txn_error_reg;
   reg  [       Txns-1:0] txn_split_reg;
+  reg  [       Txns-1:0] txn_long_reg;
   reg  [       Txns-1:0] txn_first_ready_reg;
   reg  [  `HIC_ID_W-1:0] txn_id_reg          [      0:Txns-1];
   reg  [ `HIC_LEN_W-1:0] txn_len_reg         [      0:Txns-1];
@@ -147,6 +148,7 @@ module hic_port_rd #(
   reg  [       TxnW-1:0] cur_txn_reg;
   reg  [      SlotW-1:0] cur_slot_reg;
   reg  [ `HIC_LEN_W-1:0] cur_left_reg;
+  reg                    cur_wait_reg;
   reg                    cur_error_reg;
   reg  [            1:0] cur_resp_reg;
   reg  [  `HIC_ID_W-1:0] cur_id_reg;
@@ -212,6 +214,10 @@ module hic_port_rd #(
   wire ar_accept = s_arvalid && s_arready;
   wire ar_real = ar_accept && !dec_error;
   wire ar_error = ar_accept && dec_error;
+
+  // A burst of more lines than the port has slots gets its last slot only
+  // from the beats it has sent, so it starts its beats before it is split.
+  wire ar_long = ({1'b0, s_arlen[LineW-1:0]} >= Slots[LineW:0]);
 
   assign haz_insert = ar_real;
   assign haz_index  = {{PadW{1'b0}}, new_txn};
@@ -449,7 +455,7 @@ module hic_port_rd #(
   wire [TxnW-1:0] service_txn = cur_active_reg ? cur_txn_reg : pick_txn_reg;
   wire [Txns-1:0] next_in_order = service_valid ? service_next : {Txns{1'b0}};
   wire [Txns-1:0] eligible = txn_valid_reg & (head_of_id | next_in_order) & ~held_pick &
-      ~held_current & (txn_error_reg | (txn_split_reg & txn_first_ready_reg));
+      ~held_current & (txn_error_reg | ((txn_split_reg | txn_long_reg) & txn_first_ready_reg));
   wire [Txns-1:0] pick_grant;
   wire pick_any;
   wire [TxnW-1:0] pick_txn;
@@ -468,7 +474,8 @@ module hic_port_rd #(
   // return lane, which saves the read buffer round trip on an idle port.
   wire [TxnW-1:0] return_txn = lane_txns[0+:TxnW];
   wire return_start = ret_valid && slot_first_reg[ret_slot] && txn_valid_reg[return_txn] &&
-      head_of_id[return_txn] && txn_split_reg[return_txn] && !txn_error_reg[return_txn];
+      head_of_id[return_txn] && (txn_split_reg[return_txn] || txn_long_reg[return_txn]) &&
+      !txn_error_reg[return_txn];
 
   wire src_pick = !cur_active_reg && pick_valid_reg;
   wire src_valid = cur_active_reg || pick_valid_reg || return_start;
@@ -479,9 +486,15 @@ module hic_port_rd #(
   wire [1:0] src_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[src_txn];
   wire [`HIC_ID_W-1:0] src_id = cur_active_reg ? cur_id_reg : txn_id_reg[src_txn];
   wire [`HIC_LEN_W-1:0] src_left = cur_active_reg ? cur_left_reg : txn_len_reg[src_txn];
-  wire src_ready = slot_ready_reg[src_slot];
-  wire src_bypass = ret_valid && (ret_slot == src_slot) && !src_ready;
   wire src_last = (src_left == {`HIC_LEN_W{1'b0}});
+
+  // A burst still being split is the head of the split queue, so its newest
+  // bound line is in previous_slot_reg. A beat from that slot has no next
+  // slot yet, and the engine takes the slot of the next line at its issue.
+  wire src_next_open = !txn_split_reg[src_txn] && (src_slot == previous_slot_reg);
+  wire src_held = cur_active_reg && cur_wait_reg;
+  wire src_ready = slot_ready_reg[src_slot] && !src_held;
+  wire src_bypass = ret_valid && (ret_slot == src_slot) && !slot_ready_reg[src_slot] && !src_held;
 
   wire room_buffer;
   wire room_direct;
@@ -573,19 +586,25 @@ module hic_port_rd #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_active_reg <= 1'b0;
+      cur_wait_reg   <= 1'b0;
     end else if (fire) begin
       cur_active_reg <= !src_last;
+      cur_wait_reg   <= !src_last && !src_error && src_next_open && !issue;
+    end else if (issue) begin
+      cur_wait_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (fire) begin
       cur_txn_reg   <= src_txn;
-      cur_slot_reg  <= slot_next_reg[src_slot];
+      cur_slot_reg  <= src_next_open ? issue_slot : slot_next_reg[src_slot];
       cur_left_reg  <= src_left - 1'b1;
       cur_error_reg <= src_error;
       cur_resp_reg  <= src_error_resp;
       cur_id_reg    <= src_id;
+    end else if (src_held && issue) begin
+      cur_slot_reg <= issue_slot;
     end
   end
 
@@ -685,6 +704,7 @@ module hic_port_rd #(
     end
     if (ar_accept) begin
       txn_error_reg[new_txn] <= dec_error;
+      txn_long_reg[new_txn]  <= ar_long && !dec_error;
       txn_id_reg[new_txn]    <= s_arid;
       txn_len_reg[new_txn]   <= s_arlen;
       txn_resp_reg[new_txn]  <= dec_resp;

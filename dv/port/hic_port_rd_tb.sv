@@ -4,18 +4,20 @@
 
 `include "hic_defs.vh"
 
-module hic_port_rd_tb;
+module hic_port_rd_tb #(
+    parameter int SLOTS = `HIC_RD_SLOTS
+);
 
   localparam int Port = 1;
   localparam int HostPages = 64;
   localparam int Ids = 4;
-  localparam int MaxLen = 15;
   localparam int MaxDelay = 40;
   localparam int Lanes = 4;
   localparam int DataW = `HIC_DATA_W;
   localparam int LineW = `HIC_LINE_W;
   localparam int TagW = `HIC_TAG_W;
-  localparam int WatchdogCycles = 200_000;
+  localparam int WatchdogCycles = 1_000_000;
+  localparam int StallCycles = 20_000;
 
   bit clk = 1'b0;
   always #500 clk = ~clk;
@@ -25,6 +27,8 @@ module hic_port_rd_tb;
   string test_name = "random";
   int unsigned seed = 1;
   int bursts = 1500;
+  int max_len = 15;
+  longint last_progress = 0;
   int errors = 0;
   longint cycle = 0;
 
@@ -65,7 +69,8 @@ module hic_port_rd_tb;
   wire idle;
 
   hic_port_rd #(
-      .PORT(Port)
+      .PORT (Port),
+      .SLOTS(SLOTS)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -247,7 +252,7 @@ module hic_port_rd_tb;
       @(negedge clk);
       while ($urandom_range(3) == 0) @(negedge clk);
       burst.wrap = ($urandom_range(3) == 0);
-      burst.len = burst.wrap ? (2 << $urandom_range(3)) - 1 : $urandom_range(MaxLen);
+      burst.len = burst.wrap ? (2 << $urandom_range(3)) - 1 : $urandom_range(max_len);
       burst.decode_error = ($urandom_range(39) == 0);
       page = burst.decode_error ? HostPages + $urandom_range(7) : $urandom_range(HostPages - 1);
       start = burst.wrap ? $urandom_range(63) : $urandom_range(63 - burst.len);
@@ -258,7 +263,7 @@ module hic_port_rd_tb;
       s_arlen = `HIC_LEN_W'(burst.len);
       s_arburst = burst.wrap ? `HIC_BURST_WRAP : `HIC_BURST_INCR;
       @(posedge clk);
-      while (!s_arready && cycle < WatchdogCycles) @(posedge clk);
+      while (!s_arready && cycle - last_progress < StallCycles) @(posedge clk);
       if (!s_arready) begin
         fail($sformatf("watchdog: AR held off, %0d of %0d bursts accepted", accepted, count));
         s_arvalid = 1'b0;
@@ -267,6 +272,7 @@ module hic_port_rd_tb;
       expected[s_arid].push_back(burst);
       if (!burst.decode_error) expected_lookups += burst.len + 1;
       accepted++;
+      last_progress = cycle;
       @(negedge clk);
       s_arvalid = 1'b0;
     end
@@ -320,6 +326,7 @@ module hic_port_rd_tb;
         end
         beats++;
         beat_index++;
+        last_progress = cycle;
         if (last) begin
           in_burst = 1'b0;
           answered++;
@@ -332,26 +339,30 @@ module hic_port_rd_tb;
   // Main
   // ----------------------------------------------------------------------------
   initial begin
-    longint start;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    if (test_name != "random") fail($sformatf("unknown test %s", test_name));
+    // long: INCR bursts of up to 64 lines, more than a reduced port has slots
+    if (test_name == "long") begin
+      bursts  = 400;
+      max_len = 63;
+    end else if (test_name != "random") begin
+      fail($sformatf("unknown test %s", test_name));
+    end
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     drive_bursts(bursts);
-    start = cycle;
-    while ((answered < accepted || !idle) && cycle - start < WatchdogCycles &&
+    while ((answered < accepted || !idle) && cycle - last_progress < StallCycles &&
            cycle < WatchdogCycles) @(posedge clk);
     if (answered != accepted) fail($sformatf("%0d of %0d bursts answered", answered, accepted));
     if (!idle) fail("port not idle after the last burst");
     if (lookups != expected_lookups)
       fail($sformatf("%0d lookups for %0d lines", lookups, expected_lookups));
-    $display("MEASURE port_rd %s bursts=%0d beats=%0d cycles=%0d", test_name, accepted, beats,
-             cycle);
-    if (errors == 0) $display("PASS port_rd %s seed=%0d", test_name, seed);
-    else $display("FAIL port_rd %s seed=%0d %0d errors", test_name, seed, errors);
+    $display("MEASURE port_rd %s slots=%0d bursts=%0d beats=%0d cycles=%0d", test_name, SLOTS,
+             accepted, beats, cycle);
+    if (errors == 0) $display("PASS port_rd %s slots=%0d seed=%0d", test_name, SLOTS, seed);
+    else $display("FAIL port_rd %s slots=%0d seed=%0d %0d errors", test_name, SLOTS, seed, errors);
     $finish;
   end
 

@@ -14,8 +14,11 @@ PORT_TIMEOUT    ?= 300
 
 UNIT_TESTS      += test-port-rd
 
-# Every run is a test name and its fixed seed
-PORT_RUNS := random:1 random:2
+# Every run is the port's RD_SLOTS, a test name and its fixed seed. Each
+# RD_SLOTS has a build of its own, the default one in PORT_BUILD.
+PORT_RUNS  := 64:random:1 64:random:2 64:long:1 16:random:1 16:long:1 16:long:2 2:long:1
+PORT_SIZES := $(sort $(foreach run,$(PORT_RUNS),$(word 1,$(subst :, ,$(run)))))
+port_build = $(if $(filter 64,$(1)),$(PORT_BUILD),$(PORT_BUILD)_slots$(1))
 
 PORT_RTL      := $(addprefix $(RTL_DIR)/,hic_prefix_or.v hic_prio_enc.v hic_rr_arb.v \
                  hic_ram_1r1w.v hic_port_dec.v hic_port_idq.v hic_port_cpl.v \
@@ -43,10 +46,13 @@ PORT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+error+limit+1000
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-$(PORT_BUILD)/Vhic_port_rd_tb: $(PORT_DEPS)
-	@mkdir -p $(PORT_BUILD)
-	$(PORT_VERILATOR) $(PORT_VFLAGS) --Mdir $(PORT_BUILD) -o Vhic_port_rd_tb \
-	  -f $(RTL_DIR)/macro.f $(PORT_RTL) $(PORT_CHECKERS) $(PORT_SOURCES)
+define port_build_rule
+$(call port_build,$(1))/Vhic_port_rd_tb: $(PORT_DEPS)
+	@mkdir -p $(call port_build,$(1))
+	$(PORT_VERILATOR) $(PORT_VFLAGS) --Mdir $(call port_build,$(1)) -o Vhic_port_rd_tb \
+	  -GSLOTS=$(1) -f $(RTL_DIR)/macro.f $(PORT_RTL) $(PORT_CHECKERS) $(PORT_SOURCES)
+endef
+$(foreach size,$(PORT_SIZES),$(eval $(call port_build_rule,$(size))))
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -56,27 +62,34 @@ $(PORT_BUILD)/Vhic_port_rd_tb: $(PORT_DEPS)
 .PHONY: test-port-rd
 test-port-rd:
 	@mkdir -p $(PORT_BUILD)/log
-	@if ! $(MAKE) --no-print-directory $(PORT_BUILD)/Vhic_port_rd_tb \
-	    > $(PORT_BUILD)/log/build.log 2>&1; then \
-	  tail -n 20 $(PORT_BUILD)/log/build.log; \
-	  echo "FAIL port_rd build, see $(PORT_BUILD)/log/build.log"; exit 1; fi
+	@status=0; for size in $(PORT_SIZES); do \
+	  build=$(PORT_BUILD)$$([ $$size = 64 ] || echo _slots$$size); \
+	  if ! $(MAKE) --no-print-directory $$build/Vhic_port_rd_tb \
+	      > $(PORT_BUILD)/log/build_$$size.log 2>&1; then \
+	    tail -n 20 $(PORT_BUILD)/log/build_$$size.log; \
+	    echo "FAIL port_rd build slots=$$size, see $(PORT_BUILD)/log/build_$$size.log"; \
+	    status=1; fi; \
+	done; exit $$status
 	@printf '%s\n' $(PORT_RUNS) | xargs -P $(PORT_JOBS) -I{} sh -c \
-	  'test=$${1%%:*}; seed=$${1##*:}; \
-	   timeout $(PORT_TIMEOUT) $(PORT_BUILD)/Vhic_port_rd_tb +test=$$test +seed=$$seed \
+	  'size=$${1%%:*}; rest=$${1#*:}; test=$${rest%%:*}; seed=$${rest##*:}; \
+	   build=$(PORT_BUILD)$$([ $$size = 64 ] || echo _slots$$size); \
+	   timeout $(PORT_TIMEOUT) $$build/Vhic_port_rd_tb +test=$$test +seed=$$seed \
 	     +verilator+seed+$$seed $(PORT_RUN_FLAGS) \
-	     > $(PORT_BUILD)/log/$$test.$$seed.log 2>&1; true' sh {}
+	     > $(PORT_BUILD)/log/$$test.slots$$size.$$seed.log 2>&1; true' sh {}
 	@status=0; \
 	for run in $(PORT_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(PORT_BUILD)/log/$$test.$$seed.log; \
+	  size=$${run%%:*}; rest=$${run#*:}; test=$${rest%%:*}; seed=$${rest##*:}; \
+	  log=$(PORT_BUILD)/log/$$test.slots$$size.$$seed.log; \
 	  grep -E '^MEASURE' $$log; \
 	  if grep -q '%Error' $$log; then \
-	    echo "FAIL port_rd $$test seed=$$seed $$(grep -c '%Error' $$log) assertion errors," \
-	      "first: $$(grep -m1 '%Error' $$log | sed 's/.*Assertion failed in //')"; \
+	    echo "FAIL port_rd $$test slots=$$size seed=$$seed $$(grep -c '%Error' $$log)" \
+	      "assertion errors, first: $$(grep -m1 '%Error' $$log | sed 's/.*Assertion failed in //')"; \
 	    status=1; \
 	  elif grep -q '^PASS' $$log; then \
 	    grep -E '^PASS' $$log; \
 	  else \
-	    grep -E '^FAIL' $$log || echo "FAIL port_rd $$test seed=$$seed no result, see $$log"; \
+	    grep -E '^FAIL' $$log || \
+	      echo "FAIL port_rd $$test slots=$$size seed=$$seed no result, see $$log"; \
 	    status=1; \
 	  fi; \
 	done; \
