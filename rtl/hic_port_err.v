@@ -58,6 +58,8 @@ module hic_port_err #(
   // error queue
   localparam integer ErrLanes = 8;
   localparam integer LineLanes = 4;
+  localparam integer AnswerLanes = ErrLanes - LineLanes;
+  localparam integer AnswerW = 2;
   localparam integer ErrDepth = 8;
   localparam integer ErrPtrW = $clog2(ErrDepth);
   localparam integer ErrCountW = $clog2(ErrDepth + 1);
@@ -146,9 +148,12 @@ module hic_port_err #(
   // Error queue
   // ----------------------------------------------------------------------------
   // Lanes 0 to 3 carry failed demand lines, which cannot wait, and lanes 4 to
-  // 7 the records of port-answered bursts in acceptance order. A lane takes an
-  // entry at its rank among this cycle's records, so the accepted records
-  // always fill consecutive entries.
+  // 7 the records of port-answered bursts. A lane takes an entry at its rank
+  // among this cycle's records, so the accepted records always fill
+  // consecutive entries. The answer lanes are ranked after the line lanes in
+  // round robin order, from the lane after the last one admitted, because
+  // their room frees one entry at a time and a fixed order would let one
+  // channel take every entry.
   reg [`HIC_ERR_W-1:0] err_entry_reg[0:ErrDepth-1];
   reg [ErrPtrW-1:0] err_head_reg;
   reg [ErrPtrW-1:0] err_tail_reg;
@@ -166,28 +171,63 @@ module hic_port_err #(
   reg [ErrLanes-1:0] err_push;
   reg [ErrLaneCountW-1:0] err_push_count;
   reg [ErrLaneCountW-1:0] err_drop_count;
+  reg [AnswerW-1:0] answer_first_reg;
+  reg [AnswerW-1:0] answer_first_next;
+  reg answer_any;
 
   always @* begin : err_admit
     integer lane;
+    integer turn;
+    reg [AnswerW-1:0] answer;
+    reg [AnswerW:0] answer_lane;
     reg [ErrLaneCountW-1:0] rank;
-    reg [ErrLaneCountW-1:0] room;
     rank           = {ErrLaneCountW{1'b0}};
     err_push_count = {ErrLaneCountW{1'b0}};
     err_drop_count = {ErrLaneCountW{1'b0}};
-    for (lane = 0; lane < ErrLanes; lane = lane + 1) begin
-      room = (lane < LineLanes) ? err_free : err_answer_room;
+
+    // failed demand lines in lane order
+    for (lane = 0; lane < LineLanes; lane = lane + 1) begin
       err_rank[lane] = rank;
-      err_push[lane] = err_lane_valid[lane] && (rank < room);
+      err_push[lane] = err_lane_valid[lane] && (rank < err_free);
       if (err_lane_valid[lane]) begin
         rank = rank + 1'b1;
       end
-      // A port-answered record that finds no room waits in its channel, so
-      // only failed demand lines are ever dropped.
       if (err_push[lane]) begin
         err_push_count = err_push_count + 1'b1;
-      end else if (err_lane_valid[lane] && lane < LineLanes) begin
+      end else if (err_lane_valid[lane]) begin
         err_drop_count = err_drop_count + 1'b1;
       end
+    end
+
+    // Port-answered records in round robin order. One that finds no room
+    // waits in its channel, so only failed demand lines are ever dropped.
+    answer_first_next = answer_first_reg;
+    answer_any = 1'b0;
+    for (lane = LineLanes; lane < ErrLanes; lane = lane + 1) begin
+      err_rank[lane] = {ErrLaneCountW{1'b0}};
+      err_push[lane] = 1'b0;
+    end
+    for (turn = 0; turn < AnswerLanes; turn = turn + 1) begin
+      answer = answer_first_reg + turn[AnswerW-1:0];
+      answer_lane = LineLanes[AnswerW:0] + {1'b0, answer};
+      err_rank[answer_lane] = rank;
+      err_push[answer_lane] = err_lane_valid[answer_lane] && (rank < err_answer_room);
+      if (err_lane_valid[answer_lane]) begin
+        rank = rank + 1'b1;
+      end
+      if (err_push[answer_lane]) begin
+        err_push_count = err_push_count + 1'b1;
+        answer_first_next = answer + 1'b1;
+        answer_any = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_first_reg <= {AnswerW{1'b0}};
+    end else if (answer_any) begin
+      answer_first_reg <= answer_first_next;
     end
   end
 
