@@ -563,10 +563,12 @@ module hic_cfg #(
   // ----------------------------------------------------------------------------
   reg [IrqW-1:0] irq_status_reg;
   reg [IrqW-1:0] irq_enable_reg;
+  reg            irq_reg;
   reg [IrqW-1:0] irq_set;
 
   wire [IrqW-1:0] irq_clear = (write_commit && sel_irq_status && s_apb_pstrb[0]) ?
       s_apb_pwdata[IrqW-1:0] : {IrqW{1'b0}};
+  wire irq_enable_write = write_commit && sel_irq_enable && s_apb_pstrb[0];
 
   always @(*) begin
     irq_set             = {IrqW{1'b0}};
@@ -577,19 +579,25 @@ module hic_cfg #(
   end
 
   // An event in the cycle of its clear leaves the bit set.
+  wire [IrqW-1:0] irq_status_next = (irq_status_reg & ~irq_clear) | irq_set;
+  wire [IrqW-1:0] irq_enable_next = irq_enable_write ? s_apb_pwdata[IrqW-1:0] : irq_enable_reg;
+
+  // The output leaves a flop of its own, loaded from the next values of both
+  // registers, so it follows them in the same cycle and cannot glitch when
+  // one bit clears as another sets.
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_status_reg <= {IrqW{1'b0}};
       irq_enable_reg <= {IrqW{1'b0}};
+      irq_reg        <= 1'b0;
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      if (write_commit && sel_irq_enable && s_apb_pstrb[0]) begin
-        irq_enable_reg <= s_apb_pwdata[IrqW-1:0];
-      end
+      irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
+      irq_reg        <= |(irq_status_next & irq_enable_next);
     end
   end
 
-  assign irq = rst_n && |(irq_status_reg & irq_enable_reg);
+  assign irq = rst_n && irq_reg;
 
   // ----------------------------------------------------------------------------
   // Event counters
