@@ -99,7 +99,7 @@ module hic_cfg_chk #(
   setup_then_access :
   assert property (setup_phase |=> access_phase);
   access_stable :
-  assert property (access_phase |-> $stable(
+  assert property (running && access_phase |-> $stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
@@ -154,7 +154,7 @@ module hic_cfg_chk #(
   records_conserved :
   assert property (records_in - records_out == 64'($countones(hold_valid)));
   drop_sets_overflow :
-  assert property ($past(drop_sum) != '0 |-> overflow);
+  assert property (running && $past(drop_sum) != '0 |-> overflow);
 
   // ----------------------------------------------------------------------------
   // Command lane to the command block
@@ -209,7 +209,8 @@ module hic_cfg_chk #(
   copy_at_tick :
   assert property (policy_copied |-> epoch_tick);
   far_online_once :
-  assert property (cfg_far_online |-> FAR_EN != 0 && geometry_lock && !$past(geometry_lock));
+  assert property (running && cfg_far_online |-> FAR_EN != 0 && geometry_lock &&
+                   !$past(geometry_lock));
 
   // ----------------------------------------------------------------------------
   // Geometry

@@ -35,6 +35,16 @@ module hic_comp_engine_chk (
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // --------------------------------------------------------------------------
   // Page slots
   // --------------------------------------------------------------------------
@@ -61,7 +71,7 @@ module hic_comp_engine_chk (
   // The parse decides only while the queues have room, and its sequences
   // leave it one cycle after the decision
   parse_waits :
-  assert property (!$past(parse_ready) |-> parse_count == 2'd0);
+  assert property (running && !$past(parse_ready) |-> parse_count == 2'd0);
   pops_valid :
   assert property ((emit_pop >= 2'd1 |-> emit_valid[0]) and(emit_pop == 2'd2 |-> emit_valid[1]));
   pop_count_legal :

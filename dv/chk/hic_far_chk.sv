@@ -92,6 +92,16 @@ module hic_far_chk #(
 
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // ----------------------------------------------------------------------------
   // Handshakes
   // ----------------------------------------------------------------------------
@@ -134,7 +144,7 @@ module hic_far_chk #(
   assert property (rst_n && m_far_bvalid && (m_far_bid[`HIC_ID_W-1-:2] == `HIC_DID_MIG) |->
                    m_far_bready);
   fb_after_b :
-  assert property (fb_valid |-> $past(
+  assert property (running && fb_valid |-> $past(
       m_far_bvalid && m_far_bready && (m_far_bid[`HIC_ID_W-1] == `HIC_DID_DEMAND)
   ) && (fb_tag[`HIC_TAG_WRITE:`HIC_WSLOT_W] == 2'b10) && !fb_resp[0]);
   fqr_stable :

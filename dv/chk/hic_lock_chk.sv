@@ -878,6 +878,16 @@ module hic_lock_hold_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     park_free_tag :
     assert property (hold_valid[lane] |-> !held_reg[hold_index[lane*INDEX_W+:INDEX_W]]);
@@ -893,7 +903,7 @@ module hic_lock_hold_chk #(
   pick_held_woken :
   assert property ((picked & ~(held_reg & wake_reg)) == '0);
   held_kept :
-  assert property ((($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
+  assert property (running |-> (($past(held_reg) & ~$past(picked)) & ~held_reg) == '0);
 
   // ----------------------------------------------------------------------------
   // Allocation deadlines

@@ -127,6 +127,16 @@ module hic_mcache_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
@@ -205,7 +215,7 @@ module hic_mcache_chk #(
 
     // an entry write names the way of a dispatch that found its entry
     a_dw_after_hit :
-    assert property (dw_valid[lane] |-> $past(
+    assert property (running && dw_valid[lane] |-> $past(
         dp_valid[lane] && !dp_miss[lane] && (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W] == `HIC_LK_OK) &&
             (dp_op[lane*CodeW+:CodeW] != `HIC_OP_RELEASE)
     ));
@@ -318,7 +328,8 @@ module hic_mcache_chk #(
                        dp_line[bank*LineW+`HIC_LINE_IN_PAGE_W+:`HIC_MC_BANK_W] == bank);
 
       a_dp_after_ready :
-      assert property (dp_valid[bank] |-> $past(dp_ready[bank], 2));
+      assert property (running && $past(running) && dp_valid[bank] |->
+                       $past(dp_ready[bank], 2));
 
       // a fill lands only in the way reserved for it
       a_fill_into_free_way :

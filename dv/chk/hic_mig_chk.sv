@@ -115,6 +115,16 @@ module hic_mig_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // ----------------------------------------------------------------------------
   // Handshakes: a request stays up with its payload until taken
   // ----------------------------------------------------------------------------
@@ -385,7 +395,7 @@ module hic_mig_chk #(
       assert property (mo_valid[lane] |-> code == `HIC_OP_ACQUIRE ||
                        code == `HIC_OP_COMMIT || code == `HIC_OP_RELEASE);
       acquire_unlocked :
-      assert property (mo_valid[lane] && !$past(mo_valid[lane] && !mo_ready[lane]) &&
+      assert property (mo_valid[lane] && !(running && $past(mo_valid[lane] && !mo_ready[lane])) &&
                        code == `HIC_OP_ACQUIRE |->
                        !locked[ctx]);
       commit_locked :

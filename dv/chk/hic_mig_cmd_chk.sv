@@ -136,6 +136,16 @@ module hic_mig_cmd_walk_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // ----------------------------------------------------------------------------
   // Table reads
   // ----------------------------------------------------------------------------
@@ -171,7 +181,7 @@ module hic_mig_cmd_walk_chk #(
   fix_no_overflow :
   assert property (fix_push |-> !fix_full);
   walk_ends_with_fixes_done :
-  assert property ($fell(walk_busy) |-> $past(fix_empty));
+  assert property (running && $fell(walk_busy) |-> $past(fix_empty));
   moves_bounded :
   assert property (moves_out <= CONTEXTS);
   start_only_when_idle :

@@ -155,6 +155,16 @@ module hic_port_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Reset history must be known before the first clock edge, so this
+  // testbench flag starts from a declared value. A property that reads a
+  // past value holds only once rst_n was high at the edge before, because
+  // after a reset of one edge that value is from before the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic running = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) running <= rst_n;
+
   // ----------------------------------------------------------------------------
   // Host-side shadow state
   // ----------------------------------------------------------------------------
@@ -630,7 +640,7 @@ module hic_port_chk #(
   end
 
   rd_lines_counted :
-  assert property (ev_rd_lines == $past({1'b0, r_fire[0]} + {1'b0, r_fire[1]}));
+  assert property (running |-> ev_rd_lines == $past({1'b0, r_fire[0]} + {1'b0, r_fire[1]}));
   wr_lines_not_early :
   assert property (wr_lines_owed >= 0);
   wr_lines_settled :
@@ -640,17 +650,36 @@ module hic_port_chk #(
   // Error queue
   // ----------------------------------------------------------------------------
   // Lanes 4 to 7 hold port-answered records, which wait in their channel
-  // instead of being dropped.
+  // instead of being dropped. They enter after the failed lines, in round
+  // robin order from the lane after the last one admitted.
   bit [`HIC_ERR_W-1:0] err_model[$];
   bit [`HIC_ERR_W-1:0] err_expected;
+  int answer_next;
+  int answer_waiting[4];
 
   always @(posedge clk) begin
+    int lane;
     if (!rst_n) begin
       err_model.delete();
+      answer_next = 0;
+      for (int answer = 0; answer < 4; answer++) answer_waiting[answer] = 0;
     end else begin
       if (err_pop && err_model.size() != 0) err_expected = err_model.pop_front();
-      for (int lane = 0; lane < 8; lane++) begin
+      for (lane = 0; lane < 4; lane++) begin
         if (err_push[lane]) err_model.push_back(err_lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]);
+      end
+      lane = answer_next;
+      for (int turn = 0; turn < 4; turn++) begin
+        if (err_push[4+lane]) begin
+          err_model.push_back(err_lane_rec[(4+lane)*`HIC_ERR_W+:`HIC_ERR_W]);
+          answer_next = (lane + 1) % 4;
+        end
+        lane = (lane + 1) % 4;
+      end
+      // admissions since each waiting answer lane was first refused
+      for (int answer = 0; answer < 4; answer++) begin
+        if (!err_lane_valid[4+answer] || err_push[4+answer]) answer_waiting[answer] = 0;
+        else answer_waiting[answer] += $countones(err_push[7:4]);
       end
     end
   end
@@ -664,12 +693,18 @@ module hic_port_chk #(
   err_drop_fits :
   assert property (err_drop_count < (1 << ERR_DROP_W));
   err_drop_reported :
-  assert property (err_drop == $past(err_drop_count[ERR_DROP_W-1:0]));
+  assert property (running |-> err_drop == $past(err_drop_count[ERR_DROP_W-1:0]));
   err_pop_nonempty :
   assert property (err_pop |-> err_count != 0);
   err_order_kept :
   assert property (err_valid |-> err_rec == err_expected);
   // hic_cfg serves three lanes in round robin and holds one record per lane
+  // A waiting port-answered record is admitted before every other answer
+  // lane has been admitted twice.
+  for (genvar answer = 0; answer < 4; answer++) begin : g_answer_fair
+    err_answer_fair :
+    assert property (answer_waiting[answer] <= 3);
+  end
   err_lane_paced :
   assert property (err_valid |=> !err_valid [* 2]);
 
