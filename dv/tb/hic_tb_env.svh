@@ -162,6 +162,7 @@ class hic_tb_env;
       rd_out[i] = 0;
       wr_out[i] = 0;
       aw_done[i] = 0;
+      ar_done[i] = 0;
       rvalid_seen[i] = 1'b0;
       aw_beats[i] = 0;
       w_beats[i] = 0;
@@ -542,6 +543,60 @@ class hic_tb_env;
     for (int i = 0; i < 300; i++) begin
       wait_queue_room(8);
       random_burst($urandom_range(1), $urandom_range(1), pick_near_page(), 63);
+    end
+    finish_checks();
+  endtask
+
+  // Both ports offer a port-answered read in every cycle, so the error queue
+  // that takes their records is the only limit.
+  task test_answered_both_ports();
+    int accepted[2];
+    int total;
+    bringup();
+    set_backpressure(100, 100, 10, 30);
+    for (int port = 0; port < 2; port++) ar_done[port] = 0;
+    repeat (3000) begin
+      for (int port = 0; port < 2; port++) begin
+        while ((port == 0 ? ar_q0.size() : ar_q1.size()) < 2)
+          push_read(port, $urandom_range(255),
+                    longint'(HOST_PAGES + $urandom_range(255)) * 4096 + 64 * $urandom_range(63), 0);
+      end
+      @(tick);
+    end
+    for (int port = 0; port < 2; port++) accepted[port] = int'(ar_done[port]);
+    total = accepted[0] + accepted[1];
+    $display("MEASURE answered_port0=%0d answered_port1=%0d cycles=3000", accepted[0], accepted[1]);
+    for (int port = 0; port < 2; port++) begin
+      if (accepted[port] * 100 < total * 45)
+        tb_fail($sformatf("port %0d had %0d of %0d port-answered reads accepted", port,
+                          accepted[port], total));
+    end
+    finish_checks();
+  endtask
+
+  // Bursts of up to 64 lines on both ports, more lines than a reduced port
+  // has slots, with reads and writes of one ID in turn.
+  task test_long_bursts();
+    int page;
+    int len;
+    int start;
+    bringup();
+    set_backpressure(90, 90, 10, 60);
+    push_read(0, 1, 300 * 4096, 16);
+    push_read(1, 2, 301 * 4096, 63);
+    push_write(0, 3, 302 * 4096, 63);
+    push_read(0, 4, PG_ZERO * 4096, 63);
+    push_write(1, 5, 303 * 4096 + 64 * 7, 56);
+    push_read(1, 5, 303 * 4096, 63);
+    wait_idle();
+    for (int i = 0; i < 300; i++) begin
+      wait_queue_room(8);
+      page = ($urandom_range(9) == 0) ? PG_ZERO + $urandom_range(3) : pick_near_page();
+      len = ($urandom_range(1) == 0) ? 16 + $urandom_range(47) : $urandom_range(15);
+      start = $urandom_range(63 - len);
+      if (page >= PG_ZERO && page <= PG_ZERO + 3 || $urandom_range(1) == 0)
+        push_read($urandom_range(1), $urandom_range(7), longint'(page) * 4096 + 64 * start, len);
+      else push_write($urandom_range(1), $urandom_range(7), longint'(page) * 4096 + 64 * start, len);
     end
     finish_checks();
   endtask
@@ -1377,6 +1432,8 @@ class hic_tb_env;
       "disabled":       test_disabled();
       "first_cycle":    test_first_cycle();
       "reset_mid":      test_reset_mid();
+      "answered_both_ports": test_answered_both_ports();
+      "long_bursts":    test_long_bursts();
       "set_conflict":   test_set_conflict();
       "ecc_single":     test_ecc_single();
       "ecc_double":     test_ecc_double();

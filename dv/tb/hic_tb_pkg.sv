@@ -316,6 +316,7 @@ package hic_tb_pkg;
   int unsigned rd_out[2];
   int unsigned wr_out[2];
   int unsigned aw_done[2];
+  int unsigned ar_done[2];
   longint unsigned rd_lines_done;
   longint unsigned wr_lines_done;
   longint unsigned last_ar_cycle[2];
@@ -433,6 +434,8 @@ package hic_tb_pkg;
   longint unsigned max_burst_read_wait;
   bit wait_measure;
   longint unsigned max_frame_wait;
+  // requests the lock unit holds at this edge
+  int unsigned lock_held_count;
 
   // Classes of the cycles of a host line, from its lookup to its completion
   localparam int WAIT_LOOKUP = 0;

@@ -2498,6 +2498,49 @@
     finish_full();
   endtask
 
+  // 256 pages, two in five zero, two in five compressed and the rest near
+  task bringup_mix256();
+    program_geometry_with(4096, MGD_CHUNKS, 16384, FAR_FRAMES);
+    for (int page = 0; page < 256; page++) begin
+      case (page % 5)
+        0, 1: void'(ref_load_page(page, ST_ZERO, CONTENT_ZERO, 0, -1));
+        2, 3: void'(ref_load_page(page, ST_COMP, CONTENT_CHUNKS, 1 + (page % 3), -1));
+        default: void'(ref_load_page(page, ST_NEAR, CONTENT_PATTERN, 0, -1));
+      endcase
+    end
+    ref_load_bitmaps();
+    layout_pages = 4096;
+    apb_write(`HIC_REG_CTRL, 32'h1);
+  endtask
+
+  // A reset of exactly one clock edge while the lock unit holds requests,
+  // with every checker on, then the same traffic after it.
+  task test_reset_one_cycle();
+    longint unsigned start;
+    for (int round = 0; round < 3; round++) begin
+      bringup_mix256();
+      set_backpressure(90, 90, 20, 80);
+      bursts_start(256, 80);
+      wait_cycles(200 + $urandom_range(200));
+      start = cycle;
+      while (lock_held_count == 0 && cycle - start < 20000) @(tick);
+      bursts_stop();
+      if (lock_held_count == 0) begin
+        tb_fail("no request held in the lock unit before the reset");
+        end_test();
+      end
+      $display("INFO round %0d: one-cycle reset at cycle %0d with %0d requests held", round, cycle,
+               lock_held_count);
+      reset_block(0);
+      epoch_now = EPOCH_CYCLES_RESET;
+      policy_en_now = 2;
+    end
+    bringup_mix256();
+    set_backpressure(90, 90, 20, 80);
+    mixed_bursts(300, 0, 256, 80);
+    finish_full();
+  endtask
+
   task test_reset_mid_drain();
     bit hit;
     bringup_prf04();
@@ -4083,6 +4126,7 @@
       "policy":                       test_policy();
       "irq":                          test_irq();
       "irq_full_log":                 test_irq_full_log();
+      "reset_one_cycle":              test_reset_one_cycle();
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
       "reconfig_bound":               test_reconfig_bound();

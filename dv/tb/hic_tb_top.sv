@@ -5,6 +5,8 @@
 `timescale 1ps / 1ps
 
 module hic_tb_top #(
+    parameter int RD_SLOTS     = `HIC_RD_SLOTS,
+    parameter int WR_SLOTS     = `HIC_WR_SLOTS,
     parameter int LOCK_ENTRIES = 32,
     parameter int LOCK_RESERVE = 8,
     parameter int COPY_TASKS   = 64,
@@ -168,6 +170,8 @@ module hic_tb_top #(
 
   `HIC_TB_DUT #(
       .EPOCH_CYCLES_RESET(EPOCH_CYCLES_RESET),
+      .RD_SLOTS          (RD_SLOTS),
+      .WR_SLOTS          (WR_SLOTS),
       .LOCK_ENTRIES      (LOCK_ENTRIES),
       .LOCK_RESERVE      (LOCK_RESERVE),
       .COPY_TASKS        (COPY_TASKS),
@@ -718,6 +722,7 @@ module hic_tb_top #(
         if (s_arvalid[port] && s_arready[port]) begin
           last_progress = cycle;
           rd_out[port]++;
+          ar_done[port]++;
           presented--;
           last_ar_cycle[port] = cycle;
           rvalid_seen[port] = 1'b0;
@@ -828,6 +833,7 @@ module hic_tb_top #(
 
   // largest wait for a frame, timed by the hold checker
   always @(posedge clk) max_frame_wait = u_dut.u_core.u_lock.u_hold.u_hic_lock_hold_chk.max_frame_wait;
+  always @(posedge clk) lock_held_count = $countones(u_dut.u_core.u_lock.u_hold.held_reg);
 
   // AxQOS of each downstream class (HIC-DN-05)
   function automatic logic [3:0] class_qos(logic [7:0] id);

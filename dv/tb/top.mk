@@ -38,7 +38,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_grow_redirected lock_grow_early_promote mig_share_starve \
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
-             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job
+             random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
+             answered_both_ports long_bursts reset_one_cycle
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
