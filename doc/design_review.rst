@@ -294,6 +294,62 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
      - ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` (Hualpen-IMC Timing,
        Section 5.3), ``make test-mig`` with the copier and FIFO checkers,
        the top-level tests of DR-81 and DR-82
+   * - DR-96
+     - A reduced block (``RD_SLOTS`` 16) takes one INCR read of 17 lines on
+       an idle port. A read burst was picked for its beats only once its
+       last line had a slot, and slots free only as beats leave, so the
+       burst never got its seventeenth slot. No beat came, and the port took
+       no further AR.
+     - critical
+     - A burst of more lines than ``RD_SLOTS`` is picked once its first line
+       has data, and a beat whose next line has no slot stops the response
+       engine until the split binds that line, which reuses the slots the
+       burst's own beats free. Bursts of at most ``RD_SLOTS`` lines are
+       served as before. Write slots free at line completion, which does
+       not wait for B, so writes of 64 lines already passed at ``WR_SLOTS``
+       8.
+     - ``port_rd_unit`` (``long`` at ``RD_SLOTS`` 16 and 2), ``long_bursts``
+       in ``make reduced-test`` and on both variants
+   * - DR-97
+     - Both host ports offer a port-answered read (a page above
+       ``HOST_PAGES``) in every cycle. The error queue frees one place every
+       three cycles, and the port-answered records were admitted port 0
+       first, so port 0 had 1,001 bursts accepted in 3,000 cycles and port
+       1 four, with ``s1_arready`` low from then on.
+     - major
+     - The four channels' port-answered records are admitted in round robin
+       from the channel after the last one admitted (HIC-AXI-09). The port
+       checker's queue model follows the same order, and it asserts that a
+       waiting record is admitted within three admissions of other channels.
+     - ``answered_both_ports`` on both variants
+   * - DR-98
+     - ``irq`` was the AND-OR of the ``IRQ_STATUS`` and ``IRQ_ENABLE`` flops.
+       When one enabled bit clears in the cycle another sets, or an enable
+       bit clears as its status bit sets, ``irq`` keeps its level in both
+       cycles but can pulse for the skew between the flops, and a
+       synchronizer at an interrupt controller on another clock can take
+       the pulse.
+     - minor
+     - ``irq`` leaves a flop loaded with the next values of both registers,
+       with only the ``rst_n`` gate after it, so its level in every cycle is
+       unchanged (HIC-REG-09).
+     - ``irq`` check of ``make elab`` (Hualpen-IMC Verification Plan,
+       Section 6), ``irq``, ``irq_full_log`` and ``apb_regs`` on both
+       variants
+   * - DR-99
+     - ``rst_n`` low for exactly one clock edge while ``hic_lock`` holds
+       requests. The hold checker compared ``$past(held_reg)`` with
+       ``held_reg`` under ``disable iff (!rst_n)`` only, so at the edge that
+       samples ``rst_n`` high again ``$past`` still gave the tags held before
+       the reset, and ``held_kept`` failed on a design that behaves. Eleven
+       other checker properties read a past value in the same way.
+     - minor
+     - A fault of the checkers, not of the design. Every property that
+       reads a past value at the start of its evaluation holds only once
+       ``rst_n`` was high at the edge before (two edges for a past value two
+       cycles back). Properties that read a past value after ``|=>`` need no
+       change, because an evaluation that starts in reset is disabled.
+     - ``reset_one_cycle`` on both variants
 
 2 Budgets rechecked
 ===================

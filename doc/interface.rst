@@ -246,17 +246,27 @@ between demand promotes and background migrations as HIC-MIG-11 gives.
 Because a walker job never takes the last free decompressor engine, a block
 with two decompressor engines runs one walker job at a time.
 
+Every burst length of HIC-AXI-01 is served at every value of ``RD_SLOTS`` and
+``WR_SLOTS``. A read burst of more lines than ``RD_SLOTS`` starts its beats
+once its first line has returned and heads its ID, and its later lines take
+the slots that its own beats free, so it holds the R channel of its port
+until its last beat. Such a burst is therefore slower than at the defaults,
+but its beats stay back to back and in ID order (HIC-ORD-03, HIC-ORD-04). A
+write line frees its slot when it completes, so a write burst of more lines
+than ``WR_SLOTS`` takes its W beats as its earlier lines complete.
+
 Both variants have been linted and elaborated at the defaults and at the
 reduced block of ``make reduced`` (``RD_SLOTS=16 WR_SLOTS=8 MC_SETS=32
 MC_MSHRS=4 MC_WBUF=4 COMP_ENGINES=2 DECOMP_ENGINES=2 LOCK_ENTRIES=16
 LOCK_RESERVE=4 COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2``). No other value has
 been elaborated. The lower limits in the table above have not been
-elaborated. ``make reduced-test`` runs ``smoke``, ``promote_read`` and
-``demote`` on N with ``LOCK_ENTRIES=16 LOCK_RESERVE=4 COPY_TASKS=32
-COPY_SLOTS=32 DJ_JOBS=2`` and the other sizes at their defaults, and all three
-pass at seed 1. No block with reduced host slots, cache sizes or engine
-counts has been simulated at the top level, because the testbench reaches
-into the metadata cache macros.
+elaborated. ``make reduced-test`` runs ``smoke``, ``promote_read``,
+``demote`` and ``long_bursts`` on N with ``RD_SLOTS=16 WR_SLOTS=8
+LOCK_ENTRIES=16 LOCK_RESERVE=4 COPY_TASKS=32 COPY_SLOTS=32 DJ_JOBS=2`` and the
+other sizes at their defaults, and all four pass at seed 1. No block with
+reduced cache sizes or engine counts has been simulated at the top level,
+because the testbench reaches into the metadata cache macros. The read
+channel unit testbench runs at ``RD_SLOTS`` of 64, 16 and 2.
 
 **HIC-IF-01** The outputs described as constant in Sections 2.3 and 2.4 hold
 their values in every cycle, including reset. ``m*_awqos`` and ``m*_arqos``
@@ -333,6 +343,14 @@ Order  Case                                                          Response   
 **HIC-AXI-08** A burst answered by the port takes no part in the ordering of
 Section 3.3 except that its response keeps its place in the ID order of its
 port and direction.
+
+**HIC-AXI-09** The records of port-answered bursts enter the error log at
+most one every three cycles, and a channel holds ``AxREADY`` low while its
+record waits. The four channels (reads and writes of both ports) are admitted
+in round robin, from the channel after the one admitted last, so a waiting
+channel is admitted before any other channel is admitted twice. While both
+ports offer such bursts in every cycle, each port has about half of them
+accepted.
 
 3.3 Responses and ordering
 --------------------------
@@ -1383,7 +1401,12 @@ Bit    Name          Set when
 
 **HIC-REG-09** Each ``IRQ_STATUS`` bit is set by its event whether or not it
 is enabled, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` without waiting
-for another event.
+for another event. ``irq`` is driven by a flop loaded with the next values of
+both registers, so in every cycle it equals ``|(IRQ_STATUS & IRQ_ENABLE)`` as
+the registers stand, and it does not pulse when one enabled bit clears in the
+cycle in which another sets, or when an enable bit clears in the cycle in
+which its status bit sets. Only the ``rst_n`` gate of HIC-RST-01 follows
+the flop, because ``irq`` is normally synchronized on another clock.
 
 9.7 Error log and counter registers
 -----------------------------------

@@ -154,6 +154,15 @@ other burst's beat goes between them. A returning line that is next in order
 bypasses the read buffer into the R register, which is how the first line of
 a burst on an idle port reaches the host.
 
+A read burst is picked only once its last line has a slot, so that the
+slot of every next beat is known when a beat leaves. A burst of more lines
+than ``RD_SLOTS`` is the exception, because it can only get its later slots
+from its own beats. It is picked once its first line has data, and a beat
+whose next line has no slot yet stops the response engine until the split
+binds that line. The burst is then the head of the split queue, so its newest
+slot is ``previous_slot_reg`` and the next line bound is its own. At the
+default ``RD_SLOTS`` no burst is that long, and the rule costs nothing.
+
 A beat read from the read buffer waits at the buffer output until the R
 register takes it. Because RAM data is only valid in the cycle after its
 read, a beat that cannot move on is read again in every cycle, and its slot
@@ -1625,6 +1634,18 @@ which the lane of ``hic_mcache`` says with ``err_host`` beside the record.
 A record found by a migration or a FLUSH step leaves the bank with ID 0,
 port 0, no direction and response 0, because tag 0 would otherwise name
 whatever burst holds read slot 0 of port 0.
+
+``hic_port`` merges its own records into the lane in an 8-entry error queue,
+which offers one record every three cycles because ``hic_cfg`` holds one
+record per lane. Failed demand lines of the four channels enter first and are
+dropped when the queue is full. The records of port-answered bursts enter
+only while four entries stay free behind them, and a channel holds its
+``AxREADY`` low while its record waits. These four channels are admitted in
+round robin from the channel after the last one admitted, so both ports share
+the queue when both send port-answered bursts in every cycle.
+
+``irq`` leaves a flop of ``hic_cfg`` loaded with the next values of
+``IRQ_STATUS`` and ``IRQ_ENABLE``, followed only by the ``rst_n`` gate.
 
 8.8 Command block ports
 -----------------------

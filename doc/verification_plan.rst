@@ -1097,6 +1097,33 @@ and passes in its make target, and "planned run" one that is not written yet.
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
        with BAD_COMMAND.
      - HIC-PG-04, HIC-CMD-11
+   * - ``answered_both_ports``
+     - TC-HIC-158
+     - built
+     - Both ports hold ``ARVALID`` high with single-beat reads above
+       ``HOST_PAGES`` for 3,000 cycles, a new one after each handshake, with
+       ``RREADY`` high. The test fails if either port has fewer than 45% of
+       the accepted bursts, and prints both counts. Every burst is then
+       answered DECERR and the error log is checked with its overflow.
+     - HIC-AXI-05, HIC-AXI-07, HIC-AXI-09
+   * - ``long_bursts``
+     - TC-HIC-159
+     - built
+     - Reads of 17 and 64 lines, writes of 57 and 64 lines and a 64-line
+       read of a zero page, then 300 bursts on both ports on eight IDs, half
+       of 17 to 64 lines, over near and zero pages. It also runs on the
+       reduced block of ``make reduced-test`` (``RD_SLOTS=16 WR_SLOTS=8``),
+       where these bursts have more lines than the port has slots.
+     - HIC-AXI-01, HIC-AXI-05, HIC-ORD-03, HIC-ORD-04
+   * - ``reset_one_cycle``
+     - TC-HIC-160
+     - built
+     - Three times, random bursts (80% writes) over 256 pages, two in five
+       zero and two in five compressed, then once the lock unit holds
+       requests, ``rst_n`` low for exactly one clock edge. Every bound
+       checker stays on. Then 300 bursts on the same layout with the full
+       final checks. The test fails if no request is held before a reset.
+     - HIC-RST-01 to HIC-RST-03
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1166,14 +1193,18 @@ and passes in its make target, and "planned run" one that is not written yet.
    * - ``port_rd_unit``
      - TC-HIC-154
      - built
-     - Host read channel unit testbench (``make test-port-rd``, seeds 1 and
-       2): 1,500 INCR and WRAP bursts of up to 16 beats on four IDs, with
+     - Host read channel unit testbench (``make test-port-rd``). ``random``:
+       1,500 INCR and WRAP bursts of up to 16 beats on four IDs, with
        lookups completed after 1 to 40 cycles through the return lane or as
        zero lines through the completion lanes, and backpressure on the
-       lookup stream and R. Every beat is checked for its line's data and
-       response, RLAST, ID order and back-to-back beats, and bursts above
-       ``HOST_PAGES`` for DECERR on every beat and no lookup.
-     - HIC-AXI-01, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+       lookup stream and R. ``long``: 400 INCR bursts of up to 64 beats
+       and WRAP bursts. Every beat is checked for its line's data and response, RLAST,
+       ID order and back-to-back beats, and bursts above ``HOST_PAGES`` for
+       DECERR on every beat and no lookup. A run fails if neither an AR nor
+       an R beat is taken for 20,000 cycles. ``random`` runs at ``RD_SLOTS``
+       64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
+       (seeds 1 and 2) and 2 (seed 1).
+     - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
 
 4 Requirement coverage
 ======================
@@ -1192,7 +1223,7 @@ test cases.
    * - HIC-IF-02
      - TC-HIC-23
    * - HIC-AXI-01
-     - TC-HIC-02, TC-HIC-154
+     - TC-HIC-02, TC-HIC-154, TC-HIC-159
    * - HIC-AXI-02
      - TC-HIC-25
    * - HIC-AXI-03
@@ -1200,11 +1231,13 @@ test cases.
    * - HIC-AXI-04
      - TC-HIC-03
    * - HIC-AXI-05
-     - TC-HIC-03, TC-HIC-06, TC-HIC-26
+     - TC-HIC-03, TC-HIC-06, TC-HIC-26, TC-HIC-154, TC-HIC-158, TC-HIC-159
    * - HIC-AXI-06
      - TC-HIC-03, TC-HIC-26
    * - HIC-AXI-07, HIC-AXI-08
      - TC-HIC-08, TC-HIC-09, TC-HIC-25
+   * - HIC-AXI-09
+     - TC-HIC-158
    * - HIC-ORD-01
      - TC-HIC-01 to TC-HIC-04, TC-HIC-33, TC-HIC-97, TC-HIC-148
    * - HIC-ORD-02
@@ -1327,7 +1360,8 @@ test cases.
    * - HIC-REG-10
      - TC-HIC-27
    * - HIC-REG-09
-     - TC-HIC-49, TC-HIC-103, TC-HIC-104
+     - TC-HIC-49, TC-HIC-103, TC-HIC-104, and the ``irq`` check of ``make
+       elab`` (Section 6)
    * - HIC-POL-01 to HIC-POL-04
      - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103, TC-HIC-106
    * - HIC-CMD-01 to HIC-CMD-03
@@ -1354,9 +1388,10 @@ test cases.
    * - HIC-CMD-15
      - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
-     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-148
+     - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-148,
+       TC-HIC-160
    * - HIC-RST-03
-     - TC-HIC-10, TC-HIC-11, TC-HIC-97, TC-HIC-148
+     - TC-HIC-10, TC-HIC-11, TC-HIC-97, TC-HIC-148, TC-HIC-160
    * - HIC-RST-04
      - TC-HIC-09
    * - HIC-RST-05
@@ -1456,6 +1491,11 @@ drive it into its error path.
 
 6 Runs outside the tests
 ========================
+
+``make elab`` checks in Yosys, on both variants, that the input cone of
+``irq``, cut at flop data inputs, holds exactly one flop and at most one
+other cell and reaches no input other than ``clk`` and ``rst_n``
+(HIC-REG-09).
 
 ``make model`` runs the three protocol models with rumur. It is not part of
 CI. Each model is checked as designed, where it must pass, and with each of
