@@ -594,10 +594,15 @@ class hic_tb_env;
       page = ($urandom_range(9) == 0) ? PG_ZERO + $urandom_range(3) : pick_near_page();
       len = ($urandom_range(1) == 0) ? 16 + $urandom_range(47) : $urandom_range(15);
       start = $urandom_range(63 - len);
-      if (page >= PG_ZERO && page <= PG_ZERO + 3 || $urandom_range(1) == 0)
+      if ((page >= PG_ZERO && page <= PG_ZERO + 3) || $urandom_range(1) == 0)
         push_read($urandom_range(1), $urandom_range(7), longint'(page) * 4096 + 64 * start, len);
       else push_write($urandom_range(1), $urandom_range(7), longint'(page) * 4096 + 64 * start, len);
     end
+
+    // The lines of a 64-line B reach the counter over 22 cycles, so the
+    // counters are read once STATUS.IDLE is set.
+    wait_idle();
+    wait_status_idle();
     finish_checks();
   endtask
 
