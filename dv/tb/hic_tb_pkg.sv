@@ -321,6 +321,7 @@ package hic_tb_pkg;
   int unsigned rd_out[2];
   int unsigned wr_out[2];
   int unsigned aw_done[2];
+  int unsigned ar_done[2];
   longint unsigned rd_lines_done;
   longint unsigned wr_lines_done;
   longint unsigned last_ar_cycle[2];
@@ -441,6 +442,8 @@ package hic_tb_pkg;
   longint unsigned max_write_wait_net;
   bit wait_measure;
   longint unsigned max_frame_wait;
+  // requests the lock unit holds at this edge
+  int unsigned lock_held_count;
 
   // Classes of the cycles of a host line, from its lookup to its completion
   localparam int WAIT_LOOKUP = 0;
