@@ -63,7 +63,8 @@ puts "elab $top: no combinational loop, undriven or multiply driven net"
 # Interrupt output
 # ----------------------------------------------------------------------------
 # irq is taken on another clock, so it must leave one flop behind only the
-# rst_n gate. The cone stops at flop data inputs.
+# reset gate of hic_cfg, whose own flop rises only in a cycle in which the
+# irq flop is held at 0. The cone stops at flop data inputs.
 set irq_cone {o:irq %ci*:-$dff[D]}
 yosys tee -q -o $out/irq_flops.txt select -list t:\$dff {*}$irq_cone %i
 yosys tee -q -o $out/irq_cells.txt select -list t:* {*}$irq_cone %i
@@ -73,9 +74,11 @@ set irq_cells  [split [string trim [read [open $out/irq_cells.txt]]] \n]
 set irq_inputs [lsort [lmap name [split [string trim [read [open $out/irq_inputs.txt]]] \n] {
   lindex [split $name /] end
 }]]
-if {[llength $irq_flops] != 1 || [llength $irq_cells] > 2 || $irq_inputs ne {clk rst_n}} {
+set irq_kinds [lsort [lmap name $irq_flops {regsub {.*\$driver\$} $name {}}]]
+if {$irq_kinds ne {irq_reg released_reg} || [llength $irq_cells] > 4 ||
+    $irq_inputs ne {clk rst_n}} {
   puts "elab $top: irq cone flops:\n[join $irq_flops \n]\ncells:\n[join $irq_cells \n]"
   puts "inputs: $irq_inputs"
-  error "irq is not one flop behind the rst_n gate"
+  error "irq is not one flop behind the reset gate"
 }
-puts "elab $top: irq leaves one flop behind the rst_n gate"
+puts "elab $top: irq leaves one flop behind the reset gate"
