@@ -1695,7 +1695,9 @@ round robin from the channel after the last one admitted, so both ports share
 the queue when both send port-answered bursts in every cycle.
 
 ``irq`` leaves a flop of ``hic_cfg`` loaded with the next values of
-``IRQ_STATUS`` and ``IRQ_ENABLE``, followed only by the ``rst_n`` gate.
+``IRQ_STATUS`` and ``IRQ_ENABLE``, followed only by the reset gate of the
+unit (``rst_n`` and the flop of ``hic_reset``). That flop rises only in a
+cycle in which the ``irq`` flop is held at 0, so the gate adds no pulse.
 
 8.8 Command block ports
 -----------------------

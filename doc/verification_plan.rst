@@ -1549,9 +1549,9 @@ drive it into its error path.
 ========================
 
 ``make elab`` checks in Yosys, on both variants, that the input cone of
-``irq``, cut at flop data inputs, holds exactly one flop and at most one
-other cell and reaches no input other than ``clk`` and ``rst_n``
-(HIC-REG-09).
+``irq``, cut at flop data inputs, holds the ``irq`` flop of ``hic_cfg`` and
+the flop of its reset gate, at most two other cells, and reaches no input
+other than ``clk`` and ``rst_n`` (HIC-REG-09).
 
 ``make model`` runs the three protocol models with rumur. It is not part of
 CI. Each model is checked as designed, where it must pass, and with each of
