@@ -146,6 +146,9 @@ module hic_mcache #(
   // every bank finds its own free park slot in any cycle.
   localparam integer AdmitLimit = PARK_DEPTH - 2 * Banks;
 
+  // A written fill is protected for at least one age period.
+  localparam integer AgeW = 10;
+
 
   // --------------------------------------------------------------------------
   // Interconnect
@@ -278,6 +281,11 @@ module hic_mcache #(
   wire wbuf_busy;
 
   wire wake;
+  wire wbuf_stuck;
+  wire age_tick;
+  wire [Banks-1:0] bank_fresh_used;
+  // status for the bound checker
+  wire [Banks-1:0] bank_fresh_held;
 
   // --------------------------------------------------------------------------
   // Input crossbar
@@ -345,6 +353,20 @@ module hic_mcache #(
       wbuf_turn_reg <= wbuf_turn_reg + 1'b1;
     end
   end
+
+  // fill protection age tick
+  reg [AgeW-1:0] age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      age_reg <= {AgeW{1'b0}};
+    end else begin
+      age_reg <= age_reg + 1'b1;
+    end
+  end
+
+  assign age_tick = (age_reg == {AgeW{1'b1}});
+  assign wbuf_stuck = &(wbuf_active & wbuf_pinned);
 
   // --------------------------------------------------------------------------
   // Banks
@@ -422,7 +444,9 @@ module hic_mcache #(
           .s_wbuf_page         (wbuf_page),
           .s_wbuf_way          (wbuf_way),
           .s_wbuf_free_valid   (wbuf_free_valid && (wbuf_turn_reg == bank_index)),
+          .s_wbuf_stuck        (wbuf_stuck),
           .s_wake              (wake),
+          .s_age_tick          (age_tick),
           .cq_valid            (cq_valid[bank_index]),
           .cq_page             (cq_page[bank_index*PageW+:PageW]),
           .cq_line             (cq_line[bank_index*`HIC_LINE_IN_PAGE_W+:`HIC_LINE_IN_PAGE_W]),
@@ -475,11 +499,13 @@ module hic_mcache #(
           .m_host_dispatch     (bank_host_dispatch[bank_index]),
           .m_command_busy      (bank_command_busy[bank_index]),
           .m_command_error     (bank_command_error[bank_index]),
+          .m_fresh_used        (bank_fresh_used[bank_index]),
           .m_busy              (bank_busy[bank_index]),
           .m_hit_ways          (bank_hit_ways[bank_index*`HIC_MC_WAYS+:`HIC_MC_WAYS]),
           .m_fill_in_s2        (bank_fill_in_s2[bank_index]),
           .m_lookup_admit      (bank_lookup_admit[bank_index]),
-          .m_fill_overwrite    (bank_fill_overwrite[bank_index])
+          .m_fill_overwrite    (bank_fill_overwrite[bank_index]),
+          .m_fresh_held        (bank_fresh_held[bank_index])
       );
     end
   endgenerate
@@ -499,9 +525,10 @@ module hic_mcache #(
     end
   end
 
-  // A retry waits on a fill, a failed fill or a write-back buffer entry, and
-  // each of them ends with one of these events.
-  assign wake = wbuf_wake || (|release_valid) || error_release_valid;
+  // A retry waits on a fill, a failed fill, a write-back buffer entry or a
+  // protected fill, and each of them ends with one of these events.
+  assign wake = wbuf_wake || (|release_valid) || error_release_valid || (|bank_fresh_used) ||
+      age_tick;
 
   hic_mcache_park #(
       .DEPTH(PARK_DEPTH),

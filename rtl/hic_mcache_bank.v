@@ -99,9 +99,11 @@ module hic_mcache_bank #(
     input wire [  WBUF*`HIC_PAGE_W-1:0] s_wbuf_page,
     input wire [WBUF*`HIC_MC_WAY_W-1:0] s_wbuf_way,
     input wire                          s_wbuf_free_valid,
+    input wire                          s_wbuf_stuck,
 
-    // operation retry wake-up
+    // operation retry wake-up and fill protection age
     input wire s_wake,
+    input wire s_age_tick,
 
     // lock compare stage
     output wire                           cq_valid,
@@ -170,13 +172,15 @@ module hic_mcache_bank #(
     output wire                  m_host_dispatch,
     output wire                  m_command_busy,
     output wire                  m_command_error,
+    output wire                  m_fresh_used,
 
     // observation
     output wire                    m_busy,
     output wire [`HIC_MC_WAYS-1:0] m_hit_ways,
     output wire                    m_fill_in_s2,
     output wire                    m_lookup_admit,
-    output wire                    m_fill_overwrite
+    output wire                    m_fill_overwrite,
+    output wire                    m_fresh_held
 );
 
   // --------------------------------------------------------------------------
@@ -245,6 +249,13 @@ module hic_mcache_bank #(
   reg [Sets*Ways-1:0] dirty_reg;
   reg [Sets*Ways-1:0] pinned_reg;
   reg [Sets*Ways-1:0] recent_reg;
+
+  // A written fill stays out of the victim choice until a host line or an
+  // operation of its page hits it, so a waiter always finds the entry it
+  // fetched. Sets with no fill for two age ticks release their ways, which
+  // bounds the hold when a waiter never comes back.
+  reg [Sets*Ways-1:0] fresh_reg;
+  reg [     Sets-1:0] aged_reg;
 
   // write queue
   wire wq_room;
@@ -496,6 +507,7 @@ module hic_mcache_bank #(
   wire [Ways-1:0] s2_pinned = pinned_reg[s2_set*Ways+:Ways];
   wire [Ways-1:0] s2_recent = recent_reg[s2_set*Ways+:Ways];
   wire [Ways-1:0] s2_dirty = dirty_reg[s2_set*Ways+:Ways];
+  wire [Ways-1:0] s2_fresh = fresh_reg[s2_set*Ways+:Ways];
   reg  [Ways-1:0] s2_hit_ways;
   reg  [Ways-1:0] s2_pending;
 
@@ -522,7 +534,7 @@ module hic_mcache_bank #(
 
   wire            s2_hit;
   wire [WayW-1:0] s2_hit_way;
-  wire [Ways-1:0] s2_candidates = ~s2_pinned & ~s2_pending;
+  wire [Ways-1:0] s2_candidates = ~s2_pinned & ~s2_pending & ~s2_fresh;
   wire [Ways-1:0] s2_victim_ways = victim_ways(s2_candidates, s2_valid, s2_dirty, s2_recent);
   wire            s2_victim_found;
   wire [WayW-1:0] s2_victim;
@@ -661,7 +673,9 @@ module hic_mcache_bank #(
   reg [Ways-1:0] s3_pinned_row_reg;
   reg [Ways-1:0] s3_recent_row_reg;
   reg [Ways-1:0] s3_dirty_row_reg;
+  reg [Ways-1:0] s3_fresh_row_reg;
   wire [Ways-1:0] s3_valid = s3_valid_row_reg;
+  wire [Ways-1:0] s3_fresh = s3_fresh_row_reg;
   wire [Ways-1:0] s3_pinned = s3_pinned_row_reg;
   wire [Ways-1:0] s3_recent = s3_recent_row_reg;
   wire [WayW-1:0] way = s3_way_reg;
@@ -763,9 +777,16 @@ module hic_mcache_bank #(
   wire [PayloadW-1:0] raw_error_payload = {{(PayloadW - `HIC_STATE_W) {1'b0}}, ErrorState};
   wire broken = !fwd_hit && s3_double_error;
   wire repairable = !fwd_hit && s3_single_error;
-  wire [Ways-1:0] s3_candidates = ~s3_pinned & ~s3_pending;
+  wire [Ways-1:0] s3_candidates = ~s3_pinned & ~s3_pending & ~s3_fresh;
   wire victim_legal = s3_candidates[way] && !s3_in_buffer[way];
   wire can_mark = !s3_pinned[way] && !s3_in_buffer[way] && wq_room && s_wbuf_free_valid;
+  // Every buffer entry is pinned, so only a DRAM recovery frees one.
+  wire buffer_stuck = s_wbuf_stuck;
+  wire clean_choice = |(s3_candidates & ~s3_in_buffer & ~(s3_valid & s3_dirty));
+  // An operation waiting in the retry slot holds back the operations whose
+  // fills it would wait for, so it does not wait on a set that only they or
+  // a write-back success can free.
+  wire op_blocked = (&(s3_pinned | s3_fresh)) && (|s3_pinned);
 
   // miss outcome shared by lookups and operations
   reg [2:0] miss_outcome;
@@ -784,7 +805,9 @@ module hic_mcache_bank #(
     end else if (s3_valid[way] && s3_dirty[way]) begin
       // Only pinned or buffered ways have a wake-up event, and the victim is
       // neither, so a missing write queue or buffer slot is retried at once.
-      if (broken) begin
+      if (buffer_stuck) begin
+        miss_outcome = clean_choice ? MissAgain : MissPinned;
+      end else if (broken) begin
         miss_outcome = can_mark ? MissMark : MissAgain;
       end else if (!s_wbuf_free_valid) begin
         miss_outcome = MissAgain;
@@ -797,6 +820,8 @@ module hic_mcache_bank #(
       miss_outcome = MissWait;
     end
   end
+
+  wire [2:0] op_outcome = ((miss_outcome == MissWait) && op_blocked) ? MissPinned : miss_outcome;
 
   // stage 3 outcome
   reg out_dispatch;
@@ -890,6 +915,13 @@ module hic_mcache_bank #(
         out_dispatch = 1'b1;
         out_kind     = `HIC_LK_UNCORR;
         mark_error();
+      end else if (buffer_stuck) begin
+        // No buffer entry can take the error entry, so the copy is left as
+        // it is and the line answers as broken.
+        out_dispatch = 1'b1;
+        out_kind     = `HIC_LK_UNCORR;
+        out_uncorr   = 1'b1;
+        out_err      = 1'b1;
       end else begin
         // The write-back buffer takes this bank in one cycle of four, so the
         // line replays until the entry can be marked and its record written.
@@ -954,13 +986,18 @@ module hic_mcache_bank #(
         out_dispatch = 1'b1;
         out_kind     = `HIC_LK_UNCORR;
         mark_error();
+      end else if (buffer_stuck) begin
+        out_dispatch = 1'b1;
+        out_kind     = `HIC_LK_UNCORR;
+        out_uncorr   = 1'b1;
+        out_err      = 1'b1;
       end else begin
         out_retry       = 1'b1;
         out_retry_ready = 1'b1;
       end
     end else if (is_migration) begin
       out_retry = 1'b1;
-      case (miss_outcome)
+      case (op_outcome)
         MissJoin: begin
           out_retry    = 1'b0;
           out_dispatch = 1'b1;
@@ -1019,6 +1056,8 @@ module hic_mcache_bank #(
         out_command_error = 1'b1;
       end else if (merge_hit || buffer_page_hit) begin
         out_retry = 1'b1;
+      end else if (buffer_stuck) begin
+        out_command_error = 1'b1;
       end else if (!s_wbuf_free_valid) begin
         out_retry       = 1'b1;
         out_retry_ready = 1'b1;
@@ -1039,7 +1078,7 @@ module hic_mcache_bank #(
         out_command_error = 1'b1;
         if (can_mark) begin
           mark_error();
-        end else begin
+        end else if (!buffer_stuck) begin
           out_retry = 1'b1;
         end
       end else if (s_wbuf_free_valid) begin
@@ -1049,12 +1088,16 @@ module hic_mcache_bank #(
           out_wq_push = 1'b1;
           out_corr    = 1'b1;
         end
+      end else if (buffer_stuck) begin
+        out_command_error = 1'b1;
       end else begin
         out_retry       = 1'b1;
         out_retry_ready = 1'b1;
       end
     end
   end
+
+  wire fresh_use = out_touch && s3_fresh[way];
 
   assign dp_valid = out_dispatch;
   assign dp_tag = s3_tag_reg;
@@ -1124,6 +1167,7 @@ module hic_mcache_bank #(
   assign m_err_host = is_host;
   assign m_host_dispatch = out_dispatch && is_host;
   assign m_command_error = out_command_error;
+  assign m_fresh_used = fresh_use;
   assign m_command_busy = (retry_valid_reg && command_code(
       retry_code_reg
   )) || ((s2_op_reg == OpLookup) && command_code(
@@ -1217,13 +1261,22 @@ module hic_mcache_bank #(
   // A completed write-back is applied before the stage 3 update, so a pin
   // made by stage 3 in the same cycle wins, and an entry write of the same
   // cycle leaves the way dirty.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : way_state
+    integer set_index;
     if (!rst_n) begin
       valid_reg  <= {(Sets * Ways) {1'b0}};
       dirty_reg  <= {(Sets * Ways) {1'b0}};
       pinned_reg <= {(Sets * Ways) {1'b0}};
       recent_reg <= {(Sets * Ways) {1'b0}};
+      fresh_reg  <= {(Sets * Ways) {1'b0}};
+      aged_reg   <= {Sets{1'b0}};
     end else begin
+      if (s_age_tick) begin
+        for (set_index = 0; set_index < Sets; set_index = set_index + 1) begin
+          if (aged_reg[set_index]) fresh_reg[set_index*Ways+:Ways] <= {Ways{1'b0}};
+        end
+        aged_reg <= {Sets{1'b1}};
+      end
       if (s_clean_valid) begin
         dirty_reg[{s_clean_set, s_clean_way}]  <= 1'b0;
         pinned_reg[{s_clean_set, s_clean_way}] <= 1'b0;
@@ -1235,6 +1288,10 @@ module hic_mcache_bank #(
       if (s_pin_ready) begin
         valid_reg[{s_pin_set, s_pin_way}]  <= 1'b1;
         pinned_reg[{s_pin_set, s_pin_way}] <= 1'b1;
+        fresh_reg[{s_pin_set, s_pin_way}]  <= 1'b0;
+      end
+      if (out_invalidate || fresh_use) begin
+        fresh_reg[{s3_set, way}] <= 1'b0;
       end
       if (out_invalidate) begin
         valid_reg[{s3_set, way}] <= 1'b0;
@@ -1246,6 +1303,8 @@ module hic_mcache_bank #(
         valid_reg[{s3_set, way}]  <= 1'b1;
         dirty_reg[{s3_set, way}]  <= s3_dirty_reg;
         pinned_reg[{s3_set, way}] <= 1'b0;
+        fresh_reg[{s3_set, way}]  <= 1'b1;
+        aged_reg[s3_set]          <= 1'b0;
       end
       if (out_touch || install) begin
         recent_reg[s3_set*Ways+:Ways] <= touch(s3_recent, way);
@@ -1259,12 +1318,17 @@ module hic_mcache_bank #(
   reg [Ways-1:0] s2_dirty_next;
   reg [Ways-1:0] s2_pinned_next;
   reg [Ways-1:0] s2_recent_next;
+  reg [Ways-1:0] s2_fresh_next;
 
   always @(*) begin
     s2_valid_next  = s2_valid;
     s2_dirty_next  = s2_dirty;
     s2_pinned_next = s2_pinned;
     s2_recent_next = s2_recent;
+    s2_fresh_next  = s2_fresh;
+    if (s_age_tick && aged_reg[s2_set]) begin
+      s2_fresh_next = {Ways{1'b0}};
+    end
     if (s_clean_valid && (s_clean_set == s2_set)) begin
       s2_dirty_next[s_clean_way]  = 1'b0;
       s2_pinned_next[s_clean_way] = 1'b0;
@@ -1275,8 +1339,12 @@ module hic_mcache_bank #(
     if (s_pin_ready && (s_pin_set == s2_set)) begin
       s2_valid_next[s_pin_way]  = 1'b1;
       s2_pinned_next[s_pin_way] = 1'b1;
+      s2_fresh_next[s_pin_way]  = 1'b0;
     end
     if (s3_set == s2_set) begin
+      if (out_invalidate || fresh_use) begin
+        s2_fresh_next[way] = 1'b0;
+      end
       if (out_invalidate) begin
         s2_valid_next[way] = 1'b0;
       end
@@ -1287,6 +1355,7 @@ module hic_mcache_bank #(
         s2_valid_next[way]  = 1'b1;
         s2_dirty_next[way]  = s3_dirty_reg;
         s2_pinned_next[way] = 1'b0;
+        s2_fresh_next[way]  = 1'b1;
       end
       if (out_touch || install) begin
         s2_recent_next = touch(s3_recent, way);
@@ -1300,11 +1369,13 @@ module hic_mcache_bank #(
       s3_dirty_row_reg  <= {Ways{1'b0}};
       s3_pinned_row_reg <= {Ways{1'b0}};
       s3_recent_row_reg <= {Ways{1'b0}};
+      s3_fresh_row_reg  <= {Ways{1'b0}};
     end else begin
       s3_valid_row_reg  <= s2_valid_next;
       s3_dirty_row_reg  <= s2_dirty_next;
       s3_pinned_row_reg <= s2_pinned_next;
       s3_recent_row_reg <= s2_recent_next;
+      s3_fresh_row_reg  <= s2_fresh_next;
     end
   end
 
@@ -1327,6 +1398,7 @@ module hic_mcache_bank #(
   assign m_fill_in_s2 = tag_write;
   assign m_lookup_admit = (s1_op == OpLookup);
   assign m_fill_overwrite = install && s3_valid[way];
+  assign m_fresh_held = |fresh_reg;
 
   // --------------------------------------------------------------------------
   // Functions

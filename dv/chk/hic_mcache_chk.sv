@@ -79,6 +79,7 @@ module hic_mcache_chk #(
     input logic [          PARK_DEPTH-1:0] park_occupied,
     input logic [          PARK_DEPTH-1:0] park_waiting,
     input logic [       `HIC_MC_BANKS-1:0] retry_waiting,
+    input logic [       `HIC_MC_BANKS-1:0] bank_fresh_held,
     input logic [       `HIC_MC_BANKS-1:0] park_valid,
     input logic [       `HIC_MC_BANKS-1:0] park_slot_valid,
 
@@ -389,10 +390,11 @@ module hic_mcache_chk #(
   // --------------------------------------------------------------------------
   // Park buffer
   // --------------------------------------------------------------------------
-  // Every request waiting for a wake-up has a fill or a write-back in flight
-  // whose end will wake it.
+  // Every request waiting for a wake-up has a fill or a write-back in flight,
+  // or a protected fill, whose end will wake it.
   a_wait_has_event :
-  assert property ((|park_waiting) || (|retry_waiting) |-> (|handler_active) || (|wbuf_active));
+  assert property ((|park_waiting) || (|retry_waiting) |->
+      (|handler_active) || (|wbuf_active) || (|bank_fresh_held));
 
   a_park_within_inside :
   assert property ($countones(park_occupied) <= inside_reg);
@@ -490,6 +492,7 @@ bind hic_mcache hic_mcache_chk #(
       g_bank[1].u_bank.retry_valid_reg && !g_bank[1].u_bank.retry_ready_reg,
       g_bank[0].u_bank.retry_valid_reg && !g_bank[0].u_bank.retry_ready_reg
     }),
+    .bank_fresh_held    (bank_fresh_held),
     .park_valid         (park_valid),
     .park_slot_valid    (park_slot_valid),
     .handler_active     (handler_active),

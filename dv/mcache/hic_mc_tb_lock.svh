@@ -452,7 +452,8 @@ endfunction
 // Range commands
 // ----------------------------------------------------------------------------
 task automatic run_command(bit flush, int page, int count, output bit [1:0] status,
-                           output int result, output int cycles);
+                           output int result, output int cycles, input int limit = 200000,
+                           input bit alone = 1'b1);
   longint start;
   int waited;
   @(negedge clk);
@@ -466,15 +467,16 @@ task automatic run_command(bit flush, int page, int count, output bit [1:0] stat
   @(negedge clk);
   mc_cmd_valid = 1'b0;
   waited = 0;
-  while (!mc_cmd_done && waited < 200000 && !test_done) begin
+  while (!mc_cmd_done && waited < limit && !test_done) begin
     @(posedge clk);
     waited++;
   end
-  if (!mc_cmd_done) fail($sformatf("%s did not finish", flush ? "FLUSH" : "INIT"));
+  if (!mc_cmd_done)
+    fail($sformatf("%s did not finish in %0d cycles", flush ? "FLUSH" : "INIT", limit));
   status = mc_cmd_status;
   result = int'(mc_cmd_result);
   cycles = int'(cycle - start);
-  if (writes_in_flight.size() != 0 && flush)
+  if (writes_in_flight.size() != 0 && flush && alone)
     fail($sformatf("FLUSH done with %0d write-backs in flight", writes_in_flight.size()));
   @(negedge clk);
 endtask

@@ -8,7 +8,7 @@
 int tag_base = 0;
 
 function automatic int make_page(int bank, int set, int way_index);
-  return ((tag_base + way_index) << 9) | ((set & 127) << 2) | (bank & 3);
+  return ((tag_base + way_index) * 4 * MC_SETS) | ((set & (MC_SETS - 1)) << 2) | (bank & 3);
 endfunction
 
 function automatic void quiet_knobs(int latency);
@@ -192,9 +192,9 @@ task automatic test_mshr_full();
   wait_idle();
   expect_equal("metadata reads of 48 missing pages", mr_handshakes, 48);
   $display("MEASURE mcache largest number of metadata reads in flight %0d", max_reads_in_flight);
-  if (max_reads_in_flight != `HIC_MC_MSHRS)
+  if (max_reads_in_flight != MC_MSHRS)
     fail($sformatf(
-         "at most %0d metadata reads in flight, expected %0d", max_reads_in_flight, `HIC_MC_MSHRS));
+         "at most %0d metadata reads in flight, expected %0d", max_reads_in_flight, MC_MSHRS));
 
   // Again with backpressure and waiting lines on every page
   busy_knobs();
@@ -1280,6 +1280,175 @@ task automatic test_dirty_victim();
 endtask
 
 // ----------------------------------------------------------------------------
+// wbuf_stuck: every write-back buffer entry pinned by failing write-backs
+// ----------------------------------------------------------------------------
+task automatic test_wbuf_stuck();
+  int failing[$];
+  int crowd[$];
+  int checked[$];
+  int id;
+  int init_page;
+  int victim_page;
+  int waited;
+  int expected;
+  bit [1:0] status;
+  int result;
+  int cycles;
+  bit [1:0] kind;
+  int reads;
+  int latency;
+  quiet_knobs(20);
+
+  // one dirty entry more than the buffer holds, each in a set of its own
+  for (int i = 0; i <= MC_WBUF; i++) begin
+    int page;
+    page = make_page(i, i / 4, 1);
+    failing.push_back(page);
+    id = issue_op(OP_COMMIT, page, '0, '0, new_entry(page));
+    wait_op(id);
+    fail_page_always[page] = 1'b1;
+  end
+  checked.push_back(failing[MC_WBUF]);
+
+  // FLUSH pins the first MC_WBUF entries and cannot place the last one
+  run_command(1'b1, 0, 0, status, result, cycles, 20000);
+  $display("MEASURE mcache FLUSH with %0d failing entries and %0d buffer entries: %0d cycles",
+           MC_WBUF + 1, MC_WBUF, cycles);
+  if (errors != 0) begin
+    finish_test();
+    return;
+  end
+  expect_equal("FLUSH status with every buffer entry pinned", status, 2);
+  expect_equal("entries written back by FLUSH", result, 0);
+  expect_equal("pinned entries after FLUSH", pinned_total, MC_WBUF);
+  if (!(dirty.exists(failing[MC_WBUF]) && dirty[failing[MC_WBUF]]))
+    fail("the entry FLUSH could not place is no longer dirty");
+
+  // the next command completes as well
+  init_page = make_page(0, 8, 2);
+  ensure_page(init_page);
+  run_command(1'b0, init_page, 1, status, result, cycles, 20000);
+  if (errors != 0) begin
+    finish_test();
+    return;
+  end
+  expect_equal("INIT status with every buffer entry pinned", status, 2);
+  expect_equal("entries written by INIT", result, 0);
+  checked.push_back(init_page);
+
+  // a miss whose victims are all dirty answers PINNED, lookup and COMMIT
+  for (int way = 0; way < `HIC_MC_WAYS; way++) begin
+    int page;
+    page = make_page(1, 9, 10 + way);
+    crowd.push_back(page);
+    id = issue_op(OP_COMMIT, page, '0, '0, new_entry(page));
+    wait_op(id);
+    expect_equal("commit into a free way", op_result[id], OR_OK);
+  end
+  victim_page = make_page(1, 9, 30);
+  lookup_once(2, victim_page, kind, reads, latency);
+  expect_kind("miss with only dirty victims and a stuck buffer", kind, KIND_PINNED);
+  expect_equal("metadata reads of that miss", reads, 0);
+  id = issue_op(OP_COMMIT, make_page(1, 9, 31), '0, '0, new_entry(make_page(1, 9, 31)));
+  wait_op(id);
+  expect_equal("commit with only dirty victims and a stuck buffer", op_result[id], OR_PINNED);
+
+  // DRAM accepts the writes again and everything drains
+  foreach (failing[i]) fail_page_always[failing[i]] = 1'b0;
+  waited = 0;
+  while (pinned_total != 0 && waited < 4000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  expect_equal("pinned entries 4,000 cycles after the DRAM accepts writes", pinned_total, 0);
+  lookup_once(3, victim_page, kind, reads, latency);
+  expect_kind("miss with dirty victims once the buffer drains", kind, KIND_OK);
+  wait_idle();
+  expected = dirty_pages_now();
+  run_command(1'b1, 0, 0, status, result, cycles, 20000);
+  expect_equal("FLUSH status once the buffer drains", status, 0);
+  expect_equal("entries written back by the last FLUSH", result, expected);
+  wait_idle();
+  foreach (crowd[i]) checked.push_back(crowd[i]);
+  check_dram(checked, "after the stuck buffer drained");
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
+// fill_protect: two waiters of one set never evict each other's fill
+// ----------------------------------------------------------------------------
+bit [1:0] held_status;
+int       held_result;
+int       held_cycles;
+
+task automatic test_fill_protect();
+  int bank;
+  int set;
+  int id;
+  int touched[$];
+  int waiters[2];
+  int ids[2];
+  bit [1:0] status;
+  int result;
+  int cycles;
+  quiet_knobs(10);
+  bank = $urandom_range(0, 3);
+  set  = $urandom_range(0, 7);
+
+  // A FLUSH of one dirty entry per buffer entry, whose writes are held,
+  // fills the write-back buffer.
+  for (int i = 0; i < MC_WBUF; i++) begin
+    int page;
+    page = make_page(i, 16 + i / 4, 30);
+    touched.push_back(page);
+    id = issue_op(OP_COMMIT, page, '0, '0, new_entry(page));
+    wait_op(id);
+  end
+  mw_hold = 1'b1;
+  held_status = 2'd3;
+  fork
+    run_command(1'b1, 0, 0, held_status, held_result, held_cycles, 20000, 1'b0);
+  join_none
+  wait_cycles(400);
+
+  // seven dirty ways and one free way in the set
+  for (int way = 0; way < `HIC_MC_WAYS - 1; way++) begin
+    int page;
+    page = make_page(bank, set, way);
+    touched.push_back(page);
+    id = issue_op(OP_COMMIT, page, '0, '0, new_entry(page));
+    wait_op(id);
+  end
+
+  // two commits to uncached pages of the set, with no way free for the second
+  for (int i = 0; i < 2; i++) begin
+    waiters[i] = make_page(bank, set, `HIC_MC_WAYS + i);
+    touched.push_back(waiters[i]);
+    ids[i] = issue_op(OP_COMMIT, waiters[i], '0, '0, new_entry(waiters[i]));
+  end
+  // The fill of the first stays protected for at least 1,024 cycles while
+  // the second waits in the retry slot.
+  wait_cycles(900);
+  $display("MEASURE mcache fill_protect: %0d and %0d fills of the two waiting pages in 900 cycles",
+           reads_of_page(waiters[0]), reads_of_page(waiters[1]));
+  mw_hold = 1'b0;
+  foreach (ids[i]) begin
+    wait_op(ids[i], 20000);
+    expect_equal("commit of a waiting page", op_result[ids[i]], OR_OK);
+    expect_equal("metadata reads of a waiting page", reads_of_page(waiters[i]), 1);
+  end
+  wait fork;
+  expect_equal("FLUSH status behind the held writes", held_status, 0);
+  expect_equal("entries written back by that FLUSH", held_result, MC_WBUF);
+  wait_idle();
+  run_command(1'b1, 0, 0, status, result, cycles, 20000);
+  expect_equal("FLUSH status", status, 0);
+  wait_idle();
+  check_dram(touched, "after the waiting commits");
+  final_checks();
+endtask
+
+// ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
 // ----------------------------------------------------------------------------
@@ -1411,6 +1580,8 @@ task automatic run_test(string name);
     "replay":     test_replay();
     "dirty_victim": test_dirty_victim();
     "sram_error": test_sram_error();
+    "wbuf_stuck": test_wbuf_stuck();
+    "fill_protect": test_fill_protect();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

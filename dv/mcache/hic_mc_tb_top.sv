@@ -4,7 +4,11 @@
 
 `include "hic_defs.vh"
 
-module hic_mc_tb_top;
+module hic_mc_tb_top #(
+    parameter int MC_SETS  = `HIC_MC_SETS,
+    parameter int MC_MSHRS = `HIC_MC_MSHRS,
+    parameter int MC_WBUF  = `HIC_MC_WBUF
+);
   import hic_mc_tb_pkg::*;
 
   // --------------------------------------------------------------------------
@@ -18,6 +22,8 @@ module hic_mc_tb_top;
   localparam int RACE_SLACK = 4;
   localparam int ERROR_SETTLE = 16;
   localparam int MAX_MESSAGES = 20;
+  localparam string UNIT_NAME = (MC_SETS == `HIC_MC_SETS && MC_MSHRS == `HIC_MC_MSHRS &&
+                                 MC_WBUF == `HIC_MC_WBUF) ? "mcache" : "mcache_reduced";
 
   // --------------------------------------------------------------------------
   // Clock, reset and design ports
@@ -118,7 +124,11 @@ module hic_mc_tb_top;
   wire  [                1:0] mc_cmd_status;
   wire  [         PAGE_W-1:0] mc_cmd_result;
 
-  hic_mcache u_dut (
+  hic_mcache #(
+      .SETS (MC_SETS),
+      .MSHRS(MC_MSHRS),
+      .WBUF (MC_WBUF)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .lq_valid     (lq_valid),
@@ -297,6 +307,9 @@ module hic_mc_tb_top;
   bit                       pinned                     [int];
   int                       set_pinned                 [int];
   longint                   set_full_to                [int];
+  int                       pinned_total = 0;
+  longint                   stuck_from = -1;
+  longint                   stuck_to = -1;
   read_t                    reads_in_flight            [    $];
   write_t                   writes_in_flight           [    $];
   fill_event_t              fill_events                [    $];
@@ -366,7 +379,7 @@ module hic_mc_tb_top;
   endfunction
 
   function automatic int set_key(int page);
-    return page & 511;
+    return page & (4 * MC_SETS - 1);
   endfunction
 
   // Creates the two entries of a table line on first use
@@ -443,6 +456,8 @@ module hic_mc_tb_top;
       if (!set_pinned.exists(key)) set_pinned[key] = 0;
       set_pinned[key]++;
       if (set_pinned[key] >= `HIC_MC_WAYS) set_full_to[key] = -1;
+      pinned_total++;
+      if (pinned_total >= MC_WBUF && stuck_from < 0) stuck_from = cycle;
     end
   endfunction
 
@@ -454,7 +469,18 @@ module hic_mc_tb_top;
       if (set_pinned[key] >= `HIC_MC_WAYS && set_pinned[key] - 1 < `HIC_MC_WAYS)
         set_full_to[key] = cycle;
       set_pinned[key]--;
+      pinned_total--;
+      if (pinned_total < MC_WBUF && stuck_from >= 0) begin
+        stuck_from = -1;
+        stuck_to   = cycle;
+      end
     end
+  endfunction
+
+  // Every write-back buffer entry holds a pinned entry, so a miss whose
+  // victims are all dirty answers PINNED as well
+  function automatic bit buffer_was_stuck(longint since);
+    return stuck_from >= 0 || stuck_to >= since - RACE_SLACK;
   endfunction
 
   function automatic bit set_was_full(int page, longint since);
@@ -530,7 +556,7 @@ module hic_mc_tb_top;
       end
       default: begin
         pinned_dispatches++;
-        if (!set_was_full(page, since))
+        if (!set_was_full(page, since) && !buffer_was_stuck(since))
           fail($sformatf(
                "page %07x tag %02x PINNED while its set has %0d pinned entries",
                page,
@@ -822,7 +848,7 @@ module hic_mc_tb_top;
       reads_in_flight.push_back(read);
       if (reads_in_flight.size() > max_reads_in_flight)
         max_reads_in_flight = reads_in_flight.size();
-      if (reads_in_flight.size() > `HIC_MC_MSHRS)
+      if (reads_in_flight.size() > MC_MSHRS)
         fail($sformatf("%0d metadata reads in flight", reads_in_flight.size()));
       if (!read_count.exists(mr_addr)) read_count[mr_addr] = 0;
       read_count[mr_addr]++;
@@ -1221,11 +1247,13 @@ module hic_mc_tb_top;
   endfunction
 
   function automatic void finish_test();
+    if (test_done) return;
     test_done = 1'b1;
-    if (errors == 0) $display("PASS mcache %s seed=%0d", test_name, seed);
+    if (errors == 0) $display("PASS %s %s seed=%0d", UNIT_NAME, test_name, seed);
     else
       $display(
-          "FAIL mcache %s seed=%0d %0d errors, first: %s", test_name, seed, errors, first_error
+          "FAIL %s %s seed=%0d %0d errors, first: %s", UNIT_NAME, test_name, seed, errors,
+          first_error
       );
     $finish;
   endfunction
@@ -1240,54 +1268,58 @@ module hic_mc_tb_top;
   bit [255:0] sram_flip_mask;
   int         sram_flip_ways;
 
+  // A reduced cache has other macros, so its build has no SRAM hooks and
+  // runs no SRAM test.
   genvar sram_bank;
   generate
-    for (sram_bank = 0; sram_bank < 4; sram_bank++) begin : g_sram_flip
-      always @(negedge clk) begin : flip
-        logic [  6:0] set;
-        logic [ 18:0] tag;
-        logic [191:0] tag_row;
-        logic [  9:0] entry;
-        if (sram_flip_request && sram_flip_page[1:0] == sram_bank) begin
-          set = sram_flip_page[2+:7];
-          tag = sram_flip_page[9+:19];
-          tag_row = {
-            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[2].g_128x64.u_macro.peek(
-                set
-            ),
-            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[1].g_128x64.u_macro.peek(
-                set
-            ),
-            u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.peek(
-                set
-            )
-          };
-          sram_flip_ways = 0;
-          for (int way = 0; way < 8; way++) begin
-            if (tag_row[way*19+:19] == tag) begin
-              entry = {set, 3'(way)};
-              case (entry[9:8])
-                2'd0:
-                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[0].g_column[0].g_256x256.u_macro.flip_bits(
-                    entry[7:0], sram_flip_mask
-                );
-                2'd1:
-                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[1].g_column[0].g_256x256.u_macro.flip_bits(
-                    entry[7:0], sram_flip_mask
-                );
-                2'd2:
-                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[2].g_column[0].g_256x256.u_macro.flip_bits(
-                    entry[7:0], sram_flip_mask
-                );
-                default:
-                u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[3].g_column[0].g_256x256.u_macro.flip_bits(
-                    entry[7:0], sram_flip_mask
-                );
-              endcase
-              sram_flip_ways++;
+    if (MC_SETS == 128) begin : g_sram_hooks
+      for (sram_bank = 0; sram_bank < 4; sram_bank++) begin : g_sram_flip
+        always @(negedge clk) begin : flip
+          logic [  6:0] set;
+          logic [ 18:0] tag;
+          logic [191:0] tag_row;
+          logic [  9:0] entry;
+          if (sram_flip_request && sram_flip_page[1:0] == sram_bank) begin
+            set = sram_flip_page[2+:7];
+            tag = sram_flip_page[9+:19];
+            tag_row = {
+              u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[2].g_128x64.u_macro.peek(
+                  set
+              ),
+              u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[1].g_128x64.u_macro.peek(
+                  set
+              ),
+              u_dut.g_bank[sram_bank].u_bank.u_tag_ram.g_macro.g_row[0].g_column[0].g_128x64.u_macro.peek(
+                  set
+              )
+            };
+            sram_flip_ways = 0;
+            for (int way = 0; way < 8; way++) begin
+              if (tag_row[way*19+:19] == tag) begin
+                entry = {set, 3'(way)};
+                case (entry[9:8])
+                  2'd0:
+                  u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[0].g_column[0].g_256x256.u_macro.flip_bits(
+                      entry[7:0], sram_flip_mask
+                  );
+                  2'd1:
+                  u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[1].g_column[0].g_256x256.u_macro.flip_bits(
+                      entry[7:0], sram_flip_mask
+                  );
+                  2'd2:
+                  u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[2].g_column[0].g_256x256.u_macro.flip_bits(
+                      entry[7:0], sram_flip_mask
+                  );
+                  default:
+                  u_dut.g_bank[sram_bank].u_bank.u_data_ram.g_macro.g_row[3].g_column[0].g_256x256.u_macro.flip_bits(
+                      entry[7:0], sram_flip_mask
+                  );
+                endcase
+                sram_flip_ways++;
+              end
             end
+            sram_flip_request = 1'b0;
           end
-          sram_flip_request = 1'b0;
         end
       end
     end
