@@ -1068,6 +1068,44 @@ were shown with a failing case.
      - Not fixed. A share of the non-demand entries for demotes, or a
        demote place beside the walker's eight, is the likely remedy.
      - ``random_reset_mig`` seed 3 (pending)
+   * - DR-92
+     - Default sizes, block enabled, tables loaded directly. One line is
+       written to each of 17 zero pages in 17 metadata sets, and DRAM then
+       answers SLVERR to every write of their table lines. FLUSH pins 16
+       entries, which fill the write-back buffer, and its step for the 17th
+       dirty way waits for a free buffer entry in the retry slot of its bank
+       for as long as DRAM keeps failing. No completion comes in 120,000
+       cycles and no later command starts. The reduced block (``MC_WBUF``
+       4) hangs in the same way with 5 entries. An INIT step, a miss with
+       a dirty victim and a COMMIT with a dirty victim waited in the same way.
+     - major
+     - While every buffer entry is pinned, a FLUSH or INIT step that needs
+       one ends its command with status ERROR and leaves the entry dirty, a
+       miss whose victims are all dirty answers PINNED, and a dirty copy
+       with a double error dispatches as UNCORR without being marked
+       (HIC-MD-06, HIC-CMD-13).
+     - ``wbuf_stuck`` of ``make test-mcache``, at the default sizes and at
+       the cache sizes of the reduced block
+   * - DR-93
+     - Reduced block (``MC_SETS`` 32, ``MC_MSHRS`` 4, ``MC_WBUF`` 4), nine
+       single-line writes to zero pages of one metadata set. The COMMIT of
+       one promote misses and fills the only clean way of the set. When that
+       fill is written, the COMMIT of another promote, which waited in the
+       retry slot for a handler or a buffer entry for its dirty victim,
+       replays first and takes the clean way as its victim, and the first
+       COMMIT then does the same to it. The two pages are read in turn every
+       50 cycles for ever and ``STATUS.IDLE`` never returns to 1.
+     - major
+     - A written fill is kept out of the victim choice until a host line,
+       ACQUIRE or COMMIT of its page hits it, for 1,024 to 2,047 cycles
+       (HIC-MD-07). An operation that finds its set pinned except for
+       protected ways answers PINNED instead of holding the retry slot.
+       A waiter held for longer than the protection, for example behind
+       an operation that waits over 1,024 cycles for a buffer entry, can
+       still find its fill evicted once.
+     - ``fill_protect`` of ``make test-mcache``, seeds 1 and 2, at the
+       default sizes and at the cache sizes of the reduced block; the
+       top-level case was not run
    * - DR-89
      - Variant F timed from its unit netlists at the slow corner, with four
        units left out. The frame head of ``hic_alloc`` was read from its

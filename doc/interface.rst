@@ -969,10 +969,21 @@ holds the entry in the error state, and the page answers SLVERR until INIT.
 **HIC-MD-06** A miss in a set whose eight ways are all pinned answers SLVERR
 at once instead of waiting. A command that needs an entry of such a set (a
 walker step or INIT of the page) ends with status ERROR, so software can run
-INIT of the pinned pages once their write-backs succeed.
+INIT of the pinned pages once their write-backs succeed. The same holds while
+every entry of the metadata write-back buffer (``MC_WBUF`` of Section 2.6) is
+pinned, because then only a successful write-back frees one. A miss whose
+replaceable ways are all dirty answers SLVERR with ``HIC_EC_PINNED``, and an
+INIT step or a FLUSH step that needs a buffer entry ends its command with
+status ERROR and leaves the entry as it was. A migration's lock acquisition
+or commit that misses is answered as in a pinned set when the only ways of
+its set that are not pinned hold fills that other requests have not yet
+used.
 
 **HIC-MD-07** The replacement policy is not part of this specification, and
-a test must accept the eviction of any way that is not pinned. A dirty victim
+a test must accept the eviction of any way that is not pinned. A fetched
+entry is not evicted before a host line or a migration operation of its page
+has used it, for at least 1,024 cycles after it is written, so two requests
+that wait for fills in one set never evict each other's entry. A dirty victim
 is written back before its way is reused, so a corrected entry reaches DRAM
 when it is evicted. A miss to a page whose entry write-back is in flight waits
 for that write to complete before it fetches the entry. A metadata write-back
@@ -1589,7 +1600,9 @@ nonzero.
 **HIC-CMD-13** FLUSH writes back every dirty entry in the metadata cache and
 returns every index held in the on-chip free caches to its bitmap. The
 entries of pinned ways are not written back by FLUSH, and a FLUSH that finds
-one completes with status ERROR.
+one completes with status ERROR. A FLUSH that finds every write-back buffer
+entry pinned (HIC-MD-06) also completes with status ERROR, and the dirty
+entries it could not place stay dirty and cached.
 
 **HIC-CMD-14** The walker's reads of the table are hints. Every page move
 re-reads the entry when it takes the lock, so pages that change during a

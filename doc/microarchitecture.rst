@@ -247,7 +247,15 @@ banks, and it joins the fill of its table line or starts one in a free miss
 handler. Lookups and ``lr_*`` replays stop 8 slots below full, so every bank
 finds a free park slot in any cycle. The victim way is chosen and reserved
 when the miss starts its fill, and the replacement order prefers an invalid
-way, then a clean way not recently used. A miss also waits while the
+way, then a clean way not recently used. A written fill stays out of the
+victim choice until a host line, ACQUIRE or COMMIT of its page hits it (a
+heat update does not count), so a waiter that replays after a fill always
+finds its entry. Each way has a protect flag for this, set by the fill and
+cleared by that hit, an invalidation or a pin. To bound the hold when no
+waiter comes back, each set has an age flag that a fill clears and a
+1,024-cycle tick sets, and a tick that finds it set clears the protect flags
+of the set. A fill is therefore protected for 1,024 to 2,047 cycles unless
+it is used. A miss also waits while the
 write-back buffer holds either entry of its table line, so no fill reads a
 DRAM line with a write-back in flight. A pinned neighbour entry is the
 exception, because its retries may never succeed.
@@ -282,7 +290,8 @@ Wait                                                     Event that wakes it
 =======================================================  ==========================================
 fill of its own page in flight                           that fill written, or failed
 no free miss handler                                     any fill written or failed
-no replaceable way (all pinned or reserved)              any fill, or any write-back response
+no replaceable way (all pinned, reserved or protected)   any fill, any write-back response, the
+                                                         use of a protected fill, or the age tick
 victim way, or its table line, in the write-back buffer  any write-back response, or a pin
 =======================================================  ==========================================
 
@@ -298,6 +307,15 @@ An INIT entry has no cached way, so its completion changes no way state.
 When its retry fails, it stays in the buffer, pinned and in the error state,
 and a lookup or operation of its page is dispatched with an entry whose state
 is ERROR instead of waiting for it.
+
+When every buffer entry is pinned, no entry frees until DRAM accepts a
+write-back again, so nothing waits for one. A miss whose victim would be
+dirty replays if a clean way has appeared and otherwise dispatches with
+``dp_kind`` PINNED (a host line answers SLVERR with ``HIC_EC_PINNED``). An
+INIT or FLUSH step that needs an entry raises the command error and is
+dropped, and the way keeps its dirty entry. A dirty copy with a double error
+cannot be made a pinned error entry then, so its lines and operations
+dispatch as UNCORR with a record and the copy stays as it is.
 
 4.4 Dispatch interface
 ----------------------
@@ -374,7 +392,10 @@ Operation        Entry cached                                   Entry not cached
 A miss in a set with every way pinned dispatches with ``dp_kind`` PINNED. An
 ``ACQUIRE`` or ``COMMIT`` that can start no fill yet (no handler, or no
 buffer entry for its dirty victim) waits in a one-entry retry slot of its
-bank and enters again when woken, as a parked request does. While the slot or
+bank and enters again when woken, as a parked request does. One that finds
+its set pinned except for protected ways dispatches with PINNED instead,
+because the operations those fills belong to cannot enter while it holds
+the slot. While the slot or
 the pipeline holds such an operation, the bank takes no other ``mo_*``
 operation and no command step, so one slot is enough. ``fe_valid`` is also
 raised for a fill that failed, so that the operations that joined it issue

@@ -79,6 +79,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_hit_ways'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_fill_in_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_lookup_admit'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_fill_overwrite'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'bank_fresh_held'*"
 
 // ----------------------------------------------------------------------------
 // Response codes
