@@ -116,6 +116,16 @@ function automatic int issue_op_then(bit [2:0] code, int page, payload_t entry, 
   return id;
 endfunction
 
+// A lookup or an operation of the page is in the cache and may wait for its
+// entry
+function automatic bit awaits_entry(int page);
+  foreach (sb_valid[tag])
+  if (sb_valid[tag] && !sb_held[tag] && page_of_host_line(sb_line[tag]) == page) return 1'b1;
+  if (waiting_fe.exists(page)) return 1'b1;
+  foreach (op_inflight[lane, i]) if (op_inflight[lane][i].page == page) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic bit op_done(int id);
   return op_result.exists(id) && op_result[id] != OR_NONE && op_result[id] != OR_MISS;
 endfunction

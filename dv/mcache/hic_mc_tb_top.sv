@@ -1066,6 +1066,8 @@ module hic_mc_tb_top #(
       read_t read;
       bit failed;
       fill_event_t event_record;
+      int page_pair;
+      bit fetchable[2];
       read = reads_in_flight[index];
       reads_in_flight.delete(index);
       read_src_busy[read.src] = 1'b0;
@@ -1077,28 +1079,37 @@ module hic_mc_tb_top #(
       event_record.line = read.line;
       event_record.time_of = cycle + 1;
       event_record.failed = failed;
+      page_pair = int'(read.line - (LINE_W'(cfg_tt_base) << 6));
       for (int half = 0; half < 2; half++) begin
         payload_t payload;
         event_record.status[half] = entry_decode(memory[read.line][half*ENTRY_W+:ENTRY_W], payload);
+        fetchable[half] = awaits_entry(page_pair * 2 + half);
       end
       fill_events.push_back(event_record);
+
+      // A fill decodes only the entry of its page, the other half of the
+      // line is not checked. The fill is for a page that a lookup or an
+      // operation is waiting on, and both halves count only when both wait.
+      if (!fetchable[0] && !fetchable[1]) begin
+        fetchable[0] = 1'b1;
+        fetchable[1] = 1'b1;
+      end
       if (failed) begin
         if (!expect_records.exists(EC_META_FILL)) expect_records[EC_META_FILL] = 0;
         expect_records[EC_META_FILL]++;
-      end else if (event_record.status[0] == ENTRY_DOUBLE ||
-                   event_record.status[1] == ENTRY_DOUBLE) begin
+      end else if ((fetchable[0] && event_record.status[0] == ENTRY_DOUBLE) ||
+                   (fetchable[1] && event_record.status[1] == ENTRY_DOUBLE)) begin
         expect_uncorr++;
         if (!expect_records.exists(EC_META_UNC)) expect_records[EC_META_UNC] = 0;
         expect_records[EC_META_UNC]++;
-      end else if (event_record.status[0] == ENTRY_SINGLE ||
-                   event_record.status[1] == ENTRY_SINGLE) begin
-        int page_pair;
+      end else if ((fetchable[0] && event_record.status[0] == ENTRY_SINGLE) ||
+                   (fetchable[1] && event_record.status[1] == ENTRY_SINGLE)) begin
         expect_corr++;
         if (!corrected_fills.exists(read.line)) corrected_fills[read.line] = 0;
         corrected_fills[read.line]++;
-        page_pair = int'(read.line - (LINE_W'(cfg_tt_base) << 6));
         for (int half = 0; half < 2; half++)
-        if (event_record.status[half] == ENTRY_SINGLE) dirty[page_pair*2+half] = 1'b1;
+        if (fetchable[half] && event_record.status[half] == ENTRY_SINGLE)
+          dirty[page_pair*2+half] = 1'b1;
       end
       mrr_valid <= 1'b1;
       mrr_src   <= read.src;
