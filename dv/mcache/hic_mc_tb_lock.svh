@@ -116,6 +116,16 @@ function automatic int issue_op_then(bit [2:0] code, int page, payload_t entry, 
   return id;
 endfunction
 
+// A lookup or an operation of the page is in the cache and may wait for its
+// entry
+function automatic bit awaits_entry(int page);
+  foreach (sb_valid[tag])
+  if (sb_valid[tag] && !sb_held[tag] && page_of_host_line(sb_line[tag]) == page) return 1'b1;
+  if (waiting_fe.exists(page)) return 1'b1;
+  foreach (op_inflight[lane, i]) if (op_inflight[lane][i].page == page) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic bit op_done(int id);
   return op_result.exists(id) && op_result[id] != OR_NONE && op_result[id] != OR_MISS;
 endfunction
@@ -452,7 +462,8 @@ endfunction
 // Range commands
 // ----------------------------------------------------------------------------
 task automatic run_command(bit flush, int page, int count, output bit [1:0] status,
-                           output int result, output int cycles);
+                           output int result, output int cycles, input int limit = 200000,
+                           input bit alone = 1'b1);
   longint start;
   int waited;
   @(negedge clk);
@@ -466,15 +477,16 @@ task automatic run_command(bit flush, int page, int count, output bit [1:0] stat
   @(negedge clk);
   mc_cmd_valid = 1'b0;
   waited = 0;
-  while (!mc_cmd_done && waited < 200000 && !test_done) begin
+  while (!mc_cmd_done && waited < limit && !test_done) begin
     @(posedge clk);
     waited++;
   end
-  if (!mc_cmd_done) fail($sformatf("%s did not finish", flush ? "FLUSH" : "INIT"));
+  if (!mc_cmd_done)
+    fail($sformatf("%s did not finish in %0d cycles", flush ? "FLUSH" : "INIT", limit));
   status = mc_cmd_status;
   result = int'(mc_cmd_result);
   cycles = int'(cycle - start);
-  if (writes_in_flight.size() != 0 && flush)
+  if (writes_in_flight.size() != 0 && flush && alone)
     fail($sformatf("FLUSH done with %0d write-backs in flight", writes_in_flight.size()));
   @(negedge clk);
 endtask
