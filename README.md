@@ -105,6 +105,16 @@ variants (`make test`).
   (`random_mig`, seeds 1 to 3, and `random_reset_mig`, which resets the
   block in the middle of a walker command and runs on, seeds 1 and 2 of
   both variants in `make test`; seed 3 is pending, see the known issues).
+  `random_mig_sched` runs every command kind and a reset under bursts over
+  4,096 pages on seed 1 of both variants in `make test`, and accepts a
+  NO_SPACE only where the reference model's worst case of HIC-MIG-12 runs
+  short of frames.
+- The migration checker times every lock from its ACQUIRE or promote start
+  to its commit or release against the bound of its kind in HIC-MIG-14
+  (`hold_bounded`, in every top-level test), and HIC-MIG-15 bounds a host
+  read's wait outside the conditions of HIC-PRF-04, which
+  `lock_burst_comp_promote`, `resize_shrink`, `resize_grow`,
+  `cmd_under_traffic`, `far_drain_read_job` and `random_mig_sched` check.
 - Migration contexts keep the free record of a finished migration until
   its own grace period has passed, so a commit never waits for the frees
   of other pages, and lock entries are shared between demand promotes and
@@ -127,7 +137,17 @@ variants (`make test`).
   turns at the copier's line reads, claims and decompressor starts, and
   background work the fourth, so neither starves the other (DR-23). A
   decompressor job that becomes urgent while it runs has its output lines
-  raised for the rest of the job.
+  raised for the rest of the job. A background decompressor job takes its
+  start turn while urgent jobs wait (`mig_bg_decomp_starve`, DR-105).
+- Every line of one decompress-only read joins one job, so a 64-line read
+  of a block of 37 chunk lines reads it once, or twice with the retry, and a
+  malformed block writes one MALFORMED record (`dj_read_burst`).
+- A walker move that is refused its frame at the reserve of HIC-MIG-12 is
+  put back and the walk pauses, while frame recovery runs background
+  demotion without its budget until the free count reaches
+  `FRAME_HIGH_WM` (`far_drain_frame_reserve`). Frees of frames wait for a
+  grace period that counts only the accesses that reach a frame, so reads
+  waiting for a decompressor do not hold frames back (HIC-MIG-03).
 - A promote whose chunk read or frame write fails, or whose block is
   malformed, is retried once and then aborted with the page unchanged, or
   committed in the error state once a host write has reached its frame. A
@@ -189,7 +209,21 @@ variants (`make test`).
   `COPY_SLOTS`) and the decompress-only jobs (`DJ_JOBS`) (Hualpen-IMC
   Interface Specification, Section 2.6). `make reduced` lints and
   elaborates a reduced block, and `make reduced-test` runs `smoke`,
-  `promote_read` and `demote` on N with reduced lock and copier sizes.
+  `promote_read`, `demote` and `long_bursts` on N with `RD_SLOTS=16
+  WR_SLOTS=8` and reduced lock and copier sizes. A read burst of more
+  lines than `RD_SLOTS` starts its beats once its first line has data.
+- Both host ports share the port-answered path in round robin
+  (`answered_both_ports`: 503 and 502 bursts in 3,000 cycles), `irq`
+  leaves a flop behind the reset gate (checked by `make elab`), and the
+  checkers hold through a reset of one edge (`reset_one_cycle`).
+- A FLUSH, an INIT step or a miss that needs a write-back buffer entry
+  while every entry is pinned ends ERROR or answers PINNED rather than
+  waiting, and a fetched entry is kept from eviction until its waiter has
+  used it or 1,024 to 2,047 cycles have passed (`make test-mcache`,
+  `wbuf_stuck` and `fill_protect`, at default and reduced cache sizes).
+- Each unit takes its synchronous reset through a gate of its own, which
+  releases it one edge after `rst_n` is sampled high, and every path from
+  `rst_n` is timed (Hualpen-IMC Timing, Section 3.7).
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and the exact expiry of a held request's deadline to
@@ -333,10 +367,11 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement | no negative slack | unit runs on the merged RTL: met by `hic_lock` (+92), `hic_comp` (+104), `hic_decomp` (+938), `hic_arb` (+752), `hic_alloc` (+62), `hic_port` (+193), `hic_mcache` (+283), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+1,142); missed by `hic_mig` (-10 ps, `hc_promote_page` to `hc_demote_ready` between two port budgets); whole variant F with every unit mapped: missed by 580 ps (-1,389 ns total) from a miss handler of `hic_mcache` through its dispatch into a deadline register file of `hic_lock`; variant N not run with every unit mapped | `make synth-top VARIANT=f` (unit runs and the linked top), Hualpen-IMC Timing, Section 3.6 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns, except `hic_mig` at -10 ps, before); linked variant F with those four as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; none of the RTL changes of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, Hualpen-IMC Timing, Sections 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
-| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | not run | |
+| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
+| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` in the stock flow stops at clock tree synthesis on input hold repair (RSZ-0060); with hold repair off it routes with no DRC, setup +471 ps (WC) and +846 ps (BC), hold -95 ps (WC) and -59 ps (BC) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
 port completed in 114 cycles (118 in variant F) (`make test-top`, test
@@ -346,7 +381,7 @@ a cycle including fill and drain (`make test-comp`, test `latency`, and `make
 test-corpus`). Each decompressor engine stays within the bound of HIC-ENG-02
 on every page class, and the four together give 18.1 bytes a cycle (`make
 test-decomp`, test `throughput`). A metadata miss whose victim is dirty
-dispatches 61 cycles after its lookup with a 40-cycle DRAM, because the
+dispatches 62 cycles after its lookup with a 40-cycle DRAM, because the
 victim's write-back and the fill are issued together (`make test-mcache`,
 test `dirty_victim`). Under traffic, RANGE_DISABLE walks 5.65 pages per
 1,000 cycles on N and 6.03 on F, COMPACT 9.05 on N and 10.25 on F, a shrink
@@ -380,20 +415,13 @@ one outside make on a loaded host.
   waits for the whole walk (about 39,600 cycles). The seed passed on the
   test's branch before the sharing rule was merged. Demotes starved in the
   same way in `random_mig_sched` (DR-79, DR-91).
-- `random_mig_sched` (bursts over all 8,192 pages while every command kind
-  runs once in a seeded order, with the backpressure, errors and reset of
-  `random_mig`) passed seed 1 of both variants on the branch of the context
-  and lock entry changes of this landing (1,467,824 cycles and 526 s of CPU
-  time on N, 1,288,040 cycles and 666 s on F; 960 and 2,211 s of wall time
-  on a loaded host), so it stays out of CI for its run time. Seeds 2 and 3
-  were not run, and it was not run on the merged design. Under its bursts
-  the grace periods grow to about 3,700 cycles, demotion does not keep up
-  and the free frames reach zero, so a grow and RANGE_DISABLE end
-  NO_SPACE (DR-79), and after the reset four walker promotes of a
-  RANGE_DISABLE stay in their copy for over 100,000 cycles each (DR-80,
-  cause not proven). The test accepts NO_SPACE on every RESIZE and
-  RANGE_DISABLE without the reference model predicting it, and does not
-  bound its read waits (67,136 cycles on F).
+- `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
+  rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than the whole
+  pool, and no RESIZE after the reset, with every command kind and the
+  reset kept (429,896 cycles on N and 358,118 on F, seed 1). Seeds 2 and 3
+  run outside CI with `make test-seeds` and passed on both variants on this
+  landing's tree before the metadata cache merge (longest read waits 8,022
+  to 10,054 cycles).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -405,12 +433,12 @@ Section 3, where a finding has a number):
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
 - A walker frame compact or far promote waits for one of the four hold
-  places of HIC-MIG-11 before its final pass (DR-70). The wait is part of
-  the bound of HIC-MIG-14 on paper only, and no test shows a commit waiting
-  for a place. The `walker_hold_cap` assertion of the migration checker was
-  not run against the RTL before the cap. Far promotes were taken out of
-  the four holding moves on one branch and given the final-pass place on
-  the merge.
+  places of HIC-MIG-11 before its final pass (DR-70). `walker_hold_wait`
+  shows such waits on N (2 waits, the longest 105 cycles) with
+  `walker_hold_cap` and `hold_bounded` active, but infers the wait from a
+  commit issued within 8 cycles of a place leaving. On F the same test saw
+  no commit wait on the merged design, so its F run is pending
+  (`TOP_TESTS_PENDING_F`).
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
@@ -420,19 +448,19 @@ Section 3, where a finding has a number):
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
-- The first RESIZE shrink of `cmd_under_traffic`, with promotion on and
-  most reads of compressed pages served by decompress-only jobs, moves 63
-  to 83 pages in about 155,000 to 163,000 cycles on N and 65,000 to 78,000
-  on F, against 10,000 to 20,000 for every other walk of the run (DR-75).
-  Cause not traced. In the test's second phase demand promotes pages back
+- The first RESIZE shrink of `cmd_under_traffic` moves 63 to 148 pages in
+  41,000 to 160,000 cycles (DR-75). Its evacuates run no decompressor job,
+  and their commits waited for grace periods of up to 7,678 cycles while
+  holding the four places of HIC-MIG-11. Long grace periods of the chunk
+  frees are the likely cause, not proven; the frame grace period of this
+  landing does not cover chunk frees. In the test's second phase demand promotes pages back
   as fast as they are demoted, so its second shrink, RANGE_DISABLE and
   FAR_DRAIN move only 0 to 2 pages, and it injects no errors.
 - The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
   for a free decompressor while all four run urgent work. Raising a running
   job's output lines when it becomes urgent (DR-59) did not change it. Reads
   fed by the decompressors and the copier are queued in order, so one slow
-  read holds up the rest. The pass bound of HIC-MIG-14 for background work
-  is derived on paper and no assertion checks it. The page layout of
+  read holds up the rest. The page layout of
   HIC-PRF-04 is close to running out of frames once the shrink leaves every
   non-zero page near.
 - The walker has eight table reads in flight (metadata sources 48 to 55),
@@ -483,9 +511,8 @@ Section 3, where a finding has a number):
   `hic_far`. The folded assertions of the compressor and lock table checkers
   had no negative test run. `lock_grow_early_promote` and `resize_grow`
   place their promotes' frames above the new limit, so only
-  `lock_fenced_promote_write` drives a fenced frame. `resize_shrink` and
-  `resize_grow` report their longest read wait (6,716 and 3,940 cycles on N)
-  without a bound, and `random_mig` runs with host backpressure and a
+  `lock_fenced_promote_write` drives a fenced frame. `random_mig` runs
+  with host backpressure and a
   raised `ALLOC_TIMEOUT`, outside the conditions of HIC-PRF-04. The random
   tests inject errors on host traffic only, and `random_reset_mig` ends
   with almost every page near, so it drives few demotes. The reference
@@ -498,12 +525,33 @@ Section 3, where a finding has a number):
 - `hic_alloc` offers a frame to demand promotes from registers (DR-89), and
   holds the offer while a frame request of `hic_mig` is pending, also one
   that waits out a count scan, so a demand promote can wait that long.
-- With demotion off, a FAR_DRAIN still ends NO_SPACE when host writes
-  promote more pages than the free frames over `FRAME_LOW_WM` at its start
-  leave beside the far pages (HIC-CMD-11 states the condition).
-  `far_drain_read_job` reports reads waiting up to 7,250 cycles, and
-  `cmd_under_traffic` up to 5,886 on N, with no bound stated for their
-  traffic; `random_mig` reached 8,907 with host backpressure.
+- Frame recovery (HIC-MIG-12) finds pages through the DRAM copy of the
+  table, so a page made near by a promote is not found until its entry is
+  written back, and it demotes whatever `POLICY_EN.DEMOTE` would while a
+  walk is paused. `reconfig_bound_drain` ran on seeds 1 to 3
+  only on the walker change. Under the bursts of the earlier, 8,192-page form of
+  `random_mig_sched` a RANGE_DISABLE and a RESIZE grow still ended NO_SPACE
+  through a pause of four epoch ticks (DR-79 in part): the frame grace
+  period now counts only accesses that reach a frame, but demand promotes
+  can still outrun demotion there. The shortened test in `make test` does
+  not run out of frames, so its NO_SPACE prediction (a worst case that
+  counts every touched compressed or zero page as taking a frame) has not
+  been exercised.
+- The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
+  bound is 545,388 cycles because the decompressor start wait takes one
+  background pass as the longest job, and HIC-MIG-15 takes a read's job
+  start within one urgent pass, which the start wait of HIC-MIG-14 does not
+  give for 64 urgent jobs, so the two rules are not reconciled. Measured
+  lock holds stay under 13,000 cycles and read waits under 9,000.
+  `hold_bounded` takes a migration's kind at its ACQUIRE, and checks every
+  compressed promote against the urgent figure, because it does not see
+  whether a host request reached the page before its job started
+  (`mig_bg_decomp_starve` checks the background figure). Writes are
+  reported by the HIC-MIG-15 tests but not judged.
+- In `mig_bg_decomp_starve` (24 single-line compressed reads a port with
+  promotion off) host reads wait up to 11,230 cycles on N, 7,552 before
+  background jobs took one start in four, with no bound stated for that
+  overload.
 - The copier's write stage, decompressor and compressor stages and forward
   FIFO still hold 512-bit lines in 2-deep flop FIFOs, and each written line
   is copied into the tag RAM for its retry. An entry of a register-file FIFO
@@ -520,6 +568,33 @@ Section 3, where a finding has a number):
   the demand promotes run. A COMPACT pushed then moved 13 to 32 pages in
   70,000 to 85,000 cycles on N (as DR-75).
 
+- Host port and registers: a read burst of more lines than `RD_SLOTS`
+  (reduced block only) holds the R channel of its port until its last
+  beat. The finish checks of the top-level tests read the event counters 8
+  cycles after the last host response rather than at `STATUS.IDLE`, which
+  read `CNT_WR_LINES` short once after long writes. The bound of 8 cycles
+  from `STATUS.IDLE` to a visible error record (Section 8.2) was derived
+  from the RTL and not simulated, and `STATUS.IDLE` does not cover the
+  per-source record holds of `hic_cfg`. The port bounds of HIC-ENG-02 and
+  HIC-REG-06 were measured once by a probe build, and no test checks them.
+  The top-level testbench checks the outputs in reset only from the second
+  reset cycle.
+- Metadata cache: a fetched entry is protected for 1,024 to 2,047 cycles,
+  so a waiter held up longer can lose its fill once more. While every
+  write-back buffer entry is pinned, a dirty SRAM copy with a double error
+  is not turned into an error entry, and an ACQUIRE or COMMIT that finds
+  its set pinned except for protected fills answers PINNED (a walker move
+  then ends ERROR); neither path has a test, and no top-level test fills
+  the buffer with pinned entries or drives two waiters on the reduced
+  block (`wbuf_stuck` and `fill_protect` of the unit testbench only).
+  `CNT_ECC_CORR` counts a fill that corrects an entry again when the entry
+  is fetched once more after its first fill was dropped, which the
+  specification does not settle. The cache unit testbench cannot tell
+  from the bus which page of a table line a fill is for, and scores the
+  worse half when both pages wait. With the reset gates and without the
+  cache changes of this landing, `mc_sram_double_flush` on F fired the
+  checker's `a_wait_has_event`; with both it passes, and the cause was not
+  traced.
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
@@ -545,6 +620,22 @@ Figures and checks that are missed or not run:
   count of each unit times the Liberty area of its macro, because that run
   read only the standard-cell libraries in its statistics step, and the
   top level's 23,672 cells are not in these area figures.
+- Paths from `rst_n` (Hualpen-IMC Timing, Section 3.7), listed after two
+  attempts: the linked variant F netlists, with `hic_lock`, `hic_mig`,
+  `hic_comp` and `hic_decomp` as port-only models, miss 3.0 ns by 216 ps
+  from `rst_n` through the reset gate of `hic_arb`, `rr_valid` and the read
+  return of `hic_port` to a read buffer macro. A plain reset register per
+  unit met every `rst_n` path but left the units out of reset at the first
+  clock edge after power-up, so the gate was kept. `hic_mcache` alone
+  misses by 1.7 ps from `rst_n` to `dp_valid` between two port budgets. The
+  `rst_n` paths of the four port-only units, variant N and variant F with
+  every unit mapped were not run. The layout trial of `hic_heat` stops at
+  clock tree synthesis on input hold, because the SDC's 50 ps minimum input
+  delay does not allow for the clock tree latency.
+- No RTL change of this landing after the reset gates has been
+  synthesized: the decompress-only jobs now match an output line against
+  128 request tags each cycle, and the copier, lock table, metadata cache,
+  host port and configuration changes were not timed.
 - Timing at 3.0 ns (Hualpen-IMC Timing, Section 3.6, `make synth-top
   VARIANT=f` on the merged RTL): the linked netlists of variant F miss by
   580 ps with -1,389 ns of total negative slack, all between registers. The
@@ -581,7 +672,8 @@ Figures and checks that are missed or not run:
   5%. `random_mig_sched` and `reconfig_bound` on F run close to or over the
   600-second limit of a top-level run on a loaded host. `--threads 2` was
   not measured.
-- Coverage, `make pnr` and the gate-level test have not been run. The
+- Coverage, `make pnr` and the gate-level test have not been run; one
+  layout trial of `hic_heat` was run by hand (Measured results). The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
 - `hic_core.v` (mostly wiring), `hic_mig_ctx.v`, `hic_mcache_bank.v`,
