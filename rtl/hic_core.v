@@ -455,6 +455,7 @@ module hic_core #(
   wire fd_pop;
   wire fd_want;
   wire [LOCK_ENTRIES-1:0] ctx_waited;
+  wire [LOCK_ENTRIES-1:0] ctx_active;
   wire ps_valid;
   wire demand_open;
   wire [CtxW-1:0] ps_ctx;
@@ -1117,6 +1118,7 @@ module hic_core #(
       .ps_tag           (ps_tag),
       .ps_line          (ps_line),
       .demand_open      (demand_open),
+      .ctx_active       (ctx_active),
       .dj_valid         (dj_valid),
       .dj_ready         (dj_ready),
       .dj_page          (dj_page),
@@ -1572,6 +1574,7 @@ module hic_core #(
       .ps_tag           (ps_tag),
       .ps_line          (ps_line),
       .demand_open      (demand_open),
+      .ctx_active       (ctx_active),
       .dj_valid         (dj_valid),
       .dj_ready         (dj_ready),
       .dj_page          (dj_page),

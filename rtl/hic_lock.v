@@ -64,6 +64,7 @@ module hic_lock #(
     output wire [         `HIC_TAG_W-1:0] ps_tag,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
     input  wire                           demand_open,
+    input  wire [            ENTRIES-1:0] ctx_active,
 
     // decompress-only reads
     output wire                           dj_valid,
@@ -265,18 +266,21 @@ module hic_lock #(
 
   wire [         Entries-1:0] spare_onehot;
   reg  [            CtxW-1:0] spare_ctx;
-  wire                        spare_valid = ~&busy;
-  reg                         acquire_conflict;
 
   // ----------------------------------------------------------------------------
   // Spare entry for a demand promote
   // ----------------------------------------------------------------------------
+  // An entry whose context is in use is not spare, even while it holds no
+  // lock, because an ACQUIRE of that context may still be waiting for its
+  // bank and would install a lock for the promote's context.
+  wire [         Entries-1:0] spare_free = ~(busy | ctx_active);
+  wire                        spare_valid = |spare_free;
   wire [         Entries-1:0] free_prefix;
 
   hic_prefix_or #(
       .N(Entries)
   ) u_spare_prefix (
-      .in (~busy),
+      .in (spare_free),
       .out(free_prefix)
   );
 
@@ -288,19 +292,6 @@ module hic_lock #(
     for (index = 0; index < Entries; index = index + 1) begin
       if (spare_onehot[index]) begin
         spare_ctx = spare_ctx | index[CtxW-1:0];
-      end
-    end
-  end
-
-  // A walker acquisition of the spare entry in this cycle wins, and the
-  // promote candidate replays.
-  always @(*) begin : b_conflict
-    integer index;
-    acquire_conflict = 1'b0;
-    for (index = 0; index < Lanes; index = index + 1) begin
-      if (dp_valid[index] && dp_op[index*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE &&
-          dp_ctx[index*CtxW+:CtxW] == spare_ctx) begin
-        acquire_conflict = 1'b1;
       end
     end
   end
@@ -480,7 +471,6 @@ module hic_lock #(
           .flag_expired    (flag_expired[lane]),
           .disabled        (disabled_reg[lane]),
           .can_start       (lane_can_start[lane]),
-          .acquire_conflict(acquire_conflict),
           .start_lane      (start_lane[lane]),
           .spare_ctx       (spare_ctx),
           .fd_frame        (fd_frame),

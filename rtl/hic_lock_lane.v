@@ -44,7 +44,6 @@ module hic_lock_lane #(
 
     // promote start
     input  wire                  can_start,
-    input  wire                  acquire_conflict,
     input  wire                  start_lane,
     input  wire [     CTX_W-1:0] spare_ctx,
     input  wire [`HIC_IDX_W-1:0] fd_frame,
@@ -478,7 +477,7 @@ module hic_lock_lane #(
       (start_here && !write) ? OutStart : OutHold;
   wire [1:0] hold_reason = start_wanted ? WaitNow : wait_reason;
 
-  assign start_request = start_wanted && !acquire_conflict;
+  assign start_request = start_wanted;
 
   // a host line that would start a promote if a frame were at hand
   assign frame_wanted = dp_valid && host && entry_ok && !flag_failed && !locked &&

@@ -46,6 +46,7 @@ module hic_mig #(
     input  wire [         `HIC_TAG_W-1:0] ps_tag,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
     output wire                           demand_open,
+    output wire [           CONTEXTS-1:0] ctx_active,
 
     // decompress-only reads
     input  wire                           dj_valid,
@@ -598,6 +599,7 @@ module hic_mig #(
 
   assign gp_req     = ctx_gp_req || cmd_gp_req;
   assign al_reserve = pol_frame_low_wm;
+  assign ctx_active = ctx_busy;
 
   // ----------------------------------------------------------------------------
   // Decompress-only jobs

@@ -1215,9 +1215,9 @@ module hic_mig_ctx #(
       free_ripe <= free_ripe | (free_pend & free_due);
 
       for (c = 0; c < Ctxs; c = c + 1) begin
-        // new lives; a demand promote that takes a context whose ACQUIRE is
-        // still in flight or waits for a lock wins, and the walker is told to
-        // start that move again
+        // new lives; a demand promote picked in the cycle a walker move took
+        // the same idle context wins, and the walker is told to start that
+        // move again
         if (ps_valid && (ps_ctx == c[CtxW-1:0])) begin
           if ((phase[c] != PhIdle) && walker[c]) begin
             md_pend[c]   <= 1'b1;

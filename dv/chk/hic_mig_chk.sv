@@ -321,10 +321,24 @@ module hic_mig_chk #(
     end
   end
 
-  // A promote may take the context of an ACQUIRE in flight, which then finds
-  // the context busy and installs nothing (no_double_lock).
+  // A promote never takes the context of an ACQUIRE that is presented or in
+  // flight, which would install its lock for the promote's context.
+  logic [Ctxs-1:0] acquire_presented;
+
+  always_comb begin
+    acquire_presented = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (mo_valid[l] && mo_code[l*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE) begin
+        acquire_presented[mo_ctx[l*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
+
   promote_free_ctx :
   assert property (ps_valid |-> !locked[ps_ctx]);
+  promote_not_acquiring :
+  assert property (ps_valid |-> !acquiring[ps_ctx] && !acquire_presented[ps_ctx])
+  else $error("demand promote given context %0d with an ACQUIRE outstanding", ps_ctx);
   no_double_lock :
   assert property ((lock_set & locked) == '0);
   no_stray_release :

@@ -130,6 +130,7 @@ module hic_lock_tb;
   wire [`HIC_MC_BANK_W:0] ev_zero_rd;
   wire [`HIC_MC_BANK_W:0] ev_err_page;
   wire demand_open = 1'b1;
+  logic [`HIC_LK_ENTRIES-1:0] ctx_active;
 
   hic_lock #(
       .ERR_DROP_W(3)
@@ -475,8 +476,8 @@ module hic_lock_tb;
   // ----------------------------------------------------------------------------
   // Tests
   // ----------------------------------------------------------------------------
-  // Pages: 40 near in frame 900, 41 zero, 42 and 46 compressed, 43 near in
-  // frame 901, 45 compressed, 47 near in frame 902.
+  // Pages: 40 near in frame 900, 41 zero, 42, 46 and 48 compressed, 43 near
+  // in frame 901, 45 compressed, 47 near in frame 902.
   task automatic load_pages();
     entries.delete();
     entries[40] = make_entry(`HIC_ST_NEAR, 900);
@@ -486,6 +487,7 @@ module hic_lock_tb;
     entries[45] = make_entry(`HIC_ST_COMP, 9);
     entries[46] = make_entry(`HIC_ST_COMP, 13);
     entries[47] = make_entry(`HIC_ST_NEAR, 902);
+    entries[48] = make_entry(`HIC_ST_COMP, 17);
   endtask
 
   task automatic test_plain();
@@ -542,6 +544,34 @@ module hic_lock_tb;
     wait_cycles(12);
     expect_status("promote commit", `HIC_OS_OK);
     expect_demand("promote read after commit", read_tag(0, 12), 777, 5);
+  endtask
+
+  // HIC-MIG-11: a demand promote takes only an entry whose migration context
+  // is idle, and a read that finds none becomes a decompress-only job.
+  task automatic test_spare_active();
+    int ctx;
+    int starts;
+    clear_seen();
+    ctx_active = 32'h0000_FFFF;
+    starts = ps_seen;
+    start_promote(read_tag(0, 13), 48, 790, ctx);
+    if (ps_seen != starts + 1) fail("spare: no promote with sixteen idle contexts");
+    else if (ctx < 16) fail($sformatf("spare: promote given active context %0d", ctx));
+    operation(`HIC_OP_RELEASE, 48, ctx);
+    wait_cycles(12);
+    expect_status("spare promote release", `HIC_OS_OK);
+    clear_seen();
+    ctx_active = '1;
+    starts = ps_seen;
+    fd_valid = 1'b1;
+    fd_frame = 28'd791;
+    host(read_tag(0, 14), 48, 2);
+    wait_cycles(8);
+    fd_valid = 1'b0;
+    if (ps_seen != starts) fail("spare: promote started with every context active");
+    if (dj_seen_tag.size() != 1 || dj_seen_tag[0] != read_tag(0, 14))
+      fail("spare: a read with every context active did not become a decompress-only job");
+    ctx_active = '0;
   endtask
 
   task automatic test_job();
@@ -1010,6 +1040,7 @@ module hic_lock_tb;
     ini_valid = 1'b0;
     ini_first = '0;
     ini_count = '0;
+    ctx_active = '0;
     if (!$value$plusargs("test=%s", name)) name = "all";
     load_pages();
     wait_cycles(4);
@@ -1017,6 +1048,7 @@ module hic_lock_tb;
     wait_cycles(2);
     test_plain();
     test_promote();
+    test_spare_active();
     test_job();
     test_alloc_timeout();
     test_alloc_timeout_long();

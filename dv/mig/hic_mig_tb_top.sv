@@ -130,6 +130,7 @@ module hic_mig_tb_top;
   logic ini_valid;
   logic [27:0] ini_first, ini_count;
   logic [27:0] al_reserve;
+  logic [`HIC_LK_ENTRIES-1:0] ctx_active;
 
   hic_mig #(
       .FAR_EN(0)
@@ -161,6 +162,7 @@ module hic_mig_tb_top;
       .ps_tag(ps_tag),
       .ps_line(ps_line),
       .demand_open(),
+      .ctx_active(ctx_active),
       .dj_valid(dj_valid),
       .dj_ready(dj_ready),
       .dj_page(dj_page),
@@ -563,6 +565,10 @@ module hic_mig_tb_top;
   int notice_ctx = -1;
   bit demote_aborted[int];
   localparam logic [2:0] OsLocked = 3'd6;
+  // banks that take no operation while set
+  logic [Lanes-1:0] mo_hold = '0;
+  // lock entries held, by context, for the lock table's choice of a spare
+  bit ctx_locked[int];
   longint fill_due = -1;
   int fill_page = 0;
 
@@ -586,7 +592,7 @@ module hic_mig_tb_top;
   always @(posedge clk) begin
     mres_valid <= '0;
     for (int l = 0; l < Lanes; l++) begin
-      mo_ready[l] <= ($urandom_range(4) != 0);
+      mo_ready[l] <= !mo_hold[l] && ($urandom_range(4) != 0);
       if (rst_n && mo_valid[l] && mo_ready[l]) begin
         res_t r;
         automatic int pg = mo_page[l*28+:28];
@@ -603,6 +609,7 @@ module hic_mig_tb_top;
             r.status = `HIC_OS_CHANGED;
           end else begin
             locked[pg] = 1;
+            ctx_locked[r.ctx] = 1;
             if (mo_kind[l*4+:4] == `HIC_MK_DEMOTE) demote_ctx = r.ctx;
           end
         end
@@ -638,20 +645,25 @@ module hic_mig_tb_top;
           // and the page keeps its entry (HIC-MIG-08)
           r.status = `HIC_OS_ABORT;
           locked.delete(pg);
+          ctx_locked.delete(r.ctx);
         end else if (r.code == `HIC_OP_COMMIT && mo_kind[l*4+:4] == `HIC_MK_FENCED_PROMOTE) begin
           // a promote into a fenced frame that no host write reached aborts
           r.status = `HIC_OS_ABORT;
           locked.delete(pg);
+          ctx_locked.delete(r.ctx);
         end else if (r.code == `HIC_OP_COMMIT && mo_kind[l*4+:4] == `HIC_MK_DEMOTE &&
                      demote_aborted.exists(pg)) begin
           // a host write reached the page since the lock (HIC-MIG-05)
           r.status = `HIC_OS_ABORT;
           locked.delete(pg);
+          ctx_locked.delete(r.ctx);
         end else if (r.code == `HIC_OP_COMMIT) begin
           tt[pg] = mo_entry[l*EntryW+:EntryW];
           locked.delete(pg);
+          ctx_locked.delete(r.ctx);
         end else begin
           locked.delete(pg);
+          ctx_locked.delete(r.ctx);
         end
         resq[l].push_back(r);
       end
@@ -967,11 +979,13 @@ module hic_mig_tb_top;
   localparam int PageDemote = 'h40;
   localparam int PageHigh = 'h50;
   localparam int PageLeft = 'h61;
+  localparam int PageOther = 'h21;
   localparam int SeedPromote = 'h1234;
   localparam int SeedRead = 'h777;
   localparam int SeedDemote = 'h4321;
   localparam int SeedHigh = 'h5150;
   localparam int SeedLeft = 'h6161;
+  localparam int SeedOther = 'h2121;
 
   task automatic check_errors(logic [7:0] code, int page, int count);
     int hit = 0;
@@ -1031,6 +1045,7 @@ module hic_mig_tb_top;
 
   task automatic start_promote(int page, int ctx, int frame, bit trig, logic [7:0] tag, int line);
     locked[page] = 1;
+    ctx_locked[ctx] = 1;
     ps_valid <= 1;
     ps_ctx   <= ctx;
     ps_kind  <= `HIC_MK_PROMOTE;
@@ -1112,6 +1127,14 @@ module hic_mig_tb_top;
       end
     end
   endtask
+
+  // the lowest lock entry that holds no lock and whose context is idle
+  function automatic int spare_ctx();
+    for (int c = 0; c < `HIC_LK_ENTRIES; c++) begin
+      if (!ctx_locked.exists(c) && !ctx_active[c]) return c;
+    end
+    return -1;
+  endfunction
 
   task automatic place_block(int pseed, int length, int c0, int c1);
     for (int li = 0; li < (length + 63) / 64; li++) begin
@@ -1456,6 +1479,54 @@ module hic_mig_tb_top;
         errors++;
       end
       check_errors(`HIC_EC_MIG_RD, PagePromote, 1);
+    end else if (test_name == "acquire_reuse") begin
+      // A RANGE_DISABLE move presents its ACQUIRE to a bank that takes nothing
+      // for a while. Meanwhile a demand promote in another bank is given the
+      // lock table's spare entry and commits. The ACQUIRE must not lock the
+      // walker's page for a context that no longer runs its move.
+      automatic int bank = PagePromote % Lanes;
+      automatic int ctx;
+      automatic int waited = 0;
+      place_block(SeedOther, 900, 20, 21);
+      tt[PageOther] = comp_entry(900, 20, 21);
+      mo_hold[bank] = 1'b1;
+      push_command({24'd0, 32'd1, 32'(PagePromote), 8'h5c, `HIC_CMD_RANGE_DISABLE});
+      @(posedge clk iff (mo_valid[bank] && mo_code[bank*3+:3] == `HIC_OP_ACQUIRE));
+      repeat (20) @(posedge clk);
+      ctx = spare_ctx();
+      if (ctx < 0) begin
+        $display("FAIL mig %s seed=%0d no spare lock entry", test_name, seed);
+        errors++;
+      end else begin
+        start_promote(PageOther, ctx, 'h950, 1, 8'h23, 4);
+      end
+      while (locked.exists(PageOther) && waited < Timeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (locked.exists(PageOther)) begin
+        $display("FAIL mig %s seed=%0d the demand promote never committed", test_name, seed);
+        errors++;
+      end
+      repeat (50) @(posedge clk);
+      mo_hold[bank] = 1'b0;
+      expect_completion(1);
+      wait_idle(4, 0);
+      if (locked.size() != 0) begin
+        foreach (locked[pg]) begin
+          $display("FAIL mig %s seed=%0d page %0h still locked", test_name, seed, pg);
+        end
+        errors++;
+      end
+      if (tt[PagePromote][2:0] != `HIC_ST_NEAR) begin
+        $display("FAIL mig %s seed=%0d page %0h not promoted by the walker", test_name, seed,
+                 PagePromote);
+        errors++;
+      end
+      check_entry(PageOther, near_entry('h950));
+      check_frame('h950, SeedOther, 0);
+      check_forward(8'h23, page_line(SeedOther, 4));
+      check_errors(8'h00, 0, 0);
     end else if (test_name == "evacuate_left") begin
       // A shrink to 0x3000 chunks. The walk reads PageLeft with chunks above
       // the new limit, but the page holds chunks below it by the time its
