@@ -723,9 +723,15 @@ module hic_alloc #(
 
   // A cleared bit moves the hint one cycle after its clear is issued, which
   // only delays a refill, because the clear holds its line until written.
+  // A chunk inside the exclusion leaves the hint alone, because no refill can
+  // take it and a stream of such frees would keep the scan from ever ending
+  // empty. The end of the exclusion moves the hint back to its first line.
   reg free_issue;
   reg [PoolW-1:0] free_pool_reg;
   reg [LineNumW-1:0] free_line_reg;
+  reg free_excluded_reg;
+  wire free_excluded = excl_valid_reg && (fq_head[IdxW-1:0] >= excl_first_reg) &&
+      (fq_head[IdxW-1:0] < excl_end_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -736,8 +742,9 @@ module hic_alloc #(
   end
 
   always @(posedge clk) begin
-    free_pool_reg <= free_pool;
-    free_line_reg <= free_line;
+    free_pool_reg     <= free_pool;
+    free_line_reg     <= free_line;
+    free_excluded_reg <= free_excluded;
   end
 
   // bound moves that open space
@@ -777,7 +784,7 @@ module hic_alloc #(
 
     // a cleared bit may sit behind the hint
     if (free_issue) begin
-      if (free_pool_reg == PoolChunk && free_line_reg < hint_next[Chunk]) begin
+      if (free_pool_reg == PoolChunk && !free_excluded_reg && free_line_reg < hint_next[Chunk]) begin
         hint_next[Chunk]  = free_line_reg;
         hint_write[Chunk] = 1'b1;
       end

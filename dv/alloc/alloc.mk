@@ -15,7 +15,7 @@ UNIT_TESTS    += test-alloc
 
 # Every run is a test name and its fixed seed
 AL_RUNS := cold_order:1 exhaust:1 free_refill:1 shrink:1 shrink:2 grow:1 far:1 exclude:1 \
-           exclude_line:1 reserve:1 demand:1 ops:1 errors:1 random:1 random:2 random:3 reset:1 reset:2 \
+           exclude_line:1 exclude_free:1 reserve:1 demand:1 ops:1 errors:1 random:1 random:2 random:3 reset:1 reset:2 \
            count_scan:1 count_scan:2 far_loaded:1 far_loaded:2
 
 AL_RTL      := $(addprefix $(RTL_DIR)/,hic_fifo.v hic_prefix_or.v hic_rr_arb.v \

@@ -277,6 +277,55 @@ task automatic test_exclude_line();
   flush_and_check("all freed");
 endtask
 
+// A chunk request with the whole pool excluded is refused while frees of
+// excluded chunks keep arriving, each clearing a bit low in the bitmap.
+task automatic test_exclude_free();
+  int taken = 2048;
+  int answered_at;
+  longint started;
+  bit stream_done;
+  init_clear();
+  request_many(Chunk, taken);
+  if (handed[Chunk] != taken) fail($sformatf("pool gave %0d of %0d chunks", handed[Chunk], taken));
+  @(negedge clk);
+  ax_first = 0;
+  ax_count = StartLimit;
+  ax_valid = 1'b1;
+  tick(4);
+
+  stream_done = 1'b0;
+  answered_at = -1;
+  fork
+    begin
+      for (int index = 0; index < taken; index++) begin
+        free(Chunk, index);
+        tick(10);
+      end
+      stream_done = 1'b1;
+    end
+    begin
+      tick(200);
+      started = cycle;
+      request(Chunk);
+      while (request_pool_q.size() != 0 && !stream_done) @(posedge clk);
+      if (request_pool_q.size() == 0) answered_at = int'(cycle - started);
+    end
+  join
+  if (answered_at < 0) fail("chunk request not answered while excluded chunks were freed");
+  else if (refused[Chunk] != 1) fail("chunk handed out with the whole pool excluded");
+  $display("MEASURE alloc exclude_free answer_cycles=%0d", answered_at);
+
+  @(negedge clk);
+  ax_valid = 1'b0;
+  tick(4);
+  last_index[Chunk].delete();
+  request_many(Chunk, 64);
+  if (!ascending(Chunk, 0, 64)) fail("freed chunks are not lowest first after the reopen");
+  flush_and_check("after the reopen");
+  free_all();
+  flush_and_check("all freed");
+endtask
+
 // walker frame requests stop at the reserve, demand ones do not
 task automatic test_reserve();
   int frames = MgdChunks / 8 - StartLimit / 8;
@@ -566,6 +615,7 @@ task automatic run_test(input string name);
     "far": test_far();
     "exclude": test_exclude();
     "exclude_line": test_exclude_line();
+    "exclude_free": test_exclude_free();
     "reserve": test_reserve();
     "demand": test_demand();
     "ops": test_ops();
