@@ -1316,6 +1316,44 @@ were shown with a failing case.
      - ``test-lock`` (a decompress-only read holds the first period and not
        the second); the ``free_after_grace`` assertion, which counts each
        record's own period; ``random_mig_sched`` F seed 1 (pending)
+   * - DR-100
+     - COMPACT of chunks 0 to 1,023 at the reduced sizes of Section 2.6 of
+       the interface specification, under random bursts on both ports. A
+       walker move presented its ACQUIRE to a bank that kept ``mo_ready``
+       low for 1,636 cycles. Meanwhile a demand promote was given the same
+       context, because ``hic_lock`` offered the lowest entry holding no
+       lock, and it committed. The bank then took the stale ACQUIRE and
+       locked the walker's page for an idle context, so no commit or release
+       followed and host requests to the page were held for good.
+     - critical
+     - ``hic_mig`` reports its contexts that are not idle (``ctx_active``),
+       and ``hic_lock`` offers a demand promote only an entry that holds no
+       lock and whose context is idle (HIC-MIG-11). A COMMIT or RELEASE is
+       issued only by a context that holds its lock, so it cannot outlive
+       its context's life in the same way. The migration checker asserts
+       that a promote never takes a context with an ACQUIRE presented or in
+       flight (``promote_not_acquiring``).
+     - ``acquire_reuse`` in ``make test-mig`` (page 0x10 left locked and the
+       RANGE_DISABLE never completed before the fix); the spare choice in
+       ``make test-lock``; ``compact``, ``random_mig``,
+       ``random_reset_mig``, ``range_disable``, ``lock_burst_comp_promote``
+       and ``cmd_under_traffic`` on both variants
+   * - DR-101
+     - ``compact`` on N seed 1 with the fix of DR-100 on an earlier state
+       of the design. During the COMPACT of the whole pool every chunk is
+       excluded from hand-out, and a chunk request of a compact move waited
+       over 20,000 cycles (``answered_within_bound``). The refill scan of
+       the chunk bitmap never reached its last line, because every chunk
+       freed by a demand promote moved the hint back to its line although
+       no refill could take it, and the frees came faster than one scan.
+     - major
+     - A free of a chunk inside the exclusion leaves the hint alone, and the
+       end of the exclusion moves the hint back to its first line, so an
+       excluded pool answers a chunk request with ``ar_ok`` low within one
+       scan.
+     - ``exclude_free`` in ``make test-alloc`` (the request stayed
+       unanswered for 20,000 cycles of frees before the fix); ``make
+       formal-alloc``; ``compact`` on N seeds 1 to 3
    * - DR-84
      - ``make synth UNIT=hic_lock`` maps the unit to 297,909 cells, about
        twice the aim of 150,000 a unit. The hold block keeps a 32-bit

@@ -857,7 +857,10 @@ entry while more than ``LOCK_RESERVE`` entries are free, or while such
 migrations hold fewer than ``LOCK_RESERVE`` entries. While a walker move or
 a demote candidate waits for an entry, a demand promote takes one only while
 demand promotes hold fewer than ``LOCK_ENTRIES - LOCK_RESERVE`` entries, and
-for HIC-PG-04 and HIC-PG-05 no lock entry is free otherwise.
+for HIC-PG-04 and HIC-PG-05 no lock entry is free otherwise. Each lock entry
+belongs to one migration context, and a demand promote takes an entry only
+while it holds no lock and its context is idle, so a lock acquisition still
+on its way to the table never installs a lock for a later migration.
 
 Within the migration class, work is served in two groups. The urgent group
 holds demand-triggered promotes, decompress-only jobs and every migration on

@@ -655,9 +655,14 @@ A walker move whose ACQUIRE finds the page locked by another context
 next lock release reported on the lane of its bank, or at the next epoch tick,
 whichever comes first. It ends only when it has moved the page or found it
 changed, so a page that leaves its lock still in the space being handed over
-is always moved. A demand promote may take the context of a walker move that
-holds no lock. The move is then sent back to the walker (``md_requeue``),
-which starts it again. A walker move that asks for a frame while the free
+is always moved. A demand promote takes only a lock entry that holds no lock
+and whose context is idle (``ctx_busy`` low), because a context that waits
+for the answer to its ACQUIRE holds no lock yet and an ACQUIRE that reached
+the bank after its context had been given away would install a lock that no
+commit or release follows. A promote may still be given a context that a
+walker move takes in the same cycle. The move is then sent back to the
+walker (``md_requeue``), which starts it again, and its ACQUIRE is dropped
+before it leaves the context. A walker move that asks for a frame while the free
 frames are at the reserve is refused by ``hic_alloc`` (``aq_walker``), and
 its context releases the lock and sends the move back in the same way, as
 skipped, so that the walker pauses on it rather than ending the walk.
@@ -903,6 +908,8 @@ Signal              Width    Meaning
 ``fd_want``         1        a demand promote wants a frame (from ``hic_lock``,
                              registered), for a line that would start one and while a
                              write is parked for a frame or lock entry
+``ctx_active``      32       contexts not idle (from ``hic_mig``), whose entries are not
+                             offered to a promote
 ``ps_valid``        1        promote started, lock installed
 ``ps_ctx``          5        context
 ``ps_kind``         4        ``HIC_MK_PROMOTE`` or ``HIC_MK_PROMOTE_ZERO``
@@ -1533,6 +1540,15 @@ fenced lines are known only from their bits. Until a scan ends ``al_busy`` is
 asserted, frame refills, bit clears and walker frame requests are held, and
 frees are counted as they are queued.
 
+A refill reads the bitmap from a hint line, the lowest line that may hold a
+free chunk, and a pool whose hint has passed its last line and whose cache is
+empty answers ``ar_ok`` low. A chunk cleared in the bitmap moves the hint back
+to its line, except a chunk inside the ``ax_*`` range, which no refill can
+take. The fall of ``ax_valid`` moves the hint back to the first line of the
+range. Without that exception, frees of excluded chunks arriving faster than
+one scan of the pool (a COMPACT of the whole pool beside demand promotes)
+would keep a chunk request from ever being answered.
+
 8.5 Commands
 ------------
 
@@ -1583,7 +1599,8 @@ or far promotes in flight. Neither of those two kinds counts toward the four.
 
 An event on ``md_*`` ends a walker move when ``md_end`` is set, and asks the
 walker to start a move of ``md_page`` of kind ``md_kind`` when ``md_requeue``
-is set. Both are set for a walker move whose context a demand promote took,
+is set. Both are set for a walker move whose context a demand promote took
+in the cycle of its start,
 and for a walker move refused a frame at the reserve, which reports
 ``HIC_MD_SKIPPED`` and its own kind.
 Only ``md_requeue`` is set for a promote that committed with its frame below
@@ -1625,7 +1642,7 @@ Signal              Width    Meaning
 ``md_end``          1        the event ends a walker move
 ``md_requeue``      1        the walker must start a move of ``md_page``
 ``md_kind``         4        ``HIC_MK_*`` of that move
-``ctx_busy``        32       contexts holding a lock or an allocation
+``ctx_busy``        32       contexts not idle
 ``ctx_far``         32       busy contexts whose source or destination is far
 ``dis_valid``       4        disabled ranges, from ``hic_mig_cmd``
 ``dis_first``       4x28     first page
