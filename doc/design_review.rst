@@ -1336,8 +1336,8 @@ were shown with a failing case.
      - ``acquire_reuse`` in ``make test-mig`` (page 0x10 left locked and the
        RANGE_DISABLE never completed before the fix); the spare choice in
        ``make test-lock``; ``compact``, ``random_mig``,
-       ``random_reset_mig``, ``range_disable``, ``lock_burst_comp_promote``
-       and ``cmd_under_traffic`` on both variants
+       ``random_reset_mig``, ``range_disable``, ``lock_burst_comp_promote``,
+       ``cmd_under_traffic`` and ``random_mig_sched`` on both variants
    * - DR-101
      - ``compact`` on N seed 1 with the fix of DR-100 on an earlier state
        of the design. During the COMPACT of the whole pool every chunk is
