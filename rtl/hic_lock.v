@@ -64,6 +64,7 @@ module hic_lock #(
     output wire [         `HIC_TAG_W-1:0] ps_tag,
     output wire [`HIC_LINE_IN_PAGE_W-1:0] ps_line,
     input  wire                           demand_open,
+    input  wire [            ENTRIES-1:0] ctx_active,
 
     // decompress-only reads
     output wire                           dj_valid,
@@ -265,18 +266,21 @@ module hic_lock #(
 
   wire [         Entries-1:0] spare_onehot;
   reg  [            CtxW-1:0] spare_ctx;
-  wire                        spare_valid = ~&busy;
-  reg                         acquire_conflict;
 
   // ----------------------------------------------------------------------------
   // Spare entry for a demand promote
   // ----------------------------------------------------------------------------
+  // An entry whose context is in use is not spare, even while it holds no
+  // lock, because an ACQUIRE of that context may still be waiting for its
+  // bank and would install a lock for the promote's context.
+  wire [         Entries-1:0] spare_free = ~(busy | ctx_active);
+  wire                        spare_valid = |spare_free;
   wire [         Entries-1:0] free_prefix;
 
   hic_prefix_or #(
       .N(Entries)
   ) u_spare_prefix (
-      .in (~busy),
+      .in (spare_free),
       .out(free_prefix)
   );
 
@@ -288,19 +292,6 @@ module hic_lock #(
     for (index = 0; index < Entries; index = index + 1) begin
       if (spare_onehot[index]) begin
         spare_ctx = spare_ctx | index[CtxW-1:0];
-      end
-    end
-  end
-
-  // A walker acquisition of the spare entry in this cycle wins, and the
-  // promote candidate replays.
-  always @(*) begin : b_conflict
-    integer index;
-    acquire_conflict = 1'b0;
-    for (index = 0; index < Lanes; index = index + 1) begin
-      if (dp_valid[index] && dp_op[index*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_ACQUIRE &&
-          dp_ctx[index*CtxW+:CtxW] == spare_ctx) begin
-        acquire_conflict = 1'b1;
       end
     end
   end
@@ -451,98 +442,97 @@ module hic_lock #(
           .ENTRIES(Entries),
           .CTX_W  (CtxW)
       ) u_lane (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .dp_valid        (dp_valid[lane]),
-          .dp_tag          (dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
-          .dp_line         (dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W]),
-          .dp_kind         (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W]),
-          .dp_entry        (dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
-          .dp_op           (dp_op[lane*`HIC_OP_W+:`HIC_OP_W]),
-          .dp_ctx          (dp_ctx[lane*CtxW+:CtxW]),
-          .dp_mkind        (dp_mkind[lane*KindW+:KindW]),
-          .dp_new          (dp_new[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
-          .dp_miss         (dp_miss[lane]),
-          .dp_full         (dp_full[lane]),
-          .dp_ready        (dp_ready[lane]),
-          .hit             (hit[lane*Entries+:Entries]),
-          .view_kind       (view_kind[lane*KindW+:KindW]),
-          .view_final      (view_final[lane]),
-          .view_direct     (view_direct[lane]),
-          .view_state      (view_state[lane*StateW+:StateW]),
-          .op_busy         (op_busy[lane]),
-          .op_kind         (op_kind[lane*KindW+:KindW]),
-          .op_abort        (op_abort[lane]),
-          .op_dirty        (op_dirty[lane]),
-          .op_writes       (op_writes[lane]),
-          .op_wrote        (op_wrote[lane]),
-          .flag_failed     (flag_failed[lane]),
-          .flag_expired    (flag_expired[lane]),
-          .disabled        (disabled_reg[lane]),
-          .can_start       (lane_can_start[lane]),
-          .acquire_conflict(acquire_conflict),
-          .start_lane      (start_lane[lane]),
-          .spare_ctx       (spare_ctx),
-          .fd_frame        (fd_frame),
-          .start_request   (start_request[lane]),
-          .act_install     (act_install[lane]),
-          .act_release     (act_release[lane]),
-          .act_redirect    (act_redirect[lane]),
-          .act_dirty       (act_dirty[lane]),
-          .act_abort       (act_abort[lane]),
-          .act_count       (act_count[lane]),
-          .act_cancel      (act_cancel[lane]),
-          .act_fail        (act_fail[lane]),
-          .act_wrote       (act_wrote[lane]),
-          .act_direct      (act_direct[lane]),
-          .act_ctx         (act_ctx[lane*CtxW+:CtxW]),
-          .act_line        (act_line[lane*LineW+:LineW]),
-          .act_page        (act_page[lane*PageW+:PageW]),
-          .act_kind        (act_kind[lane*KindW+:KindW]),
-          .act_dest        (act_dest[lane*PageW+:PageW]),
-          .act_wtag        (act_wtag[lane*WTagW+:WTagW]),
-          .hold_valid      (hold_valid[lane]),
-          .hold_wait       (hold_wait[lane*2+:2]),
-          .hold_ctx        (hold_ctx[lane*CtxW+:CtxW]),
-          .disp_valid      (disp_valid[lane]),
-          .disp_keep       (disp_keep[lane]),
-          .job_push        (job_push[lane]),
-          .count_valid     (count_valid[lane]),
-          .count_frame     (count_frame[lane]),
-          .promote_enable  (read_promote_enable),
-          .pol_promote_th  (pol_promote_th),
-          .epoch_low       (epoch[7:0]),
-          .entry_page      (entry_pages[lane*PageW+:PageW]),
-          .dest_page       (dest_pages[lane*PageW+:PageW]),
-          .dq_ready        (dq_ready[lane]),
-          .job_room        (job_room[lane]),
-          .far_room        (far_room[lane]),
-          .dq_valid        (dq_valid[lane]),
-          .dq_write        (dq_write[lane]),
-          .dq_addr         (dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
-          .dq_tag          (dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
-          .pc_valid        (pc_valid[lane]),
-          .pc_tag          (pc_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
-          .pc_resp         (pc_resp[lane*2+:2]),
-          .pc_zero         (pc_zero[lane]),
-          .hs_valid        (hs_valid[lane]),
-          .hs_page         (hs_page[lane*PageW+:PageW]),
-          .hot_valid       (hot_valid[lane]),
-          .hot_page        (hot_page[lane*PageW+:PageW]),
-          .mres_valid      (mres_valid[lane]),
-          .mres_ctx        (mres_ctx[lane*CtxW+:CtxW]),
-          .mres_code       (mres_code[lane*`HIC_OP_W+:`HIC_OP_W]),
-          .mres_status     (mres_status[lane*`HIC_OS_W+:`HIC_OS_W]),
-          .mres_entry      (mres_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
-          .dw_valid        (dw_valid[lane]),
-          .dw_entry        (dw_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
-          .far_push        (far_push[lane]),
-          .far_addr        (far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
-          .frame_wanted    (frame_wanted[lane]),
-          .record_hit      (record_hit[lane]),
-          .lane_rec        (lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]),
-          .zero_hit        (zero_hit[lane]),
-          .page_error_hit  (page_error_hit[lane])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dp_valid      (dp_valid[lane]),
+          .dp_tag        (dp_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .dp_line       (dp_line[lane*`HIC_LINE_W+:`HIC_LINE_W]),
+          .dp_kind       (dp_kind[lane*`HIC_LK_W+:`HIC_LK_W]),
+          .dp_entry      (dp_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dp_op         (dp_op[lane*`HIC_OP_W+:`HIC_OP_W]),
+          .dp_ctx        (dp_ctx[lane*CtxW+:CtxW]),
+          .dp_mkind      (dp_mkind[lane*KindW+:KindW]),
+          .dp_new        (dp_new[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dp_miss       (dp_miss[lane]),
+          .dp_full       (dp_full[lane]),
+          .dp_ready      (dp_ready[lane]),
+          .hit           (hit[lane*Entries+:Entries]),
+          .view_kind     (view_kind[lane*KindW+:KindW]),
+          .view_final    (view_final[lane]),
+          .view_direct   (view_direct[lane]),
+          .view_state    (view_state[lane*StateW+:StateW]),
+          .op_busy       (op_busy[lane]),
+          .op_kind       (op_kind[lane*KindW+:KindW]),
+          .op_abort      (op_abort[lane]),
+          .op_dirty      (op_dirty[lane]),
+          .op_writes     (op_writes[lane]),
+          .op_wrote      (op_wrote[lane]),
+          .flag_failed   (flag_failed[lane]),
+          .flag_expired  (flag_expired[lane]),
+          .disabled      (disabled_reg[lane]),
+          .can_start     (lane_can_start[lane]),
+          .start_lane    (start_lane[lane]),
+          .spare_ctx     (spare_ctx),
+          .fd_frame      (fd_frame),
+          .start_request (start_request[lane]),
+          .act_install   (act_install[lane]),
+          .act_release   (act_release[lane]),
+          .act_redirect  (act_redirect[lane]),
+          .act_dirty     (act_dirty[lane]),
+          .act_abort     (act_abort[lane]),
+          .act_count     (act_count[lane]),
+          .act_cancel    (act_cancel[lane]),
+          .act_fail      (act_fail[lane]),
+          .act_wrote     (act_wrote[lane]),
+          .act_direct    (act_direct[lane]),
+          .act_ctx       (act_ctx[lane*CtxW+:CtxW]),
+          .act_line      (act_line[lane*LineW+:LineW]),
+          .act_page      (act_page[lane*PageW+:PageW]),
+          .act_kind      (act_kind[lane*KindW+:KindW]),
+          .act_dest      (act_dest[lane*PageW+:PageW]),
+          .act_wtag      (act_wtag[lane*WTagW+:WTagW]),
+          .hold_valid    (hold_valid[lane]),
+          .hold_wait     (hold_wait[lane*2+:2]),
+          .hold_ctx      (hold_ctx[lane*CtxW+:CtxW]),
+          .disp_valid    (disp_valid[lane]),
+          .disp_keep     (disp_keep[lane]),
+          .job_push      (job_push[lane]),
+          .count_valid   (count_valid[lane]),
+          .count_frame   (count_frame[lane]),
+          .promote_enable(read_promote_enable),
+          .pol_promote_th(pol_promote_th),
+          .epoch_low     (epoch[7:0]),
+          .entry_page    (entry_pages[lane*PageW+:PageW]),
+          .dest_page     (dest_pages[lane*PageW+:PageW]),
+          .dq_ready      (dq_ready[lane]),
+          .job_room      (job_room[lane]),
+          .far_room      (far_room[lane]),
+          .dq_valid      (dq_valid[lane]),
+          .dq_write      (dq_write[lane]),
+          .dq_addr       (dq_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
+          .dq_tag        (dq_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .pc_valid      (pc_valid[lane]),
+          .pc_tag        (pc_tag[lane*`HIC_TAG_W+:`HIC_TAG_W]),
+          .pc_resp       (pc_resp[lane*2+:2]),
+          .pc_zero       (pc_zero[lane]),
+          .hs_valid      (hs_valid[lane]),
+          .hs_page       (hs_page[lane*PageW+:PageW]),
+          .hot_valid     (hot_valid[lane]),
+          .hot_page      (hot_page[lane*PageW+:PageW]),
+          .mres_valid    (mres_valid[lane]),
+          .mres_ctx      (mres_ctx[lane*CtxW+:CtxW]),
+          .mres_code     (mres_code[lane*`HIC_OP_W+:`HIC_OP_W]),
+          .mres_status   (mres_status[lane*`HIC_OS_W+:`HIC_OS_W]),
+          .mres_entry    (mres_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .dw_valid      (dw_valid[lane]),
+          .dw_entry      (dw_entry[lane*`HIC_PAYLOAD_W+:`HIC_PAYLOAD_W]),
+          .far_push      (far_push[lane]),
+          .far_addr      (far_addr[lane*`HIC_LINE_W+:`HIC_LINE_W]),
+          .frame_wanted  (frame_wanted[lane]),
+          .record_hit    (record_hit[lane]),
+          .lane_rec      (lane_rec[lane*`HIC_ERR_W+:`HIC_ERR_W]),
+          .zero_hit      (zero_hit[lane]),
+          .page_error_hit(page_error_hit[lane])
       );
     end
   endgenerate
