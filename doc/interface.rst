@@ -859,6 +859,16 @@ a demote candidate waits for an entry, a demand promote takes one only while
 demand promotes hold fewer than ``LOCK_ENTRIES - LOCK_RESERVE`` entries, and
 for HIC-PG-04 and HIC-PG-05 no lock entry is free otherwise.
 
+Demotes also have one entry of their own. While a demote candidate waits and
+no demote holds an entry, the demote takes the next free entry ahead of any
+walker move, provided that migrations that are not demand-triggered hold
+fewer than ``LOCK_ENTRIES - LOCK_RESERVE`` entries, and demand promotes take
+an entry only while they hold fewer than ``LOCK_ENTRIES - LOCK_RESERVE - 1``.
+Whenever candidates wait, a demote therefore starts by the time one
+migration in flight has ended, during a walk as at any other time. A walker
+move goes ahead of a demote candidate only while it can start, so a move
+that waits for one of the four places above does not hold back demotes.
+
 Within the migration class, work is served in two groups. The urgent group
 holds demand-triggered promotes, decompress-only jobs and every migration on
 which a host request is held at that moment, whether it was started by the
@@ -938,7 +948,8 @@ requesters (32 migrations and the decompress-only jobs that hold one of the
 four decompressor engines). The background group has ``S = 1`` and at most 24
 requesters, because a migration that is not demand-triggered takes a lock
 only while more than eight entries are free or while fewer than eight such
-migrations hold one. A demote reads its frame only while its compressor job
+migrations hold one, and the demote of its own entry only while fewer than
+24 such migrations hold one. A demote reads its frame only while its compressor job
 runs. At most 24 demotes are in flight and the block
 has four compressors, so a demote waits for at most five jobs ahead of its
 own and ``K = 6 * (max(P, 1100) + 8) + 512``, where 1,100 cycles covers a

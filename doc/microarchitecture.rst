@@ -703,6 +703,18 @@ for an entry as it would for a frame. Each side thus keeps eight entries
 that the other cannot take, so neither a command walk nor demotion can starve
 under a steady stream of demand promotes.
 
+Demotion also has one entry of its own beside the walker's moves, because
+the walker's eight moves can fill the eight entries kept for the background
+side. While a demote candidate waits and no demote is in flight
+(``demote_turn_reg``), new walker moves are held back, the candidate takes
+any idle context as long as background and command migrations hold fewer
+than 24 entries, and demand promotes start only while they hold fewer than
+23. The next entry to come free therefore goes to the demote, and heat
+demotion keeps running during every walk. A walker move otherwise goes
+first, except while it waits for one of the four hold places
+(``demote_pass_reg``, registered one cycle behind that wait), when demote
+candidates start ahead of it under the usual entry rules.
+
 7.2 Bank operations
 -------------------
 

@@ -58,8 +58,8 @@ Start-up           geometry programmed over APB, translation table, bitmaps and 
 Simulator          Verilator 5.052, ``--assert``, ``+verilator+rand+reset+2`` so every
                    flop starts from a random value
 Seeds              fixed, ``TB_SEED`` (default 1), the same seed gives the same run.
-                   ``random`` also runs on seeds 2 and 3 (``random_mig`` and
-                   ``random_reset_mig`` there are pending), and ``make test-seeds TEST=<test> VARIANT=<n|f>
+                   ``random``, ``random_mig`` and ``random_reset_mig`` also run on
+                   seeds 2 and 3, and ``make test-seeds TEST=<test> VARIANT=<n|f>
                    SEEDS="..."`` runs any test over a list of seeds
 Result             each test prints one ``PASS`` or ``FAIL`` line, targets print ``MEASURE``
                    lines, and a test that times out or cannot run fails
@@ -1044,8 +1044,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        from the interrupted command. A grow, enable or online whose shrink,
        disable or drain ran before the reset gets that command again first.
        Every read and completion is checked, and the tables at every quiet
-       point and at the end. Seed 1 runs in ``make test``, and seeds 2 and 3
-       are pending (seed 2 on DR-112 in N, seed 3 on DR-91).
+       point and at the end. Seeds 1 to 3 run in ``make test``.
      - HIC-ORD-01, HIC-MIG-01, HIC-MEM-05, HIC-PG-01, HIC-PG-06, HIC-CMD-04,
        HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13, HIC-RST-01 to HIC-RST-03
    * - ``random_mig_sched``

@@ -969,6 +969,7 @@ module hic_mig_ctx #(
   reg  [  CtxW:0] background_count;
   reg  [  CtxW:0] background_count_reg;
   reg  [  CtxW:0] demand_count;
+  reg             demote_active;
   reg  [     2:0] hold_count;
 
   always @(*) begin : b_new_ctx
@@ -977,6 +978,7 @@ module hic_mig_ctx #(
     idle_count       = {(CtxW + 1) {1'b0}};
     background_count = {(CtxW + 1) {1'b0}};
     demand_count     = {(CtxW + 1) {1'b0}};
+    demote_active    = 1'b0;
     hold_count       = 3'd0;
     for (c = 0; c < Ctxs; c = c + 1) begin
       if (idle_onehot[c]) begin
@@ -986,6 +988,7 @@ module hic_mig_ctx #(
       if (phase[c] != PhIdle) begin
         background_count = background_count + {{CtxW{1'b0}}, !demand[c]};
         demand_count     = demand_count + {{CtxW{1'b0}}, demand[c]};
+        demote_active    = demote_active || (!demand[c] && !walker[c]);
       end
       if ((phase[c] != PhIdle) && walker[c] && (!source_copy[c] || final_place[c])) begin
         hold_count = hold_count + 3'd1;
@@ -1001,10 +1004,20 @@ module hic_mig_ctx #(
   // last idle context, so the start looks at the idle contexts themselves.
   wire starts_open = ((idle_count_reg > Reserve[CtxW:0]) ||
       ((background_count_reg < Reserve[CtxW:0]) && (|idle_vec))) && !ps_valid;
+  localparam integer DemandShare = Ctxs - Reserve;
+
+  // Demotion keeps one entry of its own beside the walker's moves. While a
+  // candidate waits and no demote is in flight, the demote starts ahead of
+  // the walker on any idle context that leaves the demand reserve intact.
+  reg demote_turn_reg;
+  wire demote_entry_open = demote_turn_reg && (|idle_vec) && !ps_valid &&
+      (background_count_reg < DemandShare[CtxW:0]);
   // Frame compacts and far promotes serve host requests at their source, so
   // they hold none until a final pass and take a place only for it.
   wire ms_holding = (ms_kind != `HIC_MK_FRAME_COMPACT) && (ms_kind != `HIC_MK_PROMOTE_FAR);
-  assign ms_ready = starts_open && (!ms_holding || (place_open && !(|place_need)));
+  wire ms_place_ok = !ms_holding || (place_open && !(|place_need));
+  reg demote_pass_reg;
+  assign ms_ready = starts_open && ms_place_ok && !demote_turn_reg && !demote_pass_reg;
   wire ms_fire = ms_valid && ms_ready;
   assign place_take = svc_fire && place_need[svc_pick];
 
@@ -1049,20 +1062,31 @@ module hic_mig_ctx #(
   // frame reserve, where the walker pauses.
   wire budget_free = (al_frames < pol_frame_high_wm) || (al_frames <= pol_frame_low_wm) ||
       (budget_used_reg < pol_demote_budget);
-  assign hc_demote_ready = (starts_open && !ms_valid && pol_en[0] && budget_free) || cand_drop;
+  wire demote_open = (starts_open && (!ms_valid || demote_turn_reg || demote_pass_reg)) ||
+      demote_entry_open;
+  assign hc_demote_ready = (demote_open && pol_en[0] && budget_free) || cand_drop;
   wire hc_fire = hc_demote_valid && hc_demote_ready && !cand_drop;
 
   // background work waiting for a lock entry
-  wire background_waits = ms_valid || (hc_demote_valid && pol_en[0] && budget_free && !cand_drop);
-  localparam integer DemandShare = Ctxs - Reserve;
-  reg demand_open_reg;
+  wire demote_waits = hc_demote_valid && pol_en[0] && budget_free && !cand_drop;
+  wire background_waits = ms_valid || demote_waits;
+  wire demote_short = demote_waits && !demote_active;
+  reg  demand_open_reg;
 
+  // A demote waiting for its own entry lowers the demand share by one, so the
+  // next entry to come free goes to it. A walker move that waits for a hold
+  // place lets demotes start ahead of it, one cycle behind the wait.
   always @(posedge clk) begin
     if (!rst_n) begin
       demand_open_reg <= 1'b1;
+      demote_turn_reg <= 1'b0;
+      demote_pass_reg <= 1'b0;
     end else begin
+      demote_pass_reg <= demote_waits && ms_valid && !ms_place_ok;
       demand_open_reg <= !background_waits ||
-          ((demand_count + {{CtxW{1'b0}}, ps_valid}) < DemandShare[CtxW:0]);
+          ((demand_count + {{CtxW{1'b0}}, ps_valid} + {{CtxW{1'b0}}, demote_short}) <
+           DemandShare[CtxW:0]);
+      demote_turn_reg <= demote_short && !hc_fire;
     end
   end
 
