@@ -1126,9 +1126,8 @@ were shown with a failing case.
        moves and demand promotes are at their cap no entry is left for a
        demote. The seed passed before the lock entry sharing of DR-78.
      - major
-     - Not fixed. A share of the non-demand entries for demotes, or a
-       demote place beside the walker's eight, is the likely remedy.
-     - ``random_reset_mig`` seed 3 (pending)
+     - Fixed as DR-102 and DR-103.
+     - ``random_reset_mig`` seed 3
    * - DR-89
      - Variant F timed from its unit netlists at the slow corner, with four
        units left out. The frame head of ``hic_alloc`` was read from its
@@ -1462,6 +1461,34 @@ were shown with a failing case.
      - ``make synth-top VARIANT=f`` with ``TOP_BLACKBOX``; ``first_cycle``,
        ``disabled``, ``reset_mid``, ``reset_mid_drain``, ``reset_mid_mig``
        and ``random_reset_mig`` on both variants
+   * - DR-102
+     - The run of DR-91, traced. During the RANGE_DISABLE the walker
+       presents its next move for the whole walk while its four holding
+       moves are in flight, and a demote candidate was offered
+       an entry only while no walker move was presented, so no demote
+       started until the walk ended. With the walker at its eight moves and
+       demand promotes at their cap, no entry was left for a demote either.
+     - major
+     - Demotion has one entry of its own (HIC-MIG-11). While a candidate
+       waits and no demote is in flight, the demote takes the next free
+       entry ahead of walker moves, within the 24 entries of the background
+       side, and demand promotes keep one entry fewer. The counts of
+       HIC-MIG-14 are unchanged.
+     - ``random_reset_mig`` seed 3 on both variants, which no longer fails
+       without the fix, because its first quiet point now falls within
+       40,000 cycles of active policy. No other test sees the rule.
+   * - DR-103
+     - Variant N, ``random_reset_mig`` seed 3 with the entry of DR-102
+       alone. The quiet point after the RANGE_DISABLE counts 237 promotes
+       and no page compressed in 41,582 cycles of active policy, and
+       the test fails. The entry serves one demote at a time, and every
+       other candidate still waited while the walker presented a move, which
+       it did while its move waited for a hold place.
+     - major
+     - A walker move that waits for a hold place no longer holds back
+       demote candidates (HIC-MIG-11). They start ahead of it under the
+       usual entry rules, from one cycle after the wait is seen.
+     - ``random_reset_mig`` seed 3 on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,
