@@ -103,8 +103,8 @@ variants (`make test`).
   demotion and promotion, host and memory backpressure and injected errors,
   with the tables and the tier moves checked at every quiet point
   (`random_mig`, seeds 1 to 3, and `random_reset_mig`, which resets the
-  block in the middle of a walker command and runs on, seeds 1 and 2 of
-  both variants in `make test`; seed 3 is pending, see the known issues).
+  block in the middle of a walker command and runs on, seeds 1 to 3 of
+  both variants in `make test`).
   `random_mig_sched` runs every command kind and a reset under bursts over
   4,096 pages on seed 1 of both variants in `make test`, and accepts a
   NO_SPACE only where the reference model's worst case of HIC-MIG-12 runs
@@ -119,7 +119,17 @@ variants (`make test`).
   its own grace period has passed, so a commit never waits for the frees
   of other pages, and lock entries are shared between demand promotes and
   the other migrations with `LOCK_RESERVE` entries kept for each side
-  (Hualpen-IMC Interface Specification, HIC-MIG-11).
+  (Hualpen-IMC Interface Specification, HIC-MIG-11). A demand promote takes
+  only the entry of an idle context, so an ACQUIRE still on its way to the
+  table never locks a page for a later migration (`acquire_reuse` of `make
+  test-mig`, DR-100). While a demote candidate waits, one demote takes an
+  entry ahead of walker moves, and a walker move that waits for a hold
+  place does not hold demotes back, so demotion runs during every walk
+  (DR-102, DR-103).
+- A chunk freed inside the exclusion of a COMPACT does not restart the
+  allocator's refill scan, so a request against an excluded pool is
+  answered NO_SPACE within one scan (`exclude_free` of `make test-alloc`,
+  DR-101).
 - A 25% RESIZE shrink, a RANGE_DISABLE and (variant F) a FAR_DRAIN, each
   under the traffic of the reconfiguration bound, with the longest host
   wait within 4,000 cycles (`reconfig_bound_resize` and
@@ -404,17 +414,6 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
-- `random_reset_mig` seed 3 fails on F (pending on both variants; N passes).
-  Its quiet point after the first command counts 40,425 cycles of active
-  policy with 197 promotes and no demote, and the test requires both in
-  such a phase. The first command is a RANGE_DISABLE pushed right after
-  bring-up while reads of most compressed pages start demand promotes.
-  With the lock entry sharing of this landing, walker moves and demotes
-  share one reserve: while the walker holds its eight moves and demand
-  promotes are at their cap, no entry is left for a demote, so demotion
-  waits for the whole walk (about 39,600 cycles). The seed passed on the
-  test's branch before the sharing rule was merged. Demotes starved in the
-  same way in `random_mig_sched` (DR-79, DR-91).
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
   rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than the whole
   pool, and no RESIZE after the reset, with every command kind and the
@@ -595,6 +594,15 @@ Section 3, where a finding has a number):
   cache changes of this landing, `mc_sram_double_flush` on F fired the
   checker's `a_wait_has_event`; with both it passes, and the cause was not
   traced.
+- Demotion during walks (DR-102, DR-103) is shown by a probe, not by a
+  test that fails without it: `random_reset_mig` seed 3 passes with and
+  without the change, because its first quiet point falls within 40,000
+  cycles of active policy. On F that seed starts demotes during the
+  RANGE_DISABLE, but its first quiet point counts no page moved from near
+  to compressed; the census compares only a page's state at the start and
+  end of a phase. A demote candidate that a demand promote displaces from
+  a context in the same cycle is not offered again until the heat sweep
+  finds it again (not shown by a test).
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
