@@ -601,8 +601,8 @@ Section 3, where a finding has a number):
   RANGE_DISABLE, but its first quiet point counts no page moved from near
   to compressed; the census compares only a page's state at the start and
   end of a phase. A demote candidate that a demand promote displaces from
-  a context in the same cycle is not offered again until the heat sweep
-  finds it again (not shown by a test).
+  a context in the same cycle is dropped rather than offered again, as
+  read in the RTL; no test shows it.
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
