@@ -1474,9 +1474,10 @@ were shown with a failing case.
        entry ahead of walker moves, within the 24 entries of the background
        side, and demand promotes keep one entry fewer. The counts of
        HIC-MIG-14 are unchanged.
-     - ``random_reset_mig`` seed 3 on both variants, which no longer fails
-       without the fix, because its first quiet point now falls within
-       40,000 cycles of active policy. No other test sees the rule.
+     - ``demote_during_walk`` on both variants, which fails without the
+       fix, and ``random_reset_mig`` seed 3 on both variants, which no
+       longer fails without it, because its first quiet point now falls
+       within 40,000 cycles of active policy.
    * - DR-103
      - Variant N, ``random_reset_mig`` seed 3 with the entry of DR-102
        alone. The quiet point after the RANGE_DISABLE counts 237 promotes

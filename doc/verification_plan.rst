@@ -925,6 +925,17 @@ and passes in its make target, and "planned run" one that is not written yet.
      - Sixteen near pages are made hot, then eight are kept hot and eight
        left alone with ``DEMOTE_TH`` 2. Only the cold ones are demoted.
      - HIC-POL-03, HIC-POL-04, HIC-MIG-02
+   * - ``demote_during_walk``
+     - TC-HIC-165
+     - built
+     - 64 cold near pages and a RANGE_DISABLE over 128 compressed pages,
+       with a host read of one to four lines in the range every 64 cycles for
+       the whole walk. DEMOTE is turned on with ``DEMOTE_TH`` 2 and a
+       2,000-cycle epoch after the command is pushed. A near page counts
+       when the first chunk it names in the table after a FLUSH took a
+       migration write response in the first half of the time from the push
+       to the completion record. The test fails if no page counts.
+     - HIC-MIG-11, HIC-POL-03, HIC-CMD-09
    * - ``policy_tick``
      - TC-HIC-103
      - built
@@ -1362,7 +1373,7 @@ test cases.
    * - HIC-MIG-08 to HIC-MIG-10
      - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
    * - HIC-MIG-11
-     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160
+     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
    * - HIC-MIG-12
      - TC-HIC-42, TC-HIC-161
    * - HIC-MIG-13
@@ -1418,7 +1429,8 @@ test cases.
      - TC-HIC-49, TC-HIC-103, TC-HIC-104, and the ``irq`` check of ``make
        elab`` (Section 6)
    * - HIC-POL-01 to HIC-POL-04
-     - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103, TC-HIC-106
+     - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103, TC-HIC-106,
+       TC-HIC-165
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13
@@ -1432,7 +1444,7 @@ test cases.
    * - HIC-CMD-08
      - TC-HIC-41, TC-HIC-61, TC-HIC-87
    * - HIC-CMD-09
-     - TC-HIC-42, TC-HIC-97, TC-HIC-148
+     - TC-HIC-42, TC-HIC-97, TC-HIC-148, TC-HIC-165
    * - HIC-CMD-10
      - TC-HIC-43, TC-HIC-97, TC-HIC-108, TC-HIC-148
    * - HIC-CMD-11, HIC-CMD-12

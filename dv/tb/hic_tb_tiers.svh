@@ -1852,6 +1852,111 @@
     finish_full();
   endtask
 
+  // Cold near pages are candidates for demotion all through a long
+  // RANGE_DISABLE, with host reads of the range beside the walk. Demotes
+  // must start during the walk as at any other time (HIC-MIG-11), so some
+  // near pages must have their compressed blocks written in the first half
+  // of the walk, long before its last moves leave the walker with nothing to
+  // present. A page counts when the first chunk it names in the table after
+  // the test took a migration write response in that half. Only demotes
+  // write into the chunk pool here, because the promotes of the walk fill
+  // frames above POOL_LIMIT.
+  localparam int WalkColdPages = 64;
+  localparam int WalkCompPages = 128;
+  localparam int WalkPoolLimit = 16384;
+
+  bit walk_reads_on;
+
+  task walk_read_thread();
+    while (walk_reads_on) begin
+      wait_queue_room(8);
+      push_read($urandom_range(1), $urandom_range(255),
+                longint'(1000 + $urandom_range(WalkCompPages - 1)) * 4096 + 64 * $urandom_range(60),
+                $urandom_range(3));
+      wait_cycles(64);
+    end
+  endtask
+
+  task test_demote_during_walk();
+    int status;
+    int count;
+    int chunk;
+    int demoted;
+    int in_walk;
+    int in_half;
+    int chunk_writes;
+    longint unsigned start;
+    longint unsigned done;
+    longint unsigned half;
+    longint unsigned first_cycle;
+    longint unsigned first_write[longint unsigned];
+    bringup_small(WalkColdPages, CONTENT_CHUNKS, 2, WalkCompPages);
+    set_backpressure(100, 88, 30, 90);
+    policy_set(0, 2, 0, 64, 4, 8, 2000, 0);
+    wait_status_idle();
+
+    // chunk pool writes of migrations
+    mig_log_line.delete();
+    mig_log_cycle.delete();
+    mig_log_write.delete();
+    mig_log_lo = chunk_line(0);
+    mig_log_hi = chunk_line(WalkPoolLimit) - 1;
+    mig_log_on = 1'b1;
+
+    // walk, reads of the range, then DEMOTE on with a low threshold
+    start = cycle;
+    cmd_push(`HIC_CMD_RANGE_DISABLE, 1, 1000, WalkCompPages, 0, 1 << CPL_OK, 0, WalkCompPages);
+    walk_reads_on = 1'b1;
+    fork
+      walk_read_thread();
+    join_none
+    policy_set(0, 2, 0, 64, 4, 8, 2000, 1, 1'b0);
+    wait_cpl("RANGE_DISABLE beside demotion", CmdLimit, status, count);
+    done = cycle;
+    walk_reads_on = 1'b0;
+    wait_idle();
+    mig_log_on = 1'b0;
+    report_walk_rate("demote_during_walk");
+
+    chunk_writes = 0;
+    first_cycle = 0;
+    foreach (mig_log_line[i]) begin
+      if (!mig_log_write[i] || mig_log_cycle[i] >= done) continue;
+      if (chunk_writes == 0) first_cycle = mig_log_cycle[i];
+      chunk_writes++;
+      if (!first_write.exists(mig_log_line[i] >> 3))
+        first_write[mig_log_line[i] >> 3] = mig_log_cycle[i];
+    end
+    policy_quiet();
+    flush_tables();
+    demoted = 0;
+    in_walk = 0;
+    in_half = 0;
+    half = start + (done - start) / 2;
+    for (int page = 0; page < WalkColdPages; page++) begin
+      if (ref_table_state(page) != ST_COMP) continue;
+      demoted++;
+      chunk = ref_table_slot(page, 0);
+      if (!first_write.exists(chunk_line(chunk) >> 3)) continue;
+      in_walk++;
+      if (first_write[chunk_line(chunk) >> 3] < half) in_half++;
+    end
+    $display("INFO walk of %0d cycles, %0d chunk pool lines written before its completion",
+             done - start, chunk_writes);
+    if (chunk_writes > 0)
+      $display("INFO first chunk pool write %0d cycles after the command was pushed",
+               first_cycle - start);
+    $display("INFO %0d of %0d cold near pages compressed, %0d written during the walk, %0d in its first half",
+             demoted, WalkColdPages, in_walk, in_half);
+    $display("MEASURE walk_demotes=%0d", in_walk);
+    $display("MEASURE walk_demotes_first_half=%0d", in_half);
+    if (in_half == 0)
+      tb_fail($sformatf("no near page was demoted in the first %0d cycles of the RANGE_DISABLE",
+                        half - start));
+    expect_tiers(1000, WalkCompPages, M_NEAR | M_ZERO);
+    finish_full();
+  endtask
+
   // In variant N a far entry is answered as an error page (HIC-MEM-10) and
   // POLICY_EN.FAR_PROMOTE does not exist, so reads leave the entry far.
   task far_heat_as_error(bit drain);
@@ -4467,6 +4572,7 @@
       "heat_promote":                 test_heat_promote();
       "heat_decay":                   test_heat_decay();
       "heat_demote":                  test_heat_demote();
+      "demote_during_walk":           test_demote_during_walk();
       "policy_tick":                  test_policy_tick();
       "write_mid_compress":           test_write_mid_compress();
       "shrink_mid_alloc":             test_shrink_mid_alloc();

@@ -40,7 +40,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
-             random_mig_sched answered_both_ports long_bursts reset_one_cycle
+             random_mig_sched answered_both_ports long_bursts reset_one_cycle \
+             demote_during_walk
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
