@@ -125,7 +125,7 @@ variants (`make test`).
   test-mig`, DR-100). While a demote candidate waits, one demote takes an
   entry ahead of walker moves, and a walker move that waits for a hold
   place does not hold demotes back, so demotion runs during every walk
-  (DR-102, DR-103).
+  (`demote_during_walk`, DR-102, DR-103).
 - A chunk freed inside the exclusion of a COMPACT does not restart the
   allocator's refill scan, so a request against an excluded pool is
   answered NO_SPACE within one scan (`exclude_free` of `make test-alloc`,
@@ -594,15 +594,14 @@ Section 3, where a finding has a number):
   cache changes of this landing, `mc_sram_double_flush` on F fired the
   checker's `a_wait_has_event`; with both it passes, and the cause was not
   traced.
-- Demotion during walks (DR-102, DR-103) is shown by a probe, not by a
-  test that fails without it: `random_reset_mig` seed 3 passes with and
-  without the change, because its first quiet point falls within 40,000
-  cycles of active policy. On F that seed starts demotes during the
-  RANGE_DISABLE, but its first quiet point counts no page moved from near
-  to compressed; the census compares only a page's state at the start and
-  end of a phase. A demote candidate that a demand promote displaces from
-  a context in the same cycle is dropped rather than offered again, as
-  read in the RTL; no test shows it.
+- `demote_during_walk` (demotes in the first half of a RANGE_DISABLE of
+  128 pages) fails without the demote entry and passes with it on seed 1
+  of both variants, but it was not run with the entry alone, so it does
+  not show that the DR-103 rule is needed, and it does not check that the
+  walker's hold places were full. `random_reset_mig` seed 3 passes with
+  and without the change. A demote candidate that a demand promote
+  displaces from a context in the same cycle is dropped rather than
+  offered again, as read in the RTL; no test shows it.
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
