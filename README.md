@@ -279,18 +279,14 @@ and times the whole variant with OpenSTA reading them all.
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
 run must stay inside its 120-minute limit (aim 100 minutes). This landing's
-commit (b1db60b) passed `.ci/run` on a clean clone with an empty HOME,
-CI=true and an empty compiler cache in 1,309 s on 8 cores, while two
-syntheses ran beside it: 406 passed and 0 failed (218 top-level runs), lint
-and elaboration clean, and 27 of 30 mutants killed with the three waived
-survivors. It used 9,410 s of CPU time (user and system) against 11,964 s
-for the last landing, although this landing adds 16 top-level runs
-(`random_mig` and `random_reset_mig` on two or three seeds,
-`reconfig_bound`, `reconfig_bound_drain` and `far_drain_read_job` on both
-variants). The last 2-core measurement (`taskset -c 0,1`, every other
-process kept off those cores) took 6,055 s of wall time for 11,972 s of
-CPU time; scaled by that ratio this landing would take about 79 minutes on
-2 cores (estimated, not measured).
+commit (6dd6666) passed `.ci/run` on a clean clone with an empty HOME,
+CI=true and an empty compiler cache in 1,039 s on 8 cores: 437 passed and 0
+failed (237 top-level runs), lint and elaboration clean, and 27 of 30
+mutants killed with the three waived survivors. It used 7,717 s of CPU time
+(user and system). The last 2-core measurement (`taskset -c 0,1`, every
+other process kept off those cores) took 6,055 s of wall time for 11,972 s
+of CPU time; scaled by that ratio this landing would take about 65 minutes
+on 2 cores (estimated, not measured).
 
 The savings come from three changes. The random migration tests were
 rewritten to cover every command kind per seed in 180,000 to 270,000
@@ -704,12 +700,10 @@ Figures and checks that are missed or not run:
   The other rows follow their lines into the merged RTL, and all 30 were
   run on it (27 killed, M07, M24 and M29 survived as waived). No mutant
   has been drawn for the promote, demote and far paths of `hic_mig`.
-- CI time: the 2-core time of this landing (about 79 minutes) is
+- CI time: the 2-core time of this landing (about 65 minutes) is
   estimated from its CPU time and was not measured. On 8 cores the
-  clean-clone run took 1,309 s against the aim of 1,800 with two syntheses
-  beside it; `make lint test elab` alone took 942 s on the merged tree,
-  also beside two syntheses
-  (15.7 minutes, 6,505 s of CPU) against the aim of 600. The two testbench
-  builds and the 218 top-level runs take most of it. A top-level run is
+  clean-clone run took 1,039 s against the aim of 1,800, of which `make
+  lint test elab` took about 760 s against the aim of 600. The two testbench
+  builds and the 237 top-level runs take most of it. A top-level run is
   stopped at 600 s of wall time, which a loaded host can reach with far
   less CPU time.
