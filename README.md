@@ -702,8 +702,9 @@ Figures and checks that are missed or not run:
   has been drawn for the promote, demote and far paths of `hic_mig`.
 - CI time: the 2-core time of this landing (about 65 minutes) is
   estimated from its CPU time and was not measured. On 8 cores the
-  clean-clone run took 1,039 s against the aim of 1,800, of which `make
-  lint test elab` took about 760 s against the aim of 600. The two testbench
+  clean-clone run took 1,039 s against the aim of 1,800, and `make lint
+  test elab` alone took 760 s on the tree before the last test was merged,
+  against the aim of 600. The two testbench
   builds and the 237 top-level runs take most of it. A top-level run is
   stopped at 600 s of wall time, which a loaded host can reach with far
   less CPU time.
