@@ -676,8 +676,10 @@ enabled (``POLICY_EN.PROMOTE``), the page's heat is at or above
 ``PROMOTE_TH``, a frame and a lock entry are free, the page is not in a
 disabled range, and (variant F) the far tier is not draining (``STATUS.FAR``
 is not 2). Otherwise it is served by a decompress-only job that returns the
-requested lines and changes nothing. Either way each line is returned as
-soon as the decompressor produces it.
+requested lines and changes nothing. Lines of the read that reach the
+decompressors after that job has ended are served by another decompress-only
+job. Either way each line is returned as soon as the decompressor produces
+it.
 
 A frame is free while the frame pool holds one, even when it has not yet been
 fetched from the frame bitmap. A read that finds a free frame but none ready
@@ -837,7 +839,10 @@ SLVERR. A held write is then not performed.
 
 **HIC-MIG-10** A decompress-only read whose block is malformed after the
 second attempt answers SLVERR for its lines not yet returned, writes one
-record with ``HIC_EC_MALFORMED`` and leaves the page compressed.
+record with ``HIC_EC_MALFORMED`` for each job that serves it and leaves the
+page compressed. Lines of a read that reach the decompressors after its job
+has ended (for example those of a burst of more lines than ``RD_SLOTS``) are
+served by another job.
 
 6.4 Bounds and reserve
 ----------------------
