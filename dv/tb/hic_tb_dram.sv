@@ -52,6 +52,7 @@ module hic_tb_dram
     bit [1:0]        resp;
     bit [511:0]      data;
     bit [63:0]       strb;
+    bit              gated;
   } pend_t;
 
   pend_t rd_pend[$];
@@ -130,7 +131,8 @@ module hic_tb_dram
         foreach (wr_pend[i]) begin
           if (wr_pend[i].ready_at <= cycle && !(dram_wr_hold_on && wr_pend[i].line >= dram_wr_hold_lo &&
                                                 wr_pend[i].line <= dram_wr_hold_hi &&
-                                                int'(wr_pend[i].line & 63) >= dram_wr_hold_offset))
+                                                int'(wr_pend[i].line & 63) >= dram_wr_hold_offset) &&
+              !(wr_pend[i].gated && dram_gate_closed))
           begin
             n++;
             if ($urandom_range(n - 1) == 0) pick = i;
@@ -243,6 +245,15 @@ module hic_tb_dram
         void'(w_beats.pop_front());
         p.ready_at = cycle + longint'(latency()) - 1;
         p.resp = dram_inject(p.line, 1'b1, p.id);
+        p.gated = 1'b0;
+        if (dram_gate_armed && p.id[7:6] == 2'b11 && p.line >= dram_gate_lo &&
+            p.line <= dram_gate_hi) begin
+          if (dram_gate_writes.exists(p.line)) dram_gate_writes[p.line]++;
+          else dram_gate_writes[p.line] = 1;
+          dram_gate_log_line.push_back(p.line);
+          dram_gate_log_cycle.push_back(cycle);
+          p.gated = dram_gate_closed && int'(dram_gate_writes[p.line]) >= dram_gate_from;
+        end
         wr_pend.push_back(p);
         dram_writes++;
       end

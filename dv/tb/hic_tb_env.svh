@@ -8,6 +8,7 @@ class hic_tb_env;
   `include "hic_tb_sram.svh"
   `include "hic_tb_pinned.svh"
   `include "hic_tb_cmd_traffic.svh"
+  `include "hic_tb_holdv.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);
@@ -158,6 +159,11 @@ class hic_tb_env;
     forbidden_lines.delete();
     dram_hold_on = 1'b0;
     dram_wr_hold_on = 1'b0;
+    dram_gate_armed = 1'b0;
+    dram_gate_closed = 1'b0;
+    dram_gate_writes.delete();
+    dram_gate_log_line.delete();
+    dram_gate_log_cycle.delete();
     for (int i = 0; i < 2; i++) begin
       rd_out[i] = 0;
       wr_out[i] = 0;

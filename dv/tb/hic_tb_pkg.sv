@@ -373,6 +373,16 @@ package hic_tb_pkg;
   longint unsigned dram_wr_hold_lo;
   longint unsigned dram_wr_hold_hi;
   int dram_wr_hold_offset;
+  // migration writes of a DRAM line range, counted by line while armed, and
+  // from the given write of a line on answered only once the gate opens
+  bit dram_gate_armed;
+  bit dram_gate_closed;
+  longint unsigned dram_gate_lo;
+  longint unsigned dram_gate_hi;
+  int dram_gate_from;
+  int unsigned dram_gate_writes[longint unsigned];
+  longint unsigned dram_gate_log_line[$];
+  longint unsigned dram_gate_log_cycle[$];
   int unsigned dram_rd_inflight[longint unsigned];
   int unsigned dram_wr_inflight[longint unsigned];
   longint unsigned dram_reads;

@@ -4598,6 +4598,8 @@
       "lock_read_before_free":        test_lock_read_before_free();
       "lock_recopy_bound":            test_lock_recopy_bound();
       "walker_hold_wait":             test_walker_hold_wait();
+      "walker_hold_place":            test_walker_hold_place();
+      "walker_hold_wait_far":         test_walker_hold_wait_far();
       "lock_promote_partial_write":   test_lock_promote_partial_write();
       "lock_promote_err_after_write": test_lock_promote_err_after_write();
       "lock_promote_err_no_write":    test_lock_promote_err_no_write();
