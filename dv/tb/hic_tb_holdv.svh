@@ -75,7 +75,7 @@
     return oldest;
   endfunction
 
-  // Page of a written line, or -1
+  // page of a written line, from its offset in the frame
   function int place_page_of(longint unsigned line);
     return int'(line & 63) % PlacePages;
   endfunction
@@ -110,23 +110,18 @@
     return 0;
   endfunction
 
-  // Cycle of the last answer to a second copy of a line of the page's
-  // destination before a cycle, the end of its second pass, or 0
-  function longint unsigned place_second_done(int page, longint unsigned limit_cycle);
+  // Cycle of the last answer to a copy write to the page's destination
+  // before a cycle, or 0
+  function longint unsigned place_copy_done(int page, longint unsigned limit_cycle);
     longint unsigned dest;
     longint unsigned last;
-    int copies[64];
     dest = place_dest(page);
     last = 0;
     if (dest == 0) return 0;
-    foreach (copies[i]) copies[i] = 0;
-    foreach (mig_log_line[i]) begin
-      if (mig_log_write[i] && (mig_log_line[i] & ~longint'(63)) == dest && mig_log_cycle[i] < limit_cycle)
-      begin
-        copies[mig_log_line[i] & 63]++;
-        if (copies[mig_log_line[i] & 63] == 2) last = mig_log_cycle[i];
-      end
-    end
+    foreach (mig_log_line[i])
+      if (mig_log_write[i] && (mig_log_line[i] & ~longint'(63)) == dest &&
+          mig_log_cycle[i] < limit_cycle)
+        last = mig_log_cycle[i];
     return last;
   endfunction
 
@@ -203,30 +198,6 @@
     return writes;
   endfunction
 
-  // Port events of one page, in order, for a failing run
-  task print_place_trace(int page);
-    int m;
-    int d;
-    m = 0;
-    d = 0;
-    while (m < mig_log_line.size() || d < dem_log_line.size()) begin
-      if (d >= dem_log_line.size() ||
-          (m < mig_log_line.size() && mig_log_cycle[m] <= dem_log_cycle[d])) begin
-        if ((mig_log_line[m] & ~longint'(63)) == place_source(page) ||
-            (mig_log_line[m] & ~longint'(63)) == place_dest(page) ||
-            (place_page_of(mig_log_line[m]) == page && mig_log_write[m]))
-          $display("INFO trace page %0d @%0d copy %s line %09x", page, mig_log_cycle[m],
-                   mig_log_write[m] ? "write answered" : "read", mig_log_line[m]);
-        m++;
-      end else begin
-        if (place_page_of(dem_log_line[d]) == page)
-          $display("INFO trace page %0d @%0d host write line %09x", page, dem_log_cycle[d],
-                   dem_log_line[d]);
-        d++;
-      end
-    end
-  endtask
-
   task print_place_pages();
     for (int page = 0; page < PlacePages; page++)
       $display("INFO page %0d copied to frame line %09x, copies 2 and 3 at %0d and %0d, committed by %0d, %0d writes, longest %0d cycles",
@@ -239,14 +210,15 @@
   // --------------------------------------------------------------------------
   // A pool grow frame compacts twelve pages (or a FAR_DRAIN promotes twelve
   // far pages) while five or six lines of each page are written without a
-  // break, so the commits of every move are cancelled. The DRAM model holds
-  // back the response to every third copy of a line, which only a final
-  // pass makes, so the first four moves to start a final pass keep their
-  // places and their held host writes for 4,000 cycles. A move whose second
-  // pass has ended must then go on serving writes at its source, and it may
+  // break, so the commits of every move are cancelled. A move copies a line
+  // at most once a pass, and the DRAM model holds back the response to the
+  // third and later copies of a line, which only a final pass makes. The
+  // first four moves to start a final pass therefore keep their places and
+  // their held host writes for 4,000 cycles. A move that has had a commit
+  // cancelled must then go on serving writes at its source, and it may
   // neither commit nor start a final pass (HIC-MIG-11). Once the responses
-  // are given, the waiting moves go on, each within W of HIC-MIG-14 of the
-  // end of its second pass.
+  // are given, the waiting moves go on, each within W of HIC-MIG-14 of its
+  // last copy.
   task place_run(bit far_drain);
     string what;
     int kind;
@@ -268,7 +240,8 @@
     int count;
 
     place_far = far_drain;
-    what = far_drain ? "far promote" : "frame compact";
+    if (far_drain) what = "far promote";
+    else what = "frame compact";
     kind = far_drain ? `HIC_MK_PROMOTE_FAR : `HIC_MK_FRAME_COMPACT;
     wait_bound = is_f() ? PlaceWaitBoundF : PlaceWaitBoundN;
     hold_bound = is_f() ? 203806 : 116506;
@@ -350,17 +323,16 @@
       mig_log_on = 1'b0;
       dram_gate_armed = 1'b0;
       print_place_pages();
-      print_place_trace(0);
-      print_place_trace(5);
       finish_full();
       return;
     end
     wait_cycles(PlaceGateCycles);
     open_cycle = cycle;
 
-    // Each page in a final pass holds a host write. Any other page whose
-    // second pass ended while the places were full either waits, serving
-    // writes at its source, or has gone on, which HIC-MIG-11 forbids.
+    // Each page in a final pass holds a host write. Any other page that
+    // has had a commit cancelled is still copying, or waits and serves
+    // writes at its source. Committing would break HIC-MIG-11, and so
+    // would a final pass, which the DRAM model would have held as a fifth.
     holders = 0;
     waiters = 0;
     for (int page = 0; page < PlacePages; page++) begin
@@ -377,18 +349,19 @@
                    page, place_copy_nth(page, 3), place_oldest(page));
         continue;
       end
-      wait_start[page] = place_second_done(page, open_cycle);
-      if (wait_start[page] == 0) continue;
-      moved = place_copy_after(page, wait_start[page]);
-      if (place_commit_seen(page, wait_start[page]) != 0 &&
-          (moved == 0 || place_commit_seen(page, wait_start[page]) < moved))
-        moved = place_commit_seen(page, wait_start[page]);
-      if (moved != 0 && moved < open_cycle) begin
-        if (moved > full_cycle + 100)
-          tb_fail($sformatf("page %0d went on at cycle %0d after its second pass while four final passes held the places",
-                            page, moved));
+      // A copy whose commit was cancelled copies a line at most once a
+      // pass, so a line copied twice shows that its next commit needs a
+      // place, whether its second pass has ended or not.
+      if (place_dest(page) == 0) continue;
+      moved = place_commit_seen(page, 0);
+      if (moved > full_cycle + 100 && moved < open_cycle) begin
+        tb_fail($sformatf("page %0d committed at cycle %0d after a cancelled commit while four final passes held the places",
+                          page, moved));
         continue;
       end
+      wait_start[page] = place_copy_done(page, open_cycle);
+      moved = place_copy_after(page, wait_start[page]);
+      if (moved != 0 && moved < open_cycle) continue;
       if (wait_start[page] + 500 > open_cycle) continue;
       waiter[page] = 1'b1;
       waiters++;
@@ -447,7 +420,8 @@
     $display("MEASURE hold_place_waiters=%0d", waiters);
     $display("MEASURE hold_place_port_wait_max=%0d", wait_max);
     $display("MEASURE hold_place_checker_waits=%0d", mig_place_waits);
-    $display("MEASURE %s_hold_max=%0d", far_drain ? "far_promote" : "frame_compact", mig_hold_max[kind]);
+    if (far_drain) $display("MEASURE far_promote_hold_max=%0d", mig_hold_max[kind]);
+    else $display("MEASURE frame_compact_hold_max=%0d", mig_hold_max[kind]);
     if (mig_place_waits == 0) tb_fail("the migration checker saw no commit wait for a hold place");
     if (mig_hold_max[kind] > hold_bound)
       tb_fail($sformatf("a %s held its lock %0d cycles, past B + W of %0d", what, mig_hold_max[kind],
