@@ -1187,6 +1187,43 @@ and passes in its make target, and "planned run" one that is not written yet.
        checker stays on. Then 300 bursts on the same layout with the full
        final checks. The test fails if no request is held before a reset.
      - HIC-RST-01 to HIC-RST-03
+   * - ``walker_hold_place``
+     - TC-HIC-200
+     - built
+     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
+       pages. Page ``k`` is written on its lines ``k``, ``k + 12`` and so
+       on, from two writers that each keep one full-line write in flight,
+       so every move has its commits cancelled. A move copies a line at
+       most once a pass, so only a final pass makes the third copy of a
+       line. The DRAM model withholds the responses to those copies, and
+       the first four moves in a final pass keep their places for 4,000
+       cycles before the responses are given. The test then requires
+       exactly four moves in a final pass, each with a host write
+       unanswered since its final pass began. No other move that has had a
+       commit cancelled (a line copied twice) may commit in that time, and
+       a fifth final pass would have been held as well. A move that has
+       made no copy for 500 cycles counts as waiting and must serve at
+       least four writes at its source in DRAM meanwhile. At least one move
+       must wait. After the responses, each waiting move must go on within
+       ``W`` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) of its last
+       copy, no more than four pages may hold a write for over 1,000
+       cycles at any time, the migration checker must count a commit that
+       waited for a place, and every frame compact must end within
+       ``B + W``. The longest wait is reported as ``MEASURE
+       hold_place_port_wait_max``.
+     - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14
+   * - ``walker_hold_wait_far``
+     - TC-HIC-201
+     - built
+     - Variant F: the test of TC-HIC-200 with a FAR_DRAIN of 12 far pages
+       in place of the grow. A write to a far page that has not committed
+       can be served only at the far source, so every answered write of a
+       waiting promote counts as served there, and the first demand write
+       of the page that reaches DRAM marks its commit. Each waiting promote
+       must go on within 116,506 cycles, and every walker promote from far
+       must end within 203,806 cycles. Variant N has no far tier, and there
+       the FAR_DRAIN must complete BAD_COMMAND with count 0.
+     - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14, HIC-CMD-11
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1365,7 +1402,8 @@ test cases.
    * - HIC-MIG-04
      - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105, TC-HIC-150
    * - HIC-MIG-05
-     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93
+     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93,
+       TC-HIC-200, TC-HIC-201
    * - HIC-MIG-06
      - TC-HIC-32, TC-HIC-62, TC-HIC-64, TC-HIC-71
    * - HIC-MIG-07
@@ -1373,13 +1411,15 @@ test cases.
    * - HIC-MIG-08 to HIC-MIG-10
      - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
    * - HIC-MIG-11
-     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
+     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165,
+       TC-HIC-200, TC-HIC-201
    * - HIC-MIG-12
      - TC-HIC-42, TC-HIC-161
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160
+     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-200,
+       TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
    * - HIC-MD-01
@@ -1449,7 +1489,7 @@ test cases.
      - TC-HIC-43, TC-HIC-97, TC-HIC-108, TC-HIC-148
    * - HIC-CMD-11, HIC-CMD-12
      - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-97, TC-HIC-99, TC-HIC-107,
-       TC-HIC-110, TC-HIC-148, TC-HIC-157, TC-HIC-161
+       TC-HIC-110, TC-HIC-148, TC-HIC-157, TC-HIC-161, TC-HIC-201
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15

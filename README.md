@@ -94,7 +94,9 @@ variants (`make test`).
   copies its dirty lines again and commits
   (`lock_recopy_bound`, seeds 1 to 3 of both variants). Walker frame
   compacts and far promotes take one of the four hold places of HIC-MIG-11
-  for their final pass, which holds host writes.
+  for their final pass, which holds host writes. A move that finds the four
+  places taken keeps serving writes at its source until one is freed
+  (`walker_hold_place` on both variants, `walker_hold_wait_far` on F).
 - Every command kind pushed while random bursts run on both ports, two
   policy commits among them, with the tables checked at two quiet points
   (`cmd_under_traffic`, seeds 1 to 3 of both variants).
@@ -375,6 +377,7 @@ measured in this landing, with the make target that measured each.
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns, except `hic_mig` at -10 ps, before); linked variant F with those four as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; none of the RTL changes of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, Hualpen-IMC Timing, Sections 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
+| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` in the stock flow stops at clock tree synthesis on input hold repair (RSZ-0060); with hold repair off it routes with no DRC, setup +471 ps (WC) and +846 ps (BC), hold -95 ps (WC) and -59 ps (BC) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
@@ -415,8 +418,8 @@ one outside make on a loaded host.
   pool, and no RESIZE after the reset, with every command kind and the
   reset kept (429,896 cycles on N and 358,118 on F, seed 1). Seeds 2 and 3
   run outside CI with `make test-seeds` and passed on both variants on this
-  landing's tree before the metadata cache merge (longest read waits 8,022
-  to 10,054 cycles).
+  landing's tree (MEASURE `max_read_wait` 8,019 and 8,382 cycles on N,
+  9,680 and 8,736 on F).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -427,13 +430,26 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
-- A walker frame compact or far promote waits for one of the four hold
-  places of HIC-MIG-11 before its final pass (DR-70). `walker_hold_wait`
-  shows such waits on N (2 waits, the longest 105 cycles) with
-  `walker_hold_cap` and `hold_bounded` active, but infers the wait from a
-  commit issued within 8 cycles of a place leaving. On F the same test saw
-  no commit wait on the merged design, so its F run is pending
-  (`TOP_TESTS_PENDING_F`).
+- `walker_hold_wait` infers the wait of a walker frame compact for a hold
+  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
+  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
+  writes bring no commit to such a wait, so its F run is pending
+  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
+  `walker_hold_wait_far` (F) show the wait at the ports instead.
+- Those two tests stretch the final passes of the four holders by
+  withholding their DRAM write responses for 4,000 cycles, which lies
+  outside the DRAM latency of HIC-PRF-04, so the measured waits of about
+  4,000 cycles are checked against `W` of HIC-MIG-14 as stated and not
+  against a bound for that latency. No wait for a place has been measured
+  at the ports under unstretched traffic, and the migration checker's
+  count of such waits (a commit within 8 cycles of a place leaving) found
+  two of the four waits seen at the ports on N seed 2.
+- A second write to a line that a final pass holds appears to stop every
+  later write of its host port until the commit. With two writes in flight
+  to one line of a page whose final pass the testbench stretched, writes to
+  five other pages of port 1 went unanswered for over 1,000 cycles. The
+  specification does not say whether requests to other pages may wait
+  behind such a write, and no committed test drives the case.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
