@@ -1198,10 +1198,10 @@ and passes in its make target, and "planned run" one that is not written yet.
        line. The DRAM model withholds the responses to those copies, and
        the first four moves in a final pass keep their places for 4,000
        cycles before the responses are given. The test then requires
-       exactly four moves in a final pass, each with a host write
-       unanswered since its final pass began. No other move that has had a
-       commit cancelled (a line copied twice) may commit in that time, and
-       a fifth final pass would have been held as well. A move that has
+       exactly four moves in a final pass, each with a host write left
+       unanswered for at least 3,800 of those cycles. No other move that
+       has had a commit cancelled (a line copied twice) may commit in that
+       time, and a fifth final pass would have been held as well. A move that has
        made no copy for 500 cycles counts as waiting and must serve at
        least four writes at its source in DRAM meanwhile. At least one move
        must wait. After the responses, each waiting move must go on within
