@@ -272,7 +272,8 @@ module hic_lock #(
   // ----------------------------------------------------------------------------
   // An entry whose context is in use is not spare, even while it holds no
   // lock, because an ACQUIRE of that context may still be waiting for its
-  // bank and would install a lock for the promote's context.
+  // bank and would install a lock for the promote's context. A context that
+  // still keeps a free record is in use too.
   wire [         Entries-1:0] spare_free = ~(busy | ctx_active);
   wire                        spare_valid = |spare_free;
   wire [         Entries-1:0] free_prefix;

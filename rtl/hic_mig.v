@@ -280,6 +280,7 @@ module hic_mig #(
   wire                   md_requeue;
   wire [  `HIC_MK_W-1:0] md_kind;
   wire [   CONTEXTS-1:0] ctx_busy;
+  wire [   CONTEXTS-1:0] ctx_taken;
   wire [   CONTEXTS-1:0] ctx_far;
   wire [ `HIC_IDX_W-1:0] bnd_chunk;
   wire [ `HIC_IDX_W-1:0] bnd_frame;
@@ -528,6 +529,7 @@ module hic_mig #(
       .md_requeue       (md_requeue),
       .md_kind          (md_kind),
       .ctx_busy         (ctx_busy),
+      .ctx_taken        (ctx_taken),
       .ctx_far          (ctx_far),
       .dis_valid        (dis_valid),
       .dis_first        (dis_first),
@@ -599,7 +601,7 @@ module hic_mig #(
 
   assign gp_req     = ctx_gp_req || cmd_gp_req;
   assign al_reserve = pol_frame_low_wm;
-  assign ctx_active = ctx_busy;
+  assign ctx_active = ctx_taken;
 
   // ----------------------------------------------------------------------------
   // Decompress-only jobs

@@ -56,6 +56,7 @@ module hic_mig_ctx #(
     output reg                      md_requeue,
     output reg  [    `HIC_MK_W-1:0] md_kind,
     output wire [     CONTEXTS-1:0] ctx_busy,
+    output wire [     CONTEXTS-1:0] ctx_taken,
     output wire [     CONTEXTS-1:0] ctx_far,
     input  wire [              3:0] dis_valid,
     input  wire [4*`HIC_PAGE_W-1:0] dis_first,
@@ -252,8 +253,9 @@ module hic_mig_ctx #(
   genvar gi;
   generate
     for (gi = 0; gi < Ctxs; gi = gi + 1) begin : g_vec
-      assign idle_vec[gi] = (phase[gi] == PhIdle) && !md_pend[gi];
+      assign idle_vec[gi] = (phase[gi] == PhIdle) && !md_pend[gi] && !free_pend[gi];
       assign ctx_busy[gi] = (phase[gi] != PhIdle);
+      assign ctx_taken[gi] = (phase[gi] != PhIdle) || free_pend[gi];
       assign ctx_far[gi]  = (phase[gi] != PhIdle) &&
           ((kind[gi] == `HIC_MK_PROMOTE_FAR) || far_route[gi]);
     end
@@ -503,7 +505,7 @@ module hic_mig_ctx #(
         PhAlloc: svc_want[c] = aq_free && !ca_valid;
         PhStart: svc_want[c] = !hold_match[c];
         PhCommit:
-        svc_want[c] = !mo_busy_reg[bank] && !free_pend[c] && !md_pend[c] && !hold_match[c] &&
+        svc_want[c] = !mo_busy_reg[bank] && !md_pend[c] && !hold_match[c] &&
             !(place_need[c] && !(place_open && place_turn_reg[c]));
         default: svc_want[c] = 1'b0;
       endcase
@@ -1501,18 +1503,49 @@ module hic_mig_ctx #(
   end
 
   // ----------------------------------------------------------------------------
-  // Free records: wait for grace in place, then queue and return
+  // Free records: leave the context, wait for grace, then return
   // ----------------------------------------------------------------------------
-  // A record waits for its grace period in the record RAM, against the stamp
-  // of its own context, and is queued only when ripe. Records that wait in
-  // the queue would let a few slow grace periods hold up every later commit.
+  // A record leaves its context as soon as the context is idle, either to the
+  // return queue when its grace period is over or to the grace queue of its
+  // period with its stamp, so a later life of the context never waits for
+  // it. A context whose grace queue is full keeps its record and is not
+  // offered to a new migration until the record has left.
   // A record of frames counts the periods of the accesses that reach frames,
   // so decompressor reads, which read only chunks, never delay it.
+  localparam integer GraceDepth = Ctxs;
+  localparam integer GraceCountW = $clog2(GraceDepth + 1);
+  localparam integer QueueW = GraceW + StoreW;
+
+  localparam [1:0] RouteReturn = 2'd0;
+  localparam [1:0] RouteFrame = 2'd1;
+  localparam [1:0] RouteChunk = 2'd2;
+
+  wire                   fq_full;
+  wire                   fq_empty;
+  wire [GraceCountW-1:0] fq_count;
+  wire [QueueW-1:0] fq_head;
+  wire              fq_pop;
+  wire                   cq_full;
+  wire                   cq_empty;
+  wire [GraceCountW-1:0] cq_count;
+  wire [QueueW-1:0] cq_head;
+  wire              cq_pop;
+  wire              ff_full;
+  wire              ff_empty;
+  wire [       3:0] ff_count;
+  wire [StoreW-1:0] ff_head;
+  wire              ff_pop;
+  wire              ff_room = (ff_count < 4'd7);
+
+  reg  [  Ctxs-1:0] free_leave;
+
   always @(*) begin : b_free_ready
     integer c;
     for (c = 0; c < Ctxs; c = c + 1) begin
       free_due[c]   = (((free_frame[c] ? gp_frame_count : gp_count) - free_stamp[c]) >= 4'd2);
       free_ready[c] = free_pend[c] && (!free_grace[c] || free_ripe[c] || free_due[c]);
+      free_leave[c] = free_pend[c] &&
+          (free_ready[c] ? ff_room : free_frame[c] ? !fq_full : !cq_full);
     end
   end
 
@@ -1520,11 +1553,8 @@ module hic_mig_ctx #(
   reg  [  CtxW-1:0] fp_pick;
   reg               fp_valid_reg;
   reg               fp_abort_reg;
-  wire              ff_full;
-  wire              ff_empty;
-  wire [       3:0] ff_count;
-  wire [StoreW-1:0] ff_head;
-  wire              ff_pop;
+  reg  [       1:0] fp_route_reg;
+  reg  [GraceW-1:0] fp_stamp_reg;
 
   always @(*) begin : b_fp_pick
     integer c;
@@ -1536,7 +1566,7 @@ module hic_mig_ctx #(
     end
   end
 
-  assign fp_fire = (|free_ready) && !fp_valid_reg && (ff_count < 4'd7);
+  assign fp_fire = (|free_leave) && !fp_valid_reg;
   assign fp_ctx  = fp_pick;
 
   hic_rr_arb #(
@@ -1544,7 +1574,7 @@ module hic_mig_ctx #(
   ) u_free_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (free_ready),
+      .req    (free_leave),
       .advance(fp_fire),
       .grant  (fp_grant)
   );
@@ -1553,16 +1583,78 @@ module hic_mig_ctx #(
     if (!rst_n) begin
       fp_valid_reg <= 1'b0;
       fp_abort_reg <= 1'b0;
+      fp_route_reg <= RouteReturn;
+      fp_stamp_reg <= {GraceW{1'b0}};
     end else begin
       fp_valid_reg <= fp_fire;
       if (fp_fire) begin
         fp_abort_reg <= free_abort[fp_pick];
+        fp_route_reg <= free_ready[fp_pick] ? RouteReturn :
+            free_frame[fp_pick] ? RouteFrame : RouteChunk;
+        fp_stamp_reg <= free_stamp[fp_pick];
       end
     end
   end
 
   wire [StoreW-1:0] fp_rec = fp_abort_reg ? rec_rdata[2*StoreW-1:StoreW] : rec_rdata[StoreW-1:0];
   wire [       2:0] fp_count = fp_rec[ListW+:3];
+  wire              fp_push = fp_valid_reg && (fp_count != 3'd0);
+
+  // grace queues, one per period
+  hic_fifo_ram #(
+      .WIDTH(QueueW),
+      .DEPTH(GraceDepth)
+  ) u_frame_grace (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fp_push && (fp_route_reg == RouteFrame)),
+      .push_data({fp_stamp_reg, fp_rec}),
+      .full     (fq_full),
+      .pop      (fq_pop),
+      .pop_data (fq_head),
+      .empty    (fq_empty),
+      .count    (fq_count)
+  );
+
+  hic_fifo_ram #(
+      .WIDTH(QueueW),
+      .DEPTH(GraceDepth)
+  ) u_chunk_grace (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fp_push && (fp_route_reg == RouteChunk)),
+      .push_data({fp_stamp_reg, fp_rec}),
+      .full     (cq_full),
+      .pop      (cq_pop),
+      .pop_data (cq_head),
+      .empty    (cq_empty),
+      .count    (cq_count)
+  );
+
+  // Records enter a queue in the order they leave their contexts, not in
+  // stamp order, so a head that is not yet due can hold back a record behind
+  // it by at most one period.
+  wire fq_due = !fq_empty && ((gp_frame_count - fq_head[QueueW-1-:GraceW]) >= 4'd2);
+  wire cq_due = !cq_empty && ((gp_count - cq_head[QueueW-1-:GraceW]) >= 4'd2);
+
+  // due heads take turns into the return queue, behind a record read from a
+  // context
+  reg  grace_turn_reg;
+  wire grace_slot = !(fp_push && (fp_route_reg == RouteReturn)) && ff_room;
+  assign fq_pop = grace_slot && fq_due && (!cq_due || !grace_turn_reg);
+  assign cq_pop = grace_slot && cq_due && !fq_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grace_turn_reg <= 1'b0;
+    end else if (fq_pop || cq_pop) begin
+      grace_turn_reg <= fq_pop;
+    end
+  end
+
+  wire              ff_push = (fp_push && (fp_route_reg == RouteReturn)) || fq_pop || cq_pop;
+  wire [StoreW-1:0] ff_push_data = fq_pop ? fq_head[StoreW-1:0] :
+      cq_pop ? cq_head[StoreW-1:0] : fp_rec;
 
   hic_fifo #(
       .WIDTH(StoreW),
@@ -1570,8 +1662,8 @@ module hic_mig_ctx #(
   ) u_free_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (fp_valid_reg && (fp_count != 3'd0)),
-      .push_data(fp_rec),
+      .push     (ff_push),
+      .push_data(ff_push_data),
       .full     (ff_full),
       .pop      (ff_pop),
       .pop_data (ff_head),
@@ -1598,10 +1690,12 @@ module hic_mig_ctx #(
     end
   end
 
-  assign gp_req = |(free_pend & ~free_ready & ~free_frame);
-  assign gp_frame_req = grace_wait_any || (|(free_pend & ~free_ready & free_frame));
+  assign gp_req = (|(free_pend & ~free_ready & ~free_frame)) || (!cq_empty && !cq_due);
+  assign gp_frame_req = grace_wait_any || (|(free_pend & ~free_ready & free_frame)) ||
+      (!fq_empty && !fq_due);
 
-  assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && !aq_valid && route_empty &&
+  assign ctx_idle = (&idle_vec) && !(|free_pend) && ff_empty && fq_empty && cq_empty &&
+      !aq_valid && route_empty &&
       !(|mo_busy_reg) && !(|acq_busy_reg) && !(|hold_valid_reg) && !s1_valid_reg && !ts_valid;
 
 endmodule

@@ -751,8 +751,17 @@ module hic_mig_ctx_chk #(
     input wire [CONTEXTS-1:0] free_pend,
     input wire [CONTEXTS-1:0] free_grace,
     input wire [CONTEXTS-1:0] free_frame,
+    input wire [CONTEXTS-1:0] free_ready,
     input wire                fp_fire,
     input wire [   CTX_W-1:0] fp_ctx,
+    input wire                fp_push,
+    input wire [         1:0] fp_route,
+    input wire                fq_pop,
+    input wire                cq_pop,
+    input wire                s1_commit,
+    input wire [   CTX_W-1:0] commit_ctx,
+    input wire                ps_valid,
+    input wire [   CTX_W-1:0] ps_ctx,
     input wire [CONTEXTS-1:0] idle_vec,
     input wire [   CTX_W-1:0] new_ctx,
     input wire                ms_fire,
@@ -790,14 +799,78 @@ module hic_mig_ctx_chk #(
     end
   end
 
-  // A record that needs a grace period leaves for the free queue only after
-  // two periods have ended since its result, the step of this cycle included.
+  // A record that needs a grace period goes to the return queue from its
+  // context only after two periods have ended since its result, the step of
+  // this cycle included.
   wire step = free_frame[fp_ctx] ? step_frame : step_all;
   wire [2:0] periods_now = {1'b0, periods[fp_ctx]} + {2'd0, step && free_pend[fp_ctx]};
 
   free_after_grace :
-  assert property (fp_fire && free_grace[fp_ctx] |-> periods_now >= 3'd2)
+  assert property (fp_fire && free_grace[fp_ctx] && free_ready[fp_ctx] |-> periods_now >= 3'd2)
   else $error("context %0d freed after %0d grace periods", fp_ctx, periods_now);
+
+  // Records in the grace queues, each with the periods ended since its
+  // result. A record leaves its grace queue only after two, the step of
+  // that cycle included.
+  localparam logic [1:0] RouteFrame = 2'd1;
+  localparam logic [1:0] RouteChunk = 2'd2;
+  logic [2:0] frame_wait [$];
+  logic [2:0] chunk_wait [$];
+  logic [2:0] read_periods;
+  logic       read_grace;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_wait.delete();
+      chunk_wait.delete();
+      read_periods <= 3'd0;
+      read_grace   <= 1'b0;
+    end else begin
+      if (fq_pop) begin
+        free_frame_grace :
+        assert (frame_wait.size() != 0 && (frame_wait[0] + {2'd0, step_frame}) >= 3'd2)
+        else $error("frame record left its grace queue after %0d periods",
+                    (frame_wait.size() != 0) ? frame_wait[0] : 3'd0);
+        if (frame_wait.size() != 0) void'(frame_wait.pop_front());
+      end
+      if (cq_pop) begin
+        free_chunk_grace :
+        assert (chunk_wait.size() != 0 && (chunk_wait[0] + {2'd0, step_all}) >= 3'd2)
+        else $error("chunk record left its grace queue after %0d periods",
+                    (chunk_wait.size() != 0) ? chunk_wait[0] : 3'd0);
+        if (chunk_wait.size() != 0) void'(chunk_wait.pop_front());
+      end
+      foreach (frame_wait[i]) if (step_frame && frame_wait[i] < 3'd2) frame_wait[i] += 3'd1;
+      foreach (chunk_wait[i]) if (step_all && chunk_wait[i] < 3'd2) chunk_wait[i] += 3'd1;
+      if (fp_fire) begin
+        read_periods <= periods_now;
+        read_grace   <= free_grace[fp_ctx];
+      end else if (read_periods < 3'd2 && (fp_route == RouteFrame ? step_frame : step_all)) begin
+        read_periods <= read_periods + 3'd1;
+      end
+      if (fp_push && (fp_route == RouteFrame)) begin
+        frame_wait.push_back(((read_periods < 3'd2) && step_frame) ? read_periods + 3'd1 : read_periods);
+        grace_record_frame :
+        assert (read_grace)
+        else $error("record without a grace period queued for one");
+      end
+      if (fp_push && (fp_route == RouteChunk)) begin
+        chunk_wait.push_back(((read_periods < 3'd2) && step_all) ? read_periods + 3'd1 : read_periods);
+        grace_record_chunk :
+        assert (read_grace)
+        else $error("record without a grace period queued for one");
+      end
+    end
+  end
+
+  // A context takes a new migration only once its record has left, so a
+  // commit or release never finds the record of an earlier life.
+  commit_record_free :
+  assert property (s1_commit |-> !free_pend[commit_ctx])
+  else $error("commit of context %0d with a free record pending", commit_ctx);
+  promote_record_free :
+  assert property (ps_valid |-> !free_pend[ps_ctx])
+  else $error("demand promote on context %0d with a free record pending", ps_ctx);
 
   // A walker move or demote starts only on an idle context.
   start_on_idle :
@@ -817,8 +890,17 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
     .free_pend (free_pend),
     .free_grace(free_grace),
     .free_frame(free_frame),
+    .free_ready(free_ready),
     .fp_fire   (fp_fire),
     .fp_ctx    (fp_ctx),
+    .fp_push   (fp_push),
+    .fp_route  (fp_route_reg),
+    .fq_pop    (fq_pop),
+    .cq_pop    (cq_pop),
+    .s1_commit (s1_commit),
+    .commit_ctx(x),
+    .ps_valid  (ps_valid),
+    .ps_ctx    (ps_ctx),
     .idle_vec  (idle_vec),
     .new_ctx   (new_ctx),
     .ms_fire   (ms_fire),

@@ -196,6 +196,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'mig_wr_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'route_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'ff_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'fq_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_ctx.v" -match "*'cq_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rr_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'wr_full'"
