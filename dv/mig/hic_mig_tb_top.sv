@@ -65,6 +65,7 @@ module hic_mig_tb_top;
   logic [5:0] ld_line;
   logic gp_req;
   logic [3:0] gp_count = 0;
+  bit         grace_hold = 0;
   logic gp_frame_req;
   logic [3:0] gp_frame_count = 0;
   logic frame_recover;
@@ -712,7 +713,7 @@ module hic_mig_tb_top;
         lcr_line <= lc_line;
         lcr_go <= 1;
       end
-      if (cycle % 16 == 0) gp_count <= gp_count + 1;
+      if ((cycle % 16 == 0) && !grace_hold) gp_count <= gp_count + 1;
       if (cycle % 16 == 8) gp_frame_count <= gp_frame_count + 1;
       if (alloc_q.size() != 0) begin
         ar_valid <= 1;
@@ -1526,6 +1527,66 @@ module hic_mig_tb_top;
       check_entry(PageOther, near_entry('h950));
       check_frame('h950, SeedOther, 0);
       check_forward(8'h23, page_line(SeedOther, 4));
+      check_errors(8'h00, 0, 0);
+    end else if (test_name == "record_wait") begin
+      // A compressed promote commits while the grace period of every demand
+      // access is held, so its chunk record cannot be returned. A zero promote
+      // then takes the lock table's spare entry and must commit within its
+      // own pass, whichever context it is given.
+      automatic int first = spare_ctx();
+      automatic int second;
+      automatic int waited = 0;
+      grace_hold = 1;
+      start_promote(PagePromote, first, 'h950, 1, 8'h21, 5);
+      while (locked.exists(PagePromote) && waited < Timeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+      check_entry(PagePromote, near_entry('h950));
+      second = spare_ctx();
+      if (second < 0) begin
+        $display("FAIL mig %s seed=%0d no spare lock entry", test_name, seed);
+        errors++;
+      end else begin
+        locked[PageZero] = 1;
+        ctx_locked[second] = 1;
+        ps_valid <= 1;
+        ps_ctx   <= second;
+        ps_kind  <= `HIC_MK_PROMOTE_ZERO;
+        ps_page  <= PageZero;
+        ps_entry <= '0;
+        ps_frame <= 'h951;
+        ps_trig  <= 0;
+        @(posedge clk);
+        ps_valid <= 0;
+      end
+      waited = 0;
+      while (locked.exists(PageZero) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (locked.exists(PageZero)) begin
+        $display("FAIL mig %s seed=%0d zero promote on context %0d not committed in %0d cycles with the chunk grace period held (first context %0d)",
+                 test_name, seed, second, waited, first);
+        errors++;
+      end
+      if (freed_chunks.size() != 0) begin
+        $display("FAIL mig %s seed=%0d %0d chunks freed inside a held grace period", test_name,
+                 seed, freed_chunks.size());
+        errors++;
+      end
+      grace_hold = 0;
+      wait_idle(2, 0);
+      check_forward(8'h21, page_line(SeedPromote, 5));
+      check_entry(PageZero, near_entry('h951));
+      check_frame('h951, 0, 1);
+      if (!(freed_chunks.size() == 2 && freed_chunks[0] == 5 && freed_chunks[1] == 9 &&
+            freed_frames.size() == 0)) begin
+        $display("FAIL mig %s seed=%0d frees after the grace period: %0d chunks, %0d frames",
+                 test_name, seed, freed_chunks.size(), freed_frames.size());
+        errors++;
+      end
       check_errors(8'h00, 0, 0);
     end else if (test_name == "evacuate_left") begin
       // A shrink to 0x3000 chunks. The walk reads PageLeft with chunks above
