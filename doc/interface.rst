@@ -762,6 +762,25 @@ A read served by a decompressor (the triggering read of a promote or a
 decompress-only read) reaches only chunks. A frame or far frame is therefore
 returned without waiting for such reads, while a chunk waits for them too.
 
+A migration's locations to return form one free record, which leaves the
+migration's context when the migration commits or is released. A record
+whose grace period is over goes to the allocator at once. Any other record
+waits in a grace queue of 32 records, one queue for frames and far frames
+and one for chunks, and is returned once two grace periods of its class
+have ended after the commit. A context keeps its record only while the queue of that record
+is full, and until the record has left, the context takes no new migration
+and its lock entry is not free for HIC-PG-04, HIC-PG-05 and HIC-MIG-11.
+No commit or release therefore waits for the record of an earlier
+migration, and no lock time of HIC-MIG-14 contains a grace period of
+chunks.
+
+A grace period of frames lasts as long as the longest demand access to a
+near or far page, or redirected to a frame, that was in flight when it
+began. A grace period of chunks also waits for reads served by a
+decompressor, which wait for an engine start and are bounded by
+HIC-MIG-15, so it can last up to that bound. Under a load of reads of
+compressed pages these reads make it the longer of the two.
+
 6.2 Host requests during a migration
 ------------------------------------
 
@@ -859,8 +878,9 @@ a demote candidate waits for an entry, a demand promote takes one only while
 demand promotes hold fewer than ``LOCK_ENTRIES - LOCK_RESERVE`` entries, and
 for HIC-PG-04 and HIC-PG-05 no lock entry is free otherwise. Each lock entry
 belongs to one migration context, and a demand promote takes an entry only
-while it holds no lock and its context is idle, so a lock acquisition still
-on its way to the table never installs a lock for a later migration.
+while it holds no lock and its context is idle and keeps no free record
+(HIC-MIG-03), so a lock acquisition still on its way to the table never
+installs a lock for a later migration.
 
 Demotes also have one entry of their own. While a demote candidate waits and
 no demote holds an entry, the demote takes the next free entry ahead of any
@@ -937,7 +957,8 @@ within ``B = A + 3(G + P + C)`` cycles, a promote of a compressed page within
 any demand traffic. ``A`` covers the lock acquisition and the allocation of
 up to seven destinations, ``G`` is one grace period of the accesses that
 reach a frame (the longest demand access to a near or far page, or
-redirected to a destination), ``P`` is one pass of 64 line copies, ``C`` is
+redirected to a destination), which a migration waits for only before
+copying from a frame, ``P`` is one pass of 64 line copies, ``C`` is
 one commit, including the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
 together with its own compressor job. A copy migration runs at most three
 passes, because the pass after the second cancelled commit holds host writes
@@ -1017,37 +1038,49 @@ this bound until a way of that set is clean.
 **HIC-MIG-15** Outside the conditions of HIC-PRF-04, the wait of a host read
 is bounded by what it can meet. It is counted as in HIC-PRF-04, leaving out
 every cycle in which a read response of its port is valid and the host holds
-``RREADY`` low. A read waits at most ``F + H + P + E`` cycles, where ``F`` is
-its wait for a frame (HIC-PG-04), ``H`` its hold behind a migration of its
-page, ``P`` the urgent pass of HIC-MIG-14 (``12,288 + 2L``), within which its
-decompressor job gets its chunk reads and its engine, and ``E`` is the job
-itself, 1,297 cycles by HIC-ENG-02 for the 1,025 sequences that a 4,096-byte
-page can hold at most. Where frames are handed out as they are asked for,
-``F`` is ``A`` of HIC-MIG-14. Where more requests wait for frames than the
-pool returns, a read can lose each frame to others until its deadline, and
-``F`` is ``ALLOC_TIMEOUT + 16``. A read is held only by a promote, an
-evacuate or a chunk compact (Section 6.2), each of one pass, so ``H`` is at
-most ``B`` of one pass, ``29,026 + 2L``. The figures ``A``, ``G`` and ``C``
-of HIC-MIG-14 are taken as stated there. A held write is bounded by
-HIC-PG-05 while it waits for a frame or lock entry, and then by the bound of
-the migration that holds it.
+``RREADY`` low. A read waits at most ``F + H + D + P + E`` cycles, where
+``F`` is its wait for a frame (HIC-PG-04), ``H`` its hold behind a migration
+of its page, ``D`` the start wait of its decompressor job, ``P`` the urgent
+pass of HIC-MIG-14 (``12,288 + 2L``), within which the job gets its chunk
+reads, and ``E`` is the job itself, 1,297 cycles by HIC-ENG-02 for the 1,025
+sequences that a 4,096-byte page can hold at most.
+
+Where frames are handed out as they are asked for, ``F`` is ``A`` of
+HIC-MIG-14. Where more requests wait for frames than the pool returns, a
+read can lose each frame to others until its deadline, and ``F`` is
+``ALLOC_TIMEOUT + 16``. The job of a read belongs to the urgent group, so
+``D`` is the start wait ``E`` of HIC-MIG-14 for that group,
+``(64 / 3)(J + 16)`` with ``J = 24,576 + 2L``, which is 528,470 cycles at a
+latency of 90. A read is held only by a promote, an evacuate or a chunk
+compact (Section 6.2). An evacuate, a chunk compact or a promote of a zero
+page runs one pass, so ``H`` is at most ``B`` of one pass,
+``29,026 + 2L``, after which the read may still need a job. A read held by a
+promote of a compressed page is released to the frame once its line is
+there, within the bound of that promote, which is below
+``H + D + P + E`` with that ``H``. The figures ``A``, ``G`` and ``C`` of
+HIC-MIG-14 are taken as stated there. A held write is bounded by HIC-PG-05
+while it waits for a frame or lock entry, and then by the bound of the
+migration that holds it.
 
 The following table gives the bound for each traffic condition that the
 top-level tests drive, with ``L`` the largest latency of the DRAM model.
 
-============================================================  =====  ======  ======  ===========
-Traffic condition                                             L      F       H       Bound
-============================================================  =====  ======  ======  ===========
-64 demand promotes of compressed pages against a frame        40     1,016   0       14,681
+============================================================  =====  ======  ======  =======  ===========
+Traffic condition                                             L      F       H       D        Bound
+============================================================  =====  ======  ======  =======  ===========
+64 demand promotes of compressed pages against a frame        40     1,016   0       526,336  541,017
 pool that returns one frame at a time, ``ALLOC_TIMEOUT``
 of 1,000, no other migration
-RESIZE walks under the traffic of HIC-PRF-04 with random      90     200     29,206  43,171
+RESIZE walks under the traffic of HIC-PRF-04 with random      90     200     29,206  528,470  571,641
 bursts, host backpressure
-every command kind under random bursts of one to eight        120    200     29,266  43,291
+every command kind under random bursts of one to eight        120    200     29,266  529,750  573,041
 beats over every tier, host, DRAM and far backpressure
-FAR_DRAIN from a slow far port, with reads of compressed      60     200     29,146  43,051
+FAR_DRAIN from a slow far port, with reads of compressed      60     200     29,146  527,190  570,241
 pages served by decompress-only jobs and writes that promote
-============================================================  =====  ======  ======  ===========
+a RANGE_DISABLE of a quarter of 400 pages with one            100    200     29,226  528,896  572,107
+single-beat read or write of every compressed and zero
+page on both ports, fixed DRAM latency
+============================================================  =====  ======  ======  =======  ===========
 
 7 Metadata cache and errors
 ===========================

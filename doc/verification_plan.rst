@@ -482,7 +482,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        decompress-only reads in flight and free-cache indices above the new
        limit. The layout of HIC-PRF-04 is cut to its first 4,096 pages, so
        each walk reads half the table. The longest read wait is checked
-       against HIC-MIG-15 (43,171 cycles).
+       against HIC-MIG-15 (571,641 cycles).
      - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05, HIC-MIG-15
    * - ``resize_grow``
      - TC-HIC-40
@@ -491,7 +491,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        write whose frame falls in the space handed over. The layout of
        HIC-PRF-04 is cut to its first 4,096 pages, so every page fits in a
        frame above the reserve after both grows (HIC-MIG-12). The longest
-       read wait is checked against HIC-MIG-15 (43,171 cycles).
+       read wait is checked against HIC-MIG-15 (571,641 cycles).
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-15
    * - ``resize_fail``
      - TC-HIC-41
@@ -662,7 +662,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        one frame, and ``ALLOC_TIMEOUT`` at 1,000. Fails when the hold
        checker times a wait for a frame past ``ALLOC_TIMEOUT + 16``, or when
        a read waits longer than the bound of HIC-MIG-15 for this traffic
-       (14,681 cycles). Reports ``MEASURE max_read_wait`` and ``MEASURE
+       (541,017 cycles). Reports ``MEASURE max_read_wait`` and ``MEASURE
        max_frame_wait``.
      - HIC-MIG-07, HIC-PG-04, HIC-PG-05, HIC-MIG-15
    * - ``lock_write_behind_commit``
@@ -1074,7 +1074,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        ends NO_SPACE ends the resizes of its phase. Every read and write
        response, completion record and both quiescent checks are checked
        against the model, and the longest read wait against HIC-MIG-15
-       (43,291 cycles). Seed 1 runs in ``make test`` on both variants, and
+       (573,041 cycles). Seed 1 runs in ``make test`` on both variants, and
        seeds 2 and 3 with ``make test-seeds``.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-MIG-15,
        HIC-CMD-08, HIC-PG-05, HIC-RST-02, HIC-RST-03
@@ -1095,7 +1095,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        together. Every read, completion record and status is checked, with
        the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
        ``random_mig``. The longest read wait is checked against HIC-MIG-15
-       (43,291 cycles).
+       (573,041 cycles).
      - HIC-MIG-15, HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``far_drain_read_job``
@@ -1109,7 +1109,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        pages stay compressed, and the written pages, the pages read after
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
        with BAD_COMMAND. The longest read wait is checked against
-       HIC-MIG-15 (43,051 cycles).
+       HIC-MIG-15 (570,241 cycles).
      - HIC-PG-04, HIC-CMD-11, HIC-MIG-15
    * - ``dj_read_burst``
      - TC-HIC-158
@@ -1268,6 +1268,19 @@ and passes in its make target, and "planned run" one that is not written yet.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``mig_record_wait``
+     - TC-HIC-180
+     - built
+     - Migration unit testbench (``make test-mig``, ``record_wait`` on seeds
+       1 and 2): a compressed promote commits while the grace period count of
+       every demand access is held, so its chunk record cannot be returned.
+       A zero promote then takes the lowest lock entry that the unit reports
+       free (``ctx_active`` low and no lock) and must commit within 2,000
+       cycles, with no chunk freed while the count is held. Once the count
+       runs again, both source chunks must be freed exactly once and the
+       zero page's frame must hold zeros. The migration checker follows
+       every record through the grace queues.
+     - HIC-MIG-03, HIC-MIG-11, HIC-MIG-14
 
 4 Requirement coverage
 ======================
@@ -1361,7 +1374,7 @@ test cases.
      - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-97, TC-HIC-102
    * - HIC-MIG-03
      - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105,
-       TC-HIC-149
+       TC-HIC-149, TC-HIC-180
    * - HIC-MIG-04
      - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105, TC-HIC-150
    * - HIC-MIG-05
@@ -1379,7 +1392,7 @@ test cases.
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160
+     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-180
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
    * - HIC-MD-01

@@ -2584,8 +2584,9 @@
   // Host wait bounds outside HIC-PRF-04 (HIC-MIG-15)
   // --------------------------------------------------------------------------
   // Terms of the bound, with L the DRAM model's largest latency: A of
-  // HIC-MIG-14, one background pass B = 29,026 + 2L, one urgent pass
-  // P = 12,288 + 2L and a decompressor job of 1,025 sequences (HIC-ENG-02).
+  // HIC-MIG-14, one background pass B = 29,026 + 2L, the start wait D of an
+  // urgent decompressor job, one urgent pass P = 12,288 + 2L and a
+  // decompressor job of 1,025 sequences (HIC-ENG-02).
   localparam int WaitAllocCycles = 200;
   localparam int WaitJobCycles = 256 + 1025 + 16;
 
@@ -2593,16 +2594,22 @@
     return 64'd12288 + 2 * latency;
   endfunction
 
+  // D = (64 / 3)(J + 16), J = 24,576 + 2L, rounded up
+  function automatic longint unsigned urgent_start(int latency);
+    return (64 * (64'd24576 + 2 * latency + 16) + 2) / 3;
+  endfunction
+
   // A read under walker and background migrations with frames handed out
   // as they are asked for: F = A, H = B, then its own job.
   function automatic longint unsigned wait_bound_walk(int latency);
-    return WaitAllocCycles + 64'd29026 + 2 * latency + urgent_pass(latency) + WaitJobCycles;
+    return WaitAllocCycles + 64'd29026 + 2 * latency + urgent_start(latency) +
+        urgent_pass(latency) + WaitJobCycles;
   endfunction
 
   // A read of a compressed page that may lose frames to other requests
   // until its deadline, with no other migration: F = ALLOC_TIMEOUT + 16.
   function automatic longint unsigned wait_bound_frames(int timeout, int latency);
-    return timeout + 64'd16 + urgent_pass(latency) + WaitJobCycles;
+    return timeout + 64'd16 + urgent_start(latency) + urgent_pass(latency) + WaitJobCycles;
   endfunction
 
   task host_wait_begin();
