@@ -140,6 +140,7 @@
     // shrink by a quarter
     limit = ref_pages_with_chunks(CmdTrafficShrunk, PrfLimit);
     run_cmd("RESIZE shrink", `HIC_CMD_RESIZE, CmdTrafficShrunk, 0, 0, 1 << CPL_OK, 0, limit);
+    report_walk_rate("shrink");
     check_pool_limit(CmdTrafficShrunk);
     check_no_gap();
     cmd_traffic_gap();
