@@ -1566,6 +1566,42 @@ were shown with a failing case.
        demote candidates (HIC-MIG-11). They start ahead of it under the
        usual entry rules, from one cycle after the wait is seen.
      - ``random_reset_mig`` seed 3 on both variants
+   * - DR-125
+     - 400 pages (10% near, 60% compressed, 30% zero), the DRAM model at a
+       fixed 100 cycles, a RANGE_DISABLE of pages 300 to 399 and one
+       single-beat read or write of every compressed and zero page on both
+       ports. A context commits a demand promote of a compressed page, and
+       its chunk record waits for two grace periods of every demand access,
+       each over 13,000 cycles because reads waiting for decompressor jobs
+       count in them. Five cycles later a host write starts a zero-page
+       promote in the same context, which looked idle, and its commit waits
+       for that record, so the lock is held 31,003 cycles against the
+       29,206 of HIC-MIG-14. Reads held behind such promotes waited up to
+       61,733 cycles on the reduced block.
+     - major
+     - A free record leaves its context as soon as the migration ends, to
+       the return queue when its grace period is over and otherwise to a
+       grace queue of 32 records for its class with its stamp. A context
+       keeps its record only while that queue is full, and is then neither
+       idle nor a spare entry for demand promotes (HIC-MIG-03, HIC-MIG-11).
+       No commit or release waits for an earlier record, and no lock time
+       holds a grace period of chunks. The migration checker asserts that
+       a commit and a demand promote start never find a record pending, and
+       follows every record through the grace queues to its return.
+     - ``mig_record_wait`` (unit test), which fails without the fix
+   * - DR-126
+     - HIC-MIG-15 took the start of a read's decompressor job within one
+       urgent pass (12,468 cycles at a latency of 90), while HIC-MIG-14
+       gives the urgent group's start wait as up to 528,470 cycles for 64
+       jobs on four engines. A read whose job waited longer than one pass
+       for its engine broke HIC-MIG-15 and no rule of HIC-MIG-14.
+     - minor
+     - HIC-MIG-15 adds the start wait ``D`` of HIC-MIG-14 to a read's bound
+       and shows that a read held by a compressed promote stays within it.
+       The bound table, the verification plan and the testbench's bound
+       functions follow it. No RTL change.
+     - ``lock_burst_comp_promote``, ``resize_shrink``, ``cmd_under_traffic``
+       and ``random_mig_sched`` on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -115,9 +115,12 @@ variants (`make test`).
   read's wait outside the conditions of HIC-PRF-04, which
   `lock_burst_comp_promote`, `resize_shrink`, `resize_grow`,
   `cmd_under_traffic`, `far_drain_read_job` and `random_mig_sched` check.
-- Migration contexts keep the free record of a finished migration until
-  its own grace period has passed, so a commit never waits for the frees
-  of other pages, and lock entries are shared between demand promotes and
+- The free record of a finished migration leaves its context for a grace
+  queue of its class (frames or chunks) with its stamp, so no commit or
+  release waits for the frees of an earlier migration of its context, and
+  a context that keeps its record while that queue is full takes no new
+  migration (HIC-MIG-03, `record_wait` of `make test-mig`, DR-125). Lock
+  entries are shared between demand promotes and
   the other migrations with `LOCK_RESERVE` entries kept for each side
   (Hualpen-IMC Interface Specification, HIC-MIG-11). A demand promote takes
   only the entry of an idle context, so an ACQUIRE still on its way to the
@@ -534,10 +537,12 @@ Section 3, where a finding has a number):
   been exercised.
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
-  background pass as the longest job, and HIC-MIG-15 takes a read's job
-  start within one urgent pass, which the start wait of HIC-MIG-14 does not
-  give for 64 urgent jobs, so the two rules are not reconciled. Measured
-  lock holds stay under 13,000 cycles and read waits under 9,000.
+  background pass as the longest job, and a read's bound in HIC-MIG-15
+  (about 571,000 cycles) takes that same start wait for its own job
+  (DR-126). Measured lock holds stay under 13,000 cycles and read waits
+  under 10,000 in the tests of HIC-MIG-15, so their checks are far from
+  their bound. A grace period of chunks has no bound of its own below that
+  read bound, and it is no longer part of any lock time.
   `hold_bounded` takes a migration's kind at its ACQUIRE, and checks every
   compressed promote against the urgent figure, because it does not see
   whether a host request reached the page before its job started
