@@ -274,7 +274,22 @@ module hic_lock #(
   // lock, because an ACQUIRE of that context may still be waiting for its
   // bank and would install a lock for the promote's context. A context that
   // still keeps a free record is in use too.
-  wire [         Entries-1:0] spare_free = ~(busy | ctx_active);
+  //
+  // The context states are registered here to take the spare search off the
+  // input path. A context taken by a walker move or demote one cycle before
+  // can then still look idle, so the migration engine drops an ACQUIRE whose
+  // context a promote start names in the same cycle.
+  reg  [         Entries-1:0] ctx_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_active_reg <= {Entries{1'b1}};
+    end else begin
+      ctx_active_reg <= ctx_active;
+    end
+  end
+
+  wire [         Entries-1:0] spare_free = ~(busy | ctx_active_reg);
   wire                        spare_valid = |spare_free;
   wire [         Entries-1:0] free_prefix;
 
