@@ -1089,15 +1089,18 @@ were shown with a failing case.
        time of a walk, and no host request or started migration broke a
        rule.
      - minor
-     - Not fixed. An evacuate copies chunk lines without a decompressor
-       job, so the start rule of DR-80 is not the cause. Lock timelines of
-       the shrink on N seed 1 show evacuates whose commit waits for a grace
-       period (up to 5,683 cycles, with grace periods of up to 7,678 cycles
-       under these bursts) while they hold one of the four places of
-       HIC-MIG-11, and about 2.5 pages moved per grace period. The length of
-       the grace periods is the likely cause, shared with DR-79, and was not
-       proven.
-     - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+     - Fixed with DR-125. An evacuate's commit waited for the chunk record
+       of the previous evacuate of its context, which waited for grace
+       periods of every demand access (up to 7,678 cycles under these
+       bursts) while the evacuate held one of the four places of
+       HIC-MIG-11. Records now leave their context for a grace queue, so no
+       commit waits for them. On N the first shrink moves 171 to 172 pages
+       in 38,095 to 42,400 cycles (4.0 to 4.5 pages per 1,000 cycles), where
+       the RTL before the fix moved 116 to 131 pages in 86,675 to 93,290
+       cycles (1.3 to 1.4) in the same testbench. On F it moves 78 to 91
+       pages in 23,150 to 26,475 cycles.
+     - ``cmd_under_traffic`` on both variants, seeds 1 to 3, which reports
+       ``MEASURE walk_rate_shrink``
    * - DR-88
      - Variant F. A RANGE_DISABLE of 128 of 1,024 pages runs under random
        bursts over every tier while, with the reset policy, reads of most

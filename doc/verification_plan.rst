@@ -1095,7 +1095,8 @@ and passes in its make target, and "planned run" one that is not written yet.
        together. Every read, completion record and status is checked, with
        the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
        ``random_mig``. The longest read wait is checked against HIC-MIG-15
-       (573,041 cycles).
+       (573,041 cycles), and the first shrink's pages and cycles are
+       reported (``MEASURE walk_rate_shrink``).
      - HIC-MIG-15, HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``far_drain_read_job``

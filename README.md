@@ -446,14 +446,10 @@ Section 3, where a finding has a number):
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
-- The first RESIZE shrink of `cmd_under_traffic` moves 63 to 148 pages in
-  41,000 to 160,000 cycles (DR-75). Its evacuates run no decompressor job,
-  and their commits waited for grace periods of up to 7,678 cycles while
-  holding the four places of HIC-MIG-11. Long grace periods of the chunk
-  frees are the likely cause, not proven; the frame grace period of this
-  landing does not cover chunk frees. In the test's second phase demand promotes pages back
-  as fast as they are demoted, so its second shrink, RANGE_DISABLE and
-  FAR_DRAIN move only 0 to 2 pages, and it injects no errors.
+- In the second phase of `cmd_under_traffic` demand promotes pages back
+  as fast as they are demoted, so its second shrink and FAR_DRAIN move no
+  page and its RANGE_DISABLE 0 to 7 pages (seeds 1 to 3, both variants),
+  and it injects no errors.
 - The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
   for a free decompressor while all four run urgent work. Raising a running
   job's output lines when it becomes urgent (DR-59) did not change it. Reads
