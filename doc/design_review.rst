@@ -1094,11 +1094,11 @@ were shown with a failing case.
        periods of every demand access (up to 7,678 cycles under these
        bursts) while the evacuate held one of the four places of
        HIC-MIG-11. Records now leave their context for a grace queue, so no
-       commit waits for them. On N the first shrink moves 171 to 172 pages
-       in 38,095 to 42,400 cycles (4.0 to 4.5 pages per 1,000 cycles), where
+       commit waits for them. On N the first shrink moves 167 to 189 pages
+       in 37,745 to 42,050 cycles (4.0 to 5.0 pages per 1,000 cycles), where
        the RTL before the fix moved 116 to 131 pages in 86,675 to 93,290
-       cycles (1.3 to 1.4) in the same testbench. On F it moves 78 to 91
-       pages in 23,150 to 26,475 cycles.
+       cycles (1.3 to 1.4) in the same testbench. On F it moves 83 to 91
+       pages in 21,540 to 24,760 cycles (3.6 to 3.9).
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3, which reports
        ``MEASURE walk_rate_shrink``
    * - DR-88
