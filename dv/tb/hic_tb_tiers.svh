@@ -4618,6 +4618,7 @@
       "mig_bg_decomp_starve":         test_mig_bg_decomp_starve();
       "dj_read_burst":                test_dj_read_burst();
       "cmd_under_traffic":            test_cmd_under_traffic();
+      "promote_load_grace":           test_promote_load_grace();
       default:                        run_pinned(name);
     endcase
   endtask

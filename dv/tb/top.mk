@@ -41,7 +41,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
-             demote_during_walk
+             demote_during_walk promote_load_grace
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -61,6 +61,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
+           $(TB_DIR)/hic_tb_gracev.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
@@ -93,7 +94,9 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps 
 # still fails the test.
 tb_seed_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
                 +verilator+error+limit+1000
-TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED))
+# Added plusargs of a run, for example +dram_latency=90
+TB_PLUSARGS ?=
+TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED)) $(TB_PLUSARGS)
 
 # ----------------------------------------------------------------------------
 # Builds
