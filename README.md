@@ -379,7 +379,7 @@ measured in this landing, with the make target that measured each.
 | setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns, except `hic_mig` at -10 ps, before); linked variant F with those four as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; none of the RTL changes of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, Hualpen-IMC Timing, Sections 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
-| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
+| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` in the stock flow stops at clock tree synthesis on input hold repair (RSZ-0060); with hold repair off it routes with no DRC, setup +471 ps (WC) and +846 ps (BC), hold -95 ps (WC) and -59 ps (BC) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
