@@ -1098,7 +1098,8 @@ were shown with a failing case.
        in 37,745 to 42,050 cycles (4.0 to 5.0 pages per 1,000 cycles), where
        the RTL before the fix moved 116 to 131 pages in 86,675 to 93,290
        cycles (1.3 to 1.4) in the same testbench. On F it moves 83 to 91
-       pages in 21,540 to 24,760 cycles (3.6 to 3.9).
+       pages in 21,540 to 24,760 cycles (3.6 to 3.9), against 68 to 83
+       pages in 37,955 to 46,390 cycles (1.8 to 1.9) before the fix.
      - ``cmd_under_traffic`` on both variants, seeds 1 to 3, which reports
        ``MEASURE walk_rate_shrink``
    * - DR-88
