@@ -1592,7 +1592,10 @@ were shown with a failing case.
        holds a grace period of chunks. The migration checker asserts that
        a commit and a demand promote start never find a record pending, and
        follows every record through the grace queues to its return.
-     - ``mig_record_wait`` (unit test), which fails without the fix
+     - ``mig_record_wait`` (unit test), which fails without the fix;
+       ``promote_load_grace`` on seeds 1 to 4 of both variants, with
+       zero-page promotes holding their lock at most 4,082 cycles (16,138
+       before the fix); ``cmd_under_traffic`` seeds 1 to 3 (DR-75)
    * - DR-126
      - HIC-MIG-15 took the start of a read's decompressor job within one
        urgent pass (12,468 cycles at a latency of 90), while HIC-MIG-14

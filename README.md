@@ -535,10 +535,17 @@ Section 3, where a finding has a number):
   bound is 545,388 cycles because the decompressor start wait takes one
   background pass as the longest job, and a read's bound in HIC-MIG-15
   (about 571,000 cycles) takes that same start wait for its own job
-  (DR-126). Measured lock holds stay under 13,000 cycles and read waits
-  under 10,000 in the tests of HIC-MIG-15, so their checks are far from
-  their bound. A grace period of chunks has no bound of its own below that
-  read bound, and it is no longer part of any lock time.
+  (DR-126). Measured lock holds stay under 20,000 cycles and read waits
+  under 28,000 (`promote_load_grace`, seeds 1 to 4), so the checks are far
+  from their bounds. A grace period of chunks has no bound of its own below
+  that read bound, and it is no longer part of any lock time.
+- In `promote_load_grace` on the RTL of the grace queues, promotes of zero
+  pages hold their lock 2,115 to 4,082 cycles (13,028 to 16,138 before),
+  but promotes of compressed pages hold it 16,157 to 19,094 cycles (13,551
+  to 16,657 before) and reads wait up to 27,983 cycles (18,709 before),
+  seeds 1 to 4 of both variants. The cause of the longer compressed holds
+  and read waits was not traced, and it was not measured how often a
+  context keeps its record because its grace queue is full.
   `hold_bounded` takes a migration's kind at its ACQUIRE, and checks every
   compressed promote against the urgent figure, because it does not see
   whether a host request reached the page before its job started
