@@ -289,9 +289,9 @@ module hic_lock #(
     end
   end
 
-  wire [         Entries-1:0] spare_free = ~(busy | ctx_active_reg);
-  wire                        spare_valid = |spare_free;
-  wire [         Entries-1:0] free_prefix;
+  wire [Entries-1:0] spare_free = ~(busy | ctx_active_reg);
+  wire               spare_valid = |spare_free;
+  wire [Entries-1:0] free_prefix;
 
   hic_prefix_or #(
       .N(Entries)

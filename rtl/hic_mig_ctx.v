@@ -1505,7 +1505,7 @@ module hic_mig_ctx #(
   // ----------------------------------------------------------------------------
   // Free records: leave the context, wait for grace, then return
   // ----------------------------------------------------------------------------
-  // A record leaves its context as soon as the context is idle, either to the
+  // A record leaves its context once its migration has ended, either to the
   // return queue when its grace period is over or to the grace queue of its
   // period with its stamp, so a later life of the context never waits for
   // it. A context whose grace queue is full keeps its record and is not
@@ -1523,26 +1523,26 @@ module hic_mig_ctx #(
   wire                   fq_full;
   wire                   fq_empty;
   wire [GraceCountW-1:0] fq_count;
-  wire [QueueW-1:0] fq_head;
-  wire              fq_pop;
+  wire [     QueueW-1:0] fq_head;
+  wire                   fq_pop;
   wire                   cq_full;
   wire                   cq_empty;
   wire [GraceCountW-1:0] cq_count;
-  wire [QueueW-1:0] cq_head;
-  wire              cq_pop;
-  wire              ff_full;
-  wire              ff_empty;
-  wire [       3:0] ff_count;
-  wire [StoreW-1:0] ff_head;
-  wire              ff_pop;
-  wire              ff_room = (ff_count < 4'd7);
+  wire [     QueueW-1:0] cq_head;
+  wire                   cq_pop;
+  wire                   ff_full;
+  wire                   ff_empty;
+  wire [            3:0] ff_count;
+  wire [     StoreW-1:0] ff_head;
+  wire                   ff_pop;
+  wire                   ff_room = (ff_count < 4'd7);
 
-  reg  [  Ctxs-1:0] free_leave;
+  reg  [       Ctxs-1:0] free_leave;
 
   always @(*) begin : b_free_ready
     integer c;
     for (c = 0; c < Ctxs; c = c + 1) begin
-      free_due[c]   = (((free_frame[c] ? gp_frame_count : gp_count) - free_stamp[c]) >= 4'd2);
+      free_due[c] = (((free_frame[c] ? gp_frame_count : gp_count) - free_stamp[c]) >= 4'd2);
       free_ready[c] = free_pend[c] && (!free_grace[c] || free_ripe[c] || free_due[c]);
       free_leave[c] = free_pend[c] &&
           (free_ready[c] ? ff_room : free_frame[c] ? !fq_full : !cq_full);
@@ -1652,7 +1652,7 @@ module hic_mig_ctx #(
     end
   end
 
-  wire              ff_push = (fp_push && (fp_route_reg == RouteReturn)) || fq_pop || cq_pop;
+  wire ff_push = (fp_push && (fp_route_reg == RouteReturn)) || fq_pop || cq_pop;
   wire [StoreW-1:0] ff_push_data = fq_pop ? fq_head[StoreW-1:0] :
       cq_pop ? cq_head[StoreW-1:0] : fp_rec;
 
