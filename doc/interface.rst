@@ -957,8 +957,7 @@ within ``B = A + 3(G + P + C)`` cycles, a promote of a compressed page within
 any demand traffic. ``A`` covers the lock acquisition and the allocation of
 up to seven destinations, ``G`` is one grace period of the accesses that
 reach a frame (the longest demand access to a near or far page, or
-redirected to a destination), which a migration waits for only before
-copying from a frame, ``P`` is one pass of 64 line copies, ``C`` is
+redirected to a destination), ``P`` is one pass of 64 line copies, ``C`` is
 one commit, including the fill of an evicted entry, and ``K`` is a demote's wait for a compressor
 together with its own compressor job. A copy migration runs at most three
 passes, because the pass after the second cancelled commit holds host writes
