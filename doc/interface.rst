@@ -767,9 +767,10 @@ migration's context when the migration commits or is released. A record
 whose grace period is over goes to the allocator at once. Any other record
 waits in a grace queue of 32 records, one queue for frames and far frames
 and one for chunks, and is returned once two grace periods of its class
-have ended after the commit. A context keeps its record only while the queue of that record
-is full, and until the record has left, the context takes no new migration
-and its lock entry is not free for HIC-PG-04, HIC-PG-05 and HIC-MIG-11.
+have ended after the commit. A context keeps its record only while the
+queue of that record is full, and until the record has left, the context
+takes no new migration and its lock entry is not free for HIC-PG-04,
+HIC-PG-05 and HIC-MIG-11.
 No commit or release therefore waits for the record of an earlier
 migration, and no lock time of HIC-MIG-14 contains a grace period of
 chunks.
