@@ -9,6 +9,7 @@ class hic_tb_env;
   `include "hic_tb_pinned.svh"
   `include "hic_tb_cmd_traffic.svh"
   `include "hic_tb_holdv.svh"
+  `include "hic_tb_gracev.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);

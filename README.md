@@ -117,9 +117,12 @@ variants (`make test`).
   read's wait outside the conditions of HIC-PRF-04, which
   `lock_burst_comp_promote`, `resize_shrink`, `resize_grow`,
   `cmd_under_traffic`, `far_drain_read_job` and `random_mig_sched` check.
-- Migration contexts keep the free record of a finished migration until
-  its own grace period has passed, so a commit never waits for the frees
-  of other pages, and lock entries are shared between demand promotes and
+- The free record of a finished migration leaves its context for a grace
+  queue of its class (frames or chunks) with its stamp, so no commit or
+  release waits for the frees of an earlier migration of its context, and
+  a context that keeps its record while that queue is full takes no new
+  migration (HIC-MIG-03, `record_wait` of `make test-mig`, DR-125). Lock
+  entries are shared between demand promotes and
   the other migrations with `LOCK_RESERVE` entries kept for each side
   (Hualpen-IMC Interface Specification, HIC-MIG-11). A demand promote takes
   only the entry of an idle context, so an ACQUIRE still on its way to the
@@ -379,7 +382,7 @@ measured in this landing, with the make target that measured each.
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
-| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
+| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` in the stock flow stops at clock tree synthesis on input hold repair (RSZ-0060); with hold repair off it routes with no DRC, setup +471 ps (WC) and +846 ps (BC), hold -95 ps (WC) and -59 ps (BC) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -459,14 +462,10 @@ Section 3, where a finding has a number):
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
-- The first RESIZE shrink of `cmd_under_traffic` moves 63 to 148 pages in
-  41,000 to 160,000 cycles (DR-75). Its evacuates run no decompressor job,
-  and their commits waited for grace periods of up to 7,678 cycles while
-  holding the four places of HIC-MIG-11. Long grace periods of the chunk
-  frees are the likely cause, not proven; the frame grace period of this
-  landing does not cover chunk frees. In the test's second phase demand promotes pages back
-  as fast as they are demoted, so its second shrink, RANGE_DISABLE and
-  FAR_DRAIN move only 0 to 2 pages, and it injects no errors.
+- In the second phase of `cmd_under_traffic` demand promotes pages back
+  as fast as they are demoted, so its second shrink and FAR_DRAIN move no
+  page and its RANGE_DISABLE 0 to 7 pages (seeds 1 to 3, both variants),
+  and it injects no errors.
 - The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
   for a free decompressor while all four run urgent work. Raising a running
   job's output lines when it becomes urgent (DR-59) did not change it. Reads
@@ -550,10 +549,19 @@ Section 3, where a finding has a number):
   been exercised.
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
-  background pass as the longest job, and HIC-MIG-15 takes a read's job
-  start within one urgent pass, which the start wait of HIC-MIG-14 does not
-  give for 64 urgent jobs, so the two rules are not reconciled. Measured
-  lock holds stay under 13,000 cycles and read waits under 9,000.
+  background pass as the longest job, and a read's bound in HIC-MIG-15
+  (about 571,000 cycles) takes that same start wait for its own job
+  (DR-126). Measured lock holds stay under 20,000 cycles and read waits
+  under 28,000 (`promote_load_grace`, seeds 1 to 4), so the checks are far
+  from their bounds. A grace period of chunks has no bound of its own below
+  that read bound, and it is no longer part of any lock time.
+- In `promote_load_grace` on the RTL of the grace queues, promotes of zero
+  pages hold their lock 2,115 to 4,082 cycles (13,028 to 16,138 before),
+  but promotes of compressed pages hold it 16,157 to 19,094 cycles (13,551
+  to 16,657 before) and reads wait up to 27,983 cycles (18,709 before),
+  seeds 1 to 4 of both variants. The cause of the longer compressed holds
+  and read waits was not traced, and it was not measured how often a
+  context keeps its record because its grace queue is full.
   `hold_bounded` takes a migration's kind at its ACQUIRE, and checks every
   compressed promote against the urgent figure, because it does not see
   whether a host request reached the page before its job started
