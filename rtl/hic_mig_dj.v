@@ -37,6 +37,9 @@ module hic_mig_dj #(
     input  wire [             TASK_W-2:0] xo_job,
     input  wire [`HIC_LINE_IN_PAGE_W-1:0] xo_line,
     input  wire [        `HIC_DATA_W-1:0] xo_data,
+    input  wire                           xs_valid,
+    input  wire [             TASK_W-2:0] xs_job,
+    input  wire                           xs_ok,
 
     // forwarded lines
     output wire                   fv_valid,
@@ -68,39 +71,41 @@ module hic_mig_dj #(
   localparam [1:0] JobDrain = 2'd3;
 
 
-  reg  [      1:0] job_state [0:Jobs-1];
-  reg  [  PageW-1:0] job_page  [0:Jobs-1];
-  reg  [   IdxW-1:0] job_chunk [0:Jobs-1];
-  reg  [  NextW-1:0] job_next  [0:Jobs-1];
+  reg  [          1:0] job_state [0:Jobs-1];
+  reg  [    PageW-1:0] job_page  [0:Jobs-1];
+  reg  [     IdxW-1:0] job_chunk [0:Jobs-1];
+  reg  [    NextW-1:0] job_next  [0:Jobs-1];
 
   // Requests are kept by host tag, each with its job and line. A read tag is
   // in flight at most once, so the lines of one read can all join one job.
-  reg  [   Tags-1:0] tag_valid;
-  reg  [   JobW-1:0] tag_job   [0:Tags-1];
-  reg  [  LineW-1:0] tag_line  [0:Tags-1];
+  reg  [     Tags-1:0] tag_valid;
+  reg  [     JobW-1:0] tag_job   [0:Tags-1];
+  reg  [    LineW-1:0] tag_line  [0:Tags-1];
 
-  wire [TagIndexW-1:0] dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
+  wire [TagIndexW-1:0] dj_index;
+  assign dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
 
   // the write bit of a read tag is always clear
-  wire unused_tag_write = dj_tag[`HIC_TAG_WRITE];
+  wire unused_tag_write;
+  assign unused_tag_write = dj_tag[`HIC_TAG_WRITE];
 
   // ----------------------------------------------------------------------------
-  // Merge into a queued job, or a running one that has not yet passed the
-  // line, or open a new one
+  // Merge into a queued or running job, or open a new one
   // ----------------------------------------------------------------------------
   // A job is matched by its first chunk, which names the page and the block,
   // because a chunk is not reused while a job that reads it is in flight. A
-  // running job takes only a line after the next one it will produce, so a
-  // line leaving the decompressor in the same cycle is never missed.
-  wire [      IdxW-1:0] dj_chunk = dj_entry[`HIC_E_SLOT0];
-  reg  [      Jobs-1:0] merge_hit;
-  reg  [      Jobs-1:0] free_vec;
+  // running job takes every line from the next one it will produce. A request
+  // for the line on the decompressor output in the same cycle is put in the
+  // reply queue with that line.
+  wire [IdxW-1:0] dj_chunk = dj_entry[`HIC_E_SLOT0];
+  reg  [Jobs-1:0] merge_hit;
+  reg  [Jobs-1:0] free_vec;
   always @(*) begin : b_merge_hit
     integer j;
     for (j = 0; j < Jobs; j = j + 1) begin
       merge_hit[j] = (job_chunk[j] == dj_chunk) &&
           ((job_state[j] == JobStart) ||
-           ((job_state[j] == JobRun) && ({1'b0, dj_line} > job_next[j])));
+           ((job_state[j] == JobRun) && ({1'b0, dj_line} >= job_next[j])));
       free_vec[j] = (job_state[j] == JobFree);
     end
   end
@@ -223,9 +228,18 @@ module hic_mig_dj #(
   end
 
   // ----------------------------------------------------------------------------
-  // Output lines: forward each requested line, one request a cycle
+  // Output lines
   // ----------------------------------------------------------------------------
+  // A line is taken whenever the reply queue has a free slot, also when no
+  // request waits for it, so that xo_ready comes from a flop. The tags it
+  // answers go into its slot as a vector, and the tag index is found at the
+  // head of the queue.
+  wire            fq_full;
   wire [JobW-1:0] out_job = xo_job[JobW-1:0];
+  wire            xo_take = xo_valid && !fq_full;
+  wire            xo_live = (job_state[out_job] == JobRun);
+  wire            xo_good = xo_live && !job_bad[out_job];
+
   reg  [Tags-1:0] line_match;
   always @(*) begin : b_line_match
     integer t;
@@ -234,29 +248,18 @@ module hic_mig_dj #(
     end
   end
 
-  wire [     Tags-1:0] match_prefix;
-  wire [TagIndexW-1:0] match_index;
-  wire                 match_any;
-  hic_prefix_or #(
-      .N(Tags)
-  ) u_match_prefix (
-      .in (line_match),
-      .out(match_prefix)
-  );
-  wire [Tags-1:0] match_first = match_prefix & ~(match_prefix << 1);
-  wire match_more = |(line_match & ~match_first);
+  // request joining the job of the output line in the same cycle
+  wire [Tags-1:0] dj_onehot = {{(Tags - 1) {1'b0}}, 1'b1} << dj_index;
+  wire join_now = do_merge && merge_onehot[out_job] && (dj_line == xo_line) && xo_take && xo_good;
 
-  hic_prio_enc #(
-      .N      (Tags),
-      .W      (TagIndexW),
-      .ONE_HOT(1)
-  ) u_match_index (
-      .in   (match_first),
-      .found(match_any),
-      .index(match_index)
-  );
+  wire xo_push = xo_take && xo_good && ((|line_match) || join_now);
+  wire [Tags-1:0] xo_tags = line_match | (join_now ? dj_onehot : {Tags{1'b0}});
 
-  // drain answers the requests left after the job ended
+  assign xo_ready = !fq_full;
+
+  // ----------------------------------------------------------------------------
+  // Drain: a job that has ended answers its remaining requests with SLVERR
+  // ----------------------------------------------------------------------------
   reg  [Jobs-1:0] drain_want;
   wire [Jobs-1:0] drain_grant;
   reg  [JobW-1:0] drain_pick;
@@ -276,31 +279,11 @@ module hic_mig_dj #(
     end
   end
 
-  wire [TagIndexW-1:0] drain_index;
-  wire                 drain_found;
-  hic_prio_enc #(
-      .N      (Tags),
-      .W      (TagIndexW),
-      .ONE_HOT(0)
-  ) u_drain_index (
-      .in   (drain_match),
-      .found(drain_found),
-      .index(drain_index)
-  );
-
-  localparam integer ForwardW = `HIC_TAG_W + 2 + DataW;
-  wire fq_full;
-  wire fq_empty;
-  wire [1:0] fq_count;
-  wire [ForwardW-1:0] fq_head;
-
-  wire xo_live = (job_state[out_job] == JobRun);
-  wire xo_send = xo_valid && xo_live && !job_bad[out_job] && match_any && !fq_full;
-  assign xo_ready = !xo_live || job_bad[out_job] || !match_any || (!match_more && !fq_full);
-
+  // every remaining request of the job leaves in one slot
   wire drain_any = |drain_want;
-  wire drain_send = drain_any && !xo_send && !fq_full && drain_found;
-  wire drain_close = drain_any && !drain_found;
+  wire drain_found = |drain_match;
+  wire drain_push = drain_any && drain_found && !xo_push && !fq_full;
+  wire drain_close = drain_any && (!drain_found || drain_push);
 
   hic_rr_arb #(
       .N(Jobs)
@@ -312,33 +295,89 @@ module hic_mig_dj #(
       .grant  (drain_grant)
   );
 
-  // host tag of a request index
-  wire [TagIndexW-1:0] send_index = xo_send ? match_index : drain_index;
-  wire [`HIC_TAG_W-1:0] send_tag;
-  assign send_tag[`HIC_TAG_PORT]  = send_index[SlotW];
-  assign send_tag[`HIC_TAG_WRITE] = 1'b0;
-  assign send_tag[`HIC_TAG_SLOT]  = send_index[SlotW-1:0];
+  // ----------------------------------------------------------------------------
+  // Reply queue: two slots, each a line and the tags it answers
+  // ----------------------------------------------------------------------------
+  reg  [      1:0] fq_count_reg;
+  reg  [ Tags-1:0] fq_tags_reg  [0:1];
+  reg  [DataW-1:0] fq_data_reg  [0:1];
+  reg  [      1:0] fq_error_reg;
 
-  hic_fifo #(
-      .WIDTH(ForwardW),
-      .DEPTH(2)
-  ) u_forward (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(xo_send || drain_send),
-      .push_data({send_tag, xo_send ? `HIC_RESP_OKAY : `HIC_RESP_SLVERR,
-                  xo_send ? xo_data : {DataW{1'b0}}}),
-      .full(fq_full),
-      .pop(fv_valid && fv_ready),
-      .pop_data(fq_head),
-      .empty(fq_empty),
-      .count(fq_count)
+  // entry pushed this cycle
+  wire             push;
+  wire [ Tags-1:0] push_tags;
+  wire [DataW-1:0] push_data;
+  wire             push_error;
+  assign push       = xo_push || drain_push;
+  assign push_tags  = xo_push ? xo_tags : drain_match;
+  assign push_data  = xo_push ? xo_data : {DataW{1'b0}};
+  assign push_error = !xo_push;
+
+  // lowest tag of the head
+  wire [Tags-1:0] head_tags = fq_tags_reg[0];
+  wire [Tags-1:0] head_prefix;
+  hic_prefix_or #(
+      .N(Tags)
+  ) u_head_prefix (
+      .in (head_tags),
+      .out(head_prefix)
+  );
+  wire [     Tags-1:0] head_first = head_prefix & ~(head_prefix << 1);
+  wire [     Tags-1:0] head_rest = head_tags & ~head_first;
+  wire [TagIndexW-1:0] head_index;
+  wire                 head_found;
+
+  hic_prio_enc #(
+      .N      (Tags),
+      .W      (TagIndexW),
+      .ONE_HOT(1)
+  ) u_head_index (
+      .in   (head_first),
+      .found(head_found),
+      .index(head_index)
   );
 
-  assign fv_valid = !fq_empty;
-  assign fv_tag   = fq_head[ForwardW-1-:`HIC_TAG_W];
-  assign fv_resp  = fq_head[DataW+:2];
-  assign fv_data  = fq_head[DataW-1:0];
+  wire head_take = fv_valid && fv_ready;
+  wire pop = head_take && !(|head_rest);
+
+  assign fq_full = (fq_count_reg == 2'd2);
+  assign fv_valid = (fq_count_reg != 2'd0);
+  assign fv_tag[`HIC_TAG_PORT] = head_index[SlotW];
+  assign fv_tag[`HIC_TAG_WRITE] = 1'b0;
+  assign fv_tag[`HIC_TAG_SLOT] = head_index[SlotW-1:0];
+  assign fv_data = fq_data_reg[0];
+  assign fv_resp = fq_error_reg[0] ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
+
+  // a slot found empty by a push, after the pop of this cycle
+  wire fill_head = push && ((fq_count_reg == 2'd0) || ((fq_count_reg == 2'd1) && pop));
+  wire fill_tail = push && (fq_count_reg == 2'd1) && !pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fq_count_reg <= 2'd0;
+    end else begin
+      fq_count_reg <= fq_count_reg + {1'b0, push} - {1'b0, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_head) begin
+      fq_tags_reg[0]  <= push_tags;
+      fq_data_reg[0]  <= push_data;
+      fq_error_reg[0] <= push_error;
+    end else if (pop) begin
+      fq_tags_reg[0]  <= fq_tags_reg[1];
+      fq_data_reg[0]  <= fq_data_reg[1];
+      fq_error_reg[0] <= fq_error_reg[1];
+    end else if (head_take) begin
+      fq_tags_reg[0] <= head_rest;
+    end
+    if (fill_tail) begin
+      fq_tags_reg[1]  <= push_tags;
+      fq_data_reg[1]  <= push_data;
+      fq_error_reg[1] <= push_error;
+    end
+  end
 
   // ----------------------------------------------------------------------------
   // Job state
@@ -360,9 +399,14 @@ module hic_mig_dj #(
           if (start_fire && (start_pick == j[JobW-1:0])) begin
             job_state[j] <= JobRun;
           end
-          if (xo_valid && xo_ready && xo_live && (xo_job == j[IdW-1:0]) &&
-              ({1'b0, xo_line} >= job_next[j])) begin
+          if (xo_take && xo_live && (out_job == j[JobW-1:0])) begin
             job_next[j] <= {1'b0, xo_line} + 1'b1;
+          end
+          // A malformed block is decoded again from line 0, and a failing job
+          // end comes after the last line of its attempt, so the lines of the
+          // first attempt can join the second.
+          if (xs_valid && !xs_ok && (xs_job == j[IdW-1:0])) begin
+            job_next[j] <= {NextW{1'b0}};
           end
           if (td_valid && (td_job == j[IdW-1:0])) begin
             job_state[j] <= JobDrain;
@@ -385,17 +429,16 @@ module hic_mig_dj #(
     end else begin
       for (t = 0; t < Tags; t = t + 1) begin
         if ((do_open || do_merge) && (dj_index == t[TagIndexW-1:0])) begin
-          tag_valid[t] <= 1'b1;
+          tag_valid[t] <= !join_now;
           tag_job[t]   <= do_open ? new_job : merge_job;
           tag_line[t]  <= dj_line;
-        end else if ((xo_send && (match_index == t[TagIndexW-1:0])) ||
-                     (drain_send && (drain_index == t[TagIndexW-1:0]))) begin
+        end else if (push && push_tags[t]) begin
           tag_valid[t] <= 1'b0;
         end
       end
     end
   end
 
-  assign dj_idle = (&free_vec) && fq_empty && !ts_valid && !start_read_reg;
+  assign dj_idle = (&free_vec) && !fv_valid && !ts_valid && !start_read_reg;
 
 endmodule

@@ -829,7 +829,8 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
 // Decompress-only requests
 // ============================================================================
 module hic_mig_dj_chk #(
-    parameter integer TAGS = 128
+    parameter integer TAGS  = 128,
+    parameter integer DATAW = `HIC_DATA_W
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -837,27 +838,65 @@ module hic_mig_dj_chk #(
     input wire                  dj_ready,
     input wire [`HIC_TAG_W-1:0] dj_tag,
     input wire [      TAGS-1:0] tag_valid,
+    input wire                  xo_ready,
+    input wire                  push,
+    input wire [           1:0] fq_count,
+    input wire [      TAGS-1:0] head_tags,
+    input wire [      TAGS-1:0] tail_tags,
     input wire                  fv_valid,
-    input wire [`HIC_TAG_W-1:0] fv_tag
+    input wire                  fv_ready,
+    input wire [`HIC_TAG_W-1:0] fv_tag,
+    input wire [     DATAW-1:0] fv_data,
+    input wire [           1:0] fv_resp
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // tags of the reply queue slots in use
+  wire [TAGS-1:0] queued = ((fq_count != 2'd0) ? head_tags : {TAGS{1'b0}}) |
+      ((fq_count == 2'd2) ? tail_tags : {TAGS{1'b0}});
+  wire [$clog2(TAGS)-1:0] dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
+
   // Requests are kept by read tag, so a tag is never accepted twice.
   dj_read_tag :
   assert property (dj_valid |-> !dj_tag[`HIC_TAG_WRITE]);
   dj_tag_free :
-  assert property (dj_valid && dj_ready |->
-                   !tag_valid[{dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]}]);
+  assert property (dj_valid && dj_ready |-> !tag_valid[dj_index] && !queued[dj_index]);
   fv_read_tag :
   assert property (fv_valid |-> !fv_tag[`HIC_TAG_WRITE]);
+
+  // A tag waits in the table or in the queue, never in both.
+  queued_once :
+  assert property ((queued & tag_valid) == {TAGS{1'b0}});
+  slots_disjoint :
+  assert property ((fq_count == 2'd2) |-> ((head_tags & tail_tags) == {TAGS{1'b0}}));
+  head_holds_tag :
+  assert property ((fq_count != 2'd0) |-> (head_tags != {TAGS{1'b0}}));
+  tail_holds_tag :
+  assert property ((fq_count == 2'd2) |-> (tail_tags != {TAGS{1'b0}}));
+
+  // queue bounds, output ready from the free slot
+  queue_count :
+  assert property (fq_count != 2'd3);
+  queue_push :
+  assert property (push |-> (fq_count != 2'd2));
+  xo_ready_free :
+  assert property (xo_ready == (fq_count != 2'd2));
+  fv_valid_count :
+  assert property (fv_valid == (fq_count != 2'd0));
+
+  // a forwarded line waiting for its ready stays as it is
+  fv_hold :
+  assert property (fv_valid && !fv_ready |=>
+                   fv_valid && $stable(fv_tag) && $stable(fv_data) && $stable(fv_resp));
 
 endmodule
 
 bind hic_mig_dj hic_mig_dj_chk #(
-    .TAGS(Tags)
+    .TAGS (Tags),
+    .DATAW(DataW)
 ) u_hic_mig_dj_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -865,6 +904,14 @@ bind hic_mig_dj hic_mig_dj_chk #(
     .dj_ready (dj_ready),
     .dj_tag   (dj_tag),
     .tag_valid(tag_valid),
+    .xo_ready (xo_ready),
+    .push     (push),
+    .fq_count (fq_count_reg),
+    .head_tags(fq_tags_reg[0]),
+    .tail_tags(fq_tags_reg[1]),
     .fv_valid (fv_valid),
-    .fv_tag   (fv_tag)
+    .fv_ready (fv_ready),
+    .fv_tag   (fv_tag),
+    .fv_data  (fv_data),
+    .fv_resp  (fv_resp)
 );

@@ -212,7 +212,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_write.v" -match "*'ws_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'xs_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_line.v" -match "*'cs_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy_task.v" -match "*'pf_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'fq_count'"
+
+// The head slot of the reply queue always holds a tag, so its encoder's found flag repeats fv_valid
+lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_dj.v" -match "*'head_found'"
 
 // Grants of the round-robin arbiters are one-hot, so the encoder's found flag repeats the request OR
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mig_copy.v" -match "*'rd_found'"

@@ -400,6 +400,8 @@ module hic_mig_tb_top;
   pend_t pend[$];
   int latency_min = 4;
   int latency_span = 12;
+  int line_reads = 0;
+  bit fr_always = 0;
   logic [33:0] fail_addr = '1;
   int fail_left = 0;
   int reads_of_fail = 0;
@@ -410,6 +412,7 @@ module hic_mig_tb_top;
     if (rst_n) begin
       if (gr_valid && gr_ready) begin
         pend_t p;
+        line_reads++;
         p.due   = cycle + latency_min + $urandom_range(latency_span);
         p.slot  = gr_slot;
         p.data  = mem.exists(gr_addr) ? mem[gr_addr] : '0;
@@ -460,7 +463,7 @@ module hic_mig_tb_top;
     end
     gr_ready <= ($urandom_range(3) != 0);
     gw_ready <= ($urandom_range(3) != 0);
-    fr_ready <= ($urandom_range(3) != 0);
+    fr_ready <= fr_always || ($urandom_range(3) != 0);
   end
 
   // ----------------------------------------------------------------------------
@@ -752,6 +755,7 @@ module hic_mig_tb_top;
     logic [5:0] line;
     logic [DataW-1:0] data;
     bit last;
+    bit bad;
   } xout_t;
   xout_t xoq[$];
   int xs_pending_job = -1;
@@ -760,6 +764,12 @@ module hic_mig_tb_top;
   bit bad_input_ok = 0;
   int malformed_seed = -1;
   int malformed_left = 0;
+  // lines a malformed block yields before its failing sequence
+  int malformed_lines = 0;
+  // an output line of this number waits at the head while set
+  int xo_stop_line = -1;
+  int xo_lines = 0;
+  int same_cycle_joins = 0;
 
   always @(posedge clk) begin
     xs_valid <= 0;
@@ -795,8 +805,19 @@ module hic_mig_tb_top;
             if (djobs[i].got == djobs[i].lines && djobs[i].pseed == malformed_seed &&
                 malformed_left > 0) begin
               malformed_left--;
-              xs_pending_job = djobs[i].job;
-              xs_pending_ok  = 0;
+              for (int k = 0; k < malformed_lines; k++) begin
+                xout_t o;
+                o.job  = djobs[i].job;
+                o.line = k;
+                o.data = page_line(djobs[i].pseed, k);
+                o.last = (k == malformed_lines - 1);
+                o.bad  = 1;
+                xoq.push_back(o);
+              end
+              if (malformed_lines == 0) begin
+                xs_pending_job = djobs[i].job;
+                xs_pending_ok  = 0;
+              end
               djobs.delete(i);
               i--;
             end else if (djobs[i].got == djobs[i].lines) begin
@@ -806,6 +827,7 @@ module hic_mig_tb_top;
                 o.line = k;
                 o.data = page_line(djobs[i].pseed, k);
                 o.last = (k == 63);
+                o.bad  = 0;
                 xoq.push_back(o);
               end
               djobs.delete(i);
@@ -818,10 +840,14 @@ module hic_mig_tb_top;
           errors++;
         end
       end
+      if (xo_valid && xo_ready && dj_valid && dj_ready && xo_job[5] && xo_line == dj_line) begin
+        same_cycle_joins++;
+      end
       if (xo_valid && xo_ready) begin
+        xo_lines++;
         if (xoq[0].last) begin
           xs_pending_job = xoq[0].job;
-          xs_pending_ok  = 1;
+          xs_pending_ok  = !xoq[0].bad;
         end
         void'(xoq.pop_front());
       end
@@ -831,7 +857,8 @@ module hic_mig_tb_top;
   end
 
   always @(*) begin
-    xo_valid = rst_n && (xoq.size() != 0) && (xs_pending_job < 0);
+    xo_valid = rst_n && (xoq.size() != 0) && (xs_pending_job < 0) &&
+        !((xoq.size() != 0) && (xoq[0].line == xo_stop_line));
     xo_job   = (xoq.size() != 0) ? xoq[0].job : '0;
     xo_line  = (xoq.size() != 0) ? xoq[0].line : '0;
     xo_data  = (xoq.size() != 0) ? xoq[0].data : '0;
@@ -1140,6 +1167,107 @@ module hic_mig_tb_top;
     for (int li = 0; li < (length + 63) / 64; li++) begin
       mem[chunk_line(li<8?c0 : c1, li%8)] = block_line(pseed, li);
     end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Late joins of a running decompress-only job
+  // ----------------------------------------------------------------------------
+  task automatic check_dj_counts(string step, int starts, int reads);
+    if (xj_count != starts || line_reads != reads) begin
+      $display("FAIL mig %s seed=%0d %s: %0d decompressor starts and %0d chunk line reads, expected %0d and %0d",
+               test_name, seed, step, xj_count, line_reads, starts, reads);
+      errors++;
+    end
+  endtask
+
+  // Requests of one block arrive after its job has started: line 0 before the
+  // first output line, the next line while the output waits, the line on the
+  // output in the same cycle, and a line that the first attempt of a
+  // malformed block produced before the retry. Each joins the running job.
+  task automatic run_dj_join();
+    int seen;
+    fr_always = 1;
+
+    // good block
+    xo_stop_line = 10;
+    read_only(PageRead, 8'h90, 5);
+    @(posedge clk iff (xj_valid && xj_ready));
+    seen = xo_lines;
+    read_only(PageRead, 8'h91, 0);
+    if (xo_lines != seen) begin
+      $display("FAIL mig %s seed=%0d an output line left before the line 0 request", test_name,
+               seed);
+      errors++;
+    end
+    @(posedge clk iff (xoq.size() != 0 && xoq[0].line == 10 && !xo_valid));
+    repeat (4) @(posedge clk);
+    read_only(PageRead, 8'h92, 10);
+    xo_stop_line <= 11;
+    @(posedge clk iff (xoq.size() != 0 && xoq[0].line == 11 && !xo_valid));
+    repeat (4) @(posedge clk);
+    dj_valid     <= 1;
+    dj_page      <= PageRead;
+    dj_entry     <= tt[PageRead];
+    dj_tag       <= 8'h93;
+    dj_line      <= 11;
+    xo_stop_line <= -1;
+    @(posedge clk);
+    dj_valid <= 0;
+    wait_idle(0, 0);
+    if (same_cycle_joins != 1) begin
+      $display("FAIL mig %s seed=%0d the line 11 request did not meet its output line", test_name,
+               seed);
+      errors++;
+    end
+    check_dj_counts("good block", 1, 11);
+    check_forward(8'h90, page_line(SeedRead, 5));
+    check_forward(8'h91, page_line(SeedRead, 0));
+    check_forward(8'h92, page_line(SeedRead, 10));
+    check_forward(8'h93, page_line(SeedRead, 11));
+    check_errors(8'h00, 0, 0);
+
+    // malformed twice: one job decodes twice and writes one record
+    fwd.delete();
+    xj_count = 0;
+    line_reads = 0;
+    malformed_seed = SeedRead;
+    malformed_left = 1000;
+    read_only(PageRead, 8'hA0, 27);
+    @(posedge clk iff (xj_valid && xj_ready));
+    read_only(PageRead, 8'hA1, 0);
+    read_only(PageRead, 8'hA2, 5);
+    wait_idle(0, 0);
+    check_dj_counts("malformed block", 2, 22);
+    check_forward(8'hA0, '0, 1);
+    check_forward(8'hA1, '0, 1);
+    check_forward(8'hA2, '0, 1);
+    check_errors(`HIC_EC_MALFORMED, PageRead, 1);
+
+    // the first attempt yields lines 0 to 3, then the retry decodes the block
+    fwd.delete();
+    err_codes.delete();
+    err_addrs.delete();
+    err_infos.delete();
+    xj_count = 0;
+    line_reads = 0;
+    malformed_left = 1;
+    malformed_lines = 4;
+    read_only(PageRead, 8'hB0, 2);
+    read_only(PageRead, 8'hB1, 30);
+    @(posedge clk iff (xs_valid && !xs_ok));
+    seen = xo_lines;
+    read_only(PageRead, 8'hB2, 1);
+    if (xo_lines != seen) begin
+      $display("FAIL mig %s seed=%0d the retry sent a line before the line 1 request", test_name,
+               seed);
+      errors++;
+    end
+    wait_idle(0, 0);
+    check_dj_counts("retried block", 2, 22);
+    check_forward(8'hB0, page_line(SeedRead, 2));
+    check_forward(8'hB1, page_line(SeedRead, 30));
+    check_forward(8'hB2, page_line(SeedRead, 1));
+    check_errors(8'h00, 0, 0);
   endtask
 
   task automatic run_smoke();
@@ -1585,6 +1713,8 @@ module hic_mig_tb_top;
       check_forward(8'h83, page_line(SeedRead, 60));
       check_forward(8'h84, page_line(SeedRead, 2));
       check_errors(8'h00, 0, 0);
+    end else if (test_name == "dj_join") begin
+      run_dj_join();
     end else if (test_name == "dj_burst") begin
       // every line of a 64-line read joins one job, on a good block and on a
       // malformed one, which decodes twice and writes one record

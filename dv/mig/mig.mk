@@ -17,7 +17,7 @@ UNIT_TESTS     += test-mig
 # Every run is a test name and its fixed seed
 MIG_RUNS := smoke:1 smoke:2 smoke:3 promote_err:1 promote_err:2 read_retry:1 malformed:1 \
             malformed:2 demote_zero:1 demote_incomp:1 demote_nospace:1 demote_incomp_nospace:1 \
-            commit_miss:1 commit_wait:1 commit_wait:2 dj_merge:1 dj_merge:2 dj_burst:1 walker_locked:1 walker_locked:2 \
+            commit_miss:1 commit_wait:1 commit_wait:2 dj_merge:1 dj_merge:2 dj_burst:1 dj_join:1 dj_join:2 walker_locked:1 walker_locked:2 \
             frame_bound:1 demote_pinned:1 demote_pinned:2 demote_abort:1 demote_abort:2 \
             evacuate_left:1 evacuate_left:2 acquire_reuse:1 acquire_reuse:2
 
