@@ -1566,6 +1566,42 @@ were shown with a failing case.
        demote candidates (HIC-MIG-11). They start ahead of it under the
        usual entry rules, from one cycle after the wait is seen.
      - ``random_reset_mig`` seed 3 on both variants
+   * - DR-120
+     - The INCR read of 64 lines of DR-104 on an idle block of 36 chunk
+       lines, with every near frame in use. Its line requests reach the
+       decompress-only jobs in the order of the metadata banks, and line 0
+       arrives after the job of line 27 has started but before it has sent
+       a line. A running job took only a line above the next one it would
+       produce, so line 0 opened a second job, both jobs read the 36 chunk
+       lines, and a block with a zero match offset wrote two
+       ``HIC_EC_MALFORMED`` records (HIC-PG-04, HIC-MIG-10). A request for
+       the next line of a running job, and a line of a malformed block's
+       first attempt requested before the retry produced it again, opened a
+       job in the same way.
+     - major
+     - A running job takes every line from the next one it will produce. A
+       request for the line on the decompressor output in the same cycle
+       is put in the reply queue with that line, and a failing job end sets
+       the next line back to 0 for the retry of HIC-MIG-08.
+     - ``mig dj_join`` unit test TC-HIC-170, ``dj_read_burst`` TC-HIC-158
+   * - DR-121
+     - ``make synth UNIT=hic_mig`` after DR-104: every decompressor output
+       line was compared with the 128 request tags, and a 128-wide prefix
+       and a priority encoder decided ``xo_ready`` in the same cycle. The
+       unit missed 3.0 ns by 919 ps from ``xo_line`` to ``xo_ready``, and
+       ``hic_mig_dj`` alone missed by 762 ps on that path, by 188 ps from
+       ``xo_line`` into the forward FIFO and by 68 ps on the drain search
+       into ``tag_valid``.
+     - major
+     - The forward FIFO is a two-slot reply queue whose slots hold a line
+       and the vector of tags it answers, so the tag search ends at the slot
+       write, the tag index is encoded at the head and ``xo_ready`` is the
+       free-slot flag. A draining job moves all its tags into one slot. A
+       line is offered on ``fr_*`` in the cycle after it leaves the
+       decompressor, so no cycle is added. Figures in Hualpen-IMC Timing,
+       Section 5.4.
+     - ``make synth UNIT=hic_mig_dj``, ``make synth UNIT=hic_mig``; ``make
+       test-mig``
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -1039,16 +1039,27 @@ decompress-only job. The following table gives its request (``hic_lock`` to
 lowers ``dp_ready`` before its queue overflows.
 
 ``hic_mig`` serves every queued line of a block with one job. A request joins a
-job whose first chunk equals slot 0 of ``dj_entry``, when that job is queued
-or is running and has not yet produced the line after the next one it will
+job whose first chunk equals slot 0 of ``dj_entry`` when that job is queued,
+or when it is running and the line is not below the next line it will
 produce. Otherwise it opens a new job. A chunk is not reused while a job that
 reads it is counted in the grace period, so the first chunk names both the
 page and the block. Requests are kept by host read tag (128 entries, each
 with its job and line), because a tag is in flight at most once, so a job
 takes any number of lines and the lines of one read share one job and one
-error record. Each output line is compared with every entry, and a line that
-two reads asked for is forwarded to one tag a cycle. A job that has ended
-answers its remaining entries with SLVERR, one a cycle.
+error record. A request for the line that leaves the decompressor in the same
+cycle is answered by that line. A failing job end (``xs_ok`` low) sets the
+next line of the job back to 0, because the retry of HIC-MIG-08 decodes the
+block again from its first line.
+
+Answers wait in a reply queue of two slots, each holding one line, its
+response and the vector of tags it answers. An output line is compared with
+every entry, and the entries that match move into the line's slot in the same
+cycle. The head slot sends its lowest tag each cycle, so a line that two reads
+asked for takes two cycles at the head. ``xo_ready`` is high while a slot is
+free, also for a line that no request waits for, so the ready of the
+decompressor output does not depend on the tag search. A job that has ended
+moves all its remaining entries into one slot answered with SLVERR. A slot
+is offered to ``fr_*`` in the cycle after its line leaves the decompressor.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning

@@ -1268,6 +1268,23 @@ and passes in its make target, and "planned run" one that is not written yet.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``mig_dj_join``
+     - TC-HIC-170
+     - built
+     - Migration unit testbench (``make test-mig``, test ``dj_join``, seeds
+       1 and 2), with a decompressor model that yields the page after the
+       last chunk line. A decompress-only read of line 5 starts a job, and
+       after the decompressor start a read of line 0 follows before any
+       output line. The output is held at line 10 while a read of line 10
+       arrives, and a read of line 11 is presented in the cycle in which
+       line 11 leaves. The job must start the decompressor once and read the
+       11 chunk lines once, and every read gets its line. The same reads of
+       lines 27, 0 and 5 of a block malformed on every attempt must start
+       the decompressor twice, read 22 chunk lines, answer SLVERR and write
+       one ``HIC_EC_MALFORMED`` record. A block malformed once, after four
+       output lines, takes a read of line 1 that arrives after the failing
+       job end into the retry, again with two starts and 22 chunk lines.
+     - HIC-PG-04, HIC-MIG-08, HIC-MIG-10
 
 4 Requirement coverage
 ======================
@@ -1350,7 +1367,7 @@ test cases.
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
-       TC-HIC-158
+       TC-HIC-158, TC-HIC-170
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1371,7 +1388,8 @@ test cases.
    * - HIC-MIG-07
      - TC-HIC-31, TC-HIC-32, TC-HIC-62, TC-HIC-70 to TC-HIC-73
    * - HIC-MIG-08 to HIC-MIG-10
-     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
+     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158,
+       TC-HIC-170
    * - HIC-MIG-11
      - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
    * - HIC-MIG-12
