@@ -399,7 +399,7 @@ module hic_mig_dj #(
           if (start_fire && (start_pick == j[JobW-1:0])) begin
             job_state[j] <= JobRun;
           end
-          if (xo_take && xo_live && (out_job == j[JobW-1:0])) begin
+          if (xo_take && xo_live && (xo_job == j[IdW-1:0])) begin
             job_next[j] <= {1'b0, xo_line} + 1'b1;
           end
           // A malformed block is decoded again from line 0, and a failing job
