@@ -202,6 +202,10 @@ module hic_tb_dram
         else dram_rd_inflight[p.line] = 1;
         rd_pend.push_back(p);
         dram_reads++;
+        if (dram_read_count_on) begin
+          if (dram_read_count.exists(p.line)) dram_read_count[p.line]++;
+          else dram_read_count[p.line] = 1;
+        end
       end
 
       // write address and data

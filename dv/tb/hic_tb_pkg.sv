@@ -432,6 +432,9 @@ package hic_tb_pkg;
   longint unsigned b_done_by_id[2][256];
   longint unsigned dram_demand_writes;
   longint unsigned b_count_by_id[2][256];
+  // R beats and SLVERR beats by ID, counted from reset
+  longint unsigned r_count_by_id[2][256];
+  longint unsigned r_slverr_by_id[2][256];
   longint unsigned far_aw_line_by_id[int];
   longint unsigned far_b_cycle_by_line[longint unsigned];
   longint unsigned max_read_wait;
@@ -484,6 +487,9 @@ package hic_tb_pkg;
   bit watch_log_on;
   longint unsigned watch_log_line[$];
   longint unsigned watch_log_cycle[$];
+  // DRAM reads of each line of any class while counting is on
+  bit dram_read_count_on;
+  int unsigned dram_read_count[longint unsigned];
   longint unsigned mig_reads;
   longint unsigned mig_writes;
   longint unsigned far_reads;

@@ -4617,6 +4617,7 @@
       "mig_share_starve":             test_mig_share_starve();
       "mig_bg_decomp_starve":         test_mig_bg_decomp_starve();
       "dj_read_burst":                test_dj_read_burst();
+      "dj_read_order":                test_dj_read_order();
       "cmd_under_traffic":            test_cmd_under_traffic();
       default:                        run_pinned(name);
     endcase

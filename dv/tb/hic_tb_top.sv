@@ -787,6 +787,8 @@ module hic_tb_top #(
         if (s_rvalid[port] && s_rready[port]) begin
           last_progress = cycle;
           rd_lines_done++;
+          r_count_by_id[port][s_rid[port]]++;
+          if (s_rresp[port] == RESP_SLVERR) r_slverr_by_id[port][s_rid[port]]++;
           errors += ref_r(
               port,
               int'(s_rid[port]),

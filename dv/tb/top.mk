@@ -41,7 +41,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
-             demote_during_walk
+             demote_during_walk dj_read_order
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -61,6 +61,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
+           $(TB_DIR)/hic_tb_djv.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
@@ -205,7 +206,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cmd_under_traffic \
              mig_bg_decomp_starve \
              reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
-             reconfig_bound_disable mig_share_starve dj_read_burst \
+             reconfig_bound_disable mig_share_starve dj_read_burst dj_read_order \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
