@@ -1583,7 +1583,9 @@ were shown with a failing case.
        request for the line on the decompressor output in the same cycle
        is put in the reply queue with that line, and a failing job end sets
        the next line back to 0 for the retry of HIC-MIG-08.
-     - ``mig dj_join`` unit test TC-HIC-170, ``dj_read_burst`` TC-HIC-158
+     - ``mig dj_join`` unit test TC-HIC-170, which fails on the RTL before
+       the fix. ``dj_read_burst`` TC-HIC-158 and ``dj_read_order`` pass
+       before and after it, so neither reaches the late join.
    * - DR-121
      - ``make synth UNIT=hic_mig`` after DR-104: every decompressor output
        line was compared with the 128 request tags, and a 128-wide prefix
