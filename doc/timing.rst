@@ -1123,9 +1123,9 @@ the write of the slot, the tag index is encoded from the head slot, and
 reaches it through ``hic_mig_dj``. A draining job moves all its tags into
 one slot, which leaves no encoder on the drain path. The change adds no
 cycle, because a line is offered on ``fr_*`` in the cycle after it leaves the
-decompressor (Hualpen-IMC Design Review, DR-121). The following table gives ``make synth UNIT=hic_mig_dj`` and
-``make synth UNIT=hic_mig`` with the unit defaults before and after the
-change. The slack from the decompressor output is the worst slack of a path
+decompressor (Hualpen-IMC Design Review, DR-121). The following table gives
+``make synth UNIT=hic_mig_dj`` and ``make synth UNIT=hic_mig`` with the unit
+defaults before and after the change. The slack from the decompressor output is the worst slack of a path
 that starts at ``xo_valid``, ``xo_job``, ``xo_line`` or ``xo_data``, read
 with ``report_checks -from`` on the netlist of each run.
 
@@ -1146,8 +1146,8 @@ Worst setup slack of ``hic_mig`` (ps)        -918.8        -77.4
 In ``hic_mig_dj`` alone the worst path now runs from ``dj_line`` through the
 same-cycle join of a request into the head slot (321.3 ps). In ``hic_mig``
 the worst path from the decompressor output is ``xo_job`` into the pending
-count of the copier (104.9 ps), and the path to ``xo_ready`` runs through
-the copier's take of a context line. The unit still misses by 77.4 ps, from
+count of the copier (104.9 ps), and the path to ``xo_ready`` runs from
+``xo_job`` through the copier's ``xo_drop``. The unit still misses by 77.4 ps, from
 the ``gp_count`` input through the free pick of ``hic_mig_ctx`` into
 ``u_ctx.fp_abort_reg``, between an input budget and a register. That module
 is the same RTL in both runs, and the run before the change met the path
