@@ -10,6 +10,7 @@ class hic_tb_env;
   `include "hic_tb_cmd_traffic.svh"
   `include "hic_tb_holdv.svh"
   `include "hic_tb_gracev.svh"
+  `include "hic_tb_djv.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);

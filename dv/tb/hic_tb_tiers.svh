@@ -4626,6 +4626,7 @@
       "mig_share_starve":             test_mig_share_starve();
       "mig_bg_decomp_starve":         test_mig_bg_decomp_starve();
       "dj_read_burst":                test_dj_read_burst();
+      "dj_read_order":                test_dj_read_order();
       "cmd_under_traffic":            test_cmd_under_traffic();
       "promote_load_grace":           test_promote_load_grace();
       default:                        run_pinned(name);
