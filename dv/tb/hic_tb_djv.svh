@@ -6,6 +6,8 @@
   localparam int DjOrderPages = 8;
   localparam int DjOrderChunks = 5;
   localparam int DjOrderId = 8'h5A;
+  localparam int DjOrderEarlyReads = 8;
+  localparam int DjOrderNearPage = 300;
 
   int dj_order_length[DjOrderPages];
 
@@ -15,7 +17,10 @@
   // Promotion keeps its reset enable and threshold, so each read would
   // promote if a frame were free. Every frame of the frame pool holds a near
   // page and demotion is off, so the reads stay decompress-only (HIC-PG-04).
-  task dj_order_bringup();
+  // An early bring-up does not wait after the enable. It sends eight
+  // single-line reads of near pages on port 0 and returns once they are
+  // answered, a few hundred cycles after the enable.
+  task dj_order_bringup(bit early);
     int filled;
     program_geometry();
     preload_standard();
@@ -44,8 +49,14 @@
     $display("INFO %0d more near pages fill every frame", filled);
     ref_load_bitmaps();
     apb_write(`HIC_REG_CTRL, 32'h1);
-    wait_status_idle();
-    wait_cycles(1000);
+    if (early) begin
+      for (int i = 0; i < DjOrderEarlyReads; i++)
+        push_read(0, i, longint'(DjOrderNearPage + i) * 4096, 0);
+      wait_idle();
+    end else begin
+      wait_status_idle();
+      wait_cycles(1000);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -70,6 +81,7 @@
     int records;
     int slot;
     int count;
+    int wrong;
     longint unsigned line;
     longint unsigned beats_before;
     longint unsigned slverr_before;
@@ -113,20 +125,25 @@
 
     // chunk line reads of the page
     reads = 0;
+    wrong = 0;
     for (int k = 0; k < (dj_order_length[index] + 511) / 512; k++) begin
       slot = ref_table_slot(page, k);
       for (int n = 0; n < 8; n++) begin
         line = chunk_line(slot) + longint'(n);
         count = dram_read_count.exists(line) ? int'(dram_read_count[line]) : 0;
         reads += count;
-        if (8 * k + n < lines && count != attempts)
-          tb_fail($sformatf("%s: block line %0d of page %0d (%09x) read %0d times, expected %0d",
-                            label, 8 * k + n, page, line, count, attempts));
-        if (8 * k + n >= lines && count != 0)
-          tb_fail($sformatf("%s: line %0d of the last chunk of page %0d, past the block, %s %0d %s",
-                            label, n, page, "read", count, "times"));
+        if (count != (8 * k + n < lines ? attempts : 0)) begin
+          if (wrong == 0)
+            tb_fail($sformatf("%s: chunk line %0d of page %0d (%09x) read %0d times, expected %0d",
+                              label, 8 * k + n, page, line, count,
+                              8 * k + n < lines ? attempts : 0));
+          wrong++;
+        end
       end
     end
+    if (wrong > 1)
+      tb_fail($sformatf("%s: %0d chunk lines of page %0d read a wrong number of times", label,
+                        wrong, page));
 
     // error log
     read_elog_status(log_after);
@@ -159,9 +176,13 @@
     expect_tiers(page, 1, M_COMP);
   endtask
 
+  // The late reads run on one block long after its enable, each page read
+  // once with its entry missing and once with it cached. Each early read has
+  // a block of its own, brought up again after a reset, because only the
+  // first read after an early bring-up meets it.
   task test_dj_read_order();
     set_backpressure(100, 100, 20, 60);
-    dj_order_bringup();
+    dj_order_bringup(1'b0);
     for (int warm = 0; warm < 2; warm++) begin
       dj_order_case(warm ? "incr_warm" : "incr", 4 * warm, 63, BURST_INCR, 1'b0, warm[0]);
       dj_order_case(warm ? "wrap_warm" : "wrap", 4 * warm + 1, 15, BURST_WRAP, 1'b0, warm[0]);
@@ -171,4 +192,18 @@
                     1'b1, warm[0]);
     end
     finish_full();
+
+    for (int kind = 0; kind < 4; kind++) begin
+      reset_block(10);
+      epoch_now = EPOCH_CYCLES_RESET;
+      policy_en_now = 2;
+      dj_order_bringup(1'b1);
+      case (kind)
+        0: dj_order_case("incr_early", 0, 63, BURST_INCR, 1'b0, 1'b0);
+        1: dj_order_case("wrap_early", 1, 15, BURST_WRAP, 1'b0, 1'b0);
+        2: dj_order_case("incr_malformed_early", 2, 63, BURST_INCR, 1'b1, 1'b0);
+        default: dj_order_case("wrap_malformed_early", 3, 15, BURST_WRAP, 1'b1, 1'b0);
+      endcase
+      finish_full();
+    end
   endtask
