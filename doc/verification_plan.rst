@@ -1123,6 +1123,28 @@ and passes in its make target, and "planned run" one that is not written yet.
        SLVERR for every line and writes exactly one ``HIC_EC_MALFORMED``
        record, and the pages stay compressed. The read counts are reported.
      - HIC-PG-04, HIC-MIG-08, HIC-MIG-10, HIC-ERR-05
+   * - ``dj_read_order``
+     - TC-HIC-175
+     - built
+     - Every frame of the frame pool holds a near page and promotion keeps
+       its reset enable and threshold, so reads of compressed pages are
+       served by decompress-only jobs. Four reads are made of pages whose
+       blocks take 37 chunk lines: an INCR read of 64 lines and a WRAP read
+       of 16 lines at line 0, each of a good block and of a block with a
+       zero match offset in its first sequence. Each is made on an idle
+       block long after its enable, once with the page's metadata entry
+       missing and once with it cached by an earlier read of line 63, and
+       once more on a block reset and brought up for it alone, a few
+       hundred cycles after ``CTRL`` enable and behind eight single-line
+       reads of near pages on the same port. Every DRAM read of the page's
+       chunks is counted by line. Each line of the block must be read once,
+       or twice for the malformed block, and no line after the block. Every
+       line of a good read is checked by the model, every line of a
+       malformed read must answer SLVERR, the malformed read must leave
+       exactly one ``HIC_EC_MALFORMED`` record with reason 1 and the good
+       read none, and the pages stay compressed. The read and record counts
+       are reported. It runs on seeds 1 and 2.
+     - HIC-PG-04, HIC-MIG-08, HIC-MIG-10, HIC-ERR-04
    * - ``mig_bg_decomp_starve``
      - TC-HIC-159
      - built
@@ -1350,7 +1372,7 @@ test cases.
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
-       TC-HIC-158
+       TC-HIC-158, TC-HIC-175
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1371,7 +1393,8 @@ test cases.
    * - HIC-MIG-07
      - TC-HIC-31, TC-HIC-32, TC-HIC-62, TC-HIC-70 to TC-HIC-73
    * - HIC-MIG-08 to HIC-MIG-10
-     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
+     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158,
+       TC-HIC-175
    * - HIC-MIG-11
      - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
    * - HIC-MIG-12

@@ -166,7 +166,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
 TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2 \
-                         random_reset_mig:3
+                         random_reset_mig:3 dj_read_order:2
 TOP_SEED_RUNS_PENDING :=
 
 seed_test = $(word 1,$(subst :, ,$(1)))
