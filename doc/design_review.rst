@@ -1598,9 +1598,11 @@ were shown with a failing case.
        request for the line on the decompressor output in the same cycle
        is put in the reply queue with that line, and a failing job end sets
        the next line back to 0 for the retry of HIC-MIG-08.
-     - ``mig dj_join`` unit test TC-HIC-170, which fails on the RTL before
-       the fix. ``dj_read_burst`` TC-HIC-158 and ``dj_read_order`` pass
-       before and after it, so neither reaches the late join.
+     - ``mig dj_join`` unit test TC-HIC-170, and ``dj_read_order``
+       TC-HIC-175 on seeds 1 and 2 of both variants, whose reads a few
+       hundred cycles after the enable ran two jobs on seven of eight
+       seed and variant runs before the fix. ``dj_read_burst`` TC-HIC-158
+       passes before and after it.
    * - DR-121
      - ``make synth UNIT=hic_mig`` after DR-104: every decompressor output
        line was compared with the 128 request tags, and a 128-wide prefix
