@@ -1066,6 +1066,12 @@ module hic_core #(
   // Dispatch
   // ==========================================================================
 
+  // While a walk recovers frames, reads of compressed pages start no promote
+  // and parked reads are released to decompress-only jobs, so the frames that
+  // demotion frees go to the walk and to writes, which cannot do without one.
+  wire [3:0] lock_pol_en = {pol_en[3:2], pol_en[1] && !frame_recover, pol_en[0]};
+  wire lock_fd_free = fd_free && !frame_recover;
+
   hic_lock #(
       .ERR_DROP_W(DropW),
       .FAR_EN    (FAR_EN),
@@ -1104,7 +1110,7 @@ module hic_core #(
       .mres_entry       (mres_entry),
       .fd_valid         (fd_valid),
       .fd_frame         (fd_frame),
-      .fd_free          (fd_free),
+      .fd_free          (lock_fd_free),
       .fd_pop           (fd_pop),
       .fd_want          (fd_want),
       .ctx_waited       (ctx_waited),
@@ -1170,7 +1176,7 @@ module hic_core #(
       .pc_tag           (pc_tag),
       .pc_resp          (pc_resp),
       .pc_zero          (pc_zero),
-      .pol_en           (pol_en),
+      .pol_en           (lock_pol_en),
       .pol_promote_th   (pol_promote_th),
       .far_draining     (far_draining),
       .epoch            (epoch),
