@@ -674,9 +674,9 @@ as ERROR, answers SLVERR, makes no memory access and increments
 **HIC-PG-04** A read of a compressed page starts a promote when promotion is
 enabled (``POLICY_EN.PROMOTE``), the page's heat is at or above
 ``PROMOTE_TH``, a frame and a lock entry are free, the page is not in a
-disabled range, and (variant F) the far tier is not draining (``STATUS.FAR``
-is not 2). Otherwise it is served by a decompress-only job that returns the
-requested lines and changes nothing. Either way each line is returned as
+disabled range, no walk recovers frames (HIC-MIG-12), and (variant F) the far
+tier is not draining (``STATUS.FAR`` is not 2). Otherwise it is served by a
+decompress-only job that returns the requested lines and changes nothing. Either way each line is returned as
 soon as the decompressor produces it.
 
 A frame is free while the frame pool holds one, even when it has not yet been
@@ -902,9 +902,18 @@ which background demotion runs whether or not ``POLICY_EN.DEMOTE`` is set
 and without its budget limit. Candidates are chosen as for background
 demotion (Section 9.5, HIC-POL-04), so a near page is demoted when its heat
 is at or below ``DEMOTE_TH``, and pages in a disabled range or flagged
-incompressible are passed over. Recovery lasts until the count reaches ``FRAME_HIGH_WM`` or the
-command ends, and the walker resumes as soon as the count is above
-``FRAME_LOW_WM``.
+incompressible are passed over. Recovery lasts until the count reaches
+``FRAME_HIGH_WM`` or the command ends, and the walker resumes as soon as the
+count is above ``FRAME_LOW_WM``.
+
+While recovery lasts, reads of compressed pages start no promote and are
+served by decompress-only jobs (HIC-PG-04), and a read that waits for a frame
+when recovery starts is released to such a job. Heat promotes from far start
+only while the count is above ``FRAME_LOW_WM``, as at any time. The frames that
+demotion frees therefore go only to the walk and to writes to compressed and
+zero pages, which cannot complete without a frame (HIC-PG-05) and may also
+take the ``FRAME_LOW_WM`` frames that the walker leaves. A paused walk
+resumes whenever demotion frees frames faster than such writes take them.
 
 A command ends with status NO_SPACE in exactly the following cases:
 
@@ -917,16 +926,43 @@ A command ends with status NO_SPACE in exactly the following cases:
 
 No other shortage of frames ends a command. The free frame count is the
 number of frames between ``F / 8`` and ``MGD_CHUNKS / 8 - 1`` that no entry
-names and no migration holds. At a point where no migration is in flight it
-is that number less the frames of near pages and of pages in the error state
-that hold a frame (HIC-CMD-08). While a command runs, migrations hold at most
-64 frames beyond those (a destination and a source waiting for its grace
-period for each lock entry). A command can therefore end NO_SPACE for want of
-frames only when at least three whole epochs have passed between its first
-pause and its completion, and when, at its completion, the frames that near
-and error pages leave free are at most ``FRAME_LOW_WM + 64``. Recovery runs
-throughout the pause, so with short epochs a pause can reach its fourth tick
-while demotes that would have raised the count are still in flight.
+names and no migration holds.
+
+Case 1 can be predicted from a quiet point, a cycle at which no host request,
+migration or command is in flight. Let ``R`` be the free frame count at any
+quiet point before the command starts, which is the number of frames of the
+frame pool less those named by near pages and by pages in the error state
+that hold a frame (HIC-CMD-08). From there to the end of the command, every
+page can lower the count by at most one frame, because a
+demote returns the frame that the page's next promote takes, and only the
+following pages can lower it at all:
+
+* a page that was compressed at the quiet point and has been read or
+  written since,
+* a zero page that has been written since,
+* in variant F, a far page that has been read or written since,
+* a page that a command since the quiet point moves into a frame, which
+  counts every compressed page in the range of a RANGE_DISABLE and every far
+  page for a FAR_DRAIN, as they were at the quiet point, and
+  ``(L - L0) / 8`` frames for a RESIZE that grows the pool from ``L0`` to
+  ``L``, the command itself included.
+
+Let ``D`` be the number of such pages and frames. Migrations in flight hold
+at most 64 frames beyond those counted (a destination and a source waiting
+for its grace period for each lock entry). A command can therefore end NO_SPACE for
+want of frames only when ``R - D`` is at most ``FRAME_LOW_WM + 64``, taking
+the largest ``FRAME_LOW_WM`` that the active or shadow set has held since the
+quiet point, and only when at least three whole epochs have passed between
+its first pause and its completion. Recovery runs throughout the pause, so
+with short epochs a pause can reach its fourth tick while demotes that would
+have raised the count are still in flight.
+
+Case 2 can be predicted from the same quiet point. A RESIZE to a lower limit
+``L`` can end NO_SPACE only when more than ``L`` chunks are needed below
+``L``: those that compressed pages with every chunk below ``L`` held at the
+quiet point, those of the pages it evacuates, seven for every demote that can
+start after the quiet point (Section 9.5) and those that earlier commands
+since the quiet point evacuated or compacted.
 
 **HIC-MIG-13** Under the conditions of HIC-PRF-04, no host request waits more
 than 4,000 cycles, and every started migration finishes.
