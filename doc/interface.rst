@@ -947,12 +947,14 @@ following pages can lower it at all:
   ``(L - L0) / 8`` frames for a RESIZE that grows the pool from ``L0`` to
   ``L``, the command itself included.
 
-Let ``D`` be the number of such pages and frames. Migrations in flight hold
-at most 64 frames beyond those counted (a destination and a source waiting
-for its grace period for each lock entry). A command can therefore end NO_SPACE for
-want of frames only when ``R - D`` is at most ``FRAME_LOW_WM + 64``, taking
-the largest ``FRAME_LOW_WM`` that the active or shadow set has held since the
-quiet point, and only when at least three whole epochs have passed between
+Let ``D`` be the number of such pages and frames. Beyond those counted, at
+most 73 frames are neither named by an entry nor free: a destination and a
+source waiting for its grace period for each of the 32 lock entries, eight
+frees waiting in the allocator's free queue and one being read out of a
+context. A command can therefore end NO_SPACE for want of frames only when
+``R - D`` is at most ``FRAME_LOW_WM + 73``, taking the largest
+``FRAME_LOW_WM`` that the active or shadow set has held since the quiet
+point, and only when at least three whole epochs have passed between
 its first pause and its completion. Recovery runs throughout the pause, so
 with short epochs a pause can reach its fourth tick while demotes that would
 have raised the count are still in flight.
