@@ -727,8 +727,10 @@ static struct {
   uint32_t *top_chunk;
   uint32_t *low_chunks;
   uint8_t *touched;
-  uint32_t frames_taken;
+  int64_t frames_taken;
   uint32_t chunks_taken;
+  int recovery;
+  int last_short;
   uint32_t predicted;
   uint64_t cycle;
 } S;
@@ -2390,6 +2392,7 @@ typedef struct {
   uint32_t status_mask;
   uint32_t count_lo;
   uint32_t count_hi;
+  uint64_t push_cycle;
 } cmd_t;
 
 static struct {
@@ -2589,9 +2592,18 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
 // happen when the worst case of the specification runs out: every touched
 // compressed page (and written zero page, and in F touched far page) takes a
 // frame by a demand or heat promote, every command since the mark took all
-// it could and demotion frees nothing. With POLICY_EN.DEMOTE set, each epoch
-// since the mark may demote DEMOTE_BUDGET pages into seven chunks each, and
-// every near page once the frames are short, when the budget is lifted.
+// it could and demotion frees nothing. The free frame count of HIC-MIG-12
+// leaves out up to two frames a lock entry held by migrations, so frames are
+// short when this worst case leaves at most FRAME_LOW_WM + 64 frames
+// that no near or error page names. A shortage of frames also needs three
+// whole epochs between the push and the completion.
+//
+// With POLICY_EN.DEMOTE set, each epoch since the mark may demote
+// DEMOTE_BUDGET pages into seven chunks each. Every near page may be demoted
+// once the budget can be lifted (free frames below FRAME_HIGH_WM), and also
+// with DEMOTE clear once a walk may have paused for frames since the mark.
+#define SPACE_HELD 64
+
 void ref_space_mark(int on, uint64_t cycle) {
   uint32_t pages = geo(GEO_HOST_PAGES);
   uint32_t limit = pool_limit();
@@ -2615,6 +2627,8 @@ void ref_space_mark(int on, uint64_t cycle) {
   S.limit = limit;
   S.frames_taken = 0;
   S.chunks_taken = 0;
+  S.recovery = 0;
+  S.last_short = -1;
   S.near_pages = 0;
   memset(S.touched, 0, pages ? pages : 1);
   frame_held = calloc(frames ? frames : 1, 1);
@@ -2642,12 +2656,18 @@ void ref_space_mark(int on, uint64_t cycle) {
 
 int ref_space_predicted(void) { return (int)S.predicted; }
 
+// Prediction of the last completion of a space-taking command: -1 when none
+// was judged since the mark, else 1 for a shortage
+int ref_space_last(void) { return S.last_short; }
+
 // Frames a command may take, from the table at the mark
 static uint32_t space_frames_needed(const cmd_t *c) {
   uint32_t need = 0;
   if (c->op == 0x03) {
     for (uint32_t p = c->arg[0]; p < c->arg[0] + c->arg[1] && p < S.pages; p++)
       need += S.state[p] == ST_COMP;
+  } else if (c->op == 0x06) {
+    for (uint32_t p = 0; p < S.pages; p++) need += S.state[p] == ST_FAR;
   } else if (c->op == 0x02 && c->arg[0] > pool_limit()) {
     need = (c->arg[0] - pool_limit()) / 8;
   }
@@ -2662,44 +2682,88 @@ static uint32_t space_chunks_needed(const cmd_t *c) {
   return need;
 }
 
-static int space_frames_short(const cmd_t *c, uint64_t promotes) {
-  uint64_t low_wm = X.active[4] > X.shadow[4] ? X.active[4] : X.shadow[4];
-  return (int64_t)S.free_frames - (int64_t)S.frames_taken - (int64_t)promotes -
-             (int64_t)space_frames_needed(c) <= (int64_t)low_wm;
-}
-
-static int space_short(const cmd_t *c, uint64_t cycle) {
+static uint64_t space_promotes(void) {
   uint64_t promotes = 0;
-  int demote = ((X.active[7] | X.shadow[7]) & 1) != 0;
-  if (!S.on || (c->op != 0x02 && c->op != 0x03)) return 0;
   for (uint32_t p = 0; p < S.pages; p++) {
     uint8_t t = S.touched[p];
     if ((S.state[p] == ST_COMP && t) || (S.state[p] == ST_ZERO && (t & 2)) ||
         (S.state[p] == ST_FAR && t))
       promotes++;
   }
+  return promotes;
+}
+
+// Worst case of the frames that no near or error page names, once the
+// command has taken all it could
+static int64_t space_frames_left(const cmd_t *c, uint64_t promotes) {
+  return (int64_t)S.free_frames - S.frames_taken - (int64_t)promotes -
+         (int64_t)space_frames_needed(c);
+}
+
+static uint64_t policy_max(int reg) {
+  return X.active[reg] > X.shadow[reg] ? X.active[reg] : X.shadow[reg];
+}
+
+static int space_frames_short(const cmd_t *c, uint64_t promotes) {
+  return space_frames_left(c, promotes) <= (int64_t)(policy_max(4) + SPACE_HELD);
+}
+
+static int space_budget_lifted(const cmd_t *c, uint64_t promotes) {
+  return S.recovery ||
+         space_frames_left(c, promotes) < (int64_t)(policy_max(5) + SPACE_HELD);
+}
+
+// Shortest epoch that the active or shadow set can give
+static uint64_t space_epoch_min(void) {
+  uint64_t active = X.active[6] < 64 ? 64 : X.active[6];
+  uint64_t shadow = X.shadow[6] < 64 ? 64 : X.shadow[6];
+  return active < shadow ? active : shadow;
+}
+
+static int space_short(const cmd_t *c, uint64_t cycle) {
+  uint64_t promotes;
+  int demote = ((X.active[7] | X.shadow[7]) & 1) != 0;
+  if (!S.on || (c->op != 0x02 && c->op != 0x03 && c->op != 0x06)) return 0;
+  promotes = space_promotes();
   if (c->op == 0x02 && c->arg[0] < pool_limit()) {
     uint64_t used = 0;
     uint64_t need = space_chunks_needed(c) + S.chunks_taken;
+    uint64_t demotes = 0;
     for (uint32_t p = 0; p < S.pages; p++)
       if (S.chunks[p] && S.top_chunk[p] < c->arg[0]) used += S.chunks[p];
-    if (demote) {
-      uint64_t budget = X.active[3] > X.shadow[3] ? X.active[3] : X.shadow[3];
-      uint64_t demotes = budget * ((cycle - S.cycle) / epoch_length() + 1);
-      if (demotes > S.near_pages + promotes || space_frames_short(c, promotes))
-        demotes = S.near_pages + promotes;
-      need += 7 * demotes;
-    }
+    if (demote) demotes = policy_max(3) * ((cycle - S.cycle) / epoch_length() + 1);
+    if (space_budget_lifted(c, promotes) || demotes > S.near_pages + promotes)
+      demotes = S.near_pages + promotes;
+    need += 7 * demotes;
     return used + need > c->arg[0];
   }
+  if (cycle < c->push_cycle + 3 * space_epoch_min()) return 0;
   return space_frames_short(c, promotes);
 }
 
-// The worst case of a completed command stays taken until the next mark.
-static void space_account(const cmd_t *c) {
+// Frames the worst case leaves above FRAME_LOW_WM + 64 for a command
+// of frames pushed now, so 0 or less predicts a shortage
+int ref_space_frames_margin(int op, int arg0, int arg1) {
+  cmd_t c;
+  memset(&c, 0, sizeof(c));
+  c.op = (uint8_t)op;
+  c.arg[0] = (uint32_t)arg0;
+  c.arg[1] = (uint32_t)arg1;
+  return (int)(space_frames_left(&c, space_promotes()) - (int64_t)(policy_max(4) + SPACE_HELD));
+}
+
+// The worst case of a completed command stays taken until the next mark. A
+// shrink that completed hands the frames above the new limit to the frame
+// pool, and a walk that may have been short of frames may have recovered
+// them by demotion.
+static void space_account(const cmd_t *c, uint32_t status) {
   if (!S.on) return;
+  if ((c->op == 0x02 && c->arg[0] > pool_limit()) || c->op == 0x03 || c->op == 0x06)
+    if (space_frames_short(c, space_promotes())) S.recovery = 1;
   S.frames_taken += space_frames_needed(c);
   S.chunks_taken += space_chunks_needed(c);
+  if (c->op == 0x02 && c->arg[0] < pool_limit() && status == HIC_REF_CPL_OK)
+    S.frames_taken -= (int64_t)((pool_limit() - c->arg[0]) / 8);
 }
 
 // Checks the head completion against the oldest command not yet completed.
@@ -2712,15 +2776,18 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
   }
   cmd_t *c = &X.cmd[X.cmd_head % CMD_RING];
   uint32_t status = (d0 >> 16) & 0xF;
+  int judged = S.on && (c->op == 0x02 || c->op == 0x03 || c->op == 0x06);
+  if (judged) S.last_short = space_short(c, cycle);
   if ((d0 & 0xFF) != c->op || ((d0 >> 8) & 0xFF) != c->tag)
     fail("completion opcode %02x tag %02x, expected opcode %02x tag %02x (push order)", d0 & 0xFF,
          (d0 >> 8) & 0xFF, c->op, c->tag);
   else if (status == HIC_REF_CPL_NO_SPACE && !((c->status_mask >> status) & 1) &&
-           (c->status_mask & (1u << HIC_REF_CPL_OK)) && S.on && (c->op == 0x02 || c->op == 0x03)) {
-    if (space_short(c, cycle)) S.predicted++;
+           (c->status_mask & (1u << HIC_REF_CPL_OK)) && judged) {
+    if (S.last_short) S.predicted++;
     else
-      fail("completion of opcode %02x tag %02x: status NO_SPACE with space for the worst case "
-           "(HIC-MIG-12)", c->op, c->tag);
+      fail("completion of opcode %02x tag %02x: status NO_SPACE after %llu cycles where the worst "
+           "case of HIC-MIG-12 leaves space", c->op, c->tag,
+           (unsigned long long)(cycle - c->push_cycle));
   } else if (!((c->status_mask >> status) & 1))
     fail("completion of opcode %02x tag %02x: status %u, expected one of mask %x", c->op, c->tag,
          status, c->status_mask);
@@ -2731,7 +2798,7 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
     fail("completion of INIT tag %02x: status OK with count %u, expected every page, %u", c->tag,
          d1, c->arg[1]);
   if (d0 & 0xFFF00000u) fail("completion word 0 %08x has reserved bits set", d0);
-  space_account(c);
+  space_account(c, status);
   cmd_apply(c, status);
   X.cmd_head++;
   X.irq_must |= IRQ_CMD_DONE;
@@ -2791,6 +2858,7 @@ static int apb_wr_full(int addr, uint32_t data, int strb, int slverr, uint64_t c
         c->arg[0] = X.cmd_data[1];
         c->arg[1] = X.cmd_data[2];
         c->arg[2] = X.cmd_data[3];
+        c->push_cycle = cycle;
         cmd_evaluate(c);
         X.cmd_tail++;
         X.irq_may |= IRQ_CMD_DONE;
@@ -3137,3 +3205,20 @@ int ref_errors(void) { return (int)M.errors; }
 int ref_counter(int index) { return (int)(uint32_t)M.cnt[index]; }
 
 uint64_t ref_lines_checked(void) { return M.read_lines_checked + M.write_lines_checked; }
+
+// Prints every burst still waiting for its response, for a test that stops
+// on a stall.
+void ref_dump_pending(uint64_t cycle) {
+  for (int port = 0; port < 2; port++)
+    for (int id = 0; id < 256; id++)
+      for (int write = 0; write < 2; write++)
+        for (burst_t *b = write ? M.bq[port][id].head : M.rq[port][id].head; b; b = b->next_id) {
+          uint8_t state = b->beats ? ref_table_state((int)b->lines[0].page) : 0;
+          printf("INFO pending %s port %d id %d addr %09llx page %u (table state %u), "
+                 "beat %u of %u, accepted %llu cycles ago\n",
+                 write ? "write" : "read", port, id, (unsigned long long)b->addr,
+                 b->beats ? b->lines[0].page : 0, state, b->beat, b->beats,
+                 (unsigned long long)(cycle - b->accept_cycle));
+        }
+  fflush(stdout);
+}

@@ -8,6 +8,7 @@ class hic_tb_env;
   `include "hic_tb_sram.svh"
   `include "hic_tb_pinned.svh"
   `include "hic_tb_cmd_traffic.svh"
+  `include "hic_tb_framesv.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);

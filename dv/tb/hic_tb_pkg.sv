@@ -207,6 +207,13 @@ package hic_tb_pkg;
     input longint unsigned cycle
   );
   import "DPI-C" function int ref_space_predicted();
+  import "DPI-C" function int ref_space_last();
+  import "DPI-C" function void ref_dump_pending(input longint unsigned cycle);
+  import "DPI-C" function int ref_space_frames_margin(
+    input int op,
+    input int arg0,
+    input int arg1
+  );
   import "DPI-C" function void ref_block_corrupt(input int page);
   import "DPI-C" context function void ref_mark_incompressible(
     input int first,

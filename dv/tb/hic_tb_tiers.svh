@@ -2800,14 +2800,18 @@
   // --------------------------------------------------------------------------
   // Each kind of command once a phase, in an order drawn from the seed, with
   // RESIZE twice in a phase that grows the pool back after its shrink. The
-  // run lays out half the table of HIC-PRF-04, as the resize tests do, and
-  // COMPACT takes a quarter of the first pool quarter, so that the run stays
-  // within the time of a top-level test.
-  localparam int SchedHostPages = 4096;
-  localparam int SchedCompactChunks = 1024;
+  // run in make test lays out half the table of HIC-PRF-04, as the resize
+  // tests do, COMPACT takes a quarter of the first pool quarter and the
+  // phase after the reset has no RESIZE, so that the run stays within the
+  // time of a top-level test. random_mig_sched_full runs the whole table,
+  // the first pool quarter and RESIZE in both phases.
   localparam int SchedDisablePages = 64;
 
+  int sched_pages = 4096;
+  int sched_compact_chunks = 1024;
+  int sched_resizes_after_reset = 0;
   int sched_kinds[$];
+  int sched_no_space;
 
   task shuffle_kinds(int resizes);
     int pick;
@@ -2827,24 +2831,34 @@
 
   // RESIZE and RANGE_DISABLE must end OK, and the reference model accepts
   // NO_SPACE only where the worst case of HIC-MIG-12 runs out of space.
+  task sched_space_report(string what, int status, int count);
+    $display("INFO %s: status %0d count %0d, shortage predicted by the model %0d", what, status,
+             count, ref_space_last());
+    if (status == CPL_NO_SPACE) sched_no_space++;
+  endtask
+
   task sched_command(int kind, int round);
     int status;
     int count;
+    string what;
     case (kind)
       0: begin
         if (sched_limit > PrfLimit) return;
         sched_limit = (sched_limit == PrfLimit) ? PrfLimit - 4096 : PrfLimit;
-        run_cmd_status($sformatf("RESIZE to %0d", sched_limit), `HIC_CMD_RESIZE, sched_limit, 0,
-                       0, 1 << CPL_OK, status, count);
+        what = $sformatf("RESIZE to %0d", sched_limit);
+        run_cmd_status(what, `HIC_CMD_RESIZE, sched_limit, 0, 0, 1 << CPL_OK, status, count);
+        sched_space_report(what, status, count);
         if (status != CPL_OK) sched_limit = PrfLimit + 1;
       end
       1: begin
-        run_cmd("random RANGE_DISABLE", `HIC_CMD_RANGE_DISABLE, 2048 + SchedDisablePages * round,
-                SchedDisablePages, 0, 1 << CPL_OK);
+        what = "random RANGE_DISABLE";
+        run_cmd_status(what, `HIC_CMD_RANGE_DISABLE, 2048 + SchedDisablePages * round,
+                       SchedDisablePages, 0, 1 << CPL_OK, status, count);
+        sched_space_report(what, status, count);
         run_cmd("random RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, 2048 + SchedDisablePages * round,
                 SchedDisablePages, 0, 1 << CPL_OK, 0, 0);
       end
-      2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, SchedCompactChunks, 0,
+      2: run_cmd("random COMPACT", `HIC_CMD_COMPACT, 0, sched_compact_chunks, 0,
                  (1 << CPL_OK) | (1 << CPL_NO_SPACE));
       default: run_cmd("random FLUSH", `HIC_CMD_FLUSH, 0, 0, 0, 1 << CPL_OK);
     endcase
@@ -2855,7 +2869,7 @@
   task sched_commands(int resizes);
     sched_limit = PrfLimit;
     shuffle_kinds(resizes);
-    bursts_start(SchedHostPages, 40);
+    bursts_start(sched_pages, 40);
     foreach (sched_kinds[round]) begin
       wait_cycles(500 + $urandom_range(2500));
       sched_command(sched_kinds[round], round);
@@ -2864,15 +2878,14 @@
   endtask
 
   task sched_bringup();
-    bringup_prf04(-1, -1, SchedHostPages);
+    bringup_prf04(-1, -1, sched_pages);
     raise_alloc_timeout();
     inject_demand_errors(6);
     policy_set(0, 200, 2, 32, 16, 64, 3000, is_f() ? 15 : 3);
     ref_space_mark(1, cycle);
   endtask
 
-  // The reset falls in a background migration after the first phase, and
-  // the second phase runs every kind but RESIZE.
+  // The reset falls in a background migration after the first phase.
   task test_random_mig_sched();
     bit hit;
     sched_bringup();
@@ -2892,12 +2905,13 @@
     epoch_now = EPOCH_CYCLES_RESET;
     policy_en_now = 2;
     sched_bringup();
-    sched_commands(0);
+    sched_commands(sched_resizes_after_reset);
     report_injected();
     wait_idle();
     host_wait_end(wait_bound_walk(dram_lat_max));
-    $display("INFO %0d NO_SPACE completions accepted on a predicted shortage",
-             ref_space_predicted());
+    $display("INFO %0d RESIZE and RANGE_DISABLE ended NO_SPACE, %0d on a predicted shortage",
+             sched_no_space, ref_space_predicted());
+    $display("MEASURE sched_no_space=%0d", sched_no_space);
     finish_full();
   endtask
 
@@ -4583,6 +4597,8 @@
       "far_drain_read_job":           test_far_drain_read_job();
       "random_mig":                   test_random_mig();
       "random_mig_sched":             test_random_mig_sched();
+      "random_mig_sched_full":        test_random_mig_sched_full();
+      "frame_shortage":               test_frame_shortage();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
       "random_reset_mig":             test_random_reset_mig();

@@ -95,6 +95,10 @@ tb_seed_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
                 +verilator+error+limit+1000
 TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED))
 
+# Wall-clock limit of one run in seconds. Runs outside CI, such as the long
+# form of random_mig_sched, may raise it.
+TB_RUN_TIMEOUT ?= 600
+
 # ----------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------
@@ -135,7 +139,7 @@ tb-build: $(TB_BUILD)/tb_n/Vhic_tb_top $(TB_BUILD)/tb_f/Vhic_tb_top
 define tb_run
 	@mkdir -p $(TB_BUILD)/tb_$(1)/log
 	@log=$(TB_BUILD)/tb_$(1)/log/$(2)$(if $(4),_seed$(4)).log; \
-	timeout 600 $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
+	timeout $(TB_RUN_TIMEOUT) $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
 	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
 	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
 	asserts=$$$$(grep -c "%Error" $$$$log); \
