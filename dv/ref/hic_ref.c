@@ -725,10 +725,11 @@ static struct {
   uint8_t *state;
   uint8_t *chunks;
   uint32_t *top_chunk;
-  uint32_t *low_chunks;
+  uint32_t (*slots)[7];
   uint8_t *touched;
   int64_t frames_taken;
   uint32_t chunks_taken;
+  uint32_t moved_in;
   int recovery;
   int last_short;
   uint32_t predicted;
@@ -2592,17 +2593,18 @@ static void cmd_apply(const cmd_t *c, uint32_t status) {
 // happen when the worst case of the specification runs out: every touched
 // compressed page (and written zero page, and in F touched far page) takes a
 // frame by a demand or heat promote, every command since the mark took all
-// it could and demotion frees nothing. The free frame count of HIC-MIG-12
-// leaves out up to two frames a lock entry held by migrations, so frames are
-// short when this worst case leaves at most FRAME_LOW_WM + 64 frames
-// that no near or error page names. A shortage of frames also needs three
-// whole epochs between the push and the completion.
+// it could and demotion frees nothing. Up to SPACE_HELD frames are neither
+// named by an entry nor free, so frames are short when this worst case
+// leaves at most FRAME_LOW_WM + SPACE_HELD frames that no near or error page
+// names. A shortage of frames also needs three whole epochs, which must lie
+// between the push and the completion. Frames that a completed shrink hands
+// to the frame pool are not counted, as the rule does not count them.
 //
 // With POLICY_EN.DEMOTE set, each epoch since the mark may demote
 // DEMOTE_BUDGET pages into seven chunks each. Every near page may be demoted
 // once the budget can be lifted (free frames below FRAME_HIGH_WM), and also
 // with DEMOTE clear once a walk may have paused for frames since the mark.
-#define SPACE_HELD 64
+#define SPACE_HELD 73
 
 void ref_space_mark(int on, uint64_t cycle) {
   uint32_t pages = geo(GEO_HOST_PAGES);
@@ -2613,13 +2615,13 @@ void ref_space_mark(int on, uint64_t cycle) {
     free(S.state);
     free(S.chunks);
     free(S.top_chunk);
-    free(S.low_chunks);
+    free(S.slots);
     free(S.touched);
     S.pages = pages;
     S.state = calloc(pages ? pages : 1, 1);
     S.chunks = calloc(pages ? pages : 1, 1);
     S.top_chunk = calloc(pages ? pages : 1, sizeof(uint32_t));
-    S.low_chunks = calloc(pages ? pages : 1, sizeof(uint32_t));
+    S.slots = calloc(pages ? pages : 1, sizeof(*S.slots));
     S.touched = calloc(pages ? pages : 1, 1);
   }
   S.on = on;
@@ -2627,6 +2629,7 @@ void ref_space_mark(int on, uint64_t cycle) {
   S.limit = limit;
   S.frames_taken = 0;
   S.chunks_taken = 0;
+  S.moved_in = 0;
   S.recovery = 0;
   S.last_short = -1;
   S.near_pages = 0;
@@ -2645,8 +2648,10 @@ void ref_space_mark(int on, uint64_t cycle) {
     if (e.state == ST_NEAR) S.near_pages++;
     if (e.state == ST_COMP && e.length >= 1 && e.length <= 3584) {
       S.chunks[page] = (uint8_t)chunks_of(e.length);
-      for (uint32_t k = 0; k < S.chunks[page]; k++)
+      for (uint32_t k = 0; k < S.chunks[page]; k++) {
+        S.slots[page][k] = e.slot[k];
         if (e.slot[k] > S.top_chunk[page]) S.top_chunk[page] = e.slot[k];
+      }
     }
   }
   S.free_frames = 0;
@@ -2674,8 +2679,18 @@ static uint32_t space_frames_needed(const cmd_t *c) {
   return need;
 }
 
+// Chunks a shrink evacuates or a COMPACT moves, from the table at the mark
 static uint32_t space_chunks_needed(const cmd_t *c) {
   uint32_t need = 0;
+  if (c->op == 0x05) {
+    for (uint32_t p = 0; p < S.pages; p++)
+      for (uint32_t k = 0; k < S.chunks[p]; k++)
+        if (S.slots[p][k] >= c->arg[0] && S.slots[p][k] - c->arg[0] < c->arg[1]) {
+          need += S.chunks[p];
+          break;
+        }
+    return need;
+  }
   if (c->op != 0x02 || c->arg[0] >= pool_limit()) return 0;
   for (uint32_t p = 0; p < S.pages; p++)
     if (S.chunks[p] && S.top_chunk[p] >= c->arg[0]) need += S.chunks[p];
@@ -2732,8 +2747,8 @@ static int space_short(const cmd_t *c, uint64_t cycle) {
     for (uint32_t p = 0; p < S.pages; p++)
       if (S.chunks[p] && S.top_chunk[p] < c->arg[0]) used += S.chunks[p];
     if (demote) demotes = policy_max(3) * ((cycle - S.cycle) / epoch_length() + 1);
-    if (space_budget_lifted(c, promotes) || demotes > S.near_pages + promotes)
-      demotes = S.near_pages + promotes;
+    if (space_budget_lifted(c, promotes) || demotes > S.near_pages + promotes + S.moved_in)
+      demotes = S.near_pages + promotes + S.moved_in;
     need += 7 * demotes;
     return used + need > c->arg[0];
   }
@@ -2741,7 +2756,7 @@ static int space_short(const cmd_t *c, uint64_t cycle) {
   return space_frames_short(c, promotes);
 }
 
-// Frames the worst case leaves above FRAME_LOW_WM + 64 for a command
+// Frames the worst case leaves above FRAME_LOW_WM + SPACE_HELD for a command
 // of frames pushed now, so 0 or less predicts a shortage
 int ref_space_frames_margin(int op, int arg0, int arg1) {
   cmd_t c;
@@ -2752,18 +2767,16 @@ int ref_space_frames_margin(int op, int arg0, int arg1) {
   return (int)(space_frames_left(&c, space_promotes()) - (int64_t)(policy_max(4) + SPACE_HELD));
 }
 
-// The worst case of a completed command stays taken until the next mark. A
-// shrink that completed hands the frames above the new limit to the frame
-// pool, and a walk that may have been short of frames may have recovered
-// them by demotion.
-static void space_account(const cmd_t *c, uint32_t status) {
+// The worst case of a completed command stays taken until the next mark,
+// and a walk that may have been short of frames may have recovered them by
+// demotion.
+static void space_account(const cmd_t *c) {
   if (!S.on) return;
   if ((c->op == 0x02 && c->arg[0] > pool_limit()) || c->op == 0x03 || c->op == 0x06)
     if (space_frames_short(c, space_promotes())) S.recovery = 1;
   S.frames_taken += space_frames_needed(c);
+  if (c->op == 0x03 || c->op == 0x06) S.moved_in += space_frames_needed(c);
   S.chunks_taken += space_chunks_needed(c);
-  if (c->op == 0x02 && c->arg[0] < pool_limit() && status == HIC_REF_CPL_OK)
-    S.frames_taken -= (int64_t)((pool_limit() - c->arg[0]) / 8);
 }
 
 // Checks the head completion against the oldest command not yet completed.
@@ -2798,7 +2811,7 @@ int ref_cpl_check(uint32_t d0, uint32_t d1, uint64_t cycle) {
     fail("completion of INIT tag %02x: status OK with count %u, expected every page, %u", c->tag,
          d1, c->arg[1]);
   if (d0 & 0xFFF00000u) fail("completion word 0 %08x has reserved bits set", d0);
-  space_account(c, status);
+  space_account(c);
   cmd_apply(c, status);
   X.cmd_head++;
   X.irq_must |= IRQ_CMD_DONE;

@@ -16,16 +16,17 @@
   // Walker commands with the free frames near the watermark
   // --------------------------------------------------------------------------
   // The frame pool holds 1,024 frames above a pool limit of 12,288 chunks.
-  // Near pages of pattern content, flagged incompressible, fill the frames
-  // up to the grow's 512, and a few cold compressible near pages are all that
-  // frame recovery can demote besides pages that the test promotes. Demand
-  // bursts touch fewer compressed and zero pages than FRAME_LOW_WM keeps for
-  // them, so no host write waits out its time-out.
+  // Near pages of pattern content, flagged incompressible, fill the 512
+  // frames that a grow to 16,384 chunks takes and more, and a few cold
+  // compressible near pages are all that frame recovery can demote besides
+  // pages that the test promotes. Each phase's bursts touch fewer compressed
+  // and zero pages than FRAME_LOW_WM keeps for them, so no host write needs
+  // to wait out its time-out.
   localparam int ShortHostPages = 4096;
   localparam int ShortChunks = 20480;
   localparam int ShortLimit = 12288;
   localparam int ShortGrowLimit = 16384;
-  localparam int ShortPattern = 800;
+  localparam int ShortPattern = 760;
   localparam int ShortCold = 64;
   localparam int ShortOkFirst = 1000;
   localparam int ShortOkPages = 40;
@@ -121,7 +122,7 @@
                      output int status, output int count);
     int margin;
     margin = ref_space_frames_margin(op, arg0, arg1);
-    $display("INFO %s: worst case leaves %0d frames above FRAME_LOW_WM + 64 at the push", what,
+    $display("INFO %s: worst case leaves %0d frames above the reserve and the held frames", what,
              margin);
     if (expect_short ? margin > 0 : margin - 2 * ShortDemandPages <= 0)
       tb_fail($sformatf("%s: a margin of %0d frames does not fit the case, shortage %0d", what,
