@@ -101,6 +101,9 @@ cache unit testbench, which runs those of ``MC_RUNS`` in
 ``dv/mcache/mcache.mk``, and observe the ports of that unit. A run is a check
 made by a tool other than the simulator. Status "run" marks a run that exists
 and passes in its make target, and "planned run" one that is not written yet.
+Status "seeds" marks a top-level test that passes but takes longer than a
+top-level run in CI may, so it runs only with ``make test-seeds`` and its
+result is given in the README.
 
 .. list-table::
    :header-rows: 1
@@ -1060,7 +1063,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13, HIC-RST-01 to HIC-RST-03
    * - ``random_mig_sched``
      - TC-HIC-155
-     - pending
+     - built
      - The backpressure, error injection and reset of ``random_mig`` on half
        the layout of HIC-PRF-04 (4,096 pages), with the bursts run from their
        own thread over every page so that every command is pushed under
@@ -1268,6 +1271,39 @@ and passes in its make target, and "planned run" one that is not written yet.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``random_mig_sched_full``
+     - TC-HIC-195
+     - seeds
+     - TC-HIC-155 on the whole table of HIC-PRF-04 (8,192 pages), with a
+       COMPACT of chunks 0 to 4,095 and a RESIZE shrink after the reset as
+       well as before it. The bursts over every page take the free frames to
+       the reserve, so RESIZE grows and RANGE_DISABLE commands end NO_SPACE.
+       Each such completion must be predicted by the reference model from
+       the rule of HIC-MIG-12, and the log gives the model's prediction for
+       every RESIZE and RANGE_DISABLE. Run with ``make test-seeds
+       TEST=random_mig_sched_full VARIANT=<n|f> SEEDS="1 2 3"
+       TB_RUN_TIMEOUT=3600``.
+     - HIC-MIG-12, HIC-MIG-15, HIC-CMD-08, HIC-CMD-09, HIC-CMD-10,
+       HIC-PG-05, HIC-RST-02
+   * - ``frame_shortage``
+     - TC-HIC-196
+     - pending
+     - A frame pool of 1,024 frames, 760 of them held by near pages flagged
+       incompressible and 64 by cold compressible near pages, with bursts of
+       one to eight beats on both ports over 20 compressed and 20 zero pages
+       in each phase. A RANGE_DISABLE of 40 pages with ``FRAME_LOW_WM`` at 8,
+       for which the worst case of HIC-MIG-12 leaves frames once the bursts
+       have touched every page of their set, must end OK with count 40. A
+       RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both
+       with ``FRAME_LOW_WM`` at 48 and a worst case that runs out at the
+       push, may end OK or NO_SPACE, and NO_SPACE only where the model
+       predicts it. Each command starts from a quiet point at which the model
+       takes the table. After the commands every page touched is read back,
+       and the longest read wait of the run is checked against HIC-MIG-15
+       with ``F = A`` (43,171 cycles), because no phase touches more pages
+       than its free frames.
+     - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
+       HIC-PG-05
 
 4 Requirement coverage
 ======================
@@ -1375,13 +1411,14 @@ test cases.
    * - HIC-MIG-11
      - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
    * - HIC-MIG-12
-     - TC-HIC-42, TC-HIC-161
+     - TC-HIC-42, TC-HIC-161, TC-HIC-195, TC-HIC-196
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
      - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160
    * - HIC-MIG-15
-     - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
+     - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
+       TC-HIC-195, TC-HIC-196
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

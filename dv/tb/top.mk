@@ -45,7 +45,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING :=
+TOP_TESTS_PENDING := frame_shortage
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.

@@ -411,12 +411,29 @@ this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
-  rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than the whole
-  pool, and no RESIZE after the reset, with every command kind and the
+  rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
+  and no RESIZE after the reset, with every command kind and the
   reset kept (429,896 cycles on N and 358,118 on F, seed 1). Seeds 2 and 3
   run outside CI with `make test-seeds` and passed on both variants on this
   landing's tree before the metadata cache merge (longest read waits 8,022
   to 10,054 cycles).
+- The full form, `random_mig_sched_full`, takes 1.20 to 1.27 million cycles
+  and 267 to 767 seconds a run on a loaded host, more than a top-level run
+  in CI may, so it runs only with `make test-seeds
+  TEST=random_mig_sched_full VARIANT=<n|f> SEEDS="1 2 3"
+  TB_RUN_TIMEOUT=3600`. On this landing's design it passed on seeds 1 to 3
+  of both variants with no checker failure. Five RESIZE grows and three
+  RANGE_DISABLE commands ended NO_SPACE (three on N seed 1, one on each
+  other run), every one predicted by the reference model. The longest read
+  waits were 10,653 to 12,897 cycles against 43,291 (MEASURE
+  `max_read_wait`). Held writes waited up to 298,198 cycles (MEASURE
+  `max_write_wait`), which only `ALLOC_TIMEOUT`, raised to 1,000,000 by the
+  test, bounds.
+- `frame_shortage` is pending on both variants (N seeds 1 and 2 run). After a
+  RANGE_DISABLE and a RESIZE grow end NO_SPACE, as the model predicts,
+  host requests stop completing: no handshake for over 20,000 cycles with
+  reads of near and zero pages pending, `STATUS.GAP` set and no command
+  running, until the watchdog ends the test.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -528,10 +545,11 @@ Section 3, where a finding has a number):
   `random_mig_sched` a RANGE_DISABLE and a RESIZE grow still ended NO_SPACE
   through a pause of four epoch ticks (DR-79 in part): the frame grace
   period now counts only accesses that reach a frame, but demand promotes
-  can still outrun demotion there. The shortened test in `make test` does
-  not run out of frames, so its NO_SPACE prediction (a worst case that
-  counts every touched compressed or zero page as taking a frame) has not
-  been exercised.
+  can still outrun demotion there. The model's NO_SPACE prediction (a worst
+  case that counts every touched compressed or zero page as taking a frame)
+  is exercised by `random_mig_sched_full` and `frame_shortage`. Under bursts
+  over every page it predicts a shortage for nearly every command, so there
+  it rejects only a NO_SPACE that comes within three epochs of the push.
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
   background pass as the longest job, and HIC-MIG-15 takes a read's job
