@@ -1566,6 +1566,43 @@ were shown with a failing case.
        demote candidates (HIC-MIG-11). They start ahead of it under the
        usual entry rules, from one cycle after the wait is seen.
      - ``random_reset_mig`` seed 3 on both variants
+   * - DR-130
+     - The runs of DR-79 on the fixes of DR-108 and DR-109. During a walk's
+       frame recovery, reads of compressed pages still promoted whenever the
+       head of the frame pool held a frame, so frames that demotion freed
+       could go to demand promotes ahead of the paused walk, which needs
+       more than ``FRAME_LOW_WM`` of them. The specification gave no state
+       from which a NO_SPACE for want of frames could be predicted, and its
+       margin left out the frees waiting in the allocator's free queue.
+     - major
+     - While a walk recovers frames, reads of compressed pages start no
+       promote and reads parked for a frame are released to decompress-only
+       jobs (HIC-PG-04), so recovered frames go only to the walk and to
+       writes, which are still served first. HIC-MIG-12 states both NO_SPACE
+       cases from a quiet point: for want of frames only when the free
+       frames there, less one for every page that can have taken a frame
+       since, are at most ``FRAME_LOW_WM + 73``. The migration checker
+       asserts that no read promote starts once recovery has run for 16
+       cycles. A walk stays paused, and can end NO_SPACE, while writes to
+       compressed and zero pages take frames as fast as demotion frees them.
+     - ``random_mig_sched_full`` seed 1 of both variants (N ran cycle for
+       cycle as before the change: its two grows met 6,414 near pages
+       against 6,144 frames, and recovery ran with no frame free, so the
+       walks ended NO_SPACE as predicted); ``frame_shortage`` N seed 1 (the
+       same as before the change up to its stall, DR-131)
+   * - DR-131
+     - ``frame_shortage`` N seed 1. A RESIZE grow ends NO_SPACE and keeps
+       its fence (HIC-CMD-08), the frames left above the fence are taken by
+       writes to zero and compressed pages, and with demotion off nothing
+       frees a frame again. The writes are held until ``ALLOC_TIMEOUT``
+       (1,000,000 in the test, HIC-PG-05), and reads of near and zero pages
+       stay pending behind them with the port taking no AR for over 20,000
+       cycles.
+     - major
+     - None yet. The fenced frames of this run were all held by pages, so
+       returning them at NO_SPACE would not have ended the wait. No bound of
+       HIC-MIG-15 covers a read that waits behind a held write.
+     - ``frame_shortage`` (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -155,7 +155,9 @@ variants (`make test`).
 - A walker move that is refused its frame at the reserve of HIC-MIG-12 is
   put back and the walk pauses, while frame recovery runs background
   demotion without its budget until the free count reaches
-  `FRAME_HIGH_WM` (`far_drain_frame_reserve`). Frees of frames wait for a
+  `FRAME_HIGH_WM` (`far_drain_frame_reserve`). During recovery reads of
+  compressed pages are served by decompress-only jobs, so the frames it
+  frees go to the walk and to writes. Frees of frames wait for a
   grace period that counts only the accesses that reach a frame, so reads
   waiting for a decompressor do not hold frames back (HIC-MIG-03).
 - A promote whose chunk read or frame write fails, or whose block is
@@ -541,15 +543,25 @@ Section 3, where a finding has a number):
   table, so a page made near by a promote is not found until its entry is
   written back, and it demotes whatever `POLICY_EN.DEMOTE` would while a
   walk is paused. `reconfig_bound_drain` ran on seeds 1 to 3
-  only on the walker change. Under the bursts of the earlier, 8,192-page form of
-  `random_mig_sched` a RANGE_DISABLE and a RESIZE grow still ended NO_SPACE
-  through a pause of four epoch ticks (DR-79 in part): the frame grace
-  period now counts only accesses that reach a frame, but demand promotes
-  can still outrun demotion there. The model's NO_SPACE prediction (a worst
-  case that counts every touched compressed or zero page as taking a frame)
-  is exercised by `random_mig_sched_full` and `frame_shortage`. Under bursts
-  over every page it predicts a shortage for nearly every command, so there
-  it rejects only a NO_SPACE that comes within three epochs of the push.
+  only on the walker change. While a walk recovers frames, reads of
+  compressed pages no longer promote (DR-130), but writes to compressed and
+  zero pages still take frames first, so a walk stays paused, and ends
+  NO_SPACE after four epoch ticks, while such writes take frames as fast as
+  demotion frees them. Under the bursts of `random_mig_sched_full` RESIZE
+  grows and RANGE_DISABLE commands still end NO_SPACE this way, where the
+  near pages outnumber the frames. No run has yet shown a read promote that
+  the change withheld, and the checker rule `no_read_promote_in_recovery`
+  has not been seen to fire on the design. The model's NO_SPACE prediction
+  follows HIC-MIG-12 and is exercised by `random_mig_sched_full` and
+  `frame_shortage`. Under bursts over every page it predicts a shortage for
+  nearly every command, so there it rejects only a NO_SPACE that comes
+  within three epochs of the push.
+- A RESIZE that ends NO_SPACE keeps its fence (HIC-CMD-08), so a failed grow
+  leaves its frames out of the frame pool until a later RESIZE completes
+  with status OK (DR-131). In `frame_shortage` the frames left were then
+  taken by held writes with demotion off, and reads of near and zero pages
+  waited behind those writes for over 20,000 cycles. HIC-MIG-15 gives no
+  bound for a read that waits behind a held write.
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
   background pass as the longest job, and HIC-MIG-15 takes a read's job
