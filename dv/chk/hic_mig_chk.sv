@@ -38,6 +38,8 @@ module hic_mig_chk #(
     input wire [     `HIC_MC_BANKS*`HIC_OS_W-1:0] mres_status,
 
     input wire                  ps_valid,
+    input wire                  ps_trig,
+    input wire                  frame_recover,
     input wire [CTX_W-1:0] ps_ctx,
     input wire [`HIC_MK_W-1:0] ps_kind,
     input wire [`HIC_PAGE_W-1:0] ps_page,
@@ -339,6 +341,20 @@ module hic_mig_chk #(
   promote_not_acquiring :
   assert property (ps_valid |-> !acquiring[ps_ctx] && !acquire_presented[ps_ctx])
   else $error("demand promote given context %0d with an ACQUIRE outstanding", ps_ctx);
+  // Read promotes during frame recovery (HIC-PG-04, HIC-MIG-12). A read
+  // decided in the cycles before recovery started may still reach its start,
+  // so the rule holds once recovery has run for RecoverSettle cycles.
+  localparam int RecoverSettle = 16;
+  int recover_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !frame_recover) recover_cycles <= 0;
+    else if (recover_cycles < RecoverSettle) recover_cycles <= recover_cycles + 1;
+  end
+
+  no_read_promote_in_recovery :
+  assert property (ps_valid && ps_trig |-> recover_cycles < RecoverSettle)
+  else $error("read promote of page %0d started while a walk recovers frames", ps_page);
+
   no_double_lock :
   assert property ((lock_set & locked) == '0);
   no_stray_release :
@@ -659,6 +675,8 @@ bind hic_mig hic_mig_chk #(
     .mres_code      (mres_code),
     .mres_status    (mres_status),
     .ps_valid       (ps_valid),
+    .ps_trig        (ps_trig),
+    .frame_recover  (frame_recover),
     .ps_ctx         (ps_ctx),
     .ps_kind        (ps_kind),
     .ps_page        (ps_page),
