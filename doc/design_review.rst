@@ -1585,11 +1585,13 @@ were shown with a failing case.
        asserts that no read promote starts once recovery has run for 16
        cycles. A walk stays paused, and can end NO_SPACE, while writes to
        compressed and zero pages take frames as fast as demotion frees them.
-     - ``random_mig_sched_full`` seed 1 of both variants (N ran cycle for
-       cycle as before the change: its two grows met 6,414 near pages
-       against 6,144 frames, and recovery ran with no frame free, so the
-       walks ended NO_SPACE as predicted); ``frame_shortage`` N seed 1 (the
-       same as before the change up to its stall, DR-131)
+     - ``random_mig_sched_full`` N seed 1 (passes, with two RANGE_DISABLE
+       commands and a grow ending NO_SPACE, each predicted). A run of the
+       same test with the change and one without it, on N seed 1 of an
+       earlier form, went cycle for cycle alike, most likely because
+       recovery there ran with no frame free, when no read can promote. A copy without the change
+       (planted, F seed 1) passed with ``no_read_promote_in_recovery``
+       silent, so no run yet drives that rule into its error path.
    * - DR-131
      - ``frame_shortage`` N seed 1. A RESIZE grow ends NO_SPACE and keeps
        its fence (HIC-CMD-08), the frames left above the fence are taken by
@@ -1599,8 +1601,8 @@ were shown with a failing case.
        stay pending behind them with the port taking no AR for over 20,000
        cycles.
      - major
-     - None yet. The fenced frames of this run were all held by pages, so
-       returning them at NO_SPACE would not have ended the wait. No bound of
+     - None yet. By the test's layout the fenced frames were all held by
+       pages, so returning them at NO_SPACE would not have ended the wait. No bound of
        HIC-MIG-15 covers a read that waits behind a held write.
      - ``frame_shortage`` (pending)
 

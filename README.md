@@ -549,9 +549,11 @@ Section 3, where a finding has a number):
   NO_SPACE after four epoch ticks, while such writes take frames as fast as
   demotion frees them. Under the bursts of `random_mig_sched_full` RESIZE
   grows and RANGE_DISABLE commands still end NO_SPACE this way, where the
-  near pages outnumber the frames. No run has yet shown a read promote that
-  the change withheld, and the checker rule `no_read_promote_in_recovery`
-  has not been seen to fire on the design. The model's NO_SPACE prediction
+  near pages outnumber the frames (two RANGE_DISABLE commands and a grow on
+  N seed 1, each predicted by the model). No run has yet shown a read
+  promote that the change withheld: a copy without it passed
+  `random_mig_sched_full` F seed 1 with the checker rule
+  `no_read_promote_in_recovery` silent. The model's NO_SPACE prediction
   follows HIC-MIG-12 and is exercised by `random_mig_sched_full` and
   `frame_shortage`. Under bursts over every page it predicts a shortage for
   nearly every command, so there it rejects only a NO_SPACE that comes
