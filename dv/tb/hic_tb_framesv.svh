@@ -157,9 +157,11 @@
             0);
     expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR);
 
-    // more than the frames and the reserve hold, with FRAME_LOW_WM at 48
+    // More than the frames and the reserve hold, with FRAME_LOW_WM at 48.
+    // Frame recovery may demote the pages of the first range from here on.
     policy_set(0, 0, 2, 32, 48, 96, ShortEpoch, 2);
     short_mark();
+    expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR | M_COMP | M_ZERO);
     short_command("RANGE_DISABLE short of frames", `HIC_CMD_RANGE_DISABLE, ShortOutFirst,
                   ShortOutPages, 1'b1, 1, status, count);
     if (count > ShortOutPages)

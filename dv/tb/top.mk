@@ -61,6 +61,7 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
+           $(TB_DIR)/hic_tb_framesv.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
