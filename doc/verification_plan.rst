@@ -1295,9 +1295,9 @@ result is given in the README.
        for which the worst case of HIC-MIG-12 leaves frames once the bursts
        have touched every page of their set, must end OK with count 40. A
        RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both
-       with ``FRAME_LOW_WM`` at 48 and a worst case that runs out at the
-       push, may end OK or NO_SPACE, and NO_SPACE only where the model
-       predicts it. Each command starts from a quiet point at which the model
+       with ``FRAME_LOW_WM`` at 48, background demotion of cold pages and a
+       worst case that runs out at the push, may end OK or NO_SPACE, and
+       NO_SPACE only where the model predicts it. Each command starts from a quiet point at which the model
        takes the table. After the commands every page touched is read back,
        and the longest read wait of the run is checked against HIC-MIG-15
        with ``F = A`` (43,171 cycles), because no phase touches more pages

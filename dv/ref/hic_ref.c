@@ -2661,6 +2661,9 @@ void ref_space_mark(int on, uint64_t cycle) {
 
 int ref_space_predicted(void) { return (int)S.predicted; }
 
+// Free frame count R of HIC-MIG-12 at the last mark
+int ref_space_free(void) { return (int)S.free_frames; }
+
 // Prediction of the last completion of a space-taking command: -1 when none
 // was judged since the mark, else 1 for a shortage
 int ref_space_last(void) { return S.last_short; }

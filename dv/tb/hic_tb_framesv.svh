@@ -19,9 +19,8 @@
   // Near pages of pattern content, flagged incompressible, fill the 512
   // frames that a grow to 16,384 chunks takes and more, and a few cold
   // compressible near pages are all that frame recovery can demote besides
-  // pages that the test promotes. Each phase's bursts touch fewer compressed
-  // and zero pages than FRAME_LOW_WM keeps for them, so no host write needs
-  // to wait out its time-out.
+  // pages that the test promotes. ALLOC_TIMEOUT is raised, so a write held
+  // for a frame waits for demotion to free one rather than answer SLVERR.
   localparam int ShortHostPages = 4096;
   localparam int ShortChunks = 20480;
   localparam int ShortLimit = 12288;
@@ -110,7 +109,7 @@
   task short_mark();
     flush_tables();
     ref_space_mark(1, cycle);
-    $display("INFO space mark at cycle %0d: %0d free frames", cycle, ref_free_frames());
+    $display("INFO space mark at cycle %0d: %0d free frames", cycle, ref_space_free());
   endtask
 
   // Runs a walker command under bursts. With expect_short clear the worst
@@ -158,8 +157,10 @@
     expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR);
 
     // More than the frames and the reserve hold, with FRAME_LOW_WM at 48.
-    // Frame recovery may demote the pages of the first range from here on.
-    policy_set(0, 0, 2, 32, 48, 96, ShortEpoch, 2);
+    // Background demotion of cold pages runs from here on, because once a
+    // command has ended NO_SPACE only demotion can give a held write its
+    // frame. It and frame recovery may demote the pages of the first range.
+    policy_set(0, 0, 2, 32, 48, 96, ShortEpoch, 3);
     short_mark();
     expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR | M_COMP | M_ZERO);
     short_command("RANGE_DISABLE short of frames", `HIC_CMD_RANGE_DISABLE, ShortOutFirst,

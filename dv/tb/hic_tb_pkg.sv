@@ -208,6 +208,7 @@ package hic_tb_pkg;
   );
   import "DPI-C" function int ref_space_predicted();
   import "DPI-C" function int ref_space_last();
+  import "DPI-C" function int ref_space_free();
   import "DPI-C" function void ref_dump_pending(input longint unsigned cycle);
   import "DPI-C" function int ref_space_frames_margin(
     input int op,
