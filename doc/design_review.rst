@@ -1593,18 +1593,21 @@ were shown with a failing case.
        (planted, F seed 1) passed with ``no_read_promote_in_recovery``
        silent, so no run yet drives that rule into its error path.
    * - DR-131
-     - ``frame_shortage`` N seed 1. A RESIZE grow ends NO_SPACE and keeps
-       its fence (HIC-CMD-08), the frames left above the fence are taken by
-       writes to zero and compressed pages, and with demotion off nothing
+     - ``frame_shortage`` N seed 1, in a first form with demotion off. A
+       RESIZE grow ends NO_SPACE and keeps its fence (HIC-CMD-08), writes to
+       zero and compressed pages take the frames left above it, and nothing
        frees a frame again. The writes are held until ``ALLOC_TIMEOUT``
-       (1,000,000 in the test, HIC-PG-05), and reads of near and zero pages
-       stay pending behind them with the port taking no AR for over 20,000
+       (1,000,000 in the test, HIC-PG-05), and reads of other pages stay
+       pending behind them with the port taking no AR for over 20,000
        cycles.
      - major
-     - None yet. By the test's layout the fenced frames were all held by
-       pages, so returning them at NO_SPACE would not have ended the wait. No bound of
-       HIC-MIG-15 covers a read that waits behind a held write.
-     - ``frame_shortage`` (pending)
+     - None yet. The held writes follow HIC-PG-05, and by the test's layout
+       the fenced frames were all held by pages, so returning them at
+       NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
+       a read that waits behind a held write, and a failed grow keeps its
+       frames out of the frame pool until a later RESIZE ends OK.
+     - ``frame_shortage`` (pending), which now runs its short phases with
+       demotion on
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

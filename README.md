@@ -564,10 +564,7 @@ Section 3, where a finding has a number):
   within three epochs of the push.
 - A RESIZE that ends NO_SPACE keeps its fence (HIC-CMD-08), so a failed grow
   leaves its frames out of the frame pool until a later RESIZE completes
-  with status OK (DR-131). In `frame_shortage` the frames left were then
-  taken by held writes with demotion off, and reads of near and zero pages
-  waited behind those writes for over 20,000 cycles. HIC-MIG-15 gives no
-  bound for a read that waits behind a held write.
+  with status OK (DR-131).
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
   background pass as the longest job, and HIC-MIG-15 takes a read's job
