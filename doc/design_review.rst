@@ -1592,6 +1592,8 @@ were shown with a failing case.
        recovery there ran with no frame free, when no read can promote. A copy without the change
        (planted, F seed 1) passed with ``no_read_promote_in_recovery``
        silent, so no run yet drives that rule into its error path.
+       ``frame_shortage`` N seed 1 passes (a RANGE_DISABLE of 200 pages
+       moves 160 and a grow none, both ending NO_SPACE as predicted).
    * - DR-131
      - ``frame_shortage`` N seed 1, in a first form with demotion off. A
        RESIZE grow ends NO_SPACE and keeps its fence (HIC-CMD-08), writes to
