@@ -1660,6 +1660,50 @@ were shown with a failing case.
        functions follow it. No RTL change.
      - ``lock_burst_comp_promote``, ``resize_shrink``, ``cmd_under_traffic``
        and ``random_mig_sched`` on both variants
+   * - DR-130
+     - The runs of DR-79 on the fixes of DR-108 and DR-109. During a walk's
+       frame recovery, reads of compressed pages still promoted whenever the
+       head of the frame pool held a frame, so frames that demotion freed
+       could go to demand promotes ahead of the paused walk, which needs
+       more than ``FRAME_LOW_WM`` of them. The specification gave no state
+       from which a NO_SPACE for want of frames could be predicted, and its
+       margin left out the frees waiting in the allocator's free queue.
+     - major
+     - While a walk recovers frames, reads of compressed pages start no
+       promote and reads parked for a frame are released to decompress-only
+       jobs (HIC-PG-04), so recovered frames go only to the walk and to
+       writes, which are still served first. HIC-MIG-12 states both NO_SPACE
+       cases from a quiet point: for want of frames only when the free
+       frames there, less one for every page that can have taken a frame
+       since, are at most ``FRAME_LOW_WM + 73``. The migration checker
+       asserts that no read promote starts once recovery has run for 16
+       cycles. A walk stays paused, and can end NO_SPACE, while writes to
+       compressed and zero pages take frames as fast as demotion frees them.
+     - ``random_mig_sched_full`` N seed 1 (passes, with two RANGE_DISABLE
+       commands and a grow ending NO_SPACE, each predicted). A run of the
+       same test with the change and one without it, on N seed 1 of an
+       earlier form, went cycle for cycle alike, most likely because
+       recovery there ran with no frame free, when no read can promote. A copy without the change
+       (planted, F seed 1) passed with ``no_read_promote_in_recovery``
+       silent, so no run yet drives that rule into its error path.
+       ``frame_shortage`` N seed 1 passes (a RANGE_DISABLE of 200 pages
+       moves 160 and a grow none, both ending NO_SPACE as predicted).
+   * - DR-131
+     - ``frame_shortage`` N seed 1, in a first form with demotion off. A
+       RESIZE grow ends NO_SPACE and keeps its fence (HIC-CMD-08), writes to
+       zero and compressed pages take the frames left above it, and nothing
+       frees a frame again. The writes are held until ``ALLOC_TIMEOUT``
+       (1,000,000 in the test, HIC-PG-05), and reads of other pages stay
+       pending behind them with the port taking no AR for over 20,000
+       cycles.
+     - major
+     - None yet. The held writes follow HIC-PG-05, and by the test's layout
+       the fenced frames were all held by pages, so returning them at
+       NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
+       a read that waits behind a held write, and a failed grow keeps its
+       frames out of the frame pool until a later RESIZE ends OK.
+     - ``frame_shortage`` (pending), which now runs its short phases with
+       demotion on
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

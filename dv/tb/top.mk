@@ -46,7 +46,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING :=
+TOP_TESTS_PENDING := frame_shortage
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
@@ -65,6 +65,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_holdv.svh \
            $(TB_DIR)/hic_tb_gracev.svh \
            $(TB_DIR)/hic_tb_djv.svh \
+           $(TB_DIR)/hic_tb_framesv.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
@@ -100,6 +101,10 @@ tb_seed_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
 # Added plusargs of a run, for example +dram_latency=90
 TB_PLUSARGS ?=
 TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED)) $(TB_PLUSARGS)
+
+# Wall-clock limit of one run in seconds. Runs outside CI, such as the long
+# form of random_mig_sched, may raise it.
+TB_RUN_TIMEOUT ?= 600
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -141,7 +146,7 @@ tb-build: $(TB_BUILD)/tb_n/Vhic_tb_top $(TB_BUILD)/tb_f/Vhic_tb_top
 define tb_run
 	@mkdir -p $(TB_BUILD)/tb_$(1)/log
 	@log=$(TB_BUILD)/tb_$(1)/log/$(2)$(if $(4),_seed$(4)).log; \
-	timeout 600 $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
+	timeout $(TB_RUN_TIMEOUT) $(TB_BUILD)/tb_$(1)/Vhic_tb_top +test=$(2) $(3) > $$$$log 2>&1; \
 	grep -E "^MEASURE" $$$$log | sed "s/^/MEASURE hic_top_$(1) $(2) /;s/MEASURE \(.*\) MEASURE/MEASURE \1/"; \
 	result=$$$$(grep -m1 -E "^(PASS|FAIL) " $$$$log); \
 	asserts=$$$$(grep -c "%Error" $$$$log); \

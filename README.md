@@ -165,7 +165,9 @@ variants (`make test`).
 - A walker move that is refused its frame at the reserve of HIC-MIG-12 is
   put back and the walk pauses, while frame recovery runs background
   demotion without its budget until the free count reaches
-  `FRAME_HIGH_WM` (`far_drain_frame_reserve`). Frees of frames wait for a
+  `FRAME_HIGH_WM` (`far_drain_frame_reserve`). During recovery reads of
+  compressed pages are served by decompress-only jobs, so the frames it
+  frees go to the walk and to writes. Frees of frames wait for a
   grace period that counts only the accesses that reach a frame, so reads
   waiting for a decompressor do not hold frames back (HIC-MIG-03).
 - A promote whose chunk read or frame write fails, or whose block is
@@ -422,12 +424,33 @@ this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
-  rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than the whole
-  pool, and no RESIZE after the reset, with every command kind and the
+  rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
+  and no RESIZE after the reset, with every command kind and the
   reset kept (429,896 cycles on N and 358,118 on F, seed 1). Seeds 2 and 3
   run outside CI with `make test-seeds` and passed on both variants on this
   landing's tree (MEASURE `max_read_wait` 8,019 and 8,382 cycles on N,
   9,680 and 8,736 on F).
+- The full form, `random_mig_sched_full`, takes 1.20 to 1.27 million cycles
+  and 267 to 767 seconds a run on a loaded host, more than a top-level run
+  in CI may, so it runs only with `make test-seeds
+  TEST=random_mig_sched_full VARIANT=<n|f> SEEDS="1 2 3"
+  TB_RUN_TIMEOUT=3600`. On this landing's design it passed on seeds 1 to 3
+  of both variants with no checker failure. Five RESIZE grows and three
+  RANGE_DISABLE commands ended NO_SPACE (three on N seed 1, one on each
+  other run), every one predicted by the reference model. The longest read
+  waits were 10,653 to 12,897 cycles against 43,291 (MEASURE
+  `max_read_wait`). Held writes waited up to 298,198 cycles (MEASURE
+  `max_write_wait`), which only `ALLOC_TIMEOUT`, raised to 1,000,000 by the
+  test, bounds.
+- `frame_shortage` is pending. It passes on seed 1 of N and seeds 1 to 3 of
+  F, where a RANGE_DISABLE of 200 pages (160 to 171 moved) and a RESIZE grow
+  end NO_SPACE as the model predicts, and the longest read waits are 3,583
+  to 11,771 cycles against 43,171 (`make test-seeds TEST=frame_shortage`,
+  MEASURE `max_read_wait`). On seeds 2 and 3 of N, after the RANGE_DISABLE
+  ends NO_SPACE, the quiet point finds eight chunks and eight frames used in
+  the bitmaps and named by no page. Without demotion after a NO_SPACE, held
+  writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
+  can wait behind them at the port, which HIC-MIG-15 does not bound.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -544,14 +567,24 @@ Section 3, where a finding has a number):
   table, so a page made near by a promote is not found until its entry is
   written back, and it demotes whatever `POLICY_EN.DEMOTE` would while a
   walk is paused. `reconfig_bound_drain` ran on seeds 1 to 3
-  only on the walker change. Under the bursts of the earlier, 8,192-page form of
-  `random_mig_sched` a RANGE_DISABLE and a RESIZE grow still ended NO_SPACE
-  through a pause of four epoch ticks (DR-79 in part): the frame grace
-  period now counts only accesses that reach a frame, but demand promotes
-  can still outrun demotion there. The shortened test in `make test` does
-  not run out of frames, so its NO_SPACE prediction (a worst case that
-  counts every touched compressed or zero page as taking a frame) has not
-  been exercised.
+  only on the walker change. While a walk recovers frames, reads of
+  compressed pages no longer promote (DR-130), but writes to compressed and
+  zero pages still take frames first, so a walk stays paused, and ends
+  NO_SPACE after four epoch ticks, while such writes take frames as fast as
+  demotion frees them. Under the bursts of `random_mig_sched_full` RESIZE
+  grows and RANGE_DISABLE commands still end NO_SPACE this way, where the
+  near pages outnumber the frames (two RANGE_DISABLE commands and a grow on
+  N seed 1, each predicted by the model). No run has yet shown a read
+  promote that the change withheld: a copy without it passed
+  `random_mig_sched_full` F seed 1 with the checker rule
+  `no_read_promote_in_recovery` silent. The model's NO_SPACE prediction
+  follows HIC-MIG-12 and is exercised by `random_mig_sched_full` and
+  `frame_shortage`. Under bursts over every page it predicts a shortage for
+  nearly every command, so there it rejects only a NO_SPACE that comes
+  within three epochs of the push.
+- A RESIZE that ends NO_SPACE keeps its fence (HIC-CMD-08), so a failed grow
+  leaves its frames out of the frame pool until a later RESIZE completes
+  with status OK (DR-131).
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
   background pass as the longest job, and a read's bound in HIC-MIG-15
