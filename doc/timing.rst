@@ -146,32 +146,18 @@ buffers it (Section 3.8).
 2 Unit results
 ==============
 
-The units of the following tables were synthesized in this landing with the
-parameters of variant F, by the unit step of ``make synth-top VARIANT=f``
-(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_arb``, ``hic_far`` and ``hic_port``
-these are the unit defaults, so ``make synth UNIT=<unit>`` maps the same
-netlist. ``hic_heat`` was also run with its defaults (``make synth
-UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
-gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``
-was not synthesized again, and its rows give the flat run of an earlier
-landing. ``hic_comp`` and ``hic_decomp`` were synthesized with ``make synth
-UNIT=hic_comp`` and ``make synth UNIT=hic_decomp`` (the unit defaults, which
-``hic_core`` keeps) after the storage changes of Section 2.4, and their rows
-give those runs. ``hic_port`` was synthesized again
-after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
-rows give that run. The ``hic_lock`` rows give ``make synth UNIT=hic_lock``
-after the storage changes of Section 4.1. ``hic_alloc`` (``make synth
-UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) was synthesized again after the size
-parameters reached the top level and the pinned-set commit wait was added,
-and after the fixes of Section 5.1, and its rows give that run.
-The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
-change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1`` after the copier changes of Section 5.3, and that
-section gives the run on the RTL before them. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
-(``make synth UNIT=hic_far SYN_PARAMS=FAR_EN=1``) were synthesized again on
-the merged RTL, with the far master's 32 transactions, and their rows give
-those runs. The ``hic_heat`` and ``hic_cfg`` runs came before those changes
-and were not made again.
+Every unit except ``hic_mig`` was synthesized again on the RTL with the
+per-unit reset gates of Section 1.3, with ``rst_n`` timed. ``hic_lock``,
+``hic_port`` and ``hic_mcache`` were run with ``make synth UNIT=<unit>``, whose
+unit defaults are the parameters of variant F for these units. The other
+units were mapped by the unit step of ``make synth-top VARIANT=f``
+(``build/synth/top_f/<unit>/``), with the parameters of Section 1.2.
+``hic_alloc`` was also run with its defaults (``make synth UNIT=hic_alloc``,
+``FAR_EN=0``), which gave 84,422 cells, 13,051 flops and 99 ps of setup
+slack. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
+SYN_PARAMS=FAR_EN=1`` after the copier changes of Section 5.3, before the
+reset gates. On the RTL with the reset gates ``make synth UNIT=hic_mig``
+misses by 918.8 ps in ``hic_mig_dj`` (Section 5.1).
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -180,94 +166,101 @@ Areas are in um2.
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 Unit                Run          Cells     Flops   Macros                                      Cell area  Macro area
 ==================  ===========  ========  ======  ==========================================  =========  ==========
-``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64,                      25,628     7,040
+``hic_lock``        this         207,768   19,924  16 fakeregfile_128x64,                      26,075     7,040
                                                    32 fakeregfile_32x46
-``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
-``hic_heat``        this         8,669     1,690   none                                        1,349      0
+``hic_mig``         earlier      256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
+``hic_heat``        this         9,154     1,690   none                                        1,427      0
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
-``hic_alloc``       this         91,716    13,070  none                                        12,167     0
-``hic_cfg``         this         24,880    5,244   none                                        3,762      0
-``hic_arb``         this         58,808    10,069  26 fakeregfile_32x46                        8,282      2,143
-``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727     6,600
-``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094     49,064
+``hic_alloc``       this         91,018    13,100  none                                        12,156     0
+``hic_cfg``         this         24,697    5,245   none                                        3,749      0
+``hic_arb``         this         59,162    10,069  26 fakeregfile_32x46                        8,300      2,143
+``hic_port``        this         191,736   26,749  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,942     6,600
+``hic_mcache``      this         303,733   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,690     49,064
                                                    11 fakeregfile_32x46
-``hic_comp``        this         330,762   24,094  448 fakeregfile_128x64,                     39,193     127,240
+``hic_comp``        this         330,437   24,094  448 fakeregfile_128x64,                     39,104     127,240
                                                    48 fakeregfile_32x46
-``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423     8,359
+``hic_decomp``      this         247,649   12,505  16 fakeregfile_128x64,                      26,444     8,359
                                                    48 fakeregfile_32x46
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
-slack and the path that sets the setup slack. A negative slack misses the
-3.0 ns clock.
+slack and the path that sets the setup slack, in picoseconds. A negative
+slack misses the 3.0 ns clock.
 
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        97       -32    ``dp_tag`` input through the park decision into the write
-                                    enable of a ``u_hold`` deadline register file
+``hic_lock``        -190     -32    ``ctx_active`` input through the spare context search, the
+                                    start grant and the held tag into the write enable of a
+                                    ``u_hold`` deadline register file
 ``hic_mig``         -7       -35    ``hc_promote_page`` input through the far promote drop to
-                                    ``hc_demote_ready``
+                                    ``hc_demote_ready`` (earlier run)
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
-``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
+``hic_alloc``       73       -14    ``ab_bound`` input through the frame pool growth into
                                     ``frame_free_reg``
-``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
-``hic_arb``         708      -35    ``m1_rid`` input to ``grr_data`` output
-``hic_port``        20       -35    ``rr_valid`` input into ``u_rd0.head_of_id``
-``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
-``hic_comp``        151      30     parse state into the source history read address
-``hic_decomp``      899      19     parser ``remaining_reg``
+``hic_cfg``         879      12     ``rst_n`` input to ``irq`` output
+``hic_arb``         633      -35    ``rst_n`` input to ``grr_data`` output
+``hic_port``        108      -35    ``rr_valid`` input into ``u_rd1.txn_valid_reg``
+``hic_mcache``      -96      -0.3   ``rst_n`` input through the bank dispatch to ``dp_valid``
+``hic_comp``        104      30     parse end state into the source history read address
+``hic_decomp``      758      19     ``rst_n`` input to ``xj_spare`` output
 ==================  =======  =====  ===================================================================
 
 2.1 Worst path of each group
 ----------------------------
 
 The following table gives the worst setup path of each path group for the
-units synthesized in this landing. Register names are those of the RTL.
+runs of Section 2, in picoseconds. The ``hic_mig`` rows are those of its
+earlier run. Register names are those of the RTL.
 
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
 ==============  =======  ======  ==========================================  ==========================================
-``hic_lock``    in2out   517     ``dp_tag[30]``                              ``fd_pop``
-``hic_lock``    in2reg   97      ``dp_tag[6]``                               ``u_hold`` deadline register file
-``hic_lock``    reg2out  614     ``u_table.busy_reg[16]``                    ``fd_pop``
-``hic_lock``    reg2reg  195     ``u_table.busy_reg[16]``                    ``u_hold`` deadline register file
+``hic_lock``    in2out   395     ``ctx_active[24]``                          ``fd_pop``
+``hic_lock``    in2reg   -190    ``ctx_active[24]``                          ``u_hold`` deadline register file
+``hic_lock``    reg2out  1,184   ``busy`` flops                              ``fd_pop``
+``hic_lock``    reg2reg  599     ``busy`` flops                              ``u_hold`` deadline register file
 ``hic_mig``     in2out   -7      ``hc_promote_page[1]``                      ``hc_demote_ready``
 ``hic_mig``     in2reg   97      ``xo_job[1]``                               ``u_copy.u_task.t_pending``
 ``hic_mig``     reg2out  693     ``ax_first``                                ``hc_demote_ready``
 ``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
-``hic_port``    in2out   823     ``rr_valid[0]``                             ``fr_ready``
-``hic_port``    in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
-``hic_port``    reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
-``hic_port``    reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_port``    in2out   692     ``rst_n``                                   ``lq_valid[0]``
+``hic_port``    in2reg   108     ``rr_valid[1]``                             ``u_rd1.txn_valid_reg``
+``hic_port``    reg2out  1,408   ``u_rd1.order_free_txn_reg``                ``s1_arready``
+``hic_port``    reg2reg  534     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_mcache``  in2out   -96     ``rst_n``                                   ``dp_valid[2]``
+``hic_mcache``  in2reg   56      ``rst_n``                                   ``u_park.mode_reg``
+``hic_mcache``  reg2out  238     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
+``hic_mcache``  reg2reg  318     park list occupied bits                     ``u_park.kind_reg``
 ``hic_heat``    in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``    in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``    reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
-``hic_heat``    reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
+``hic_heat``    reg2reg  1,216   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
 ``hic_far``     in2out   406     ``fq_addr[9]``                              ``fw_req``
 ``hic_far``     in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
 ``hic_far``     reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
 ``hic_far``     reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``   in2out   276     ``af_index[1]``                             ``af_ready``
-``hic_alloc``   in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``   reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
-``hic_alloc``   reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
-``hic_cfg``     in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
+``hic_alloc``   in2out   316     ``af_index[0]``                             ``af_ready``
+``hic_alloc``   in2reg   73      ``ab_bound[3]``                             ``frame_free_reg``
+``hic_alloc``   reg2out  366     ``u_engine.take_position_reg``              ``af_ready``
+``hic_alloc``   reg2reg  341     ``far_first_bit``                           ``ar_index``
+``hic_cfg``     in2out   879     ``rst_n``                                   ``irq``
+``hic_cfg``     in2reg   1,141   ``port_err_valid``                          ``dropped_reg``
 ``hic_cfg``     reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
 ``hic_cfg``     reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``     in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
-``hic_arb``     in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
+``hic_arb``     in2out   633     ``rst_n``                                   ``grr_data[0]``
+``hic_arb``     in2reg   957     ``rst_n``                                   ``u_port0.u_meta_wr_queue.storage``
 ``hic_arb``     reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
-``hic_arb``     reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
+``hic_arb``     reg2reg  1,632   ``meta_free_reg``                           ``meta_free_reg``
 ``hic_comp``    in2out   751     ``cx_ctx[2]``                               ``ci_ready``
-``hic_comp``    in2reg   997     ``cx_ctx[2]``                               ``u_parse`` candidate row read address
+``hic_comp``    in2reg   1,023   ``cx_ctx[2]``                               ``u_parse`` candidate row macro
 ``hic_comp``    reg2out  1,602   ``front_state_reg``                         ``ci_ready``
-``hic_comp``    reg2reg  151     ``u_parse.state_reg``                       ``u_source_history`` read address
-``hic_decomp``  in2out   990     ``xj_demand``                               ``xj_ready``
-``hic_decomp``  in2reg   1,405   ``xj_demand``                               ``xs_reason_reg``
+``hic_comp``    reg2reg  104     ``u_parse.end_state``                       ``u_source_history`` macro
+``hic_decomp``  in2out   758     ``rst_n``                                   ``xj_spare``
+``hic_decomp``  in2reg   1,243   ``rst_n``                                   ``u_parse.literal_left_reg``
 ``hic_decomp``  reg2out  1,432   ``u_parse.fill_reg``                        ``xi_ready``
-``hic_decomp``  reg2reg  899     ``u_parse.window_reg``                      ``u_parse.remaining_reg``
+``hic_decomp``  reg2reg  938     ``u_parse.literals_at0``                    ``u_parse.remaining_reg``
 ==============  =======  ======  ==========================================  ==========================================
 
 2.2 Cells per submodule
@@ -276,10 +269,11 @@ Unit            Group    Slack   Start                                       End
 The following table gives the cells of the submodules of ``hic_lock``,
 ``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
 submodules below it. The own logic of a unit is the logic outside its
-submodules. The rows of ``hic_lock`` come from the run of Section 2,
-those of ``hic_mig`` from the run of Section 2 after the copier change,
-and those of ``hic_far`` from the last landing's run, so the ``hic_far``
-rows do not add up to the totals of Section 2.
+submodules. The rows of ``hic_lock`` come from its run after the storage
+changes of Section 4.1, before the reset gates, those of ``hic_mig`` from
+its run after the copier change, and those of ``hic_far`` from an earlier
+landing's run, so the ``hic_lock`` and ``hic_far`` rows do not add up to
+the totals of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
