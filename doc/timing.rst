@@ -168,7 +168,7 @@ Unit                Run          Cells     Flops   Macros                       
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 ``hic_lock``        this         207,768   19,924  16 fakeregfile_128x64,                      26,075     7,040
                                                    32 fakeregfile_32x46
-``hic_mig``         earlier      256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
+``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
 ``hic_heat``        this         9,154     1,690   none                                        1,427      0
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
 ``hic_alloc``       this         91,018    13,100  none                                        12,156     0
@@ -194,7 +194,7 @@ Unit                Setup    Hold   Worst setup path
                                     start grant and the held tag into the write enable of a
                                     ``u_hold`` deadline register file
 ``hic_mig``         -7       -35    ``hc_promote_page`` input through the far promote drop to
-                                    ``hc_demote_ready`` (earlier run)
+                                    ``hc_demote_ready``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
 ``hic_alloc``       73       -14    ``ab_bound`` input through the frame pool growth into
@@ -734,54 +734,36 @@ Variant N was not run with every unit mapped.
 ------------------------
 
 The following table gives the paths from ``rst_n`` in the unit runs of
-``make synth-top VARIANT=f`` on the RTL of this landing, with the slack of the
-worst path to an output and to a flop, the worst hold slack and the loads of
-the ``rst_n`` net after flattening. The other units were not mapped.
+Section 2, with the slack of the worst path to an output and to a flop, the
+worst hold slack and the loads of the ``rst_n`` net after flattening, in
+picoseconds. The figures come from ``report_checks`` from ``rst_n`` on the
+netlists of those runs. ``hic_lock`` and ``hic_mig`` have no path from
+``rst_n`` to an output. The ``hic_alloc``, ``hic_cfg`` and ``hic_heat``
+rows give the variant F runs, and the variant N runs are within 100 ps of
+them.
 
 ==================  ==============  ==============  =====  =====
 Unit                To an output    To a flop       Hold   Loads
 ==================  ==============  ==============  =====  =====
-``hic_cfg``         877 (``irq``)   1,684           47     11
+``hic_cfg``         879 (``irq``)   1,669           51     13
 ``hic_heat``        948             1,553           53     10
 ``hic_far``         585             601             57     36
 ``hic_arb``         633             957             114    91
-``hic_alloc``       759             252             86     36
-``hic_port``        751             527             116    83
-``hic_mcache``      -1.7            233             65     36
+``hic_alloc``       807             203             90     37
+``hic_port``        692             623             123    91
+``hic_mcache``      -96             56              74     44
+``hic_lock``        none            1,601           127    55
+``hic_mig``         none            1,112           147    117
+``hic_comp``        990             1,642           72     51
+``hic_decomp``      758             1,243           133    112
 ==================  ==============  ==============  =====  =====
 
-The worst path of ``hic_cfg`` (877 ps) and of ``hic_arb`` (633 ps, to
-``grr_data``) now starts at ``rst_n``, below the figures of Section 2. The
-``hic_mcache`` path runs from ``rst_n`` through the admission gate of the
-input crossbar and the bank dispatch to ``dp_valid``, and it misses by
-1.7 ps between two port budgets.
+The ``hic_mcache`` path runs from ``rst_n`` through the reset gate of a bank
+(``dw_valid``) and the bank dispatch to ``dp_valid``, and it misses by
+95.5 ps between two port budgets. In the block the same path continues into
+``hic_lock`` (Section 3.6).
 
-The following table gives the linked netlists of variant F with ``hic_lock``,
-``hic_mig``, ``hic_comp`` and ``hic_decomp`` as port-only models, so the
-``rst_n`` loads of those four units are missing. The first column is the RTL
-before the reset gates, the second the RTL of this landing.
-
-==========================  ================  ================
-Figure                      Before            After
-==========================  ================  ================
-Loads of the ``rst_n`` net  317 (174 fF)      24 (18 fF)
-Worst ``rst_n`` setup       -713              -216
-``rst_n`` to an output      148               688
-Worst setup, all paths      -713              -216
-Total negative slack (ns)   -1,566            -41
-Worst hold                  -35               -35
-==========================  ================  ================
-
-Before the change, the unbuffered ``rst_n`` net took 559 ps with a slew of
-1,237 ps. Both worst paths run from ``rst_n`` through the return routing of
-``hic_arb`` (``rr_valid``, which ``rst_n`` gates) and the read return of
-``hic_port`` to the read enable of a read buffer macro of ``u_rd1``. After
-the change the ``hic_reset`` gate of ``hic_arb`` takes 116 ps to 91 loads,
-and the path misses by 216 ps. A unit run times this path against two
-900 ps budgets, so neither unit run finds it. A reset register alone, with
-no gate, met every ``rst_n`` path of this run (1,010 ps to an output and
-1,976 ps to a flop, and 46 ps worst overall), but it leaves each unit out of
-reset at the first clock edge (Hualpen-IMC Microarchitecture, Section 1).
+LINKED_RST_PLACEHOLDER
 
 3.8 Layout trial of ``hic_heat``
 --------------------------------
@@ -943,6 +925,18 @@ change made and the figure after it.
 ==============  ==========================================  ======  ==========================================  ======
 Unit            Path                                        Slack   Change                                      After
 ==============  ==========================================  ======  ==========================================  ======
+``hic_mig``     ``xo_line`` input through the match with    -919    none on the RTL of Section 2                not run
+                128 request tags, a 128-wide prefix and
+                the priority encoder to ``xo_ready``
+``hic_mig``     ``u_dj.job_state`` through the drain        -114    none on the RTL of Section 2                not run
+                arbiter and the drain index search into
+                ``u_dj.tag_valid`` and ``u_dj.job_next``
+``hic_lock``    ``ctx_active`` input through the spare      -190    none                                        not run
+                context search, the start grant and the
+                held tag into the ``u_hold`` deadline
+                register file write enables
+``hic_mcache``  ``rst_n`` input through the bank reset      -96     none                                        not run
+                gate and the bank dispatch to ``dp_valid``
 ``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
@@ -968,6 +962,30 @@ Unit            Path                                        Slack   Change      
                 ``u_hold.wake_reg``                                 registered, lane context and view
                                                                     reordered (Section 4)
 ==============  ==========================================  ======  ==========================================  ======
+
+The first four rows come from the unit runs of Section 2 on the RTL with the
+reset gates. ``make synth UNIT=hic_mig`` (unit defaults, 256,632 cells,
+40,209 flops) misses by 918.8 ps with -363,039 ps of total negative slack at
+1,528 endpoints, all in ``hic_mig_dj`` but for ``xo_ready`` itself: 1,044
+bits of the forward FIFO, 256 request tag valid bits and 224 bits of the
+next line of the jobs. Each decompressor output line is compared with all
+128 request tags, and the prefix and priority encoder of the matches decide
+``xo_ready`` and the forward FIFO push in the same cycle (-289 ps into the
+FIFO). The drain path reads the job state through the 32-way drain arbiter
+and a 128-way index search. With ``FAR_EN=1`` (the unit step of ``make
+synth-top VARIANT=f``, 260,072 cells) the unit misses on the same paths, by
+857.7 ps to ``xo_ready`` and by 103.3 ps on the drain path.
+
+The ``hic_lock`` path misses at 16 endpoints (-1,207 ps in all): the 8
+deadline register files of ``u_hold`` and the grace counts of
+``u_grace_frame`` (-59 ps) and ``u_grace`` (-31 ps). In the block
+``ctx_active`` is the busy state of ``hic_mig_ctx`` compared with idle, so it
+arrives long before its 900 ps budget, and the linked runs of Section 3.6
+time it as it is. With ``FAR_EN=0`` (variant N) the unit meets the clock
+with 29 ps on the same path. The ``hic_mcache`` path runs between two port
+budgets at 8 endpoints (``dp_valid`` and ``dp_kind``, -279 ps in all), and
+it missed by 1.7 ps in the run of Section 3.7 before the RTL changes that
+followed the reset gates.
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them
