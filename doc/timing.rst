@@ -676,59 +676,63 @@ register files are replaced by flops. The top-level parameters ``MC_MSHRS``,
 ``MC_WBUF``, ``COMP_ENGINES`` and ``DECOMP_ENGINES`` reach these unit
 parameters.
 
-3.6 Variant F with every unit mapped
-------------------------------------
+3.6 Linked variants with every unit mapped
+------------------------------------------
 
-After the merge of this landing, ``make synth-top VARIANT=f`` ran once more
-on the merged RTL (commit 3d1c873, whose RTL is that of the landing) with
-every unit mapped and no port-only model. The following table gives the
-unit runs it made, with the cell area of each run and the macro area of
-Section 1.1 in um2.
+``make synth-top VARIANT=f`` and ``make synth-top VARIANT=n`` ran with every
+unit mapped and no port-only model, on the RTL of Section 2. The unit
+netlists are those of Section 2, given through ``TOP_NETLIST_<unit>`` where
+``make synth UNIT=<unit>`` made them. Variant N takes the unit defaults of
+``hic_mig`` and ``hic_alloc`` and the variant N parameters of ``hic_cfg``,
+``hic_heat`` and ``hic_lock`` (Section 1.2). The linked variants were timed
+again with the ``hic_mig`` netlists of the decompress-only reply queue
+change of ``hic_mig_dj``, mapped in both variants by the unit step of
+``make synth-top``, and every other netlist unchanged. The following table
+gives the four runs. Slacks are in picoseconds.
 
-==================  =========  =======  =========  ==========  =======  =====
-Unit                Cells      Flops    Cell area  Macro area  Setup    Hold
-==================  =========  =======  =========  ==========  =======  =====
-``hic_cfg``         24,877     5,244    3,761      0           1,142    12
-``hic_heat``        9,154      1,690    1,427      0           766      15
-``hic_far``         47,801     8,599    6,871      494         403      -34
-``hic_arb``         59,162     10,069   8,300      2,143       752      -35
-``hic_alloc``       92,088     13,099   12,196     0           62       -14
-``hic_port``        190,559    26,617   25,803     6,600       193      -35
-``hic_mcache``      269,325    27,401   34,215     49,064      283      -0.3
-``hic_lock``        204,363    19,516   25,615     7,040       92       -33
-``hic_mig``         258,184    40,903   35,649     9,904       -10      -35
-``hic_comp``        330,437    24,094   39,104     127,240     104      30
-``hic_decomp``      247,342    12,505   26,423     8,359       938      19
-Units               1,733,292  189,737  219,364    210,845
-==================  =========  =======  =========  ==========  =======  =====
+==============================  ============  ============  ============  ============
+Figure                          N             F             N, reply      F, reply
+                                                            queue         queue
+==============================  ============  ============  ============  ============
+Worst setup slack               -1,055.9      -1,260.9      DJ_N_WNS      DJ_F_WNS
+Total negative slack (ns)       -7,780        -10,316       DJ_N_TNS      DJ_F_TNS
+Failing endpoints               31,555        32,696        DJ_N_EP       DJ_F_EP
+Of them in ``hic_lock``         30,793        31,906        DJ_N_LOCK     DJ_F_LOCK
+Worst reg2reg                   -704.8        -834.2        DJ_N_R2R      DJ_F_R2R
+Worst in2out                    694.4         688.2         DJ_N_I2O      DJ_F_I2O
+Worst reg2out                   1,408.2       1,408.2       DJ_N_R2O      DJ_F_R2O
+Worst hold                      -34.9         -34.9         DJ_N_HOLD     DJ_F_HOLD
+Worst through ``xo_line``       244.5         311.9         DJ_N_XO       DJ_F_XO
+==============================  ============  ============  ============  ============
 
-The units hold 430,209 um2 in all, of which the RAM macros take 49%. The 448
-``fakeregfile_128x64`` of ``hic_comp`` (hash tables, histories and candidate
-rows) alone take 123,284 um2. The top-level logic (23,672 cells and 2,824
-flops in this run) holds no macro, and its cell area is not part of these
-figures.
+The timing of the linked netlists took 2 to 6 minutes and at most 6.0 GB.
+The worst path of both variants starts at ``rst_n``, passes the reset gate
+of a ``hic_mcache`` bank (``dw_valid``) and the bank dispatch, and leaves
+``hic_mcache`` on ``dp_valid`` about 1,800 ps after the clock. In
+``hic_lock`` it goes through the dispatch valid of a lane, its action
+context, the start arbitration, the start of another lane and its held tag
+into the write enable of a deadline register file of ``hic_lock_hold``,
+about 1,930 ps more. Between flops the same ``hic_lock`` half starts at the
+miss handler state of ``hic_mcache`` (``u_mshr.state_reg``), through the
+free handler search of a bank. Nearly all failing endpoints are in
+``hic_lock``: the line state rows and dirty bits of ``hic_lock_table``, the
+hold planes and registers of ``hic_lock_hold``, the grace counts and the
+deadline register files. The unit runs do not see this path because their
+port budgets do not add up to one cycle. A ``hic_mcache`` output must
+arrive 900 ps before the clock, so it may leave as late as 2,100 ps, while
+``hic_lock`` assumes its inputs arrive 900 ps after the clock.
 
-The ``hic_mig`` unit run misses by 10 ps from ``hc_promote_page`` to
-``hc_demote_ready``, an input-to-output path between two 900 ps budgets.
+PORT_ALLOC_PLACEHOLDER
 
-The linked netlists miss 3.0 ns by 580 ps, with -1,389 ns of total negative
-slack, all in the reg2reg group. The worst path starts at the state of a
-miss handler of ``hic_mcache``, leaves ``hic_mcache`` through its dispatch
-after 1,700 ps, and ends 1,780 ps later at the write enable of a deadline
-register file of ``hic_lock_hold``, through the park decision of the lock
-table. The other groups meet the clock: in2reg with 42 ps (the read return
-of Section 3.2), in2out with 843 ps and reg2out with 1,419 ps. Hold is
--35 ps.
+Every path through the decompressor output meets the clock in the linked
+variants, because ``xo_line`` leaves ``hic_decomp`` from a flop. On the RTL
+of Section 2 the worst such path runs from ``xo_line`` through the request
+tag match of ``hic_mig_dj`` and ``xo_ready`` back into the output counter
+of a ``hic_decomp`` engine, with 244.5 ps (N) and 311.9 ps (F) of slack.
+The 918.8 ps miss of the ``hic_mig`` unit run (Section 5.1) comes from the
+two 900 ps port budgets on that path.
 
-The unit runs did not see this path because their port budgets do not add
-up to one cycle. A unit output must arrive 900 ps before the clock, so it
-may leave as late as 2,100 ps, while the unit that reads it assumes its
-inputs arrive 900 ps after the clock. The deadline register files of
-Section 4.1 put a write enable behind the park decision, which lengthened
-the lock half of the path. The remedy is RTL (a registered deadline write,
-or the dispatch of ``hic_mcache`` from flops) together with budgets that
-split the cycle between the two units, and it was not made in this landing.
-Variant N was not run with every unit mapped.
+DJ_PLACEHOLDER
 
 3.7 Paths from ``rst_n``
 ------------------------
@@ -763,35 +767,92 @@ The ``hic_mcache`` path runs from ``rst_n`` through the reset gate of a bank
 95.5 ps between two port budgets. In the block the same path continues into
 ``hic_lock`` (Section 3.6).
 
-LINKED_RST_PLACEHOLDER
+In the linked runs of Section 3.6 on the RTL of Section 2, the ``rst_n``
+net has 22 loads in variant N and 24 in variant F, the reset gates of the
+units and of the glue logic. The worst path from ``rst_n`` to a flop is the
+worst path of each run (-1,055.9 ps in N and -1,260.9 ps in F), through the
+reset gate of a ``hic_mcache`` bank into ``hic_lock``. To an output the worst
+path runs through the reset gate of ``hic_arb`` to ``m1_rready``, with
+694.4 ps (N) and 688.2 ps (F), and the worst hold slack from ``rst_n`` is
+241.4 ps (N) and 199.8 ps (F).
 
 3.8 Layout trial of ``hic_heat``
 --------------------------------
 
 ``hic_heat`` with ``FAR_EN=1 HOLD_CYCLES=0`` was taken through the stock
-OpenROAD flow for ASAP7 with ``syn/hic.sdc``, the WC and BC corners,
-``NUM_CORES=2`` and 50% utilization. With the default hold repair the flow
-stopped at clock tree synthesis (RSZ-0060, maximum buffer count) after
-inserting 2,139 hold buffers. Every input feeds a flop through two or three
-cells, and after the clock tree (92 to 188 ps of latency) the 50 ps minimum
-input delay and the 50 ps uncertainty leave those paths up to 119 ps short
-of hold. With hold repair turned off (``HOLD_SLACK_MARGIN=-300``) the flow
-ran to the end in 60 minutes, 53 of them in detailed routing, with at most
-3.7 GB, and the router ended with no DRC violation. The following table
-gives the routed figures in picoseconds.
+OpenROAD flow for ASAP7 with the WC and BC corners, ``NUM_CORES=2``, 50%
+utilization and a placement density of 0.60. The flow and its configuration
+are outside the project, and no ``make pnr`` target exists yet.
+
+With ``syn/hic.sdc`` as it stands, clock tree synthesis stops on hold repair
+(RSZ-0060, maximum buffer count). A run of the same configuration that
+skips hold repair (``HOLD_SLACK_MARGIN=-300``) up to clock tree synthesis
+shows why. Its clock tree reaches the flops 92 to 185 ps after the clock
+edge at the slow corner. The 875 input bits are timed from the ideal edge
+with their 50 ps minimum delay, and the 50 ps uncertainty is added on the
+capture side. An input that reaches a flop through two or three cells then
+misses hold by up to 126 ps at WC and 96 ps at BC, at 940 and 1,043
+endpoints. A hold buffer (BUFx2) adds about 25 ps at WC, so the repair needs
+about five buffers on each of these paths, several thousand in all, beyond
+the flow's limit of 20% of the instances. Between flops, hold misses by at
+most 9 ps (BC, 8 endpoints).
+
+In the block every input of ``hic_heat`` comes from a flop of another unit
+on the same clock tree, directly or through glue logic, so it cannot change
+before that flop's clock latency and clock-to-output delay have passed. The
+50 ps minimum input delay, measured from the ideal edge, leaves both out.
+The following table gives the input hold of the same database with other
+minimum input delays and with a hold uncertainty of 10 ps, timed in OpenSTA
+with placement parasitics. Slacks are in picoseconds.
+
+=================  ================  =====================  =====================
+Input delay (min)  Hold uncertainty  WC inputs failing      BC inputs failing
+=================  ================  =====================  =====================
+50                 50                940, worst -126        1,043, worst -96
+100                50                794, worst -76         792, worst -46
+150                50                708, worst -26         none
+200                50                none                   none
+50                 10                795, worst -86         799, worst -56
+100                10                774, worst -36         56, worst -6
+150                10                none                   none
+=================  ================  =====================  =====================
+
+The trial was then run to the end with one change, in a copy of the SDC: a
+minimum input delay of 150 ps. It lies between the least clock latency of
+that tree at the slow corner (92 ps) and the same latency plus the
+clock-to-output delay of a flop there (96 ps), and the 50 ps uncertainty is
+kept. Clock tree synthesis
+then inserted 718 hold buffers, and hold was met at both corners after it
+and after global routing. In that run the tree reaches the flops 148 to
+182 ps after the edge at WC and 92 to 122 ps at BC, and a flop's
+clock-to-output delay is 96 ps at WC and 47 ps at BC. A sender flop on the
+same tree therefore changes its output no earlier than 243 ps (WC) and
+139 ps (BC) after the edge, so the 150 ps delay is 93 ps pessimistic at WC
+and 11 ps optimistic at BC. Timed again with 139 ps at BC, the inputs keep
+8 ps of hold slack there (after global routing, placement parasitics).
+
+The following table gives the figures of that run after global routing,
+timed by OpenSTA in the flow's database with placement parasitics, in
+picoseconds. The ``rst_n`` net was buffered by the flow.
 
 =========================  ======  ======
 Figure                     WC      BC
 =========================  ======  ======
-Worst setup slack          471     846
-Worst hold slack           -95     -59
-``rst_n`` to a flop        1,290   1,734
-``rst_n`` to an output     753     965
-``rst_n`` worst hold       -82     -48
+Worst setup slack          447     823
+Worst hold slack           0.1     0.0
+Input hold slack           0.1     19
+``rst_n`` to a flop        1,364   1,750
+``rst_n`` to an output     738     958
+``rst_n`` worst hold       13      34
 =========================  ======  ======
 
-The flow buffered the ``rst_n`` net in four levels (39, 21, 12 and 23
-loads). The negative hold slack is the input hold of the previous paragraph.
+ROUTE_PLACEHOLDER
+
+The trial does not change ``syn/hic.sdc``. A minimum input delay that
+includes the clock latency of the sender holds only while the sender sits on
+a tree with at least that latency, which the layout of the whole block has
+to confirm. The unit runs of Section 2 keep the 50 ps figure and time the
+clock as ideal.
 
 4 ``hic_lock``
 ==============
