@@ -694,15 +694,15 @@ gives the four runs. Slacks are in picoseconds.
 Figure                          N             F             N, reply      F, reply
                                                             queue         queue
 ==============================  ============  ============  ============  ============
-Worst setup slack               -1,055.9      -1,260.9      DJ_N_WNS      DJ_F_WNS
-Total negative slack (ns)       -7,780        -10,316       DJ_N_TNS      DJ_F_TNS
-Failing endpoints               31,555        32,696        DJ_N_EP       DJ_F_EP
-Of them in ``hic_lock``         30,793        31,906        DJ_N_LOCK     DJ_F_LOCK
-Worst reg2reg                   -704.8        -834.2        DJ_N_R2R      DJ_F_R2R
-Worst in2out                    694.4         688.2         DJ_N_I2O      DJ_F_I2O
-Worst reg2out                   1,408.2       1,408.2       DJ_N_R2O      DJ_F_R2O
-Worst hold                      -34.9         -34.9         DJ_N_HOLD     DJ_F_HOLD
-Worst through ``xo_line``       244.5         311.9         DJ_N_XO       DJ_F_XO
+Worst setup slack               -1,055.9      -1,260.9      -1,055.9      -1,260.9
+Total negative slack (ns)       -7,780        -10,316       -7,876        -10,420
+Failing endpoints               16,562        17,279        16,936        17,681
+Of them in ``hic_lock``         15,800        16,489        15,800        16,489
+Worst reg2reg                   -704.8        -834.2        -704.8        -834.2
+Worst in2out                    694.4         688.2         694.4         688.2
+Worst reg2out                   1,408.2       1,408.2       1,408.2       1,408.2
+Worst hold                      -34.9         -34.9         -34.9         -34.9
+Worst through ``xo_line``       244.5         311.9         1,545.6       1,501.2
 ==============================  ============  ============  ============  ============
 
 The timing of the linked netlists took 2 to 6 minutes and at most 6.0 GB.
@@ -722,7 +722,17 @@ port budgets do not add up to one cycle. A ``hic_mcache`` output must
 arrive 900 ps before the clock, so it may leave as late as 2,100 ps, while
 ``hic_lock`` assumes its inputs arrive 900 ps after the clock.
 
-PORT_ALLOC_PLACEHOLDER
+Outside ``hic_lock`` the runs on the RTL of Section 2 fail at 581 (N) and
+582 (F) endpoints of ``hic_port``, at 53 and 80 of ``hic_alloc`` and at 128
+of ``hic_mig``. The ``hic_port`` path (-303.9 ps in N, -308.9 ps in F) runs
+from ``rst_n`` through the reset gate of ``hic_arb`` and ``rr_valid`` into
+the completion lanes and the transaction valid bits of a read channel. An
+earlier run with four port-only models found it at -216 ps. The
+``hic_alloc`` path (-263.7 ps in N, -357.0 ps in F) is the worst path of the
+run as far as the action context of a ``hic_lock`` lane, which then raises
+``fd_pop`` into the count of a frame cache of ``hic_alloc``. The ``hic_mig``
+endpoints are the drain search of ``hic_mig_dj`` (Section 5.1), -113.6 ps
+(N) and -103.3 ps (F).
 
 Every path through the decompressor output meets the clock in the linked
 variants, because ``xo_line`` leaves ``hic_decomp`` from a flop. On the RTL
@@ -732,7 +742,17 @@ of a ``hic_decomp`` engine, with 244.5 ps (N) and 311.9 ps (F) of slack.
 The 918.8 ps miss of the ``hic_mig`` unit run (Section 5.1) comes from the
 two 900 ps port budgets on that path.
 
-DJ_PLACEHOLDER
+With the reply queue of ``hic_mig_dj``, no endpoint of ``hic_mig`` fails in
+either variant, and the worst path through ``xo_line`` has more than
+1,500 ps of slack. A new path misses instead: the tags of the reply queue
+head (``u_dj.fq_tags_reg``) pass a 128-wide prefix and priority encoder to
+``fr_tag``, which leaves ``hic_mig`` about 1,630 ps after the clock, and
+``hic_port`` takes it through the completion lanes of a read channel into
+its transaction valid bits. It misses by 462.2 ps (N) and 472.5 ps (F),
+and it raises the failing endpoints of ``hic_port`` to 1,083 (N) and 1,112
+(F). The ``hic_mig`` unit run gives this path 418 ps (N) and 465 ps (F) of
+slack to the ``fr_tag`` output against its 900 ps budget. The worst path of
+both variants is unchanged.
 
 3.7 Paths from ``rst_n``
 ------------------------
@@ -821,32 +841,36 @@ The trial was then run to the end with one change, in a copy of the SDC: a
 minimum input delay of 150 ps. It lies between the least clock latency of
 that tree at the slow corner (92 ps) and the same latency plus the
 clock-to-output delay of a flop there (96 ps), and the 50 ps uncertainty is
-kept. Clock tree synthesis
-then inserted 718 hold buffers, and hold was met at both corners after it
-and after global routing. In that run the tree reaches the flops 148 to
-182 ps after the edge at WC and 92 to 122 ps at BC, and a flop's
-clock-to-output delay is 96 ps at WC and 47 ps at BC. A sender flop on the
-same tree therefore changes its output no earlier than 243 ps (WC) and
-139 ps (BC) after the edge, so the 150 ps delay is 93 ps pessimistic at WC
-and 11 ps optimistic at BC. Timed again with 139 ps at BC, the inputs keep
-8 ps of hold slack there (after global routing, placement parasitics).
+kept. Clock tree synthesis inserted 718 hold buffers and met hold at both
+corners, and the run took 100 minutes on a loaded host, 43 of them in
+detailed routing, with at most 3.1 GB. The router ended with no DRC
+violation. The following table gives the figures after global routing
+(placement parasitics) and after detailed routing (extracted parasitics),
+timed by OpenSTA in the flow's database, in picoseconds.
 
-The following table gives the figures of that run after global routing,
-timed by OpenSTA in the flow's database with placement parasitics, in
-picoseconds. The ``rst_n`` net was buffered by the flow.
+=========================  =========  =========  =========  =========
+Figure                     Global WC  Global BC  Routed WC  Routed BC
+=========================  =========  =========  =========  =========
+Worst setup slack          447        823        465        842
+Worst hold slack           0.1        0.0        20         -2.9
+Input hold slack           0.1        19         20         49
+``rst_n`` to a flop        1,364      1,750      1,362      1,754
+``rst_n`` to an output     738        958        748        970
+``rst_n`` worst hold       13         34         36         59
+=========================  =========  =========  =========  =========
 
-=========================  ======  ======
-Figure                     WC      BC
-=========================  ======  ======
-Worst setup slack          447     823
-Worst hold slack           0.1     0.0
-Input hold slack           0.1     19
-``rst_n`` to a flop        1,364   1,750
-``rst_n`` to an output     738     958
-``rst_n`` worst hold       13      34
-=========================  ======  ======
+After detailed routing two flop-to-flop paths of a sampling LFSR
+(``g_lane[2].lfsr_reg``) miss hold by 2.9 ps at BC. The routed clock tree
+differs from the estimate that the hold repair after global routing used,
+and the flow repairs no hold after detailed routing.
 
-ROUTE_PLACEHOLDER
+In the routed design the tree reaches the flops 125 to 148 ps after the
+edge at WC and 68 to 85 ps at BC, and a flop's clock-to-output delay is
+96 ps at WC and 47 ps at BC. A sender flop on the same tree therefore
+changes its output no earlier than 220 ps (WC) and 115 ps (BC) after the
+edge, so the 150 ps delay is 70 ps pessimistic at WC and 35 ps optimistic
+at BC. Timed again with those two figures, the inputs keep 90 ps (WC) and
+14 ps (BC) of hold slack.
 
 The trial does not change ``syn/hic.sdc``. A minimum input delay that
 includes the clock latency of the sender holds only while the sender sits on

@@ -373,11 +373,11 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; DJ_ROWunit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` before the reply queue change (-918.8, `xo_line` to `xo_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7 and 5.1 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` before the reply queue change (-918.8, `xo_line` to `xo_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7 and 5.1 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
-| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC, hold met at WC and BC after clock tree synthesis and global routing, setup +447 ps (WC) and +823 ps (BC); ROUTE_ROW | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
+| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
 port completed in 114 cycles (118 in variant F) (`make test-top`, test
@@ -626,8 +626,8 @@ Figures and checks that are missed or not run:
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
   Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
   port-only model, on the RTL with the reset gates): variant F misses by
-  1,260.9 ps with -10,316 ns of total negative slack at 32,696 endpoints,
-  and variant N by 1,055.9 ps with -7,780 ns at 31,555 endpoints. The worst
+  1,260.9 ps with -10,316 ns of total negative slack at 17,279 endpoints,
+  and variant N by 1,055.9 ps with -7,780 ns at 16,562 endpoints. The worst
   path runs from `rst_n` through the reset gate of a `hic_mcache` bank and
   its dispatch (`dp_valid`, about 1,800 ps after the clock) into the start
   arbitration of `hic_lock` and the write enable of a deadline register file
@@ -637,7 +637,15 @@ Figures and checks that are missed or not run:
   one cycle. A registered deadline write or a dispatch from flops, with
   budgets that split the cycle, would remove it, and neither was made. This
   is the third whole-variant attempt, so it is listed as a miss with these
-  figures. PORT_ALLOC_README DJ_README
+  figures. Outside `hic_lock`, `hic_port` fails from `rst_n` through the
+  reset gate of `hic_arb` and `rr_valid` (-309 ps), `hic_alloc` through
+  `fd_pop` at the end of the same `hic_mcache` and `hic_lock` chain (-357
+  ps), and `hic_mig` on the drain search of `hic_mig_dj` (-103 ps). With the
+  reply queue change of `hic_mig_dj` linked, no `hic_mig` endpoint fails and
+  every path through the decompressor output meets with more than 1,500 ps,
+  but a new path from the reply queue head tags through a 128-wide priority
+  encoder to `fr_tag` and into the read completion lanes of `hic_port`
+  misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged (total negative slack -10,420 ns in F and -7,876 ns in N).
 - Unit runs at 3.0 ns on the RTL with the reset gates (Hualpen-IMC Timing,
   Sections 2 and 5.1, `make synth UNIT=<unit>` and the unit step of `make
   synth-top VARIANT=f`): `hic_lock` misses by 189.8 ps from the `ctx_active`
@@ -659,7 +667,15 @@ Figures and checks that are missed or not run:
   stands the flow stops at clock tree synthesis on input hold repair
   (RSZ-0060), because the 50 ps minimum input delay leaves out the clock
   latency of the sending flop (92 to 185 ps) and several thousand hold
-  buffers would be needed. A trial with a minimum input delay of 150 ps in a copy of the SDC (93 ps before the earliest change of a sending flop on the same tree at WC, 11 ps after it at BC, where the inputs keep 8 ps of hold slack when timed with the earliest change) met hold at WC and BC after clock tree synthesis (718 hold buffers) and global routing. ROUTE_README The project's SDC was not changed.
+  buffers would be needed. A trial with a minimum input delay of 150 ps in a
+  copy of the SDC (70 ps before the earliest change of a sending flop on the
+  routed tree at WC and 35 ps after it at BC, where the inputs keep 14 ps of
+  hold slack when timed with the earliest change) met hold at WC and BC
+  after clock tree synthesis (718 hold buffers) and global routing, and
+  routed with no DRC violation, setup +465 ps (WC) and +842 ps (BC) and hold
+  +20 ps (WC) and -2.9 ps (BC). The BC miss is two flop-to-flop paths of a
+  sampling LFSR after detailed routing, which the flow does not repair. The
+  project's SDC was not changed.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
   linted and elaborated by `make reduced`, and `make reduced-test` runs
