@@ -439,6 +439,11 @@ did not finish. After 48 minutes it was still in the generic optimization of
 the flattened design, with 4.4 GB resident, when the host ran out of memory
 and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
 
+Sections 3.1 to 3.4 give earlier runs, with some units linked as port-only
+models and before the per-unit reset gates. Section 3.6 gives the linked
+variants with every unit mapped on the RTL with the reset gates, and its
+figures replace theirs.
+
 3.1 Variant F
 -------------
 
@@ -704,6 +709,14 @@ Worst reg2out                   1,408.2       1,408.2       1,408.2       1,408.
 Worst hold                      -34.9         -34.9         -34.9         -34.9
 Worst through ``xo_line``       244.5         311.9         1,545.6       1,501.2
 ==============================  ============  ============  ============  ============
+
+The unit netlists of the variant F run hold 1,773,227 cells and 194,676
+flops, with the ``hic_mig`` netlist of the RTL of Section 2 (``FAR_EN=1``,
+260,072 cells and 40,650 flops). Their standard cells take 224,566 um2 and
+their RAM macros 210,844 um2 (Section 1.1), 435,410 um2 in all, of which the
+macros take 48%. The top-level logic maps to 24,136 cells, the unit
+instances included, and 2,836 flops, and its area is not part of these
+figures.
 
 The timing of the linked netlists took 2 to 6 minutes and at most 6.0 GB.
 The worst path of both variants starts at ``rst_n``, passes the reset gate
@@ -1069,8 +1082,8 @@ arrives long before its 900 ps budget, and the linked runs of Section 3.6
 time it as it is. With ``FAR_EN=0`` (variant N) the unit meets the clock
 with 29 ps on the same path. The ``hic_mcache`` path runs between two port
 budgets at 8 endpoints (``dp_valid`` and ``dp_kind``, -279 ps in all), and
-it missed by 1.7 ps in the run of Section 3.7 before the RTL changes that
-followed the reset gates.
+it missed by 1.7 ps in an earlier run with the reset gates, before the RTL
+changes that followed them.
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them

@@ -600,29 +600,26 @@ Section 3, where a finding has a number):
   offered again, as read in the RTL; no test shows it.
 Figures and checks that are missed or not run:
 
-- Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
-  VARIANT=f` on the merged RTL): `hic_comp` 330,437 cells, `hic_mcache`
-  269,325, `hic_mig` 258,184 (312,998 before the copier change of this
-  landing), `hic_decomp` 247,342 (282,491), `hic_lock` 204,363 (297,909),
-  `hic_port` 190,559, `hic_alloc` 92,088, `hic_arb` 59,162, `hic_far`
-  47,801, `hic_cfg` 24,877, `hic_heat` 9,154 and the top level 23,672,
-  1,756,964 cells and 192,561 flops in all for variant F. Six units miss the aim of
-  150,000 cells a unit, and variant F misses its aims of 900,000 cells and
-  120,000 flops, after the storage changes of the last two landings (the
-  arbiter and host port in the last, the copier, lock table, compressor and
-  decompressor in this one). `hic_port` and `hic_mcache` also miss the
-  earlier aim of 120,000 after two attempts. What remains is mostly logic
-  searched or written in parallel every cycle: the lock table's line states
-  (95,589 cells) and hold planes (69,919), the migration contexts (98,446),
-  the copier's task table (48,725), the compressor's hash, encoder and
-  parse scans, and the hazard table of `hic_port` (38,796). In area the
-  eleven units of variant F hold 219,364 um2 of standard cells and 210,845
-  um2 of RAM macros (430,209 um2, the macros 49%); `hic_comp` holds
-  127,240 um2 of macros (448 `fakeregfile_128x64`) beside 39,104 um2 of
-  cells, and `hic_mcache` 49,064 beside 34,215. The macro area is the macro
-  count of each unit times the Liberty area of its macro, because that run
-  read only the standard-cell libraries in its statistics step, and the
-  top level's 23,672 cells are not in these area figures.
+- Area before placement (Hualpen-IMC Timing, Sections 2 and 3.6, the unit
+  runs of `make synth UNIT=<unit>` and `make synth-top VARIANT=f` on the RTL
+  with the reset gates): `hic_comp` 330,437 cells, `hic_mcache` 303,733,
+  `hic_mig` 260,072 (before the reply queue change of `hic_mig_dj`),
+  `hic_decomp` 247,649, `hic_lock` 207,768, `hic_port` 191,736, `hic_alloc`
+  91,018, `hic_arb` 59,162, `hic_far` 47,801, `hic_cfg` 24,697, `hic_heat`
+  9,154 and the top level 24,136, 1,797,363 cells and 197,512 flops in all
+  for variant F. Six units miss the aim of 150,000 cells a unit, and variant
+  F misses its aims of 900,000 cells and 120,000 flops, after the storage
+  changes of the last two landings. `hic_port` and `hic_mcache` also miss
+  the earlier aim of 120,000 after two attempts. What remains is mostly
+  logic searched or written in parallel every cycle: the lock table's line
+  states and hold planes, the migration contexts, the copier's task table,
+  the compressor's hash, encoder and parse scans, and the hazard table of
+  `hic_port`. In area the eleven units of variant F hold 224,566 um2 of
+  standard cells and 210,844 um2 of RAM macros (435,410 um2, the macros
+  48%); `hic_comp` holds 127,240 um2 of macros (448 `fakeregfile_128x64`)
+  beside 39,104 um2 of cells, and `hic_mcache` 49,064 beside 38,690. The
+  macro area is the macro count of each unit times the Liberty area of its
+  macro, and the top level's cells are not in these area figures.
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
   Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
   port-only model, on the RTL with the reset gates): variant F misses by
