@@ -1089,15 +1089,19 @@ were shown with a failing case.
        time of a walk, and no host request or started migration broke a
        rule.
      - minor
-     - Not fixed. An evacuate copies chunk lines without a decompressor
-       job, so the start rule of DR-80 is not the cause. Lock timelines of
-       the shrink on N seed 1 show evacuates whose commit waits for a grace
-       period (up to 5,683 cycles, with grace periods of up to 7,678 cycles
-       under these bursts) while they hold one of the four places of
-       HIC-MIG-11, and about 2.5 pages moved per grace period. The length of
-       the grace periods is the likely cause, shared with DR-79, and was not
-       proven.
-     - ``cmd_under_traffic`` on both variants, seeds 1 to 3
+     - Fixed with DR-125. An evacuate's commit waited for the chunk record
+       of the previous evacuate of its context, which waited for grace
+       periods of every demand access (up to 7,678 cycles under these
+       bursts) while the evacuate held one of the four places of
+       HIC-MIG-11. Records now leave their context for a grace queue, so no
+       commit waits for them. On N the first shrink moves 167 to 189 pages
+       in 37,745 to 42,050 cycles (4.0 to 5.0 pages per 1,000 cycles), where
+       the RTL before the fix moved 116 to 131 pages in 86,675 to 93,290
+       cycles (1.3 to 1.4) in the same testbench. On F it moves 83 to 91
+       pages in 21,540 to 24,760 cycles (3.6 to 3.9), against 68 to 83
+       pages in 37,955 to 46,390 cycles (1.8 to 1.9) before the fix.
+     - ``cmd_under_traffic`` on both variants, seeds 1 to 3, which reports
+       ``MEASURE walk_rate_shrink``
    * - DR-88
      - Variant F. A RANGE_DISABLE of 128 of 1,024 pages runs under random
        bursts over every tier while, with the reset policy, reads of most
@@ -1515,10 +1519,21 @@ were shown with a failing case.
        wait when the commit that can start a final pass is issued within 8
        cycles of a place leaving after the context saw all four places
        taken, so a count is evidence of a wait and not a measurement of it.
-       On N seed 1 two commits waited, the longest 304 cycles, and the
-       longest frame compact lock was 2,149 cycles against 116,506.
-     - ``walker_hold_wait`` on both variants, with ``walker_hold_cap`` and
-       ``hold_bounded`` active
+       On N seed 1 two commits waited, the longest 105 cycles, and the
+       longest frame compact lock was 2,039 cycles against 116,506. On F
+       its traffic brings no commit to such a wait.
+       ``walker_hold_place`` (a grow) and ``walker_hold_wait_far`` (a
+       FAR_DRAIN) show the wait at the ports. The DRAM model withholds
+       the responses to the third copies of lines, which only a final pass
+       makes, so four moves keep their places for 4,000 cycles, and every
+       other move that has had a commit cancelled must keep serving writes
+       at its source without committing or starting a final pass until the
+       responses are given. Over seeds 1 to 3 of both variants three or
+       four moves waited in each run, the longest 4,437 cycles against
+       ``W``.
+     - ``walker_hold_place`` on both variants, ``walker_hold_wait_far`` on
+       F, ``walker_hold_wait`` on N (its F run pending), with
+       ``walker_hold_cap`` and ``hold_bounded`` active
    * - DR-118
      - ``rst_n`` drove the synchronous reset and the port gates of every unit
        as one net from the chip port. In the linked netlists of variant F,
@@ -1566,6 +1581,85 @@ were shown with a failing case.
        demote candidates (HIC-MIG-11). They start ahead of it under the
        usual entry rules, from one cycle after the wait is seen.
      - ``random_reset_mig`` seed 3 on both variants
+   * - DR-120
+     - The INCR read of 64 lines of DR-104 on an idle block of 36 chunk
+       lines, with every near frame in use. Its line requests reach the
+       decompress-only jobs in the order of the metadata banks, and line 0
+       arrives after the job of line 27 has started but before it has sent
+       a line. A running job took only a line above the next one it would
+       produce, so line 0 opened a second job, both jobs read the 36 chunk
+       lines, and a block with a zero match offset wrote two
+       ``HIC_EC_MALFORMED`` records (HIC-PG-04, HIC-MIG-10). A request for
+       the next line of a running job, and a line of a malformed block's
+       first attempt requested before the retry produced it again, opened a
+       job in the same way.
+     - major
+     - A running job takes every line from the next one it will produce. A
+       request for the line on the decompressor output in the same cycle
+       is put in the reply queue with that line, and a failing job end sets
+       the next line back to 0 for the retry of HIC-MIG-08.
+     - ``mig dj_join`` unit test TC-HIC-170, and ``dj_read_order``
+       TC-HIC-175 on seeds 1 and 2 of both variants, whose reads a few
+       hundred cycles after the enable ran two jobs on seven of eight
+       seed and variant runs before the fix. ``dj_read_burst`` TC-HIC-158
+       passes before and after it.
+   * - DR-121
+     - ``make synth UNIT=hic_mig`` after DR-104: every decompressor output
+       line was compared with the 128 request tags, and a 128-wide prefix
+       and a priority encoder decided ``xo_ready`` in the same cycle. The
+       unit missed 3.0 ns by 919 ps from ``xo_line`` to ``xo_ready``, and
+       ``hic_mig_dj`` alone missed by 762 ps on that path, by 188 ps from
+       ``xo_line`` into the forward FIFO and by 68 ps on the drain search
+       into ``tag_valid``.
+     - major
+     - The forward FIFO is a two-slot reply queue whose slots hold a line
+       and the vector of tags it answers, so the tag search ends at the slot
+       write, the tag index is encoded at the head and ``xo_ready`` is the
+       free-slot flag. A draining job moves all its tags into one slot. A
+       line is offered on ``fr_*`` in the cycle after it leaves the
+       decompressor, so no cycle is added. Figures in Hualpen-IMC Timing,
+       Section 5.4.
+     - ``make synth UNIT=hic_mig_dj``, ``make synth UNIT=hic_mig``; ``make
+       test-mig``
+   * - DR-125
+     - 400 pages (10% near, 60% compressed, 30% zero), the DRAM model at a
+       fixed 100 cycles, a RANGE_DISABLE of pages 300 to 399 and one
+       single-beat read or write of every compressed and zero page on both
+       ports. A context commits a demand promote of a compressed page, and
+       its chunk record waits for two grace periods of every demand access,
+       each over 13,000 cycles because reads waiting for decompressor jobs
+       count in them. Five cycles later a host write starts a zero-page
+       promote in the same context, which looked idle, and its commit waits
+       for that record, so the lock is held 31,003 cycles against the
+       29,206 of HIC-MIG-14. Reads held behind such promotes waited up to
+       61,733 cycles on the reduced block.
+     - major
+     - A free record leaves its context as soon as the migration ends, to
+       the return queue when its grace period is over and otherwise to a
+       grace queue of 32 records for its class with its stamp. A context
+       keeps its record only while that queue is full, and is then neither
+       idle nor a spare entry for demand promotes (HIC-MIG-03, HIC-MIG-11).
+       No commit or release waits for an earlier record, and no lock time
+       holds a grace period of chunks. The migration checker asserts that
+       a commit and a demand promote start never find a record pending, and
+       follows every record through the grace queues to its return.
+     - ``mig_record_wait`` (unit test), which fails without the fix;
+       ``promote_load_grace`` on seeds 1 to 4 of both variants, with
+       zero-page promotes holding their lock at most 4,082 cycles (16,138
+       before the fix); ``cmd_under_traffic`` seeds 1 to 3 (DR-75)
+   * - DR-126
+     - HIC-MIG-15 took the start of a read's decompressor job within one
+       urgent pass (12,468 cycles at a latency of 90), while HIC-MIG-14
+       gives the urgent group's start wait as up to 528,470 cycles for 64
+       jobs on four engines. A read whose job waited longer than one pass
+       for its engine broke HIC-MIG-15 and no rule of HIC-MIG-14.
+     - minor
+     - HIC-MIG-15 adds the start wait ``D`` of HIC-MIG-14 to a read's bound
+       and shows that a read held by a compressed promote stays within it.
+       The bound table, the verification plan and the testbench's bound
+       functions follow it. No RTL change.
+     - ``lock_burst_comp_promote``, ``resize_shrink``, ``cmd_under_traffic``
+       and ``random_mig_sched`` on both variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -155,9 +155,8 @@ units were mapped by the unit step of ``make synth-top VARIANT=f``
 ``hic_alloc`` was also run with its defaults (``make synth UNIT=hic_alloc``,
 ``FAR_EN=0``), which gave 84,422 cells, 13,051 flops and 99 ps of setup
 slack. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1`` after the copier changes of Section 5.3, before the
-reset gates. On the RTL with the reset gates ``make synth UNIT=hic_mig``
-misses by 918.8 ps in ``hic_mig_dj`` (Section 5.1).
+SYN_PARAMS=FAR_EN=1`` after the reply queue change of Section 5.4, and
+Section 5.1 gives the run before that change.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -168,7 +167,7 @@ Unit                Run          Cells     Flops   Macros                       
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 ``hic_lock``        this         207,768   19,924  16 fakeregfile_128x64,                      26,075     7,040
                                                    32 fakeregfile_32x46
-``hic_mig``         this         256,653   40,684  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,404     9,904
+``hic_mig``         this         261,005   40,885  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,935     9,904
 ``hic_heat``        this         9,154     1,690   none                                        1,427      0
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
 ``hic_alloc``       this         91,018    13,100  none                                        12,156     0
@@ -193,7 +192,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_lock``        -190     -32    ``ctx_active`` input through the spare context search, the
                                     start grant and the held tag into the write enable of a
                                     ``u_hold`` deadline register file
-``hic_mig``         -7       -35    ``hc_promote_page`` input through the far promote drop to
+``hic_mig``         -110     -35    ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
@@ -211,8 +210,8 @@ Unit                Setup    Hold   Worst setup path
 ----------------------------
 
 The following table gives the worst setup path of each path group for the
-runs of Section 2, in picoseconds. The ``hic_mig`` rows are those of its
-earlier run. Register names are those of the RTL.
+runs of Section 2, in picoseconds. The ``hic_mig`` rows are those of
+Section 5.4. Register names are those of the RTL.
 
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
@@ -221,10 +220,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   -190    ``ctx_active[24]``                          ``u_hold`` deadline register file
 ``hic_lock``    reg2out  1,184   ``busy`` flops                              ``fd_pop``
 ``hic_lock``    reg2reg  599     ``busy`` flops                              ``u_hold`` deadline register file
-``hic_mig``     in2out   -7      ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``     in2reg   97      ``xo_job[1]``                               ``u_copy.u_task.t_pending``
-``hic_mig``     reg2out  693     ``ax_first``                                ``hc_demote_ready``
-``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
+``hic_mig``     in2out   -110    ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``     in2reg   74      ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
+``hic_mig``     reg2out  465     ``u_dj.fq_tags_reg``                        ``fr_tag``
+``hic_mig``     reg2reg  529     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
 ``hic_port``    in2out   692     ``rst_n``                                   ``lq_valid[0]``
 ``hic_port``    in2reg   108     ``rr_valid[1]``                             ``u_rd1.txn_valid_reg``
 ``hic_port``    reg2out  1,408   ``u_rd1.order_free_txn_reg``                ``s1_arready``
@@ -271,9 +270,9 @@ The following table gives the cells of the submodules of ``hic_lock``,
 submodules below it. The own logic of a unit is the logic outside its
 submodules. The rows of ``hic_lock`` come from its run after the storage
 changes of Section 4.1, before the reset gates, those of ``hic_mig`` from
-its run after the copier change, and those of ``hic_far`` from an earlier
-landing's run, so the ``hic_lock`` and ``hic_far`` rows do not add up to
-the totals of Section 2.
+the run after the copier change of Section 5.3, and those of ``hic_far``
+from an earlier landing's run, so the ``hic_lock`` and ``hic_far`` rows do
+not add up to the totals of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
@@ -692,7 +691,8 @@ netlists are those of Section 2, given through ``TOP_NETLIST_<unit>`` where
 ``hic_heat`` and ``hic_lock`` (Section 1.2). The linked variants were timed
 again with the ``hic_mig`` netlists of the decompress-only reply queue
 change of ``hic_mig_dj``, mapped in both variants by the unit step of
-``make synth-top``, and every other netlist unchanged. The following table
+``make synth-top``, and every other netlist unchanged. A later one-line
+change to the job compare of ``hic_mig_dj`` was not timed. The following table
 gives the four runs. Slacks are in picoseconds.
 
 ==============================  ============  ============  ============  ============
@@ -1023,11 +1023,11 @@ change made and the figure after it.
 ==============  ==========================================  ======  ==========================================  ======
 Unit            Path                                        Slack   Change                                      After
 ==============  ==========================================  ======  ==========================================  ======
-``hic_mig``     ``xo_line`` input through the match with    -919    none on the RTL of Section 2                not run
-                128 request tags, a 128-wide prefix and
+``hic_mig``     ``xo_line`` input through the match with    -919    reply queue of ``hic_mig_dj``               met
+                128 request tags, a 128-wide prefix and             (Section 5.4)
                 the priority encoder to ``xo_ready``
-``hic_mig``     ``u_dj.job_state`` through the drain        -114    none on the RTL of Section 2                not run
-                arbiter and the drain index search into
+``hic_mig``     ``u_dj.job_state`` through the drain        -114    reply queue of ``hic_mig_dj``               met
+                arbiter and the drain index search into             (Section 5.4)
                 ``u_dj.tag_valid`` and ``u_dj.job_next``
 ``hic_lock``    ``ctx_active`` input through the spare      -190    none                                        not run
                 context search, the start grant and the
@@ -1092,7 +1092,8 @@ costs one cycle of priority and no cycle on any transfer. They already leave
 budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
 that are registered every cycle, so the sums are now registered beside them
 from the same inputs and the checks see the same values in the same cycle.
-The ``hc_promote_page`` path misses by 0.3 to 5 ps between two port budgets,
+The ``hc_promote_page`` path missed by 0.3 to 5 ps between two port budgets
+in those runs and by 109.8 ps in the run of Section 5.4,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
@@ -1204,7 +1205,7 @@ allocation into the running free count              one with an AND-OR
 The third path appeared with the running free count, in the run before the
 last. The worst copier paths of the last run are ``xo_job`` into the pending
 count (97 ps), ``xo_job`` to ``xo_ready`` (201 ps) and ``co_ctx`` to
-``co_ready`` (383 ps). The unit misses the clock only on the
+``co_ready`` (383 ps). The unit missed the clock only on the
 ``hc_promote_page`` path of Section 5.1, outside the copier, by 1.8 ps in
 the split run and 7.2 ps in the last one, with no change to its logic. The
 hold slack of -35 ps is ``dj_entry`` into the entry macros of ``u_dj``.
@@ -1212,7 +1213,71 @@ hold slack of -35 ps is ``dj_entry`` into the entry macros of ``u_dj``.
 the largest parts, and ``hic_mig`` stays above the aim of 150,000 cells a
 unit.
 
-5.4 Earlier landings
+5.4 ``hic_mig`` decompress-only request table
+---------------------------------------------
+
+The decompress-only jobs keep their requests by host read tag (Hualpen-IMC
+Microarchitecture, Section 7.3). ``make synth UNIT=hic_mig`` with the unit
+defaults missed 3.0 ns by 918.8 ps on the RTL before this change, with
+-363 ns of total negative slack, from ``xo_line`` through ``hic_mig_dj`` to
+``xo_ready``. Each output line was compared with the 128 tags, and a 128-wide
+prefix and a priority encoder decided ``xo_ready`` in the same cycle. The
+same search missed by 289 ps into the forward FIFO, and the drain search
+of an ended job missed by 114 ps from ``job_state`` through the drain pick and
+a second 128-wide encoder into ``tag_valid``.
+
+The forward FIFO is now a reply queue of two slots, each holding a line and
+the vector of the tags it answers. The tag search of an output line ends at
+the write of the slot, the tag index is encoded from the head slot, and
+``xo_ready`` is the free-slot flag, so no input of the decompressor output
+reaches it through ``hic_mig_dj``. A draining job moves all its tags into
+one slot, which leaves no encoder on the drain path. The change adds no
+cycle, because a line is offered on ``fr_*`` in the cycle after it leaves the
+decompressor (Hualpen-IMC Design Review, DR-121). The following table gives
+``make synth UNIT=hic_mig_dj`` and ``make synth UNIT=hic_mig`` with the unit
+defaults before and after the change. The slack from the decompressor output is the worst slack of a path
+that starts at ``xo_valid``, ``xo_job``, ``xo_line`` or ``xo_data``, read
+with ``report_checks -from`` on the netlist of each run.
+
+===========================================  ============  ============
+Figure                                       Before        After
+===========================================  ============  ============
+Cells of ``hic_mig_dj``                      28,817        27,818
+Flops of ``hic_mig_dj``                      4,742         4,977
+Worst setup slack of ``hic_mig_dj`` (ps)     -761.7        321.3
+``hic_mig_dj`` from the decompressor (ps)    -761.7        1,022
+Cells of ``hic_mig``                         256,632       256,827
+Flops of ``hic_mig``                         40,209        40,444
+Worst setup slack of ``hic_mig`` (ps)        -918.8        -77.4
+``hic_mig`` from the decompressor (ps)       -918.8        104.9
+``xo_job`` to ``xo_ready`` in ``hic_mig``    -863.4        165.2
+===========================================  ============  ============
+
+In ``hic_mig_dj`` alone the worst path now runs from ``dj_line`` through the
+same-cycle join of a request into the head slot (321.3 ps). In ``hic_mig``
+the worst path from the decompressor output is ``xo_job`` into the pending
+count of the copier (104.9 ps), and the path to ``xo_ready`` runs from
+``xo_job`` through the copier's ``xo_drop``. The unit still misses by 77.4 ps, from
+the ``gp_count`` input through the free pick of ``hic_mig_ctx`` into
+``u_ctx.fp_abort_reg``, between an input budget and a register. That module
+is the same RTL in both runs, and the run before the change met the path
+with 109.6 ps while mapping ``u_ctx`` to 57,880 cells against 57,240 in this
+run. A second run of the same RTL gave the same netlist figures and the same
+-77.4 ps, so the mapping of ``u_ctx`` depends on the rest of the unit and
+not on the run. No change was made for that path.
+
+With the variant F parameters (``make synth UNIT=hic_mig
+SYN_PARAMS=FAR_EN=1``) the unit maps to 261,005 cells and 40,885 flops and
+misses by 109.8 ps on the ``hc_promote_page`` path of Section 5.1, from the
+input through the far promote drop to ``hc_demote_ready`` between two port
+budgets. The decompressor output meets the clock there with 130.4 ps
+(``xo_job`` into the pending count of the copier), and ``xo_ready`` with
+206.6 ps. A run of the RTL before the change with the same parameters, made
+for the whole-variant timing of Section 3, gave -857.7 ps on ``xo_ready``
+and -45.9 ps on the ``hc_promote_page`` path, which no part of this change
+reaches.
+
+5.5 Earlier landings
 --------------------
 
 The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two

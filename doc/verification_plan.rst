@@ -482,7 +482,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        decompress-only reads in flight and free-cache indices above the new
        limit. The layout of HIC-PRF-04 is cut to its first 4,096 pages, so
        each walk reads half the table. The longest read wait is checked
-       against HIC-MIG-15 (43,171 cycles).
+       against HIC-MIG-15 (571,641 cycles).
      - HIC-CMD-06, HIC-CMD-07, HIC-MEM-03, HIC-MEM-05, HIC-REG-05, HIC-MIG-15
    * - ``resize_grow``
      - TC-HIC-40
@@ -491,7 +491,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        write whose frame falls in the space handed over. The layout of
        HIC-PRF-04 is cut to its first 4,096 pages, so every page fits in a
        frame above the reserve after both grows (HIC-MIG-12). The longest
-       read wait is checked against HIC-MIG-15 (43,171 cycles).
+       read wait is checked against HIC-MIG-15 (571,641 cycles).
      - HIC-CMD-06, HIC-CMD-07, HIC-MIG-15
    * - ``resize_fail``
      - TC-HIC-41
@@ -662,7 +662,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        one frame, and ``ALLOC_TIMEOUT`` at 1,000. Fails when the hold
        checker times a wait for a frame past ``ALLOC_TIMEOUT + 16``, or when
        a read waits longer than the bound of HIC-MIG-15 for this traffic
-       (14,681 cycles). Reports ``MEASURE max_read_wait`` and ``MEASURE
+       (541,017 cycles). Reports ``MEASURE max_read_wait`` and ``MEASURE
        max_frame_wait``.
      - HIC-MIG-07, HIC-PG-04, HIC-PG-05, HIC-MIG-15
    * - ``lock_write_behind_commit``
@@ -1074,7 +1074,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        ends NO_SPACE ends the resizes of its phase. Every read and write
        response, completion record and both quiescent checks are checked
        against the model, and the longest read wait against HIC-MIG-15
-       (43,291 cycles). Seed 1 runs in ``make test`` on both variants, and
+       (573,041 cycles). Seed 1 runs in ``make test`` on both variants, and
        seeds 2 and 3 with ``make test-seeds``.
      - HIC-ORD-01, HIC-MIG-01, HIC-MIG-11, HIC-MIG-12, HIC-MIG-15,
        HIC-CMD-08, HIC-PG-05, HIC-RST-02, HIC-RST-03
@@ -1095,7 +1095,8 @@ and passes in its make target, and "planned run" one that is not written yet.
        together. Every read, completion record and status is checked, with
        the tables at both quiet points. ``ALLOC_TIMEOUT`` is raised as in
        ``random_mig``. The longest read wait is checked against HIC-MIG-15
-       (43,291 cycles).
+       (573,041 cycles), and the first shrink's pages and cycles are
+       reported (``MEASURE walk_rate_shrink``).
      - HIC-MIG-15, HIC-CMD-01 to HIC-CMD-04, HIC-CMD-06, HIC-CMD-09 to HIC-CMD-13,
        HIC-CMD-15, HIC-POL-02, HIC-MIG-01, HIC-MEM-05, HIC-ORD-01, HIC-ORD-10
    * - ``far_drain_read_job``
@@ -1109,7 +1110,7 @@ and passes in its make target, and "planned run" one that is not written yet.
        pages stay compressed, and the written pages, the pages read after
        the drain and the far pages end near. Variant N: FAR_DRAIN completes
        with BAD_COMMAND. The longest read wait is checked against
-       HIC-MIG-15 (43,051 cycles).
+       HIC-MIG-15 (570,241 cycles).
      - HIC-PG-04, HIC-CMD-11, HIC-MIG-15
    * - ``dj_read_burst``
      - TC-HIC-158
@@ -1123,6 +1124,28 @@ and passes in its make target, and "planned run" one that is not written yet.
        SLVERR for every line and writes exactly one ``HIC_EC_MALFORMED``
        record, and the pages stay compressed. The read counts are reported.
      - HIC-PG-04, HIC-MIG-08, HIC-MIG-10, HIC-ERR-05
+   * - ``dj_read_order``
+     - TC-HIC-175
+     - built
+     - Every frame of the frame pool holds a near page and promotion keeps
+       its reset enable and threshold, so reads of compressed pages are
+       served by decompress-only jobs. Four reads are made of pages whose
+       blocks take 37 chunk lines: an INCR read of 64 lines and a WRAP read
+       of 16 lines at line 0, each of a good block and of a block with a
+       zero match offset in its first sequence. Each is made on an idle
+       block long after its enable, once with the page's metadata entry
+       missing and once with it cached by an earlier read of line 63, and
+       once more on a block reset and brought up for it alone, a few
+       hundred cycles after ``CTRL`` enable and behind eight single-line
+       reads of near pages on the same port. Every DRAM read of the page's
+       chunks is counted by line. Each line of the block must be read once,
+       or twice for the malformed block, and no line after the block. Every
+       line of a good read is checked by the model, every line of a
+       malformed read must answer SLVERR, the malformed read must leave
+       exactly one ``HIC_EC_MALFORMED`` record with reason 1 and the good
+       read none, and the pages stay compressed. The read and record counts
+       are reported. It runs on seeds 1 and 2.
+     - HIC-PG-04, HIC-MIG-08, HIC-MIG-10, HIC-ERR-04
    * - ``mig_bg_decomp_starve``
      - TC-HIC-159
      - built
@@ -1187,6 +1210,43 @@ and passes in its make target, and "planned run" one that is not written yet.
        checker stays on. Then 300 bursts on the same layout with the full
        final checks. The test fails if no request is held before a reset.
      - HIC-RST-01 to HIC-RST-03
+   * - ``walker_hold_place``
+     - TC-HIC-200
+     - built
+     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
+       pages. Page ``k`` is written on its lines ``k``, ``k + 12`` and so
+       on, from two writers that each keep one full-line write in flight,
+       so every move has its commits cancelled. A move copies a line at
+       most once a pass, so only a final pass makes the third copy of a
+       line. The DRAM model withholds the responses to those copies, and
+       the first four moves in a final pass keep their places for 4,000
+       cycles before the responses are given. The test then requires
+       exactly four moves in a final pass, each with a host write left
+       unanswered for at least 3,800 of those cycles. No other move that
+       has had a commit cancelled (a line copied twice) may commit in that
+       time, and a fifth final pass would have been held as well. A move that has
+       made no copy for 500 cycles counts as waiting and must serve at
+       least four writes at its source in DRAM meanwhile. At least one move
+       must wait. After the responses, each waiting move must go on within
+       ``W`` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) of its last
+       copy, no more than four pages may hold a write for over 1,000
+       cycles at any time, the migration checker must count a commit that
+       waited for a place, and every frame compact must end within
+       ``B + W``. The longest wait is reported as ``MEASURE
+       hold_place_port_wait_max``.
+     - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14
+   * - ``walker_hold_wait_far``
+     - TC-HIC-201
+     - built
+     - Variant F: the test of TC-HIC-200 with a FAR_DRAIN of 12 far pages
+       in place of the grow. A write to a far page that has not committed
+       can be served only at the far source, so every answered write of a
+       waiting promote counts as served there, and the first demand write
+       of the page that reaches DRAM marks its commit. Each waiting promote
+       must go on within 116,506 cycles, and every walker promote from far
+       must end within 203,806 cycles. Variant N has no far tier, and there
+       the FAR_DRAIN must complete BAD_COMMAND with count 0.
+     - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14, HIC-CMD-11
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1268,6 +1328,36 @@ and passes in its make target, and "planned run" one that is not written yet.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``mig_dj_join``
+     - TC-HIC-170
+     - built
+     - Migration unit testbench (``make test-mig``, test ``dj_join``, seeds
+       1 and 2), with a decompressor model that yields the page after the
+       last chunk line. A decompress-only read of line 5 starts a job, and
+       after the decompressor start a read of line 0 follows before any
+       output line. The output is held at line 10 while a read of line 10
+       arrives, and a read of line 11 is presented in the cycle in which
+       line 11 leaves. The job must start the decompressor once and read the
+       11 chunk lines once, and every read gets its line. The same reads of
+       lines 27, 0 and 5 of a block malformed on every attempt must start
+       the decompressor twice, read 22 chunk lines, answer SLVERR and write
+       one ``HIC_EC_MALFORMED`` record. A block malformed once, after four
+       output lines, takes a read of line 1 that arrives after the failing
+       job end into the retry, again with two starts and 22 chunk lines.
+     - HIC-PG-04, HIC-MIG-08, HIC-MIG-10
+   * - ``mig_record_wait``
+     - TC-HIC-180
+     - built
+     - Migration unit testbench (``make test-mig``, ``record_wait`` on seeds
+       1 and 2): a compressed promote commits while the grace period count of
+       every demand access is held, so its chunk record cannot be returned.
+       A zero promote then takes the lowest lock entry that the unit reports
+       free (``ctx_active`` low and no lock) and must commit within 2,000
+       cycles, with no chunk freed while the count is held. Once the count
+       runs again, both source chunks must be freed exactly once and the
+       zero page's frame must hold zeros. The migration checker follows
+       every record through the grace queues.
+     - HIC-MIG-03, HIC-MIG-11, HIC-MIG-14
 
 4 Requirement coverage
 ======================
@@ -1350,7 +1440,7 @@ test cases.
      - TC-HIC-01, TC-HIC-03, TC-HIC-07
    * - HIC-PG-04
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
-       TC-HIC-158
+       TC-HIC-158, TC-HIC-170, TC-HIC-175
    * - HIC-PG-05
      - TC-HIC-33, TC-HIC-38
    * - HIC-PG-06
@@ -1361,25 +1451,29 @@ test cases.
      - TC-HIC-35, TC-HIC-91, TC-HIC-92, TC-HIC-97, TC-HIC-102
    * - HIC-MIG-03
      - TC-HIC-60, TC-HIC-78, TC-HIC-79, TC-HIC-83, TC-HIC-86, TC-HIC-105,
-       TC-HIC-149
+       TC-HIC-149, TC-HIC-180
    * - HIC-MIG-04
      - TC-HIC-33, TC-HIC-61, TC-HIC-81, TC-HIC-105, TC-HIC-150
    * - HIC-MIG-05
-     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93
+     - TC-HIC-35, TC-HIC-60, TC-HIC-76, TC-HIC-77, TC-HIC-80, TC-HIC-93,
+       TC-HIC-200, TC-HIC-201
    * - HIC-MIG-06
      - TC-HIC-32, TC-HIC-62, TC-HIC-64, TC-HIC-71
    * - HIC-MIG-07
      - TC-HIC-31, TC-HIC-32, TC-HIC-62, TC-HIC-70 to TC-HIC-73
    * - HIC-MIG-08 to HIC-MIG-10
-     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158
+     - TC-HIC-34, TC-HIC-41, TC-HIC-61, TC-HIC-82, TC-HIC-83, TC-HIC-158,
+       TC-HIC-170, TC-HIC-175
    * - HIC-MIG-11
-     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165
+     - TC-HIC-52, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-165,
+       TC-HIC-200, TC-HIC-201
    * - HIC-MIG-12
      - TC-HIC-42, TC-HIC-161
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160
+     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-180,
+       TC-HIC-200, TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
    * - HIC-MD-01
@@ -1449,7 +1543,7 @@ test cases.
      - TC-HIC-43, TC-HIC-97, TC-HIC-108, TC-HIC-148
    * - HIC-CMD-11, HIC-CMD-12
      - TC-HIC-45, TC-HIC-60, TC-HIC-89, TC-HIC-90, TC-HIC-96, TC-HIC-97, TC-HIC-99, TC-HIC-107,
-       TC-HIC-110, TC-HIC-148, TC-HIC-157, TC-HIC-161
+       TC-HIC-110, TC-HIC-148, TC-HIC-157, TC-HIC-161, TC-HIC-201
    * - HIC-CMD-14
      - TC-HIC-39, TC-HIC-42, TC-HIC-47, TC-HIC-107
    * - HIC-CMD-15

@@ -751,8 +751,17 @@ module hic_mig_ctx_chk #(
     input wire [CONTEXTS-1:0] free_pend,
     input wire [CONTEXTS-1:0] free_grace,
     input wire [CONTEXTS-1:0] free_frame,
+    input wire [CONTEXTS-1:0] free_ready,
     input wire                fp_fire,
     input wire [   CTX_W-1:0] fp_ctx,
+    input wire                fp_push,
+    input wire [         1:0] fp_route,
+    input wire                fq_pop,
+    input wire                cq_pop,
+    input wire                s1_commit,
+    input wire [   CTX_W-1:0] commit_ctx,
+    input wire                ps_valid,
+    input wire [   CTX_W-1:0] ps_ctx,
     input wire [CONTEXTS-1:0] idle_vec,
     input wire [   CTX_W-1:0] new_ctx,
     input wire                ms_fire,
@@ -790,14 +799,78 @@ module hic_mig_ctx_chk #(
     end
   end
 
-  // A record that needs a grace period leaves for the free queue only after
-  // two periods have ended since its result, the step of this cycle included.
+  // A record that needs a grace period goes to the return queue from its
+  // context only after two periods have ended since its result, the step of
+  // this cycle included.
   wire step = free_frame[fp_ctx] ? step_frame : step_all;
   wire [2:0] periods_now = {1'b0, periods[fp_ctx]} + {2'd0, step && free_pend[fp_ctx]};
 
   free_after_grace :
-  assert property (fp_fire && free_grace[fp_ctx] |-> periods_now >= 3'd2)
+  assert property (fp_fire && free_grace[fp_ctx] && free_ready[fp_ctx] |-> periods_now >= 3'd2)
   else $error("context %0d freed after %0d grace periods", fp_ctx, periods_now);
+
+  // Records in the grace queues, each with the periods ended since its
+  // result. A record leaves its grace queue only after two, the step of
+  // that cycle included.
+  localparam logic [1:0] RouteFrame = 2'd1;
+  localparam logic [1:0] RouteChunk = 2'd2;
+  logic [2:0] frame_wait [$];
+  logic [2:0] chunk_wait [$];
+  logic [2:0] read_periods;
+  logic       read_grace;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_wait.delete();
+      chunk_wait.delete();
+      read_periods <= 3'd0;
+      read_grace   <= 1'b0;
+    end else begin
+      if (fq_pop) begin
+        free_frame_grace :
+        assert (frame_wait.size() != 0 && (frame_wait[0] + {2'd0, step_frame}) >= 3'd2)
+        else $error("frame record left its grace queue after %0d periods",
+                    (frame_wait.size() != 0) ? frame_wait[0] : 3'd0);
+        if (frame_wait.size() != 0) void'(frame_wait.pop_front());
+      end
+      if (cq_pop) begin
+        free_chunk_grace :
+        assert (chunk_wait.size() != 0 && (chunk_wait[0] + {2'd0, step_all}) >= 3'd2)
+        else $error("chunk record left its grace queue after %0d periods",
+                    (chunk_wait.size() != 0) ? chunk_wait[0] : 3'd0);
+        if (chunk_wait.size() != 0) void'(chunk_wait.pop_front());
+      end
+      foreach (frame_wait[i]) if (step_frame && frame_wait[i] < 3'd2) frame_wait[i] += 3'd1;
+      foreach (chunk_wait[i]) if (step_all && chunk_wait[i] < 3'd2) chunk_wait[i] += 3'd1;
+      if (fp_fire) begin
+        read_periods <= periods_now;
+        read_grace   <= free_grace[fp_ctx];
+      end else if (read_periods < 3'd2 && (fp_route == RouteFrame ? step_frame : step_all)) begin
+        read_periods <= read_periods + 3'd1;
+      end
+      if (fp_push && (fp_route == RouteFrame)) begin
+        frame_wait.push_back(((read_periods < 3'd2) && step_frame) ? read_periods + 3'd1 : read_periods);
+        grace_record_frame :
+        assert (read_grace)
+        else $error("record without a grace period queued for one");
+      end
+      if (fp_push && (fp_route == RouteChunk)) begin
+        chunk_wait.push_back(((read_periods < 3'd2) && step_all) ? read_periods + 3'd1 : read_periods);
+        grace_record_chunk :
+        assert (read_grace)
+        else $error("record without a grace period queued for one");
+      end
+    end
+  end
+
+  // A context takes a new migration only once its record has left, so a
+  // commit or release never finds the record of an earlier life.
+  commit_record_free :
+  assert property (s1_commit |-> !free_pend[commit_ctx])
+  else $error("commit of context %0d with a free record pending", commit_ctx);
+  promote_record_free :
+  assert property (ps_valid |-> !free_pend[ps_ctx])
+  else $error("demand promote on context %0d with a free record pending", ps_ctx);
 
   // A walker move or demote starts only on an idle context.
   start_on_idle :
@@ -817,8 +890,17 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
     .free_pend (free_pend),
     .free_grace(free_grace),
     .free_frame(free_frame),
+    .free_ready(free_ready),
     .fp_fire   (fp_fire),
     .fp_ctx    (fp_ctx),
+    .fp_push   (fp_push),
+    .fp_route  (fp_route_reg),
+    .fq_pop    (fq_pop),
+    .cq_pop    (cq_pop),
+    .s1_commit (s1_commit),
+    .commit_ctx(x),
+    .ps_valid  (ps_valid),
+    .ps_ctx    (ps_ctx),
     .idle_vec  (idle_vec),
     .new_ctx   (new_ctx),
     .ms_fire   (ms_fire),
@@ -829,7 +911,8 @@ bind hic_mig_ctx hic_mig_ctx_chk #(
 // Decompress-only requests
 // ============================================================================
 module hic_mig_dj_chk #(
-    parameter integer TAGS = 128
+    parameter integer TAGS  = 128,
+    parameter integer DATAW = `HIC_DATA_W
 ) (
     input wire                  clk,
     input wire                  rst_n,
@@ -837,27 +920,65 @@ module hic_mig_dj_chk #(
     input wire                  dj_ready,
     input wire [`HIC_TAG_W-1:0] dj_tag,
     input wire [      TAGS-1:0] tag_valid,
+    input wire                  xo_ready,
+    input wire                  push,
+    input wire [           1:0] fq_count,
+    input wire [      TAGS-1:0] head_tags,
+    input wire [      TAGS-1:0] tail_tags,
     input wire                  fv_valid,
-    input wire [`HIC_TAG_W-1:0] fv_tag
+    input wire                  fv_ready,
+    input wire [`HIC_TAG_W-1:0] fv_tag,
+    input wire [     DATAW-1:0] fv_data,
+    input wire [           1:0] fv_resp
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // tags of the reply queue slots in use
+  wire [TAGS-1:0] queued = ((fq_count != 2'd0) ? head_tags : {TAGS{1'b0}}) |
+      ((fq_count == 2'd2) ? tail_tags : {TAGS{1'b0}});
+  wire [$clog2(TAGS)-1:0] dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
+
   // Requests are kept by read tag, so a tag is never accepted twice.
   dj_read_tag :
   assert property (dj_valid |-> !dj_tag[`HIC_TAG_WRITE]);
   dj_tag_free :
-  assert property (dj_valid && dj_ready |->
-                   !tag_valid[{dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]}]);
+  assert property (dj_valid && dj_ready |-> !tag_valid[dj_index] && !queued[dj_index]);
   fv_read_tag :
   assert property (fv_valid |-> !fv_tag[`HIC_TAG_WRITE]);
+
+  // A tag waits in the table or in the queue, never in both.
+  queued_once :
+  assert property ((queued & tag_valid) == {TAGS{1'b0}});
+  slots_disjoint :
+  assert property ((fq_count == 2'd2) |-> ((head_tags & tail_tags) == {TAGS{1'b0}}));
+  head_holds_tag :
+  assert property ((fq_count != 2'd0) |-> (head_tags != {TAGS{1'b0}}));
+  tail_holds_tag :
+  assert property ((fq_count == 2'd2) |-> (tail_tags != {TAGS{1'b0}}));
+
+  // queue bounds, output ready from the free slot
+  queue_count :
+  assert property (fq_count != 2'd3);
+  queue_push :
+  assert property (push |-> (fq_count != 2'd2));
+  xo_ready_free :
+  assert property (xo_ready == (fq_count != 2'd2));
+  fv_valid_count :
+  assert property (fv_valid == (fq_count != 2'd0));
+
+  // a forwarded line waiting for its ready stays as it is
+  fv_hold :
+  assert property (fv_valid && !fv_ready |=>
+                   fv_valid && $stable(fv_tag) && $stable(fv_data) && $stable(fv_resp));
 
 endmodule
 
 bind hic_mig_dj hic_mig_dj_chk #(
-    .TAGS(Tags)
+    .TAGS (Tags),
+    .DATAW(DataW)
 ) u_hic_mig_dj_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -865,6 +986,14 @@ bind hic_mig_dj hic_mig_dj_chk #(
     .dj_ready (dj_ready),
     .dj_tag   (dj_tag),
     .tag_valid(tag_valid),
+    .xo_ready (xo_ready),
+    .push     (push),
+    .fq_count (fq_count_reg),
+    .head_tags(fq_tags_reg[0]),
+    .tail_tags(fq_tags_reg[1]),
     .fv_valid (fv_valid),
-    .fv_tag   (fv_tag)
+    .fv_ready (fv_ready),
+    .fv_tag   (fv_tag),
+    .fv_data  (fv_data),
+    .fv_resp  (fv_resp)
 );

@@ -65,6 +65,7 @@ module hic_mig_tb_top;
   logic [5:0] ld_line;
   logic gp_req;
   logic [3:0] gp_count = 0;
+  bit         grace_hold = 0;
   logic gp_frame_req;
   logic [3:0] gp_frame_count = 0;
   logic frame_recover;
@@ -400,6 +401,8 @@ module hic_mig_tb_top;
   pend_t pend[$];
   int latency_min = 4;
   int latency_span = 12;
+  int line_reads = 0;
+  bit fr_always = 0;
   logic [33:0] fail_addr = '1;
   int fail_left = 0;
   int reads_of_fail = 0;
@@ -410,6 +413,7 @@ module hic_mig_tb_top;
     if (rst_n) begin
       if (gr_valid && gr_ready) begin
         pend_t p;
+        line_reads++;
         p.due   = cycle + latency_min + $urandom_range(latency_span);
         p.slot  = gr_slot;
         p.data  = mem.exists(gr_addr) ? mem[gr_addr] : '0;
@@ -460,7 +464,7 @@ module hic_mig_tb_top;
     end
     gr_ready <= ($urandom_range(3) != 0);
     gw_ready <= ($urandom_range(3) != 0);
-    fr_ready <= ($urandom_range(3) != 0);
+    fr_ready <= fr_always || ($urandom_range(3) != 0);
   end
 
   // ----------------------------------------------------------------------------
@@ -712,7 +716,7 @@ module hic_mig_tb_top;
         lcr_line <= lc_line;
         lcr_go <= 1;
       end
-      if (cycle % 16 == 0) gp_count <= gp_count + 1;
+      if ((cycle % 16 == 0) && !grace_hold) gp_count <= gp_count + 1;
       if (cycle % 16 == 8) gp_frame_count <= gp_frame_count + 1;
       if (alloc_q.size() != 0) begin
         ar_valid <= 1;
@@ -752,6 +756,7 @@ module hic_mig_tb_top;
     logic [5:0] line;
     logic [DataW-1:0] data;
     bit last;
+    bit bad;
   } xout_t;
   xout_t xoq[$];
   int xs_pending_job = -1;
@@ -760,6 +765,12 @@ module hic_mig_tb_top;
   bit bad_input_ok = 0;
   int malformed_seed = -1;
   int malformed_left = 0;
+  // lines a malformed block yields before its failing sequence
+  int malformed_lines = 0;
+  // an output line of this number waits at the head while set
+  int xo_stop_line = -1;
+  int xo_lines = 0;
+  int same_cycle_joins = 0;
 
   always @(posedge clk) begin
     xs_valid <= 0;
@@ -795,8 +806,19 @@ module hic_mig_tb_top;
             if (djobs[i].got == djobs[i].lines && djobs[i].pseed == malformed_seed &&
                 malformed_left > 0) begin
               malformed_left--;
-              xs_pending_job = djobs[i].job;
-              xs_pending_ok  = 0;
+              for (int k = 0; k < malformed_lines; k++) begin
+                xout_t o;
+                o.job  = djobs[i].job;
+                o.line = k;
+                o.data = page_line(djobs[i].pseed, k);
+                o.last = (k == malformed_lines - 1);
+                o.bad  = 1;
+                xoq.push_back(o);
+              end
+              if (malformed_lines == 0) begin
+                xs_pending_job = djobs[i].job;
+                xs_pending_ok  = 0;
+              end
               djobs.delete(i);
               i--;
             end else if (djobs[i].got == djobs[i].lines) begin
@@ -806,6 +828,7 @@ module hic_mig_tb_top;
                 o.line = k;
                 o.data = page_line(djobs[i].pseed, k);
                 o.last = (k == 63);
+                o.bad  = 0;
                 xoq.push_back(o);
               end
               djobs.delete(i);
@@ -818,10 +841,14 @@ module hic_mig_tb_top;
           errors++;
         end
       end
+      if (xo_valid && xo_ready && dj_valid && dj_ready && xo_job[5] && xo_line == dj_line) begin
+        same_cycle_joins++;
+      end
       if (xo_valid && xo_ready) begin
+        xo_lines++;
         if (xoq[0].last) begin
           xs_pending_job = xoq[0].job;
-          xs_pending_ok  = 1;
+          xs_pending_ok  = !xoq[0].bad;
         end
         void'(xoq.pop_front());
       end
@@ -831,7 +858,8 @@ module hic_mig_tb_top;
   end
 
   always @(*) begin
-    xo_valid = rst_n && (xoq.size() != 0) && (xs_pending_job < 0);
+    xo_valid = rst_n && (xoq.size() != 0) && (xs_pending_job < 0) &&
+        !((xoq.size() != 0) && (xoq[0].line == xo_stop_line));
     xo_job   = (xoq.size() != 0) ? xoq[0].job : '0;
     xo_line  = (xoq.size() != 0) ? xoq[0].line : '0;
     xo_data  = (xoq.size() != 0) ? xoq[0].data : '0;
@@ -1140,6 +1168,107 @@ module hic_mig_tb_top;
     for (int li = 0; li < (length + 63) / 64; li++) begin
       mem[chunk_line(li<8?c0 : c1, li%8)] = block_line(pseed, li);
     end
+  endtask
+
+  // ----------------------------------------------------------------------------
+  // Late joins of a running decompress-only job
+  // ----------------------------------------------------------------------------
+  task automatic check_dj_counts(string step, int starts, int reads);
+    if (xj_count != starts || line_reads != reads) begin
+      $display("FAIL mig %s seed=%0d %s: %0d decompressor starts and %0d chunk line reads, expected %0d and %0d",
+               test_name, seed, step, xj_count, line_reads, starts, reads);
+      errors++;
+    end
+  endtask
+
+  // Requests of one block arrive after its job has started: line 0 before the
+  // first output line, the next line while the output waits, the line on the
+  // output in the same cycle, and a line that the first attempt of a
+  // malformed block produced before the retry. Each joins the running job.
+  task automatic run_dj_join();
+    int seen;
+    fr_always = 1;
+
+    // good block
+    xo_stop_line = 10;
+    read_only(PageRead, 8'h90, 5);
+    @(posedge clk iff (xj_valid && xj_ready));
+    seen = xo_lines;
+    read_only(PageRead, 8'h91, 0);
+    if (xo_lines != seen) begin
+      $display("FAIL mig %s seed=%0d an output line left before the line 0 request", test_name,
+               seed);
+      errors++;
+    end
+    @(posedge clk iff (xoq.size() != 0 && xoq[0].line == 10 && !xo_valid));
+    repeat (4) @(posedge clk);
+    read_only(PageRead, 8'h92, 10);
+    xo_stop_line <= 11;
+    @(posedge clk iff (xoq.size() != 0 && xoq[0].line == 11 && !xo_valid));
+    repeat (4) @(posedge clk);
+    dj_valid     <= 1;
+    dj_page      <= PageRead;
+    dj_entry     <= tt[PageRead];
+    dj_tag       <= 8'h93;
+    dj_line      <= 11;
+    xo_stop_line <= -1;
+    @(posedge clk);
+    dj_valid <= 0;
+    wait_idle(0, 0);
+    if (same_cycle_joins != 1) begin
+      $display("FAIL mig %s seed=%0d the line 11 request did not meet its output line", test_name,
+               seed);
+      errors++;
+    end
+    check_dj_counts("good block", 1, 11);
+    check_forward(8'h90, page_line(SeedRead, 5));
+    check_forward(8'h91, page_line(SeedRead, 0));
+    check_forward(8'h92, page_line(SeedRead, 10));
+    check_forward(8'h93, page_line(SeedRead, 11));
+    check_errors(8'h00, 0, 0);
+
+    // malformed twice: one job decodes twice and writes one record
+    fwd.delete();
+    xj_count = 0;
+    line_reads = 0;
+    malformed_seed = SeedRead;
+    malformed_left = 1000;
+    read_only(PageRead, 8'hA0, 27);
+    @(posedge clk iff (xj_valid && xj_ready));
+    read_only(PageRead, 8'hA1, 0);
+    read_only(PageRead, 8'hA2, 5);
+    wait_idle(0, 0);
+    check_dj_counts("malformed block", 2, 22);
+    check_forward(8'hA0, '0, 1);
+    check_forward(8'hA1, '0, 1);
+    check_forward(8'hA2, '0, 1);
+    check_errors(`HIC_EC_MALFORMED, PageRead, 1);
+
+    // the first attempt yields lines 0 to 3, then the retry decodes the block
+    fwd.delete();
+    err_codes.delete();
+    err_addrs.delete();
+    err_infos.delete();
+    xj_count = 0;
+    line_reads = 0;
+    malformed_left = 1;
+    malformed_lines = 4;
+    read_only(PageRead, 8'hB0, 2);
+    read_only(PageRead, 8'hB1, 30);
+    @(posedge clk iff (xs_valid && !xs_ok));
+    seen = xo_lines;
+    read_only(PageRead, 8'hB2, 1);
+    if (xo_lines != seen) begin
+      $display("FAIL mig %s seed=%0d the retry sent a line before the line 1 request", test_name,
+               seed);
+      errors++;
+    end
+    wait_idle(0, 0);
+    check_dj_counts("retried block", 2, 22);
+    check_forward(8'hB0, page_line(SeedRead, 2));
+    check_forward(8'hB1, page_line(SeedRead, 30));
+    check_forward(8'hB2, page_line(SeedRead, 1));
+    check_errors(8'h00, 0, 0);
   endtask
 
   task automatic run_smoke();
@@ -1527,6 +1656,66 @@ module hic_mig_tb_top;
       check_frame('h950, SeedOther, 0);
       check_forward(8'h23, page_line(SeedOther, 4));
       check_errors(8'h00, 0, 0);
+    end else if (test_name == "record_wait") begin
+      // A compressed promote commits while the grace period of every demand
+      // access is held, so its chunk record cannot be returned. A zero promote
+      // then takes the lock table's spare entry and must commit within its
+      // own pass, whichever context it is given.
+      automatic int first = spare_ctx();
+      automatic int second;
+      automatic int waited = 0;
+      grace_hold = 1;
+      start_promote(PagePromote, first, 'h950, 1, 8'h21, 5);
+      while (locked.exists(PagePromote) && waited < Timeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+      check_entry(PagePromote, near_entry('h950));
+      second = spare_ctx();
+      if (second < 0) begin
+        $display("FAIL mig %s seed=%0d no spare lock entry", test_name, seed);
+        errors++;
+      end else begin
+        locked[PageZero] = 1;
+        ctx_locked[second] = 1;
+        ps_valid <= 1;
+        ps_ctx   <= second;
+        ps_kind  <= `HIC_MK_PROMOTE_ZERO;
+        ps_page  <= PageZero;
+        ps_entry <= '0;
+        ps_frame <= 'h951;
+        ps_trig  <= 0;
+        @(posedge clk);
+        ps_valid <= 0;
+      end
+      waited = 0;
+      while (locked.exists(PageZero) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (locked.exists(PageZero)) begin
+        $display("FAIL mig %s seed=%0d zero promote on context %0d not committed in %0d cycles with the chunk grace period held (first context %0d)",
+                 test_name, seed, second, waited, first);
+        errors++;
+      end
+      if (freed_chunks.size() != 0) begin
+        $display("FAIL mig %s seed=%0d %0d chunks freed inside a held grace period", test_name,
+                 seed, freed_chunks.size());
+        errors++;
+      end
+      grace_hold = 0;
+      wait_idle(2, 0);
+      check_forward(8'h21, page_line(SeedPromote, 5));
+      check_entry(PageZero, near_entry('h951));
+      check_frame('h951, 0, 1);
+      if (!(freed_chunks.size() == 2 && freed_chunks[0] == 5 && freed_chunks[1] == 9 &&
+            freed_frames.size() == 0)) begin
+        $display("FAIL mig %s seed=%0d frees after the grace period: %0d chunks, %0d frames",
+                 test_name, seed, freed_chunks.size(), freed_frames.size());
+        errors++;
+      end
+      check_errors(8'h00, 0, 0);
     end else if (test_name == "evacuate_left") begin
       // A shrink to 0x3000 chunks. The walk reads PageLeft with chunks above
       // the new limit, but the page holds chunks below it by the time its
@@ -1585,6 +1774,8 @@ module hic_mig_tb_top;
       check_forward(8'h83, page_line(SeedRead, 60));
       check_forward(8'h84, page_line(SeedRead, 2));
       check_errors(8'h00, 0, 0);
+    end else if (test_name == "dj_join") begin
+      run_dj_join();
     end else if (test_name == "dj_burst") begin
       // every line of a 64-line read joins one job, on a good block and on a
       // malformed one, which decodes twice and writes one record

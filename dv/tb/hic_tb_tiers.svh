@@ -2584,8 +2584,9 @@
   // Host wait bounds outside HIC-PRF-04 (HIC-MIG-15)
   // --------------------------------------------------------------------------
   // Terms of the bound, with L the DRAM model's largest latency: A of
-  // HIC-MIG-14, one background pass B = 29,026 + 2L, one urgent pass
-  // P = 12,288 + 2L and a decompressor job of 1,025 sequences (HIC-ENG-02).
+  // HIC-MIG-14, one background pass B = 29,026 + 2L, the start wait D of an
+  // urgent decompressor job, one urgent pass P = 12,288 + 2L and a
+  // decompressor job of 1,025 sequences (HIC-ENG-02).
   localparam int WaitAllocCycles = 200;
   localparam int WaitJobCycles = 256 + 1025 + 16;
 
@@ -2593,16 +2594,22 @@
     return 64'd12288 + 2 * latency;
   endfunction
 
+  // D = (64 / 3)(J + 16), J = 24,576 + 2L, rounded up
+  function automatic longint unsigned urgent_start(int latency);
+    return (64 * (64'd24576 + 2 * latency + 16) + 2) / 3;
+  endfunction
+
   // A read under walker and background migrations with frames handed out
   // as they are asked for: F = A, H = B, then its own job.
   function automatic longint unsigned wait_bound_walk(int latency);
-    return WaitAllocCycles + 64'd29026 + 2 * latency + urgent_pass(latency) + WaitJobCycles;
+    return WaitAllocCycles + 64'd29026 + 2 * latency + urgent_start(latency) +
+        urgent_pass(latency) + WaitJobCycles;
   endfunction
 
   // A read of a compressed page that may lose frames to other requests
   // until its deadline, with no other migration: F = ALLOC_TIMEOUT + 16.
   function automatic longint unsigned wait_bound_frames(int timeout, int latency);
-    return timeout + 64'd16 + urgent_pass(latency) + WaitJobCycles;
+    return timeout + 64'd16 + urgent_start(latency) + urgent_pass(latency) + WaitJobCycles;
   endfunction
 
   task host_wait_begin();
@@ -4598,6 +4605,8 @@
       "lock_read_before_free":        test_lock_read_before_free();
       "lock_recopy_bound":            test_lock_recopy_bound();
       "walker_hold_wait":             test_walker_hold_wait();
+      "walker_hold_place":            test_walker_hold_place();
+      "walker_hold_wait_far":         test_walker_hold_wait_far();
       "lock_promote_partial_write":   test_lock_promote_partial_write();
       "lock_promote_err_after_write": test_lock_promote_err_after_write();
       "lock_promote_err_no_write":    test_lock_promote_err_no_write();
@@ -4617,7 +4626,9 @@
       "mig_share_starve":             test_mig_share_starve();
       "mig_bg_decomp_starve":         test_mig_bg_decomp_starve();
       "dj_read_burst":                test_dj_read_burst();
+      "dj_read_order":                test_dj_read_order();
       "cmd_under_traffic":            test_cmd_under_traffic();
+      "promote_load_grace":           test_promote_load_grace();
       default:                        run_pinned(name);
     endcase
   endtask

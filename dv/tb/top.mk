@@ -41,7 +41,8 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
-             demote_during_walk
+             demote_during_walk walker_hold_place walker_hold_wait_far promote_load_grace \
+             dj_read_order
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -61,6 +62,9 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
+           $(TB_DIR)/hic_tb_holdv.svh \
+           $(TB_DIR)/hic_tb_gracev.svh \
+           $(TB_DIR)/hic_tb_djv.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
@@ -93,7 +97,9 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) --timescale 1ps/1ps 
 # still fails the test.
 tb_seed_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1) \
                 +verilator+error+limit+1000
-TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED))
+# Added plusargs of a run, for example +dram_latency=90
+TB_PLUSARGS ?=
+TB_RUN_FLAGS = $(call tb_seed_flags,$(TB_SEED)) $(TB_PLUSARGS)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -165,7 +171,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
 TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2 \
-                         random_reset_mig:3
+                         random_reset_mig:3 dj_read_order:2
 TOP_SEED_RUNS_PENDING :=
 
 seed_test = $(word 1,$(subst :, ,$(1)))
@@ -205,7 +211,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cmd_under_traffic \
              mig_bg_decomp_starve \
              reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
-             reconfig_bound_disable mig_share_starve dj_read_burst \
+             reconfig_bound_disable mig_share_starve dj_read_burst dj_read_order \
              lock_commit_pinned_release_pinned lock_pinned_redirect_write compact \
              lock_grow_early_promote lock_shrink_decomp_read lock_fenced_promote_write demote \
              lock_meta_wb_reuse policy resize_fail init_flush heat_promote heat_demote \
@@ -215,7 +221,7 @@ TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cm
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
              heat_far_promote_drain lock_grow_redirected lock_resize_error_page lock_recopy_bound \
-             far_drain_read_job far_drain_frame_reserve
+             far_drain_read_job far_drain_frame_reserve walker_hold_place walker_hold_wait_far
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS)) \
                     $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(t),$(call seed_test,$(r))), \
                       $(call seed_target,$(r))))) \

@@ -94,7 +94,9 @@ variants (`make test`).
   copies its dirty lines again and commits
   (`lock_recopy_bound`, seeds 1 to 3 of both variants). Walker frame
   compacts and far promotes take one of the four hold places of HIC-MIG-11
-  for their final pass, which holds host writes.
+  for their final pass, which holds host writes. A move that finds the four
+  places taken keeps serving writes at its source until one is freed
+  (`walker_hold_place` on both variants, `walker_hold_wait_far` on F).
 - Every command kind pushed while random bursts run on both ports, two
   policy commits among them, with the tables checked at two quiet points
   (`cmd_under_traffic`, seeds 1 to 3 of both variants).
@@ -115,9 +117,12 @@ variants (`make test`).
   read's wait outside the conditions of HIC-PRF-04, which
   `lock_burst_comp_promote`, `resize_shrink`, `resize_grow`,
   `cmd_under_traffic`, `far_drain_read_job` and `random_mig_sched` check.
-- Migration contexts keep the free record of a finished migration until
-  its own grace period has passed, so a commit never waits for the frees
-  of other pages, and lock entries are shared between demand promotes and
+- The free record of a finished migration leaves its context for a grace
+  queue of its class (frames or chunks) with its stamp, so no commit or
+  release waits for the frees of an earlier migration of its context, and
+  a context that keeps its record while that queue is full takes no new
+  migration (HIC-MIG-03, `record_wait` of `make test-mig`, DR-125). Lock
+  entries are shared between demand promotes and
   the other migrations with `LOCK_RESERVE` entries kept for each side
   (Hualpen-IMC Interface Specification, HIC-MIG-11). A demand promote takes
   only the entry of an idle context, so an ACQUIRE still on its way to the
@@ -149,9 +154,14 @@ variants (`make test`).
   decompressor job that becomes urgent while it runs has its output lines
   raised for the rest of the job. A background decompressor job takes its
   start turn while urgent jobs wait (`mig_bg_decomp_starve`, DR-105).
-- Every line of one decompress-only read joins one job, so a 64-line read
-  of a block of 37 chunk lines reads it once, or twice with the retry, and a
-  malformed block writes one MALFORMED record (`dj_read_burst`).
+- Every line of one decompress-only read that reaches its job before the
+  job has produced it joins that job, also once the job is running, so a
+  64-line read of a block of 37 chunk lines reads it once, or twice with the
+  retry, and a malformed block writes one MALFORMED record (`dj_read_burst`,
+  DR-120, and the migration unit test `dj_join`).
+- The decompress-only jobs answer through a two-slot reply queue whose
+  slots hold a line and the tags it answers, so the tag search is off the
+  decompressor's `xo_ready` (DR-121).
 - A walker move that is refused its frame at the reserve of HIC-MIG-12 is
   put back and the walk pauses, while frame recovery runs background
   demotion without its budget until the free count reaches
@@ -373,10 +383,11 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` before the reply queue change (-918.8, `xo_line` to `xo_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7 and 5.1 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` (-918.8 before the reply queue change of `hic_mig_dj`, `xo_line` to `xo_ready` between two port budgets; after it -77.4 with its defaults, `gp_count` into `hic_mig_ctx`, and -109.8 with `FAR_EN=1`, `hc_promote_page` to `hc_demote_ready`, with every path from the decompressor output met) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7, 5.1 and 5.4 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
+| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
-| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | `lock_burst_comp_promote` 4,719 (N) and 5,725 (F) against 14,681; `resize_shrink` 8,549 and 6,273 and `resize_grow` 3,035 and 2,740 against 43,171; `cmd_under_traffic` 6,261 and 5,290 and `random_mig_sched` 8,104 and 7,345 against 43,291; `far_drain_read_job` 3,405 (F) against 43,051 (seed 1, a `make test` run of this landing's tree before the metadata cache merge) | `make test-top`, MEASURE `max_read_wait` |
+| longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
@@ -415,8 +426,8 @@ one outside make on a loaded host.
   pool, and no RESIZE after the reset, with every command kind and the
   reset kept (429,896 cycles on N and 358,118 on F, seed 1). Seeds 2 and 3
   run outside CI with `make test-seeds` and passed on both variants on this
-  landing's tree before the metadata cache merge (longest read waits 8,022
-  to 10,054 cycles).
+  landing's tree (MEASURE `max_read_wait` 8,019 and 8,382 cycles on N,
+  9,680 and 8,736 on F).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -427,13 +438,26 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
-- A walker frame compact or far promote waits for one of the four hold
-  places of HIC-MIG-11 before its final pass (DR-70). `walker_hold_wait`
-  shows such waits on N (2 waits, the longest 105 cycles) with
-  `walker_hold_cap` and `hold_bounded` active, but infers the wait from a
-  commit issued within 8 cycles of a place leaving. On F the same test saw
-  no commit wait on the merged design, so its F run is pending
-  (`TOP_TESTS_PENDING_F`).
+- `walker_hold_wait` infers the wait of a walker frame compact for a hold
+  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
+  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
+  writes bring no commit to such a wait, so its F run is pending
+  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
+  `walker_hold_wait_far` (F) show the wait at the ports instead.
+- Those two tests stretch the final passes of the four holders by
+  withholding their DRAM write responses for 4,000 cycles, which lies
+  outside the DRAM latency of HIC-PRF-04, so the measured waits of about
+  4,000 cycles are checked against `W` of HIC-MIG-14 as stated and not
+  against a bound for that latency. No wait for a place has been measured
+  at the ports under unstretched traffic, and the migration checker's
+  count of such waits (a commit within 8 cycles of a place leaving) found
+  two of the four waits seen at the ports on N seed 2.
+- A second write to a line that a final pass holds appears to stop every
+  later write of its host port until the commit. With two writes in flight
+  to one line of a page whose final pass the testbench stretched, writes to
+  five other pages of port 1 went unanswered for over 1,000 cycles. The
+  specification does not say whether requests to other pages may wait
+  behind such a write, and no committed test drives the case.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
@@ -443,14 +467,10 @@ Section 3, where a finding has a number):
 - `hic_alloc` takes a new request at most every second cycle (DR-72), and a
   request held on a lock wakes one cycle after the release (DR-71). No
   target covers the allocation rate.
-- The first RESIZE shrink of `cmd_under_traffic` moves 63 to 148 pages in
-  41,000 to 160,000 cycles (DR-75). Its evacuates run no decompressor job,
-  and their commits waited for grace periods of up to 7,678 cycles while
-  holding the four places of HIC-MIG-11. Long grace periods of the chunk
-  frees are the likely cause, not proven; the frame grace period of this
-  landing does not cover chunk frees. In the test's second phase demand promotes pages back
-  as fast as they are demoted, so its second shrink, RANGE_DISABLE and
-  FAR_DRAIN move only 0 to 2 pages, and it injects no errors.
+- In the second phase of `cmd_under_traffic` demand promotes pages back
+  as fast as they are demoted, so its second shrink and FAR_DRAIN move no
+  page and its RANGE_DISABLE 0 to 7 pages (seeds 1 to 3, both variants),
+  and it injects no errors.
 - The shrink's longest wait (2,040 of 2,861 cycles on N seed 1) is a wait
   for a free decompressor while all four run urgent work. Raising a running
   job's output lines when it becomes urgent (DR-59) did not change it. Reads
@@ -534,10 +554,19 @@ Section 3, where a finding has a number):
   been exercised.
 - The bounds of HIC-MIG-14 and HIC-MIG-15 are loose: a demand promote's
   bound is 545,388 cycles because the decompressor start wait takes one
-  background pass as the longest job, and HIC-MIG-15 takes a read's job
-  start within one urgent pass, which the start wait of HIC-MIG-14 does not
-  give for 64 urgent jobs, so the two rules are not reconciled. Measured
-  lock holds stay under 13,000 cycles and read waits under 9,000.
+  background pass as the longest job, and a read's bound in HIC-MIG-15
+  (about 571,000 cycles) takes that same start wait for its own job
+  (DR-126). Measured lock holds stay under 20,000 cycles and read waits
+  under 28,000 (`promote_load_grace`, seeds 1 to 4), so the checks are far
+  from their bounds. A grace period of chunks has no bound of its own below
+  that read bound, and it is no longer part of any lock time.
+- In `promote_load_grace` on the RTL of the grace queues, promotes of zero
+  pages hold their lock 2,115 to 4,082 cycles (13,028 to 16,138 before),
+  but promotes of compressed pages hold it 16,157 to 19,094 cycles (13,551
+  to 16,657 before) and reads wait up to 27,983 cycles (18,709 before),
+  seeds 1 to 4 of both variants. The cause of the longer compressed holds
+  and read waits was not traced, and it was not measured how often a
+  context keeps its record because its grace queue is full.
   `hold_bounded` takes a migration's kind at its ACQUIRE, and checks every
   compressed promote against the urgent figure, because it does not see
   whether a host request reached the page before its job started
@@ -642,7 +671,8 @@ Figures and checks that are missed or not run:
   every path through the decompressor output meets with more than 1,500 ps,
   but a new path from the reply queue head tags through a 128-wide priority
   encoder to `fr_tag` and into the read completion lanes of `hic_port`
-  misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged (total negative slack -10,420 ns in F and -7,876 ns in N).
+  misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged
+  (total negative slack -10,420 ns in F and -7,876 ns in N).
 - Unit runs at 3.0 ns on the RTL with the reset gates (Hualpen-IMC Timing,
   Sections 2 and 5.1, `make synth UNIT=<unit>` and the unit step of `make
   synth-top VARIANT=f`): `hic_lock` misses by 189.8 ps from the `ctx_active`
@@ -653,12 +683,16 @@ Figures and checks that are missed or not run:
   ps (857.7 ps with `FAR_EN=1`) before the reply queue change of
   `hic_mig_dj`, on the 128-tag match from `xo_line` to `xo_ready` between
   two port budgets, and by 113.6 ps on the drain search of `hic_mig_dj`
-  between flops. Mapping module by module gives no optimization across
-  module boundaries, and ABC runs with no delay target. Hold slack before
-  placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb` and the linked
-  variants, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14 ps in
-  `hic_alloc`, all from inputs into RAM macros or flops against the 50 ps
-  minimum input delay with an ideal clock.
+  between flops. After that change `hic_mig` misses by 77.4 ps with its
+  defaults (`gp_count` through the free pick of `hic_mig_ctx`) and by 109.8
+  ps with `FAR_EN=1` (`hc_promote_page` to `hc_demote_ready` between two
+  port budgets), with every path from the decompressor output met
+  (Hualpen-IMC Timing, Section 5.4). Mapping module by module gives no
+  optimization across module boundaries, and ABC runs with no delay target.
+  Hold slack before placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb`
+  and the linked variants, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14
+  ps in `hic_alloc`, all from inputs into RAM macros or flops against the 50
+  ps minimum input delay with an ideal clock.
 - Layout (Hualpen-IMC Timing, Section 3.8): only a trial of `hic_heat` in
   the stock flow, outside the project's make targets. With the SDC as it
   stands the flow stops at clock tree synthesis on input hold repair
