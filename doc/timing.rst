@@ -1062,17 +1062,11 @@ Unit            Path                                        Slack   Change      
 ==============  ==========================================  ======  ==========================================  ======
 
 The first four rows come from the unit runs of Section 2 on the RTL with the
-reset gates. ``make synth UNIT=hic_mig`` (unit defaults, 256,632 cells,
-40,209 flops) misses by 918.8 ps with -363,039 ps of total negative slack at
-1,528 endpoints, all in ``hic_mig_dj`` but for ``xo_ready`` itself: 1,044
-bits of the forward FIFO, 256 request tag valid bits and 224 bits of the
-next line of the jobs. Each decompressor output line is compared with all
-128 request tags, and the prefix and priority encoder of the matches decide
-``xo_ready`` and the forward FIFO push in the same cycle (-289 ps into the
-FIFO). The drain path reads the job state through the 32-way drain arbiter
-and a 128-way index search. With ``FAR_EN=1`` (the unit step of ``make
-synth-top VARIANT=f``, 260,072 cells) the unit misses on the same paths, by
-857.7 ps to ``xo_ready`` and by 103.3 ps on the drain path.
+reset gates, and Section 5.4 describes the ``hic_mig_dj`` paths and their
+change. Before it, ``make synth UNIT=hic_mig`` failed at 1,528 endpoints,
+all in ``hic_mig_dj`` but ``xo_ready`` itself: 1,044 bits of the forward
+FIFO, 256 request tag valid bits and 224 bits of the next line of the jobs.
+With ``FAR_EN=1`` the drain path missed by 103.3 ps.
 
 The ``hic_lock`` path misses at 16 endpoints (-1,207 ps in all): the 8
 deadline register files of ``u_hold`` and the grace counts of
