@@ -146,32 +146,17 @@ buffers it (Section 3.8).
 2 Unit results
 ==============
 
-The units of the following tables were synthesized in this landing with the
-parameters of variant F, by the unit step of ``make synth-top VARIANT=f``
-(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_arb``, ``hic_far`` and ``hic_port``
-these are the unit defaults, so ``make synth UNIT=<unit>`` maps the same
-netlist. ``hic_heat`` was also run with its defaults (``make synth
-UNIT=hic_heat``, without the far-tier lanes and with ``HOLD_CYCLES=4``), which
-gave 6,974 cells, 1,336 flops and 709 ps of setup slack. ``hic_mcache``
-was not synthesized again, and its rows give the flat run of an earlier
-landing. ``hic_comp`` and ``hic_decomp`` were synthesized with ``make synth
-UNIT=hic_comp`` and ``make synth UNIT=hic_decomp`` (the unit defaults, which
-``hic_core`` keeps) after the storage changes of Section 2.4, and their rows
-give those runs. ``hic_port`` was synthesized again
-after the changes of Section 2.3 with ``make synth UNIT=hic_port``, and its
-rows give that run. The ``hic_lock`` rows give ``make synth UNIT=hic_lock``
-after the storage changes of Section 4.1. ``hic_alloc`` (``make synth
-UNIT=hic_alloc SYN_PARAMS=FAR_EN=1``) was synthesized again after the size
-parameters reached the top level and the pinned-set commit wait was added,
-and after the fixes of Section 5.1, and its rows give that run.
-The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
-change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
+Every unit except ``hic_mig`` was synthesized again on the RTL with the
+per-unit reset gates of Section 1.3, with ``rst_n`` timed. ``hic_lock``,
+``hic_port`` and ``hic_mcache`` were run with ``make synth UNIT=<unit>``, whose
+unit defaults are the parameters of variant F for these units. The other
+units were mapped by the unit step of ``make synth-top VARIANT=f``
+(``build/synth/top_f/<unit>/``), with the parameters of Section 1.2.
+``hic_alloc`` was also run with its defaults (``make synth UNIT=hic_alloc``,
+``FAR_EN=0``), which gave 84,422 cells, 13,051 flops and 99 ps of setup
+slack. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
 SYN_PARAMS=FAR_EN=1`` after the reply queue change of Section 5.4, and
-Section 5.3 gives the runs of the copier changes. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
-(``make synth UNIT=hic_far SYN_PARAMS=FAR_EN=1``) were synthesized again on
-the merged RTL, with the far master's 32 transactions, and their rows give
-those runs. The ``hic_heat`` and ``hic_cfg`` runs came before those changes
-and were not made again.
+Section 5.1 gives the run before that change.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -180,94 +165,101 @@ Areas are in um2.
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 Unit                Run          Cells     Flops   Macros                                      Cell area  Macro area
 ==================  ===========  ========  ======  ==========================================  =========  ==========
-``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64,                      25,628     7,040
+``hic_lock``        this         207,768   19,924  16 fakeregfile_128x64,                      26,075     7,040
                                                    32 fakeregfile_32x46
 ``hic_mig``         this         261,005   40,885  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,935     9,904
-``hic_heat``        this         8,669     1,690   none                                        1,349      0
+``hic_heat``        this         9,154     1,690   none                                        1,427      0
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
-``hic_alloc``       this         91,716    13,070  none                                        12,167     0
-``hic_cfg``         this         24,880    5,244   none                                        3,762      0
-``hic_arb``         this         58,808    10,069  26 fakeregfile_32x46                        8,282      2,143
-``hic_port``        this         189,858   26,603  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,727     6,600
-``hic_mcache``      earlier      250,870   27,329  16 fakeram7_256x256, 12 fakeram7_128x64,    32,094     49,064
+``hic_alloc``       this         91,018    13,100  none                                        12,156     0
+``hic_cfg``         this         24,697    5,245   none                                        3,749      0
+``hic_arb``         this         59,162    10,069  26 fakeregfile_32x46                        8,300      2,143
+``hic_port``        this         191,736   26,749  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,942     6,600
+``hic_mcache``      this         303,733   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,690     49,064
                                                    11 fakeregfile_32x46
-``hic_comp``        this         330,762   24,094  448 fakeregfile_128x64,                     39,193     127,240
+``hic_comp``        this         330,437   24,094  448 fakeregfile_128x64,                     39,104     127,240
                                                    48 fakeregfile_32x46
-``hic_decomp``      this         247,342   12,505  16 fakeregfile_128x64,                      26,423     8,359
+``hic_decomp``      this         247,649   12,505  16 fakeregfile_128x64,                      26,444     8,359
                                                    48 fakeregfile_32x46
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
-slack and the path that sets the setup slack. A negative slack misses the
-3.0 ns clock.
+slack and the path that sets the setup slack, in picoseconds. A negative
+slack misses the 3.0 ns clock.
 
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        97       -32    ``dp_tag`` input through the park decision into the write
-                                    enable of a ``u_hold`` deadline register file
+``hic_lock``        -190     -32    ``ctx_active`` input through the spare context search, the
+                                    start grant and the held tag into the write enable of a
+                                    ``u_hold`` deadline register file
 ``hic_mig``         -110     -35    ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
-``hic_alloc``       86       -14    ``ab_bound`` input through the frame pool growth into
+``hic_alloc``       73       -14    ``ab_bound`` input through the frame pool growth into
                                     ``frame_free_reg``
-``hic_cfg``         1,142    12     ``mc_err_drop`` input into ``dropped_reg``
-``hic_arb``         708      -35    ``m1_rid`` input to ``grr_data`` output
-``hic_port``        20       -35    ``rr_valid`` input into ``u_rd0.head_of_id``
-``hic_mcache``      104      -2     park list occupied bits into ``mc_idle`` (earlier landing)
-``hic_comp``        151      30     parse state into the source history read address
-``hic_decomp``      899      19     parser ``remaining_reg``
+``hic_cfg``         879      12     ``rst_n`` input to ``irq`` output
+``hic_arb``         633      -35    ``rst_n`` input to ``grr_data`` output
+``hic_port``        108      -35    ``rr_valid`` input into ``u_rd1.txn_valid_reg``
+``hic_mcache``      -96      -0.3   ``rst_n`` input through the bank dispatch to ``dp_valid``
+``hic_comp``        104      30     parse end state into the source history read address
+``hic_decomp``      758      19     ``rst_n`` input to ``xj_spare`` output
 ==================  =======  =====  ===================================================================
 
 2.1 Worst path of each group
 ----------------------------
 
 The following table gives the worst setup path of each path group for the
-units synthesized in this landing. Register names are those of the RTL.
+runs of Section 2, in picoseconds. The ``hic_mig`` rows are those of
+Section 5.4. Register names are those of the RTL.
 
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
 ==============  =======  ======  ==========================================  ==========================================
-``hic_lock``    in2out   517     ``dp_tag[30]``                              ``fd_pop``
-``hic_lock``    in2reg   97      ``dp_tag[6]``                               ``u_hold`` deadline register file
-``hic_lock``    reg2out  614     ``u_table.busy_reg[16]``                    ``fd_pop``
-``hic_lock``    reg2reg  195     ``u_table.busy_reg[16]``                    ``u_hold`` deadline register file
+``hic_lock``    in2out   395     ``ctx_active[24]``                          ``fd_pop``
+``hic_lock``    in2reg   -190    ``ctx_active[24]``                          ``u_hold`` deadline register file
+``hic_lock``    reg2out  1,184   ``busy`` flops                              ``fd_pop``
+``hic_lock``    reg2reg  599     ``busy`` flops                              ``u_hold`` deadline register file
 ``hic_mig``     in2out   -110    ``hc_promote_page[1]``                      ``hc_demote_ready``
 ``hic_mig``     in2reg   74      ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
 ``hic_mig``     reg2out  465     ``u_dj.fq_tags_reg``                        ``fr_tag``
 ``hic_mig``     reg2reg  529     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
-``hic_port``    in2out   823     ``rr_valid[0]``                             ``fr_ready``
-``hic_port``    in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
-``hic_port``    reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
-``hic_port``    reg2reg  543     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_port``    in2out   692     ``rst_n``                                   ``lq_valid[0]``
+``hic_port``    in2reg   108     ``rr_valid[1]``                             ``u_rd1.txn_valid_reg``
+``hic_port``    reg2out  1,408   ``u_rd1.order_free_txn_reg``                ``s1_arready``
+``hic_port``    reg2reg  534     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_mcache``  in2out   -96     ``rst_n``                                   ``dp_valid[2]``
+``hic_mcache``  in2reg   56      ``rst_n``                                   ``u_park.mode_reg``
+``hic_mcache``  reg2out  238     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
+``hic_mcache``  reg2reg  318     park list occupied bits                     ``u_park.kind_reg``
 ``hic_heat``    in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
 ``hic_heat``    in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
 ``hic_heat``    reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
-``hic_heat``    reg2reg  1,225   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
+``hic_heat``    reg2reg  1,216   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
 ``hic_far``     in2out   406     ``fq_addr[9]``                              ``fw_req``
 ``hic_far``     in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
 ``hic_far``     reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
 ``hic_far``     reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``   in2out   276     ``af_index[1]``                             ``af_ready``
-``hic_alloc``   in2reg   86      ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``   reg2out  449     ``chunk_bound_set_reg``                     ``af_ready``
-``hic_alloc``   reg2reg  508     ``chunk_bound_set_reg``                     ``scan_wait_reg``
-``hic_cfg``     in2reg   1,142   ``mc_err_drop[0]``                          ``dropped_reg``
+``hic_alloc``   in2out   316     ``af_index[0]``                             ``af_ready``
+``hic_alloc``   in2reg   73      ``ab_bound[3]``                             ``frame_free_reg``
+``hic_alloc``   reg2out  366     ``u_engine.take_position_reg``              ``af_ready``
+``hic_alloc``   reg2reg  341     ``far_first_bit``                           ``ar_index``
+``hic_cfg``     in2out   879     ``rst_n``                                   ``irq``
+``hic_cfg``     in2reg   1,141   ``port_err_valid``                          ``dropped_reg``
 ``hic_cfg``     reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
 ``hic_cfg``     reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``     in2out   708     ``m1_rid[6]``                               ``grr_data[12]``
-``hic_arb``     in2reg   1,120   ``dq_addr[0]``                              ``u_port0.rd_outstanding``
+``hic_arb``     in2out   633     ``rst_n``                                   ``grr_data[0]``
+``hic_arb``     in2reg   957     ``rst_n``                                   ``u_port0.u_meta_wr_queue.storage``
 ``hic_arb``     reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
-``hic_arb``     reg2reg  1,639   ``meta_free_reg``                           ``meta_free_reg``
+``hic_arb``     reg2reg  1,632   ``meta_free_reg``                           ``meta_free_reg``
 ``hic_comp``    in2out   751     ``cx_ctx[2]``                               ``ci_ready``
-``hic_comp``    in2reg   997     ``cx_ctx[2]``                               ``u_parse`` candidate row read address
+``hic_comp``    in2reg   1,023   ``cx_ctx[2]``                               ``u_parse`` candidate row macro
 ``hic_comp``    reg2out  1,602   ``front_state_reg``                         ``ci_ready``
-``hic_comp``    reg2reg  151     ``u_parse.state_reg``                       ``u_source_history`` read address
-``hic_decomp``  in2out   990     ``xj_demand``                               ``xj_ready``
-``hic_decomp``  in2reg   1,405   ``xj_demand``                               ``xs_reason_reg``
+``hic_comp``    reg2reg  104     ``u_parse.end_state``                       ``u_source_history`` macro
+``hic_decomp``  in2out   758     ``rst_n``                                   ``xj_spare``
+``hic_decomp``  in2reg   1,243   ``rst_n``                                   ``u_parse.literal_left_reg``
 ``hic_decomp``  reg2out  1,432   ``u_parse.fill_reg``                        ``xi_ready``
-``hic_decomp``  reg2reg  899     ``u_parse.window_reg``                      ``u_parse.remaining_reg``
+``hic_decomp``  reg2reg  938     ``u_parse.literals_at0``                    ``u_parse.remaining_reg``
 ==============  =======  ======  ==========================================  ==========================================
 
 2.2 Cells per submodule
@@ -276,10 +268,11 @@ Unit            Group    Slack   Start                                       End
 The following table gives the cells of the submodules of ``hic_lock``,
 ``hic_mig``, ``hic_heat`` and ``hic_far`` from ``modules.txt``, each with the
 submodules below it. The own logic of a unit is the logic outside its
-submodules. The rows of ``hic_lock`` come from the run of Section 2,
-those of ``hic_mig`` from the run after the copier change of Section 5.3,
-and those of ``hic_far`` from the last landing's run, so the ``hic_far``
-rows do not add up to the totals of Section 2.
+submodules. The rows of ``hic_lock`` come from its run after the storage
+changes of Section 4.1, before the reset gates, those of ``hic_mig`` from
+the run after the copier change of Section 5.3, and those of ``hic_far``
+from an earlier landing's run, so the ``hic_lock`` and ``hic_far`` rows do
+not add up to the totals of Section 2.
 
 =============  ===========================================  ========
 Unit           Submodule                                    Cells
@@ -444,6 +437,11 @@ A flat ``make synth UNIT=hic_top_n`` was run once in an earlier landing and
 did not finish. After 48 minutes it was still in the generic optimization of
 the flattened design, with 4.4 GB resident, when the host ran out of memory
 and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
+
+Sections 3.1 to 3.4 give earlier runs, with some units linked as port-only
+models and before the per-unit reset gates. Section 3.6 gives the linked
+variants with every unit mapped on the RTL with the reset gates, and its
+figures replace theirs.
 
 3.1 Variant F
 -------------
@@ -682,140 +680,216 @@ register files are replaced by flops. The top-level parameters ``MC_MSHRS``,
 ``MC_WBUF``, ``COMP_ENGINES`` and ``DECOMP_ENGINES`` reach these unit
 parameters.
 
-3.6 Variant F with every unit mapped
-------------------------------------
+3.6 Linked variants with every unit mapped
+------------------------------------------
 
-After the merge of this landing, ``make synth-top VARIANT=f`` ran once more
-on the merged RTL (commit 3d1c873, whose RTL is that of the landing) with
-every unit mapped and no port-only model. The following table gives the
-unit runs it made, with the cell area of each run and the macro area of
-Section 1.1 in um2.
+``make synth-top VARIANT=f`` and ``make synth-top VARIANT=n`` ran with every
+unit mapped and no port-only model, on the RTL of Section 2. The unit
+netlists are those of Section 2, given through ``TOP_NETLIST_<unit>`` where
+``make synth UNIT=<unit>`` made them. Variant N takes the unit defaults of
+``hic_mig`` and ``hic_alloc`` and the variant N parameters of ``hic_cfg``,
+``hic_heat`` and ``hic_lock`` (Section 1.2). The linked variants were timed
+again with the ``hic_mig`` netlists of the decompress-only reply queue
+change of ``hic_mig_dj``, mapped in both variants by the unit step of
+``make synth-top``, and every other netlist unchanged. A later one-line
+change to the job compare of ``hic_mig_dj`` was not timed. The following table
+gives the four runs. Slacks are in picoseconds.
 
-==================  =========  =======  =========  ==========  =======  =====
-Unit                Cells      Flops    Cell area  Macro area  Setup    Hold
-==================  =========  =======  =========  ==========  =======  =====
-``hic_cfg``         24,877     5,244    3,761      0           1,142    12
-``hic_heat``        9,154      1,690    1,427      0           766      15
-``hic_far``         47,801     8,599    6,871      494         403      -34
-``hic_arb``         59,162     10,069   8,300      2,143       752      -35
-``hic_alloc``       92,088     13,099   12,196     0           62       -14
-``hic_port``        190,559    26,617   25,803     6,600       193      -35
-``hic_mcache``      269,325    27,401   34,215     49,064      283      -0.3
-``hic_lock``        204,363    19,516   25,615     7,040       92       -33
-``hic_mig``         258,184    40,903   35,649     9,904       -10      -35
-``hic_comp``        330,437    24,094   39,104     127,240     104      30
-``hic_decomp``      247,342    12,505   26,423     8,359       938      19
-Units               1,733,292  189,737  219,364    210,845
-==================  =========  =======  =========  ==========  =======  =====
+==============================  ============  ============  ============  ============
+Figure                          N             F             N, reply      F, reply
+                                                            queue         queue
+==============================  ============  ============  ============  ============
+Worst setup slack               -1,055.9      -1,260.9      -1,055.9      -1,260.9
+Total negative slack (ns)       -7,780        -10,316       -7,876        -10,420
+Failing endpoints               16,562        17,279        16,936        17,681
+Of them in ``hic_lock``         15,800        16,489        15,800        16,489
+Worst reg2reg                   -704.8        -834.2        -704.8        -834.2
+Worst in2out                    694.4         688.2         694.4         688.2
+Worst reg2out                   1,408.2       1,408.2       1,408.2       1,408.2
+Worst hold                      -34.9         -34.9         -34.9         -34.9
+Worst through ``xo_line``       244.5         311.9         1,545.6       1,501.2
+==============================  ============  ============  ============  ============
 
-The units hold 430,209 um2 in all, of which the RAM macros take 49%. The 448
-``fakeregfile_128x64`` of ``hic_comp`` (hash tables, histories and candidate
-rows) alone take 123,284 um2. The top-level logic (23,672 cells and 2,824
-flops in this run) holds no macro, and its cell area is not part of these
+The unit netlists of the variant F run hold 1,773,227 cells and 194,676
+flops, with the ``hic_mig`` netlist of the RTL of Section 2 (``FAR_EN=1``,
+260,072 cells and 40,650 flops). Their standard cells take 224,566 um2 and
+their RAM macros 210,844 um2 (Section 1.1), 435,410 um2 in all, of which the
+macros take 48%. The top-level logic maps to 24,136 cells, the unit
+instances included, and 2,836 flops, and its area is not part of these
 figures.
 
-The ``hic_mig`` unit run misses by 10 ps from ``hc_promote_page`` to
-``hc_demote_ready``, an input-to-output path between two 900 ps budgets.
+The timing of the linked netlists took 2 to 6 minutes and at most 6.0 GB.
+The worst path of both variants starts at ``rst_n``, passes the reset gate
+of a ``hic_mcache`` bank (``dw_valid``) and the bank dispatch, and leaves
+``hic_mcache`` on ``dp_valid`` about 1,800 ps after the clock. In
+``hic_lock`` it goes through the dispatch valid of a lane, its action
+context, the start arbitration, the start of another lane and its held tag
+into the write enable of a deadline register file of ``hic_lock_hold``,
+about 1,930 ps more. Between flops the same ``hic_lock`` half starts at the
+miss handler state of ``hic_mcache`` (``u_mshr.state_reg``), through the
+free handler search of a bank. Nearly all failing endpoints are in
+``hic_lock``: the line state rows and dirty bits of ``hic_lock_table``, the
+hold planes and registers of ``hic_lock_hold``, the grace counts and the
+deadline register files. The unit runs do not see this path because their
+port budgets do not add up to one cycle. A ``hic_mcache`` output must
+arrive 900 ps before the clock, so it may leave as late as 2,100 ps, while
+``hic_lock`` assumes its inputs arrive 900 ps after the clock.
 
-The linked netlists miss 3.0 ns by 580 ps, with -1,389 ns of total negative
-slack, all in the reg2reg group. The worst path starts at the state of a
-miss handler of ``hic_mcache``, leaves ``hic_mcache`` through its dispatch
-after 1,700 ps, and ends 1,780 ps later at the write enable of a deadline
-register file of ``hic_lock_hold``, through the park decision of the lock
-table. The other groups meet the clock: in2reg with 42 ps (the read return
-of Section 3.2), in2out with 843 ps and reg2out with 1,419 ps. Hold is
--35 ps.
+Outside ``hic_lock`` the runs on the RTL of Section 2 fail at 581 (N) and
+582 (F) endpoints of ``hic_port``, at 53 and 80 of ``hic_alloc`` and at 128
+of ``hic_mig``. The ``hic_port`` path (-303.9 ps in N, -308.9 ps in F) runs
+from ``rst_n`` through the reset gate of ``hic_arb`` and ``rr_valid`` into
+the completion lanes and the transaction valid bits of a read channel. An
+earlier run with four port-only models found it at -216 ps. The
+``hic_alloc`` path (-263.7 ps in N, -357.0 ps in F) is the worst path of the
+run as far as the action context of a ``hic_lock`` lane, which then raises
+``fd_pop`` into the count of a frame cache of ``hic_alloc``. The ``hic_mig``
+endpoints are the drain search of ``hic_mig_dj`` (Section 5.1), -113.6 ps
+(N) and -103.3 ps (F).
 
-The unit runs did not see this path because their port budgets do not add
-up to one cycle. A unit output must arrive 900 ps before the clock, so it
-may leave as late as 2,100 ps, while the unit that reads it assumes its
-inputs arrive 900 ps after the clock. The deadline register files of
-Section 4.1 put a write enable behind the park decision, which lengthened
-the lock half of the path. The remedy is RTL (a registered deadline write,
-or the dispatch of ``hic_mcache`` from flops) together with budgets that
-split the cycle between the two units, and it was not made in this landing.
-Variant N was not run with every unit mapped.
+Every path through the decompressor output meets the clock in the linked
+variants, because ``xo_line`` leaves ``hic_decomp`` from a flop. On the RTL
+of Section 2 the worst such path runs from ``xo_line`` through the request
+tag match of ``hic_mig_dj`` and ``xo_ready`` back into the output counter
+of a ``hic_decomp`` engine, with 244.5 ps (N) and 311.9 ps (F) of slack.
+The 918.8 ps miss of the ``hic_mig`` unit run (Section 5.1) comes from the
+two 900 ps port budgets on that path.
+
+With the reply queue of ``hic_mig_dj``, no endpoint of ``hic_mig`` fails in
+either variant, and the worst path through ``xo_line`` has more than
+1,500 ps of slack. A new path misses instead: the tags of the reply queue
+head (``u_dj.fq_tags_reg``) pass a 128-wide prefix and priority encoder to
+``fr_tag``, which leaves ``hic_mig`` about 1,630 ps after the clock, and
+``hic_port`` takes it through the completion lanes of a read channel into
+its transaction valid bits. It misses by 462.2 ps (N) and 472.5 ps (F),
+and it raises the failing endpoints of ``hic_port`` to 1,083 (N) and 1,112
+(F). The ``hic_mig`` unit run gives this path 418 ps (N) and 465 ps (F) of
+slack to the ``fr_tag`` output against its 900 ps budget. The worst path of
+both variants is unchanged.
 
 3.7 Paths from ``rst_n``
 ------------------------
 
 The following table gives the paths from ``rst_n`` in the unit runs of
-``make synth-top VARIANT=f`` on the RTL of this landing, with the slack of the
-worst path to an output and to a flop, the worst hold slack and the loads of
-the ``rst_n`` net after flattening. The other units were not mapped.
+Section 2, with the slack of the worst path to an output and to a flop, the
+worst hold slack and the loads of the ``rst_n`` net after flattening, in
+picoseconds. The figures come from ``report_checks`` from ``rst_n`` on the
+netlists of those runs. ``hic_lock`` and ``hic_mig`` have no path from
+``rst_n`` to an output. The ``hic_alloc``, ``hic_cfg`` and ``hic_heat``
+rows give the variant F runs, and the variant N runs are within 100 ps of
+them.
 
 ==================  ==============  ==============  =====  =====
 Unit                To an output    To a flop       Hold   Loads
 ==================  ==============  ==============  =====  =====
-``hic_cfg``         877 (``irq``)   1,684           47     11
+``hic_cfg``         879 (``irq``)   1,669           51     13
 ``hic_heat``        948             1,553           53     10
 ``hic_far``         585             601             57     36
 ``hic_arb``         633             957             114    91
-``hic_alloc``       759             252             86     36
-``hic_port``        751             527             116    83
-``hic_mcache``      -1.7            233             65     36
+``hic_alloc``       807             203             90     37
+``hic_port``        692             623             123    91
+``hic_mcache``      -96             56              74     44
+``hic_lock``        none            1,601           127    55
+``hic_mig``         none            1,112           147    117
+``hic_comp``        990             1,642           72     51
+``hic_decomp``      758             1,243           133    112
 ==================  ==============  ==============  =====  =====
 
-The worst path of ``hic_cfg`` (877 ps) and of ``hic_arb`` (633 ps, to
-``grr_data``) now starts at ``rst_n``, below the figures of Section 2. The
-``hic_mcache`` path runs from ``rst_n`` through the admission gate of the
-input crossbar and the bank dispatch to ``dp_valid``, and it misses by
-1.7 ps between two port budgets.
+The ``hic_mcache`` path runs from ``rst_n`` through the reset gate of a bank
+(``dw_valid``) and the bank dispatch to ``dp_valid``, and it misses by
+95.5 ps between two port budgets. In the block the same path continues into
+``hic_lock`` (Section 3.6).
 
-The following table gives the linked netlists of variant F with ``hic_lock``,
-``hic_mig``, ``hic_comp`` and ``hic_decomp`` as port-only models, so the
-``rst_n`` loads of those four units are missing. The first column is the RTL
-before the reset gates, the second the RTL of this landing.
-
-==========================  ================  ================
-Figure                      Before            After
-==========================  ================  ================
-Loads of the ``rst_n`` net  317 (174 fF)      24 (18 fF)
-Worst ``rst_n`` setup       -713              -216
-``rst_n`` to an output      148               688
-Worst setup, all paths      -713              -216
-Total negative slack (ns)   -1,566            -41
-Worst hold                  -35               -35
-==========================  ================  ================
-
-Before the change, the unbuffered ``rst_n`` net took 559 ps with a slew of
-1,237 ps. Both worst paths run from ``rst_n`` through the return routing of
-``hic_arb`` (``rr_valid``, which ``rst_n`` gates) and the read return of
-``hic_port`` to the read enable of a read buffer macro of ``u_rd1``. After
-the change the ``hic_reset`` gate of ``hic_arb`` takes 116 ps to 91 loads,
-and the path misses by 216 ps. A unit run times this path against two
-900 ps budgets, so neither unit run finds it. A reset register alone, with
-no gate, met every ``rst_n`` path of this run (1,010 ps to an output and
-1,976 ps to a flop, and 46 ps worst overall), but it leaves each unit out of
-reset at the first clock edge (Hualpen-IMC Microarchitecture, Section 1).
+In the linked runs of Section 3.6 on the RTL of Section 2, the ``rst_n``
+net has 22 loads in variant N and 24 in variant F, the reset gates of the
+units and of the glue logic. The worst path from ``rst_n`` to a flop is the
+worst path of each run (-1,055.9 ps in N and -1,260.9 ps in F), through the
+reset gate of a ``hic_mcache`` bank into ``hic_lock``. To an output the worst
+path runs through the reset gate of ``hic_arb`` to ``m1_rready``, with
+694.4 ps (N) and 688.2 ps (F), and the worst hold slack from ``rst_n`` is
+241.4 ps (N) and 199.8 ps (F).
 
 3.8 Layout trial of ``hic_heat``
 --------------------------------
 
 ``hic_heat`` with ``FAR_EN=1 HOLD_CYCLES=0`` was taken through the stock
-OpenROAD flow for ASAP7 with ``syn/hic.sdc``, the WC and BC corners,
-``NUM_CORES=2`` and 50% utilization. With the default hold repair the flow
-stopped at clock tree synthesis (RSZ-0060, maximum buffer count) after
-inserting 2,139 hold buffers. Every input feeds a flop through two or three
-cells, and after the clock tree (92 to 188 ps of latency) the 50 ps minimum
-input delay and the 50 ps uncertainty leave those paths up to 119 ps short
-of hold. With hold repair turned off (``HOLD_SLACK_MARGIN=-300``) the flow
-ran to the end in 60 minutes, 53 of them in detailed routing, with at most
-3.7 GB, and the router ended with no DRC violation. The following table
-gives the routed figures in picoseconds.
+OpenROAD flow for ASAP7 with the WC and BC corners, ``NUM_CORES=2``, 50%
+utilization and a placement density of 0.60. The flow and its configuration
+are outside the project, and no ``make pnr`` target exists yet.
 
-=========================  ======  ======
-Figure                     WC      BC
-=========================  ======  ======
-Worst setup slack          471     846
-Worst hold slack           -95     -59
-``rst_n`` to a flop        1,290   1,734
-``rst_n`` to an output     753     965
-``rst_n`` worst hold       -82     -48
-=========================  ======  ======
+With ``syn/hic.sdc`` as it stands, clock tree synthesis stops on hold repair
+(RSZ-0060, maximum buffer count). A run of the same configuration that
+skips hold repair (``HOLD_SLACK_MARGIN=-300``) up to clock tree synthesis
+shows why. Its clock tree reaches the flops 92 to 185 ps after the clock
+edge at the slow corner. The 875 input bits are timed from the ideal edge
+with their 50 ps minimum delay, and the 50 ps uncertainty is added on the
+capture side. An input that reaches a flop through two or three cells then
+misses hold by up to 126 ps at WC and 96 ps at BC, at 940 and 1,043
+endpoints. A hold buffer (BUFx2) adds about 25 ps at WC, so the repair needs
+about five buffers on each of these paths, several thousand in all, beyond
+the flow's limit of 20% of the instances. Between flops, hold misses by at
+most 9 ps (BC, 8 endpoints).
 
-The flow buffered the ``rst_n`` net in four levels (39, 21, 12 and 23
-loads). The negative hold slack is the input hold of the previous paragraph.
+In the block every input of ``hic_heat`` comes from a flop of another unit
+on the same clock tree, directly or through glue logic, so it cannot change
+before that flop's clock latency and clock-to-output delay have passed. The
+50 ps minimum input delay, measured from the ideal edge, leaves both out.
+The following table gives the input hold of the same database with other
+minimum input delays and with a hold uncertainty of 10 ps, timed in OpenSTA
+with placement parasitics. Slacks are in picoseconds.
+
+=================  ================  =====================  =====================
+Input delay (min)  Hold uncertainty  WC inputs failing      BC inputs failing
+=================  ================  =====================  =====================
+50                 50                940, worst -126        1,043, worst -96
+100                50                794, worst -76         792, worst -46
+150                50                708, worst -26         none
+200                50                none                   none
+50                 10                795, worst -86         799, worst -56
+100                10                774, worst -36         56, worst -6
+150                10                none                   none
+=================  ================  =====================  =====================
+
+The trial was then run to the end with one change, in a copy of the SDC: a
+minimum input delay of 150 ps. It lies between the least clock latency of
+that tree at the slow corner (92 ps) and the same latency plus the
+clock-to-output delay of a flop there (96 ps), and the 50 ps uncertainty is
+kept. Clock tree synthesis inserted 718 hold buffers and met hold at both
+corners, and the run took 100 minutes on a loaded host, 43 of them in
+detailed routing, with at most 3.1 GB. The router ended with no DRC
+violation. The following table gives the figures after global routing
+(placement parasitics) and after detailed routing (extracted parasitics),
+timed by OpenSTA in the flow's database, in picoseconds.
+
+=========================  =========  =========  =========  =========
+Figure                     Global WC  Global BC  Routed WC  Routed BC
+=========================  =========  =========  =========  =========
+Worst setup slack          447        823        465        842
+Worst hold slack           0.1        0.0        20         -2.9
+Input hold slack           0.1        19         20         49
+``rst_n`` to a flop        1,364      1,750      1,362      1,754
+``rst_n`` to an output     738        958        748        970
+``rst_n`` worst hold       13         34         36         59
+=========================  =========  =========  =========  =========
+
+After detailed routing two flop-to-flop paths of a sampling LFSR
+(``g_lane[2].lfsr_reg``) miss hold by 2.9 ps at BC. The routed clock tree
+differs from the estimate that the hold repair after global routing used,
+and the flow repairs no hold after detailed routing.
+
+In the routed design the tree reaches the flops 125 to 148 ps after the
+edge at WC and 68 to 85 ps at BC, and a flop's clock-to-output delay is
+96 ps at WC and 47 ps at BC. A sender flop on the same tree therefore
+changes its output no earlier than 220 ps (WC) and 115 ps (BC) after the
+edge, so the 150 ps delay is 70 ps pessimistic at WC and 35 ps optimistic
+at BC. Timed again with those two figures, the inputs keep 90 ps (WC) and
+14 ps (BC) of hold slack.
+
+The trial does not change ``syn/hic.sdc``. A minimum input delay that
+includes the clock latency of the sender holds only while the sender sits on
+a tree with at least that latency, which the layout of the whole block has
+to confirm. The unit runs of Section 2 keep the 50 ps figure and time the
+clock as ideal.
 
 4 ``hic_lock``
 ==============
@@ -949,6 +1023,18 @@ change made and the figure after it.
 ==============  ==========================================  ======  ==========================================  ======
 Unit            Path                                        Slack   Change                                      After
 ==============  ==========================================  ======  ==========================================  ======
+``hic_mig``     ``xo_line`` input through the match with    -919    reply queue of ``hic_mig_dj``               met
+                128 request tags, a 128-wide prefix and             (Section 5.4)
+                the priority encoder to ``xo_ready``
+``hic_mig``     ``u_dj.job_state`` through the drain        -114    reply queue of ``hic_mig_dj``               met
+                arbiter and the drain index search into             (Section 5.4)
+                ``u_dj.tag_valid`` and ``u_dj.job_next``
+``hic_lock``    ``ctx_active`` input through the spare      -190    none                                        not run
+                context search, the start grant and the
+                held tag into the ``u_hold`` deadline
+                register file write enables
+``hic_mcache``  ``rst_n`` input through the bank reset      -96     none                                        not run
+                gate and the bank dispatch to ``dp_valid``
 ``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
@@ -974,6 +1060,24 @@ Unit            Path                                        Slack   Change      
                 ``u_hold.wake_reg``                                 registered, lane context and view
                                                                     reordered (Section 4)
 ==============  ==========================================  ======  ==========================================  ======
+
+The first four rows come from the unit runs of Section 2 on the RTL with the
+reset gates, and Section 5.4 describes the ``hic_mig_dj`` paths and their
+change. Before it, ``make synth UNIT=hic_mig`` failed at 1,528 endpoints,
+all in ``hic_mig_dj`` but ``xo_ready`` itself: 1,044 bits of the forward
+FIFO, 256 request tag valid bits and 224 bits of the next line of the jobs.
+With ``FAR_EN=1`` the drain path missed by 103.3 ps.
+
+The ``hic_lock`` path misses at 16 endpoints (-1,207 ps in all): the 8
+deadline register files of ``u_hold`` and the grace counts of
+``u_grace_frame`` (-59 ps) and ``u_grace`` (-31 ps). In the block
+``ctx_active`` is the busy state of ``hic_mig_ctx`` compared with idle, so it
+arrives long before its 900 ps budget, and the linked runs of Section 3.6
+time it as it is. With ``FAR_EN=0`` (variant N) the unit meets the clock
+with 29 ps on the same path. The ``hic_mcache`` path runs between two port
+budgets at 8 endpoints (``dp_valid`` and ``dp_kind``, -279 ps in all), and
+it missed by 1.7 ps in an earlier run with the reset gates, before the RTL
+changes that followed them.
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them

@@ -385,12 +385,12 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_mig` on the current RTL missed by 77.4 ps with its defaults (`gp_count` into `hic_mig_ctx`) and by 109.8 ps with the variant F parameters (`hc_promote_page` to `hc_demote_ready`), with every path from the decompressor output met (+104.9 and +130.4 ps) and `hic_mig_dj` alone met (+321.3 ps); `hic_lock`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns before); linked variant F with `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; no other RTL change of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, `make synth UNIT=hic_mig` (also with `SYN_PARAMS=FAR_EN=1`), `make synth UNIT=hic_mig_dj`, Hualpen-IMC Timing, Sections 3.6, 3.7 and 5.4 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` (-918.8 before the reply queue change of `hic_mig_dj`, `xo_line` to `xo_ready` between two port budgets; after it -77.4 with its defaults, `gp_count` into `hic_mig_ctx`, and -109.8 with `FAR_EN=1`, `hc_promote_page` to `hc_demote_ready`, with every path from the decompressor output met) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7, 5.1 and 5.4 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
-| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` in the stock flow stops at clock tree synthesis on input hold repair (RSZ-0060); with hold repair off it routes with no DRC, setup +471 ps (WC) and +846 ps (BC), hold -95 ps (WC) and -59 ps (BC) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
+| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
 port completed in 114 cycles (118 in variant F) (`make test-top`, test
@@ -662,70 +662,84 @@ Section 3, where a finding has a number):
   offered again, as read in the RTL; no test shows it.
 Figures and checks that are missed or not run:
 
-- Area before placement (Hualpen-IMC Timing, Section 3.6, `make synth-top
-  VARIANT=f` on the merged RTL): `hic_comp` 330,437 cells, `hic_mcache`
-  269,325, `hic_mig` 258,184 (312,998 before the copier change of this
-  landing), `hic_decomp` 247,342 (282,491), `hic_lock` 204,363 (297,909),
-  `hic_port` 190,559, `hic_alloc` 92,088, `hic_arb` 59,162, `hic_far`
-  47,801, `hic_cfg` 24,877, `hic_heat` 9,154 and the top level 23,672,
-  1,756,964 cells and 192,561 flops in all for variant F. Six units miss the aim of
-  150,000 cells a unit, and variant F misses its aims of 900,000 cells and
-  120,000 flops, after the storage changes of the last two landings (the
-  arbiter and host port in the last, the copier, lock table, compressor and
-  decompressor in this one). `hic_port` and `hic_mcache` also miss the
-  earlier aim of 120,000 after two attempts. What remains is mostly logic
-  searched or written in parallel every cycle: the lock table's line states
-  (95,589 cells) and hold planes (69,919), the migration contexts (98,446),
-  the copier's task table (48,725), the compressor's hash, encoder and
-  parse scans, and the hazard table of `hic_port` (38,796). In area the
-  eleven units of variant F hold 219,364 um2 of standard cells and 210,845
-  um2 of RAM macros (430,209 um2, the macros 49%); `hic_comp` holds
-  127,240 um2 of macros (448 `fakeregfile_128x64`) beside 39,104 um2 of
-  cells, and `hic_mcache` 49,064 beside 34,215. The macro area is the macro
-  count of each unit times the Liberty area of its macro, because that run
-  read only the standard-cell libraries in its statistics step, and the
-  top level's 23,672 cells are not in these area figures.
-- Paths from `rst_n` (Hualpen-IMC Timing, Section 3.7), listed after two
-  attempts: the linked variant F netlists, with `hic_lock`, `hic_mig`,
-  `hic_comp` and `hic_decomp` as port-only models, miss 3.0 ns by 216 ps
-  from `rst_n` through the reset gate of `hic_arb`, `rr_valid` and the read
-  return of `hic_port` to a read buffer macro. A plain reset register per
-  unit met every `rst_n` path but left the units out of reset at the first
-  clock edge after power-up, so the gate was kept. `hic_mcache` alone
-  misses by 1.7 ps from `rst_n` to `dp_valid` between two port budgets. The
-  `rst_n` paths of the four port-only units, variant N and variant F with
-  every unit mapped were not run. The layout trial of `hic_heat` stops at
-  clock tree synthesis on input hold, because the SDC's 50 ps minimum input
-  delay does not allow for the clock tree latency.
-- Of the RTL changes of this landing after the reset gates only `hic_mig`
-  has been synthesized again (`make synth UNIT=hic_mig`, with its defaults
-  and with `SYN_PARAMS=FAR_EN=1`). Every path from the decompressor output
-  meets 3.0 ns (+104.9 ps with the defaults), but the unit misses by 77.4 ps from the `gp_count` input through the free pick of
-  `hic_mig_ctx` into `fp_abort_reg`, a path that the run before met with
-  +109.6 ps on the same RTL of that module (Hualpen-IMC Timing, Section
-  5.4). The copier, lock table, metadata cache, host port and
-  configuration changes were not timed.
-- Timing at 3.0 ns (Hualpen-IMC Timing, Section 3.6, `make synth-top
-  VARIANT=f` on the merged RTL): the linked netlists of variant F miss by
-  580 ps with -1,389 ns of total negative slack, all between registers. The
-  worst path leaves a miss handler of `hic_mcache` through its dispatch
-  after 1,700 ps and reaches the write enable of a deadline register file
-  of `hic_lock_hold` through the park decision 1,780 ps later. The unit
-  runs missed it because their port budgets (900 ps on each side) do not
-  add up to one cycle, and the deadline register files of this landing
-  lengthened the lock half. A registered deadline write or a dispatch from
-  flops, with budgets that split the cycle, would remove it; neither was
-  made. This is the second whole-variant attempt (the first found the
-  frame head path of DR-89, now fixed), so it is listed as a miss with this
-  figure. `hic_mig` alone, with the variant F parameters, misses by
-  110 ps on an input-to-output path between two port budgets
-  (`hc_promote_page` to `hc_demote_ready`, Hualpen-IMC Timing, Section
-  5.4). Variant N was timed only with `hic_lock`, `hic_mig` and `hic_comp` as port-only
-  models (+46 ps). Mapping module by module gives no optimization across
-  module boundaries, and ABC runs with no delay target. Hold slack before
-  placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb` and the linked
-  top, -34 ps in `hic_far`, -33 ps in `hic_lock` and -14 ps in
-  `hic_alloc`; the layout flow's hold repair has not been run.
+- Area before placement (Hualpen-IMC Timing, Sections 2 and 3.6, the unit
+  runs of `make synth UNIT=<unit>` and `make synth-top VARIANT=f` on the RTL
+  with the reset gates): `hic_comp` 330,437 cells, `hic_mcache` 303,733,
+  `hic_mig` 260,072 (before the reply queue change of `hic_mig_dj`),
+  `hic_decomp` 247,649, `hic_lock` 207,768, `hic_port` 191,736, `hic_alloc`
+  91,018, `hic_arb` 59,162, `hic_far` 47,801, `hic_cfg` 24,697, `hic_heat`
+  9,154 and the top level 24,136, 1,797,363 cells and 197,512 flops in all
+  for variant F. Six units miss the aim of 150,000 cells a unit, and variant
+  F misses its aims of 900,000 cells and 120,000 flops, after the storage
+  changes of the last two landings. `hic_port` and `hic_mcache` also miss
+  the earlier aim of 120,000 after two attempts. What remains is mostly
+  logic searched or written in parallel every cycle: the lock table's line
+  states and hold planes, the migration contexts, the copier's task table,
+  the compressor's hash, encoder and parse scans, and the hazard table of
+  `hic_port`. In area the eleven units of variant F hold 224,566 um2 of
+  standard cells and 210,844 um2 of RAM macros (435,410 um2, the macros
+  48%); `hic_comp` holds 127,240 um2 of macros (448 `fakeregfile_128x64`)
+  beside 39,104 um2 of cells, and `hic_mcache` 49,064 beside 38,690. The
+  macro area is the macro count of each unit times the Liberty area of its
+  macro, and the top level's cells are not in these area figures.
+- Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
+  Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
+  port-only model, on the RTL with the reset gates): variant F misses by
+  1,260.9 ps with -10,316 ns of total negative slack at 17,279 endpoints,
+  and variant N by 1,055.9 ps with -7,780 ns at 16,562 endpoints. The worst
+  path runs from `rst_n` through the reset gate of a `hic_mcache` bank and
+  its dispatch (`dp_valid`, about 1,800 ps after the clock) into the start
+  arbitration of `hic_lock` and the write enable of a deadline register file
+  of `hic_lock_hold` (about 1,930 ps more). Between flops the same path from
+  the miss handler state misses by 834 ps (F) and 705 ps (N). The unit runs
+  miss it because their port budgets (900 ps on each side) do not add up to
+  one cycle. A registered deadline write or a dispatch from flops, with
+  budgets that split the cycle, would remove it, and neither was made. This
+  is the third whole-variant attempt, so it is listed as a miss with these
+  figures. Outside `hic_lock`, `hic_port` fails from `rst_n` through the
+  reset gate of `hic_arb` and `rr_valid` (-309 ps), `hic_alloc` through
+  `fd_pop` at the end of the same `hic_mcache` and `hic_lock` chain (-357
+  ps), and `hic_mig` on the drain search of `hic_mig_dj` (-103 ps). With the
+  reply queue change of `hic_mig_dj` linked, no `hic_mig` endpoint fails and
+  every path through the decompressor output meets with more than 1,500 ps,
+  but a new path from the reply queue head tags through a 128-wide priority
+  encoder to `fr_tag` and into the read completion lanes of `hic_port`
+  misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged
+  (total negative slack -10,420 ns in F and -7,876 ns in N).
+- Unit runs at 3.0 ns on the RTL with the reset gates (Hualpen-IMC Timing,
+  Sections 2 and 5.1, `make synth UNIT=<unit>` and the unit step of `make
+  synth-top VARIANT=f`): `hic_lock` misses by 189.8 ps from the `ctx_active`
+  input through the spare context search and the start grant into the
+  deadline register files (it meets with 28.6 ps with `FAR_EN=0`),
+  `hic_mcache` by 95.5 ps from `rst_n` through a bank reset gate and the
+  dispatch to `dp_valid`, between two port budgets, and `hic_mig` by 918.8
+  ps (857.7 ps with `FAR_EN=1`) before the reply queue change of
+  `hic_mig_dj`, on the 128-tag match from `xo_line` to `xo_ready` between
+  two port budgets, and by 113.6 ps on the drain search of `hic_mig_dj`
+  between flops. After that change `hic_mig` misses by 77.4 ps with its
+  defaults (`gp_count` through the free pick of `hic_mig_ctx`) and by 109.8
+  ps with `FAR_EN=1` (`hc_promote_page` to `hc_demote_ready` between two
+  port budgets), with every path from the decompressor output met
+  (Hualpen-IMC Timing, Section 5.4). Mapping module by module gives no
+  optimization across module boundaries, and ABC runs with no delay target.
+  Hold slack before placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb`
+  and the linked variants, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14
+  ps in `hic_alloc`, all from inputs into RAM macros or flops against the 50
+  ps minimum input delay with an ideal clock.
+- Layout (Hualpen-IMC Timing, Section 3.8): only a trial of `hic_heat` in
+  the stock flow, outside the project's make targets. With the SDC as it
+  stands the flow stops at clock tree synthesis on input hold repair
+  (RSZ-0060), because the 50 ps minimum input delay leaves out the clock
+  latency of the sending flop (92 to 185 ps) and several thousand hold
+  buffers would be needed. A trial with a minimum input delay of 150 ps in a
+  copy of the SDC (70 ps before the earliest change of a sending flop on the
+  routed tree at WC and 35 ps after it at BC, where the inputs keep 14 ps of
+  hold slack when timed with the earliest change) met hold at WC and BC
+  after clock tree synthesis (718 hold buffers) and global routing, and
+  routed with no DRC violation, setup +465 ps (WC) and +842 ps (BC) and hold
+  +20 ps (WC) and -2.9 ps (BC). The BC miss is two flop-to-flop paths of a
+  sampling LFSR after detailed routing, which the flow does not repair. The
+  project's SDC was not changed.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
   linted and elaborated by `make reduced`, and `make reduced-test` runs
