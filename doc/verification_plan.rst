@@ -936,6 +936,26 @@ and passes in its make target, and "planned run" one that is not written yet.
        migration write response in the first half of the time from the push
        to the completion record. The test fails if no page counts.
      - HIC-MIG-11, HIC-POL-03, HIC-CMD-09
+   * - ``promote_load_grace``
+     - TC-HIC-185
+     - built
+     - 400 pages at the default sizes, 40 near, 240 compressed and 120 zero
+       in an order drawn from the seed. A RANGE_DISABLE of pages 300 to 399
+       is pushed, and then one single-beat burst goes to every compressed
+       and zero page at once, on a port drawn for each, 40% of them writes
+       and in a seeded order. The DRAM model answers every read and write
+       after a fixed 100 cycles (90 with ``+dram_latency=90``) with no
+       backpressure, and ``ALLOC_TIMEOUT`` is raised as in ``random_mig``.
+       Every response and the completion record (count at most the
+       compressed pages of the range) are checked against the model. After a
+       FLUSH every written page must be near, every zero page that was only
+       read must be zero, and the range must hold no compressed page. The
+       longest read and write waits are reported, and a read wait above the
+       bound of HIC-MIG-15 for frames handed out as asked fails the test.
+       ``hold_bounded`` judges every lock against HIC-MIG-14. Seed 1 runs
+       in ``make test`` on both variants. Other seeds and the latency of 90
+       run with ``make test-seeds`` (``TB_PLUSARGS=+dram_latency=90``).
+     - HIC-MIG-14, HIC-MIG-15, HIC-CMD-09, HIC-PG-04, HIC-PG-05
    * - ``policy_tick``
      - TC-HIC-103
      - built
@@ -1379,9 +1399,10 @@ test cases.
    * - HIC-MIG-13
      - TC-HIC-52, TC-HIC-80
    * - HIC-MIG-14
-     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160
+     - TC-HIC-80, TC-HIC-108, TC-HIC-159, TC-HIC-160, TC-HIC-185
    * - HIC-MIG-15
-     - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157
+     - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
+       TC-HIC-185
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

@@ -168,7 +168,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # seed (test-top-n-random-seed2). A run that fails is listed as test:seed in
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
 TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2 \
-                         random_reset_mig:3
+                         random_reset_mig:3 promote_load_grace:13 promote_load_grace:19
 TOP_SEED_RUNS_PENDING :=
 
 seed_test = $(word 1,$(subst :, ,$(1)))
@@ -218,7 +218,7 @@ TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cm
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
              heat_far_promote_drain lock_grow_redirected lock_resize_error_page lock_recopy_bound \
-             far_drain_read_job far_drain_frame_reserve
+             far_drain_read_job far_drain_frame_reserve promote_load_grace
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS)) \
                     $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(t),$(call seed_test,$(r))), \
                       $(call seed_target,$(r))))) \
