@@ -227,8 +227,8 @@ TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cm
              lock_write_behind_commit id_order pinned_command lock_fill_waiter_evicted \
              lock_fill_match commands throughput lock_heat_far_drain heat_far_promote \
              heat_far_promote_drain lock_grow_redirected lock_resize_error_page lock_recopy_bound \
-                         random_reset_mig:3 dj_read_order:2 promote_load_grace:13 \
-                         promote_load_grace:19
+             far_drain_read_job far_drain_frame_reserve walker_hold_place walker_hold_wait_far \
+             promote_load_grace
 TOP_TESTS_ORDER = $(foreach t,$(TOP_TESTS_LONG),$(filter $(t),$(TOP_TESTS)) \
                     $(foreach r,$(TOP_SEED_RUNS),$(if $(filter $(t),$(call seed_test,$(r))), \
                       $(call seed_target,$(r))))) \
