@@ -510,18 +510,25 @@ Section 3, where a finding has a number):
   stops the issue of new read lines on its port until it is taken. The wait
   is bounded by the returns in flight.
 - `promote_load_grace` (TC-HIC-185) sends one burst to each of 360
-  compressed and zero pages at once beside a RANGE_DISABLE. It passed
-  seeds 1 to 24 of both variants at DRAM latencies of 100 and 90 (`make
-  test-seeds TEST=promote_load_grace`, with `TB_PLUSARGS=+dram_latency=90`
-  for the second), and `hold_bounded` never fired. The longest lock hold
-  was 20,206 cycles (N, seed 19) and the longest read wait 22,950 cycles
-  (F, seed 13) against 43,211. On this design the load does not hold a
-  commit behind the chunk frees of an earlier migration of its context for
-  longer than HIC-MIG-14 allows, so the test does not show that wait.
+  compressed and zero pages at once beside a RANGE_DISABLE. It does not
+  fail on the design before the grace queues: seeds 1 to 24 of both
+  variants at DRAM latencies of 100 and 90 passed there with
+  `hold_bounded` silent (zero-page promotes held their lock up to 16,138
+  cycles, under the 29,206 of HIC-MIG-14), so the commit wait behind an
+  earlier life of a context is shown only by the unit test
+  `mig_record_wait`. On the grace queues the same 96 runs pass, with lock
+  holds up to 24,185 cycles and read waits up to 27,983 against 572,107
+  (`make test-seeds TEST=promote_load_grace`, `TB_PLUSARGS=+dram_latency=90`
+  for the second latency). Read waits there are longer than before
+  (27,983 against 22,950), and compressed promotes hold longer (up to
+  19,094 against 16,657 cycles on seeds 1 to 4), cause not traced.
 - On the reduced block (`BUILD_DIR=build/reduced` with the sizes of
-  `REDUCED_TB_PARAMS`, outside CI) `promote_load_grace` seed 17 fails with
-  a read wait of 43,731 cycles at a DRAM latency of 100, above the 43,211
-  of HIC-MIG-15. The other seeds of 1 to 24 waited 13,257 to 41,221 cycles.
+  `REDUCED_TB_PARAMS`, outside CI) `promote_load_grace` passed seeds 1 to
+  24 on the grace queues, with the longest read wait 47,217 cycles (seed
+  3). Before them, seed 17 waited 43,731 cycles, over the bound HIC-MIG-15
+  then gave (43,211). The bound of HIC-MIG-15 is now about twelve times the
+  longest read wait measured, so a read check against it would pass a
+  doubling of read waits.
 - In `lock_burst_comp_promote` (64 promotes against a pool that returns
   frames one at a time) every frame wait stays within its bound (1,000
   cycles against 1,016), and the longest read wait is 4,871 cycles on N and
