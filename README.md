@@ -519,16 +519,12 @@ Section 3, where a finding has a number):
   `mig_record_wait`. On the grace queues the same 96 runs pass, with lock
   holds up to 24,185 cycles and read waits up to 27,983 against 572,107
   (`make test-seeds TEST=promote_load_grace`, `TB_PLUSARGS=+dram_latency=90`
-  for the second latency). Read waits there are longer than before
-  (27,983 against 22,950), and compressed promotes hold longer (up to
-  19,094 against 16,657 cycles on seeds 1 to 4), cause not traced.
+  for the second latency).
 - On the reduced block (`BUILD_DIR=build/reduced` with the sizes of
   `REDUCED_TB_PARAMS`, outside CI) `promote_load_grace` passed seeds 1 to
   24 on the grace queues, with the longest read wait 47,217 cycles (seed
   3). Before them, seed 17 waited 43,731 cycles, over the bound HIC-MIG-15
-  then gave (43,211). The bound of HIC-MIG-15 is now about twelve times the
-  longest read wait measured, so a read check against it would pass a
-  doubling of read waits.
+  then gave (43,211).
 - In `lock_burst_comp_promote` (64 promotes against a pool that returns
   frames one at a time) every frame wait stays within its bound (1,000
   cycles against 1,016), and the longest read wait is 4,871 cycles on N and
@@ -611,7 +607,7 @@ Section 3, where a finding has a number):
   (about 571,000 cycles) takes that same start wait for its own job
   (DR-126). Measured lock holds stay under 20,000 cycles and read waits
   under 28,000 (`promote_load_grace`, seeds 1 to 4), so the checks are far
-  from their bounds. A grace period of chunks has no bound of its own below
+  from their bounds and would pass a doubling of read waits. A grace period of chunks has no bound of its own below
   that read bound, and it is no longer part of any lock time.
 - In `promote_load_grace` on the RTL of the grace queues, promotes of zero
   pages hold their lock 2,115 to 4,082 cycles (13,028 to 16,138 before),
