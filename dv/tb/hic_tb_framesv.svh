@@ -34,6 +34,8 @@
   localparam int ShortDemandComp = 2000;
   localparam int ShortDemandZero = 3000;
   localparam int ShortDemandPages = 20;
+  localparam int ShortReadFirst = 2100;
+  localparam int ShortReadPages = 50;
   localparam int ShortEpoch = 2000;
 
   int short_pages[$];
@@ -53,6 +55,8 @@
       void'(ref_load_page(ShortOutFirst + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % 3), -1));
     for (int i = 0; i < 3 * ShortDemandPages; i++)
       void'(ref_load_page(ShortDemandComp + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % 3), -1));
+    for (int i = 0; i < 2 * ShortReadPages; i++)
+      void'(ref_load_page(ShortReadFirst + i, ST_COMP, CONTENT_CHUNKS, 1 + (i % 3), -1));
     ref_load_bitmaps();
     ref_mark_incompressible(0, ShortPattern);
     layout_pages = ShortHostPages;
@@ -72,7 +76,21 @@
     end
   endtask
 
-  // A compressed and a zero page set of ShortDemandPages each
+  // One single-line read of each page of a compressed set every 1,000 cycles,
+  // so that reads of compressed pages keep arriving while a walk is paused
+  task short_read_thread(int first);
+    int generation;
+    generation = short_generation;
+    for (int i = 0; i < ShortReadPages; i++) begin
+      wait_cycles(1000);
+      if (generation != short_generation) break;
+      wait_queue_room(8);
+      push_read(i % 2, 32 + (i % 32), longint'(first + i) * 4096 + 64 * (i % 64), 0);
+    end
+  endtask
+
+  // A compressed and a zero page set of ShortDemandPages each, and in the
+  // short phases the reads of a further compressed set
   task short_start(int set, int write_pct);
     short_pages.delete();
     for (int i = 0; i < ShortDemandPages; i++) begin
@@ -84,6 +102,11 @@
     fork
       short_thread();
     join_none
+    if (set > 0)
+      fork
+        automatic int first = ShortReadFirst + ShortReadPages * (set - 1);
+        short_read_thread(first);
+      join_none
   endtask
 
   // A stall is described before the watchdog ends the test.
@@ -193,6 +216,7 @@
     read_pages(ShortOutFirst, ShortOutPages, 63);
     read_pages(ShortDemandComp, 3 * ShortDemandPages, 63);
     read_pages(ShortDemandZero, 3 * ShortDemandPages, 63);
+    read_pages(ShortReadFirst, 2 * ShortReadPages, 63);
     read_pages(ShortPattern, ShortCold, 63);
     wait_idle();
     host_wait_end(wait_bound_walk(dram_lat_max));
