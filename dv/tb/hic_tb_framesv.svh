@@ -77,16 +77,20 @@
   endtask
 
   // One single-line read of each page of a compressed set every 1,000 cycles,
-  // so that reads of compressed pages keep arriving while a walk is paused
+  // so that reads of compressed pages keep arriving while a walk is paused.
+  // They do not wait for queue room, which the bursts always take.
   task short_read_thread(int first);
     int generation;
+    int count;
     generation = short_generation;
+    count = 0;
     for (int i = 0; i < ShortReadPages; i++) begin
       wait_cycles(1000);
       if (generation != short_generation) break;
-      wait_queue_room(8);
       push_read(i % 2, 32 + (i % 32), longint'(first + i) * 4096 + 64 * (i % 64), 0);
+      count++;
     end
+    $display("INFO %0d single reads of compressed pages from page %0d", count, first);
   endtask
 
   // A compressed and a zero page set of ShortDemandPages each, and in the
