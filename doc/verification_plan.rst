@@ -1291,7 +1291,8 @@ result is given in the README.
      - A frame pool of 1,024 frames, 760 of them held by near pages flagged
        incompressible and 64 by cold compressible near pages, with bursts of
        one to eight beats on both ports over 20 compressed and 20 zero pages
-       in each phase. A RANGE_DISABLE of 40 pages with ``FRAME_LOW_WM`` at 8,
+       in each phase, and in the short phases a read of a further compressed
+       page every 1,000 cycles. A RANGE_DISABLE of 40 pages with ``FRAME_LOW_WM`` at 8,
        for which the worst case of HIC-MIG-12 leaves frames once the bursts
        have touched every page of their set, must end OK with count 40. A
        RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both

@@ -429,13 +429,13 @@ one outside make on a loaded host.
   `max_read_wait`). Held writes waited up to 298,198 cycles (MEASURE
   `max_write_wait`), which only `ALLOC_TIMEOUT`, raised to 1,000,000 by the
   test, bounds.
-- `frame_shortage` is pending. It passes on seed 1 of N and seeds 1 to 3 of
-  F, where a RANGE_DISABLE of 200 pages (160 to 171 moved) and a RESIZE grow
-  end NO_SPACE as the model predicts, and the longest read waits are 3,583
-  to 11,771 cycles against 43,171 (`make test-seeds TEST=frame_shortage`,
-  MEASURE `max_read_wait`). On seeds 2 and 3 of N, after the RANGE_DISABLE
-  ends NO_SPACE, the quiet point finds eight chunks and eight frames used in
-  the bitmaps and named by no page. Without demotion after a NO_SPACE, held
+- `frame_shortage` is pending. On N seeds 1 and 2 a RANGE_DISABLE of 200
+  pages (115 and 128 moved) and a RESIZE grow end NO_SPACE as the model
+  predicts, and the longest read waits are 13,028 and 9,710 cycles against
+  43,171 (`make test-seeds TEST=frame_shortage VARIANT=n SEEDS="1 2 3"`,
+  MEASURE `max_read_wait`). On N seed 3, after the RANGE_DISABLE ends
+  NO_SPACE, the quiet point finds eight chunks and eight frames used in the
+  bitmaps and named by no page. Without demotion after a NO_SPACE, held
   writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
   can wait behind them at the port, which HIC-MIG-15 does not bound.
 
