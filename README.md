@@ -433,9 +433,11 @@ one outside make on a loaded host.
   pages (115 and 128 moved) and a RESIZE grow end NO_SPACE as the model
   predicts, and the longest read waits are 13,028 and 9,710 cycles against
   43,171 (`make test-seeds TEST=frame_shortage VARIANT=n SEEDS="1 2 3"`,
-  MEASURE `max_read_wait`). On N seed 3, after the RANGE_DISABLE ends
-  NO_SPACE, the quiet point finds eight chunks and eight frames used in the
-  bitmaps and named by no page. Without demotion after a NO_SPACE, held
+  MEASURE `max_read_wait`). On N seed 3 and F seeds 1 and 3, after the
+  RANGE_DISABLE ends NO_SPACE, the quiet point finds eight chunks and eight
+  frames used in the bitmaps and named by no page. On F seed 2 it finds two
+  such chunks and the frame of a near page free in the frame bitmap, which
+  could be handed out twice. Without demotion after a NO_SPACE, held
   writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
   can wait behind them at the port, which HIC-MIG-15 does not bound.
 
