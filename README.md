@@ -158,6 +158,7 @@ variants (`make test`).
   job has produced it joins that job, also once the job is running, so a
   64-line read of a block of 37 chunk lines reads it once, or twice with the
   retry, and a malformed block writes one MALFORMED record (`dj_read_burst`,
+  `dj_read_order`, which also reads a few hundred cycles after the enable,
   DR-120, and the migration unit test `dj_join`).
 - The decompress-only jobs answer through a two-slot reply queue whose
   slots hold a line and the tags it answers, so the tag search is off the
