@@ -85,6 +85,32 @@ module hic_mig_dj #(
   wire [TagIndexW-1:0] dj_index;
   assign dj_index = {dj_tag[`HIC_TAG_PORT], dj_tag[`HIC_TAG_SLOT]};
 
+  // Lowest set tag of a vector, found by a tree of pairs so that the search
+  // is seven mux levels deep instead of a prefix followed by an encoder.
+  function [TagIndexW-1:0] lowest_tag;
+    input [Tags-1:0] vector;
+    reg [Tags-1:0] found;
+    reg [Tags*TagIndexW-1:0] index;
+    integer level;
+    integer node;
+    begin
+      found = vector;
+      index = {(Tags * TagIndexW) {1'b0}};
+      for (level = 0; level < TagIndexW; level = level + 1) begin
+        for (node = 0; node < (Tags >> (level + 1)); node = node + 1) begin
+          if (found[2*node]) begin
+            index[node*TagIndexW+:TagIndexW] = index[2*node*TagIndexW+:TagIndexW];
+          end else begin
+            index[node*TagIndexW+:TagIndexW] = index[(2*node+1)*TagIndexW+:TagIndexW] |
+                ({{(TagIndexW - 1) {1'b0}}, 1'b1} << level);
+          end
+          found[node] = found[2*node] | found[2*node+1];
+        end
+      end
+      lowest_tag = index[TagIndexW-1:0];
+    end
+  endfunction
+
   // the write bit of a read tag is always clear
   wire unused_tag_write;
   assign unused_tag_write = dj_tag[`HIC_TAG_WRITE];
@@ -232,8 +258,7 @@ module hic_mig_dj #(
   // ----------------------------------------------------------------------------
   // A line is taken whenever the reply queue has a free slot, also when no
   // request waits for it, so that xo_ready comes from a flop. The tags it
-  // answers go into its slot as a vector, and the tag index is found at the
-  // head of the queue.
+  // answers go into its slot as a vector.
   wire            fq_full;
   wire [JobW-1:0] out_job = xo_job[JobW-1:0];
   wire            xo_take = xo_valid && !fq_full;
@@ -296,7 +321,7 @@ module hic_mig_dj #(
   );
 
   // ----------------------------------------------------------------------------
-  // Reply queue: two slots, each a line and the tags it answers
+  // Reply queue: two slots, each a line, its tags and its lowest tag
   // ----------------------------------------------------------------------------
   reg  [      1:0] fq_count_reg;
   reg  [ Tags-1:0] fq_tags_reg  [0:1];
@@ -313,38 +338,32 @@ module hic_mig_dj #(
   assign push_data  = xo_push ? xo_data : {DataW{1'b0}};
   assign push_error = !xo_push;
 
-  // lowest tag of the head
-  wire [Tags-1:0] head_tags = fq_tags_reg[0];
-  wire [Tags-1:0] head_prefix;
-  hic_prefix_or #(
-      .N(Tags)
-  ) u_head_prefix (
-      .in (head_tags),
-      .out(head_prefix)
-  );
-  wire [     Tags-1:0] head_first = head_prefix & ~(head_prefix << 1);
+  // Tag indices are encoded when a slot is written, so fv_tag comes from a
+  // register. The pushed vector is encoded with and without a joining
+  // request, and the late join and push selects pick the result.
+  wire [TagIndexW-1:0] line_index = lowest_tag(line_match);
+  wire [TagIndexW-1:0] join_index = lowest_tag(line_match | dj_onehot);
+  wire [TagIndexW-1:0] drain_index = lowest_tag(drain_match);
+  wire [TagIndexW-1:0] push_index;
+  assign push_index = xo_push ? (join_now ? join_index : line_index) : drain_index;
+
+  reg  [TagIndexW-1:0] head_index_reg;
+  reg  [TagIndexW-1:0] tail_index_reg;
+
+  // tags of the head after its lowest one
+  wire [     Tags-1:0] head_tags = fq_tags_reg[0];
+  wire [     Tags-1:0] head_first = {{(Tags - 1) {1'b0}}, 1'b1} << head_index_reg;
   wire [     Tags-1:0] head_rest = head_tags & ~head_first;
-  wire [TagIndexW-1:0] head_index;
-  wire                 head_found;
+  wire [TagIndexW-1:0] rest_index = lowest_tag(head_rest);
 
-  hic_prio_enc #(
-      .N      (Tags),
-      .W      (TagIndexW),
-      .ONE_HOT(1)
-  ) u_head_index (
-      .in   (head_first),
-      .found(head_found),
-      .index(head_index)
-  );
-
-  wire head_take = fv_valid && fv_ready;
-  wire pop = head_take && !(|head_rest);
+  wire                 head_take = fv_valid && fv_ready;
+  wire                 pop = head_take && !(|head_rest);
 
   assign fq_full = (fq_count_reg == 2'd2);
   assign fv_valid = (fq_count_reg != 2'd0);
-  assign fv_tag[`HIC_TAG_PORT] = head_index[SlotW];
+  assign fv_tag[`HIC_TAG_PORT] = head_index_reg[SlotW];
   assign fv_tag[`HIC_TAG_WRITE] = 1'b0;
-  assign fv_tag[`HIC_TAG_SLOT] = head_index[SlotW-1:0];
+  assign fv_tag[`HIC_TAG_SLOT] = head_index_reg[SlotW-1:0];
   assign fv_data = fq_data_reg[0];
   assign fv_resp = fq_error_reg[0] ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
@@ -365,17 +384,21 @@ module hic_mig_dj #(
       fq_tags_reg[0]  <= push_tags;
       fq_data_reg[0]  <= push_data;
       fq_error_reg[0] <= push_error;
+      head_index_reg  <= push_index;
     end else if (pop) begin
       fq_tags_reg[0]  <= fq_tags_reg[1];
       fq_data_reg[0]  <= fq_data_reg[1];
       fq_error_reg[0] <= fq_error_reg[1];
+      head_index_reg  <= tail_index_reg;
     end else if (head_take) begin
       fq_tags_reg[0] <= head_rest;
+      head_index_reg <= rest_index;
     end
     if (fill_tail) begin
       fq_tags_reg[1]  <= push_tags;
       fq_data_reg[1]  <= push_data;
       fq_error_reg[1] <= push_error;
+      tail_index_reg  <= push_index;
     end
   end
 

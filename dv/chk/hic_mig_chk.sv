@@ -959,6 +959,12 @@ module hic_mig_dj_chk #(
   tail_holds_tag :
   assert property ((fq_count == 2'd2) |-> (tail_tags != {TAGS{1'b0}}));
 
+  // the forwarded tag is the lowest tag of the head slot
+  wire [$clog2(TAGS)-1:0] fv_index = {fv_tag[`HIC_TAG_PORT], fv_tag[`HIC_TAG_SLOT]};
+  wire [TAGS-1:0] fv_below = ({{(TAGS - 1) {1'b0}}, 1'b1} << fv_index) - 1'b1;
+  fv_head_lowest :
+  assert property (fv_valid |-> head_tags[fv_index] && ((head_tags & fv_below) == {TAGS{1'b0}}));
+
   // queue bounds, output ready from the free slot
   queue_count :
   assert property (fq_count != 2'd3);
