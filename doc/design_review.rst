@@ -1614,13 +1614,30 @@ were shown with a failing case.
      - major
      - The forward FIFO is a two-slot reply queue whose slots hold a line
        and the vector of tags it answers, so the tag search ends at the slot
-       write, the tag index is encoded at the head and ``xo_ready`` is the
-       free-slot flag. A draining job moves all its tags into one slot. A
-       line is offered on ``fr_*`` in the cycle after it leaves the
-       decompressor, so no cycle is added. Figures in Hualpen-IMC Timing,
-       Section 5.4.
+       write and ``xo_ready`` is the free-slot flag. A draining job moves
+       all its tags into one slot. A line is offered on ``fr_*`` in the
+       cycle after it leaves the decompressor, so no cycle is added.
+       Figures in Hualpen-IMC Timing, Section 5.4.
      - ``make synth UNIT=hic_mig_dj``, ``make synth UNIT=hic_mig``; ``make
        test-mig``
+   * - DR-122
+     - Linked netlists of both variants with the reply queue of DR-121,
+       whose lowest tag was encoded from the head slot: the 128-wide prefix
+       and priority encoder ran from ``u_dj.fq_tags_reg`` through ``fr_tag``
+       into the read completion lanes of ``hic_port`` and missed 3.0 ns by
+       462 ps (N) and 473 ps (F). The unit runs gave the path more than
+       400 ps against the output budget.
+     - major
+     - Each slot holds the index of its lowest tag, encoded by a tree of
+       pairs when the slot is written, so ``fr_tag`` leaves ``hic_mig_dj``
+       from a register. A take loads the index of the head's next tag and a
+       pop that of the second slot, so one tag still leaves a cycle and no
+       cycle is added to a forwarded line. Figures in Hualpen-IMC Timing,
+       Section 5.4.
+     - ``make synth UNIT=hic_mig_dj``, ``make synth UNIT=hic_mig``; ``make
+       test-mig`` with the checker's ``fv_head_lowest``; ``dj_read_order``,
+       ``dj_read_burst``, ``promote_read``, ``latency`` on both variants.
+       The linked netlists were not timed again.
    * - DR-125
      - 400 pages (10% near, 60% compressed, 30% zero), the DRAM model at a
        fixed 100 cycles, a RANGE_DISABLE of pages 300 to 399 and one

@@ -1055,11 +1055,14 @@ Answers wait in a reply queue of two slots, each holding one line, its
 response and the vector of tags it answers. An output line is compared with
 every entry, and the entries that match move into the line's slot in the same
 cycle. The head slot sends its lowest tag each cycle, so a line that two reads
-asked for takes two cycles at the head. ``xo_ready`` is high while a slot is
-free, also for a line that no request waits for, so the ready of the
-decompressor output does not depend on the tag search. A job that has ended
-moves all its remaining entries into one slot answered with SLVERR. A slot
-is offered to ``fr_*`` in the cycle after its line leaves the decompressor.
+asked for takes two cycles at the head. Each slot also holds the index of its
+lowest tag, encoded when the slot is written and again from the remaining tags
+when the head sends one, so ``fr_tag`` comes from a register. ``xo_ready`` is
+high while a slot is free, also for a line that no request waits for, so the
+ready of the decompressor output does not depend on the tag search. A job that
+has ended moves all its remaining entries into one slot answered with SLVERR.
+A slot is offered to ``fr_*`` in the cycle after its line leaves the
+decompressor.
 
 ==================  =======  ==============================================================
 Signal              Width    Meaning

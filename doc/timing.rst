@@ -166,7 +166,7 @@ parameters reached the top level and the pinned-set commit wait was added,
 and after the fixes of Section 5.1, and its rows give that run.
 The ``hic_arb`` rows give ``make synth UNIT=hic_arb`` after the line storage
 change of Section 5.2. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1`` after the reply queue change of Section 5.4, and
+SYN_PARAMS=FAR_EN=1`` after the tag index change of Section 5.4, and
 Section 5.3 gives the runs of the copier changes. ``hic_arb`` (``make synth UNIT=hic_arb``) and ``hic_far``
 (``make synth UNIT=hic_far SYN_PARAMS=FAR_EN=1``) were synthesized again on
 the merged RTL, with the far master's 32 transactions, and their rows give
@@ -182,7 +182,7 @@ Unit                Run          Cells     Flops   Macros                       
 ==================  ===========  ========  ======  ==========================================  =========  ==========
 ``hic_lock``        this         204,490   19,516  16 fakeregfile_128x64,                      25,628     7,040
                                                    32 fakeregfile_32x46
-``hic_mig``         this         261,005   40,885  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,935     9,904
+``hic_mig``         this         267,564   41,777  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,794     10,728
 ``hic_heat``        this         8,669     1,690   none                                        1,349      0
 ``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
 ``hic_alloc``       this         91,716    13,070  none                                        12,167     0
@@ -206,7 +206,7 @@ Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        97       -32    ``dp_tag`` input through the park decision into the write
                                     enable of a ``u_hold`` deadline register file
-``hic_mig``         -110     -35    ``hc_promote_page`` input through the far promote drop to
+``hic_mig``         -76      -35    ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
 ``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
@@ -233,10 +233,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   97      ``dp_tag[6]``                               ``u_hold`` deadline register file
 ``hic_lock``    reg2out  614     ``u_table.busy_reg[16]``                    ``fd_pop``
 ``hic_lock``    reg2reg  195     ``u_table.busy_reg[16]``                    ``u_hold`` deadline register file
-``hic_mig``     in2out   -110    ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``     in2reg   74      ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
-``hic_mig``     reg2out  465     ``u_dj.fq_tags_reg``                        ``fr_tag``
-``hic_mig``     reg2reg  529     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
+``hic_mig``     in2out   -76     ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``     in2reg   -50     ``gp_count[2]``                             ``u_ctx.fp_route_reg``
+``hic_mig``     reg2out  572     ``ax_first``                                ``hc_demote_ready``
+``hic_mig``     reg2reg  629     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
 ``hic_port``    in2out   823     ``rr_valid[0]``                             ``fr_ready``
 ``hic_port``    in2reg   20      ``rr_valid[0]``                             ``u_rd0.head_of_id``
 ``hic_port``    reg2out  1,479   ``u_wr1.u_order_queue`` read pointer        ``s1_wready``
@@ -983,7 +983,7 @@ budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
 that are registered every cycle, so the sums are now registered beside them
 from the same inputs and the checks see the same values in the same cycle.
 The ``hc_promote_page`` path missed by 0.3 to 5 ps between two port budgets
-in those runs and by 109.8 ps in the run of Section 5.4,
+in those runs and by 76.4 ps in the last run of Section 5.4,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
@@ -1116,56 +1116,75 @@ same search missed by 289 ps into the forward FIFO, and the drain search
 of an ended job missed by 114 ps from ``job_state`` through the drain pick and
 a second 128-wide encoder into ``tag_valid``.
 
-The forward FIFO is now a reply queue of two slots, each holding a line and
-the vector of the tags it answers. The tag search of an output line ends at
-the write of the slot, the tag index is encoded from the head slot, and
-``xo_ready`` is the free-slot flag, so no input of the decompressor output
-reaches it through ``hic_mig_dj``. A draining job moves all its tags into
-one slot, which leaves no encoder on the drain path. The change adds no
-cycle, because a line is offered on ``fr_*`` in the cycle after it leaves the
-decompressor (Hualpen-IMC Design Review, DR-121). The following table gives
-``make synth UNIT=hic_mig_dj`` and ``make synth UNIT=hic_mig`` with the unit
-defaults before and after the change. The slack from the decompressor output is the worst slack of a path
-that starts at ``xo_valid``, ``xo_job``, ``xo_line`` or ``xo_data``, read
-with ``report_checks -from`` on the netlist of each run.
+The forward FIFO is now a reply queue of two slots, each holding a line, the
+vector of the tags it answers and the index of its lowest tag. The tag search
+of an output line ends at the write of the slot, and ``xo_ready`` is the
+free-slot flag, so no input of the decompressor output reaches it through
+``hic_mig_dj``. A draining job moves all its tags into one slot. The change
+adds no cycle, because a line is offered on ``fr_*`` in the cycle after it
+leaves the decompressor (Hualpen-IMC Design Review, DR-121).
+
+The index of the lowest tag is encoded when a slot is written, so ``fv_tag``
+and ``fr_tag`` leave ``hic_mig_dj`` from a register (DR-122). A tree of pairs
+finds the lowest tag in seven mux levels. The pushed vector is encoded with
+and without the request that joins in the same cycle, the drain vector is
+encoded on its own, and the join and push selects pick the index last. A
+take that leaves tags in the head slot loads the index of its next tag, and
+a pop loads the index of the second slot, so the head still sends one tag a
+cycle. Encoding at the head instead put the 128-wide search between
+``u_dj.fq_tags_reg`` and ``fr_tag``, which the linked netlists of both
+variants missed by 462 ps (N) and 473 ps (F) into the read completion lanes
+of ``hic_port`` (``u_rd1.txn_valid_reg``). The unit runs could not see that
+path, because they gave it more than 400 ps of slack against the 900 ps
+output budget. The linked netlists have not been timed again.
+
+The following table gives ``make synth UNIT=hic_mig_dj`` and ``make synth
+UNIT=hic_mig`` with the unit defaults before and after the change. The slack
+from the decompressor output is the worst slack of a path that starts at
+``xo_valid``, ``xo_job``, ``xo_line`` or ``xo_data``, read with
+``report_checks -from`` on the netlist of each run, and the ``fr_tag``
+arrival is the latest one through the ``fv_tag`` nets of ``u_dj``, read
+with ``report_checks -through``. The ``hic_mig`` run after the change also
+holds the grace queues of free records in ``hic_mig_ctx``.
 
 ===========================================  ============  ============
 Figure                                       Before        After
 ===========================================  ============  ============
-Cells of ``hic_mig_dj``                      28,817        27,818
-Flops of ``hic_mig_dj``                      4,742         4,977
-Worst setup slack of ``hic_mig_dj`` (ps)     -761.7        321.3
-``hic_mig_dj`` from the decompressor (ps)    -761.7        1,022
-Cells of ``hic_mig``                         256,632       256,827
-Flops of ``hic_mig``                         40,209        40,444
-Worst setup slack of ``hic_mig`` (ps)        -918.8        -77.4
-``hic_mig`` from the decompressor (ps)       -918.8        104.9
-``xo_job`` to ``xo_ready`` in ``hic_mig``    -863.4        165.2
+Cells of ``hic_mig_dj``                      28,817        29,086
+Flops of ``hic_mig_dj``                      4,742         4,991
+Worst setup slack of ``hic_mig_dj`` (ps)     -761.7        347.1
+``hic_mig_dj`` from the decompressor (ps)    -761.7        963.4
+Cells of ``hic_mig``                         256,632       264,115
+Flops of ``hic_mig``                         40,209        41,336
+Worst setup slack of ``hic_mig`` (ps)        -918.8        17.2
+``hic_mig`` from the decompressor (ps)       -918.8        234.0
+``xo_job`` to ``xo_ready`` in ``hic_mig``    -863.4        234.0
+``fr_tag`` through ``fv_tag`` (ps)           not read      185.2
 ===========================================  ============  ============
 
-In ``hic_mig_dj`` alone the worst path now runs from ``dj_line`` through the
-same-cycle join of a request into the head slot (321.3 ps). In ``hic_mig``
-the worst path from the decompressor output is ``xo_job`` into the pending
-count of the copier (104.9 ps), and the path to ``xo_ready`` runs from
-``xo_job`` through the copier's ``xo_drop``. The unit still misses by 77.4 ps, from
-the ``gp_count`` input through the free pick of ``hic_mig_ctx`` into
-``u_ctx.fp_abort_reg``, between an input budget and a register. That module
-is the same RTL in both runs, and the run before the change met the path
-with 109.6 ps while mapping ``u_ctx`` to 57,880 cells against 57,240 in this
-run. A second run of the same RTL gave the same netlist figures and the same
--77.4 ps, so the mapping of ``u_ctx`` depends on the rest of the unit and
-not on the run. No change was made for that path.
+In ``hic_mig_dj`` alone the worst path runs from ``dj_entry`` through the
+merge match of a request and its same-cycle join into the head index
+register (347.1 ps). The drain search reaches the same register from
+``job_state`` with 864.4 ps. In ``hic_mig`` the worst path from the
+decompressor output is ``xo_job`` through the copier's ``xo_drop`` to
+``xo_ready`` (234.0 ps), and the unit meets 3.0 ns with 17.2 ps, from the
+``gp_count`` input through the free pick of ``hic_mig_ctx`` into
+``u_ctx.fp_route_reg``. That path missed by 77.4 ps in an earlier run
+without the grace queues, and its slack has moved between runs with the
+mapping of ``u_ctx``, so it stays the closest path of the unit.
 
 With the variant F parameters (``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1``) the unit maps to 261,005 cells and 40,885 flops and
-misses by 109.8 ps on the ``hc_promote_page`` path of Section 5.1, from the
-input through the far promote drop to ``hc_demote_ready`` between two port
-budgets. The decompressor output meets the clock there with 130.4 ps
-(``xo_job`` into the pending count of the copier), and ``xo_ready`` with
-206.6 ps. A run of the RTL before the change with the same parameters, made
-for the whole-variant timing of Section 3, gave -857.7 ps on ``xo_ready``
-and -45.9 ps on the ``hc_promote_page`` path, which no part of this change
-reaches.
+SYN_PARAMS=FAR_EN=1``) the unit maps to 267,564 cells and 41,777 flops and
+misses by 76.4 ps, with -177.7 ps of total negative slack. The worst path is
+the ``hc_promote_page`` path of Section 5.1, from the input through the far
+promote drop to ``hc_demote_ready`` between two port budgets, and the
+``gp_count`` path into ``u_ctx.fp_route_reg`` misses by 50.4 ps. Neither
+path passes through ``hic_mig_dj``. The decompressor output meets the clock
+there with 271.9 ps (``xo_ready``). ``fr_tag`` arrives through ``fv_tag``
+at 159.8 ps, and at 439.8 ps at the latest, from the count of the reply
+queue through the select between the copier and the decompress-only jobs. A run of the RTL before the change with the same
+parameters, made for the whole-variant timing of Section 3, gave -857.7 ps
+on ``xo_ready`` and -45.9 ps on the ``hc_promote_page`` path.
 
 5.5 Earlier landings
 --------------------

@@ -161,7 +161,9 @@ variants (`make test`).
   DR-120, and the migration unit test `dj_join`).
 - The decompress-only jobs answer through a two-slot reply queue whose
   slots hold a line and the tags it answers, so the tag search is off the
-  decompressor's `xo_ready` (DR-121).
+  decompressor's `xo_ready` (DR-121). Each slot also holds the index of
+  its lowest tag, encoded when the slot is written, so `fr_tag` leaves the
+  unit from a register (DR-122).
 - A walker move that is refused its frame at the reserve of HIC-MIG-12 is
   put back and the walk pauses, while frame recovery runs background
   demotion without its budget until the free count reaches
@@ -383,7 +385,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_mig` on the current RTL missed by 77.4 ps with its defaults (`gp_count` into `hic_mig_ctx`) and by 109.8 ps with the variant F parameters (`hc_promote_page` to `hc_demote_ready`), with every path from the decompressor output met (+104.9 and +130.4 ps) and `hic_mig_dj` alone met (+321.3 ps); `hic_lock`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns before); linked variant F with `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; no other RTL change of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, `make synth UNIT=hic_mig` (also with `SYN_PARAMS=FAR_EN=1`), `make synth UNIT=hic_mig_dj`, Hualpen-IMC Timing, Sections 3.6, 3.7 and 5.4 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | unit runs on the RTL this landing started from with the reset gates added: met by `hic_port` (+193), `hic_arb` (+633, a path from `rst_n`), `hic_alloc` (+62), `hic_far` (+403), `hic_heat` (+766) and `hic_cfg` (+877, a path from `rst_n`); missed by `hic_mcache` (-1.7 ps, `rst_n` to `dp_valid` between two port budgets); `hic_mig` on the current RTL met with its defaults (+17.2 ps, `gp_count` into `hic_mig_ctx`) and missed by 76.4 ps with the variant F parameters (`hc_promote_page` to `hc_demote_ready`, and -50.4 ps on the `gp_count` path), with every path from the decompressor output met (+234.0 and +271.9 ps), `fr_tag` leaving `hic_mig_dj` from a register, and `hic_mig_dj` alone met (+347.1 ps); `hic_lock`, `hic_comp` and `hic_decomp` not run with `rst_n` timed (they met 3.0 ns before); linked variant F with `hic_lock`, `hic_mig`, `hic_comp` and `hic_decomp` as port-only models: missed by 216 ps (-41 ns total), from `rst_n` through the reset gate of `hic_arb` and `rr_valid` into a read buffer macro of `hic_port`; no other RTL change of this landing after the reset gates has been synthesized | `make synth-top VARIANT=f TOP_BLACKBOX="hic_lock hic_mig hic_comp hic_decomp"`, `make synth UNIT=hic_mig` (also with `SYN_PARAMS=FAR_EN=1`), `make synth UNIT=hic_mig_dj`, Hualpen-IMC Timing, Sections 3.6, 3.7 and 5.4 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
@@ -667,11 +669,19 @@ Figures and checks that are missed or not run:
 - Of the RTL changes of this landing after the reset gates only `hic_mig`
   has been synthesized again (`make synth UNIT=hic_mig`, with its defaults
   and with `SYN_PARAMS=FAR_EN=1`). Every path from the decompressor output
-  meets 3.0 ns (+104.9 ps with the defaults), but the unit misses by 77.4 ps from the `gp_count` input through the free pick of
-  `hic_mig_ctx` into `fp_abort_reg`, a path that the run before met with
-  +109.6 ps on the same RTL of that module (Hualpen-IMC Timing, Section
-  5.4). The copier, lock table, metadata cache, host port and
+  meets 3.0 ns (+234.0 ps with the defaults, +271.9 ps with variant F), and
+  the unit meets with its defaults by 17.2 ps. With the variant F parameters
+  it misses by 76.4 ps on the `hc_promote_page` path and by 50.4 ps from
+  the `gp_count` input through the free pick of `hic_mig_ctx` into
+  `fp_route_reg`, a path whose slack has ranged from -77.4 to +109.6 ps
+  in earlier runs (Hualpen-IMC Timing, Section 5.4). The copier, lock table, metadata cache, host port and
   configuration changes were not timed.
+- The read tag of a decompress-only line (`fr_tag`) now leaves
+  `hic_mig_dj` from a register (DR-122), after 185.2 ps at the port of
+  `hic_mig` in the unit run. The linked netlists, which missed by 462 ps
+  (N) and 473 ps (F) on the search that this register replaces, through
+  `fr_tag` into the read completion lanes of `hic_port`, have not been
+  timed again.
 - Timing at 3.0 ns (Hualpen-IMC Timing, Section 3.6, `make synth-top
   VARIANT=f` on the merged RTL): the linked netlists of variant F miss by
   580 ps with -1,389 ns of total negative slack, all between registers. The
@@ -685,7 +695,7 @@ Figures and checks that are missed or not run:
   made. This is the second whole-variant attempt (the first found the
   frame head path of DR-89, now fixed), so it is listed as a miss with this
   figure. `hic_mig` alone, with the variant F parameters, misses by
-  110 ps on an input-to-output path between two port budgets
+  76 ps on an input-to-output path between two port budgets
   (`hc_promote_page` to `hc_demote_ready`, Hualpen-IMC Timing, Section
   5.4). Variant N was timed only with `hic_lock`, `hic_mig` and `hic_comp` as port-only
   models (+46 ps). Mapping module by module gives no optimization across
