@@ -162,7 +162,9 @@ variants (`make test`).
   DR-120, and the migration unit test `dj_join`).
 - The decompress-only jobs answer through a two-slot reply queue whose
   slots hold a line and the tags it answers, so the tag search is off the
-  decompressor's `xo_ready` (DR-121).
+  decompressor's `xo_ready` (DR-121). Each slot also holds the index of
+  its lowest tag, encoded when the slot is written, so `fr_tag` leaves the
+  unit from a register (DR-122).
 - A walker move that is refused its frame at the reserve of HIC-MIG-12 is
   put back and the walk pauses, while frame recovery runs background
   demotion without its budget until the free count reaches
@@ -724,7 +726,10 @@ Figures and checks that are missed or not run:
   but a new path from the reply queue head tags through a 128-wide priority
   encoder to `fr_tag` and into the read completion lanes of `hic_port`
   misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged
-  (total negative slack -10,420 ns in F and -7,876 ns in N).
+  (total negative slack -10,420 ns in F and -7,876 ns in N). The reply queue
+  now keeps the lowest tag of each slot in a register (DR-122), which
+  takes that encoder off the path, but the linked netlists have not been
+  timed again with it.
 - Unit runs at 3.0 ns on the RTL with the reset gates (Hualpen-IMC Timing,
   Sections 2 and 5.1, `make synth UNIT=<unit>` and the unit step of `make
   synth-top VARIANT=f`): `hic_lock` misses by 189.8 ps from the `ctx_active`
