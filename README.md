@@ -426,6 +426,16 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
+- `promote_write` fails on variant F (seed 1) since free records leave
+  their context for grace queues (HIC-MIG-03): the testbench sees the host
+  B of a write to the promoted page at cycle 5,393, before the DRAM model's
+  write response of its line. It passes on N and passed on F before that
+  change, which is kept because it mends the commit wait of DR-125, and it
+  fails the same way with the registered `ctx_active` of `hic_lock` taken
+  out. The cause was not found. The F run is in `TOP_TESTS_PENDING_F`
+  until it is, and this is a possible ordering fault, so it must be mended
+  before a release.
+
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
   rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
   and no RESIZE after the reset, with every command kind and the
