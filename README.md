@@ -294,14 +294,12 @@ and times the whole variant with OpenSTA reading them all.
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
 run must stay inside its 120-minute limit (aim 100 minutes). This landing's
-commit (6dd6666) passed `.ci/run` on a clean clone with an empty HOME,
-CI=true and an empty compiler cache in 1,039 s on 8 cores: 437 passed and 0
-failed (237 top-level runs), lint and elaboration clean, and 27 of 30
-mutants killed with the three waived survivors. It used 7,717 s of CPU time
-(user and system). The last 2-core measurement (`taskset -c 0,1`, every
-other process kept off those cores) took 6,055 s of wall time for 11,972 s
-of CPU time; scaled by that ratio this landing would take about 65 minutes
-on 2 cores (estimated, not measured).
+commit (b3cb0d4) passed `.ci/run` on a clean clone with an empty HOME, CI=true
+and an empty compiler cache in 739 s on 8 cores: 454 passed and 0 failed
+(250 top-level runs), lint and elaboration clean, and 27 of 30 mutants
+killed with the three waived survivors. The 2-core time was not measured;
+the last 2-core measurement (`taskset -c 0,1`) took 6,055 s of wall time
+for 11,972 s of CPU time.
 
 The savings come from three changes. The random migration tests were
 rewritten to cover every command kind per seed in 180,000 to 270,000
