@@ -1415,6 +1415,18 @@ result is given in the README.
        than its free frames.
      - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
        HIC-PG-05
+   * - ``refattrib``
+     - TC-HIC-210
+     - built
+     - Self-test of the reference model (``make test-refattrib``). Two
+       waiting host writes with equal line offset, strobes and bytes, whose
+       frame writes are answered in the other order, must pass, also with a
+       SLVERR that the error log record attributes. A B before its line's
+       frame write, a B for a second equal write that only one frame write
+       serves, a frame write with no waiting host write, a second frame
+       write for one host write and the younger write of a line written
+       first must each give exactly one model error.
+     - the model's checks of HIC-ORD-06 and HIC-ORD-07
 
 4 Requirement coverage
 ======================

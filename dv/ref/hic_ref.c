@@ -186,6 +186,24 @@ typedef struct {
   line_t *line;
 } rline_t;
 
+// One downstream demand write and the waiting host writes it may serve
+typedef struct {
+  uint64_t hline;
+  uint32_t ver;
+} vref_t;
+
+typedef struct {
+  uint64_t dline;
+  uint64_t cycle;
+  uint32_t tag;
+  int32_t erec;
+  uint8_t resp;
+  uint8_t far;
+  uint32_t count;
+  uint32_t cap;
+  vref_t *cand;
+} claim_t;
+
 typedef struct burst {
   uint8_t port;
   uint8_t id;
@@ -230,6 +248,7 @@ typedef struct {
   uint8_t any_addr;
   uint8_t sets_irq;
   uint8_t host_from_aw;
+  uint32_t claim;
 } erec_t;
 
 #define MAX_WINDOWS 4096
@@ -271,6 +290,12 @@ static struct {
   uint32_t npend;
   uint32_t pend_cap;
   uint32_t loose_read_errors;
+
+  // downstream writes not yet attributed to one host write
+  claim_t *claims;
+  uint32_t nclaims;
+  uint32_t claims_cap;
+  uint32_t claim_tag;
 
   // statistics
   uint64_t read_lines_checked;
@@ -408,8 +433,11 @@ static version_t *version_add(line_t *l) {
   return v;
 }
 
+static int claimed(uint64_t hline, uint32_t ver, int errors_only);
+
 // A write answered with a downstream error leaves its strobed bytes
-// undefined until a later write covers them, so those bytes are masked.
+// undefined until a later write covers them, so those bytes are masked. So
+// are those of a write that an open downstream error may have served.
 static int line_value(uint64_t hline, line_t *l, uint32_t upto, uint8_t *out,
                       uint64_t *defined) {
   *defined = ~0ull;
@@ -424,6 +452,10 @@ static int line_value(uint64_t hline, line_t *l, uint32_t upto, uint8_t *out,
     version_t *v = &l->list[i];
     if (v->state == V_FAIL) {
       if (v->down_err) *defined &= ~v->strb;
+      continue;
+    }
+    if (v->state == V_PEND && claimed(hline, i, 1)) {
+      *defined &= ~v->strb;
       continue;
     }
     if (!v->have_data) return -1;
@@ -619,6 +651,216 @@ static void pend_remove(uint64_t hline, uint32_t ver) {
       return;
     }
   }
+}
+
+// ----------------------------------------------------------------------------
+// Attribution of downstream writes
+// ----------------------------------------------------------------------------
+// A demand write downstream names a frame or far frame line, and the model
+// does not follow which frame a page occupies, so the write is matched by
+// line offset, strobes and strobed bytes. When several waiting host writes
+// fit, the write becomes an open claim on all of them. A host B, an error
+// log record or the loss of the other candidates decides it later, and the
+// open claims must always leave a distinct host write to each of them.
+static int vref_same(vref_t a, vref_t b) { return a.hline == b.hline && a.ver == b.ver; }
+
+static version_t *vref_version(vref_t r) {
+  line_t *l = line_get(r.hline, 0);
+  return l && r.ver < l->count ? &l->list[r.ver] : NULL;
+}
+
+static int claim_holds(const claim_t *c, vref_t r) {
+  for (uint32_t k = 0; k < c->count; k++)
+    if (vref_same(c->cand[k], r)) return 1;
+  return 0;
+}
+
+static int claimed(uint64_t hline, uint32_t ver, int errors_only) {
+  vref_t r = {hline, ver};
+  for (uint32_t i = 0; i < M.nclaims; i++) {
+    if (errors_only && M.claims[i].resp == RESP_OKAY) continue;
+    if (claim_holds(&M.claims[i], r)) return 1;
+  }
+  return 0;
+}
+
+static void claim_add_cand(claim_t *c, uint64_t hline, uint32_t ver) {
+  if (c->count == c->cap) {
+    c->cap = c->cap ? 2 * c->cap : 4;
+    c->cand = realloc(c->cand, c->cap * sizeof(vref_t));
+  }
+  c->cand[c->count].hline = hline;
+  c->cand[c->count].ver = ver;
+  c->count++;
+}
+
+static erec_t *claim_record(const claim_t *c) {
+  if (c->erec < 0 || (uint32_t)c->erec >= M.nerec) return NULL;
+  erec_t *e = &M.erec[c->erec];
+  return e->claim == c->tag ? e : NULL;
+}
+
+static void claim_close(uint32_t i) {
+  free(M.claims[i].cand);
+  memmove(&M.claims[i], &M.claims[i + 1], (M.nclaims - i - 1) * sizeof(claim_t));
+  M.nclaims--;
+}
+
+// Matching of the open claims to distinct host writes by augmenting paths,
+// without one claim and one host write
+static int32_t *match_pick;
+static uint8_t *match_visited;
+static uint32_t match_cap;
+static const vref_t *match_taken;
+
+static int match_owner(vref_t r) {
+  for (uint32_t i = 0; i < M.nclaims; i++)
+    if (match_pick[i] >= 0 && vref_same(M.claims[i].cand[match_pick[i]], r)) return (int)i;
+  return -1;
+}
+
+static int match_augment(uint32_t c) {
+  const claim_t *cl = &M.claims[c];
+  for (uint32_t k = 0; k < cl->count; k++) {
+    if (match_taken && vref_same(cl->cand[k], *match_taken)) continue;
+    int owner = match_owner(cl->cand[k]);
+    if (owner >= 0) {
+      if (match_visited[owner]) continue;
+      match_visited[owner] = 1;
+      if (!match_augment((uint32_t)owner)) continue;
+    }
+    match_pick[c] = (int32_t)k;
+    return 1;
+  }
+  return 0;
+}
+
+static int claims_feasible(int32_t skip, const vref_t *taken) {
+  if (match_cap < M.nclaims) {
+    match_cap = M.nclaims * 2;
+    match_pick = realloc(match_pick, match_cap * sizeof(int32_t));
+    match_visited = realloc(match_visited, match_cap);
+  }
+  match_taken = taken;
+  for (uint32_t i = 0; i < M.nclaims; i++) match_pick[i] = -1;
+  for (uint32_t i = 0; i < M.nclaims; i++) {
+    if ((int32_t)i == skip) continue;
+    memset(match_visited, 0, M.nclaims);
+    match_visited[i] = 1;
+    if (!match_augment(i)) return 0;
+  }
+  return 1;
+}
+
+static void claim_assign(const claim_t *c, vref_t r) {
+  version_t *v = vref_version(r);
+  v->down_seen = 1;
+  pend_remove(r.hline, r.ver);
+  if (c->resp == RESP_OKAY) {
+    v->state = V_OK;
+    return;
+  }
+  v->state = V_FAIL;
+  v->down_err = 1;
+  erec_t *e = claim_record(c);
+  if (e) {
+    e->addr = r.hline << 6;
+    e->id = v->id;
+    e->port = v->port;
+    e->check_host = 1;
+    e->claim = 0;
+  }
+}
+
+static void claim_fail_empty(const claim_t *c) {
+  fail("%s demand write of line %09llx at cycle %llu matches no waiting host write that the "
+       "other downstream writes leave free",
+       c->far ? "far" : "DRAM", (unsigned long long)c->dline, (unsigned long long)c->cycle);
+}
+
+// Drops the candidates that are served or failed, and decides every claim
+// left with one candidate.
+static void claims_settle(void) {
+  for (uint32_t i = 0; i < M.nclaims;) {
+    claim_t *c = &M.claims[i];
+    uint32_t kept = 0;
+    for (uint32_t k = 0; k < c->count; k++) {
+      version_t *v = vref_version(c->cand[k]);
+      if (v && v->state == V_PEND && !v->down_seen) c->cand[kept++] = c->cand[k];
+    }
+    c->count = kept;
+    if (kept > 1) {
+      i++;
+      continue;
+    }
+    if (kept == 1)
+      claim_assign(c, c->cand[0]);
+    else
+      claim_fail_empty(c);
+    claim_close(i);
+    i = 0;
+  }
+}
+
+// Writes of one line reach downstream in their order, so a waiting write
+// that no open claim may serve must have no younger write served.
+static void order_check(uint64_t hline) {
+  line_t *l = line_get(hline, 0);
+  if (!l) return;
+  for (uint32_t k = 0; k < l->count; k++) {
+    version_t *u = &l->list[k];
+    if (u->state != V_PEND || u->down_seen || claimed(hline, k, 0)) continue;
+    for (uint32_t j = k + 1; j < l->count; j++) {
+      if (l->list[j].down_seen) {
+        fail("host line %09llx: downstream write of version %u before that of version %u",
+             (unsigned long long)hline, j, k);
+        return;
+      }
+    }
+  }
+}
+
+static void claim_resolve(uint32_t i, vref_t r) {
+  claim_t c = M.claims[i];
+  claim_assign(&c, r);
+  M.claims[i].cand = NULL;
+  claim_close(i);
+  claims_settle();
+  for (uint32_t k = 0; k < c.count; k++)
+    if (!vref_same(c.cand[k], r)) order_check(c.cand[k].hline);
+  free(c.cand);
+}
+
+// Decides a claim on a host write for its B. Claims whose response agrees
+// with the B are tried first unless any is set.
+static int claim_take_host(uint64_t hline, uint32_t ver, int want_err, int any) {
+  vref_t r = {hline, ver};
+  for (uint32_t i = 0; i < M.nclaims; i++) {
+    const claim_t *c = &M.claims[i];
+    if (!any && (c->resp != RESP_OKAY) != want_err) continue;
+    if (!claim_holds(c, r) || !claims_feasible((int32_t)i, &r)) continue;
+    claim_resolve(i, r);
+    return 1;
+  }
+  return 0;
+}
+
+// Decides an error claim on the host write that its log record names
+static int claim_take_record(uint32_t tag, uint64_t addr, uint8_t id, uint8_t port) {
+  for (uint32_t i = 0; i < M.nclaims; i++) {
+    const claim_t *c = &M.claims[i];
+    if (c->tag != tag) continue;
+    for (uint32_t k = 0; k < c->count; k++) {
+      vref_t r = c->cand[k];
+      version_t *v = vref_version(r);
+      if ((r.hline << 6) != addr || !v || v->id != id || v->port != port) continue;
+      if (!claims_feasible((int32_t)i, &r)) continue;
+      claim_resolve(i, r);
+      return 1;
+    }
+    return 0;
+  }
+  return 0;
 }
 
 static burst_t *burst_new(int port, int id, int write, uint64_t addr, uint32_t len,
@@ -962,11 +1204,19 @@ int ref_b(int port, int id, int resp, uint64_t cycle) {
       if (v->state == V_FAIL) {
         expect = RESP_SLVERR;
       } else if (!v->down_seen) {
-        if (resp == RESP_SLVERR && window_match(rl->page, b->accept_cycle)) {
+        // A SLVERR without a downstream write may come inside an error
+        // window, so that reading is tried before an OKAY claim.
+        int want_err = resp != RESP_OKAY;
+        if (claim_take_host(rl->hline, rl->ver, want_err, 0)) {
+          if (v->state == V_FAIL) expect = RESP_SLVERR;
+        } else if (resp == RESP_SLVERR && window_match(rl->page, b->accept_cycle)) {
           v->state = V_FAIL;
           pend_remove(rl->hline, rl->ver);
+          claims_settle();
           M.cnt_hi[HIC_REF_CNT_ERR_PAGE]++;
           fuzzy = 1;
+        } else if (claim_take_host(rl->hline, rl->ver, want_err, 1)) {
+          if (v->state == V_FAIL) expect = RESP_SLVERR;
         } else {
           fail("port %d id %02x addr %010llx line %09llx: B at cycle %llu before the line's "
                "downstream write response",
@@ -1978,9 +2228,8 @@ static const char *class_name(int id) {
   return names[(id >> 6) & 3];
 }
 
-// Downstream traffic with migrations: a demand write is matched to the
-// oldest waiting host write of the same line offset with the same strobes
-// and strobed bytes, because the frame a page occupies is not known here.
+// Downstream traffic with migrations. A demand write is attributed to a
+// host write as the claims above give.
 static int dram_rd_full(int id, uint64_t dline, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   int cls = (id >> 6) & 3;
@@ -2009,56 +2258,81 @@ static int dram_rd_full(int id, uint64_t dline, int resp, uint64_t cycle) {
   return (int)(M.errors - before);
 }
 
-static version_t *pend_match(uint64_t dline, uint64_t mask, const uint8_t *bytes,
-                             uint64_t *hline_out) {
-  for (uint32_t i = 0; i < M.npend; i++) {
-    uint64_t hline = M.pend_hline[i];
-    if ((hline & 63) != (dline & 63)) continue;
-    line_t *l = line_get(hline, 0);
-    if (!l || M.pend_ver[i] >= l->count) continue;
-    version_t *v = &l->list[M.pend_ver[i]];
-    if (v->state != V_PEND || v->down_seen || !v->have_data || v->strb != mask) continue;
-    int same = 1;
-    for (int b = 0; b < LINE_BYTES && same; b++)
-      if (((mask >> b) & 1) && bytes[b] != v->data[b]) same = 0;
-    if (!same) continue;
-    // an older version of the line that still waits goes first
-    int older = 0;
-    for (uint32_t k = 0; k < M.pend_ver[i]; k++)
-      if (l->list[k].state == V_PEND && !l->list[k].down_seen) older = 1;
-    if (older) continue;
-    *hline_out = hline;
-    pend_remove(hline, M.pend_ver[i]);
-    return v;
+static int bytes_match(const version_t *v, uint64_t mask, const uint8_t *bytes) {
+  if (v->strb != mask) return 0;
+  for (int b = 0; b < LINE_BYTES; b++)
+    if (((mask >> b) & 1) && bytes[b] != v->data[b]) return 0;
+  return 1;
+}
+
+// An older waiting write of the line goes first, unless an open claim or
+// this one may serve it.
+static int older_waits(uint64_t hline, const line_t *l, uint32_t ver, const claim_t *c) {
+  for (uint32_t k = 0; k < ver; k++) {
+    const version_t *u = &l->list[k];
+    vref_t r = {hline, k};
+    if (u->state == V_PEND && !u->down_seen && !claimed(hline, k, 0) && !claim_holds(c, r))
+      return 1;
   }
-  return NULL;
+  return 0;
 }
 
 static int demand_write_seen(uint64_t dline, uint64_t mask, const uint8_t *bytes, int resp,
                              uint64_t cycle, int far) {
-  uint64_t hline;
-  version_t *v = pend_match(dline, mask, bytes, &hline);
-  if (!v) {
+  claim_t c;
+  memset(&c, 0, sizeof(c));
+  c.dline = dline;
+  c.cycle = cycle;
+  c.resp = (uint8_t)resp;
+  c.far = (uint8_t)far;
+  c.erec = -1;
+  c.tag = ++M.claim_tag;
+
+  // candidates
+  for (uint32_t i = 0; i < M.npend; i++) {
+    uint64_t hline = M.pend_hline[i];
+    uint32_t ver = M.pend_ver[i];
+    if ((hline & 63) != (dline & 63)) continue;
+    line_t *l = line_get(hline, 0);
+    if (!l || ver >= l->count) continue;
+    version_t *v = &l->list[ver];
+    if (v->state != V_PEND || v->down_seen || !v->have_data) continue;
+    if (!bytes_match(v, mask, bytes) || older_waits(hline, l, ver, &c)) continue;
+    claim_add_cand(&c, hline, ver);
+  }
+  if (!c.count) {
     fail("%s demand write of line %09llx at cycle %llu (strobes %016llx) matches no waiting "
          "host write of line offset %llu",
          far ? "far" : "DRAM", (unsigned long long)dline, (unsigned long long)cycle,
          (unsigned long long)mask, (unsigned long long)(dline & 63));
     return 1;
   }
-  v->down_seen = 1;
+
+  // open claim
+  if (M.nclaims == M.claims_cap) {
+    M.claims_cap = M.claims_cap ? 2 * M.claims_cap : 16;
+    M.claims = realloc(M.claims, M.claims_cap * sizeof(claim_t));
+  }
+  M.claims[M.nclaims++] = c;
+  if (!claims_feasible(-1, NULL)) {
+    fail("%s demand write of line %09llx at cycle %llu (strobes %016llx) leaves no distinct "
+         "waiting host write to every open downstream write",
+         far ? "far" : "DRAM", (unsigned long long)dline, (unsigned long long)cycle,
+         (unsigned long long)mask);
+    claim_close(M.nclaims - 1);
+    return 1;
+  }
   if (resp != RESP_OKAY) {
-    v->state = V_FAIL;
-    v->down_err = 1;
-    erec_t *e = erec_add(EC_DEM_WR, NULL, hline << 6, RESP_SLVERR, cycle, 1);
+    erec_t *e = erec_add(EC_DEM_WR, NULL, 0, RESP_SLVERR, cycle, 1);
     e->write = 1;
-    e->id = v->id;
-    e->port = v->port;
-    e->check_host = 1;
     e->info = (uint32_t)resp | (far ? 4u : 0u);
     e->check_info = 1;
-  } else {
-    v->state = V_OK;
+    if (e >= M.erec && e < M.erec + MAX_ERECS) {
+      e->claim = c.tag;
+      M.claims[M.nclaims - 1].erec = (int32_t)(e - M.erec);
+    }
   }
+  claims_settle();
   return 0;
 }
 
@@ -2250,6 +2524,8 @@ void ref_reset(void) {
   uint64_t errors = M.errors;
   free(M.pend_hline);
   free(M.pend_ver);
+  for (uint32_t i = 0; i < M.nclaims; i++) free(M.claims[i].cand);
+  free(M.claims);
   memset(&M, 0, sizeof(M));
   ctl_reset();
   tier_rules = 0;
@@ -3106,6 +3382,13 @@ int ref_elog_record(uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3, uint64_t
     if (e->check_host && (e->port != port || e->write != write || e->id != id || e->resp != resp))
       continue;
     if (e->check_info && e->info != info) continue;
+    if (e->claim) {
+      if (code != EC_DEM_WR || write != 1 || resp != RESP_SLVERR ||
+          !claim_take_record(e->claim, addr, id, port))
+        continue;
+      e->matched = 1;
+      return 0;
+    }
     int addr_ok;
     if (e->any_addr) {
       // a demand read record names a line answered SLVERR, with that line's
@@ -3197,6 +3480,10 @@ int ref_end_check(void) {
   uint64_t before = M.errors;
   if (M.outstanding) fail("%u host bursts still outstanding at the end", M.outstanding);
   if (early_count[0] || early_count[1]) fail("W beats accepted without their AW");
+  for (uint32_t i = 0; i < M.nclaims; i++)
+    fail("%s demand write of line %09llx at cycle %llu never attributed to one of %u host writes",
+         M.claims[i].far ? "far" : "DRAM", (unsigned long long)M.claims[i].dline,
+         (unsigned long long)M.claims[i].cycle, M.claims[i].count);
   for (uint32_t i = 0; i < M.lines.cap; i++) {
     if (!M.lines.used[i]) continue;
     line_t *l = (line_t *)M.lines.vals[i];
