@@ -424,16 +424,6 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
-- `promote_write` fails on variant F (seed 1) since free records leave
-  their context for grace queues (HIC-MIG-03): the testbench sees the host
-  B of a write to the promoted page at cycle 5,393, before the DRAM model's
-  write response of its line. It passes on N and passed on F before that
-  change, which is kept because it mends the commit wait of DR-125, and it
-  fails the same way with the registered `ctx_active` of `hic_lock` taken
-  out. The cause was not found. The F run is in `TOP_TESTS_PENDING_F`
-  until it is, and this is a possible ordering fault, so it must be mended
-  before a release.
-
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
   rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
   and no RESIZE after the reset, with every command kind and the
@@ -577,7 +567,14 @@ Section 3, where a finding has a number):
 - The reference model accepts a PINNED record in every window that allows a
   record, expects one META_UNC record per burst where HIC-ERR-01 gives one
   per fill, and checks a COMPACT's range against the pool limit when the
-  command is pushed. The SRAM error hooks find a page's way by the default
+  command is pushed. It does not follow the frame a page occupies, so a
+  downstream demand write is attributed to a waiting host write by line
+  offset, strobes and strobed bytes, and where several fit, the choice is
+  left open until a host B or an error log record names one of them
+  (`make test-refattrib`). A write placed in the wrong frame with the right
+  bytes is therefore caught only by a later read of its line, and a B sent
+  before its own line's write only if no equal write's frame write can
+  stand in for it. The SRAM error hooks find a page's way by the default
   cache geometry, so a reduced configuration needs the testbench changed.
 - Test gaps: the far unit test `b_stall` was not run against the earlier
   `hic_far`. The folded assertions of the compressor and lock table checkers
