@@ -122,6 +122,7 @@ $(TB_BUILD)/tb_%/hic_ref.o: $(TB_REF_DIR)/hic_ref.c $(TB_REF_DIR)/hic_ref.h \
 $(TB_BUILD)/tb_n/Vhic_tb_top: $(TB_DEPS) $(TB_BUILD)/tb_n/hic_ref.o
 	@test -f rtl/hic_n.f && test -f rtl/macro.f || \
 	  { echo "FAIL build tb_n: rtl/hic_n.f or rtl/macro.f missing"; exit 1; }
+	@rm -f $@
 	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/tb_n -o Vhic_tb_top \
 	  -f rtl/hic_n.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
 	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,n)"
@@ -129,6 +130,7 @@ $(TB_BUILD)/tb_n/Vhic_tb_top: $(TB_DEPS) $(TB_BUILD)/tb_n/hic_ref.o
 $(TB_BUILD)/tb_f/Vhic_tb_top: $(TB_DEPS) $(TB_BUILD)/tb_f/hic_ref.o
 	@test -f rtl/hic_f.f && test -f rtl/macro.f || \
 	  { echo "FAIL build tb_f: rtl/hic_f.f or rtl/macro.f missing"; exit 1; }
+	@rm -f $@
 	$(TB_VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/tb_f -o Vhic_tb_top +define+HIC_VARIANT_F \
 	  -f rtl/hic_f.f -f rtl/macro.f $(wildcard dv/chk/*.sv) \
 	  $(TB_SOURCES) -LDFLAGS "$(call tb_link,f)"
