@@ -373,10 +373,10 @@ module hic_alloc #(
   wire             op_clear = (op_state_reg == OpClearSweep) || (op_state_reg == OpClearWrite) ||
       (op_state_reg == OpClearSettle);
   wire op_flush = flush_mode_reg;
-  wire al_start = rst_n && op_idle && !count_hold && (al_op == AlFlush || al_op == AlClear);
+  wire al_start = op_idle && !count_hold && (al_op == AlFlush || al_op == AlClear);
   wire bound_move = ab_valid && ab_ready;
 
-  assign ab_ready = rst_n && op_idle && !count_hold && (al_op == 2'd0);
+  assign ab_ready = op_idle && !count_hold && (al_op == 2'd0);
   assign al_busy  = !op_idle || count_hold;
 
   // ----------------------------------------------------------------------------
@@ -417,7 +417,7 @@ module hic_alloc #(
   wire af_drop = !af_bitmap;
   wire af_queue = !af_drop && !af_cache && !fq_full && !(|reject_want);
 
-  assign af_ready = rst_n && !op_clear && (af_drop || af_cache || af_queue);
+  assign af_ready = !op_clear && (af_drop || af_cache || af_queue);
 
   wire af_take = af_valid && af_ready;
 
@@ -484,7 +484,7 @@ module hic_alloc #(
 
   // A request is taken only into an empty request register, which keeps the
   // answer checks off aq_ready. A new request is taken every second cycle.
-  assign aq_ready = rst_n && !op_clear && !op_flush && !req_valid_reg;
+  assign aq_ready = !op_clear && !op_flush && !req_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -512,7 +512,7 @@ module hic_alloc #(
     end
   end
 
-  assign ar_valid = ar_valid_reg && rst_n;
+  assign ar_valid = ar_valid_reg;
   assign ar_pool  = ar_pool_reg;
   assign ar_ok    = ar_ok_reg;
   assign ar_index = ar_index_reg;
@@ -544,7 +544,7 @@ module hic_alloc #(
     fd_frame_reg <= cache_head[Frame*IdxW+:IdxW];
   end
 
-  assign fd_valid = rst_n && fd_valid_reg;
+  assign fd_valid = fd_valid_reg;
   assign fd_frame = fd_frame_reg;
 
   // The pool holds a free frame, or the count scan has not ended yet. It is
@@ -678,7 +678,7 @@ module hic_alloc #(
   // the bitmaps until then and the first demand promote needs a frame at
   // hand.
   reg  armed_reg;
-  wire refill_allowed = rst_n && !op_clear && !op_flush && (armed_reg || req_valid_reg);
+  wire refill_allowed = !op_clear && !op_flush && (armed_reg || req_valid_reg);
   wire enable_rise = cfg_enable && !enable_reg;
 
   always @(posedge clk) begin
@@ -698,7 +698,7 @@ module hic_alloc #(
   generate
     for (pool_index = 0; pool_index < Pools; pool_index = pool_index + 1) begin : g_refill
       if (pool_index == Frame) begin : g_frame
-        assign rf_valid[pool_index] = scan_active_reg ? (rst_n && scan_more_reg) :
+        assign rf_valid[pool_index] = scan_active_reg ? scan_more_reg :
             (refill_allowed && !count_hold && !exhausted[pool_index] && !refill_busy[pool_index] &&
             !sweep_pending_reg[pool_index] && (cache_count[pool_index] <= RefillLevel[CountW-1:0]));
         assign rf_limit[pool_index*TakeW+:TakeW] = scan_active_reg ? {TakeW{1'b0}} :

@@ -398,7 +398,7 @@ module hic_alloc_engine #(
     end
   endfunction
 
-  assign mr_valid = mr_valid_reg && rst_n;
+  assign mr_valid = mr_valid_reg;
   assign mr_addr  = line_address(slot_frame_reg[mr_slot_reg], slot_line_reg[mr_slot_reg]);
   assign mr_src   = SrcBase | {{(SrcW - SlotW) {1'b0}}, mr_slot_reg};
 
@@ -445,7 +445,7 @@ module hic_alloc_engine #(
     end
   end
 
-  assign mw_valid = mw_valid_reg && rst_n;
+  assign mw_valid = mw_valid_reg;
   assign mw_addr  = line_address(slot_frame_reg[mw_slot_reg], slot_line_reg[mw_slot_reg]);
   assign mw_src   = SrcBase | {{(SrcW - SlotW) {1'b0}}, mw_slot_reg};
   assign mw_strb  = {`HIC_STRB_W{1'b1}};

@@ -210,7 +210,7 @@ module hic_arb #(
   wire [Lanes-1:0] lane_rd1 = dq_valid & ~dq_write & lane_port;
   wire [Lanes-1:0] lane_wr1 = dq_valid & dq_write & lane_port;
 
-  assign dq_ready = {Lanes{rst_n}} & lane_room0 & lane_room1;
+  assign dq_ready = lane_room0 & lane_room1;
 
   // ----------------------------------------------------------------------------
   // Metadata requests to master ports
@@ -225,8 +225,8 @@ module hic_arb #(
   wire meta_slot_found;
   wire [LineIndexW-1:0] meta_slot;
 
-  assign mr_ready = rst_n && !(meta_rd_port ? meta_rd_full1 : meta_rd_full0);
-  assign mw_ready = rst_n && meta_slot_found && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
+  assign mr_ready = !(meta_rd_port ? meta_rd_full1 : meta_rd_full0);
+  assign mw_ready = meta_slot_found && !(meta_wr_port ? meta_wr_full1 : meta_wr_full0);
 
   wire meta_rd_push = mr_valid && mr_ready;
   wire meta_wr_push = mw_valid && mw_ready;
@@ -244,8 +244,8 @@ module hic_arb #(
   wire mig_slot_found;
   wire [LineIndexW-1:0] mig_slot;
 
-  assign gr_ready = rst_n && !(mig_rd_port ? mig_rd_full1 : mig_rd_full0);
-  assign gw_ready = rst_n && mig_slot_found && !(mig_wr_port ? mig_wr_full1 : mig_wr_full0);
+  assign gr_ready = !(mig_rd_port ? mig_rd_full1 : mig_rd_full0);
+  assign gw_ready = mig_slot_found && !(mig_wr_port ? mig_wr_full1 : mig_wr_full0);
 
   wire mig_rd_push = gr_valid && gr_ready;
   wire mig_wr_push = gw_valid && gw_ready;
@@ -402,13 +402,15 @@ module hic_arb #(
   wire r_mig1 = m1_rvalid && (m1_rid[IdW-1-:2] == `HIC_DID_MIG);
   wire r_clash = (r_demand0 && r_demand1 && (m0_rid[`HIC_TAG_PORT-1] == m1_rid[`HIC_TAG_PORT-1])) ||
       (r_meta0 && r_meta1) || (r_mig0 && r_mig1);
-  wire r_pass0 = rst_n && (!r_clash || !r_turn_reg);
-  wire r_pass1 = rst_n && (!r_clash || r_turn_reg);
+  wire r_pass0 = !r_clash || !r_turn_reg;
+  wire r_pass1 = !r_clash || r_turn_reg;
   wire r_host0 = m0_rid[IdW-2];
   wire r_host1 = m1_rid[IdW-2];
 
-  assign m0_rready = r_pass0;
-  assign m1_rready = r_pass1;
+  // Only the ready of the block's port is gated. The internal valids below
+  // can rise in reset from a response beat, but every receiver is in reset.
+  assign m0_rready = rst_n && r_pass0;
+  assign m1_rready = rst_n && r_pass1;
 
   // A demand lane is valid when either port returns to it, because one of two
   // clashing ports always passes, so the ID compare of the clash stays off
@@ -420,7 +422,7 @@ module hic_arb #(
   wire [1:0] rr_from1 = rr_lane1 & (~rr_lane0 | {2{r_turn_reg}});
   wire [1:0] rr_slot_from0 = rr_lane0 & (~rr_lane1 | {2{!r_turn_reg}});
 
-  assign rr_valid = {2{rst_n}} & (rr_lane0 | rr_lane1);
+  assign rr_valid = rr_lane0 | rr_lane1;
   assign rr_slot = {
     rr_slot_from0[1] ? m0_rid[`HIC_SLOT_W-1:0] : m1_rid[`HIC_SLOT_W-1:0],
     rr_slot_from0[0] ? m0_rid[`HIC_SLOT_W-1:0] : m1_rid[`HIC_SLOT_W-1:0]
@@ -460,16 +462,16 @@ module hic_arb #(
   wire b_mig1 = m1_bvalid && (m1_bid[IdW-1-:2] == `HIC_DID_MIG);
   wire b_clash = (b_demand0 && b_demand1 && (m0_bid[IdW-2] == m1_bid[IdW-2])) ||
       (b_meta0 && b_meta1) || (b_mig0 && b_mig1);
-  wire b_pass0 = rst_n && (!b_clash || !b_turn_reg);
-  wire b_pass1 = rst_n && (!b_clash || b_turn_reg);
+  wire b_pass0 = !b_clash || !b_turn_reg;
+  wire b_pass1 = !b_clash || b_turn_reg;
   wire b_host0 = m0_bid[IdW-2];
   wire b_host1 = m1_bid[IdW-2];
 
   wire [1:0] br_from0 = {2{b_demand0 && b_pass0}} & {b_host0, !b_host0};
   wire [1:0] br_from1 = {2{b_demand1 && b_pass1}} & {b_host1, !b_host1};
 
-  assign m0_bready = b_pass0;
-  assign m1_bready = b_pass1;
+  assign m0_bready = rst_n && b_pass0;
+  assign m1_bready = rst_n && b_pass1;
 
   assign br_valid = br_from0 | br_from1;
   assign br_slot = {

@@ -132,10 +132,9 @@ module hic_comp #(
     end
   end
 
-  // No transfer is accepted while the unit is in reset
-  assign cj_ready = start_found && rst_n;
-  assign start    = start_pick & {ENGINES{cj_valid && rst_n}};
-  assign ci_ready = |(line_valid & line_ready) && rst_n;
+  assign cj_ready = start_found;
+  assign start    = start_pick & {ENGINES{cj_valid}};
+  assign ci_ready = |(line_valid & line_ready);
 
   // --------------------------------------------------------------------------
   // Output lines

@@ -68,8 +68,8 @@ module hic_decomp #(
   wire free_second = |(free & ~free_lowest);
 
   // A walker job never takes the last free engine, which stays for a demand job.
-  assign xj_ready = rst_n && (xj_demand ? free_any : free_second);
-  assign xj_spare = rst_n && free_second;
+  assign xj_ready = xj_demand ? free_any : free_second;
+  assign xj_spare = free_second;
   wire job_take = xj_valid && xj_ready;
 
   wire [Engines-1:0] start = job_take ? free_lowest : {Engines{1'b0}};
@@ -84,7 +84,7 @@ module hic_decomp #(
   wire [Engines-1:0] in_hit;
   wire [Engines-1:0] line_ready;
   wire in_take = |(in_hit & line_ready);
-  assign xi_ready = rst_n && (!in_valid_reg || in_take);
+  assign xi_ready = !in_valid_reg || in_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,7 +224,7 @@ module hic_decomp #(
     end
   end
 
-  assign xo_valid = xo_valid_reg && rst_n;
+  assign xo_valid = xo_valid_reg;
   assign xo_job   = xo_job_reg;
   assign xo_line  = xo_line_reg;
   assign xo_data  = out_data[xo_engine_reg*`HIC_DATA_W+:`HIC_DATA_W];
@@ -294,7 +294,7 @@ module hic_decomp #(
     end
   end
 
-  assign xs_valid  = xs_valid_reg && rst_n;
+  assign xs_valid  = xs_valid_reg;
   assign xs_job    = xs_job_reg;
   assign xs_ok     = xs_ok_reg;
   assign xs_reason = xs_reason_reg;

@@ -213,8 +213,8 @@ module hic_far #(
       (fq_write ? (write_room && mig_b_room) : !ar_full);
 
   reg prefer_mig_reg;
-  wire grant_dem = rst_n && dem_ok && (!mig_ok || !prefer_mig_reg);
-  wire grant_mig = rst_n && mig_ok && !grant_dem;
+  wire grant_dem = dem_ok && (!mig_ok || !prefer_mig_reg);
+  wire grant_mig = mig_ok && !grant_dem;
   wire grant = grant_dem || grant_mig;
 
   wire sel_write = grant_dem ? fh_write : fq_write;
@@ -456,12 +456,12 @@ module hic_far #(
       .count    (rl_count)
   );
 
-  assign fr_valid  = rst_n && !rl_empty && !rl_mig;
+  assign fr_valid  = !rl_empty && !rl_mig;
   assign fr_tag    = {rl_id[`HIC_TAG_PORT-1], 1'b0, rl_id[`HIC_SLOT_W-1:0]};
   assign fr_data   = rl_head[DataW-1:0];
   assign fr_resp   = rl_resp[1] ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
-  assign fqr_valid = rst_n && !rl_empty && rl_mig;
+  assign fqr_valid = !rl_empty && rl_mig;
   assign fqr_slot  = rl_id[`HIC_SLOT_W-1:0];
   assign fqr_data  = rl_head[DataW-1:0];
   assign fqr_resp  = rl_resp;
@@ -536,11 +536,11 @@ module hic_far #(
     end
   end
 
-  assign fb_valid = db_valid_reg && rst_n;
+  assign fb_valid = db_valid_reg;
   assign fb_tag = {db_port_reg, 1'b1, db_slot_reg};
   assign fb_resp = db_failed_reg ? `HIC_RESP_SLVERR : `HIC_RESP_OKAY;
 
-  assign fqb_valid = rst_n && !mb_empty;
+  assign fqb_valid = !mb_empty;
   assign fqb_slot = mb_head[WriteRetW-1-:`HIC_SLOT_W];
   assign fqb_resp = mb_head[1:0];
 

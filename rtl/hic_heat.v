@@ -166,7 +166,7 @@ module hic_heat #(
 
   wire demote_room;
 
-  assign sw_valid = rst_n && armed_reg && sweep_on && source_found && (gap_reg == {GapW{1'b0}}) &&
+  assign sw_valid = armed_reg && sweep_on && source_found && (gap_reg == {GapW{1'b0}}) &&
       demote_room;
   assign sw_addr = sw_addr_reg;
   assign sw_src = `HIC_MSRC_HEAT_LO | {{(`HIC_DSRC_W - SourceW) {1'b0}}, source_free};

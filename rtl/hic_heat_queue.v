@@ -73,7 +73,7 @@ module hic_heat_queue #(
     end
   end
 
-  assign out_valid = rst_n && !empty && !flush;
+  assign out_valid = !empty && !flush;
   assign out_page  = {head_pair, head_odd};
   assign dropped   = push && !flush && full;
 

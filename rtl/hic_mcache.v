@@ -291,7 +291,7 @@ module hic_mcache #(
   // Input crossbar
   // --------------------------------------------------------------------------
   reg [CountW-1:0] inside_reg;
-  wire admit_open = rst_n && (inside_reg <= AdmitLimit[CountW-1:0]);
+  wire admit_open = inside_reg <= AdmitLimit[CountW-1:0];
 
   genvar bank_index;
   genvar stream_index;
@@ -330,7 +330,7 @@ module hic_mcache #(
     end
     for (lane = 0; lane < Banks; lane = lane + 1) begin
       accepted   = accepted + {3'b000, lr_valid[lane] && lr_ready[lane]};
-      dispatched = dispatched + {3'b000, bank_host_dispatch[lane] && rst_n};
+      dispatched = dispatched + {3'b000, bank_host_dispatch[lane]};
     end
   end
 
@@ -462,8 +462,8 @@ module hic_mcache #(
           .dp_new              (dp_new[bank_index*PayloadW+:PayloadW]),
           .dp_miss             (dp_miss[bank_index]),
           .dp_full             (dp_full[bank_index]),
-          .dp_ready            (dp_ready[bank_index] && rst_n),
-          .dw_valid            (dw_valid[bank_index] && rst_n),
+          .dp_ready            (dp_ready[bank_index]),
+          .dw_valid            (dw_valid[bank_index]),
           .dw_entry            (dw_entry[bank_index*PayloadW+:PayloadW]),
           .m_fe_valid          (bank_fe_valid[bank_index]),
           .m_fe_page           (bank_fe_page[bank_index*PageW+:PageW]),
@@ -741,8 +741,7 @@ module hic_mcache #(
   genvar event_lane;
   generate
     for (event_lane = 0; event_lane < Banks; event_lane = event_lane + 1) begin : g_event
-      assign fe_valid[event_lane] = (bank_fe_valid[event_lane] || failed_valid_reg[event_lane]) &&
-          rst_n;
+      assign fe_valid[event_lane] = bank_fe_valid[event_lane] || failed_valid_reg[event_lane];
       assign fe_page[event_lane*PageW+:PageW] = bank_fe_valid[event_lane] ?
           bank_fe_page[event_lane*PageW+:PageW] : failed_page_reg[event_lane];
     end
@@ -829,10 +828,10 @@ module hic_mcache #(
     end
   end
 
-  assign err_valid = err_valid_reg && rst_n;
+  assign err_valid = err_valid_reg;
   assign err_rec   = err_rec_reg;
   assign err_host  = err_host_reg;
-  assign err_drop  = err_drop_reg && rst_n;
+  assign err_drop  = err_drop_reg;
 
   // --------------------------------------------------------------------------
   // Event counts
@@ -901,13 +900,13 @@ module hic_mcache #(
   assign ev_ecc_uncorr = uncorr_pulse_reg;
 
   // --------------------------------------------------------------------------
-  // Outputs held low in reset
+  // Request outputs
   // --------------------------------------------------------------------------
-  // Reset is synchronous, so the registers behind these valids still hold
-  // their old state in the first cycle of reset.
-  assign dp_valid = bank_dp_valid & {Banks{rst_n}};
-  assign mr_valid = mshr_mr_valid && rst_n;
-  assign mw_valid = wbuf_mw_valid && rst_n;
+  // These valids are not gated by reset and can still be high in the first
+  // cycle of reset. Every receiver takes the same reset at that edge.
+  assign dp_valid = bank_dp_valid;
+  assign mr_valid = mshr_mr_valid;
+  assign mw_valid = wbuf_mw_valid;
 
   // --------------------------------------------------------------------------
   // Idle

@@ -563,7 +563,7 @@ module hic_mcache_bank #(
   wire            s2_fixed_way = (s2_op_reg != OpLookup) || (s2_code_reg == CodeFlush);
   wire [WayW-1:0] s2_data_way = s2_fixed_way ? s2_way_reg : s2_hit ? s2_hit_way : s2_victim;
 
-  assign cq_valid = rst_n && (s2_op_reg == OpLookup) && (s2_code_reg <= CodeHeat);
+  assign cq_valid = (s2_op_reg == OpLookup) && (s2_code_reg <= CodeHeat);
   assign cq_page  = s2_line_reg[LineW-1:`HIC_LINE_IN_PAGE_W];
   assign cq_line  = s2_line_reg[`HIC_LINE_IN_PAGE_W-1:0];
   assign cq_tag   = s2_tag_reg;

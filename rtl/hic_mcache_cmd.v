@@ -204,8 +204,8 @@ module hic_mcache_cmd (
   // --------------------------------------------------------------------------
   // Result
   // --------------------------------------------------------------------------
-  assign mc_cmd_ready  = (state_reg == StateIdle) && rst_n;
-  assign mc_cmd_done   = (state_reg == StateDone) && rst_n;
+  assign mc_cmd_ready  = state_reg == StateIdle;
+  assign mc_cmd_done   = state_reg == StateDone;
   assign mc_cmd_status = error_reg ? StatusError : StatusOk;
   assign mc_cmd_result = result_reg;
   assign m_busy        = (state_reg != StateIdle);

@@ -118,7 +118,7 @@ module hic_meta_mux (
     {cache_mr_src, cache_mr_addr}
   };
   wire [Requesters-1:0] read_grant;
-  wire read_go = rst_n && (|read_request) && m_mr_ready;
+  wire read_go = (|read_request) && m_mr_ready;
   reg [ReadW-1:0] read_pick;
 
   // A grant that waits for ready is held, so the request stays stable.
@@ -156,13 +156,13 @@ module hic_meta_mux (
     end
   end
 
-  assign m_mr_valid     = rst_n && (|read_request);
+  assign m_mr_valid     = (|read_request);
   assign m_mr_addr      = read_pick[LineW-1:0];
   assign m_mr_src       = read_pick[LineW+:SrcW];
-  assign cache_mr_ready = rst_n && m_mr_ready && read_grant[Cache];
-  assign alloc_mr_ready = rst_n && m_mr_ready && read_grant[Alloc];
-  assign walk_mr_ready  = rst_n && m_mr_ready && read_grant[Walk];
-  assign heat_mr_ready  = rst_n && m_mr_ready && read_grant[Heat];
+  assign cache_mr_ready = m_mr_ready && read_grant[Cache];
+  assign alloc_mr_ready = m_mr_ready && read_grant[Alloc];
+  assign walk_mr_ready  = m_mr_ready && read_grant[Walk];
+  assign heat_mr_ready  = m_mr_ready && read_grant[Heat];
 
   // ----------------------------------------------------------------------------
   // Write requests
@@ -177,7 +177,7 @@ module hic_meta_mux (
     {cache_mw_src, cache_mw_addr, cache_mw_strb, cache_mw_data}
   };
   wire [Requesters-1:0] write_grant;
-  wire write_go = rst_n && (|write_request) && m_mw_ready;
+  wire write_go = (|write_request) && m_mw_ready;
   reg [WriteW-1:0] write_pick;
 
   // A grant that waits for ready is held, so the request stays stable.
@@ -215,15 +215,15 @@ module hic_meta_mux (
     end
   end
 
-  assign m_mw_valid     = rst_n && (|write_request);
+  assign m_mw_valid     = (|write_request);
   assign m_mw_data      = write_pick[DataW-1:0];
   assign m_mw_strb      = write_pick[DataW+:StrbW];
   assign m_mw_addr      = write_pick[DataW+StrbW+:LineW];
   assign m_mw_src       = write_pick[DataW+StrbW+LineW+:SrcW];
-  assign cache_mw_ready = rst_n && m_mw_ready && write_grant[Cache];
-  assign alloc_mw_ready = rst_n && m_mw_ready && write_grant[Alloc];
-  assign walk_mw_ready  = rst_n && m_mw_ready && write_grant[Walk];
-  assign heat_mw_ready  = rst_n && m_mw_ready && write_grant[Heat];
+  assign cache_mw_ready = m_mw_ready && write_grant[Cache];
+  assign alloc_mw_ready = m_mw_ready && write_grant[Alloc];
+  assign walk_mw_ready  = m_mw_ready && write_grant[Walk];
+  assign heat_mw_ready  = m_mw_ready && write_grant[Heat];
 
   // ----------------------------------------------------------------------------
   // Responses

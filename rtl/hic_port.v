@@ -249,15 +249,15 @@ module hic_port #(
   wire fr_port = fr_tag[`HIC_TAG_PORT];
 
   // A forwarded line is always a read, so its tag has the write bit clear.
-  wire fr_read = fr_valid && !fr_tag[`HIC_TAG_WRITE] && rst_n;
+  wire fr_read = fr_valid && !fr_tag[`HIC_TAG_WRITE];
 
   assign fr_port_valid[0] = fr_read && !fr_port;
   assign fr_port_valid[1] = fr_read && fr_port;
-  assign fr_ready = rst_n && fr_port_ready[fr_port];
+  assign fr_ready = fr_port_ready[fr_port];
 
   wire [1:0] fb_port_valid;
   wire fb_port = fb_tag[`HIC_TAG_PORT];
-  wire fb_write = fb_valid && fb_tag[`HIC_TAG_WRITE] && rst_n;
+  wire fb_write = fb_valid && fb_tag[`HIC_TAG_WRITE];
 
   assign fb_port_valid[0] = fb_write && !fb_port;
   assign fb_port_valid[1] = fb_write && fb_port;

@@ -319,7 +319,7 @@ module hic_port_rd #(
     end
   end
 
-  assign lq_valid = lq_valid_reg && rst_n;
+  assign lq_valid = lq_valid_reg;
   assign lq_line  = lq_line_reg;
   assign lq_tag   = {PortBit, 1'b0, {PadW{1'b0}}, lq_slot_reg};
 

@@ -399,7 +399,7 @@ module hic_port_wr #(
     end
   end
 
-  assign lq_valid = lq_valid_reg && rst_n;
+  assign lq_valid = lq_valid_reg;
   assign lq_line  = {lq_page, lq_offset_reg};
   assign lq_tag   = {PortBit, 1'b1, 1'b0, {PadW{1'b0}}, lq_slot_reg};
   assign lq_full  = lq_full_reg;

@@ -209,9 +209,11 @@ module hic_alloc_chk #(
   logic reset_held = 1'b0;
   always_ff @(posedge clk) reset_held <= !rst_n;
 
+  // Readies are not gated in reset, because every sender is reset at the
+  // same edges.
   reset_quiet :
   assert property (disable iff (1'b0) !rst_n && reset_held |->
-      !aq_ready && !ar_valid && !af_ready && !ab_ready && !fd_valid && !mr_valid && !mw_valid);
+      !ar_valid && !fd_valid && !mr_valid && !mw_valid);
 
   // ----------------------------------------------------------------------------
   // Hand-out

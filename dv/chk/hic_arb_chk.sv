@@ -332,11 +332,12 @@ module hic_arb_chk #(
   // ----------------------------------------------------------------------------
   // Reset
   // ----------------------------------------------------------------------------
+  // Internal readies and the valids of response beats are not gated in
+  // reset, because their units are reset at the same edges. The readies of
+  // the master ports keep every beat where it is.
   logic reset_held = 1'b0;
   wire  outputs_quiet = !(|arvalid) && !(|awvalid) && !(|wvalid) && !(|rready) && !(|bready) &&
-      !(|dq_ready) && !mr_ready && !mw_ready && !mrr_valid && !mbr_valid && !gr_ready &&
-      !gw_ready && !grr_valid && !gbr_valid && !(|rr_valid) &&
-      !(|br_valid) && !(|wd_req);
+      !(|wd_req);
 
   always_ff @(posedge clk) begin
     reset_held <= !rst_n;

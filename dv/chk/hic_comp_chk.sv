@@ -76,8 +76,11 @@ module hic_comp_chk #(
   // --------------------------------------------------------------------------
   // Handshakes
   // --------------------------------------------------------------------------
-  no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cj_ready && !ci_ready);
+  logic reset_held = 1'b0;
+  always_ff @(posedge clk) reset_held <= !rst_n;
+
+  no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !co_valid && !cs_valid);
   no_valid_after_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !co_valid && !cs_valid);
   outputs_known :

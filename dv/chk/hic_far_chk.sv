@@ -78,9 +78,17 @@ module hic_far_chk #(
   // ----------------------------------------------------------------------------
   // Reset and constant outputs
   // ----------------------------------------------------------------------------
+  logic reset_held = 1'b0;
+  always_ff @(posedge clk) reset_held <= !rst_n;
+
   reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !m_far_awvalid && !m_far_wvalid && !m_far_arvalid &&
-                   !m_far_bready && !m_far_rready && !fh_ready && !fq_ready && !fr_valid &&
+                   !m_far_bready && !m_far_rready);
+
+  // Internal handshakes are not gated in reset and are low once the unit's
+  // own registers have been reset.
+  internal_quiet :
+  assert property (@(posedge clk) !rst_n && reset_held |-> !fh_ready && !fq_ready && !fr_valid &&
                    !fb_valid && !fqr_valid && !fqb_valid);
 
   constant_attributes :

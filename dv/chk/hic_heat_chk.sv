@@ -38,8 +38,11 @@ module hic_heat_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  logic reset_held = 1'b0;
+  always_ff @(posedge clk) reset_held <= !rst_n;
+
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> ho_valid == '0 && !sw_valid && !hc_demote_valid &&
+  assert property (@(posedge clk) !rst_n && reset_held |-> ho_valid == '0 && !sw_valid && !hc_demote_valid &&
                    !hc_promote_valid);
 
   default disable iff (!rst_n);

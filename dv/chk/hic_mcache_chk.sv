@@ -134,9 +134,11 @@ module hic_mcache_chk #(
   // after a reset of one edge that value is from before the reset.
   /* verilator lint_off PROCASSINIT */
   logic running = 1'b0;
+  logic reset_held = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) running <= rst_n;
+  always_ff @(posedge clk) reset_held <= !rst_n;
 
   // --------------------------------------------------------------------------
   // Handshakes
@@ -272,9 +274,9 @@ module hic_mcache_chk #(
   // --------------------------------------------------------------------------
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
-                   !rst_n |-> !(|lq_ready) && !(|dp_valid) && !mr_valid && !mw_valid && !err_valid &&
-                   !(|lr_ready) && !(|mo_ready) && !(|ho_ready) && !(|cq_valid) && !(|fe_valid) &&
-                   !mc_cmd_ready && !mc_cmd_done);
+                   !rst_n && reset_held |-> !(|lq_ready) && !(|dp_valid) && !mr_valid &&
+                   !mw_valid && !err_valid && !(|lr_ready) && !(|mo_ready) && !(|ho_ready) &&
+                   !(|cq_valid) && !(|fe_valid) && !mc_cmd_done);
 
   // --------------------------------------------------------------------------
   // Responses match an owner

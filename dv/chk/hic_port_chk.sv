@@ -161,9 +161,11 @@ module hic_port_chk #(
   // after a reset of one edge that value is from before the reset.
   /* verilator lint_off PROCASSINIT */
   logic running = 1'b0;
+  logic reset_held = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) running <= rst_n;
+  always_ff @(posedge clk) reset_held <= !rst_n;
 
   // ----------------------------------------------------------------------------
   // Host-side shadow state
@@ -447,7 +449,7 @@ module hic_port_chk #(
     pc_slot_busy :
     assert property (pc_valid[s] |-> pc_known[s]);
     lq_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !lq_valid[s]);
+    assert property (@(posedge clk) !rst_n && reset_held |-> !lq_valid[s]);
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_lane
@@ -471,8 +473,6 @@ module hic_port_chk #(
   // A forwarded line waits only for a downstream return to the same port.
   fr_merge :
   assert property (fr_ready == !rr_valid[fr_tag[`HIC_TAG_PORT]]);
-  fr_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fr_ready);
   // A forwarded line that waits too long stops the issue of read lines.
   fr_starved_rd0 :
   assert property (rd0_forward_starved |-> !rd0_issue);

@@ -222,19 +222,18 @@ module hic_decomp_tb #(
   // --------------------------------------------------------------------------
   // Monitor
   // --------------------------------------------------------------------------
+  // Readies carry no reset term, and the valids leave flops that are reset
+  // at the first edge in reset, so valids are checked from the second.
+  bit reset_held = 1'b0;
+
   always @(posedge clk) begin
     cycle++;
     xj_took = 1'b0;
     xi_took = 1'b0;
-    if (!rst_n && (xj_ready || xi_ready || xo_valid || xs_valid)) begin
-      fail($sformatf(
-           "in reset: xj_ready=%0d xi_ready=%0d xo_valid=%0d xs_valid=%0d",
-           xj_ready,
-           xi_ready,
-           xo_valid,
-           xs_valid
-           ));
+    if (!rst_n && reset_held && (xo_valid || xs_valid)) begin
+      fail($sformatf("in reset: xo_valid=%0d xs_valid=%0d", xo_valid, xs_valid));
     end
+    reset_held = !rst_n;
     if (rst_n) begin
       if (xj_valid && xj_ready) begin
         xj_took = 1'b1;

@@ -619,11 +619,17 @@ module hic_mc_tb_top #(
   // --------------------------------------------------------------------------
   // Cycle model
   // --------------------------------------------------------------------------
+  // Outputs carry no reset term and are checked from the second edge in
+  // reset, when the flops behind them have been reset.
+  bit reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       // Outputs while in reset
-      if (lq_ready != '0 || dp_valid != '0 || mr_valid || mw_valid || err_valid)
+      if (reset_held && (lq_ready != '0 || dp_valid != '0 || mr_valid || mw_valid || err_valid))
         fail($sformatf(
              "output valid or ready during reset: lq_ready %b dp_valid %b mr %b mw %b err %b",
              lq_ready,
