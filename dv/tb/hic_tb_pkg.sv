@@ -465,6 +465,14 @@ package hic_tb_pkg;
   longint unsigned max_frame_wait;
   // requests the lock unit holds at this edge
   int unsigned lock_held_count;
+  // ports at the falling edge, as the next rising edge samples them
+  event fall;
+  bit fall_rst_n;
+  string fall_busy;
+  bit [1:0] fall_arready;
+  bit [1:0] fall_awready;
+  bit [1:0] fall_arvalid;
+  bit [1:0] fall_awvalid;
 
   // Classes of the cycles of a host line, from its lookup to its completion
   localparam int WAIT_LOOKUP = 0;

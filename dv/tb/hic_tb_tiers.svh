@@ -4583,6 +4583,7 @@
       "irq":                          test_irq();
       "irq_full_log":                 test_irq_full_log();
       "reset_one_cycle":              test_reset_one_cycle();
+      "reset_release":                test_reset_release();
       "far_access":                   test_far_access();
       "far_drain":                    test_far_drain();
       "far_drain_frame_reserve":      test_far_drain_frame_reserve();

@@ -1092,6 +1092,49 @@ module hic_tb_top #(
   end
 
   // --------------------------------------------------------------------------
+  // Ports at the falling edge
+  // --------------------------------------------------------------------------
+  // Every valid and ready output that is not low, by name
+  function automatic string busy_ports();
+    string names;
+    names = "";
+    for (int i = 0; i < 2; i++) begin
+      if (s_awready[i] !== 1'b0) names = {names, $sformatf(" s%0d_awready", i)};
+      if (s_wready[i] !== 1'b0) names = {names, $sformatf(" s%0d_wready", i)};
+      if (s_arready[i] !== 1'b0) names = {names, $sformatf(" s%0d_arready", i)};
+      if (s_rvalid[i] !== 1'b0) names = {names, $sformatf(" s%0d_rvalid", i)};
+      if (s_bvalid[i] !== 1'b0) names = {names, $sformatf(" s%0d_bvalid", i)};
+      if (m_awvalid[i] !== 1'b0) names = {names, $sformatf(" m%0d_awvalid", i)};
+      if (m_wvalid[i] !== 1'b0) names = {names, $sformatf(" m%0d_wvalid", i)};
+      if (m_arvalid[i] !== 1'b0) names = {names, $sformatf(" m%0d_arvalid", i)};
+      if (m_rready[i] !== 1'b0) names = {names, $sformatf(" m%0d_rready", i)};
+      if (m_bready[i] !== 1'b0) names = {names, $sformatf(" m%0d_bready", i)};
+    end
+    if (apb_pready !== 1'b0) names = {names, " pready"};
+    if (irq !== 1'b0) names = {names, " irq"};
+`ifdef HIC_VARIANT_F
+    if (far_awvalid !== 1'b0) names = {names, " far_awvalid"};
+    if (far_wvalid !== 1'b0) names = {names, " far_wvalid"};
+    if (far_arvalid !== 1'b0) names = {names, " far_arvalid"};
+    if (far_rready !== 1'b0) names = {names, " far_rready"};
+    if (far_bready !== 1'b0) names = {names, " far_bready"};
+`endif
+    return names;
+  endfunction
+
+  always @(negedge clk) begin
+    fall_rst_n = rst_n;
+    fall_busy = busy_ports();
+    for (int i = 0; i < 2; i++) begin
+      fall_arready[i] = s_arready[i] === 1'b1;
+      fall_awready[i] = s_awready[i] === 1'b1;
+      fall_arvalid[i] = s_arvalid[i] === 1'b1;
+      fall_awvalid[i] = s_awvalid[i] === 1'b1;
+    end
+    ->fall;
+  end
+
+  // --------------------------------------------------------------------------
   // Test runner
   // --------------------------------------------------------------------------
   always @(posedge clk) begin

@@ -42,7 +42,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
              demote_during_walk walker_hold_place walker_hold_wait_far promote_load_grace \
-             dj_read_order
+             dj_read_order reset_release
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
@@ -66,6 +66,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_gracev.svh \
            $(TB_DIR)/hic_tb_djv.svh \
            $(TB_DIR)/hic_tb_framesv.svh \
+           $(TB_DIR)/hic_tb_reset_release.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
