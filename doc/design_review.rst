@@ -350,6 +350,28 @@ runs (``hic_msg_copy``, ``hic_msg_promote`` and ``hic_pipe``) are made by
        cycles back). Properties that read a past value after ``|=>`` need no
        change, because an evaluation that starts in reset is disabled.
      - ``reset_one_cycle`` on both variants
+   * - DR-145
+     - The linked variant F, every unit mapped. The gated reset of each unit
+       (``rst_n`` ANDed with the release register of ``hic_reset``) was also
+       ANDed into valid, ready and grant logic that leaves the unit, so
+       ``rst_n`` with its input budget ran through the bank dispatch of
+       ``hic_mcache`` and ``dp_valid`` into the dispatch of ``hic_lock`` and
+       its deadline write enables in one cycle, and through ``rr_valid`` of
+       ``hic_arb`` into ``hic_port``. These paths missed the clock by more
+       than the paths between flops.
+     - major
+     - The gated reset goes only to the synchronous reset of flops and to
+       the valid and ready outputs of the block's own ports. Valids and
+       readies between units carry no reset term, because every unit is
+       reset at the same edges. A valid that is still high in the first
+       cycle of reset meets a receiver that is reset at that edge, and from
+       the second edge every valid comes from a reset flop. The unit
+       checkers assert quiet valids from the second reset edge on, and the
+       port checkers at every edge in reset.
+     - ``reset_release`` TC-HIC-215, ``reset_one_cycle``, ``reset_mid``
+       and ``first_cycle`` on both variants, the unit tests of every unit
+       changed, ``make synth UNIT=hic_mcache`` and ``make synth
+       UNIT=hic_arb``
 
 2 Budgets rechecked
 ===================

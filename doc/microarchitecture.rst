@@ -45,6 +45,15 @@ the first cycle in which a port may accept a transfer (Hualpen-IMC
 Interface Specification, HIC-RST-03). Each gate drives the reset net of one
 unit, so the net of ``rst_n`` itself has few loads.
 
+A unit's gated reset reaches only the synchronous reset of its flops and the
+valid and ready outputs of the block's own ports, which it holds low. Valids
+and readies between units carry no reset term. Every unit is reset at the
+same edges, so a valid that is still high in the first cycle of reset meets a
+receiver that is reset at that edge, and from the second edge on every such
+valid comes from a reset flop. RAM contents and flops without a reset can
+take a write in that first cycle, and none of them is read as valid after
+reset.
+
 2 Common modules
 ================
 

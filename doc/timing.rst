@@ -133,7 +133,8 @@ Unit           Variant F                           Variant N
 
 ``rst_n`` is a synchronous reset, so its paths are data paths. It reaches
 the flops of a unit through the unit's reset logic and the valid and ready
-outputs through the AND gates of each unit. In the block, ``rst_n`` drives
+outputs of the block's ports through one AND gate each. Handshakes between
+units carry no reset term (Hualpen-IMC Microarchitecture, Section 1). In the block, ``rst_n`` drives
 one ``hic_reset`` gate for each unit and one for the glue logic of
 ``hic_core`` (Hualpen-IMC Microarchitecture, Section 1), and each gate drives
 the reset net of its unit. A unit run gives the unit's ``rst_n`` the 900 ps

@@ -1233,6 +1233,18 @@ result is given in the README.
        checker stays on. Then 300 bursts on the same layout with the full
        final checks. The test fails if no request is held before a reset.
      - HIC-RST-01 to HIC-RST-03
+   * - ``reset_release``
+     - TC-HIC-215
+     - built
+     - Five resets of one to eight edges, the first from idle and the others
+       in mid-traffic, with bursts offered on both host ports from the
+       reset on. At every edge that samples ``rst_n`` low and at the first
+       edge that samples it high, every valid and ready output (host,
+       master, APB, ``irq`` and in F the far port) must be low. At the next
+       edge the AR and AW readies of both host ports must be high. A port
+       that leaves reset an edge early or late fails one of the two. Then
+       200 bursts with the full final checks.
+     - HIC-RST-01, HIC-RST-03
    * - ``walker_hold_place``
      - TC-HIC-200
      - built

@@ -248,7 +248,10 @@ variants (`make test`).
   `wbuf_stuck` and `fill_protect`, at default and reduced cache sizes).
 - Each unit takes its synchronous reset through a gate of its own, which
   releases it one edge after `rst_n` is sampled high, and every path from
-  `rst_n` is timed (Hualpen-IMC Timing, Section 3.7).
+  `rst_n` is timed (Hualpen-IMC Timing, Section 3.7). The gated reset holds
+  only the block's port valids and readies low, and handshakes between
+  units carry no reset term (`reset_release` checks every port at each
+  edge of its resets).
 
 `make formal-lock` proves `hic_lock`'s table, dirty-line and hold logic
 without a depth bound, and the exact expiry of a held request's deadline to
@@ -668,8 +671,9 @@ Section 3, where a finding has a number):
   from the RTL and not simulated, and `STATUS.IDLE` does not cover the
   per-source record holds of `hic_cfg`. The port bounds of HIC-ENG-02 and
   HIC-REG-06 were measured once by a probe build, and no test checks them.
-  The top-level testbench checks the outputs in reset only from the second
-  reset cycle.
+  The protocol checker of the top-level testbench checks the outputs in
+  reset only from the second reset cycle, and only `reset_release` checks
+  them at the first edge in reset and the first edge after it.
 - Metadata cache: a fetched entry is protected for 1,024 to 2,047 cycles,
   so a waiter held up longer can lose its fill once more. While every
   write-back buffer entry is pinned, a dirty SRAM copy with a double error
