@@ -1620,9 +1620,9 @@ test cases.
      - TC-HIC-39, TC-HIC-41, TC-HIC-42, TC-HIC-51
    * - HIC-RST-01, HIC-RST-02
      - TC-HIC-10, TC-HIC-11, TC-MC-13, TC-HIC-97 to TC-HIC-99, TC-HIC-148,
-       TC-HIC-164
+       TC-HIC-164, TC-HIC-215
    * - HIC-RST-03
-     - TC-HIC-10, TC-HIC-11, TC-HIC-97, TC-HIC-148, TC-HIC-164
+     - TC-HIC-10, TC-HIC-11, TC-HIC-97, TC-HIC-148, TC-HIC-164, TC-HIC-215
    * - HIC-RST-04
      - TC-HIC-09
    * - HIC-RST-05
