@@ -1243,7 +1243,7 @@ result is given in the README.
        master, APB, ``irq`` and in F the far port) must be low. At the next
        edge the AR and AW readies of both host ports must be high. A port
        that leaves reset an edge early or late fails one of the two. Then
-       200 bursts with the full final checks.
+       200 bursts with the full final checks. It runs on seeds 1 to 3.
      - HIC-RST-01, HIC-RST-03
    * - ``walker_hold_place``
      - TC-HIC-200

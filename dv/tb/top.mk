@@ -178,7 +178,7 @@ $(foreach t,$(TOP_TESTS_PENDING),$(eval test-pending-f-$(t): $(TB_BUILD)/tb_f/Vh
 # TOP_SEED_RUNS_PENDING until it passes on both variants.
 TOP_SEED_RUNS         := random:2 random:3 random_mig:2 random_mig:3 random_reset_mig:2 \
                          random_reset_mig:3 dj_read_order:2 promote_load_grace:13 \
-                         promote_load_grace:19
+                         promote_load_grace:19 reset_release:2 reset_release:3
 TOP_SEED_RUNS_PENDING :=
 
 seed_test = $(word 1,$(subst :, ,$(1)))
