@@ -4313,8 +4313,9 @@
   // first demand promote is seen copying into, so that promote and any other
   // below it are fenced in flight. Host writes reach each page before the
   // fence, while its promote copies and after the copy ends, so a promote
-  // released at its commit must not drop one (HIC-CMD-07). A frame pool with
-  // no room above the limit may end the grow with NO_SPACE.
+  // released at its commit must not drop one (HIC-CMD-07). The grow may end
+  // NO_SPACE only where the reference model, from the table at bring-up,
+  // predicts a shortage of frames.
   localparam int FencedPages = 24;
 
   task test_lock_fenced_promote_write();
@@ -4325,6 +4326,7 @@
     int count;
     longint unsigned start;
     bringup_small(0, CONTENT_CHUNKS, 0, FencedPages);
+    ref_space_mark(1, cycle);
     raise_alloc_timeout();
     set_backpressure(100, 100, 150, 250);
 
@@ -4351,7 +4353,7 @@
     limit = (8 * frame / 4096 + 1) * 4096;
     $display("INFO first promote copy into frame %0d at cycle %0d, grow to %0d chunks", frame,
              mig_log_cycle[0], limit);
-    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, 1 << CPL_OK);
 
     // during and after the copies
     for (int round = 0; round < 600; round++) begin
@@ -4361,6 +4363,8 @@
       wait_cycles(5 + $urandom_range(30));
     end
     wait_cpl("RESIZE grow over promotes in flight", CmdLimit, status, count);
+    $display("INFO RESIZE grow over promotes in flight: status %0d, shortage predicted by the model %0d",
+             status, ref_space_last());
     check_pool_limit(status == CPL_OK ? limit : 16384);
     wait_idle();
     read_pages(1000, FencedPages, 63);
