@@ -4610,6 +4610,7 @@
       "random_mig_sched":             test_random_mig_sched();
       "random_mig_sched_full":        test_random_mig_sched_full();
       "frame_shortage":               test_frame_shortage();
+      "read_behind_held_write":       test_read_behind_held_write();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
       "random_reset_mig":             test_random_reset_mig();

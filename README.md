@@ -470,6 +470,16 @@ one outside make on a loaded host.
   writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
   can wait behind them at the port, which HIC-MIG-15 does not bound.
 
+- `read_behind_held_write` is pending. With no frame free and demotion
+  off, eight single-line writes to zero and compressed pages on port 0 are
+  held until `ALLOC_TIMEOUT` (20,000 in the test), and one read on each port
+  of a line that a held write reaches waits for it, as HIC-ORD-01 requires.
+  Every later read of either port, to near pages and compressed pages alike,
+  then waits with it. Each port takes four more AR and then none for about
+  19,450 cycles, and the near reads are answered 19,608 to 19,960 cycles
+  after they were offered, against 4,000 (N seed 1, MEASURE
+  `max_read_wait`). Near writes are not held (218 cycles at most).
+
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
 
