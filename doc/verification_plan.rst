@@ -1397,7 +1397,7 @@ result is given in the README.
        HIC-PG-05, HIC-RST-02
    * - ``frame_shortage``
      - TC-HIC-196
-     - pending
+     - built
      - A frame pool of 1,024 frames, 760 of them held by near pages flagged
        incompressible and 64 by cold compressible near pages, with bursts of
        one to eight beats on both ports over 20 compressed and 20 zero pages
@@ -1408,11 +1408,13 @@ result is given in the README.
        RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both
        with ``FRAME_LOW_WM`` at 48, background demotion of cold pages and a
        worst case that runs out at the push, may end OK or NO_SPACE, and
-       NO_SPACE only where the model predicts it. Each command starts from a quiet point at which the model
-       takes the table. After the commands every page touched is read back,
-       and the longest read wait of the run is checked against HIC-MIG-15
-       with ``F = A`` (43,171 cycles), because no phase touches more pages
-       than its free frames.
+       NO_SPACE only where the model predicts it. Each command starts from a
+       quiet point, at which demotion is stopped, a FLUSH runs on an idle
+       block and the model checks and takes the table (HIC-MEM-05). After
+       the commands every page touched is read back, and the longest read
+       wait of the run is checked against HIC-MIG-15 with ``F = A`` (571,641
+       cycles at a latency of 90), because no phase touches more pages than
+       its free frames.
      - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
        HIC-PG-05
 

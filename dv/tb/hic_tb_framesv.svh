@@ -132,11 +132,16 @@
     wait_idle();
   endtask
 
-  // An exact point for the model's space prediction
-  task short_mark();
+  // An exact point for the model's space prediction. Demotion is stopped
+  // over the FLUSH and the table check, because HIC-MEM-05 holds only after
+  // a FLUSH on an idle block, and a demote that starts during the FLUSH
+  // commits after it.
+  task short_mark(int low_wm, int high_wm, int enables);
+    if (enables[0]) policy_set(0, 0, 2, 32, low_wm, high_wm, ShortEpoch, enables & ~1);
     flush_tables();
     ref_space_mark(1, cycle);
     $display("INFO space mark at cycle %0d: %0d free frames", cycle, ref_space_free());
+    if (enables[0]) policy_set(0, 0, 2, 32, low_wm, high_wm, ShortEpoch, enables);
   endtask
 
   // Runs a walker command under bursts. With expect_short clear the worst
@@ -173,7 +178,7 @@
 
     // room for the worst case, with FRAME_LOW_WM at 8
     policy_set(0, 0, 2, 32, 8, 16, ShortEpoch, 2);
-    short_mark();
+    short_mark(8, 16, 2);
     short_command("RANGE_DISABLE with room", `HIC_CMD_RANGE_DISABLE, ShortOkFirst, ShortOkPages,
                   1'b0, 0, status, count);
     if (status != CPL_OK || count != ShortOkPages)
@@ -184,11 +189,11 @@
     expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR);
 
     // More than the frames and the reserve hold, with FRAME_LOW_WM at 48.
-    // Background demotion of cold pages runs from here on, because once a
-    // command has ended NO_SPACE only demotion can give a held write its
-    // frame. It and frame recovery may demote the pages of the first range.
-    policy_set(0, 0, 2, 32, 48, 96, ShortEpoch, 3);
-    short_mark();
+    // Background demotion of cold pages runs from the end of this mark on,
+    // because once a command has ended NO_SPACE only demotion can give a
+    // held write its frame. It and frame recovery may demote the pages of
+    // the first range.
+    short_mark(48, 96, 3);
     expect_tiers(ShortOkFirst, ShortOkPages, M_NEAR | M_COMP | M_ZERO);
     short_command("RANGE_DISABLE short of frames", `HIC_CMD_RANGE_DISABLE, ShortOutFirst,
                   ShortOutPages, 1'b1, 1, status, count);
@@ -197,7 +202,7 @@
                         ShortOutPages));
     run_cmd("RANGE_ENABLE", `HIC_CMD_RANGE_ENABLE, ShortOutFirst, ShortOutPages, 0, 1 << CPL_OK,
             0, 0);
-    short_mark();
+    short_mark(48, 96, 3);
     short_command("RESIZE grow short of frames", `HIC_CMD_RESIZE, ShortGrowLimit, 0, 1'b1, 2,
                   status, count);
     if (status == CPL_OK) check_pool_limit(ShortGrowLimit);

@@ -42,11 +42,11 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
              demote_during_walk walker_hold_place walker_hold_wait_far promote_load_grace \
-             dj_read_order
+             dj_read_order frame_shortage
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := frame_shortage read_behind_held_write
+TOP_TESTS_PENDING := read_behind_held_write
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
@@ -216,6 +216,7 @@ $(eval tb-seed-run: ; $(call tb_run,$(VARIANT),$(TEST),$(TB_RUN_FLAGS),$(TB_SEED
 # runs on other seeds. They start first, so that the parallel runs end close
 # together. A test that joins TOP_TESTS with as many cycles belongs here too.
 TOP_TESTS_LONG := random_mig_sched random_reset_mig random_mig reconfig_bound cmd_under_traffic \
+             frame_shortage \
              mig_bg_decomp_starve \
              reconfig_bound_drain resize_grow resize_shrink reconfig_bound_resize \
              reconfig_bound_disable mig_share_starve dj_read_burst dj_read_order \

@@ -453,23 +453,6 @@ one outside make on a loaded host.
   `max_read_wait`). Held writes waited up to 298,198 cycles (MEASURE
   `max_write_wait`), which only `ALLOC_TIMEOUT`, raised to 1,000,000 by the
   test, bounds.
-- `frame_shortage` is pending. On N seeds 1 and 2 a RANGE_DISABLE of 200
-  pages (115 and 128 moved) and a RESIZE grow end NO_SPACE as the model
-  predicts, and the longest read waits are 13,028 and 9,710 cycles against
-  43,171 (`make test-seeds TEST=frame_shortage VARIANT=n SEEDS="1 2 3"`,
-  MEASURE `max_read_wait`). After the RANGE_DISABLE ends NO_SPACE, the
-  table check of the next mark finds chunks and frames used in the bitmaps
-  and named by no page (N seeds 1 and 2 and F seeds 1 and 3 on the merged
-  tree). The test keeps background demotion on through that mark, so a
-  demote of a cold page starts during the FLUSH and commits after it, and
-  the check runs once it has ended. The FLUSH therefore does not complete on
-  an idle block, and HIC-MEM-05 does not hold at the check, while HIC-MEM-06
-  allows free indices in the free caches and older DRAM entries. The check
-  passes wherever it runs three cycles after the FLUSH. No leak in the RTL
-  has been shown. Without demotion after a NO_SPACE, held
-  writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
-  can wait behind them at the port, which HIC-MIG-15 does not bound.
-
 - `read_behind_held_write` is pending. With no frame free and demotion
   off, eight single-line writes to zero and compressed pages on port 0 are
   held until `ALLOC_TIMEOUT` (20,000 in the test), and one read on each port
