@@ -1719,8 +1719,48 @@ were shown with a failing case.
        NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
        a read that waits behind a held write, and a failed grow keeps its
        frames out of the frame pool until a later RESIZE ends OK.
-     - ``frame_shortage`` (pending), which now runs its short phases with
-       demotion on
+     - ``frame_shortage``, which runs its short phases with demotion on,
+       and ``read_behind_held_write`` (pending, DR-165)
+   * - DR-165
+     - ``read_behind_held_write`` N seed 1. Every frame is held by a near
+       page and demotion is off. Eight single-line writes to zero and
+       compressed pages on port 0 are held for a frame, and one read on each
+       port of a line that a held write reaches waits for it (HIC-ORD-01).
+       Each port then takes four more AR and none for about 19,450 cycles,
+       until the held writes time out, and reads of near pages on both
+       ports are answered 19,608 to 19,960 cycles after they are offered.
+       Without the two same-line reads every near read is answered within
+       586 cycles.
+     - major
+     - None yet. HIC-MIG-15 gives a near read no term for a held write,
+       and the test takes the 4,000 cycles of HIC-PRF-04 as its bound.
+     - ``read_behind_held_write`` (pending)
+   * - DR-166
+     - ``frame_shortage`` N seed 1. The table check of the mark after a
+       RANGE_DISABLE that ended NO_SPACE finds 8 chunks and 8 frames used in
+       the bitmaps and named by no page. The test kept background demotion
+       on through the mark, so the FLUSH did not complete on an idle block
+       and HIC-MEM-05 did not apply.
+     - minor
+     - Each mark turns demotion off before the FLUSH and the check and
+       turns it back on after them.
+     - ``frame_shortage`` seeds 1 to 3 of both variants (built)
+   * - DR-167
+     - ``lock_fenced_promote_write`` accepted NO_SPACE from its RESIZE grow
+       on any run, so a grow that ended NO_SPACE with frames to spare
+       would pass.
+     - minor
+     - The model takes the table at bring-up as its space mark and accepts
+       NO_SPACE only where the worst case of HIC-MIG-12 runs out. The other
+       tests that accept NO_SPACE from a RESIZE or RANGE_DISABLE either have
+       the model judge it (``random_mig_sched``, ``random_mig_sched_full``,
+       ``frame_shortage``) or force it (``resize_fail`` shrinks to 0 chunks,
+       ``range_disable`` sets ``FRAME_LOW_WM`` above every frame count). The
+       model has no prediction for COMPACT, whose NO_SPACE
+       ``random_mig_sched`` accepts unjudged.
+     - ``lock_fenced_promote_write`` on both variants, seed 1 (passes; the
+       first promote takes the top frame, so the grow fences every frame
+       and its NO_SPACE is predicted)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -1417,6 +1417,23 @@ result is given in the README.
        its free frames.
      - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
        HIC-PG-05
+   * - ``read_behind_held_write``
+     - TC-HIC-235
+     - pending
+     - 512 near pages hold every frame and demotion stays off, so nothing
+       frees a frame. Eight single-line writes to zero and compressed pages
+       on port 0 are held, with ``ALLOC_TIMEOUT`` at 20,000. A read of a line
+       that a held write reaches follows on each port, then on both ports
+       16 reads and 8 writes of near pages and 8 reads of compressed pages.
+       Waits count from the cycle a request is offered. Near requests must
+       be answered within 4,000 cycles, the figure of HIC-PRF-04 under its
+       DRAM model, because HIC-MIG-15 gives a near request no term.
+       Compressed reads are served by decompress-only jobs and checked
+       against HIC-MIG-15 with ``F = ALLOC_TIMEOUT + 16``. Each held write
+       must end with SLVERR and an ``ALLOC_TO`` record between
+       ``ALLOC_TIMEOUT`` and ``ALLOC_TIMEOUT + 4,016`` cycles, and its page
+       must keep its state.
+     - HIC-PG-04, HIC-PG-05, HIC-ORD-01, HIC-ORD-10, HIC-MIG-15
 
 4 Requirement coverage
 ======================
@@ -1501,7 +1518,7 @@ test cases.
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
        TC-HIC-158, TC-HIC-170, TC-HIC-175
    * - HIC-PG-05
-     - TC-HIC-33, TC-HIC-38
+     - TC-HIC-33, TC-HIC-38, TC-HIC-235
    * - HIC-PG-06
      - TC-HIC-44
    * - HIC-PG-07, HIC-MIG-01
@@ -1535,7 +1552,7 @@ test cases.
        TC-HIC-185, TC-HIC-200, TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
-       TC-HIC-185, TC-HIC-195, TC-HIC-196
+       TC-HIC-185, TC-HIC-195, TC-HIC-196, TC-HIC-235
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02
