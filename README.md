@@ -459,9 +459,11 @@ one outside make on a loaded host.
   of a line that a held write reaches waits for it, as HIC-ORD-01 requires.
   Every later read of either port, to near pages and compressed pages alike,
   then waits with it. Each port takes four more AR and then none for about
-  19,450 cycles, and the near reads are answered 19,608 to 19,960 cycles
-  after they were offered, against 4,000 (N seed 1, MEASURE
-  `max_read_wait`). Near writes are not held (218 cycles at most).
+  19,450 cycles, and the near reads are answered up to 19,960 cycles after
+  they were offered, against 4,000 (N seed 1, MEASURE `max_read_wait`; N
+  seeds 2 and 3 and F seed 1 alike). Near writes are not held (218 cycles
+  at most). Without the two same-line reads every near read is answered
+  within 586 cycles (DR-165).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
