@@ -463,7 +463,11 @@ one outside make on a loaded host.
   they were offered, against 4,000 (N seed 1, MEASURE `max_read_wait`; N
   seeds 2 and 3 and F seed 1 alike). Near writes are not held (218 cycles
   at most). Without the two same-line reads every near read is answered
-  within 586 cycles (DR-165).
+  within 586 cycles (DR-165). In a probe outside the committed test, with
+  sixteen held bursts of eight lines on port 0, the port took no W beat of
+  the ninth held burst and later ones and no further AW for about 20,000
+  cycles, until the earlier bursts timed out line by line. The
+  specification bounds neither wait, and no committed test drives it.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
