@@ -1409,7 +1409,7 @@ result is given in the README.
        HIC-PG-05, HIC-RST-02
    * - ``frame_shortage``
      - TC-HIC-196
-     - pending
+     - built
      - A frame pool of 1,024 frames, 760 of them held by near pages flagged
        incompressible and 64 by cold compressible near pages, with bursts of
        one to eight beats on both ports over 20 compressed and 20 zero pages
@@ -1420,11 +1420,13 @@ result is given in the README.
        RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both
        with ``FRAME_LOW_WM`` at 48, background demotion of cold pages and a
        worst case that runs out at the push, may end OK or NO_SPACE, and
-       NO_SPACE only where the model predicts it. Each command starts from a quiet point at which the model
-       takes the table. After the commands every page touched is read back,
-       and the longest read wait of the run is checked against HIC-MIG-15
-       with ``F = A`` (43,171 cycles), because no phase touches more pages
-       than its free frames.
+       NO_SPACE only where the model predicts it. Each command starts from a
+       quiet point, at which demotion is stopped, a FLUSH runs on an idle
+       block and the model checks and takes the table (HIC-MEM-05). After
+       the commands every page touched is read back, and the longest read
+       wait of the run is checked against HIC-MIG-15 with ``F = A`` (571,641
+       cycles at a latency of 90), because no phase touches more pages than
+       its free frames.
      - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
        HIC-PG-05
    * - ``refattrib``
@@ -1439,6 +1441,23 @@ result is given in the README.
        write for one host write and the younger write of a line written
        first must each give exactly one model error.
      - the model's checks of HIC-ORD-06 and HIC-ORD-07
+   * - ``read_behind_held_write``
+     - TC-HIC-235
+     - pending
+     - 512 near pages hold every frame and demotion stays off, so nothing
+       frees a frame. Eight single-line writes to zero and compressed pages
+       on port 0 are held, with ``ALLOC_TIMEOUT`` at 20,000. A read of a line
+       that a held write reaches follows on each port, then on both ports
+       16 reads and 8 writes of near pages and 8 reads of compressed pages.
+       Waits count from the cycle a request is offered. Near requests must
+       be answered within 4,000 cycles, the figure of HIC-PRF-04 under its
+       DRAM model, because HIC-MIG-15 gives a near request no term.
+       Compressed reads are served by decompress-only jobs and checked
+       against HIC-MIG-15 with ``F = ALLOC_TIMEOUT + 16``. Each held write
+       must end with SLVERR and an ``ALLOC_TO`` record between
+       ``ALLOC_TIMEOUT`` and ``ALLOC_TIMEOUT + 4,016`` cycles, and its page
+       must keep its state.
+     - HIC-PG-04, HIC-PG-05, HIC-ORD-01, HIC-ORD-10, HIC-MIG-15
 
 4 Requirement coverage
 ======================
@@ -1523,7 +1542,7 @@ test cases.
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
        TC-HIC-158, TC-HIC-170, TC-HIC-175
    * - HIC-PG-05
-     - TC-HIC-33, TC-HIC-38
+     - TC-HIC-33, TC-HIC-38, TC-HIC-235
    * - HIC-PG-06
      - TC-HIC-44
    * - HIC-PG-07, HIC-MIG-01
@@ -1557,7 +1576,7 @@ test cases.
        TC-HIC-185, TC-HIC-200, TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
-       TC-HIC-185, TC-HIC-195, TC-HIC-196
+       TC-HIC-185, TC-HIC-195, TC-HIC-196, TC-HIC-235
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02
