@@ -1721,6 +1721,22 @@ were shown with a failing case.
        frames out of the frame pool until a later RESIZE ends OK.
      - ``frame_shortage`` (pending), which now runs its short phases with
        demotion on
+   * - DR-160
+     - ``held_line_writes`` on both variants, seeds 1 to 3. While a frame compact in its
+       final pass holds host writes, two writes to one line of its page are
+       sent on port 1. Every later write of port 1 to eight near pages that
+       no migration holds is answered only after those two, about 8,100
+       cycles later, when the DRAM model gives the final pass its
+       responses. Reads on both ports and writes on port 0, which also
+       holds single writes of pages in a final pass, are answered within
+       4,000 cycles. The specification does not say whether a request to
+       another page may wait behind a held write, and HIC-MIG-15 bounds
+       reads only.
+     - major
+     - None yet. A request that meets no migration is taken to be bounded
+       by the 4,000 cycles of HIC-PRF-04, the tightest bound that the
+       specification implies for it.
+     - ``held_line_writes`` (pending)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -1270,6 +1270,23 @@ result is given in the README.
        must end within 203,806 cycles. Variant N has no far tier, and there
        the FAR_DRAIN must complete BAD_COMMAND with count 0.
      - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14, HIC-CMD-11
+   * - ``held_line_writes``
+     - TC-HIC-230
+     - pending
+     - The grow and writes of TC-HIC-200, with the DRAM model withholding
+       the responses to third copies of lines for 8,000 cycles. Once a move
+       in its final pass holds a host write, two writes to one
+       line of its page that its writers do not write are sent on port 1.
+       Eight rounds, 400 cycles apart, then send a single-line write and a
+       single-line read of each of eight near pages that no migration holds
+       on each port, every request with its own ID. Each of them must be
+       answered within 4,000 cycles of being handed to the host driver,
+       which is the bound of HIC-PRF-04, because such a request meets none
+       of the terms of HIC-MIG-15. The two writes to the held line must
+       stay unanswered until the responses are given, and then be answered
+       within ``B + W`` of HIC-MIG-14. The longest wait is reported as
+       ``MEASURE held_line_other_wait_max``.
+     - HIC-MIG-05, HIC-MIG-15, HIC-ORD-03, HIC-ORD-07
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1533,7 +1550,7 @@ test cases.
        TC-HIC-185, TC-HIC-200, TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
-       TC-HIC-185, TC-HIC-195, TC-HIC-196
+       TC-HIC-185, TC-HIC-195, TC-HIC-196, TC-HIC-230
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

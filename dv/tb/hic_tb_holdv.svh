@@ -39,6 +39,19 @@
   int unsigned     place_held_max;
   int unsigned     place_held_last;
 
+  task place_clear();
+    foreach (place_done[page]) begin
+      for (int lane = 0; lane < PlaceLanes; lane++) begin
+        place_pending[page][lane] = 0;
+        place_busy[page][lane] = 1'b0;
+      end
+      place_done[page] = 0;
+      place_longest[page] = 0;
+      place_answers[page].delete();
+    end
+    place_held_max = 0;
+  endtask
+
   task place_writer(int page, int lane);
     int port;
     int id;
@@ -274,16 +287,7 @@
     dram_gate_closed = 1'b1;
 
     // command and writes
-    foreach (place_done[page]) begin
-      for (int lane = 0; lane < PlaceLanes; lane++) begin
-        place_pending[page][lane] = 0;
-        place_busy[page][lane] = 1'b0;
-      end
-      place_done[page] = 0;
-      place_longest[page] = 0;
-      place_answers[page].delete();
-    end
-    place_held_max = 0;
+    place_clear();
     if (far_drain) cmd_push(`HIC_CMD_FAR_DRAIN, 1, 0, 0, 0, 1 << CPL_OK, PlacePages, PlacePages);
     else cmd_push(`HIC_CMD_RESIZE, 1, PlaceGrowLimit, 0, 0, 1 << CPL_OK, PlacePages, PlacePages);
     copy_cpl_seen = 1'b0;

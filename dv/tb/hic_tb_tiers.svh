@@ -4623,6 +4623,7 @@
       "walker_hold_wait":             test_walker_hold_wait();
       "walker_hold_place":            test_walker_hold_place();
       "walker_hold_wait_far":         test_walker_hold_wait_far();
+      "held_line_writes":             test_held_line_writes();
       "lock_promote_partial_write":   test_lock_promote_partial_write();
       "lock_promote_err_after_write": test_lock_promote_err_after_write();
       "lock_promote_err_no_write":    test_lock_promote_err_no_write();

@@ -46,7 +46,7 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := frame_shortage
+TOP_TESTS_PENDING := frame_shortage held_line_writes
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
@@ -66,6 +66,7 @@ TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_gracev.svh \
            $(TB_DIR)/hic_tb_djv.svh \
            $(TB_DIR)/hic_tb_framesv.svh \
+           $(TB_DIR)/hic_tb_held_line.svh \
            $(TB_REF_DIR)/hic_ref.c \
            $(TB_REF_DIR)/hic_ref.h $(wildcard rtl/*.v rtl/*.vh rtl/macro/*.v dv/chk/*.sv)
 
