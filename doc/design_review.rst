@@ -1514,14 +1514,12 @@ were shown with a failing case.
      - No test showed a walker frame compact waiting for one of the four
        hold places of HIC-MIG-11 before its final pass (DR-70).
      - minor
-     - ``walker_hold_wait`` frame compacts 12 pages in a grow while host
-       writes reach them in every cycle. The migration checker counts a
-       wait when the commit that can start a final pass is issued within 8
-       cycles of a place leaving after the context saw all four places
-       taken, so a count is evidence of a wait and not a measurement of it.
-       On N seed 1 two commits waited, the longest 105 cycles, and the
-       longest frame compact lock was 2,039 cycles against 116,506. On F
-       its traffic brings no commit to such a wait.
+     - ``walker_hold_wait`` frame compacts 20 pages in a grow while three
+       writers a page keep writes in flight (DR-161). The migration checker
+       counts a wait when the commit that can start a final pass is issued
+       within 8 cycles of a place leaving after the context saw all four
+       places taken, so a count is evidence of a wait and not a measurement
+       of it.
        ``walker_hold_place`` (a grow) and ``walker_hold_wait_far`` (a
        FAR_DRAIN) show the wait at the ports. The DRAM model withholds
        the responses to the third copies of lines, which only a final pass
@@ -1532,7 +1530,7 @@ were shown with a failing case.
        four moves waited in each run, the longest 4,437 cycles against
        ``W``.
      - ``walker_hold_place`` on both variants, ``walker_hold_wait_far`` on
-       F, ``walker_hold_wait`` on N (its F run pending), with
+       F, ``walker_hold_wait`` on both variants, with
        ``walker_hold_cap`` and ``hold_bounded`` active
    * - DR-118
      - ``rst_n`` drove the synchronous reset and the port gates of every unit
@@ -1737,6 +1735,22 @@ were shown with a failing case.
        by the 4,000 cycles of HIC-PRF-04, the tightest bound that the
        specification implies for it.
      - ``held_line_writes`` (pending)
+   * - DR-161
+     - ``walker_hold_wait`` on F, seeds 1 to 3. One stream of writes over
+       12 pages, each write to the next page, brought no frame compact
+       commit to a wait for a hold place of HIC-MIG-11, so its F run was
+       pending. With the two writers a page of ``walker_hold_place`` on the
+       same 12 pages, seeds 1 and 2 saw one wait each and seed 3 none.
+     - minor
+     - The grow moves 20 pages, each written by three writers with one
+       write in flight, which keeps 30 writes of each port in flight and
+       every move in flight with its commits cancelled. No response is
+       withheld.
+     - ``walker_hold_wait`` on both variants, seeds 1 to 3, with
+       ``walker_hold_cap`` and ``hold_bounded`` active: 4, 4 and 4 waits
+       in N (the longest 308 cycles, frame compact locks up to 2,498
+       cycles against 116,506), 5, 5 and 4 in F (the longest 347 cycles,
+       locks up to 2,450 against 203,806)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -1183,15 +1183,19 @@ result is given in the README.
    * - ``walker_hold_wait``
      - TC-HIC-160
      - built
-     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
-       pages while host writes reach one of them in every cycle, 12,000 in
-       all, so each compact has its commits cancelled and more than four
-       want a hold place for their final pass at once (HIC-MIG-11). The
-       migration checker counts the commits that can start a final pass and
-       are issued within 8 cycles of a place leaving after the context had
-       seen all four places taken. The test fails if no commit waited, or if
-       a frame compact held its lock past ``B + W`` (116,506 cycles in N,
-       203,806 in F), which ``hold_bounded`` also asserts.
+     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 20 near
+       pages with the DRAM model at a fixed latency of 30 cycles. Each page
+       is written by three writers on port ``page % 2`` until the command
+       completes, writer ``l`` on its lines ``l``, ``l + 3`` and so on with
+       one full-line write in flight, which keeps 30 writes of each port in
+       flight. Every move therefore has its commits cancelled and more than
+       four want a hold place for their final pass at once (HIC-MIG-11). No
+       response is withheld. The migration checker counts the commits that
+       can start a final pass and are issued within 8 cycles of a place
+       leaving after the context had seen all four places taken. The test
+       fails if no commit waited, or if a frame compact held its lock past
+       ``B + W`` (116,506 cycles in N, 203,806 in F), which
+       ``hold_bounded`` also asserts.
      - HIC-MIG-11, HIC-MIG-14
    * - ``far_drain_frame_reserve``
      - TC-HIC-161

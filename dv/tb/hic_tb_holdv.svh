@@ -453,3 +453,98 @@
     end
     place_run(1'b1);
   endtask
+
+  // --------------------------------------------------------------------------
+  // walker_hold_wait
+  // --------------------------------------------------------------------------
+  // Three lanes on each of 20 pages keep 30 writes of each port in flight,
+  // within the 32 that a port accepts.
+  localparam int HoldWaitPages = 20;
+  localparam int HoldWaitLanes = 3;
+
+  bit              hold_wait_on;
+  longint unsigned hold_wait_done [HoldWaitPages];
+
+  // Lane l of a page writes its lines l, l + lanes and so on, one write in
+  // flight, so no two writes of the page meet on a line.
+  task hold_wait_writer(int page, int lane);
+    int port;
+    int id;
+    int line;
+    longint unsigned count;
+    port = page % 2;
+    id   = 8 + page / 2 + 64 * lane;
+    line = lane;
+    while (hold_wait_on) begin
+      count = b_count_by_id[port][id];
+      push_write(port, id, longint'(page) * 4096 + 64 * line, 0, BURST_INCR, 6, 0, 0);
+      line += HoldWaitLanes;
+      if (line >= 64) line = lane;
+      while (b_count_by_id[port][id] == count) @(tick);
+      hold_wait_done[page]++;
+    end
+  endtask
+
+  // A pool grow frame compacts the pages while each is written by its own
+  // lanes, one write in flight a lane, so every move in flight has its
+  // commits cancelled and more than four want a hold place for their final
+  // pass (HIC-MIG-11). A write held by a final pass delays only its own
+  // lane, and the other moves go on receiving writes. Nothing is
+  // stretched, so the migration checker counts a commit issued just after
+  // a place left as a wait, and every lock is timed against B + W of
+  // HIC-MIG-14.
+  task test_walker_hold_wait();
+    longint unsigned bound;
+    int status;
+    int count;
+    bound = is_f() ? 203806 : 116506;
+    program_geometry_with(4096, MGD_CHUNKS, 16384, FAR_FRAMES);
+    for (int page = 0; page < HoldWaitPages; page++) begin
+      void'(ref_load_page(page, ST_NEAR, CONTENT_CHUNKS, 2, PlaceFirstFrame + page));
+      hold_wait_done[page] = 0;
+    end
+    ref_load_bitmaps();
+    layout_pages = 4096;
+    apb_write(`HIC_REG_CTRL, 32'h1);
+    set_backpressure(100, 100, 30, 30);
+
+    // command and writes
+    cmd_push(`HIC_CMD_RESIZE, 1, PlaceGrowLimit, 0, 0, 1 << CPL_OK, HoldWaitPages, HoldWaitPages);
+    copy_cpl_seen = 1'b0;
+    fork
+      begin
+        wait_cpl("RESIZE with frame compacts", CmdLimit, status, count);
+        copy_cpl_cycle = cycle;
+        copy_cpl_seen  = 1'b1;
+      end
+    join_none
+    hold_wait_on = 1'b1;
+    for (int k = 0; k < HoldWaitPages * HoldWaitLanes; k++) begin
+      automatic int page = k % HoldWaitPages;
+      automatic int lane = k / HoldWaitPages;
+      fork
+        hold_wait_writer(page, lane);
+      join_none
+    end
+    while (!copy_cpl_seen) @(tick);
+    hold_wait_on = 1'b0;
+    wait_idle();
+    $display("INFO RESIZE completion seen at cycle %0d", copy_cpl_cycle);
+    for (int page = 0; page < HoldWaitPages; page++)
+      $display("INFO page %0d: %0d writes", page, hold_wait_done[page]);
+
+    // checks
+    $display("INFO %0d commits waited for a hold place, the longest %0d cycles at a lock age of %0d",
+             mig_place_waits, mig_place_wait_max, mig_place_wait_age);
+    $display("INFO longest frame compact lock %0d cycles, bound %0d",
+             mig_hold_max[`HIC_MK_FRAME_COMPACT], bound);
+    $display("MEASURE hold_place_waits=%0d", mig_place_waits);
+    $display("MEASURE hold_place_wait_max=%0d", mig_place_wait_max);
+    $display("MEASURE frame_compact_hold_max=%0d", mig_hold_max[`HIC_MK_FRAME_COMPACT]);
+    if (mig_place_waits == 0) tb_fail("no frame compact commit waited for a hold place");
+    if (mig_hold_max[`HIC_MK_FRAME_COMPACT] > bound)
+      tb_fail($sformatf("a frame compact held its lock %0d cycles, past the bound of %0d",
+                        mig_hold_max[`HIC_MK_FRAME_COMPACT], bound));
+    expect_tiers(0, HoldWaitPages, M_NEAR);
+    finish_full();
+  endtask

@@ -4028,32 +4028,6 @@
     finish_full();
   endtask
 
-  // A pool grow frame compacts twelve pages while host writes reach each of
-  // them every twelve cycles, so every compact has its commits cancelled and
-  // more than four at once want a hold place for their final pass
-  // (HIC-MIG-11). The migration checker counts the commits that waited for a
-  // place and times every lock against HIC-MIG-14 (B + W).
-  localparam int HoldWaitPages = 12;
-
-  task test_walker_hold_wait();
-    longint unsigned bound;
-    bound = is_f() ? 203806 : 116506;
-    compact_copy_writes(HoldWaitPages, 0, 12000);
-    wait_idle();
-    $display("INFO %0d commits waited for a hold place, the longest %0d cycles at a lock age of %0d",
-             mig_place_waits, mig_place_wait_max, mig_place_wait_age);
-    $display("INFO longest frame compact lock %0d cycles, bound %0d", mig_hold_max[`HIC_MK_FRAME_COMPACT],
-             bound);
-    $display("MEASURE hold_place_waits=%0d", mig_place_waits);
-    $display("MEASURE hold_place_wait_max=%0d", mig_place_wait_max);
-    $display("MEASURE frame_compact_hold_max=%0d", mig_hold_max[`HIC_MK_FRAME_COMPACT]);
-    if (mig_place_waits == 0) tb_fail("no frame compact commit waited for a hold place");
-    if (mig_hold_max[`HIC_MK_FRAME_COMPACT] > bound)
-      tb_fail($sformatf("a frame compact held its lock %0d cycles, past the bound of %0d",
-                        mig_hold_max[`HIC_MK_FRAME_COMPACT], bound));
-    finish_full();
-  endtask
-
   task test_lock_promote_partial_write();
     bringup_tiers();
     set_backpressure(100, 100, 60, 60);

@@ -480,11 +480,10 @@ Section 3, where a finding has a number):
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
 - `walker_hold_wait` infers the wait of a walker frame compact for a hold
-  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
-  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
-  writes bring no commit to such a wait, so its F run is pending
-  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
-  `walker_hold_wait_far` (F) show the wait at the ports instead.
+  place of HIC-MIG-11 (DR-70, DR-161) from a commit issued within 8 cycles
+  of a place leaving, so its count is evidence of a wait and not a
+  measurement of it. `walker_hold_place` (both variants) and
+  `walker_hold_wait_far` (F) show the wait at the ports.
 - Those two tests stretch the final passes of the four holders by
   withholding their DRAM write responses for 4,000 cycles, which lies
   outside the DRAM latency of HIC-PRF-04, so the measured waits of about
