@@ -78,11 +78,11 @@
   // of every frame compact until a final pass holds host writes
   // (HIC-MIG-05). The DRAM model withholds the responses to third copies of
   // lines, so a final pass keeps its hold for HeldGateCycles. Once one holds
-  // a write, two writes to one line of its page that the lanes do not write
-  // are sent on port 1, and single-line writes and reads of eight near pages that no
-  // migration holds follow on both ports. Each of those must be answered
-  // within HeldOtherBound, while the two writes to the held line must wait
-  // for the commit.
+  // a write, two writes to one line of its page that its writers do not
+  // write are sent on port 1, and single-line writes and reads of eight
+  // near pages that no migration holds follow on both ports. Each of those
+  // must be answered within HeldOtherBound, while the two writes to the
+  // held line must wait for the commit.
   task test_held_line_writes();
     longint unsigned start;
     longint unsigned open_cycle;

@@ -469,6 +469,16 @@ one outside make on a loaded host.
   has been shown. Without demotion after a NO_SPACE, held
   writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
   can wait behind them at the port, which HIC-MIG-15 does not bound.
+- A second write to a line that a final pass holds stops every later write
+  of its host port until the commit (DR-160). `held_line_writes` (pending
+  on both variants) stretches a final pass by 8,000 cycles and sends two
+  writes to one line of its page on port 1. Writes of port 1 to pages that
+  no migration holds then wait about 8,100 cycles (seeds 1 to 3), while
+  reads on both ports and writes on port 0 are answered within the 4,000
+  cycles that the test allows. The specification does not say whether a
+  request to another page may wait behind a held write, and HIC-MIG-15
+  bounds reads only, so the test takes the 4,000 cycles of HIC-PRF-04 as
+  the bound of a request that meets no migration.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -492,16 +502,6 @@ Section 3, where a finding has a number):
   at the ports under unstretched traffic, and the migration checker's
   count of such waits (a commit within 8 cycles of a place leaving) found
   two of the four waits seen at the ports on N seed 2.
-- A second write to a line that a final pass holds stops every later write
-  of its host port until the commit (DR-160). `held_line_writes` (pending
-  on both variants) stretches a final pass by 8,000 cycles and sends two
-  writes to one line of its page on port 1. Writes of port 1 to pages that
-  no migration holds then wait about 8,100 cycles (seeds 1 to 3), while
-  reads on both ports and writes on port 0 are answered within the 4,000
-  cycles that the test allows. The specification does not say whether a
-  request to another page may wait behind a held write, and HIC-MIG-15
-  bounds reads only, so the test takes the 4,000 cycles of HIC-PRF-04 as
-  the bound of a request that meets no migration.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
