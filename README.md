@@ -461,6 +461,16 @@ one outside make on a loaded host.
   the ninth held burst and later ones and no further AW for about 20,000
   cycles, until the earlier bursts timed out line by line. The
   specification bounds neither wait, and no committed test drives it.
+- A second write to a line that a final pass holds stops every later write
+  of its host port until the commit (DR-160). `held_line_writes` (pending
+  on both variants) stretches a final pass by 8,000 cycles and sends two
+  writes to one line of its page on port 1. Writes of port 1 to pages that
+  no migration holds then wait about 8,100 cycles (seeds 1 to 3), while
+  reads on both ports and writes on port 0 are answered within the 4,000
+  cycles that the test allows. The specification does not say whether a
+  request to another page may wait behind a held write, and HIC-MIG-15
+  bounds reads only, so the test takes the 4,000 cycles of HIC-PRF-04 as
+  the bound of a request that meets no migration.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -472,11 +482,10 @@ Section 3, where a finding has a number):
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
 - `walker_hold_wait` infers the wait of a walker frame compact for a hold
-  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
-  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
-  writes bring no commit to such a wait, so its F run is pending
-  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
-  `walker_hold_wait_far` (F) show the wait at the ports instead.
+  place of HIC-MIG-11 (DR-70, DR-161) from a commit issued within 8 cycles
+  of a place leaving, so its count is evidence of a wait and not a
+  measurement of it. `walker_hold_place` (both variants) and
+  `walker_hold_wait_far` (F) show the wait at the ports.
 - Those two tests stretch the final passes of the four holders by
   withholding their DRAM write responses for 4,000 cycles, which lies
   outside the DRAM latency of HIC-PRF-04, so the measured waits of about
@@ -485,12 +494,6 @@ Section 3, where a finding has a number):
   at the ports under unstretched traffic, and the migration checker's
   count of such waits (a commit within 8 cycles of a place leaving) found
   two of the four waits seen at the ports on N seed 2.
-- A second write to a line that a final pass holds appears to stop every
-  later write of its host port until the commit. With two writes in flight
-  to one line of a page whose final pass the testbench stretched, writes to
-  five other pages of port 1 went unanswered for over 1,000 cycles. The
-  specification does not say whether requests to other pages may wait
-  behind such a write, and no committed test drives the case.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
