@@ -352,12 +352,12 @@ module hic_port #(
   );
 
   hic_port_wr #(
-      .PORT      (0),
-      .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups),
-      .SLOTS     (WR_SLOTS),
-      .RD_SLOTS  (RD_SLOTS)
+      .PORT    (0),
+      .KEY_W   (KeyW),
+      .PLACES  (PendDepth),
+      .LOOKUPS (Lookups),
+      .SLOTS   (WR_SLOTS),
+      .RD_SLOTS(RD_SLOTS)
   ) u_wr0 (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -501,12 +501,12 @@ module hic_port #(
   );
 
   hic_port_wr #(
-      .PORT      (1),
-      .KEY_W     (KeyW),
-      .PEND_DEPTH(PendDepth),
-      .LOOKUPS   (Lookups),
-      .SLOTS     (WR_SLOTS),
-      .RD_SLOTS  (RD_SLOTS)
+      .PORT    (1),
+      .KEY_W   (KeyW),
+      .PLACES  (PendDepth),
+      .LOOKUPS (Lookups),
+      .SLOTS   (WR_SLOTS),
+      .RD_SLOTS(RD_SLOTS)
   ) u_wr1 (
       .clk           (clk),
       .rst_n         (rst_n),

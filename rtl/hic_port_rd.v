@@ -8,6 +8,7 @@ module hic_port_rd #(
     parameter integer PORT       = 0,
     parameter integer KEY_W      = 12,
     parameter integer PEND_DEPTH = 8,
+    parameter integer PLACES     = 8,
     parameter integer LOOKUPS    = 2,
     parameter integer SLOTS      = `HIC_RD_SLOTS,
     parameter integer WR_SLOTS   = `HIC_WR_SLOTS
@@ -90,6 +91,7 @@ module hic_port_rd #(
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer WaitW = 2 * WR_SLOTS;
   localparam integer PendW = $clog2(PEND_DEPTH);
+  localparam integer PlaceW = $clog2(PLACES);
   localparam integer Lanes = 5;
   localparam integer DataW = 3;
 
@@ -126,17 +128,26 @@ module hic_port_rd #(
   reg  [            1:0] slot_resp_reg       [     0:Slots-1];
   reg  [      SlotW-1:0] slot_next_reg       [     0:Slots-1];
 
-  // bursts waiting to present lines
+  // bursts free to present lines, in order
   reg  [       TxnW-1:0] pend_txn_reg        [0:PEND_DEPTH-1];
   reg  [`HIC_LINE_W-1:0] pend_line_reg       [0:PEND_DEPTH-1];
   reg  [      LineW-1:0] pend_mask_reg       [0:PEND_DEPTH-1];
   reg  [      LineW-1:0] pend_len_reg        [0:PEND_DEPTH-1];
-  reg  [      WaitW-1:0] pend_wait_reg       [0:PEND_DEPTH-1];
   reg  [      PendW-1:0] pend_head_reg;
   reg  [      PendW-1:0] pend_tail_reg;
   reg  [        PendW:0] pend_count_reg;
   reg  [      LineW-1:0] split_beat_reg;
   reg  [      SlotW-1:0] previous_slot_reg;
+
+  // bursts waiting for older bursts to the same lines
+  reg  [     PLACES-1:0] place_valid_reg;
+  reg  [       TxnW-1:0] place_txn_reg       [    0:PLACES-1];
+  reg  [`HIC_LINE_W-1:0] place_line_reg      [    0:PLACES-1];
+  reg  [      LineW-1:0] place_mask_reg      [    0:PLACES-1];
+  reg  [      LineW-1:0] place_len_reg       [    0:PLACES-1];
+  reg  [  `HIC_ID_W-1:0] place_id_reg        [    0:PLACES-1];
+  reg  [      WaitW-1:0] place_wait_reg      [    0:PLACES-1];
+  reg  [     PLACES-1:0] place_older_reg     [    0:PLACES-1];
 
   // lookup register
   reg                    lq_valid_reg;
@@ -207,9 +218,61 @@ module hic_port_rd #(
 
   wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
 
+  // ----------------------------------------------------------------------------
+  // Hazard places
+  // ----------------------------------------------------------------------------
+  // A burst that waits for an older burst to the same lines, or that follows
+  // such a burst of its own ID, waits in a place, so bursts of other IDs pass
+  // it. Bursts of one ID still present their lines in acceptance order,
+  // because a burst that took line slots ahead of an older one of its ID
+  // could not answer before it and could leave it no slot.
+  wire [PLACES-1:0] place_same_id;
+  wire [PLACES-1:0] place_clear;
+
+  genvar place;
+  generate
+    for (place = 0; place < PLACES; place = place + 1) begin : g_place
+      assign place_same_id[place] = place_valid_reg[place] && (place_id_reg[place] == s_arid);
+      assign place_clear[place] = place_valid_reg[place] && ~|place_wait_reg[place] &&
+          ~|place_older_reg[place];
+    end
+  endgenerate
+
+  wire place_available;
+  wire [PlaceW-1:0] free_place;
+
+  hic_prio_enc #(
+      .N(PLACES),
+      .W(PlaceW)
+  ) u_free_place (
+      .in   (~place_valid_reg),
+      .found(place_available),
+      .index(free_place)
+  );
+
+  wire place_ready;
+  wire [PlaceW-1:0] ready_place;
+
+  hic_prio_enc #(
+      .N(PLACES),
+      .W(PlaceW)
+  ) u_ready_place (
+      .in   (place_clear),
+      .found(place_ready),
+      .index(ready_place)
+  );
+
+  // A cleared place joins the queue in a cycle that takes no AR, so the queue
+  // has one push a cycle. AR waits for a free place whether or not the burst
+  // needs one, which keeps s_arready off the hazard compare.
+  wire place_leave = place_ready && !pend_full;
+  wire [PLACES-1:0] leave_bit = place_leave ?
+      {{(PLACES - 1) {1'b0}}, 1'b1} << ready_place : {PLACES{1'b0}};
+
   // A port-answered burst holds its record here until the error queue takes
   // it, so AR stalls rather than lose a second record behind it.
-  assign s_arready = rst_n && txn_available && !pend_full && !err_valid;
+  assign s_arready = rst_n && txn_available && !pend_full && place_available && !place_ready &&
+      !err_valid;
 
   wire ar_accept = s_arvalid && s_arready;
   wire ar_real = ar_accept && !dec_error;
@@ -218,6 +281,10 @@ module hic_port_rd #(
   // A burst of more lines than the port has slots gets its last slot only
   // from the beats it has sent, so it starts its beats before it is split.
   wire ar_long = ({1'b0, s_arlen[LineW-1:0]} >= Slots[LineW:0]);
+
+  wire [WaitW-1:0] ar_wait = haz_wait_wr & ~release_wr;
+  wire ar_park = ar_real && ((|ar_wait) || (|place_same_id));
+  wire ar_go = ar_real && !ar_park;
 
   assign haz_insert = ar_real;
   assign haz_index  = {{PadW{1'b0}}, new_txn};
@@ -231,13 +298,12 @@ module hic_port_rd #(
   // An idle port takes a new burst straight from the AR channel, so its first
   // line is in the lookup register at the end of the handshake cycle.
   wire head_from_input = (pend_count_reg == {(PendW + 1) {1'b0}});
-  wire head_valid = head_from_input ? ar_real : 1'b1;
+  wire head_valid = head_from_input ? ar_go : 1'b1;
   wire [TxnW-1:0] head_txn = head_from_input ? new_txn : pend_txn_reg[pend_head_reg];
   wire [`HIC_LINE_W-1:0] head_line = head_from_input ? s_araddr[`HIC_ADDR_W-1:6] :
       pend_line_reg[pend_head_reg];
   wire [LineW-1:0] head_mask = head_from_input ? dec_mask : pend_mask_reg[pend_head_reg];
   wire [LineW-1:0] head_len = head_from_input ? s_arlen[LineW-1:0] : pend_len_reg[pend_head_reg];
-  wire head_clear = head_from_input ? ~|haz_wait_wr : ~|pend_wait_reg[pend_head_reg];
   wire [LineW-1:0] head_beat = head_from_input ? {LineW{1'b0}} : split_beat_reg;
 
   wire slot_available;
@@ -254,12 +320,12 @@ module hic_port_rd #(
 
   wire lq_free = !lq_valid_reg || lq_ready;
   wire forward_starved;
-  wire issue = head_valid && head_clear && slot_available && lq_free && !forward_starved;
+  wire issue = head_valid && slot_available && lq_free && !forward_starved;
   wire issue_last = (head_beat == head_len);
   wire [LineW-1:0] issue_sum = head_line[LineW-1:0] + head_beat;
   wire [LineW-1:0] issue_offset = (issue_sum & head_mask) | (head_line[LineW-1:0] & ~head_mask);
 
-  wire pend_push = ar_real && !(head_from_input && issue && issue_last);
+  wire pend_push = (ar_go && !(head_from_input && issue && issue_last)) || place_leave;
   wire pend_pop = issue && issue_last && !head_from_input;
 
   always @(posedge clk) begin
@@ -286,20 +352,53 @@ module hic_port_rd #(
     end
   end
 
-  always @(posedge clk) begin : pend_wait_update
-    integer entry;
-    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      pend_wait_reg[entry] <= pend_wait_reg[entry] & ~release_wr;
-    end
-    if (pend_push) begin
+  always @(posedge clk) begin
+    if (pend_push && place_leave) begin
+      pend_txn_reg[pend_tail_reg]  <= place_txn_reg[ready_place];
+      pend_line_reg[pend_tail_reg] <= place_line_reg[ready_place];
+      pend_mask_reg[pend_tail_reg] <= place_mask_reg[ready_place];
+      pend_len_reg[pend_tail_reg]  <= place_len_reg[ready_place];
+    end else if (pend_push) begin
       pend_txn_reg[pend_tail_reg]  <= new_txn;
       pend_line_reg[pend_tail_reg] <= s_araddr[`HIC_ADDR_W-1:6];
       pend_mask_reg[pend_tail_reg] <= dec_mask;
       pend_len_reg[pend_tail_reg]  <= s_arlen[LineW-1:0];
-      pend_wait_reg[pend_tail_reg] <= haz_wait_wr & ~release_wr;
     end
     if (issue) begin
       previous_slot_reg <= issue_slot;
+    end
+  end
+
+  // place state
+  always @(posedge clk) begin : place_update
+    integer entry;
+    if (!rst_n) begin
+      place_valid_reg <= {PLACES{1'b0}};
+      for (entry = 0; entry < PLACES; entry = entry + 1) begin
+        place_wait_reg[entry]  <= {WaitW{1'b0}};
+        place_older_reg[entry] <= {PLACES{1'b0}};
+      end
+    end else begin
+      place_valid_reg <= place_valid_reg & ~leave_bit;
+      for (entry = 0; entry < PLACES; entry = entry + 1) begin
+        place_wait_reg[entry]  <= place_wait_reg[entry] & ~release_wr;
+        place_older_reg[entry] <= place_older_reg[entry] & ~leave_bit;
+      end
+      if (ar_park) begin
+        place_valid_reg[free_place] <= 1'b1;
+        place_wait_reg[free_place]  <= ar_wait;
+        place_older_reg[free_place] <= place_same_id;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_park) begin
+      place_txn_reg[free_place]  <= new_txn;
+      place_line_reg[free_place] <= s_araddr[`HIC_ADDR_W-1:6];
+      place_mask_reg[free_place] <= dec_mask;
+      place_len_reg[free_place]  <= s_arlen[LineW-1:0];
+      place_id_reg[free_place]   <= s_arid;
     end
   end
 

@@ -5,12 +5,12 @@
 `include "hic_defs.vh"
 
 module hic_port_wr #(
-    parameter integer PORT       = 0,
-    parameter integer KEY_W      = 12,
-    parameter integer PEND_DEPTH = 8,
-    parameter integer LOOKUPS    = 2,
-    parameter integer SLOTS      = `HIC_WR_SLOTS,
-    parameter integer RD_SLOTS   = `HIC_RD_SLOTS
+    parameter integer PORT     = 0,
+    parameter integer KEY_W    = 12,
+    parameter integer PLACES   = 8,
+    parameter integer LOOKUPS  = 2,
+    parameter integer SLOTS    = `HIC_WR_SLOTS,
+    parameter integer RD_SLOTS = `HIC_RD_SLOTS
 ) (
     input wire clk,
     input wire rst_n,
@@ -95,12 +95,11 @@ module hic_port_wr #(
   localparam integer LineW = `HIC_LINE_IN_PAGE_W;
   localparam integer WaitWrW = 2 * SLOTS;
   localparam integer WaitRdW = 2 * RD_SLOTS;
-  localparam integer PendW = $clog2(PEND_DEPTH);
+  localparam integer PlaceW = $clog2(PLACES);
   localparam integer Lanes = 6;
   localparam integer FarLane = 5;
   localparam integer PageW = `HIC_LINE_W - LineW;
   localparam integer OrderW = TxnW + 1 + LineW + LineW + `HIC_LEN_W;
-  localparam integer LineQueueW = SlotW + TxnW + LineW + 2;
   localparam integer BufferW = `HIC_STRB_W + `HIC_DATA_W;
   localparam integer FlagW = 2;
 
@@ -118,19 +117,28 @@ module hic_port_wr #(
   reg  [      Txns-1:0] txn_data_done_reg;
   reg  [      Txns-1:0] txn_slverr_reg;
   reg  [      Txns-1:0] txn_decerr_reg;
-  reg  [ `HIC_ID_W-1:0] txn_id_reg        [      0:Txns-1];
-  reg  [`HIC_LEN_W-1:0] txn_len_reg       [      0:Txns-1];
-  reg  [           1:0] txn_resp_reg      [      0:Txns-1];
+  reg  [ `HIC_ID_W-1:0] txn_id_reg        [  0:Txns-1];
+  reg  [`HIC_LEN_W-1:0] txn_len_reg       [  0:Txns-1];
+  reg  [           1:0] txn_resp_reg      [  0:Txns-1];
 
   // line slots
   reg  [     Slots-1:0] slot_free_reg;
 
-  // hazard waits of bursts that have lines still to present
-  reg  [   WaitWrW-1:0] pend_wait_wr_reg  [0:PEND_DEPTH-1];
-  reg  [   WaitRdW-1:0] pend_wait_rd_reg  [0:PEND_DEPTH-1];
-  reg  [     PendW-1:0] pend_head_reg;
-  reg  [     PendW-1:0] pend_tail_reg;
-  reg  [       PendW:0] pend_count_reg;
+  // buffered lines not yet presented
+  reg  [     Slots-1:0] slot_ready_reg;
+  reg  [     Slots-1:0] slot_clear_reg;
+  reg  [     Slots-1:0] slot_full_reg;
+  reg  [      TxnW-1:0] slot_txn_reg      [ 0:Slots-1];
+  reg  [     LineW-1:0] slot_offset_reg   [ 0:Slots-1];
+
+  // bursts waiting for older bursts to the same lines
+  reg  [    PLACES-1:0] place_valid_reg;
+  reg  [      TxnW-1:0] place_txn_reg     [0:PLACES-1];
+  reg  [   WaitWrW-1:0] place_wait_wr_reg [0:PLACES-1];
+  reg  [   WaitRdW-1:0] place_wait_rd_reg [0:PLACES-1];
+
+  // bursts whose lines may be presented
+  reg  [      Txns-1:0] txn_clear_reg;
 
   // W beat position
   reg  [`HIC_LEN_W-1:0] beat_reg;
@@ -199,16 +207,87 @@ module hic_port_wr #(
       .index(new_txn)
   );
 
-  wire pend_full = (pend_count_reg == PEND_DEPTH[PendW:0]);
   wire order_full;
+  wire place_available;
 
   // A port-answered burst holds its record here until the error queue takes
-  // it, so AW stalls rather than lose a second record behind it.
-  assign s_awready = rst_n && txn_available && !pend_full && !order_full && !err_valid;
+  // it, so AW stalls rather than lose a second record behind it. AW waits for
+  // a free place whether or not the burst needs one, which keeps s_awready
+  // off the hazard compare.
+  assign s_awready = rst_n && txn_available && place_available && !order_full && !err_valid;
 
   wire aw_accept = s_awvalid && s_awready;
   wire aw_real = aw_accept && !dec_error;
   wire aw_error = aw_accept && dec_error;
+
+  // ----------------------------------------------------------------------------
+  // Hazard places
+  // ----------------------------------------------------------------------------
+  // A burst that waits for an older burst to the same lines waits in a place,
+  // and its buffered lines stay back while lines of other bursts are
+  // presented. Every place whose waits have cleared is released in the same
+  // cycle.
+  wire [WaitWrW-1:0] aw_wait_wr = haz_wait_wr & ~release_wr;
+  wire [WaitRdW-1:0] aw_wait_rd = haz_wait_rd & ~release_rd;
+  wire aw_park = aw_real && ((|aw_wait_wr) || (|aw_wait_rd));
+  wire [PlaceW-1:0] free_place;
+
+  hic_prio_enc #(
+      .N(PLACES),
+      .W(PlaceW)
+  ) u_free_place (
+      .in   (~place_valid_reg),
+      .found(place_available),
+      .index(free_place)
+  );
+
+  reg [PLACES-1:0] place_clear;
+  reg [  Txns-1:0] clear_txns;
+
+  always @* begin : place_release
+    integer entry;
+    clear_txns = {Txns{1'b0}};
+    for (entry = 0; entry < PLACES; entry = entry + 1) begin
+      place_clear[entry] = place_valid_reg[entry] && ~|place_wait_wr_reg[entry] &&
+          ~|place_wait_rd_reg[entry];
+      if (place_clear[entry]) begin
+        clear_txns = clear_txns | ({{(Txns - 1) {1'b0}}, 1'b1} << place_txn_reg[entry]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : place_update
+    integer entry;
+    if (!rst_n) begin
+      place_valid_reg <= {PLACES{1'b0}};
+      txn_clear_reg   <= {Txns{1'b0}};
+      for (entry = 0; entry < PLACES; entry = entry + 1) begin
+        place_wait_wr_reg[entry] <= {WaitWrW{1'b0}};
+        place_wait_rd_reg[entry] <= {WaitRdW{1'b0}};
+      end
+    end else begin
+      place_valid_reg <= place_valid_reg & ~place_clear;
+      txn_clear_reg   <= txn_clear_reg | clear_txns;
+      for (entry = 0; entry < PLACES; entry = entry + 1) begin
+        place_wait_wr_reg[entry] <= place_wait_wr_reg[entry] & ~release_wr;
+        place_wait_rd_reg[entry] <= place_wait_rd_reg[entry] & ~release_rd;
+      end
+      if (aw_real) begin
+        txn_clear_reg[new_txn] <= !aw_park;
+      end
+      if (aw_park) begin
+        place_valid_reg[free_place]   <= 1'b1;
+        place_wait_wr_reg[free_place] <= aw_wait_wr;
+        place_wait_rd_reg[free_place] <= aw_wait_rd;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_park) begin
+      place_txn_reg[free_place] <= new_txn;
+    end
+  end
 
   assign haz_insert = aw_real;
   assign haz_index  = {{PadW{1'b0}}, new_txn};
@@ -221,10 +300,7 @@ module hic_port_wr #(
   // ----------------------------------------------------------------------------
   wire order_empty;
 
-  // queue status for the bound checker
   wire [$clog2(Txns+1)-1:0] order_count;
-  wire line_full;
-  wire [$clog2(Slots+1)-1:0] line_count;
 
   wire [OrderW-1:0] order_head;
   wire [TxnW-1:0] order_txn;
@@ -300,36 +376,68 @@ module hic_port_wr #(
   // ----------------------------------------------------------------------------
   // Lines into the lookup stream
   // ----------------------------------------------------------------------------
-  wire line_empty;
-  wire [LineQueueW-1:0] line_head;
+  // A buffered line is presented once its burst is clear of older bursts to
+  // the same lines. Lines are picked round robin over the slots, because the
+  // hazard table has ordered every line that is presented.
+  wire [Slots-1:0] slot_candidate = slot_ready_reg & slot_clear_reg;
+  wire [Slots-1:0] slot_grant;
+  wire slot_found;
   wire [SlotW-1:0] line_slot;
-  wire [TxnW-1:0] line_txn;
-  wire [LineW-1:0] line_offset;
-  wire line_full_strobes;
-  wire line_last;
-
-  assign {line_slot, line_txn, line_offset, line_full_strobes, line_last} = line_head;
-
   wire lq_free = !lq_valid_reg || lq_ready;
-  wire head_clear = ~|pend_wait_wr_reg[pend_head_reg] && ~|pend_wait_rd_reg[pend_head_reg];
-  wire issue = !line_empty && head_clear && lq_free;
-  wire pend_push = aw_real;
-  wire pend_pop = issue && line_last;
+  wire issue = slot_found && lq_free;
 
-  hic_fifo #(
-      .WIDTH(LineQueueW),
-      .DEPTH(Slots)
-  ) u_line_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (w_real),
-      .push_data({w_slot, order_txn, w_offset, w_full, w_last}),
-      .full     (line_full),
-      .pop      (issue),
-      .pop_data (line_head),
-      .empty    (line_empty),
-      .count    (line_count)
+  hic_rr_arb #(
+      .N(Slots)
+  ) u_line_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (slot_candidate),
+      .advance(issue),
+      .grant  (slot_grant)
   );
+
+  hic_prio_enc #(
+      .N      (Slots),
+      .W      (SlotW),
+      .ONE_HOT(1)
+  ) u_line_slot (
+      .in   (slot_grant),
+      .found(slot_found),
+      .index(line_slot)
+  );
+
+  wire [TxnW-1:0] line_txn = slot_txn_reg[line_slot];
+  wire [LineW-1:0] line_offset = slot_offset_reg[line_slot];
+  wire line_full_strobes = slot_full_reg[line_slot];
+
+  // line state of each slot
+  always @(posedge clk) begin : slot_line_update
+    integer slot;
+    if (!rst_n) begin
+      slot_ready_reg <= {Slots{1'b0}};
+      slot_clear_reg <= {Slots{1'b0}};
+    end else begin
+      for (slot = 0; slot < Slots; slot = slot + 1) begin
+        slot_clear_reg[slot] <= slot_clear_reg[slot] ||
+            (slot_ready_reg[slot] && clear_txns[slot_txn_reg[slot]]);
+      end
+      if (issue) begin
+        slot_ready_reg[line_slot] <= 1'b0;
+      end
+      if (w_real) begin
+        slot_ready_reg[w_slot] <= 1'b1;
+        slot_clear_reg[w_slot] <= txn_clear_reg[order_txn] || clear_txns[order_txn];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_real) begin
+      slot_txn_reg[w_slot]    <= order_txn;
+      slot_offset_reg[w_slot] <= w_offset;
+      slot_full_reg[w_slot]   <= w_full;
+    end
+  end
 
   // The page of every burst is kept by transaction in a register file and
   // read again in every cycle that a lookup is held, because RAM data is only
@@ -349,38 +457,6 @@ module hic_port_wr #(
       .raddr(lq_free ? line_txn : lq_txn_reg),
       .rdata(lq_page)
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_head_reg  <= {PendW{1'b0}};
-      pend_tail_reg  <= {PendW{1'b0}};
-      pend_count_reg <= {(PendW + 1) {1'b0}};
-    end else begin
-      if (pend_push) begin
-        pend_tail_reg <= pend_tail_reg + 1'b1;
-      end
-      if (pend_pop) begin
-        pend_head_reg <= pend_head_reg + 1'b1;
-      end
-      if (pend_push && !pend_pop) begin
-        pend_count_reg <= pend_count_reg + 1'b1;
-      end else if (pend_pop && !pend_push) begin
-        pend_count_reg <= pend_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin : pend_wait_update
-    integer entry;
-    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      pend_wait_wr_reg[entry] <= pend_wait_wr_reg[entry] & ~release_wr;
-      pend_wait_rd_reg[entry] <= pend_wait_rd_reg[entry] & ~release_rd;
-    end
-    if (pend_push) begin
-      pend_wait_wr_reg[pend_tail_reg] <= haz_wait_wr & ~release_wr;
-      pend_wait_rd_reg[pend_tail_reg] <= haz_wait_rd & ~release_rd;
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

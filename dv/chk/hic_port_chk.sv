@@ -125,6 +125,14 @@ module hic_port_chk #(
     input wire [      WR_SLOTS-1:0] wr1_id_head,
     input wire                       wr0_buffered,
     input wire                       wr1_buffered,
+    input wire [$clog2(WR_SLOTS)-1:0] wr0_buffer_slot,
+    input wire [$clog2(WR_SLOTS)-1:0] wr1_buffer_slot,
+    input wire [$clog2(RD_SLOTS)-1:0] rd0_new_txn,
+    input wire [$clog2(RD_SLOTS)-1:0] rd1_new_txn,
+    input wire [$clog2(RD_SLOTS)-1:0] rd0_issue_txn,
+    input wire [$clog2(RD_SLOTS)-1:0] rd1_issue_txn,
+    input wire [$clog2(RD_SLOTS)-1:0] rd0_issue_slot,
+    input wire [$clog2(RD_SLOTS)-1:0] rd1_issue_slot,
     input wire                       rd0_real,
     input wire                       rd0_issue,
     input wire                       rd1_issue,
@@ -483,19 +491,27 @@ module hic_port_chk #(
   fb_slot_busy :
   assert property (fb_valid |-> fb_known);
 
-  // The strobes of every buffered write line, in the order lines are presented
-  bit full_expected[2][$];
+  // The strobes of every buffered write line, by its write buffer slot.
+  // Lines of a channel may be presented in any order that the hazard table
+  // allows.
+  bit full_expected[2][WR_SLOTS];
+  bit full_known[2][WR_SLOTS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      full_expected[0].delete();
-      full_expected[1].delete();
+      full_known = '{default: '0};
     end else begin
       for (int p = 0; p < 2; p++) begin
-        if (lq_fire[2*p+1] && full_expected[p].size() != 0) void'(full_expected[p].pop_front());
+        if (lq_fire[2*p+1]) full_known[p][lq_tag[(2*p+1)*`HIC_TAG_W+:$clog2(WR_SLOTS)]] = 1'b0;
       end
-      if (wr0_buffered) full_expected[0].push_back(&s0_wstrb);
-      if (wr1_buffered) full_expected[1].push_back(&s1_wstrb);
+      if (wr0_buffered) begin
+        full_expected[0][wr0_buffer_slot] = &s0_wstrb;
+        full_known[0][wr0_buffer_slot] = 1'b1;
+      end
+      if (wr1_buffered) begin
+        full_expected[1][wr1_buffer_slot] = &s1_wstrb;
+        full_known[1][wr1_buffer_slot] = 1'b1;
+      end
     end
   end
 
@@ -504,9 +520,11 @@ module hic_port_chk #(
   for (genvar p = 0; p < 2; p++) begin : g_full
     lq_full_hold :
     assert property (lq_valid[2*p+1] && !lq_ready[2*p+1] |=> $stable(lq_full[2*p+1]));
+    wire [$clog2(WR_SLOTS)-1:0] full_slot = lq_tag[(2*p+1)*`HIC_TAG_W+:$clog2(WR_SLOTS)];
+    lq_full_buffered :
+    assert property (lq_valid[2*p+1] |-> full_known[p][full_slot]);
     lq_full_strobes :
-    assert property (lq_valid[2*p+1] && full_expected[p].size() != 0 |->
-                     lq_full[2*p+1] == full_expected[p][0]);
+    assert property (lq_valid[2*p+1] |-> lq_full[2*p+1] == full_expected[p][full_slot]);
   end
 
   pc_lanes_distinct :
@@ -521,30 +539,46 @@ module hic_port_chk #(
   // ----------------------------------------------------------------------------
   // Record ID resolution
   // ----------------------------------------------------------------------------
-  // Lines of one channel are presented burst by burst in acceptance order, so
-  // the AXI ID of each tag is known from the host handshakes alone.
+  // W beats are buffered burst by burst in acceptance order, so the AXI ID of
+  // each write slot is known from the host handshakes alone. Read lines leave
+  // burst by burst, though not in acceptance order, so the ID of a read slot
+  // is the one its burst had at its AR handshake.
   typedef struct {
     bit [`HIC_ID_W-1:0] id;
     int unsigned lines;
   } burst_t;
-  burst_t stream_bursts[4][$];
+  burst_t write_bursts[2][$];
   bit [`HIC_ID_W-1:0] tag_id[1 << `HIC_TAG_W];
-  wire [3:0] burst_real = {wr1_real, rd1_real, wr0_real, rd0_real};
+  bit [`HIC_ID_W-1:0] read_txn_id[2][RD_SLOTS];
+  wire [1:0] read_real = {rd1_real, rd0_real};
+  wire [1:0] write_real = {wr1_real, wr0_real};
+  wire [1:0] read_issue = {rd1_issue, rd0_issue};
+  wire [2*$clog2(RD_SLOTS)-1:0] read_new_txn = {rd1_new_txn, rd0_new_txn};
+  wire [2*$clog2(RD_SLOTS)-1:0] read_issue_txn = {rd1_issue_txn, rd0_issue_txn};
+  wire [2*$clog2(RD_SLOTS)-1:0] read_issue_slot = {rd1_issue_slot, rd0_issue_slot};
+  wire [2*$clog2(WR_SLOTS)-1:0] write_buffer_slot = {wr1_buffer_slot, wr0_buffer_slot};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < 4; s++) stream_bursts[s].delete();
+      for (int p = 0; p < 2; p++) write_bursts[p].delete();
     end else begin
-      for (int s = 0; s < 4; s++) begin
-        if (lq_fire[s] && stream_bursts[s].size() != 0) begin
-          tag_id[lane_tag(lq_tag, s)] = stream_bursts[s][0].id;
-          stream_bursts[s][0].lines--;
-          if (stream_bursts[s][0].lines == 0) void'(stream_bursts[s].pop_front());
-        end
-      end
       for (int p = 0; p < 2; p++) begin
-        if (burst_real[2*p]) stream_bursts[2*p].push_back('{ar_id[p], int'(ar_len[p]) + 1});
-        if (burst_real[2*p+1]) stream_bursts[2*p+1].push_back('{aw_id[p], int'(aw_len[p]) + 1});
+        if (wr_buffer_push[p] && write_bursts[p].size() != 0) begin
+          tag_id[{p[0], 2'b10, `HIC_WSLOT_W'(write_buffer_slot[p*$clog2(WR_SLOTS)+:
+                                                               $clog2(WR_SLOTS)])}] =
+              write_bursts[p][0].id;
+          write_bursts[p][0].lines--;
+          if (write_bursts[p][0].lines == 0) void'(write_bursts[p].pop_front());
+        end
+        // a burst may leave in its own AR cycle
+        if (read_real[p])
+          read_txn_id[p][read_new_txn[p*$clog2(RD_SLOTS)+:$clog2(RD_SLOTS)]] = ar_id[p];
+        if (read_issue[p]) begin
+          tag_id[{p[0], 1'b0, `HIC_SLOT_W'(read_issue_slot[p*$clog2(RD_SLOTS)+:
+                                                          $clog2(RD_SLOTS)])}] =
+              read_txn_id[p][read_issue_txn[p*$clog2(RD_SLOTS)+:$clog2(RD_SLOTS)]];
+        end
+        if (write_real[p]) write_bursts[p].push_back('{aw_id[p], int'(aw_len[p]) + 1});
       end
     end
   end
@@ -870,6 +904,14 @@ bind hic_port hic_port_chk #(
     .wr1_id_head(u_wr1.head_of_id),
     .wr0_buffered(u_wr0.w_real),
     .wr1_buffered(u_wr1.w_real),
+    .wr0_buffer_slot(u_wr0.w_slot),
+    .wr1_buffer_slot(u_wr1.w_slot),
+    .rd0_new_txn(u_rd0.new_txn),
+    .rd1_new_txn(u_rd1.new_txn),
+    .rd0_issue_txn(u_rd0.head_txn),
+    .rd1_issue_txn(u_rd1.head_txn),
+    .rd0_issue_slot(u_rd0.issue_slot),
+    .rd1_issue_slot(u_rd1.issue_slot),
     .rd0_real(u_rd0.ar_real),
     .rd0_issue(u_rd0.issue),
     .rd1_issue(u_rd1.issue),

@@ -67,10 +67,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'wr_shared_used'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'w_out_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hic_arb_port.v" -match "*'w_queue_count'*"
 
-// Write order and line queue status, checked by the port checker
+// Write order queue status, checked by the port checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_port_wr.v" -match "*'order_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_port_wr.v" -match "*'line_full'*"
-lint_off -rule UNUSEDSIGNAL -file "*/hic_port_wr.v" -match "*'line_count'*"
 
 // Park list and bank pipeline status, checked by the metadata cache checker
 lint_off -rule UNUSEDSIGNAL -file "*/hic_mcache.v" -match "*'park_slot_valid'*"

@@ -19,6 +19,14 @@ module hic_port_rd_tb #(
   localparam int WatchdogCycles = 1_000_000;
   localparam int StallCycles = 20_000;
 
+  // hazard: bursts of ID 0 wait for held writes to pages 0 to HeldPages-1,
+  // and bursts of the other IDs must pass them
+  localparam int HeldPages = 4;
+  localparam int FollowPages = 2;
+  localparam int ReleaseFirst = 6000;
+  localparam int ReleaseStep = 500;
+  localparam int PassBound = 1500;
+
   bit clk = 1'b0;
   always #500 clk = ~clk;
 
@@ -67,6 +75,19 @@ module hic_port_rd_tb #(
   logic [1:0] rr_resp = '0;
   wire err_valid;
   wire idle;
+  logic [2*`HIC_WR_SLOTS-1:0] haz_wait_wr;
+  logic [2*`HIC_WR_SLOTS-1:0] release_wr = '0;
+  bit hazard_on = 1'b0;
+  bit hold_active[HeldPages];
+  longint release_cycle[HeldPages];
+
+  // A burst to a held page waits for the write entry of that page.
+  always_comb begin
+    int page;
+    page = int'(s_araddr[`HIC_ADDR_W-1:12]);
+    haz_wait_wr = '0;
+    if (hazard_on && page < HeldPages && hold_active[page]) haz_wait_wr[page] = 1'b1;
+  end
 
   hic_port_rd #(
       .PORT (Port),
@@ -94,8 +115,8 @@ module hic_port_rd_tb #(
       .haz_key       (),
       .haz_low       (),
       .haz_high      (),
-      .haz_wait_wr   ('0),
-      .release_wr    ('0),
+      .haz_wait_wr   (haz_wait_wr),
+      .release_wr    (release_wr),
       .haz_release   (),
       .lq_valid      (lq_valid),
       .lq_ready      (lq_ready),
@@ -174,6 +195,7 @@ module hic_port_rd_tb #(
       if (lq_tag[`HIC_TAG_PORT] != Port[0] || lq_tag[`HIC_TAG_WRITE])
         fail($sformatf("lookup tag %02x", lq_tag));
       if (slot_busy[entry.slot]) fail($sformatf("slot %0d looked up twice", entry.slot));
+      if (hazard_on) check_hazard_lookup(entry.line);
       slot_busy[entry.slot] = 1'b1;
       waiting.push_back(entry);
       lookups++;
@@ -230,6 +252,7 @@ module hic_port_rd_tb #(
     int len;
     bit wrap;
     bit decode_error;
+    longint accepted_at;
   } burst_t;
 
   function automatic longint line_of(input burst_t burst, input int beat);
@@ -239,26 +262,52 @@ module hic_port_rd_tb #(
   endfunction
 
   burst_t expected[Ids][$];
+  longint longest_pass = 0;
+
+  // A line of a held page is looked up only after its release, and a later
+  // burst of ID 0 only after every held page is released.
+  function automatic void check_hazard_lookup(input longint line);
+    int page;
+    page = int'(line >> 6);
+    if (page < HeldPages && hold_active[page])
+      fail($sformatf("line %0h looked up while its page waits for a write", line));
+    if (page >= HeldPages && page < HeldPages + FollowPages && hold_active[HeldPages-1])
+      fail($sformatf("line %0h of ID 0 looked up ahead of an older burst of its ID", line));
+  endfunction
+
   int accepted = 0;
   int answered = 0;
   int beats = 0;
   int expected_lookups = 0;
 
+  // In the hazard test the first bursts are those of ID 0 and the rest use
+  // the other IDs and pages above the held ones.
   task automatic drive_bursts(int count);
     for (int n = 0; n < count; n++) begin
       burst_t burst;
       int page;
       int start;
+      int id;
       @(negedge clk);
       while ($urandom_range(3) == 0) @(negedge clk);
       burst.wrap = ($urandom_range(3) == 0);
       burst.len = burst.wrap ? (2 << $urandom_range(3)) - 1 : $urandom_range(max_len);
       burst.decode_error = ($urandom_range(39) == 0);
       page = burst.decode_error ? HostPages + $urandom_range(7) : $urandom_range(HostPages - 1);
+      id = $urandom_range(Ids - 1);
+      if (hazard_on && n < HeldPages + FollowPages) begin
+        page = n;
+        id = 0;
+        burst.decode_error = 1'b0;
+      end else if (hazard_on) begin
+        page = burst.decode_error ? page : HeldPages + FollowPages +
+            $urandom_range(HostPages - HeldPages - FollowPages - 1);
+        id = 1 + $urandom_range(Ids - 2);
+      end
       start = burst.wrap ? $urandom_range(63) : $urandom_range(63 - burst.len);
       burst.first_line = longint'(page) * 64 + start;
       s_arvalid = 1'b1;
-      s_arid = `HIC_ID_W'($urandom_range(Ids - 1));
+      s_arid = `HIC_ID_W'(id);
       s_araddr = `HIC_ADDR_W'(burst.first_line) << 6;
       s_arlen = `HIC_LEN_W'(burst.len);
       s_arburst = burst.wrap ? `HIC_BURST_WRAP : `HIC_BURST_INCR;
@@ -269,6 +318,7 @@ module hic_port_rd_tb #(
         s_arvalid = 1'b0;
         return;
       end
+      burst.accepted_at = cycle;
       expected[s_arid].push_back(burst);
       if (!burst.decode_error) expected_lookups += burst.len + 1;
       accepted++;
@@ -330,10 +380,29 @@ module hic_port_rd_tb #(
         if (last) begin
           in_burst = 1'b0;
           answered++;
+          if (hazard_on && burst_id != 0) begin
+            if (cycle - current.accepted_at > longest_pass)
+              longest_pass = cycle - current.accepted_at;
+            if (cycle - current.accepted_at > PassBound)
+              fail($sformatf("burst of ID %0d answered %0d cycles after its AR, bound %0d",
+                             burst_id, cycle - current.accepted_at, PassBound));
+          end
         end
       end
     end
   end
+
+  // The held writes of the hazard test end one by one.
+  task automatic release_holds();
+    for (int page = 0; page < HeldPages; page++) begin
+      while (cycle < ReleaseFirst + page * ReleaseStep) @(negedge clk);
+      release_wr[page] = 1'b1;
+      @(negedge clk);
+      release_wr[page] = 1'b0;
+      hold_active[page] = 1'b0;
+      release_cycle[page] = cycle;
+    end
+  endtask
 
   // ----------------------------------------------------------------------------
   // Main
@@ -346,6 +415,14 @@ module hic_port_rd_tb #(
     if (test_name == "long") begin
       bursts  = 400;
       max_len = 63;
+    end else if (test_name == "hazard") begin
+      // hazard: bursts pass others that wait for held writes
+      bursts = 600;
+      hazard_on = 1'b1;
+      foreach (hold_active[page]) hold_active[page] = 1'b1;
+      fork
+        release_holds();
+      join_none
     end else if (test_name != "random") begin
       fail($sformatf("unknown test %s", test_name));
     end
@@ -361,6 +438,11 @@ module hic_port_rd_tb #(
       fail($sformatf("%0d lookups for %0d lines", lookups, expected_lookups));
     $display("MEASURE port_rd %s slots=%0d bursts=%0d beats=%0d cycles=%0d", test_name, SLOTS,
              accepted, beats, cycle);
+    if (hazard_on) begin
+      foreach (hold_active[page])
+        if (hold_active[page]) fail($sformatf("page %0d never released", page));
+      $display("MEASURE port_rd hazard longest_pass=%0d", longest_pass);
+    end
     if (errors == 0) $display("PASS port_rd %s slots=%0d seed=%0d", test_name, SLOTS, seed);
     else $display("FAIL port_rd %s slots=%0d seed=%0d %0d errors", test_name, SLOTS, seed, errors);
     $finish;
