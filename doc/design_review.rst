@@ -1714,13 +1714,33 @@ were shown with a failing case.
        pending behind them with the port taking no AR for over 20,000
        cycles.
      - major
-     - None yet. The held writes follow HIC-PG-05, and by the test's layout
-       the fenced frames were all held by pages, so returning them at
-       NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
-       a read that waits behind a held write, and a failed grow keeps its
-       frames out of the frame pool until a later RESIZE ends OK.
-     - ``frame_shortage`` (pending), which now runs its short phases with
-       demotion on
+     - The reads did not wait for frames but for the port. A read of a line
+       that a held write covers waited for it in the hazard table, at the
+       head of the in-order queue of its read channel, so every later read of
+       the port waited behind it and the queue filled. A burst that waits for
+       an older burst to its lines now takes one of 8 hazard places of its
+       channel and later bursts of other IDs pass it (HIC-ORD-11, which also
+       states the bound of a read that meets a held write and of one that
+       finds every place taken). The held writes still follow HIC-PG-05, and
+       a failed grow keeps its frames out of the frame pool until a later
+       RESIZE ends OK.
+     - TC-HIC-220, ``make test-port-rd`` (``hazard``, failed before the
+       change with reads of other IDs answered after 7,596 cycles),
+       ``frame_shortage`` (pending for the table check of the README)
+   * - DR-150
+     - A second write to a line that a final pass holds (HIC-MIG-05). With
+       two writes in flight to one line of a page whose final pass was
+       stretched, the second waited for the first in the hazard table, at the
+       head of the write channel's in-order line queue, and writes to five
+       other pages of port 1 went unanswered for over 1,000 cycles.
+     - major
+     - Lines of a write channel are presented from the write buffer by slot,
+       round robin, once their burst is clear of the hazard table, and a
+       burst that waits takes one of 8 hazard places (HIC-ORD-11). A write
+       that waits keeps its buffered lines, so W beats of later bursts wait
+       only while the whole write buffer holds such lines.
+     - TC-HIC-221, ``make test-port-wr`` (``hazard``, failed before the
+       change with writes of other IDs answered after 7,570 cycles)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -309,11 +309,11 @@ never EXOKAY. ``AxCACHE``, ``AxPROT`` and ``AxQOS`` have no effect.
 **HIC-AXI-05** A burst is outstanding from its address handshake until its
 last response handshake. Each port accepts at least 64 outstanding read
 bursts and at least 32 outstanding write bursts, and it may hold a few more
-while their responses drain. Below those counts ``arready`` (``awready``)
-may still be held low while 8 accepted read (write) bursts of that port wait
-to present their lines, for example for their W beats or behind an older
-burst to the same lines. A master that sends many AWs ahead of their W data
-is therefore throttled at 8. Every burst is eventually accepted.
+while their responses drain. Below those counts ``arready`` may still be
+held low while 8 accepted read bursts of that port wait for line slots or
+lookups, and ``arready`` (``awready``) while the 8 hazard places of that
+channel are taken (HIC-ORD-11). A master that sends many AWs ahead of their
+W data is throttled at 32. Every burst is eventually accepted.
 
 **HIC-AXI-06** ``wready`` is asserted only for a W beat whose AW has been
 accepted, so a W beat is never taken before its AW. The write is ordered at
@@ -456,6 +456,25 @@ a test must accept every order.
        during it may stay dirty
    * - RESIZE and allocations near the limit
      - no index is handed out inside the fenced space (HIC-CMD-06)
+   * - a burst and an older burst of its port that waits for the same lines
+     - the later burst passes it unless both are reads of one ID
+       (HIC-ORD-11)
+
+**HIC-ORD-11** A read burst that overlaps an older write burst, or a write
+burst that overlaps an older burst of either direction, waits for that
+burst to complete before it presents a line (HIC-ORD-01, HIC-ORD-07). The
+compare covers both ports and takes bits [11:0] of the page number, so it
+also holds a burst behind an older one to a page whose number differs only
+above bit 11. A waiting burst takes one of 8 hazard places of its channel,
+and so does every later read burst of its ID while it waits, because read
+responses of one ID leave in order (HIC-ORD-03). Every other burst of the
+port passes the waiting ones, so a held write (HIC-PG-05, Section 6.2)
+delays only later requests to its own lines and the reads of one ID behind
+them. A burst that meets no older burst to its lines waits for a hazard
+place only while all 8 places of its channel hold bursts that wait, and
+then only until one of them stops waiting. A waiting write keeps
+its buffered lines, and W beats of later bursts wait while every write
+buffer slot of the port holds such a line.
 
 4 Memory organisation
 =====================
@@ -701,7 +720,8 @@ frame, and keeps its deadline.
 **HIC-PG-05** A write to a compressed or zero page always needs a promote.
 When no frame or lock entry is free, the write is held. A held write that has
 not started after ``ALLOC_TIMEOUT`` cycles completes with SLVERR and writes an
-error log record with ``HIC_EC_ALLOC_TO``. The page is unchanged.
+error log record with ``HIC_EC_ALLOC_TO``. The page is unchanged. A held
+write delays later requests of its port only as HIC-ORD-11 gives.
 
 **HIC-PG-06** A read of a far page is served from the far port, and a write
 is written there. A far error response answers SLVERR for the line and is
@@ -824,6 +844,8 @@ frame compact) with any dirty line, or with a host write to the source still
 in flight, does not commit and copies the dirty lines again once the writes
 that dirtied them have completed. After a second cancelled commit the final
 pass holds host writes to the page until the commit, so every copy finishes.
+A later request to the line of such a held write waits for it as well, and
+requests to other pages wait for it only as HIC-ORD-11 gives.
 
 **HIC-MIG-06** Requests held during a migration replay in their order after
 the commit or abort and see the page's new entry.
@@ -1086,7 +1108,12 @@ every cycle in which a read response of its port is valid and the host holds
 of its page, ``D`` the start wait of its decompressor job, ``P`` the urgent
 pass of HIC-MIG-14 (``12,288 + 2L``), within which the job gets its chunk
 reads, and ``E`` is the job itself, 1,297 cycles by HIC-ENG-02 for the 1,025
-sequences that a 4,096-byte page can hold at most.
+sequences that a 4,096-byte page can hold at most. A read that overlaps a
+held write, or follows such a read of its ID, first waits for that write as
+HIC-ORD-11 gives, within HIC-PG-05 or the bound of the migration that holds
+it, and the terms above count from the end of that wait. Any other read
+waits for no held write unless the 8 hazard places of its channel are
+taken.
 
 Where frames are handed out as they are asked for, ``F`` is ``A`` of
 HIC-MIG-14. Where more requests wait for frames than the pool returns, a

@@ -106,15 +106,22 @@ ascending order. A codeword of all zeros is valid and carries all-zero data.
 
 Each host port has a read channel and a write channel. A read channel holds
 64 bursts and a read buffer of 64 line slots. A write channel holds 32 bursts
-and a write buffer of 32 line slots. An accepted burst waits in an 8-entry
-queue of its channel until it can present its lines, and ``AxREADY`` is held
-low while that queue is full.
+and a write buffer of 32 line slots. An accepted read burst that is clear of
+the hazard table waits in an 8-entry queue until it can present its lines,
+and ``arready`` is held low while that queue is full. A burst that waits for
+an older burst to the same lines waits in one of 8 hazard places of its
+channel instead (Section 3.2), and ``AxREADY`` is held low while every place
+is taken, whether or not the new burst needs one, which keeps the ready off
+the hazard compare.
 
 A W beat is accepted only when the AW of its burst has been accepted and a
 write buffer slot is free. A write line is presented only after its data is
-in the write buffer, so downstream never waits for host write data. On an
-idle port the AR handshake is in cycle 0 and ``lq_valid`` of the first line
-is high in cycle 1.
+in the write buffer, so downstream never waits for host write data. Each
+slot keeps its line offset, full-strobe flag and burst, and a round-robin
+arbiter over the slots presents the lines whose bursts are clear, so a line
+of one burst can go ahead of an older burst's line and the lines of a burst
+need not leave in beat order. On an idle port the AR handshake is in cycle 0
+and ``lq_valid`` of the first line is high in cycle 1.
 
 Line data is written once, into the read or write buffer of its channel, and
 the channel's queues carry slot and burst indices. State that is read only by
@@ -146,6 +153,19 @@ and it presents its lines only when the vector is clear. An entry is released
 one cycle after every line of its burst has completed. The hazard table has
 already ordered every line that reaches the cache, so the cache and every unit
 after it may reorder lines freely.
+
+A burst whose vector is not clear at its acceptance keeps it in a hazard
+place, one of 8 a channel, and other bursts pass it. A write place is freed
+in the cycle after its vector clears, and the burst's buffered lines become
+eligible at once. A read place joins the tail of the read queue in a cycle
+in which no AR is taken, so the queue has one push a cycle. Read bursts of
+one ID present their lines in acceptance order, because a burst that took
+line slots ahead of an older burst of its ID could not answer before it and
+could leave it no slot. A read burst that arrives while a place holds a
+burst of its ID therefore takes a place too, with a vector of the older
+places of its ID, and leaves only once they have left. Write bursts answer
+through their ID lists whatever order their lines complete in and free
+their slots at the line completions, so they need no such rule.
 
 3.3 Responses
 -------------

@@ -1351,6 +1351,35 @@ result is given in the README.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``port_rd_hazard``
+     - TC-HIC-220
+     - built
+     - Host read channel unit testbench (``make test-port-rd``, test
+       ``hazard``). Four single bursts of ID 0 to four pages wait for older
+       writes, which the testbench releases one by one from cycle 6,000,
+       and two more bursts of ID 0 follow them. 600 bursts of IDs 1 to 3 to
+       the other pages follow. No line of a waiting page may be looked up
+       before its release, no line of a later ID 0 burst before the last
+       release, and every burst of IDs 1 to 3 must be answered within 1,500
+       cycles of its AR (MEASURE ``longest_pass``). Runs at ``RD_SLOTS`` 64
+       (seeds 1 and 2) and 16 (seed 1).
+     - HIC-ORD-11, HIC-AXI-05
+   * - ``port_wr_unit``
+     - TC-HIC-221
+     - built
+     - Host write channel unit testbench (``make test-port-wr``). Every W
+       beat carries its line address, and the write buffer is read at each
+       lookup, so each presented line must carry its own beat's data and the
+       full-strobe flag of its strobes. ``random``: 1,500 INCR and WRAP
+       bursts of up to 16 beats on four IDs, lookups completed after 1 to 40
+       cycles through the write response or the completion lanes, with
+       backpressure on the lookup stream and B. B must follow ID order with
+       OKAY. ``hazard``: four single-line bursts of ID 0 wait for older writes
+       released one by one from cycle 6,000, and 600 bursts of IDs 1 to 3 to
+       other pages must each be answered within 1,500 cycles of its AW
+       (MEASURE ``longest_pass``). Runs at ``WR_SLOTS`` 32 (seeds 1 and 2)
+       and 8 (seed 1).
+     - HIC-ORD-07, HIC-ORD-11, HIC-AXI-05
    * - ``mig_dj_join``
      - TC-HIC-170
      - built
@@ -1466,6 +1495,8 @@ test cases.
      - TC-HIC-15
    * - HIC-ORD-10
      - TC-HIC-04, and the planned tests named in each row of its table
+   * - HIC-ORD-11
+     - TC-HIC-220, TC-HIC-221
    * - HIC-MEM-01
      - TC-HIC-02, TC-HIC-44
    * - HIC-MEM-02

@@ -50,7 +50,7 @@ TOP_TESTS_PENDING := frame_shortage
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
-TOP_TESTS_PENDING_F := walker_hold_wait promote_write
+TOP_TESTS_PENDING_F := walker_hold_wait
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \

@@ -424,16 +424,6 @@ seed 1). Unless a line says otherwise, the figures come from the binaries of
 this landing's design or of the branch that brought the change, run one by
 one outside make on a loaded host.
 
-- `promote_write` fails on variant F (seed 1) since free records leave
-  their context for grace queues (HIC-MIG-03): the testbench sees the host
-  B of a write to the promoted page at cycle 5,393, before the DRAM model's
-  write response of its line. It passes on N and passed on F before that
-  change, which is kept because it mends the commit wait of DR-125, and it
-  fails the same way with the registered `ctx_active` of `hic_lock` taken
-  out. The cause was not found. The F run is in `TOP_TESTS_PENDING_F`
-  until it is, and this is a possible ordering fault, so it must be mended
-  before a release.
-
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
   rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
   and no RESIZE after the reset, with every command kind and the
@@ -467,8 +457,8 @@ one outside make on a loaded host.
   allows free indices in the free caches and older DRAM entries. The check
   passes wherever it runs three cycles after the FLUSH. No leak in the RTL
   has been shown. Without demotion after a NO_SPACE, held
-  writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
-  can wait behind them at the port, which HIC-MIG-15 does not bound.
+  writes wait for a frame up to `ALLOC_TIMEOUT`, and so does every later
+  request to their lines (HIC-ORD-11).
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -493,12 +483,21 @@ Section 3, where a finding has a number):
   at the ports under unstretched traffic, and the migration checker's
   count of such waits (a commit within 8 cycles of a place leaving) found
   two of the four waits seen at the ports on N seed 2.
-- A second write to a line that a final pass holds appears to stop every
-  later write of its host port until the commit. With two writes in flight
-  to one line of a page whose final pass the testbench stretched, writes to
-  five other pages of port 1 went unanswered for over 1,000 cycles. The
-  specification does not say whether requests to other pages may wait
-  behind such a write, and no committed test drives the case.
+- The reference model matches a downstream demand write to a waiting host
+  write by line offset, strobes and strobed bytes, because it does not know
+  the frame of a page. Writes that agree in all three, such as writes with
+  no strobe set to one line offset of two zero pages, are told apart only
+  by count: a B that finds its line unseen takes the match of such a twin
+  whose B is still outstanding. An early B of one of two such writes is
+  therefore caught only if the downstream writes fall short in number.
+- A burst that waits for an older burst to its lines takes one of 8
+  hazard places of its channel, and so does every later read of its ID
+  (HIC-ORD-11). A host that keeps more than 8 such bursts on one channel,
+  for example many reads of one ID behind a write held for a frame, stops
+  that channel's address handshakes until one of them completes, which
+  HIC-PG-05 bounds only by `ALLOC_TIMEOUT`. The hazard compare takes the
+  low 12 bits of the page number, so pages 4,096 apart can wait for each
+  other. Neither case is driven at the top level yet.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
@@ -590,8 +589,9 @@ Section 3, where a finding has a number):
   with almost every page near, so it drives few demotes. The reference
   model decides a PINNED answer when a request is accepted, so a miss that
   races the pinning is allowed through a window rather than checked
-  exactly. The new host read channel testbench does not cover forwarded
-  lines, hazard waits or reset under traffic. No directed test frees a line
+  exactly. The host read and write channel testbenches do not cover
+  forwarded lines or reset under traffic, and drive hazard waits only as
+  held entries that the testbench releases. No directed test frees a line
   buffer slot of `hic_arb` and reuses it in the next cycle (the arbiter
   checker and the W data checks of random runs cover it).
 - `hic_alloc` offers a frame to demand promotes from registers (DR-89), and
