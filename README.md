@@ -388,7 +388,7 @@ measured in this landing, with the make target that measured each.
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` (-918.8 before the reply queue change of `hic_mig_dj`, `xo_line` to `xo_ready` between two port budgets; after it -77.4 with its defaults, `gp_count` into `hic_mig_ctx`, and -109.8 with `FAR_EN=1`, `hc_promote_page` to `hc_demote_ready`, with every path from the decompressor output met) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7, 5.1 and 5.4 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
-| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
+| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
