@@ -1519,10 +1519,9 @@ were shown with a failing case.
        wait when the commit that can start a final pass is issued within 8
        cycles of a place leaving after the context saw all four places
        taken, so a count is evidence of a wait and not a measurement of it.
-       Since host bursts pass one that waits for its lines (HIC-ORD-11),
-       no commit of this traffic waits on N either (seeds 1 to 3, the
-       longest frame compact lock 2,130 cycles against 116,506), and on F
-       it never did.
+       On N seed 1 two commits waited, the longest 105 cycles, and the
+       longest frame compact lock was 2,039 cycles against 116,506. On F
+       its traffic brings no commit to such a wait.
        ``walker_hold_place`` (a grow) and ``walker_hold_wait_far`` (a
        FAR_DRAIN) show the wait at the ports. The DRAM model withholds
        the responses to the third copies of lines, which only a final pass
@@ -1533,7 +1532,7 @@ were shown with a failing case.
        four moves waited in each run, the longest 4,437 cycles against
        ``W``.
      - ``walker_hold_place`` on both variants, ``walker_hold_wait_far`` on
-       F, ``walker_hold_wait`` (pending on both variants), with
+       F, ``walker_hold_wait`` on N (its F run pending), with
        ``walker_hold_cap`` and ``hold_bounded`` active
    * - DR-118
      - ``rst_n`` drove the synchronous reset and the port gates of every unit

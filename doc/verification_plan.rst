@@ -1182,7 +1182,7 @@ result is given in the README.
      - HIC-MIG-11, HIC-MIG-14, HIC-ENG-12
    * - ``walker_hold_wait``
      - TC-HIC-160
-     - pending
+     - built
      - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
        pages while host writes reach one of them in every cycle, 12,000 in
        all, so each compact has its commits cancelled and more than four

@@ -937,42 +937,6 @@ int ref_r(int port, int id, const svBitVecVal *data, int resp, int last, uint64_
   return (int)(M.errors - before);
 }
 
-// A downstream write is matched to a host write by its line offset,
-// strobes and strobed bytes only, so two waiting writes that agree in all
-// three (for example writes with no strobe set to one line offset of two
-// pages) cannot be told apart. When a B finds its line unseen while such a
-// twin of an outstanding burst was taken as seen, the downstream write is
-// given to this line and the twin waits for the next one.
-static int twin_swap(const rline_t *rl, version_t *v) {
-  if (!v->have_data) return 0;
-  for (int p = 0; p < 2; p++) {
-    for (int i = 0; i < 256; i++) {
-      for (burst_t *o = M.bq[p][i].head; o; o = o->next_id) {
-        for (uint32_t k = 0; k < o->beats; k++) {
-          rline_t *other = &o->lines[k];
-          if (other->kind == K_ERR || !other->line || other->ver >= other->line->count) continue;
-          version_t *t = &other->line->list[other->ver];
-          if (t == v || (other->hline & 63) != (rl->hline & 63)) continue;
-          if (!t->down_seen || t->down_err || t->state != V_OK || !t->have_data) continue;
-          if (t->strb != v->strb) continue;
-          int same = 1;
-          for (int byte = 0; byte < LINE_BYTES && same; byte++)
-            if (((v->strb >> byte) & 1) && t->data[byte] != v->data[byte]) same = 0;
-          if (!same) continue;
-          t->down_seen = 0;
-          t->state = V_PEND;
-          pend_add(other->hline, other->ver);
-          v->down_seen = 1;
-          v->state = V_OK;
-          pend_remove(rl->hline, rl->ver);
-          return 1;
-        }
-      }
-    }
-  }
-  return 0;
-}
-
 int ref_b(int port, int id, int resp, uint64_t cycle) {
   uint64_t before = M.errors;
   burst_t *b = bq_pop(&M.bq[port][id]);
@@ -997,7 +961,7 @@ int ref_b(int port, int id, int resp, uint64_t cycle) {
       version_t *v = &rl->line->list[rl->ver];
       if (v->state == V_FAIL) {
         expect = RESP_SLVERR;
-      } else if (!v->down_seen && !twin_swap(rl, v)) {
+      } else if (!v->down_seen) {
         if (resp == RESP_SLVERR && window_match(rl->page, b->accept_cycle)) {
           v->state = V_FAIL;
           pend_remove(rl->hline, rl->ver);

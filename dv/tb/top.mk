@@ -39,18 +39,18 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              resize_grow resize_shrink reconfig_bound_disable lock_commit_pinned_release_pinned \
              lock_pinned_redirect_write reconfig_bound_resize lock_recopy_bound cmd_under_traffic \
              random_mig random_reset_mig reconfig_bound_drain reconfig_bound far_drain_read_job \
-             dj_read_burst mig_bg_decomp_starve far_drain_frame_reserve \
+             dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
              demote_during_walk walker_hold_place walker_hold_wait_far promote_load_grace \
              dj_read_order
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := frame_shortage walker_hold_wait
+TOP_TESTS_PENDING := frame_shortage
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
-TOP_TESTS_PENDING_F :=
+TOP_TESTS_PENDING_F := walker_hold_wait
 
 TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
               $(TB_DIR)/hic_tb_host.sv \

@@ -469,13 +469,11 @@ Section 3, where a finding has a number):
   for it. The waiting commit retries on a clean way of its bank, not of its
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
-- `walker_hold_wait` is pending on both variants. It infers the wait of a
-  walker frame compact for a hold place of HIC-MIG-11 (DR-70) from a
-  commit issued within 8 cycles of a place leaving. Since host bursts pass
-  one that waits for its lines (HIC-ORD-11), its writes reach the twelve
-  pages evenly, and on N seeds 1 to 3 no commit waited (every frame
-  compact held its lock for at most 2,130 cycles). On F its writes bring
-  no commit to such a wait either. `walker_hold_place` (both variants) and
+- `walker_hold_wait` infers the wait of a walker frame compact for a hold
+  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
+  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
+  writes bring no commit to such a wait, so its F run is pending
+  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
   `walker_hold_wait_far` (F) show the wait at the ports instead.
 - Those two tests stretch the final passes of the four holders by
   withholding their DRAM write responses for 4,000 cycles, which lies
