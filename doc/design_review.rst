@@ -1734,13 +1734,20 @@ were shown with a failing case.
        pending behind them with the port taking no AR for over 20,000
        cycles.
      - major
-     - None yet. The held writes follow HIC-PG-05, and by the test's layout
-       the fenced frames were all held by pages, so returning them at
-       NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
-       a read that waits behind a held write, and a failed grow keeps its
-       frames out of the frame pool until a later RESIZE ends OK.
-     - ``frame_shortage``, which runs its short phases with demotion on,
-       and ``read_behind_held_write`` (pending, DR-165)
+     - The reads did not wait for frames but for the port. A read of a line
+       that a held write covers waited for it in the hazard table, at the
+       head of the in-order queue of its read channel, so every later read of
+       the port waited behind it and the queue filled. A burst that waits for
+       an older burst to its lines now takes one of 8 hazard places of its
+       channel and later bursts of other IDs pass it (HIC-ORD-11, which also
+       states the bound of a read that meets a held write and of one that
+       finds every place taken). The held writes still follow HIC-PG-05, and
+       a failed grow keeps its frames out of the frame pool until a later
+       RESIZE ends OK.
+     - TC-HIC-220, ``make test-port-rd`` (``hazard``, failed before the
+       change with reads of other IDs answered after 7,596 cycles),
+       ``read_behind_held_write`` TC-HIC-235 (near reads answered within
+       641 cycles, 19,960 before), ``frame_shortage``
    * - DR-165
      - ``read_behind_held_write`` N seed 1. Every frame is held by a near
        page and demotion is off. Eight single-line writes to zero and
@@ -1752,9 +1759,8 @@ were shown with a failing case.
        Without the two same-line reads every near read is answered within
        586 cycles.
      - major
-     - None yet. HIC-MIG-15 gives a near read no term for a held write,
-       and the test takes the 4,000 cycles of HIC-PRF-04 as its bound.
-     - ``read_behind_held_write`` (pending)
+     - Fixed with DR-131 (hazard places, HIC-ORD-11).
+     - ``read_behind_held_write`` on both variants
    * - DR-166
      - ``frame_shortage`` N seed 1. The table check of the mark after a
        RANGE_DISABLE that ended NO_SPACE finds 8 chunks and 8 frames used in
@@ -1793,10 +1799,8 @@ were shown with a failing case.
        another page may wait behind a held write, and HIC-MIG-15 bounds
        reads only.
      - major
-     - None yet. A request that meets no migration is taken to be bounded
-       by the 4,000 cycles of HIC-PRF-04, the tightest bound that the
-       specification implies for it.
-     - ``held_line_writes`` (pending)
+     - Fixed with DR-150 (hazard places, HIC-ORD-11).
+     - ``held_line_writes`` on both variants
    * - DR-161
      - ``walker_hold_wait`` on F, seeds 1 to 3. One stream of writes over
        12 pages, each write to the next page, brought no frame compact
@@ -1813,6 +1817,20 @@ were shown with a failing case.
        in N (the longest 308 cycles, frame compact locks up to 2,498
        cycles against 116,506), 5, 5 and 4 in F (the longest 347 cycles,
        locks up to 2,450 against 203,806)
+   * - DR-150
+     - A second write to a line that a final pass holds (HIC-MIG-05). With
+       two writes in flight to one line of a page whose final pass was
+       stretched, the second waited for the first in the hazard table, at the
+       head of the write channel's in-order line queue, and writes to five
+       other pages of port 1 went unanswered for over 1,000 cycles.
+     - major
+     - Lines of a write channel are presented from the write buffer by slot,
+       round robin, once their burst is clear of the hazard table, and a
+       burst that waits takes one of 8 hazard places (HIC-ORD-11). A write
+       that waits keeps its buffered lines, so W beats of later bursts wait
+       only while the whole write buffer holds such lines.
+     - TC-HIC-221, ``make test-port-wr`` (``hazard``, failed before the
+       change with writes of other IDs answered after 7,570 cycles)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -42,11 +42,12 @@ TOP_TESTS := smoke bursts random hazard id_order outstanding page_states unsuppo
              dj_read_burst mig_bg_decomp_starve walker_hold_wait far_drain_frame_reserve \
              random_mig_sched answered_both_ports long_bursts reset_one_cycle \
              demote_during_walk walker_hold_place walker_hold_wait_far promote_load_grace \
-             dj_read_order reset_release frame_shortage
+             dj_read_order reset_release frame_shortage read_behind_held_write \
+             held_line_writes
 
 # Tests that do not pass yet (test-top-pending). They stay out of CI and are
 # listed in the README's known issues.
-TOP_TESTS_PENDING := read_behind_held_write held_line_writes
+TOP_TESTS_PENDING :=
 
 # Tests in TOP_TESTS whose variant F run does not pass yet. Their N run stays
 # in CI and their F run moves to test-top-pending.
