@@ -63,10 +63,10 @@ TB_SOURCES := $(TB_DIR)/hic_tb_pkg.sv \
 
 TB_DEPS := $(TB_SOURCES) $(TB_DIR)/hic_tb_env.svh $(TB_DIR)/hic_tb_tiers.svh \
            $(TB_DIR)/hic_tb_sram.svh $(TB_DIR)/hic_tb_pinned.svh $(TB_DIR)/hic_tb_cmd_traffic.svh \
-           $(TB_DIR)/hic_tb_holdv.svh \
-           $(TB_DIR)/hic_tb_gracev.svh \
-           $(TB_DIR)/hic_tb_djv.svh \
-           $(TB_DIR)/hic_tb_framesv.svh \
+           $(TB_DIR)/hic_tb_walker_hold.svh \
+           $(TB_DIR)/hic_tb_grace.svh \
+           $(TB_DIR)/hic_tb_dj_order.svh \
+           $(TB_DIR)/hic_tb_frames.svh \
            $(TB_DIR)/hic_tb_reset_release.svh \
            $(TB_DIR)/hic_tb_held_write.svh \
            $(TB_DIR)/hic_tb_held_line.svh \

@@ -1,5 +1,5 @@
 // ============================================================================
-// hic_tb_gracev.svh : promote load beside a range disable
+// hic_tb_grace.svh : promote load beside a range disable
 // ============================================================================
 
   localparam int LoadPages = 400;

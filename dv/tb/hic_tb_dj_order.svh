@@ -1,5 +1,5 @@
 // ============================================================================
-// hic_tb_djv.svh : decompress-only reads of several lines
+// hic_tb_dj_order.svh : decompress-only reads of several lines
 // ============================================================================
 
   localparam int DjOrderFirst = 9000;
