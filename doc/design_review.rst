@@ -1831,6 +1831,19 @@ were shown with a failing case.
        only while the whole write buffer holds such lines.
      - TC-HIC-221, ``make test-port-wr`` (``hazard``, failed before the
        change with writes of other IDs answered after 7,570 cycles)
+   * - DR-170
+     - ``random_mig_sched_full`` N seed 3. A RESIZE grow ended NO_SPACE and
+       kept its fence with ``STATUS.GAP`` set, and a RANGE_DISABLE that
+       ended NO_SPACE after it cleared ``STATUS.GAP`` while the two pool
+       bounds still differed. The migration checker's
+       ``split_only_in_resize_or_gap`` stopped the run.
+     - minor
+     - A failed command sets ``STATUS.GAP`` from the two bounds, whatever
+       its opcode, so a command that moves no bound keeps the gap of an
+       earlier RESIZE.
+     - ``make test-cmd`` (``fenced_error`` now follows its failed grow with
+       a failed RANGE_DISABLE and a failed flush, and failed before the
+       change)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

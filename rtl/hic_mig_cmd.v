@@ -495,7 +495,7 @@ module hic_mig_cmd #(
               state_reg  <= StAllocOp;
             end else if (mc_status != `HIC_CPL_OK) begin
               status_reg <= `HIC_CPL_ERROR;
-              gap_reg    <= is_resize && (chunk_bound_reg != frame_bound_reg);
+              gap_reg    <= chunk_bound_reg != frame_bound_reg;
               state_reg  <= is_drain ? StFarOpen : StDone;
             end else begin
               walk_start_reg <= 1'b1;
@@ -539,7 +539,7 @@ module hic_mig_cmd #(
             status_reg <= walk_status;
             count_reg  <= fix_only_reg ? count_reg + walk_moved : walk_moved;
             if (!walk_ok) begin
-              gap_reg   <= is_resize && (chunk_bound_reg != frame_bound_reg);
+              gap_reg   <= chunk_bound_reg != frame_bound_reg;
               state_reg <= is_drain ? StFarOpen : StDone;
             end else if (is_resize || is_drain) begin
               grace_start_reg <= gp_count;

@@ -999,6 +999,18 @@ module hic_cmd_tb_top;
     expect_completion("grow with an error page in fenced frames", `HIC_CPL_ERROR, -1);
     if (!st_gap) fail("grow that failed on a fenced error page left no gap");
     if (bound_log.size() != 1) fail("grow that failed on a fenced error page handed space over");
+
+    // later commands that fail keep the gap
+    table_double[11] = 1'b1;
+    run_command(`HIC_CMD_RANGE_DISABLE, 10, 20, 0);
+    expect_completion("failed RANGE_DISABLE after a failed grow", `HIC_CPL_ERROR, -1);
+    table_double[11] = 1'b0;
+    if (!st_gap) fail("a failed RANGE_DISABLE cleared the gap of a failed grow");
+    mc_status_next = 2'd2;
+    run_command(`HIC_CMD_COMPACT, 0, 4096, 0);
+    expect_completion("failed flush after a failed grow", `HIC_CPL_ERROR, 0);
+    mc_status_next = 2'd0;
+    if (!st_gap) fail("a failed flush cleared the gap of a failed grow");
   endtask
 
   // A context that becomes busy four cycles after the fence, with the
