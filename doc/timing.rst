@@ -147,41 +147,37 @@ buffers it (Section 3.8).
 2 Unit results
 ==============
 
-Every unit except ``hic_mig`` was synthesized again on the RTL with the
-per-unit reset gates of Section 1.3, with ``rst_n`` timed. ``hic_lock``,
-``hic_port`` and ``hic_mcache`` were run with ``make synth UNIT=<unit>``, whose
-unit defaults are the parameters of variant F for these units. The other
-units were mapped by the unit step of ``make synth-top VARIANT=f``
-(``build/synth/top_f/<unit>/``), with the parameters of Section 1.2.
-``hic_alloc`` was also run with its defaults (``make synth UNIT=hic_alloc``,
-``FAR_EN=0``), which gave 84,422 cells, 13,051 flops and 99 ps of setup
-slack. The ``hic_mig`` rows give ``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1`` after the reply queue change of Section 5.4, and
-Section 5.1 gives the run before that change.
+Every unit was synthesized on this landing's RTL with the parameters of
+variant F (Section 1.2), by the unit step of ``make synth-top VARIANT=f``
+(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_port`` and
+``hic_mcache`` these parameters are the unit defaults, so each run is that of
+``make synth UNIT=<unit>`` with another output folder. ``hic_mig`` maps with
+``FAR_EN=1`` here. Its unit defaults (``FAR_EN=0``, variant N) are given in
+the text below the tables with the other variant N units.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
 Areas are in um2.
 
-==================  ===========  ========  ======  ==========================================  =========  ==========
-Unit                Run          Cells     Flops   Macros                                      Cell area  Macro area
-==================  ===========  ========  ======  ==========================================  =========  ==========
-``hic_lock``        this         207,768   19,924  16 fakeregfile_128x64,                      26,075     7,040
-                                                   32 fakeregfile_32x46
-``hic_mig``         this         261,005   40,885  20 fakeregfile_32x46, 36 fakeregfile_64x64  35,935     9,904
-``hic_heat``        this         9,154     1,690   none                                        1,427      0
-``hic_far``         this         47,801    8,599   6 fakeregfile_32x46                         6,871      494
-``hic_alloc``       this         91,018    13,100  none                                        12,156     0
-``hic_cfg``         this         24,697    5,245   none                                        3,749      0
-``hic_arb``         this         59,162    10,069  26 fakeregfile_32x46                        8,300      2,143
-``hic_port``        this         191,736   26,749  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,942     6,600
-``hic_mcache``      this         303,733   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,690     49,064
-                                                   11 fakeregfile_32x46
-``hic_comp``        this         330,437   24,094  448 fakeregfile_128x64,                     39,104     127,240
-                                                   48 fakeregfile_32x46
-``hic_decomp``      this         247,649   12,505  16 fakeregfile_128x64,                      26,444     8,359
-                                                   48 fakeregfile_32x46
-==================  ===========  ========  ======  ==========================================  =========  ==========
+==================  ========  ======  ==========================================  =========  ==========
+Unit                Cells     Flops   Macros                                      Cell area  Macro area
+==================  ========  ======  ==========================================  =========  ==========
+``hic_lock``        207,471   19,956  16 fakeregfile_128x64,                      26,069     7,040
+                                      32 fakeregfile_32x46
+``hic_mig``         267,564   41,777  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,794     10,728
+``hic_heat``        9,150     1,690   none                                        1,424      0
+``hic_far``         47,761    8,599   6 fakeregfile_32x46                         6,865      494
+``hic_alloc``       84,770    13,100  none                                        11,869     0
+``hic_cfg``         24,697    5,245   none                                        3,749      0
+``hic_arb``         58,790    10,069  26 fakeregfile_32x46                        8,276      2,143
+``hic_port``        191,596   26,749  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,928     6,600
+``hic_mcache``      302,890   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,691     49,064
+                                      11 fakeregfile_32x46
+``hic_comp``        329,962   24,094  448 fakeregfile_128x64,                     39,037     127,240
+                                      48 fakeregfile_32x46
+``hic_decomp``      248,936   12,505  16 fakeregfile_128x64,                      26,526     8,359
+                                      48 fakeregfile_32x46
+==================  ========  ======  ==========================================  =========  ==========
 
 The following table gives the worst setup slack of each unit, its worst hold
 slack and the path that sets the setup slack, in picoseconds. A negative
@@ -190,77 +186,93 @@ slack misses the 3.0 ns clock.
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        -190     -32    ``ctx_active`` input through the spare context search, the
-                                    start grant and the held tag into the write enable of a
-                                    ``u_hold`` deadline register file
-``hic_mig``         -110     -35    ``hc_promote_page`` input through the far promote drop to
+``hic_lock``        57.3     -32.9  ``dp_tag`` input into the write enable of a ``u_hold`` deadline
+                                    register file
+``hic_mig``         -76.4    -34.9  ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
-``hic_heat``        766      15     ``cfg_host_pages`` input to ``sw_valid`` output
-``hic_far``         403      -34    ``m_far_rid`` input into ``ent_half_reg``
-``hic_alloc``       73       -14    ``ab_bound`` input through the frame pool growth into
+``hic_heat``        700.8    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
+``hic_far``         360.9    -34.0  ``fq_addr`` input to ``fq_ready`` output
+``hic_alloc``       54.1     -14.1  ``ab_bound`` input through the frame pool growth into
                                     ``frame_free_reg``
-``hic_cfg``         879      12     ``rst_n`` input to ``irq`` output
-``hic_arb``         633      -35    ``rst_n`` input to ``grr_data`` output
-``hic_port``        108      -35    ``rr_valid`` input into ``u_rd1.txn_valid_reg``
-``hic_mcache``      -96      -0.3   ``rst_n`` input through the bank dispatch to ``dp_valid``
-``hic_comp``        104      30     parse end state into the source history read address
-``hic_decomp``      758      19     ``rst_n`` input to ``xj_spare`` output
+``hic_cfg``         878.9    12.2   ``rst_n`` input to ``irq`` output
+``hic_arb``         782.5    -34.9  ``m1_rvalid`` input to ``grr_data`` output
+``hic_port``        167.6    -34.9  ``rr_valid`` input into the read enable of the ``u_rd1`` read
+                                    buffer
+``hic_mcache``      283.6    -0.3   ``dw_valid`` input to ``dp_valid`` output
+``hic_comp``        175.0    30.2   parse end state into the source history read address
+``hic_decomp``      912.0    18.8   ``u_parse.literals_at0`` into ``u_parse.remaining_reg``
 ==================  =======  =====  ===================================================================
+
+The units whose parameters differ in variant N were mapped by the unit step
+of ``make synth-top VARIANT=n``. ``hic_mig`` and ``hic_alloc`` take their
+unit defaults there, so those two runs are ``make synth UNIT=hic_mig`` and
+``make synth UNIT=hic_alloc``. The following table gives them.
+
+==================  ========  ======  =======  =====  ==========================================================
+Unit                Cells     Flops   Setup    Hold   Worst setup path
+==================  ========  ======  =======  =====  ==========================================================
+``hic_lock``        206,656   19,793  90.9     -32.9  ``dp_tag`` input into a ``u_hold`` deadline register file
+``hic_mig``         264,115   41,336  17.2     -34.9  ``gp_count`` input through the free pick of ``hic_mig_ctx``
+                                                      into ``u_ctx.fp_route_reg``
+``hic_heat``        7,308     1,324   731.9    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
+``hic_alloc``       84,434    13,051  115.9    -14.1  ``ab_bound`` input into ``frame_free_reg``
+``hic_cfg``         24,743    5,243   888.4    12.2   ``rst_n`` input to ``irq`` output
+==================  ========  ======  =======  =====  ==========================================================
 
 2.1 Worst path of each group
 ----------------------------
 
 The following table gives the worst setup path of each path group for the
-runs of Section 2, in picoseconds. The ``hic_mig`` rows are those of
-Section 5.4. Register names are those of the RTL.
+variant F runs of Section 2, in picoseconds. Register names are those of the
+RTL.
 
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
 ==============  =======  ======  ==========================================  ==========================================
-``hic_lock``    in2out   395     ``ctx_active[24]``                          ``fd_pop``
-``hic_lock``    in2reg   -190    ``ctx_active[24]``                          ``u_hold`` deadline register file
-``hic_lock``    reg2out  1,184   ``busy`` flops                              ``fd_pop``
-``hic_lock``    reg2reg  599     ``busy`` flops                              ``u_hold`` deadline register file
-``hic_mig``     in2out   -110    ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``     in2reg   74      ``hc_promote_page[1]``                      ``u_ctx.idle_count_reg``
-``hic_mig``     reg2out  465     ``u_dj.fq_tags_reg``                        ``fr_tag``
-``hic_mig``     reg2reg  529     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
-``hic_port``    in2out   692     ``rst_n``                                   ``lq_valid[0]``
-``hic_port``    in2reg   108     ``rr_valid[1]``                             ``u_rd1.txn_valid_reg``
-``hic_port``    reg2out  1,408   ``u_rd1.order_free_txn_reg``                ``s1_arready``
-``hic_port``    reg2reg  534     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
-``hic_mcache``  in2out   -96     ``rst_n``                                   ``dp_valid[2]``
-``hic_mcache``  in2reg   56      ``rst_n``                                   ``u_park.mode_reg``
-``hic_mcache``  reg2out  238     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
-``hic_mcache``  reg2reg  318     park list occupied bits                     ``u_park.kind_reg``
-``hic_heat``    in2out   766     ``cfg_host_pages[3]``                       ``sw_valid``
-``hic_heat``    in2reg   829     ``epoch[1]``                                ``u_demote_queue.u_fifo.storage``
-``hic_heat``    reg2out  1,444   ``source_busy_reg``                         ``sw_valid``
-``hic_heat``    reg2reg  1,216   ``g_half[0].u_dec`` entry register          ``u_demote_queue.u_fifo.storage``
-``hic_far``     in2out   406     ``fq_addr[9]``                              ``fw_req``
-``hic_far``     in2reg   403     ``m_far_rid[6]``                            ``ent_half_reg``
-``hic_far``     reg2out  1,236   ``ent_valid_reg``                           ``fw_req``
-``hic_far``     reg2reg  1,259   ``ent_valid_reg``                           ``u_ar_queue.storage``
-``hic_alloc``   in2out   316     ``af_index[0]``                             ``af_ready``
-``hic_alloc``   in2reg   73      ``ab_bound[3]``                             ``frame_free_reg``
-``hic_alloc``   reg2out  366     ``u_engine.take_position_reg``              ``af_ready``
-``hic_alloc``   reg2reg  341     ``far_first_bit``                           ``ar_index``
+``hic_lock``    in2out   513     ``dp_tag[22]``                              ``fd_pop``
+``hic_lock``    in2reg   57      ``dp_tag[22]``                              ``u_hold`` deadline register file
+``hic_lock``    reg2out  1,261   ``busy`` flops                              ``fd_pop``
+``hic_lock``    reg2reg  782     ``busy`` flops                              ``u_hold`` deadline register file
+``hic_mig``     in2out   -76     ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``     in2reg   -50     ``gp_count[2]``                             ``u_ctx.fp_route_reg``
+``hic_mig``     reg2out  572     ``ax_first``                                ``hc_demote_ready``
+``hic_mig``     reg2reg  629     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
+``hic_port``    in2out   749     ``rst_n``                                   ``s1_bvalid``
+``hic_port``    in2reg   168     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
+``hic_port``    reg2out  1,406   ``u_rd1.order_free_txn_reg``                ``s1_arready``
+``hic_port``    reg2reg  423     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_mcache``  in2out   284     ``dw_valid[1]``                             ``dp_valid[1]``
+``hic_mcache``  in2reg   367     ``dw_valid[1]``                             ``u_park.mode_reg``
+``hic_mcache``  reg2out  292     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
+``hic_mcache``  reg2reg  296     park list occupied bits                     ``u_park.kind_reg``
+``hic_heat``    in2out   701     ``cfg_host_pages[5]``                       ``sw_valid``
+``hic_heat``    in2reg   739     ``epoch[1]``                                ``g_promote.u_promote_queue`` storage
+``hic_heat``    reg2out  1,460   ``source_busy_reg``                         ``sw_valid``
+``hic_heat``    reg2reg  1,124   ``g_half[1].u_dec`` entry register          ``g_promote.u_promote_queue`` storage
+``hic_far``     in2out   361     ``fq_addr[16]``                             ``fq_ready``
+``hic_far``     in2reg   387     ``fh_addr[10]``                             ``u_ar_queue.storage``
+``hic_far``     reg2out  1,181   ``ent_valid_reg``                           ``fq_ready``
+``hic_far``     reg2reg  1,193   ``ent_valid_reg``                           ``u_ar_queue.storage``
+``hic_alloc``   in2out   212     ``af_index[0]``                             ``af_ready``
+``hic_alloc``   in2reg   54      ``ab_bound[0]``                             ``frame_free_reg``
+``hic_alloc``   reg2out  348     ``chunk_bound_set_reg``                     ``af_ready``
+``hic_alloc``   reg2reg  458     ``chunk_bound_set_reg``                     ``ar_index``
 ``hic_cfg``     in2out   879     ``rst_n``                                   ``irq``
 ``hic_cfg``     in2reg   1,141   ``port_err_valid``                          ``dropped_reg``
-``hic_cfg``     reg2out  1,667   ``u_cmd_fifo.read_pointer_reg``             ``cmd_rec[62]``
+``hic_cfg``     reg2out  1,667   ``u_cmd_fifo`` read pointer                 ``cmd_rec[62]``
 ``hic_cfg``     reg2reg  1,548   ``u_pol.countdown_reg``                     ``u_pol.countdown_reg``
-``hic_arb``     in2out   633     ``rst_n``                                   ``grr_data[0]``
-``hic_arb``     in2reg   957     ``rst_n``                                   ``u_port0.u_meta_wr_queue.storage``
-``hic_arb``     reg2out  1,379   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
-``hic_arb``     reg2reg  1,632   ``meta_free_reg``                           ``meta_free_reg``
-``hic_comp``    in2out   751     ``cx_ctx[2]``                               ``ci_ready``
-``hic_comp``    in2reg   1,023   ``cx_ctx[2]``                               ``u_parse`` candidate row macro
-``hic_comp``    reg2out  1,602   ``front_state_reg``                         ``ci_ready``
-``hic_comp``    reg2reg  104     ``u_parse.end_state``                       ``u_source_history`` macro
-``hic_decomp``  in2out   758     ``rst_n``                                   ``xj_spare``
-``hic_decomp``  in2reg   1,243   ``rst_n``                                   ``u_parse.literal_left_reg``
-``hic_decomp``  reg2out  1,432   ``u_parse.fill_reg``                        ``xi_ready``
-``hic_decomp``  reg2reg  938     ``u_parse.literals_at0``                    ``u_parse.remaining_reg``
+``hic_arb``     in2out   783     ``m1_rvalid``                               ``grr_data[0]``
+``hic_arb``     in2reg   905     ``mw_addr[6]``                              ``u_port0.u_meta_wr_queue.storage``
+``hic_arb``     reg2out  1,400   ``u_port1.u_w_queue`` read pointer          ``wd_slot[0]``
+``hic_arb``     reg2reg  1,633   ``meta_free_reg``                           ``meta_free_reg``
+``hic_comp``    in2out   753     ``cx_ctx[1]``                               ``ci_ready``
+``hic_comp``    in2reg   1,025   ``cx_ctx[0]``                               ``u_parse`` candidate row macro
+``hic_comp``    reg2out  1,587   ``front_state_reg``                         ``ci_ready``
+``hic_comp``    reg2reg  175     ``u_parse.end_state``                       ``u_source_history`` macro
+``hic_decomp``  in2out   1,026   ``xj_demand``                               ``xj_ready``
+``hic_decomp``  in2reg   1,350   ``xj_demand``                               ``u_parse.literal_left_reg``
+``hic_decomp``  reg2out  1,470   ``u_parse.state_reg``                       ``xi_ready``
+``hic_decomp``  reg2reg  912     ``u_parse.literals_at0``                    ``u_parse.remaining_reg``
 ==============  =======  ======  ==========================================  ==========================================
 
 2.2 Cells per submodule
@@ -441,8 +453,8 @@ and the kernel stopped it. ``make synth-top`` (Section 1.2) replaces it.
 
 Sections 3.1 to 3.4 give earlier runs, with some units linked as port-only
 models and before the per-unit reset gates. Section 3.6 gives the linked
-variants with every unit mapped on the RTL with the reset gates, and its
-figures replace theirs.
+variants with every unit mapped on this landing's RTL, and its figures
+replace theirs.
 
 3.1 Variant F
 -------------
@@ -685,91 +697,84 @@ parameters.
 ------------------------------------------
 
 ``make synth-top VARIANT=f`` and ``make synth-top VARIANT=n`` ran with every
-unit mapped and no port-only model, on the RTL of Section 2. The unit
-netlists are those of Section 2, given through ``TOP_NETLIST_<unit>`` where
-``make synth UNIT=<unit>`` made them. Variant N takes the unit defaults of
-``hic_mig`` and ``hic_alloc`` and the variant N parameters of ``hic_cfg``,
-``hic_heat`` and ``hic_lock`` (Section 1.2). The linked variants were timed
-again with the ``hic_mig`` netlists of the decompress-only reply queue
-change of ``hic_mig_dj``, mapped in both variants by the unit step of
-``make synth-top``, and every other netlist unchanged. A later one-line
-change to the job compare of ``hic_mig_dj`` was not timed. The following table
-gives the four runs. Slacks are in picoseconds.
+unit mapped and no port-only model, on this landing's RTL. The unit netlists
+are those of Section 2. Variant N was given the variant F netlists of
+``hic_port``, ``hic_mcache``, ``hic_comp``, ``hic_decomp`` and ``hic_arb``
+through ``TOP_NETLIST_<unit>``, because these units have the same parameters
+in both variants, and it maps ``hic_cfg``, ``hic_heat``, ``hic_lock``,
+``hic_mig`` and ``hic_alloc`` with its own (Section 1.2). The following table
+gives both runs. Slacks are in picoseconds.
 
-==============================  ============  ============  ============  ============
-Figure                          N             F             N, reply      F, reply
-                                                            queue         queue
-==============================  ============  ============  ============  ============
-Worst setup slack               -1,055.9      -1,260.9      -1,055.9      -1,260.9
-Total negative slack (ns)       -7,780        -10,316       -7,876        -10,420
-Failing endpoints               16,562        17,279        16,936        17,681
-Of them in ``hic_lock``         15,800        16,489        15,800        16,489
-Worst reg2reg                   -704.8        -834.2        -704.8        -834.2
-Worst in2out                    694.4         688.2         694.4         688.2
-Worst reg2out                   1,408.2       1,408.2       1,408.2       1,408.2
-Worst hold                      -34.9         -34.9         -34.9         -34.9
-Worst through ``xo_line``       244.5         311.9         1,545.6       1,501.2
-==============================  ============  ============  ============  ============
+==============================  ============  ============
+Figure                          N             F
+==============================  ============  ============
+Worst setup slack               -621.7        -540.1
+Total negative slack (ns)       -1,406        -1,207
+Failing endpoints               13,437        13,352
+Of them in ``hic_lock``         13,361        13,276
+Of them in ``hic_port``         76            76
+Worst reg2reg                   -621.7        -540.1
+Worst in2reg                    -31.6         -31.6
+Worst in2out                    748.7         742.5
+Worst reg2out                   1,406.8       1,406.8
+Worst hold                      -34.9         -34.9
+==============================  ============  ============
 
-The unit netlists of the variant F run hold 1,773,227 cells and 194,676
-flops, with the ``hic_mig`` netlist of the RTL of Section 2 (``FAR_EN=1``,
-260,072 cells and 40,650 flops). Their standard cells take 224,566 um2 and
-their RAM macros 210,844 um2 (Section 1.1), 435,410 um2 in all, of which the
-macros take 48%. The top-level logic maps to 24,136 cells, the unit
-instances included, and 2,836 flops, and its area is not part of these
-figures.
+The unit netlists of the variant F run hold 1,773,587 cells and 195,835
+flops. Their standard cells take 225,229 um2 and their RAM macros
+211,669 um2 (Section 1.1), 436,898 um2 in all, of which the macros take 48%.
+The top-level logic maps to 24,645 cells, the unit instances included, and
+2,836 flops, and its area is not part of these figures. The timing of each
+linked variant took about 8 minutes and at most 6 GB.
 
-The timing of the linked netlists took 2 to 6 minutes and at most 6.0 GB.
-The worst path of both variants starts at ``rst_n``, passes the reset gate
-of a ``hic_mcache`` bank (``dw_valid``) and the bank dispatch, and leaves
-``hic_mcache`` on ``dp_valid`` about 1,800 ps after the clock. In
-``hic_lock`` it goes through the dispatch valid of a lane, its action
-context, the start arbitration, the start of another lane and its held tag
-into the write enable of a deadline register file of ``hic_lock_hold``,
-about 1,930 ps more. Between flops the same ``hic_lock`` half starts at the
-miss handler state of ``hic_mcache`` (``u_mshr.state_reg``), through the
-free handler search of a bank. Nearly all failing endpoints are in
-``hic_lock``: the line state rows and dirty bits of ``hic_lock_table``, the
-hold planes and registers of ``hic_lock_hold``, the grace counts and the
-deadline register files. The unit runs do not see this path because their
-port budgets do not add up to one cycle. A ``hic_mcache`` output must
-arrive 900 ps before the clock, so it may leave as late as 2,100 ps, while
-``hic_lock`` assumes its inputs arrive 900 ps after the clock.
+The worst path of both variants runs between flops. It starts at the miss
+handler state of ``hic_mcache`` (``u_mshr.state_reg``), leaves the unit on
+the dispatch (``dp_valid``) about 1,760 ps after the clock, and ends in
+``hic_lock`` at the write enable of a deadline register file of
+``hic_lock_hold`` (``u_hold.g_deadline``), about 1,680 ps later. The
+grace counts of ``u_grace_frame`` fail on the same path by up to 515 ps
+(F). Nearly all failing endpoints are in ``hic_lock``: the line state rows
+and dirty bits of ``hic_lock_table``, the hold planes and registers of
+``hic_lock_hold``, the grace counts and the deadline register files. The
+unit runs do not see this path, because their port budgets do not add up to
+one cycle. A ``hic_mcache`` output must arrive 900 ps before the clock, so
+it may leave as late as 2,100 ps, while ``hic_lock`` assumes its inputs
+arrive 900 ps after the clock.
 
-Outside ``hic_lock`` the runs on the RTL of Section 2 fail at 581 (N) and
-582 (F) endpoints of ``hic_port``, at 53 and 80 of ``hic_alloc`` and at 128
-of ``hic_mig``. The ``hic_port`` path (-303.9 ps in N, -308.9 ps in F) runs
-from ``rst_n`` through the reset gate of ``hic_arb`` and ``rr_valid`` into
-the completion lanes and the transaction valid bits of a read channel. An
-earlier run with four port-only models found it at -216 ps. The
-``hic_alloc`` path (-263.7 ps in N, -357.0 ps in F) is the worst path of the
-run as far as the action context of a ``hic_lock`` lane, which then raises
-``fd_pop`` into the count of a frame cache of ``hic_alloc``. The ``hic_mig``
-endpoints are the drain search of ``hic_mig_dj`` (Section 5.1), -113.6 ps
-(N) and -103.3 ps (F).
+The 76 failing endpoints of ``hic_port`` are the read enables of the read
+buffer macros and the transaction valid bits of a read channel. The path
+starts at the master R channel (``m0_rid``, with its 900 ps input budget),
+passes the return routing of ``hic_arb`` to ``rr_valid`` about 1,170 ps
+after the clock and misses by 31.6 ps in both variants. No other unit has a
+failing endpoint. The following table gives the worst path into each unit,
+from any start and from ``rst_n``, in picoseconds.
 
-Every path through the decompressor output meets the clock in the linked
-variants, because ``xo_line`` leaves ``hic_decomp`` from a flop. On the RTL
-of Section 2 the worst such path runs from ``xo_line`` through the request
-tag match of ``hic_mig_dj`` and ``xo_ready`` back into the output counter
-of a ``hic_decomp`` engine, with 244.5 ps (N) and 311.9 ps (F) of slack.
-The 918.8 ps miss of the ``hic_mig`` unit run (Section 5.1) comes from the
-two 900 ps port budgets on that path.
+==================  ========  ========  ==============  ==============  ==================================================
+Unit                Any (N)   Any (F)   ``rst_n`` (N)   ``rst_n`` (F)   Worst path of variant F
+==================  ========  ========  ==============  ==============  ==================================================
+``hic_lock``        -621.7    -540.1    1,526.1         1,497.8         ``hic_mcache`` miss handler state into a
+                                                                        deadline register file
+``hic_port``        -31.6     -31.6     577.4           571.2           ``m0_rid`` through ``hic_arb`` into the
+                                                                        ``u_rd1`` read buffer
+``hic_comp``        175.0     175.0     1,601.8         1,595.6         parse end state into the source history
+``hic_alloc``       262.5     225.9     1,510.3         1,514.1         ``hic_mcache`` miss handler state through
+                                                                        ``hic_lock`` into the frame cache count
+``hic_mcache``      296.0     296.0     1,435.3         1,429.1         park list occupied bits into ``u_park.kind_reg``
+``hic_far``         none      448.6     none            1,301.4         ``m_far_rid`` into ``ent_resp_reg``
+``hic_mig``         448.2     473.8     1,158.5         1,081.5         ``m1_bid`` through ``hic_arb`` into the
+                                                                        pending count of ``u_copy.u_task``
+``hic_arb``         612.3     678.2     1,290.8         1,284.6         ``hic_heat`` sweep state through the glue
+                                                                        logic into the metadata write queue
+``hic_decomp``      911.1     911.1     1,595.4         1,589.2         ``u_parse.literals_at0`` into
+                                                                        ``u_parse.remaining_reg``
+``hic_heat``        1,104.2   1,066.2   1,743.3         1,727.8         into ``demote_level``
+``hic_cfg``         1,231.9   1,251.1   1,603.2         1,581.9         ``hic_mcache`` miss handler state into
+                                                                        ``s_apb_prdata``
+==================  ========  ========  ==============  ==============  ==================================================
 
-With the reply queue of ``hic_mig_dj``, no endpoint of ``hic_mig`` fails in
-either variant, and the worst path through ``xo_line`` has more than
-1,500 ps of slack. A new path misses instead: the tags of the reply queue
-head (``u_dj.fq_tags_reg``) pass a 128-wide prefix and priority encoder to
-``fr_tag``, which leaves ``hic_mig`` about 1,630 ps after the clock, and
-``hic_port`` takes it through the completion lanes of a read channel into
-its transaction valid bits. It misses by 462.2 ps (N) and 472.5 ps (F),
-and it raises the failing endpoints of ``hic_port`` to 1,083 (N) and 1,112
-(F). The ``hic_mig`` unit run gives this path 418 ps (N) and 465 ps (F) of
-slack to the ``fr_tag`` output against its 900 ps budget. The worst path of
-both variants is unchanged.
-The reply queue now keeps the lowest tag of each slot in a register
-(Section 5.4), so ``fr_tag`` leaves ``hic_mig_dj`` from a flop. The linked
-netlists have not been timed again with that change.
+The figures of the unit rows come from ``report_checks`` and
+``find_timing_paths`` on the linked netlists, to the flops and macro pins of
+each unit.
 
 3.7 Paths from ``rst_n``
 ------------------------
@@ -777,41 +782,36 @@ netlists have not been timed again with that change.
 The following table gives the paths from ``rst_n`` in the unit runs of
 Section 2, with the slack of the worst path to an output and to a flop, the
 worst hold slack and the loads of the ``rst_n`` net after flattening, in
-picoseconds. The figures come from ``report_checks`` from ``rst_n`` on the
-netlists of those runs. ``hic_lock`` and ``hic_mig`` have no path from
-``rst_n`` to an output. The ``hic_alloc``, ``hic_cfg`` and ``hic_heat``
-rows give the variant F runs, and the variant N runs are within 100 ps of
-them.
+picoseconds. The figures come from ``find_timing_paths`` from ``rst_n`` on
+the netlists of those runs. A unit whose outputs carry no reset term has no
+path from ``rst_n`` to an output. The ``hic_alloc``, ``hic_cfg``,
+``hic_heat``, ``hic_lock`` and ``hic_mig`` rows give the variant F runs, and
+the variant N runs are within 80 ps of them.
 
-==================  ==============  ==============  =====  =====
-Unit                To an output    To a flop       Hold   Loads
-==================  ==============  ==============  =====  =====
-``hic_cfg``         879 (``irq``)   1,669           51     13
-``hic_heat``        948             1,553           53     10
-``hic_far``         585             601             57     36
-``hic_arb``         633             957             114    91
-``hic_alloc``       807             203             90     37
-``hic_port``        692             623             123    91
-``hic_mcache``      -96             56              74     44
-``hic_lock``        none            1,601           127    55
-``hic_mig``         none            1,112           147    117
-``hic_comp``        990             1,642           72     51
-``hic_decomp``      758             1,243           133    112
-==================  ==============  ==============  =====  =====
+==================  ===========================  ==============  =====  =====
+Unit                To an output                 To a flop       Hold   Loads
+==================  ===========================  ==============  =====  =====
+``hic_cfg``         878.9 (``irq``)              1,669.3         51.4   13
+``hic_heat``        none                         1,823.0         45.8   7
+``hic_far``         864.7 (``m_far_arvalid``)    1,361.7         55.8   35
+``hic_arb``         847.4 (``m0_bready``)        1,292.9         106.7  83
+``hic_alloc``       none                         1,566.2         77.2   38
+``hic_port``        748.6 (``s1_bvalid``)        576.0           123.7  85
+``hic_mcache``      none                         1,495.8         57.3   32
+``hic_lock``        none                         1,546.5         120.4  50
+``hic_mig``         none                         1,058.0         140.5  111
+``hic_comp``        none                         1,643.8         69.3   48
+``hic_decomp``      none                         1,586.5         120.3  99
+==================  ===========================  ==============  =====  =====
 
-The ``hic_mcache`` path runs from ``rst_n`` through the reset gate of a bank
-(``dw_valid``) and the bank dispatch to ``dp_valid``, and it misses by
-95.5 ps between two port budgets. In the block the same path continues into
-``hic_lock`` (Section 3.6).
-
-In the linked runs of Section 3.6 on the RTL of Section 2, the ``rst_n``
-net has 22 loads in variant N and 24 in variant F, the reset gates of the
-units and of the glue logic. The worst path from ``rst_n`` to a flop is the
-worst path of each run (-1,055.9 ps in N and -1,260.9 ps in F), through the
-reset gate of a ``hic_mcache`` bank into ``hic_lock``. To an output the worst
-path runs through the reset gate of ``hic_arb`` to ``m1_rready``, with
-694.4 ps (N) and 688.2 ps (F), and the worst hold slack from ``rst_n`` is
-241.4 ps (N) and 199.8 ps (F).
+In the linked runs of Section 3.6 the ``rst_n`` net has 22 loads in variant
+N and 24 in variant F, the reset gates of the units and of the glue logic,
+and no path from ``rst_n`` misses the clock. The worst path from ``rst_n``
+to a flop ends in a read channel of ``hic_port`` (``u_rd1.pend_len_reg``),
+with 577.4 ps (N) and 571.2 ps (F). To an output the worst path runs to
+``s1_bvalid``, with 748.7 ps (N) and 742.5 ps (F), and the worst hold slack
+from ``rst_n`` is 27.9 ps (N) and 31.3 ps (F), into the release flop of a
+reset gate.
 
 3.8 Layout trial of ``hic_heat``
 --------------------------------
@@ -1033,12 +1033,15 @@ Unit            Path                                        Slack   Change      
 ``hic_mig``     ``u_dj.job_state`` through the drain        -114    reply queue of ``hic_mig_dj``               met
                 arbiter and the drain index search into             (Section 5.4)
                 ``u_dj.tag_valid`` and ``u_dj.job_next``
-``hic_lock``    ``ctx_active`` input through the spare      -190    none                                        not run
+``hic_lock``    ``ctx_active`` input through the spare      -190    context states registered in ``hic_lock``   57
                 context search, the start grant and the
                 held tag into the ``u_hold`` deadline
                 register file write enables
-``hic_mcache``  ``rst_n`` input through the bank reset      -96     none                                        not run
-                gate and the bank dispatch to ``dp_valid``
+``hic_mcache``  ``rst_n`` input through the bank reset      -96     unit reset kept out of the valids and       284
+                gate and the bank dispatch to ``dp_valid``          readies between units
+``hic_port``    ``rst_n`` input through the reset gate of   -309    unit reset kept out of the valids and       met
+                ``hic_arb`` and ``rr_valid`` into the               readies between units
+                read channel (linked variant F)
 ``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
@@ -1065,23 +1068,23 @@ Unit            Path                                        Slack   Change      
                                                                     reordered (Section 4)
 ==============  ==========================================  ======  ==========================================  ======
 
-The first four rows come from the unit runs of Section 2 on the RTL with the
-reset gates, and Section 5.4 describes the ``hic_mig_dj`` paths and their
+The first four rows come from unit runs on the RTL with the reset gates and
+the ``hic_port`` row from the linked variant F, and Section 5.4 describes the ``hic_mig_dj`` paths and their
 change. Before it, ``make synth UNIT=hic_mig`` failed at 1,528 endpoints,
 all in ``hic_mig_dj`` but ``xo_ready`` itself: 1,044 bits of the forward
 FIFO, 256 request tag valid bits and 224 bits of the next line of the jobs.
 With ``FAR_EN=1`` the drain path missed by 103.3 ps.
 
-The ``hic_lock`` path misses at 16 endpoints (-1,207 ps in all): the 8
-deadline register files of ``u_hold`` and the grace counts of
-``u_grace_frame`` (-59 ps) and ``u_grace`` (-31 ps). In the block
-``ctx_active`` is the busy state of ``hic_mig_ctx`` compared with idle, so it
-arrives long before its 900 ps budget, and the linked runs of Section 3.6
-time it as it is. With ``FAR_EN=0`` (variant N) the unit meets the clock
-with 29 ps on the same path. The ``hic_mcache`` path runs between two port
-budgets at 8 endpoints (``dp_valid`` and ``dp_kind``, -279 ps in all), and
-it missed by 1.7 ps in an earlier run with the reset gates, before the RTL
-changes that followed them.
+The ``hic_lock`` row was a unit run with ``ctx_active`` against its 900 ps
+input budget. With the context states registered, the unit meets the clock
+with 57.3 ps on a ``dp_tag`` path and 90.9 ps with ``FAR_EN=0`` (Section 2).
+The ``hic_mcache`` and ``hic_port`` paths started at ``rst_n``, whose unit
+reset gate reached the dispatch valids of ``hic_mcache`` and ``rr_valid`` of
+``hic_arb`` in the same cycle (Hualpen-IMC Microarchitecture, Section 1).
+The unit reset now reaches only flops and the block's own port handshakes.
+In the linked variants no path from ``rst_n`` misses (Section 3.7), and the
+``hic_port`` endpoints that were limited by it now miss by 31.6 ps from the
+master R channel through ``hic_arb`` (Section 3.6).
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them
@@ -1244,7 +1247,9 @@ cycle. Encoding at the head instead put the 128-wide search between
 variants missed by 462 ps (N) and 473 ps (F) into the read completion lanes
 of ``hic_port`` (``u_rd1.txn_valid_reg``). The unit runs could not see that
 path, because they gave it more than 400 ps of slack against the 900 ps
-output budget. The linked netlists have not been timed again.
+output budget. With the registered index, the worst path through ``fr_tag``
+in the linked variant F of Section 3.6 meets the clock with 686.3 ps, and
+variant N was not read for it.
 
 The following table gives ``make synth UNIT=hic_mig_dj`` and ``make synth
 UNIT=hic_mig`` with the unit defaults before and after the change. The slack

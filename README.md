@@ -389,7 +389,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL with the reset gates: variant F -1,260.9 ps and variant N -1,055.9 ps, from `rst_n` through a `hic_mcache` bank reset gate and dispatch into the deadline register files of `hic_lock`; with the reply queue change of `hic_mig_dj` linked: the same worst paths, every path through the decompressor output met (+1,501 ps F, +1,546 ps N), and `u_dj.fq_tags_reg` to `fr_tag` into `hic_port` missed by 473 ps (F) and 462 ps (N); unit runs: met by `hic_port` (+107.9), `hic_arb` (+632.6), `hic_alloc` (+72.8 with `FAR_EN=1`, +99.1 with its defaults), `hic_far` (+403.2), `hic_heat` (+766.4), `hic_cfg` (+878.9), `hic_comp` (+104.1) and `hic_decomp` (+758.1); missed by `hic_lock` (-189.8, `ctx_active` into the deadline register files), `hic_mcache` (-95.5, `rst_n` to `dp_valid` between two port budgets) and `hic_mig` (-918.8 before the reply queue change of `hic_mig_dj`, `xo_line` to `xo_ready` between two port budgets; after it -77.4 with its defaults, `gp_count` into `hic_mig_ctx`, and -109.8 with `FAR_EN=1`, `hc_promote_page` to `hc_demote_ready`, with every path from the decompressor output met) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6, 3.7, 5.1 and 5.4 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -31.6 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+571.2 ps F, +577.4 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+167.6), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with its defaults (+17.2) and misses with `FAR_EN=1` (-76.4, `hc_promote_page` to `hc_demote_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
@@ -698,72 +698,56 @@ Section 3, where a finding has a number):
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Sections 2 and 3.6, the unit
-  runs of `make synth UNIT=<unit>` and `make synth-top VARIANT=f` on the RTL
-  with the reset gates): `hic_comp` 330,437 cells, `hic_mcache` 303,733,
-  `hic_mig` 260,072 (before the reply queue change of `hic_mig_dj`),
-  `hic_decomp` 247,649, `hic_lock` 207,768, `hic_port` 191,736, `hic_alloc`
-  91,018, `hic_arb` 59,162, `hic_far` 47,801, `hic_cfg` 24,697, `hic_heat`
-  9,154 and the top level 24,136, 1,797,363 cells and 197,512 flops in all
-  for variant F. Six units miss the aim of 150,000 cells a unit, and variant
-  F misses its aims of 900,000 cells and 120,000 flops, after the storage
+  step of `make synth-top VARIANT=f` on this landing's RTL): `hic_comp`
+  329,962 cells, `hic_mcache` 302,890, `hic_mig` 267,564, `hic_decomp`
+  248,936, `hic_lock` 207,471, `hic_port` 191,596, `hic_alloc` 84,770,
+  `hic_arb` 58,790, `hic_far` 47,761, `hic_cfg` 24,697, `hic_heat` 9,150
+  and the top level 24,645, 1,798,232 cells and 198,671 flops in all for
+  variant F. Six units miss the aim of 150,000 cells a unit, and variant F
+  misses its aims of 900,000 cells and 120,000 flops, after the storage
   changes of the last two landings. `hic_port` and `hic_mcache` also miss
   the earlier aim of 120,000 after two attempts. What remains is mostly
   logic searched or written in parallel every cycle: the lock table's line
   states and hold planes, the migration contexts, the copier's task table,
   the compressor's hash, encoder and parse scans, and the hazard table of
-  `hic_port`. In area the eleven units of variant F hold 224,566 um2 of
-  standard cells and 210,844 um2 of RAM macros (435,410 um2, the macros
+  `hic_port`. In area the eleven units of variant F hold 225,229 um2 of
+  standard cells and 211,669 um2 of RAM macros (436,898 um2, the macros
   48%); `hic_comp` holds 127,240 um2 of macros (448 `fakeregfile_128x64`)
-  beside 39,104 um2 of cells, and `hic_mcache` 49,064 beside 38,690. The
+  beside 39,037 um2 of cells, and `hic_mcache` 49,064 beside 38,691. The
   macro area is the macro count of each unit times the Liberty area of its
   macro, and the top level's cells are not in these area figures.
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
   Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
-  port-only model, on the RTL with the reset gates): variant F misses by
-  1,260.9 ps with -10,316 ns of total negative slack at 17,279 endpoints,
-  and variant N by 1,055.9 ps with -7,780 ns at 16,562 endpoints. The worst
-  path runs from `rst_n` through the reset gate of a `hic_mcache` bank and
-  its dispatch (`dp_valid`, about 1,800 ps after the clock) into the start
-  arbitration of `hic_lock` and the write enable of a deadline register file
-  of `hic_lock_hold` (about 1,930 ps more). Between flops the same path from
-  the miss handler state misses by 834 ps (F) and 705 ps (N). The unit runs
-  miss it because their port budgets (900 ps on each side) do not add up to
-  one cycle. A registered deadline write or a dispatch from flops, with
-  budgets that split the cycle, would remove it, and neither was made. This
-  is the third whole-variant attempt, so it is listed as a miss with these
-  figures. Outside `hic_lock`, `hic_port` fails from `rst_n` through the
-  reset gate of `hic_arb` and `rr_valid` (-309 ps), `hic_alloc` through
-  `fd_pop` at the end of the same `hic_mcache` and `hic_lock` chain (-357
-  ps), and `hic_mig` on the drain search of `hic_mig_dj` (-103 ps). With the
-  reply queue change of `hic_mig_dj` linked, no `hic_mig` endpoint fails and
-  every path through the decompressor output meets with more than 1,500 ps,
-  but a new path from the reply queue head tags through a 128-wide priority
-  encoder to `fr_tag` and into the read completion lanes of `hic_port`
-  misses by 473 ps (F) and 462 ps (N), and the worst path is unchanged
-  (total negative slack -10,420 ns in F and -7,876 ns in N). The reply queue
-  now keeps the lowest tag of each slot in a register (DR-122), which
-  takes that encoder off the path, but the linked netlists have not been
-  timed again with it.
-- Unit runs at 3.0 ns on the RTL with the reset gates (Hualpen-IMC Timing,
-  Sections 2 and 5.1, `make synth UNIT=<unit>` and the unit step of `make
-  synth-top VARIANT=f`): `hic_lock` misses by 189.8 ps from the `ctx_active`
-  input through the spare context search and the start grant into the
-  deadline register files (it meets with 28.6 ps with `FAR_EN=0`),
-  `hic_mcache` by 95.5 ps from `rst_n` through a bank reset gate and the
-  dispatch to `dp_valid`, between two port budgets, and `hic_mig` by 918.8
-  ps (857.7 ps with `FAR_EN=1`) before the reply queue change of
-  `hic_mig_dj`, on the 128-tag match from `xo_line` to `xo_ready` between
-  two port budgets, and by 113.6 ps on the drain search of `hic_mig_dj`
-  between flops. After that change `hic_mig` misses by 77.4 ps with its
-  defaults (`gp_count` through the free pick of `hic_mig_ctx`) and by 109.8
-  ps with `FAR_EN=1` (`hc_promote_page` to `hc_demote_ready` between two
-  port budgets), with every path from the decompressor output met
-  (Hualpen-IMC Timing, Section 5.4). Mapping module by module gives no
-  optimization across module boundaries, and ABC runs with no delay target.
-  Hold slack before placement is -35 ps in `hic_port`, `hic_mig`, `hic_arb`
-  and the linked variants, -34 ps in `hic_far`, -32 ps in `hic_lock` and -14
-  ps in `hic_alloc`, all from inputs into RAM macros or flops against the 50
-  ps minimum input delay with an ideal clock.
+  port-only model, on this landing's RTL): variant F misses by 540.1 ps
+  with -1,207 ns of total negative slack at 13,352 endpoints, and variant N
+  by 621.7 ps with -1,406 ns at 13,437 endpoints. The worst path runs
+  between flops, from the miss handler state of `hic_mcache` through its
+  dispatch (`dp_valid`, about 1,760 ps after the clock) into the write
+  enable of a deadline register file of `hic_lock_hold`, and all failing
+  endpoints but 76 are in `hic_lock`. The unit runs miss it because their
+  port budgets (900 ps on each side) do not add up to one cycle. A
+  registered deadline write or a dispatch from flops would remove it, and
+  neither was made, so it is listed as a miss with these figures. The other
+  76 endpoints are in the read channels of `hic_port`, which the master R
+  channel reaches through the return routing of `hic_arb` (`m0_rid` to
+  `rr_valid` and the read buffer enables), missing by 31.6 ps in both
+  variants. No path from `rst_n` misses: the worst ends in a read channel of
+  `hic_port` with 571.2 ps (F) and 577.4 ps (N) of slack (Hualpen-IMC
+  Timing, Section 3.7).
+- Unit runs at 3.0 ns (Hualpen-IMC Timing, Section 2, the unit steps of
+  `make synth-top VARIANT=f` and `VARIANT=n` on this landing's RTL, which
+  are the runs of `make synth UNIT=<unit>` for `hic_lock`, `hic_port` and
+  `hic_mcache` in variant F and for `hic_mig` and `hic_alloc` in variant
+  N): only `hic_mig` with `FAR_EN=1` misses, by 76.4 ps from
+  `hc_promote_page` to `hc_demote_ready` between two port budgets and by
+  50.4 ps from `gp_count` through the free pick of `hic_mig_ctx`. With its
+  defaults it meets the clock with 17.2 ps on the `gp_count` path. Mapping
+  module by module gives no optimization across module boundaries, and ABC
+  runs with no delay target. Hold slack before placement is -35 ps in
+  `hic_port`, `hic_mig`, `hic_arb` and the linked variants, -34 ps in
+  `hic_far`, -33 ps in `hic_lock` and -14 ps in `hic_alloc`, all from
+  inputs into RAM macros or flops against the 50 ps minimum input delay
+  with an ideal clock.
 - Layout (Hualpen-IMC Timing, Section 3.8): only a trial of `hic_heat` in
   the stock flow, outside the project's make targets. With the SDC as it
   stands the flow stops at clock tree synthesis on input hold repair
