@@ -1536,14 +1536,12 @@ were shown with a failing case.
      - No test showed a walker frame compact waiting for one of the four
        hold places of HIC-MIG-11 before its final pass (DR-70).
      - minor
-     - ``walker_hold_wait`` frame compacts 12 pages in a grow while host
-       writes reach them in every cycle. The migration checker counts a
-       wait when the commit that can start a final pass is issued within 8
-       cycles of a place leaving after the context saw all four places
-       taken, so a count is evidence of a wait and not a measurement of it.
-       On N seed 1 two commits waited, the longest 105 cycles, and the
-       longest frame compact lock was 2,039 cycles against 116,506. On F
-       its traffic brings no commit to such a wait.
+     - ``walker_hold_wait`` frame compacts 20 pages in a grow while three
+       writers a page keep writes in flight (DR-161). The migration checker
+       counts a wait when the commit that can start a final pass is issued
+       within 8 cycles of a place leaving after the context saw all four
+       places taken, so a count is evidence of a wait and not a measurement
+       of it.
        ``walker_hold_place`` (a grow) and ``walker_hold_wait_far`` (a
        FAR_DRAIN) show the wait at the ports. The DRAM model withholds
        the responses to the third copies of lines, which only a final pass
@@ -1554,7 +1552,7 @@ were shown with a failing case.
        four moves waited in each run, the longest 4,437 cycles against
        ``W``.
      - ``walker_hold_place`` on both variants, ``walker_hold_wait_far`` on
-       F, ``walker_hold_wait`` on N (its F run pending), with
+       F, ``walker_hold_wait`` on both variants, with
        ``walker_hold_cap`` and ``hold_bounded`` active
    * - DR-118
      - ``rst_n`` drove the synchronous reset and the port gates of every unit
@@ -1736,13 +1734,103 @@ were shown with a failing case.
        pending behind them with the port taking no AR for over 20,000
        cycles.
      - major
-     - None yet. The held writes follow HIC-PG-05, and by the test's layout
-       the fenced frames were all held by pages, so returning them at
-       NO_SPACE would not have ended the wait. No bound of HIC-MIG-15 covers
-       a read that waits behind a held write, and a failed grow keeps its
-       frames out of the frame pool until a later RESIZE ends OK.
-     - ``frame_shortage`` (pending), which now runs its short phases with
-       demotion on
+     - The reads did not wait for frames but for the port. A read of a line
+       that a held write covers waited for it in the hazard table, at the
+       head of the in-order queue of its read channel, so every later read of
+       the port waited behind it and the queue filled. A burst that waits for
+       an older burst to its lines now takes one of 8 hazard places of its
+       channel and later bursts of other IDs pass it (HIC-ORD-11, which also
+       states the bound of a read that meets a held write and of one that
+       finds every place taken). The held writes still follow HIC-PG-05, and
+       a failed grow keeps its frames out of the frame pool until a later
+       RESIZE ends OK.
+     - TC-HIC-220, ``make test-port-rd`` (``hazard``, failed before the
+       change with reads of other IDs answered after 7,596 cycles),
+       ``read_behind_held_write`` TC-HIC-235 (near reads answered within
+       641 cycles, 19,960 before), ``frame_shortage``
+   * - DR-165
+     - ``read_behind_held_write`` N seed 1. Every frame is held by a near
+       page and demotion is off. Eight single-line writes to zero and
+       compressed pages on port 0 are held for a frame, and one read on each
+       port of a line that a held write reaches waits for it (HIC-ORD-01).
+       Each port then takes four more AR and none for about 19,450 cycles,
+       until the held writes time out, and reads of near pages on both
+       ports are answered 19,608 to 19,960 cycles after they are offered.
+       Without the two same-line reads every near read is answered within
+       586 cycles.
+     - major
+     - Fixed with DR-131 (hazard places, HIC-ORD-11).
+     - ``read_behind_held_write`` on both variants
+   * - DR-166
+     - ``frame_shortage`` N seed 1. The table check of the mark after a
+       RANGE_DISABLE that ended NO_SPACE finds 8 chunks and 8 frames used in
+       the bitmaps and named by no page. The test kept background demotion
+       on through the mark, so the FLUSH did not complete on an idle block
+       and HIC-MEM-05 did not apply.
+     - minor
+     - Each mark turns demotion off before the FLUSH and the check and
+       turns it back on after them.
+     - ``frame_shortage`` seeds 1 to 3 of both variants (built)
+   * - DR-167
+     - ``lock_fenced_promote_write`` accepted NO_SPACE from its RESIZE grow
+       on any run, so a grow that ended NO_SPACE with frames to spare
+       would pass.
+     - minor
+     - The model takes the table at bring-up as its space mark and accepts
+       NO_SPACE only where the worst case of HIC-MIG-12 runs out. The other
+       tests that accept NO_SPACE from a RESIZE or RANGE_DISABLE either have
+       the model judge it (``random_mig_sched``, ``random_mig_sched_full``,
+       ``frame_shortage``) or force it (``resize_fail`` shrinks to 0 chunks,
+       ``range_disable`` sets ``FRAME_LOW_WM`` above every frame count). The
+       model has no prediction for COMPACT, whose NO_SPACE
+       ``random_mig_sched`` accepts unjudged.
+     - ``lock_fenced_promote_write`` on both variants, seed 1 (passes; the
+       first promote takes the top frame, so the grow fences every frame
+       and its NO_SPACE is predicted)
+   * - DR-160
+     - ``held_line_writes`` on both variants, seeds 1 to 3. While a frame compact in its
+       final pass holds host writes, two writes to one line of its page are
+       sent on port 1. Every later write of port 1 to eight near pages that
+       no migration holds is answered only after those two, about 8,100
+       cycles later, when the DRAM model gives the final pass its
+       responses. Reads on both ports and writes on port 0, which also
+       holds single writes of pages in a final pass, are answered within
+       4,000 cycles. The specification does not say whether a request to
+       another page may wait behind a held write, and HIC-MIG-15 bounds
+       reads only.
+     - major
+     - Fixed with DR-150 (hazard places, HIC-ORD-11).
+     - ``held_line_writes`` on both variants
+   * - DR-161
+     - ``walker_hold_wait`` on F, seeds 1 to 3. One stream of writes over
+       12 pages, each write to the next page, brought no frame compact
+       commit to a wait for a hold place of HIC-MIG-11, so its F run was
+       pending. With the two writers a page of ``walker_hold_place`` on the
+       same 12 pages, seeds 1 and 2 saw one wait each and seed 3 none.
+     - minor
+     - The grow moves 20 pages, each written by three writers with one
+       write in flight, which keeps 30 writes of each port in flight and
+       every move in flight with its commits cancelled. No response is
+       withheld.
+     - ``walker_hold_wait`` on both variants, seeds 1 to 3, with
+       ``walker_hold_cap`` and ``hold_bounded`` active: 4, 4 and 4 waits
+       in N (the longest 308 cycles, frame compact locks up to 2,498
+       cycles against 116,506), 5, 5 and 4 in F (the longest 347 cycles,
+       locks up to 2,450 against 203,806)
+   * - DR-150
+     - A second write to a line that a final pass holds (HIC-MIG-05). With
+       two writes in flight to one line of a page whose final pass was
+       stretched, the second waited for the first in the hazard table, at the
+       head of the write channel's in-order line queue, and writes to five
+       other pages of port 1 went unanswered for over 1,000 cycles.
+     - major
+     - Lines of a write channel are presented from the write buffer by slot,
+       round robin, once their burst is clear of the hazard table, and a
+       burst that waits takes one of 8 hazard places (HIC-ORD-11). A write
+       that waits keeps its buffered lines, so W beats of later bursts wait
+       only while the whole write buffer holds such lines.
+     - TC-HIC-221, ``make test-port-wr`` (``hazard``, failed before the
+       change with writes of other IDs answered after 7,570 cycles)
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -1183,15 +1183,19 @@ result is given in the README.
    * - ``walker_hold_wait``
      - TC-HIC-160
      - built
-     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 12 near
-       pages while host writes reach one of them in every cycle, 12,000 in
-       all, so each compact has its commits cancelled and more than four
-       want a hold place for their final pass at once (HIC-MIG-11). The
-       migration checker counts the commits that can start a final pass and
-       are issued within 8 cycles of a place leaving after the context had
-       seen all four places taken. The test fails if no commit waited, or if
-       a frame compact held its lock past ``B + W`` (116,506 cycles in N,
-       203,806 in F), which ``hold_bounded`` also asserts.
+     - A RESIZE grow from 16,384 to 20,480 chunks frame compacts 20 near
+       pages with the DRAM model at a fixed latency of 30 cycles. Each page
+       is written by three writers on port ``page % 2`` until the command
+       completes, writer ``l`` on its lines ``l``, ``l + 3`` and so on with
+       one full-line write in flight, which keeps 30 writes of each port in
+       flight. Every move therefore has its commits cancelled and more than
+       four want a hold place for their final pass at once (HIC-MIG-11). No
+       response is withheld. The migration checker counts the commits that
+       can start a final pass and are issued within 8 cycles of a place
+       leaving after the context had seen all four places taken. The test
+       fails if no commit waited, or if a frame compact held its lock past
+       ``B + W`` (116,506 cycles in N, 203,806 in F), which
+       ``hold_bounded`` also asserts.
      - HIC-MIG-11, HIC-MIG-14
    * - ``far_drain_frame_reserve``
      - TC-HIC-161
@@ -1282,6 +1286,23 @@ result is given in the README.
        must end within 203,806 cycles. Variant N has no far tier, and there
        the FAR_DRAIN must complete BAD_COMMAND with count 0.
      - HIC-MIG-05, HIC-MIG-11, HIC-MIG-14, HIC-CMD-11
+   * - ``held_line_writes``
+     - TC-HIC-230
+     - built
+     - The grow and writes of TC-HIC-200, with the DRAM model withholding
+       the responses to third copies of lines for 8,000 cycles. Once a move
+       in its final pass holds a host write, two writes to one
+       line of its page that its writers do not write are sent on port 1.
+       Eight rounds, 400 cycles apart, then send a single-line write and a
+       single-line read of each of eight near pages that no migration holds
+       on each port, every request with its own ID. Each of them must be
+       answered within 4,000 cycles of being handed to the host driver,
+       which is the bound of HIC-PRF-04, because such a request meets none
+       of the terms of HIC-MIG-15. The two writes to the held line must
+       stay unanswered until the responses are given, and then be answered
+       within ``B + W`` of HIC-MIG-14. The longest wait is reported as
+       ``MEASURE held_line_other_wait_max``.
+     - HIC-MIG-05, HIC-MIG-15, HIC-ORD-03, HIC-ORD-07
    * - ``hic_msg_copy``
      - TC-HIC-60
      - run
@@ -1363,6 +1384,35 @@ result is given in the README.
        64 (seeds 1 and 2) and 16 (seed 1), ``long`` at 64 (seed 1), 16
        (seeds 1 and 2) and 2 (seed 1).
      - HIC-AXI-01, HIC-AXI-05, HIC-AXI-07, HIC-ORD-03 to HIC-ORD-05
+   * - ``port_rd_hazard``
+     - TC-HIC-220
+     - built
+     - Host read channel unit testbench (``make test-port-rd``, test
+       ``hazard``). Four single bursts of ID 0 to four pages wait for older
+       writes, which the testbench releases one by one from cycle 6,000,
+       and two more bursts of ID 0 follow them. 600 bursts of IDs 1 to 3 to
+       the other pages follow. No line of a waiting page may be looked up
+       before its release, no line of a later ID 0 burst before the last
+       release, and every burst of IDs 1 to 3 must be answered within 1,500
+       cycles of its AR (MEASURE ``longest_pass``). Runs at ``RD_SLOTS`` 64
+       (seeds 1 and 2) and 16 (seed 1).
+     - HIC-ORD-11, HIC-AXI-05
+   * - ``port_wr_unit``
+     - TC-HIC-221
+     - built
+     - Host write channel unit testbench (``make test-port-wr``). Every W
+       beat carries its line address, and the write buffer is read at each
+       lookup, so each presented line must carry its own beat's data and the
+       full-strobe flag of its strobes. ``random``: 1,500 INCR and WRAP
+       bursts of up to 16 beats on four IDs, lookups completed after 1 to 40
+       cycles through the write response or the completion lanes, with
+       backpressure on the lookup stream and B. B must follow ID order with
+       OKAY. ``hazard``: four single-line bursts of ID 0 wait for older writes
+       released one by one from cycle 6,000, and 600 bursts of IDs 1 to 3 to
+       other pages must each be answered within 1,500 cycles of its AW
+       (MEASURE ``longest_pass``). Runs at ``WR_SLOTS`` 32 (seeds 1 and 2)
+       and 8 (seed 1).
+     - HIC-ORD-07, HIC-ORD-11, HIC-AXI-05
    * - ``mig_dj_join``
      - TC-HIC-170
      - built
@@ -1409,7 +1459,7 @@ result is given in the README.
        HIC-PG-05, HIC-RST-02
    * - ``frame_shortage``
      - TC-HIC-196
-     - pending
+     - built
      - A frame pool of 1,024 frames, 760 of them held by near pages flagged
        incompressible and 64 by cold compressible near pages, with bursts of
        one to eight beats on both ports over 20 compressed and 20 zero pages
@@ -1420,11 +1470,13 @@ result is given in the README.
        RANGE_DISABLE of 200 pages and then a RESIZE grow of 512 frames, both
        with ``FRAME_LOW_WM`` at 48, background demotion of cold pages and a
        worst case that runs out at the push, may end OK or NO_SPACE, and
-       NO_SPACE only where the model predicts it. Each command starts from a quiet point at which the model
-       takes the table. After the commands every page touched is read back,
-       and the longest read wait of the run is checked against HIC-MIG-15
-       with ``F = A`` (43,171 cycles), because no phase touches more pages
-       than its free frames.
+       NO_SPACE only where the model predicts it. Each command starts from a
+       quiet point, at which demotion is stopped, a FLUSH runs on an idle
+       block and the model checks and takes the table (HIC-MEM-05). After
+       the commands every page touched is read back, and the longest read
+       wait of the run is checked against HIC-MIG-15 with ``F = A`` (571,641
+       cycles at a latency of 90), because no phase touches more pages than
+       its free frames.
      - HIC-MIG-12, HIC-MIG-15, HIC-CMD-06, HIC-CMD-08, HIC-CMD-09, HIC-PG-04,
        HIC-PG-05
    * - ``refattrib``
@@ -1439,6 +1491,23 @@ result is given in the README.
        write for one host write and the younger write of a line written
        first must each give exactly one model error.
      - the model's checks of HIC-ORD-06 and HIC-ORD-07
+   * - ``read_behind_held_write``
+     - TC-HIC-235
+     - built
+     - 512 near pages hold every frame and demotion stays off, so nothing
+       frees a frame. Eight single-line writes to zero and compressed pages
+       on port 0 are held, with ``ALLOC_TIMEOUT`` at 20,000. A read of a line
+       that a held write reaches follows on each port, then on both ports
+       16 reads and 8 writes of near pages and 8 reads of compressed pages.
+       Waits count from the cycle a request is offered. Near requests must
+       be answered within 4,000 cycles, the figure of HIC-PRF-04 under its
+       DRAM model, because HIC-MIG-15 gives a near request no term.
+       Compressed reads are served by decompress-only jobs and checked
+       against HIC-MIG-15 with ``F = ALLOC_TIMEOUT + 16``. Each held write
+       must end with SLVERR and an ``ALLOC_TO`` record between
+       ``ALLOC_TIMEOUT`` and ``ALLOC_TIMEOUT + 4,016`` cycles, and its page
+       must keep its state.
+     - HIC-PG-04, HIC-PG-05, HIC-ORD-01, HIC-ORD-10, HIC-MIG-15
 
 4 Requirement coverage
 ======================
@@ -1490,6 +1559,8 @@ test cases.
      - TC-HIC-15
    * - HIC-ORD-10
      - TC-HIC-04, and the planned tests named in each row of its table
+   * - HIC-ORD-11
+     - TC-HIC-220, TC-HIC-221
    * - HIC-MEM-01
      - TC-HIC-02, TC-HIC-44
    * - HIC-MEM-02
@@ -1523,7 +1594,7 @@ test cases.
      - TC-HIC-32, TC-HIC-97, TC-HIC-100, TC-HIC-101, TC-HIC-103, TC-HIC-157,
        TC-HIC-158, TC-HIC-170, TC-HIC-175
    * - HIC-PG-05
-     - TC-HIC-33, TC-HIC-38
+     - TC-HIC-33, TC-HIC-38, TC-HIC-235
    * - HIC-PG-06
      - TC-HIC-44
    * - HIC-PG-07, HIC-MIG-01
@@ -1557,7 +1628,7 @@ test cases.
        TC-HIC-185, TC-HIC-200, TC-HIC-201
    * - HIC-MIG-15
      - TC-HIC-39, TC-HIC-40, TC-HIC-70, TC-HIC-155, TC-HIC-156, TC-HIC-157,
-       TC-HIC-185, TC-HIC-195, TC-HIC-196
+       TC-HIC-185, TC-HIC-195, TC-HIC-196, TC-HIC-230, TC-HIC-235
    * - HIC-MD-01
      - TC-HIC-11, TC-HIC-12, TC-MC-01, TC-MC-12
    * - HIC-MD-02

@@ -13,6 +13,8 @@ class hic_tb_env;
   `include "hic_tb_djv.svh"
   `include "hic_tb_framesv.svh"
   `include "hic_tb_reset_release.svh"
+  `include "hic_tb_held_write.svh"
+  `include "hic_tb_held_line.svh"
 
   task wait_cycles(int count);
     repeat (count) @(tick);

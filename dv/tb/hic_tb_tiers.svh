@@ -4028,32 +4028,6 @@
     finish_full();
   endtask
 
-  // A pool grow frame compacts twelve pages while host writes reach each of
-  // them every twelve cycles, so every compact has its commits cancelled and
-  // more than four at once want a hold place for their final pass
-  // (HIC-MIG-11). The migration checker counts the commits that waited for a
-  // place and times every lock against HIC-MIG-14 (B + W).
-  localparam int HoldWaitPages = 12;
-
-  task test_walker_hold_wait();
-    longint unsigned bound;
-    bound = is_f() ? 203806 : 116506;
-    compact_copy_writes(HoldWaitPages, 0, 12000);
-    wait_idle();
-    $display("INFO %0d commits waited for a hold place, the longest %0d cycles at a lock age of %0d",
-             mig_place_waits, mig_place_wait_max, mig_place_wait_age);
-    $display("INFO longest frame compact lock %0d cycles, bound %0d", mig_hold_max[`HIC_MK_FRAME_COMPACT],
-             bound);
-    $display("MEASURE hold_place_waits=%0d", mig_place_waits);
-    $display("MEASURE hold_place_wait_max=%0d", mig_place_wait_max);
-    $display("MEASURE frame_compact_hold_max=%0d", mig_hold_max[`HIC_MK_FRAME_COMPACT]);
-    if (mig_place_waits == 0) tb_fail("no frame compact commit waited for a hold place");
-    if (mig_hold_max[`HIC_MK_FRAME_COMPACT] > bound)
-      tb_fail($sformatf("a frame compact held its lock %0d cycles, past the bound of %0d",
-                        mig_hold_max[`HIC_MK_FRAME_COMPACT], bound));
-    finish_full();
-  endtask
-
   task test_lock_promote_partial_write();
     bringup_tiers();
     set_backpressure(100, 100, 60, 60);
@@ -4313,8 +4287,9 @@
   // first demand promote is seen copying into, so that promote and any other
   // below it are fenced in flight. Host writes reach each page before the
   // fence, while its promote copies and after the copy ends, so a promote
-  // released at its commit must not drop one (HIC-CMD-07). A frame pool with
-  // no room above the limit may end the grow with NO_SPACE.
+  // released at its commit must not drop one (HIC-CMD-07). The grow may end
+  // NO_SPACE only where the reference model, from the table at bring-up,
+  // predicts a shortage of frames.
   localparam int FencedPages = 24;
 
   task test_lock_fenced_promote_write();
@@ -4325,6 +4300,7 @@
     int count;
     longint unsigned start;
     bringup_small(0, CONTENT_CHUNKS, 0, FencedPages);
+    ref_space_mark(1, cycle);
     raise_alloc_timeout();
     set_backpressure(100, 100, 150, 250);
 
@@ -4351,7 +4327,7 @@
     limit = (8 * frame / 4096 + 1) * 4096;
     $display("INFO first promote copy into frame %0d at cycle %0d, grow to %0d chunks", frame,
              mig_log_cycle[0], limit);
-    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, (1 << CPL_OK) | (1 << CPL_NO_SPACE));
+    cmd_push(`HIC_CMD_RESIZE, 1, limit, 0, 0, 1 << CPL_OK);
 
     // during and after the copies
     for (int round = 0; round < 600; round++) begin
@@ -4361,6 +4337,8 @@
       wait_cycles(5 + $urandom_range(30));
     end
     wait_cpl("RESIZE grow over promotes in flight", CmdLimit, status, count);
+    $display("INFO RESIZE grow over promotes in flight: status %0d, shortage predicted by the model %0d",
+             status, ref_space_last());
     check_pool_limit(status == CPL_OK ? limit : 16384);
     wait_idle();
     read_pages(1000, FencedPages, 63);
@@ -4607,6 +4585,7 @@
       "random_mig_sched":             test_random_mig_sched();
       "random_mig_sched_full":        test_random_mig_sched_full();
       "frame_shortage":               test_frame_shortage();
+      "read_behind_held_write":       test_read_behind_held_write();
       "reset_mid_mig":                test_reset_mid_mig();
       "reset_mid_drain":              test_reset_mid_drain();
       "random_reset_mig":             test_random_reset_mig();
@@ -4624,6 +4603,7 @@
       "walker_hold_wait":             test_walker_hold_wait();
       "walker_hold_place":            test_walker_hold_place();
       "walker_hold_wait_far":         test_walker_hold_wait_far();
+      "held_line_writes":             test_held_line_writes();
       "lock_promote_partial_write":   test_lock_promote_partial_write();
       "lock_promote_err_after_write": test_lock_promote_err_after_write();
       "lock_promote_err_no_write":    test_lock_promote_err_no_write();

@@ -391,7 +391,7 @@ measured in this landing, with the make target that measured each.
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
 | setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -31.6 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+571.2 ps F, +577.4 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+167.6), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with its defaults (+17.2) and misses with `FAR_EN=1` (-76.4, `hc_promote_page` to `hc_demote_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
-| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,385 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
+| wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
 | layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
@@ -446,22 +446,6 @@ one outside make on a loaded host.
   `max_read_wait`). Held writes waited up to 298,198 cycles (MEASURE
   `max_write_wait`), which only `ALLOC_TIMEOUT`, raised to 1,000,000 by the
   test, bounds.
-- `frame_shortage` is pending. On N seeds 1 and 2 a RANGE_DISABLE of 200
-  pages (115 and 128 moved) and a RESIZE grow end NO_SPACE as the model
-  predicts, and the longest read waits are 13,028 and 9,710 cycles against
-  43,171 (`make test-seeds TEST=frame_shortage VARIANT=n SEEDS="1 2 3"`,
-  MEASURE `max_read_wait`). After the RANGE_DISABLE ends NO_SPACE, the
-  table check of the next mark finds chunks and frames used in the bitmaps
-  and named by no page (N seeds 1 and 2 and F seeds 1 and 3 on the merged
-  tree). The test keeps background demotion on through that mark, so a
-  demote of a cold page starts during the FLUSH and commits after it, and
-  the check runs once it has ended. The FLUSH therefore does not complete on
-  an idle block, and HIC-MEM-05 does not hold at the check, while HIC-MEM-06
-  allows free indices in the free caches and older DRAM entries. The check
-  passes wherever it runs three cycles after the FLUSH. No leak in the RTL
-  has been shown. Without demotion after a NO_SPACE, held
-  writes wait for a frame up to `ALLOC_TIMEOUT` and reads of other pages
-  can wait behind them at the port, which HIC-MIG-15 does not bound.
 
 Review findings and weaknesses that are open (Hualpen-IMC Design Review,
 Section 3, where a finding has a number):
@@ -473,11 +457,10 @@ Section 3, where a finding has a number):
   set. DR-56 (a commit between a failed write-back retry and the pin) is
   driven by the lock unit test only.
 - `walker_hold_wait` infers the wait of a walker frame compact for a hold
-  place of HIC-MIG-11 (DR-70) from a commit issued within 8 cycles of a
-  place leaving (N seed 1: 2 waits, the longest 105 cycles). On F its
-  writes bring no commit to such a wait, so its F run is pending
-  (`TOP_TESTS_PENDING_F`). `walker_hold_place` (both variants) and
-  `walker_hold_wait_far` (F) show the wait at the ports instead.
+  place of HIC-MIG-11 (DR-70, DR-161) from a commit issued within 8 cycles
+  of a place leaving, so its count is evidence of a wait and not a
+  measurement of it. `walker_hold_place` (both variants) and
+  `walker_hold_wait_far` (F) show the wait at the ports.
 - Those two tests stretch the final passes of the four holders by
   withholding their DRAM write responses for 4,000 cycles, which lies
   outside the DRAM latency of HIC-PRF-04, so the measured waits of about
@@ -486,12 +469,14 @@ Section 3, where a finding has a number):
   at the ports under unstretched traffic, and the migration checker's
   count of such waits (a commit within 8 cycles of a place leaving) found
   two of the four waits seen at the ports on N seed 2.
-- A second write to a line that a final pass holds appears to stop every
-  later write of its host port until the commit. With two writes in flight
-  to one line of a page whose final pass the testbench stretched, writes to
-  five other pages of port 1 went unanswered for over 1,000 cycles. The
-  specification does not say whether requests to other pages may wait
-  behind such a write, and no committed test drives the case.
+- A burst that waits for an older burst to its lines takes one of 8
+  hazard places of its channel, and so does every later read of its ID
+  (HIC-ORD-11). A host that keeps more than 8 such bursts on one channel,
+  for example many reads of one ID behind a write held for a frame, stops
+  that channel's address handshakes until one of them completes, which
+  HIC-PG-05 bounds only by `ALLOC_TIMEOUT`. The hazard compare takes the
+  low 12 bits of the page number, so pages 4,096 apart can wait for each
+  other. Neither case is driven at the top level yet.
 - A metadata issue position that metadata does not use now goes to
   migration before demand (DR-65), so demand gets two positions of four
   rather than three while migration queues requests. The throughput target
@@ -590,8 +575,9 @@ Section 3, where a finding has a number):
   with almost every page near, so it drives few demotes. The reference
   model decides a PINNED answer when a request is accepted, so a miss that
   races the pinning is allowed through a window rather than checked
-  exactly. The new host read channel testbench does not cover forwarded
-  lines, hazard waits or reset under traffic. No directed test frees a line
+  exactly. The host read and write channel testbenches do not cover
+  forwarded lines or reset under traffic, and drive hazard waits only as
+  held entries that the testbench releases. No directed test frees a line
   buffer slot of `hic_arb` and reuses it in the next cycle (the arbiter
   checker and the W data checks of random runs cover it).
 - `hic_alloc` offers a frame to demand promotes from registers (DR-89), and
