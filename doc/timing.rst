@@ -170,7 +170,7 @@ Unit                Cells     Flops   Macros                                    
 ``hic_alloc``       84,770    13,100  none                                        11,869     0
 ``hic_cfg``         24,697    5,245   none                                        3,749      0
 ``hic_arb``         58,790    10,069  26 fakeregfile_32x46                        8,276      2,143
-``hic_port``        191,596   26,749  30 fakeregfile_32x46, 18 fakeregfile_64x64  25,928     6,600
+``hic_port``        202,670   27,753  30 fakeregfile_32x46, 18 fakeregfile_64x64  27,242     6,600
 ``hic_mcache``      302,890   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,691     49,064
                                       11 fakeregfile_32x46
 ``hic_comp``        329,962   24,094  448 fakeregfile_128x64,                     39,037     127,240
@@ -196,7 +196,7 @@ Unit                Setup    Hold   Worst setup path
                                     ``frame_free_reg``
 ``hic_cfg``         878.9    12.2   ``rst_n`` input to ``irq`` output
 ``hic_arb``         782.5    -34.9  ``m1_rvalid`` input to ``grr_data`` output
-``hic_port``        167.6    -34.9  ``rr_valid`` input into the read enable of the ``u_rd1`` read
+``hic_port``        120.9    -34.9  ``rr_valid`` input into the read enable of the ``u_rd1`` read
                                     buffer
 ``hic_mcache``      283.6    -0.3   ``dw_valid`` input to ``dp_valid`` output
 ``hic_comp``        175.0    30.2   parse end state into the source history read address
@@ -237,10 +237,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_mig``     in2reg   -50     ``gp_count[2]``                             ``u_ctx.fp_route_reg``
 ``hic_mig``     reg2out  572     ``ax_first``                                ``hc_demote_ready``
 ``hic_mig``     reg2reg  629     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
-``hic_port``    in2out   749     ``rst_n``                                   ``s1_bvalid``
-``hic_port``    in2reg   168     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
-``hic_port``    reg2out  1,406   ``u_rd1.order_free_txn_reg``                ``s1_arready``
-``hic_port``    reg2reg  423     ``u_rd1.cur_active_reg``                    ``u_rd1.u_pick.mask_reg``
+``hic_port``    in2out   684     ``rst_n``                                   ``s1_bvalid``
+``hic_port``    in2reg   121     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
+``hic_port``    reg2out  1,396   ``u_rd0.place_wait_reg``                    ``s0_arready``
+``hic_port``    reg2reg  528     ``u_rd0.cur_active_reg``                    ``u_rd0.u_pick.mask_reg``
 ``hic_mcache``  in2out   284     ``dw_valid[1]``                             ``dp_valid[1]``
 ``hic_mcache``  in2reg   367     ``dw_valid[1]``                             ``u_park.mode_reg``
 ``hic_mcache``  reg2out  292     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
@@ -376,8 +376,8 @@ bits of every entry, so the order lists went back to successor indices. The
 last run is the RTL of this landing: the second run with those lists
 restored, the line data select of Section 5.1 and the next burst of an ID let
 into the pick register (Hualpen-IMC Microarchitecture, Section 3.3). It
-mapped to 189,858 cells and 26,603 flops and meets 3.0 ns with 20 ps, and
-the ``hic_port`` rows of Sections 2 and 2.1 give that run. No run reached the
+mapped to 189,858 cells and 26,603 flops and met 3.0 ns with 20 ps. Section
+2 gives the unit on this landing's RTL. No run reached the
 aim of 120,000 cells, and the unit stays above 150,000 cells. The hazard
 table and the two read channels are its largest parts.
 
@@ -709,23 +709,23 @@ gives both runs. Slacks are in picoseconds.
 Figure                          N             F
 ==============================  ============  ============
 Worst setup slack               -621.7        -540.1
-Total negative slack (ns)       -1,406        -1,207
-Failing endpoints               13,437        13,352
+Total negative slack (ns)       -1,410        -1,211
+Failing endpoints               13,524        13,439
 Of them in ``hic_lock``         13,361        13,276
-Of them in ``hic_port``         76            76
+Of them in ``hic_port``         163           163
 Worst reg2reg                   -621.7        -540.1
-Worst in2reg                    -31.6         -31.6
-Worst in2out                    748.7         742.5
-Worst reg2out                   1,406.8       1,406.8
+Worst in2reg                    -93.7         -93.7
+Worst in2out                    667.5         661.3
+Worst reg2out                   1,396.5       1,396.5
 Worst hold                      -34.9         -34.9
 ==============================  ============  ============
 
-The unit netlists of the variant F run hold 1,773,587 cells and 195,835
-flops. Their standard cells take 225,229 um2 and their RAM macros
-211,669 um2 (Section 1.1), 436,898 um2 in all, of which the macros take 48%.
+The unit netlists of the variant F run hold 1,784,661 cells and 196,839
+flops. Their standard cells take 226,543 um2 and their RAM macros
+211,669 um2 (Section 1.1), 438,212 um2 in all, of which the macros take 48%.
 The top-level logic maps to 24,645 cells, the unit instances included, and
 2,836 flops, and its area is not part of these figures. The timing of each
-linked variant took about 8 minutes and at most 6 GB.
+linked variant took about 8 minutes.
 
 The worst path of both variants runs between flops. It starts at the miss
 handler state of ``hic_mcache`` (``u_mshr.state_reg``), leaves the unit on
@@ -733,19 +733,19 @@ the dispatch (``dp_valid``) about 1,760 ps after the clock, and ends in
 ``hic_lock`` at the write enable of a deadline register file of
 ``hic_lock_hold`` (``u_hold.g_deadline``), about 1,680 ps later. The
 grace counts of ``u_grace_frame`` fail on the same path by up to 515 ps
-(F). Nearly all failing endpoints are in ``hic_lock``: the line state rows
-and dirty bits of ``hic_lock_table``, the hold planes and registers of
-``hic_lock_hold``, the grace counts and the deadline register files. The
+(F). All failing endpoints but those of ``hic_port`` below are in
+``hic_lock``. The
 unit runs do not see this path, because their port budgets do not add up to
 one cycle. A ``hic_mcache`` output must arrive 900 ps before the clock, so
 it may leave as late as 2,100 ps, while ``hic_lock`` assumes its inputs
 arrive 900 ps after the clock.
 
-The 76 failing endpoints of ``hic_port`` are the read enables of the read
-buffer macros and the transaction valid bits of a read channel. The path
-starts at the master R channel (``m0_rid``, with its 900 ps input budget),
-passes the return routing of ``hic_arb`` to ``rr_valid`` about 1,170 ps
-after the clock and misses by 31.6 ps in both variants. No other unit has a
+The 163 failing endpoints of ``hic_port`` lie in its read channels, and the
+worst is the read enable of a read buffer macro of ``u_rd1``. Every one of
+them is reached from the master R channel (``m0_rid``, with its 900 ps
+input budget) through the return routing of ``hic_arb``, which hands
+``rr_valid`` to ``hic_port`` about 1,200 ps after the clock, and the worst
+misses by 93.7 ps in both variants. No other unit has a
 failing endpoint. The following table gives the worst path into each unit,
 from any start and from ``rst_n``, in picoseconds.
 
@@ -754,7 +754,7 @@ Unit                Any (N)   Any (F)   ``rst_n`` (N)   ``rst_n`` (F)   Worst pa
 ==================  ========  ========  ==============  ==============  ==================================================
 ``hic_lock``        -621.7    -540.1    1,526.1         1,497.8         ``hic_mcache`` miss handler state into a
                                                                         deadline register file
-``hic_port``        -31.6     -31.6     577.4           571.2           ``m0_rid`` through ``hic_arb`` into the
+``hic_port``        -93.7     -93.7     605.9           600.8           ``m0_rid`` through ``hic_arb`` into the
                                                                         ``u_rd1`` read buffer
 ``hic_comp``        175.0     175.0     1,601.8         1,595.6         parse end state into the source history
 ``hic_alloc``       262.5     225.9     1,510.3         1,514.1         ``hic_mcache`` miss handler state through
@@ -796,7 +796,7 @@ Unit                To an output                 To a flop       Hold   Loads
 ``hic_far``         864.7 (``m_far_arvalid``)    1,361.7         55.8   35
 ``hic_arb``         847.4 (``m0_bready``)        1,292.9         106.7  83
 ``hic_alloc``       none                         1,566.2         77.2   38
-``hic_port``        748.6 (``s1_bvalid``)        576.0           123.7  85
+``hic_port``        684.0 (``s1_bvalid``)        633.6           106.0  70
 ``hic_mcache``      none                         1,495.8         57.3   32
 ``hic_lock``        none                         1,546.5         120.4  50
 ``hic_mig``         none                         1,058.0         140.5  111
@@ -807,9 +807,9 @@ Unit                To an output                 To a flop       Hold   Loads
 In the linked runs of Section 3.6 the ``rst_n`` net has 22 loads in variant
 N and 24 in variant F, the reset gates of the units and of the glue logic,
 and no path from ``rst_n`` misses the clock. The worst path from ``rst_n``
-to a flop ends in a read channel of ``hic_port`` (``u_rd1.pend_len_reg``),
-with 577.4 ps (N) and 571.2 ps (F). To an output the worst path runs to
-``s1_bvalid``, with 748.7 ps (N) and 742.5 ps (F), and the worst hold slack
+to a flop ends in a read channel of ``hic_port`` (``u_rd1.u_cpl``), with
+605.9 ps (N) and 600.8 ps (F). To an output the worst path runs to
+``s1_bvalid``, with 667.5 ps (N) and 661.3 ps (F), and the worst hold slack
 from ``rst_n`` is 27.9 ps (N) and 31.3 ps (F), into the release flop of a
 reset gate.
 
@@ -1083,8 +1083,8 @@ reset gate reached the dispatch valids of ``hic_mcache`` and ``rr_valid`` of
 ``hic_arb`` in the same cycle (Hualpen-IMC Microarchitecture, Section 1).
 The unit reset now reaches only flops and the block's own port handshakes.
 In the linked variants no path from ``rst_n`` misses (Section 3.7), and the
-``hic_port`` endpoints that were limited by it now miss by 31.6 ps from the
-master R channel through ``hic_arb`` (Section 3.6).
+``hic_port`` endpoints that were limited by it now miss by up to 93.7 ps from
+the master R channel through ``hic_arb`` (Section 3.6).
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them
@@ -1248,7 +1248,7 @@ variants missed by 462 ps (N) and 473 ps (F) into the read completion lanes
 of ``hic_port`` (``u_rd1.txn_valid_reg``). The unit runs could not see that
 path, because they gave it more than 400 ps of slack against the 900 ps
 output budget. With the registered index, the worst path through ``fr_tag``
-in the linked variant F of Section 3.6 meets the clock with 686.3 ps, and
+in the linked variant F of Section 3.6 meets the clock with 605.0 ps, and
 variant N was not read for it.
 
 The following table gives ``make synth UNIT=hic_mig_dj`` and ``make synth

@@ -389,7 +389,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -31.6 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+571.2 ps F, +577.4 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+167.6), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with its defaults (+17.2) and misses with `FAR_EN=1` (-76.4, `hc_promote_page` to `hc_demote_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+120.9), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with its defaults (+17.2) and misses with `FAR_EN=1` (-76.4, `hc_promote_page` to `hc_demote_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
@@ -686,9 +686,9 @@ Figures and checks that are missed or not run:
 - Area before placement (Hualpen-IMC Timing, Sections 2 and 3.6, the unit
   step of `make synth-top VARIANT=f` on this landing's RTL): `hic_comp`
   329,962 cells, `hic_mcache` 302,890, `hic_mig` 267,564, `hic_decomp`
-  248,936, `hic_lock` 207,471, `hic_port` 191,596, `hic_alloc` 84,770,
+  248,936, `hic_lock` 207,471, `hic_port` 202,670, `hic_alloc` 84,770,
   `hic_arb` 58,790, `hic_far` 47,761, `hic_cfg` 24,697, `hic_heat` 9,150
-  and the top level 24,645, 1,798,232 cells and 198,671 flops in all for
+  and the top level 24,645, 1,809,306 cells and 199,675 flops in all for
   variant F. Six units miss the aim of 150,000 cells a unit, and variant F
   misses its aims of 900,000 cells and 120,000 flops, after the storage
   changes of the last two landings. `hic_port` and `hic_mcache` also miss
@@ -696,8 +696,8 @@ Figures and checks that are missed or not run:
   logic searched or written in parallel every cycle: the lock table's line
   states and hold planes, the migration contexts, the copier's task table,
   the compressor's hash, encoder and parse scans, and the hazard table of
-  `hic_port`. In area the eleven units of variant F hold 225,229 um2 of
-  standard cells and 211,669 um2 of RAM macros (436,898 um2, the macros
+  `hic_port`. In area the eleven units of variant F hold 226,543 um2 of
+  standard cells and 211,669 um2 of RAM macros (438,212 um2, the macros
   48%); `hic_comp` holds 127,240 um2 of macros (448 `fakeregfile_128x64`)
   beside 39,037 um2 of cells, and `hic_mcache` 49,064 beside 38,691. The
   macro area is the macro count of each unit times the Liberty area of its
@@ -705,20 +705,20 @@ Figures and checks that are missed or not run:
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
   Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
   port-only model, on this landing's RTL): variant F misses by 540.1 ps
-  with -1,207 ns of total negative slack at 13,352 endpoints, and variant N
-  by 621.7 ps with -1,406 ns at 13,437 endpoints. The worst path runs
+  with -1,211 ns of total negative slack at 13,439 endpoints, and variant N
+  by 621.7 ps with -1,410 ns at 13,524 endpoints. The worst path runs
   between flops, from the miss handler state of `hic_mcache` through its
   dispatch (`dp_valid`, about 1,760 ps after the clock) into the write
   enable of a deadline register file of `hic_lock_hold`, and all failing
-  endpoints but 76 are in `hic_lock`. The unit runs miss it because their
+  endpoints but 163 are in `hic_lock`. The unit runs miss it because their
   port budgets (900 ps on each side) do not add up to one cycle. A
   registered deadline write or a dispatch from flops would remove it, and
   neither was made, so it is listed as a miss with these figures. The other
-  76 endpoints are in the read channels of `hic_port`, which the master R
+  163 endpoints are in the read channels of `hic_port`, which the master R
   channel reaches through the return routing of `hic_arb` (`m0_rid` to
-  `rr_valid` and the read buffer enables), missing by 31.6 ps in both
+  `rr_valid` and the read buffer enables), missing by up to 93.7 ps in both
   variants. No path from `rst_n` misses: the worst ends in a read channel of
-  `hic_port` with 571.2 ps (F) and 577.4 ps (N) of slack (Hualpen-IMC
+  `hic_port` with 600.8 ps (F) and 605.9 ps (N) of slack (Hualpen-IMC
   Timing, Section 3.7).
 - Unit runs at 3.0 ns (Hualpen-IMC Timing, Section 2, the unit steps of
   `make synth-top VARIANT=f` and `VARIANT=n` on this landing's RTL, which
