@@ -188,7 +188,7 @@ Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        57.3     -32.9  ``dp_tag`` input into the write enable of a ``u_hold`` deadline
                                     register file
-``hic_mig``         -76.4    -34.9  ``hc_promote_page`` input through the far promote drop to
+``hic_mig``         -122.5   -34.9  ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
 ``hic_heat``        700.8    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         360.9    -34.0  ``fq_addr`` input to ``fq_ready`` output
@@ -212,8 +212,7 @@ unit defaults there, so those two runs are ``make synth UNIT=hic_mig`` and
 Unit                Cells     Flops   Setup    Hold   Worst setup path
 ==================  ========  ======  =======  =====  ==========================================================
 ``hic_lock``        206,656   19,793  90.9     -32.9  ``dp_tag`` input into a ``u_hold`` deadline register file
-``hic_mig``         264,115   41,336  17.2     -34.9  ``gp_count`` input through the free pick of ``hic_mig_ctx``
-                                                      into ``u_ctx.fp_route_reg``
+``hic_mig``         264,045   41,336  71.5     -34.9  ``hc_demote_page`` input to ``hc_demote_ready`` output
 ``hic_heat``        7,308     1,324   731.9    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_alloc``       84,434    13,051  115.9    -14.1  ``ab_bound`` input into ``frame_free_reg``
 ``hic_cfg``         24,743    5,243   888.4    12.2   ``rst_n`` input to ``irq`` output
@@ -233,10 +232,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   57      ``dp_tag[22]``                              ``u_hold`` deadline register file
 ``hic_lock``    reg2out  1,261   ``busy`` flops                              ``fd_pop``
 ``hic_lock``    reg2reg  782     ``busy`` flops                              ``u_hold`` deadline register file
-``hic_mig``     in2out   -76     ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``     in2reg   -50     ``gp_count[2]``                             ``u_ctx.fp_route_reg``
-``hic_mig``     reg2out  572     ``ax_first``                                ``hc_demote_ready``
-``hic_mig``     reg2reg  629     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward``
+``hic_mig``     in2out   -122    ``hc_promote_page[1]``                      ``hc_demote_ready``
+``hic_mig``     in2reg   2       ``gp_frame_count[0]``                       ``u_ctx.fp_route_reg``
+``hic_mig``     reg2out  511     ``ax_first``                                ``hc_demote_ready``
+``hic_mig``     reg2reg  611     ``u_copy.u_line.u_demote_out``              ``u_copy.u_line.u_demote_addr``
 ``hic_port``    in2out   684     ``rst_n``                                   ``s1_bvalid``
 ``hic_port``    in2reg   121     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
 ``hic_port``    reg2out  1,396   ``u_rd0.place_wait_reg``                    ``s0_arready``
@@ -1094,7 +1093,7 @@ budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
 that are registered every cycle, so the sums are now registered beside them
 from the same inputs and the checks see the same values in the same cycle.
 The ``hc_promote_page`` path missed by 0.3 to 5 ps between two port budgets
-in those runs and by 76.4 ps in the last run of Section 5.4,
+in those runs, by 76.4 ps in the run of Section 5.4 and by 122.5 ps on this landing's RTL,
 and in the block it runs from the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
@@ -1280,15 +1279,15 @@ merge match of a request and its same-cycle join into the head index
 register (347.1 ps). The drain search reaches the same register from
 ``job_state`` with 864.4 ps. In ``hic_mig`` the worst path from the
 decompressor output is ``xo_job`` through the copier's ``xo_drop`` to
-``xo_ready`` (234.0 ps), and the unit meets 3.0 ns with 17.2 ps, from the
+``xo_ready`` (234.0 ps), and the unit met 3.0 ns with 17.2 ps in that run, from the
 ``gp_count`` input through the free pick of ``hic_mig_ctx`` into
 ``u_ctx.fp_route_reg``. That path missed by 77.4 ps in an earlier run
 without the grace queues, and its slack has moved between runs with the
 mapping of ``u_ctx``, so it stays the closest path of the unit.
 
 With the variant F parameters (``make synth UNIT=hic_mig
-SYN_PARAMS=FAR_EN=1``) the unit maps to 267,564 cells and 41,777 flops and
-misses by 76.4 ps, with -177.7 ps of total negative slack. The worst path is
+SYN_PARAMS=FAR_EN=1``) the unit mapped to 267,564 cells and 41,777 flops in
+that run and missed by 76.4 ps, with -177.7 ps of total negative slack. The worst path is
 the ``hc_promote_page`` path of Section 5.1, from the input through the far
 promote drop to ``hc_demote_ready`` between two port budgets, and the
 ``gp_count`` path into ``u_ctx.fp_route_reg`` misses by 50.4 ps. Neither
