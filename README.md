@@ -422,10 +422,11 @@ it is issued (`make test-top`, test `lock_write_offered_demote`).
 
 ## Known issues
 
-Top-level tests that do not pass or stay out of CI (`make test-top-pending`,
-seed 1). Unless a line says otherwise, the figures come from the binaries of
-this landing's design or of the branch that brought the change, run one by
-one outside make on a loaded host.
+Every top-level test passes on both variants, and none is pending. Two
+forms of one random test stay partly outside CI. Unless a line says
+otherwise, the figures come from the binaries of this landing's design or of
+the branch that brought the change, run one by one outside make on a loaded
+host.
 
 - `random_mig_sched` runs in `make test` in a shortened form: 4,096 pages
   rather than 8,192, a COMPACT of chunks 0 to 1,023 rather than 0 to 4,095,
