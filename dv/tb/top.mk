@@ -267,17 +267,23 @@ test-top:
 	  "$$(grep -c '^FAIL ' $(TB_BUILD)/tb_summary.txt) failed"; \
 	exit $$status
 
+TOP_PENDING_RUNS = $(foreach t,$(TOP_TESTS_PENDING) $(foreach r,$(TOP_SEED_RUNS_PENDING),$(call seed_target,$(r))), \
+                     test-pending-n-$(t) test-pending-f-$(t)) \
+                   $(addprefix test-top-f-,$(TOP_TESTS_PENDING_F))
+
 .PHONY: test-top-pending
+ifeq ($(strip $(TOP_PENDING_RUNS)),)
+test-top-pending:
+	@echo "top-level pending: no test is pending"
+else
 test-top-pending:
 	@$(MAKE) --no-print-directory -j2 tb-build
 	@rm -f $(TB_BUILD)/tb_pending_summary.txt
-	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
-	  $(foreach t,$(TOP_TESTS_PENDING) $(foreach r,$(TOP_SEED_RUNS_PENDING),$(call seed_target,$(r))), \
-	    test-pending-n-$(t) test-pending-f-$(t)) \
-	  $(addprefix test-top-f-,$(TOP_TESTS_PENDING_F)) \
+	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) $(TOP_PENDING_RUNS) \
 	  > $(TB_BUILD)/tb_pending_summary.txt 2>&1; status=$$?; \
 	grep -E "^(PASS|FAIL) " $(TB_BUILD)/tb_pending_summary.txt | sort -k2,2 -k3,3; \
 	grep -E "^MEASURE " $(TB_BUILD)/tb_pending_summary.txt | sort; \
 	echo "top-level pending: $$(grep -c '^PASS ' $(TB_BUILD)/tb_pending_summary.txt) passed," \
 	  "$$(grep -c '^FAIL ' $(TB_BUILD)/tb_pending_summary.txt) failed"; \
 	exit $$status
+endif
