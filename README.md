@@ -297,12 +297,14 @@ and times the whole variant with OpenSTA reading them all.
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
 run must stay inside its 120-minute limit (aim 100 minutes). This landing's
-commit (b3cb0d4) passed `.ci/run` on a clean clone with an empty HOME, CI=true
-and an empty compiler cache in 739 s on 8 cores: 454 passed and 0 failed
-(250 top-level runs), lint and elaboration clean, and 27 of 30 mutants
-killed with the three waived survivors. The 2-core time was not measured;
-the last 2-core measurement (`taskset -c 0,1`) took 6,055 s of wall time
-for 11,972 s of CPU time.
+RTL and tests (commit 0b79bae; the commits after it change documents and the
+target that runs pending tests) passed `.ci/run` on a clean clone with an
+empty HOME, CI=true and an empty compiler cache in 1,876 s on 8 cores, while
+synthesis and simulation jobs shared the host: 482 passed and 0 failed (264
+top-level runs), lint and elaboration clean, and 27 of 30 mutants killed
+with the three waived survivors. Neither its CPU time nor its 2-core time
+was measured; the last 2-core measurement (`taskset -c 0,1`) took 6,055 s of
+wall time for 11,972 s of CPU time.
 
 The savings come from three changes. The random migration tests were
 rewritten to cover every command kind per seed in 180,000 to 270,000
@@ -794,11 +796,10 @@ Figures and checks that are missed or not run:
   The other rows follow their lines into the merged RTL, and all 30 were
   run on it (27 killed, M07, M24 and M29 survived as waived). No mutant
   has been drawn for the promote, demote and far paths of `hic_mig`.
-- CI time: the 2-core time of this landing (about 65 minutes) is
-  estimated from its CPU time and was not measured. On 8 cores the
-  clean-clone run took 1,039 s against the aim of 1,800, and `make lint
-  test elab` alone took 760 s on the tree before the last test was merged,
-  against the aim of 600. The two testbench
-  builds and the 237 top-level runs take most of it. A top-level run is
+- CI time: the 2-core time of this landing was not measured. On 8 cores
+  the clean-clone run took 1,876 s on a shared host against the aim of
+  1,800, and the last landing's run took 739 s on a quieter one. The two
+  testbench builds and the 264 top-level runs take most of it. A top-level
+  run is
   stopped at 600 s of wall time, which a loaded host can reach with far
   less CPU time.
