@@ -800,6 +800,5 @@ Figures and checks that are missed or not run:
   the clean-clone run took 1,876 s on a shared host against the aim of
   1,800, and the last landing's run took 739 s on a quieter one. The two
   testbench builds and the 264 top-level runs take most of it. A top-level
-  run is
-  stopped at 600 s of wall time, which a loaded host can reach with far
-  less CPU time.
+  run is stopped at 600 s of wall time, which a loaded host can reach with
+  far less CPU time.
