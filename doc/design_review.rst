@@ -1844,6 +1844,34 @@ were shown with a failing case.
      - ``make test-cmd`` (``fenced_error`` now follows its failed grow with
        a failed RANGE_DISABLE and a failed flush, and failed before the
        change)
+   * - DR-176
+     - Heat candidates wait in a two-entry buffer in ``hic_mig``, so that
+       ``hc_demote_ready`` and ``hc_promote_ready`` come from flops. A
+       candidate taken in the cycle before ``CTRL.ENABLE`` clears would
+       start its demote or far promote after the clear, while the heat
+       queues behind it are already emptied (HIC-POL-04).
+     - minor
+     - The buffers are emptied while ``cfg_enable`` is 0 and offer nothing
+       to the contexts in those cycles.
+     - ``mig_demote_disabled`` TC-HIC-245 (fails with the buffer kept
+       through the clear); ``heat_demote``, ``heat_far_promote`` and
+       ``demote_during_walk`` on both variants
+   * - DR-177
+     - The grace counts ``gp_count`` and ``gp_frame_count`` are registered
+       in ``hic_mig_ctx`` to keep them out of the free picks. A stamp taken
+       from the registered count would be one cycle old. If the count
+       stepped in that cycle, the record would be stamped one period early
+       and could return its locations while an access dispatched before
+       the commit is still in flight (HIC-MIG-03).
+     - major
+     - Stamps take the counts as they arrive, and only the waits compare
+       with the registered counts. A record stamped in one cycle sees a
+       difference of zero in the next, and its wait ends at most one cycle
+       after its second period.
+     - migration checker (``free_after_grace``, ``free_frame_grace``,
+       ``free_chunk_grace``) in every unit and top-level run;
+       ``mig_record_wait`` TC-HIC-180, ``promote_load_grace`` on both
+       variants
 
 The status of every test named above (built and run in ``make test``,
 pending, or planned) is given in the Hualpen-IMC Verification Plan,

@@ -717,6 +717,15 @@ frames are at the reserve is refused by ``hic_alloc`` (``aq_walker``), and
 its context releases the lock and sends the move back in the same way, as
 skipped, so that the walker pauses on it rather than ending the walk.
 
+Heat candidates enter ``hic_mig`` through two-entry FIFOs, one for demotes
+and, in variant F, one for far promotes. ``hc_demote_ready`` and
+``hc_promote_ready`` are the not-full flags of these FIFOs, so no input of
+``hic_mig`` reaches them, and a candidate is offered to the contexts one cycle
+after it is taken. The FIFOs are emptied while ``cfg_enable`` is 0, as the
+heat queues are, so a candidate taken before ``CTRL.ENABLE`` clears never
+starts after it (Hualpen-IMC Design Review, DR-176). Every drop check and
+start rule below applies to the FIFO head.
+
 Demote candidates are dropped before they take a context when their page lies
 in a disabled range or in the range of a running INIT. The commit keeps its
 own check of the disabled ranges.
@@ -742,7 +751,10 @@ The free record of a commit or release is written to a record RAM with the
 operation, one record a context, and the context keeps the ``gp_count`` of
 its result beside it. The record goes to the free queue only once that count
 has advanced by two, so every record in the queue is ripe and the queue
-drains at the allocator's rate. A context may take a new lock as soon as its
+drains at the allocator's rate. Stamps take ``gp_count`` and
+``gp_frame_count`` as they arrive, while every grace wait compares them with
+copies registered one cycle late, so a wait ends at most one cycle after its
+second period (DR-177). A context may take a new lock as soon as its
 result arrives, but its next commit waits until its previous record has left
 the RAM. A commit therefore waits at most for its own context's last grace
 period, never for the frees of other pages.

@@ -1443,6 +1443,16 @@ result is given in the README.
        zero page's frame must hold zeros. The migration checker follows
        every record through the grace queues.
      - HIC-MIG-03, HIC-MIG-11, HIC-MIG-14
+   * - ``mig_demote_disabled``
+     - TC-HIC-245
+     - built
+     - Migration unit testbench (``make test-mig``, ``demote_disabled`` on
+       seed 1). ``cfg_enable`` falls in the cycle after a demote candidate is
+       taken and rises 40 cycles later. No demote may issue an ACQUIRE in
+       the 80 cycles that follow, and the unit must be idle at their end. A
+       second candidate of the same all-zero page must then demote it with
+       one ACQUIRE, leave a zero entry and free its frame.
+     - HIC-POL-04, HIC-MIG-02
    * - ``random_mig_sched_full``
      - TC-HIC-195
      - seeds
@@ -1677,7 +1687,7 @@ test cases.
        elab`` (Section 6)
    * - HIC-POL-01 to HIC-POL-04
      - TC-HIC-35, TC-HIC-48, TC-HIC-73, TC-HIC-100 to TC-HIC-103, TC-HIC-106,
-       TC-HIC-165
+       TC-HIC-165, TC-HIC-245
    * - HIC-CMD-01 to HIC-CMD-03
      - TC-HIC-47
    * - HIC-CMD-04, HIC-CMD-13

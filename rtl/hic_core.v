@@ -1735,6 +1735,7 @@ module hic_core #(
       .pol_demote_th    (pol_demote_th),
       .epoch_low        (epoch[7:0]),
       .epoch_tick       (epoch_tick),
+      .cfg_enable       (cfg_enable),
       .cfg_host_pages   (cfg_host_pages),
       .cfg_tt_base      (cfg_tt_base),
       .cfg_mgd_base     (cfg_mgd_base),

@@ -233,6 +233,7 @@ module hic_mig #(
     input wire [            7:0] pol_demote_th,
     input wire [            7:0] epoch_low,
     input wire                   epoch_tick,
+    input wire                   cfg_enable,
     input wire [`HIC_PAGE_W-1:0] cfg_host_pages,
     input wire [`HIC_PAGE_W-1:0] cfg_tt_base,
     input wire [`HIC_PAGE_W-1:0] cfg_mgd_base,
@@ -375,6 +376,76 @@ module hic_mig #(
   );
 
   // ----------------------------------------------------------------------------
+  // Candidate buffers
+  // ----------------------------------------------------------------------------
+  // Heat candidates wait in two-entry FIFOs, so hc_demote_ready and
+  // hc_promote_ready come from flops and a candidate page never reaches them.
+  // The buffers are emptied while CTRL.ENABLE is 0, as the heat queues are.
+  wire                   cand_demote_valid;
+  wire                   cand_demote_ready;
+  wire [`HIC_PAGE_W-1:0] cand_demote_page;
+  wire                   demote_buffer_full;
+  wire                   demote_buffer_empty;
+  wire [            1:0] demote_buffer_count;
+
+  hic_fifo #(
+      .WIDTH(`HIC_PAGE_W),
+      .DEPTH(2)
+  ) u_demote_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (hc_demote_valid && hc_demote_ready),
+      .push_data(hc_demote_page),
+      .full     (demote_buffer_full),
+      .pop      (!demote_buffer_empty && (cand_demote_ready || !cfg_enable)),
+      .pop_data (cand_demote_page),
+      .empty    (demote_buffer_empty),
+      .count    (demote_buffer_count)
+  );
+
+  assign hc_demote_ready   = !demote_buffer_full;
+  assign cand_demote_valid = !demote_buffer_empty && cfg_enable;
+
+  wire                   cand_promote_valid;
+  wire                   cand_promote_ready;
+  wire [`HIC_PAGE_W-1:0] cand_promote_page;
+
+  generate
+    if (FAR_EN != 0) begin : g_promote_buffer
+      wire       promote_buffer_full;
+      wire       promote_buffer_empty;
+      wire [1:0] promote_buffer_count;
+
+      hic_fifo #(
+          .WIDTH(`HIC_PAGE_W),
+          .DEPTH(2)
+      ) u_promote_buffer (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (hc_promote_valid && hc_promote_ready),
+          .push_data(hc_promote_page),
+          .full     (promote_buffer_full),
+          .pop      (!promote_buffer_empty && (cand_promote_ready || !cfg_enable)),
+          .pop_data (cand_promote_page),
+          .empty    (promote_buffer_empty),
+          .count    (promote_buffer_count)
+      );
+
+      assign hc_promote_ready   = !promote_buffer_full;
+      assign cand_promote_valid = !promote_buffer_empty && cfg_enable;
+      wire unused_promote_count = ^promote_buffer_count;
+    end else begin : g_no_promote_buffer
+      // variant N has no far tier, so every candidate is dropped
+      assign hc_promote_ready   = 1'b1;
+      assign cand_promote_valid = 1'b0;
+      assign cand_promote_page  = {`HIC_PAGE_W{1'b0}};
+      wire unused_promote = ^{hc_promote_valid, hc_promote_page, cand_promote_ready};
+    end
+  endgenerate
+
+  wire unused_demote_count = ^demote_buffer_count;
+
+  // ----------------------------------------------------------------------------
   // Far promotes
   // ----------------------------------------------------------------------------
   // A hot far page is moved as a walker move of the context block, so it
@@ -400,7 +471,7 @@ module hic_mig #(
       far_event[index] = md_valid && md_end && far_busy_reg[index] &&
           (far_ctx_reg[index*CTX_W+:CTX_W] == md_ctx);
       far_match[index] = far_busy_reg[index] &&
-          (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == hc_promote_page);
+          (far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] == cand_promote_page);
     end
   end
 
@@ -410,19 +481,19 @@ module hic_mig #(
   // move events name one move per page. Candidates still start while a
   // FAR_DRAIN runs, because a drain walk that finds the page locked waits for
   // the promote and moves the page itself if it stays far.
-  wire far_in_init = ini_valid && (hc_promote_page >= ini_first) &&
-      ({1'b0, hc_promote_page} < {1'b0, ini_first} + {1'b0, ini_count});
+  wire far_in_init = ini_valid && (cand_promote_page >= ini_first) &&
+      ({1'b0, cand_promote_page} < {1'b0, ini_first} + {1'b0, ini_count});
   wire far_drop = (FAR_EN == 0) || !pol_en[3] || (far_state == `HIC_FAR_OFFLINE) || far_in_init ||
       (|far_match);
   wire far_open = (al_frames > pol_frame_low_wm) && (|far_free) && !ms_valid;
 
-  assign ctx_ms_valid     = ms_valid || (hc_promote_valid && !far_drop && far_open);
-  assign ctx_ms_kind      = ms_valid ? ms_kind : `HIC_MK_PROMOTE_FAR;
-  assign ctx_ms_page      = ms_valid ? ms_page : hc_promote_page;
-  assign ms_ready         = ctx_ms_ready;
-  assign hc_promote_ready = far_drop || (far_open && ctx_ms_ready);
+  assign ctx_ms_valid       = ms_valid || (cand_promote_valid && !far_drop && far_open);
+  assign ctx_ms_kind        = ms_valid ? ms_kind : `HIC_MK_PROMOTE_FAR;
+  assign ctx_ms_page        = ms_valid ? ms_page : cand_promote_page;
+  assign ms_ready           = ctx_ms_ready;
+  assign cand_promote_ready = far_drop || (far_open && ctx_ms_ready);
 
-  wire far_start = hc_promote_valid && !far_drop && far_open && ctx_ms_ready;
+  wire far_start = cand_promote_valid && !far_drop && far_open && ctx_ms_ready;
 
   always @(posedge clk) begin : b_far_moves
     integer index;
@@ -434,7 +505,7 @@ module hic_mig #(
       for (index = 0; index < FarMoves; index = index + 1) begin
         if (far_start && far_slot[index]) begin
           far_busy_reg[index] <= 1'b1;
-          far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] <= hc_promote_page;
+          far_page_reg[index*`HIC_PAGE_W+:`HIC_PAGE_W] <= cand_promote_page;
           far_ctx_reg[index*CTX_W+:CTX_W] <= ctx_ms_ctx;
         end else if (far_event[index]) begin
           far_busy_reg[index] <= 1'b0;
@@ -540,9 +611,9 @@ module hic_mig #(
       .ini_valid        (ini_valid),
       .ini_first        (ini_first),
       .ini_count        (ini_count),
-      .hc_demote_valid  (hc_demote_valid),
-      .hc_demote_ready  (hc_demote_ready),
-      .hc_demote_page   (hc_demote_page),
+      .hc_demote_valid  (cand_demote_valid),
+      .hc_demote_ready  (cand_demote_ready),
+      .hc_demote_page   (cand_demote_page),
       .pol_demote_budget(pol_demote_budget),
       .pol_frame_low_wm (pol_frame_low_wm),
       .pol_frame_high_wm(pol_frame_high_wm),

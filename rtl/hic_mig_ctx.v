@@ -1113,6 +1113,27 @@ module hic_mig_ctx #(
   end
 
   // ----------------------------------------------------------------------------
+  // Grace counts
+  // ----------------------------------------------------------------------------
+  // Stamps take the counts as they arrive, and every wait compares them with
+  // the counts one cycle late. A record or copy stamped in a cycle therefore
+  // sees a difference of zero in the next one, and a wait ends one cycle after
+  // its second period at the latest, which keeps the count inputs out of the
+  // free picks.
+  reg [GraceW-1:0] gp_count_reg;
+  reg [GraceW-1:0] gp_frame_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gp_count_reg       <= {GraceW{1'b0}};
+      gp_frame_count_reg <= {GraceW{1'b0}};
+    end else begin
+      gp_count_reg       <= gp_count;
+      gp_frame_count_reg <= gp_frame_count;
+    end
+  end
+
+  // ----------------------------------------------------------------------------
   // Context state update
   // ----------------------------------------------------------------------------
   wire grace_wait_any;
@@ -1453,7 +1474,7 @@ module hic_mig_ctx #(
           end
 
           // grace wait, then allocate or start
-          if ((phase[c] == PhGrace) && ((gp_frame_count - grace_stamp[c]) >= 4'd2)) begin
+          if ((phase[c] == PhGrace) && ((gp_frame_count_reg - grace_stamp[c]) >= 4'd2)) begin
             phase[c] <= (have[c] < need[c]) ? PhAlloc : PhStart;
           end
 
@@ -1542,7 +1563,7 @@ module hic_mig_ctx #(
   always @(*) begin : b_free_ready
     integer c;
     for (c = 0; c < Ctxs; c = c + 1) begin
-      free_due[c] = (((free_frame[c] ? gp_frame_count : gp_count) - free_stamp[c]) >= 4'd2);
+      free_due[c] = (((free_frame[c] ? gp_frame_count_reg : gp_count_reg) - free_stamp[c]) >= 4'd2);
       free_ready[c] = free_pend[c] && (!free_grace[c] || free_ripe[c] || free_due[c]);
       free_leave[c] = free_pend[c] &&
           (free_ready[c] ? ff_room : free_frame[c] ? !fq_full : !cq_full);
@@ -1634,8 +1655,8 @@ module hic_mig_ctx #(
   // Records enter a queue in the order they leave their contexts, not in
   // stamp order, so a head that is not yet due can hold back a record behind
   // it by at most one period.
-  wire fq_due = !fq_empty && ((gp_frame_count - fq_head[QueueW-1-:GraceW]) >= 4'd2);
-  wire cq_due = !cq_empty && ((gp_count - cq_head[QueueW-1-:GraceW]) >= 4'd2);
+  wire fq_due = !fq_empty && ((gp_frame_count_reg - fq_head[QueueW-1-:GraceW]) >= 4'd2);
+  wire cq_due = !cq_empty && ((gp_count_reg - cq_head[QueueW-1-:GraceW]) >= 4'd2);
 
   // due heads take turns into the return queue, behind a record read from a
   // context

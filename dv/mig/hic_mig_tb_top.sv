@@ -112,6 +112,7 @@ module hic_mig_tb_top;
   logic [27:0] hc_demote_page = 0;
   logic hc_promote_valid = 0, hc_promote_ready;
   logic [27:0] hc_promote_page = 0;
+  logic cfg_enable = 1;
   logic fq_valid, fq_write, fqr_ready;
   logic [33:0] fq_addr;
   logic [5:0] fq_slot;
@@ -318,6 +319,7 @@ module hic_mig_tb_top;
       .pol_demote_th(8'd255),
       .epoch_low(8'd0),
       .epoch_tick(1'b0),
+      .cfg_enable(cfg_enable),
       .cfg_host_pages(28'h1000),
       .cfg_tt_base(28'h10),
       .cfg_mgd_base(MgdBase),
@@ -562,6 +564,7 @@ module hic_mig_tb_top;
   bit wait_window = 0;
   int commits_seen = 0;
   int releases_seen = 0;
+  int demote_acquires = 0;
   longint wf_due = -1;
   int wf_bank = 0;
   int locked_results = 0;
@@ -617,6 +620,7 @@ module hic_mig_tb_top;
             if (mo_kind[l*4+:4] == `HIC_MK_DEMOTE) demote_ctx = r.ctx;
           end
         end
+        if (r.code == `HIC_OP_ACQUIRE && mo_kind[l*4+:4] == `HIC_MK_DEMOTE) demote_acquires++;
         if (r.code == `HIC_OP_COMMIT) commits_seen++;
         if (r.code == `HIC_OP_RELEASE) releases_seen++;
         if (r.code == `HIC_OP_ACQUIRE) begin
@@ -1801,6 +1805,37 @@ module hic_mig_tb_top;
       for (int li = 0; li < 64; li++) check_forward(8'h80 + 8'(li), '0, 1);
       check_entry(PageRead, comp_entry(700, 11, 12));
       check_errors(`HIC_EC_MALFORMED, PageRead, 1);
+    end else if (test_name == "demote_disabled") begin
+      // A candidate taken in the cycle CTRL.ENABLE clears waits in the
+      // candidate buffer, which is emptied, so it takes no lock even after
+      // the block is enabled again. A later candidate of the same page
+      // demotes it.
+      hc_demote_valid <= 1;
+      hc_demote_page  <= PageDemote;
+      do @(posedge clk); while (!hc_demote_ready);
+      hc_demote_valid <= 0;
+      cfg_enable      <= 0;
+      repeat (40) @(posedge clk);
+      cfg_enable <= 1;
+      repeat (40) @(posedge clk);
+      if (demote_acquires != 0 || !mig_idle) begin
+        $display("FAIL mig %s seed=%0d %0d demote ACQUIREs, idle=%0d after the disable",
+                 test_name, seed, demote_acquires, mig_idle);
+        errors++;
+      end
+      for (int k = 0; k < 64; k++) mem[frame_line('h952, k)] = '0;
+      comp_lines  = 0;
+      comp_status = `HIC_CS_ZERO;
+      demote(PageDemote);
+      wait_idle(0, 1);
+      if (demote_acquires != 1) begin
+        $display("FAIL mig %s seed=%0d %0d demote ACQUIREs after the enable", test_name, seed,
+                 demote_acquires);
+        errors++;
+      end
+      check_entry(PageDemote, '0);
+      check_frees(0, 1, 'h952);
+      check_errors(8'h00, 0, 0);
     end else if (test_name == "demote_incomp_nospace") begin
       // the third chunk cannot be allocated and the block then overflows: the
       // page stays near with its incompressible flag set

@@ -20,7 +20,7 @@ MIG_RUNS := smoke:1 smoke:2 smoke:3 promote_err:1 promote_err:2 read_retry:1 mal
             commit_miss:1 commit_wait:1 commit_wait:2 dj_merge:1 dj_merge:2 dj_burst:1 dj_join:1 dj_join:2 walker_locked:1 walker_locked:2 \
             frame_bound:1 demote_pinned:1 demote_pinned:2 demote_abort:1 demote_abort:2 \
             evacuate_left:1 evacuate_left:2 acquire_reuse:1 acquire_reuse:2 \
-            record_wait:1 record_wait:2
+            record_wait:1 record_wait:2 demote_disabled:1
 
 MIG_COMMON   := hic_secded_check hic_secded_enc hic_secded_dec hic_entry_enc hic_entry_dec hic_fifo hic_fifo_ram \
                 hic_prefix_or hic_prio_enc hic_rr_arb hic_ram_sp hic_ram_1r1w hic_heat_decay
