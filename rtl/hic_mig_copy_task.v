@@ -278,10 +278,26 @@ module hic_mig_copy_task #(
   wire [TaskW-1:0] go_task_full = {{PadW{1'b0}}, go_task};
   wire [TaskW-1:0] cs_task = {{PadW{1'b0}}, cs_ctx};
 
+  // A decompressor job gives its lines in order from line 0, so the next
+  // line of a live task is its output count, and each task forms its drop and
+  // trigger answers from its own state. The job then selects one bit of
+  // each, and the engine's output line stays off xo_ready.
+  reg [Tasks-1:0] xo_drop_task;
+  reg [Tasks-1:0] xo_trig_task;
+
+  always @(*) begin : b_xo_task
+    integer i;
+    for (i = 0; i < Tasks; i = i + 1) begin
+      xo_drop_task[i] = !(t_active[i] && (t_mode[i] == ModePromote)) || t_bad[i] || t_werr[i] ||
+          (t_out_count[i] < t_skip[i]);
+      xo_trig_task[i] = t_trig[i] && ({1'b0, t_trig_line[i]} == t_out_count[i]);
+    end
+  end
+
+  wire [Tasks-1:0] xo_job_hot = {{(Tasks - 1) {1'b0}}, 1'b1} << xo_job;
   wire xo_live = t_active[xo_job] && (t_mode[xo_job] == ModePromote);
-  assign xo_drop = !xo_live || t_bad[xo_job] || t_werr[xo_job] ||
-      ({1'b0, xo_line} < t_skip[xo_job]);
-  assign xo_trig_hit = t_trig[xo_job] && (xo_line == t_trig_line[xo_job]);
+  assign xo_drop     = |(xo_drop_task & xo_job_hot);
+  assign xo_trig_hit = |(xo_trig_task & xo_job_hot);
 
   assign co_live = t_active[co_task] && (t_mode[co_task] == ModeDemote) && !c_nospace[co_ctx];
 

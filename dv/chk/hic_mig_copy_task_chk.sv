@@ -14,7 +14,10 @@ module hic_mig_copy_task_chk #(
     input wire              ev_active,
     input wire              xj_load,
     input wire              xj_background_asks,
-    input wire              xj_background_offer
+    input wire              xj_background_offer,
+    input wire              xo_valid,
+    input wire              xo_live,
+    input wire              xo_in_order
 );
 
   default clocking cb @(posedge clk);
@@ -45,6 +48,12 @@ module hic_mig_copy_task_chk #(
 
   cover property (xj_load && xj_background_offer && urgent_run == 3'd3);
 
+  // The drop and trigger answers take a live task's next line from its
+  // output count, which holds only while each job gives its lines in order
+  // from line 0.
+  output_line_in_order :
+  assert property (xo_valid && xo_live |-> xo_in_order);
+
 endmodule
 
 bind hic_mig_copy_task hic_mig_copy_task_chk #(
@@ -59,5 +68,8 @@ bind hic_mig_copy_task hic_mig_copy_task_chk #(
     .ev_active(t_active[ev_task]),
     .xj_load  (xj_load),
     .xj_background_asks(|(xj_want & ~t_urgent)),
-    .xj_background_offer(xj_background_offer)
+    .xj_background_offer(xj_background_offer),
+    .xo_valid (xo_valid),
+    .xo_live  (xo_live),
+    .xo_in_order({1'b0, xo_line} == t_out_count[xo_job])
 );
