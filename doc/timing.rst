@@ -153,7 +153,9 @@ variant F (Section 1.2), by the unit step of ``make synth-top VARIANT=f``
 ``hic_mcache`` these parameters are the unit defaults, so each run is that of
 ``make synth UNIT=<unit>`` with another output folder. ``hic_mig`` maps with
 ``FAR_EN=1`` here. Its unit defaults (``FAR_EN=0``, variant N) are given in
-the text below the tables with the other variant N units.
+the text below the tables with the other variant N units. The ``hic_mig``
+rows come from ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, which has the
+parameters of that unit step, on the RTL after the changes of Section 5.5.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -164,7 +166,7 @@ Unit                Cells     Flops   Macros                                    
 ==================  ========  ======  ==========================================  =========  ==========
 ``hic_lock``        207,471   19,956  16 fakeregfile_128x64,                      26,069     7,040
                                       32 fakeregfile_32x46
-``hic_mig``         267,564   41,777  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,794     10,728
+``hic_mig``         269,137   41,907  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,921     10,728
 ``hic_heat``        9,150     1,690   none                                        1,424      0
 ``hic_far``         47,761    8,599   6 fakeregfile_32x46                         6,865      494
 ``hic_alloc``       84,770    13,100  none                                        11,869     0
@@ -188,8 +190,7 @@ Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        57.3     -32.9  ``dp_tag`` input into the write enable of a ``u_hold`` deadline
                                     register file
-``hic_mig``         -122.5   -34.9  ``hc_promote_page`` input through the far promote drop to
-                                    ``hc_demote_ready``
+``hic_mig``         340.4    -34.9  ``xo_job`` input into the pending count of ``u_copy.u_task``
 ``hic_heat``        700.8    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         360.9    -34.0  ``fq_addr`` input to ``fq_ready`` output
 ``hic_alloc``       54.1     -14.1  ``ab_bound`` input through the frame pool growth into
@@ -212,7 +213,7 @@ unit defaults there, so those two runs are ``make synth UNIT=hic_mig`` and
 Unit                Cells     Flops   Setup    Hold   Worst setup path
 ==================  ========  ======  =======  =====  ==========================================================
 ``hic_lock``        206,656   19,793  90.9     -32.9  ``dp_tag`` input into a ``u_hold`` deadline register file
-``hic_mig``         264,045   41,336  71.5     -34.9  ``hc_demote_page`` input to ``hc_demote_ready`` output
+``hic_mig``         264,995   41,405  333.4    -34.9  ``dj_entry`` input into the reply queue head of ``u_dj``
 ``hic_heat``        7,308     1,324   731.9    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_alloc``       84,434    13,051  115.9    -14.1  ``ab_bound`` input into ``frame_free_reg``
 ``hic_cfg``         24,743    5,243   888.4    12.2   ``rst_n`` input to ``irq`` output
@@ -232,10 +233,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   57      ``dp_tag[22]``                              ``u_hold`` deadline register file
 ``hic_lock``    reg2out  1,261   ``busy`` flops                              ``fd_pop``
 ``hic_lock``    reg2reg  782     ``busy`` flops                              ``u_hold`` deadline register file
-``hic_mig``     in2out   -122    ``hc_promote_page[1]``                      ``hc_demote_ready``
-``hic_mig``     in2reg   2       ``gp_frame_count[0]``                       ``u_ctx.fp_route_reg``
-``hic_mig``     reg2out  511     ``ax_first``                                ``hc_demote_ready``
-``hic_mig``     reg2reg  611     ``u_copy.u_line.u_demote_out``              ``u_copy.u_line.u_demote_addr``
+``hic_mig``     in2out   413     ``co_ctx[0]``                               ``co_ready``
+``hic_mig``     in2reg   340     ``xo_job[1]``                               ``u_copy.u_task.t_pending``
+``hic_mig``     reg2out  720     ``u_copy.u_task.t_demand``                  ``co_ready``
+``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward`` storage
 ``hic_port``    in2out   684     ``rst_n``                                   ``s1_bvalid``
 ``hic_port``    in2reg   121     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
 ``hic_port``    reg2out  1,396   ``u_rd0.place_wait_reg``                    ``s0_arready``
@@ -1044,8 +1045,8 @@ Unit            Path                                        Slack   Change      
 ``hic_mig``     ``ctx_waited`` input through the urgent     -483    held contexts registered in                 met
                 groups of the copy picks into                       ``hic_mig_copy``
                 ``u_copy.s_line``
-``hic_mig``     ``hc_promote_page`` input through the far   -0.3    none                                        3
-                promote drop to ``hc_demote_ready``
+``hic_mig``     ``hc_promote_page`` input through the far   -122.5  heat candidate FIFOs in ``hic_mig``         met
+                promote drop to ``hc_demote_ready``                 (Section 5.5)
 ``hic_mig``     ``xj_spare`` input through the job pick     -314    spare flag registered in                    met
                 into ``u_copy.xj_demand_reg``                       ``hic_mig_copy``
 ``hic_port``    ``rr_valid`` input into                     -534    completion lanes decoded per burst in       met
@@ -1093,8 +1094,9 @@ budget. The far-tier end lines of ``hic_alloc`` are sums of geometry inputs
 that are registered every cycle, so the sums are now registered beside them
 from the same inputs and the checks see the same values in the same cycle.
 The ``hc_promote_page`` path missed by 0.3 to 5 ps between two port budgets
-in those runs, by 76.4 ps in the run of Section 5.4 and by 122.5 ps on this landing's RTL,
-and in the block it runs from the promote queue of ``hic_heat``. The
+in those runs, by 76.4 ps in the run of Section 5.4 and by 122.5 ps on this landing's RTL
+before the change of Section 5.5, which removed it. In the block it ran from
+the promote queue of ``hic_heat``. The
 ``xj_spare`` path of ``hic_mig`` appeared behind the ``ctx_waited`` path once
 that was fixed, and the ``hic_port`` paths appeared in the module-by-module
 mapping of this landing.
@@ -1298,7 +1300,56 @@ queue through the select between the copier and the decompress-only jobs. A run 
 parameters, made for the whole-variant timing of Section 3, gave -857.7 ps
 on ``xo_ready`` and -45.9 ps on the ``hc_promote_page`` path.
 
-5.5 Earlier landings
+5.5 ``hic_mig`` candidate handshake and grace counts
+-----------------------------------------------------
+
+``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1`` missed 3.0 ns by 122.5 ps on
+the RTL before this change, from ``hc_promote_page`` through the far promote
+drop and the context start rules to ``hc_demote_ready``, between two port
+budgets. The demote ready also took the drop checks of ``hc_demote_page``
+against the INIT and disabled ranges and the ``ps_valid`` input in the same
+cycle. Each heat candidate stream now enters a two-entry FIFO in ``hic_mig``,
+and both readies are the not-full flags of the FIFOs (Hualpen-IMC
+Microarchitecture, Section 7.1, and Hualpen-IMC Design Review, DR-176). The
+in2reg path of 2 ps ran from ``gp_frame_count`` through the due compares of
+the 32 free records and the free pick into ``u_ctx.fp_route_reg``, and the
+grace waits now compare with counts registered one cycle late (DR-177).
+
+The first run of the same target after these two changes met the clock with
+227.0 ps, from
+``xo_job`` through the select of the task fields, the skip compare and the
+trigger compare to ``xo_ready``, and with 263.6 ps in2reg on the same select
+into the done arbiter of ``u_copy.u_task``. Each task now forms its drop and
+trigger answers from its own output count, because a job gives its lines in
+order from line 0, and ``xo_job`` selects one bit of each, so ``xo_line``
+no longer reaches ``xo_ready``. Two forms that still compared ``xo_line``
+in every task gave 364.0 ps (a 64-way mux of the answers) and 345.0 ps (a
+one-hot select) from ``xo_line`` to ``xo_drop`` between two port budgets in
+``make synth UNIT=hic_mig_copy_task``, and neither was kept.
+
+The following table gives the worst setup slack of each path group, in
+picoseconds, before the changes (Sections 2 and 2.1 of the previous landing)
+and after them, with the unit defaults (``FAR_EN=0``), with ``FAR_EN=1`` and
+at the reduced sizes of the layout runs, ``make synth UNIT=hic_mig
+SYN_PARAMS="FAR_EN=1 CONTEXTS=4 RESERVE=2 TASKS=8 SLOTS=32 DJ_JOBS=2 CTX_W=2
+TASK_W=3"``.
+
+=========  ========  ===========  ===========  ===========
+Group      Before F  After N      After F      Reduced F
+=========  ========  ===========  ===========  ===========
+in2out     -122.5    403.4        412.8        604.7
+in2reg     2         333.4        340.4        517.0
+reg2out    511       754.7        719.9        979.2
+reg2reg    611       577.2        558.0        838.4
+=========  ========  ===========  ===========  ===========
+
+The worst hold slack is -34.9 ps in the full-size runs and -1.5 ps at the
+reduced sizes, where the unit maps to 167,975 cells with 45
+``fakeregfile_32x46``. The FIFOs and the registered counts add 130 flops
+at full size. The linked variants of Section 3.6 were not timed again
+after these changes, and their ``hic_mig`` rows give the RTL before them.
+
+5.6 Earlier landings
 --------------------
 
 The first run of ``hic_lock_grace`` missed the clock by 7,424 ps, on its two

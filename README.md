@@ -391,7 +391,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+120.9), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with its defaults (+71.5) and misses with `FAR_EN=1` (-122.5, `hc_promote_page` to `hc_demote_ready` between two port budgets) | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+120.9), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with `FAR_EN=1` (+340.4) and with its defaults (+333.4), mapped by `make synth UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, which the linked runs above predate | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
@@ -731,10 +731,10 @@ Figures and checks that are missed or not run:
   `make synth-top VARIANT=f` and `VARIANT=n` on this landing's RTL, which
   are the runs of `make synth UNIT=<unit>` for `hic_lock`, `hic_port` and
   `hic_mcache` in variant F and for `hic_mig` and `hic_alloc` in variant
-  N): only `hic_mig` with `FAR_EN=1` misses, by 122.5 ps from
-  `hc_promote_page` to `hc_demote_ready` between two port budgets, and its
-  `gp_frame_count` path into the free pick of `hic_mig_ctx` meets with
-  2.3 ps. With its defaults it meets the clock with 71.5 ps. Mapping
+  N): every unit meets the clock. `hic_mig` was mapped again by `make synth
+  UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, and
+  meets with 340.4 ps (`FAR_EN=1`) and 333.4 ps (its defaults), with at
+  least 333 ps in every path group. Mapping
   module by module gives no optimization across module boundaries, and ABC
   runs with no delay target. Hold slack before placement is -35 ps in
   `hic_port`, `hic_mig`, `hic_arb` and the linked variants, -34 ps in
