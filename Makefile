@@ -211,6 +211,31 @@ mutants:
 # Synthesis
 # ----------------------------------------------------------------------------
 
+# make synth maps every unit of both variants at full size, links each
+# variant and times it (Hualpen-IMC Timing, Section 1.2), SYN_JOBS units at a
+# time. It fails when a linked variant has negative setup slack or no timing
+# summary. Hold is timed by the layout, whose clock tree it depends on.
+# make synth UNIT=<module> maps and times one module alone.
+SYN_JOBS      ?= 3
+SYN_SHARED    := hic_port hic_mcache hic_comp hic_decomp hic_arb
+
+ifeq ($(origin UNIT),command line)
+synth: synth-unit
+else
+synth:
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-top VARIANT=f
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-top VARIANT=n \
+	  $(foreach unit,$(SYN_SHARED),TOP_NETLIST_$(unit)=$(BUILD_DIR)/synth/top_f/$(unit)/netlist.v)
+	@status=0; \
+	for variant in f n; do \
+	  wns=$$(sed -n 's/^wns_ps *//p' $(BUILD_DIR)/synth/top_$$variant/summary.txt 2>/dev/null); \
+	  if [ -z "$$wns" ]; then verdict=FAIL; wns="no summary"; \
+	  elif awk "BEGIN { exit !($$wns < 0) }"; then verdict=FAIL; else verdict=pass; fi; \
+	  echo "synth hic_top_$$variant: worst setup slack $$wns ps: $$verdict"; \
+	  [ $$verdict = pass ] || status=1; \
+	done; exit $$status
+endif
+
 UNIT          ?= hic_top_n
 SYN_PARAMS    ?=
 SYN_OUT       ?= $(BUILD_DIR)/synth/$(UNIT)
@@ -236,7 +261,7 @@ $(SYN_LIB_DIR)/%.lib:
 	  zcat $(ASAP7_LIB)/$*.lib.gz > $@.tmp; else cp $(ASAP7_LIB)/$*.lib $@.tmp; fi
 	mv $@.tmp $@
 
-synth: $(SYN_LIBS)
+synth-unit: $(SYN_LIBS)
 	@mkdir -p $(SYN_OUT)
 	SYN_TOP=$(UNIT) SYN_LIST="$(SYN_LIST)" SYN_OUT=$(SYN_OUT) \
 	  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
@@ -295,14 +320,14 @@ TOP_PARAMS_f_hic_heat  := FAR_EN=1 HOLD_CYCLES=0
 TOP_PARAMS_n_hic_lock  := FAR_EN=0
 TOP_PARAMS_n_hic_heat  := HOLD_CYCLES=0
 
-.PHONY: synth-sta synth-top synth-units sta-top
+.PHONY: synth-unit synth-sta synth-top synth-units sta-top
 
 synth-units: $(TOP_NETLISTS)
 
 define top_unit_rule
 $(TOP_OUT)/$(1)/netlist.v: $(filter $(RTL_DIR)/$(1).v $(RTL_DIR)/$(1)_%.v,$(SYN_SOURCES)) \
     $(SYN_COMMON) syn/synth.tcl | $(SYN_LIBS)
-	$$(MAKE) --no-print-directory synth UNIT=$(1) SYN_OUT=$(TOP_OUT)/$(1) \
+	$$(MAKE) --no-print-directory synth-unit UNIT=$(1) SYN_OUT=$(TOP_OUT)/$(1) \
 	  SYN_PARAMS="$(TOP_PARAMS_$(VARIANT)_$(1))"
 endef
 $(foreach unit,$(TOP_UNITS),$(eval $(call top_unit_rule,$(unit))))
@@ -327,3 +352,94 @@ sta-top: | $(SYN_LIBS)
 	@echo "sta-top: port-only models: $(if $(TOP_BLACKBOX),$(TOP_BLACKBOX),none)"
 	$(MAKE) --no-print-directory synth-sta UNIT=hic_top_$(VARIANT) SYN_OUT=$(TOP_OUT) \
 	  SYN_NETLISTS="$(TOP_NETLIST) $(TOP_NETLISTS) $(TOP_STUBS)"
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+# make pnr lays out every unit of both variants alone in the OpenROAD flow
+# for ASAP7, with syn/pnr_config.mk and syn/hic.sdc for all of them. Units
+# with size parameters are laid out at the smallest sizes of the Interface
+# Specification, Section 2.6, as hic_core would give them for PNR_SIZES,
+# and the other units at full size. A layout passes when its sign-off check
+# (syn/pnr_check.tcl) finds every net routed, no router DRC violation and no
+# negative setup or hold slack at the WC and BC corners. PNR_JOBS layouts run
+# at once, each on PNR_CORES threads, largest first.
+PNR_DIR       := $(BUILD_DIR)/pnr
+PNR_JOBS      ?= 2
+PNR_CORES     ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+PNR_SIZES     := RD_SLOTS=2 WR_SLOTS=2 MC_SETS=2 MC_MSHRS=2 MC_WBUF=2 COMP_ENGINES=2 \
+                 DECOMP_ENGINES=2 LOCK_ENTRIES=4 LOCK_RESERVE=2 COPY_TASKS=8 COPY_SLOTS=32 \
+                 DJ_JOBS=2
+PNR_LAYOUTS   := port mig_f mig_n lock_f lock_n mcache comp decomp alloc_f alloc_n arb far \
+                 cfg_f cfg_n heat_f heat_n
+
+# Unit and parameters of each layout, with CTX_W and TASK_W as hic_core
+# derives them from LOCK_ENTRIES=4 and COPY_TASKS=8
+PNR_UNIT_port    := hic_port
+PNR_UNIT_mig_f   := hic_mig
+PNR_UNIT_mig_n   := hic_mig
+PNR_UNIT_lock_f  := hic_lock
+PNR_UNIT_lock_n  := hic_lock
+PNR_UNIT_mcache  := hic_mcache
+PNR_UNIT_comp    := hic_comp
+PNR_UNIT_decomp  := hic_decomp
+PNR_UNIT_alloc_f := hic_alloc
+PNR_UNIT_alloc_n := hic_alloc
+PNR_UNIT_arb     := hic_arb
+PNR_UNIT_far     := hic_far
+PNR_UNIT_cfg_f   := hic_cfg
+PNR_UNIT_cfg_n   := hic_cfg
+PNR_UNIT_heat_f  := hic_heat
+PNR_UNIT_heat_n  := hic_heat
+
+PNR_MIG          := CONTEXTS=4 RESERVE=2 TASKS=8 SLOTS=32 DJ_JOBS=2 CTX_W=2 TASK_W=3
+PNR_PARAMS_port    := RD_SLOTS=2 WR_SLOTS=2
+PNR_PARAMS_mig_f   := FAR_EN=1 $(PNR_MIG)
+PNR_PARAMS_mig_n   := FAR_EN=0 $(PNR_MIG)
+PNR_PARAMS_lock_f  := FAR_EN=1 ENTRIES=4 CTX_W=2
+PNR_PARAMS_lock_n  := FAR_EN=0 ENTRIES=4 CTX_W=2
+PNR_PARAMS_mcache  := SETS=2 MSHRS=2 WBUF=2 CTX_W=2
+PNR_PARAMS_comp    := ENGINES=2 CTX_W=2
+PNR_PARAMS_decomp  := ENGINES=2 JOB_W=3
+PNR_PARAMS_alloc_f := FAR_EN=1
+PNR_PARAMS_alloc_n := FAR_EN=0
+PNR_PARAMS_cfg_f   := FAR_EN=1
+PNR_PARAMS_heat_f  := FAR_EN=1 HOLD_CYCLES=0
+PNR_PARAMS_heat_n  := HOLD_CYCLES=0
+
+PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/pnr_config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+                 PNR_LAYOUT=$(1) PNR_UNIT=$(PNR_UNIT_$(1)) PNR_PARAMS="$(PNR_PARAMS_$(1))" \
+                 NUM_CORES=$(PNR_CORES)
+PNR_CHECK_FILE = $(PNR_DIR)/reports/asap7/hic/$(1)/hic_check.txt
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_LAYOUTS))
+
+# Every layout runs to its end before the summary, so one failure does not
+# hide another. A layout without a check result fails.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_LAYOUTS))
+	@status=0; \
+	for layout in $(PNR_LAYOUTS); do \
+	  file=$(PNR_DIR)/reports/asap7/hic/$$layout/hic_check.txt; \
+	  result=$$(sed -n 's/^result *//p' $$file 2>/dev/null); \
+	  echo "pnr $$layout: $${result:-FAIL (no check result)}"; \
+	  [ "$$result" = pass ] || status=1; \
+	done; exit $$status
+
+define pnr_rule
+pnr-$(1):
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(call PNR_CHECK_FILE,$(1))
+	@echo "pnr $(1): $(PNR_UNIT_$(1)) $(PNR_PARAMS_$(1)), log in $(PNR_DIR)/$(1).log"
+	@$(call PNR_FLOW,$(1)) finish > $(PNR_DIR)/$(1).log 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/$(1).log; echo "pnr $(1): the flow stopped"; exit 1; }
+	@$(call PNR_FLOW,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=hic_check \
+	  > $(PNR_DIR)/$(1).check.log 2>&1; \
+	  cat $(call PNR_CHECK_FILE,$(1)) 2>/dev/null || \
+	  { tail -n 20 $(PNR_DIR)/$(1).check.log; echo "pnr $(1): no check result"; exit 1; }; \
+	  grep -q '^result *pass' $(call PNR_CHECK_FILE,$(1))
+endef
+$(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_rule,$(layout))))
