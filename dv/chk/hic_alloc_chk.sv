@@ -309,6 +309,7 @@ module hic_alloc_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_ALLOC
 bind hic_alloc hic_alloc_chk #(
     .FAR_EN(FAR_EN)
 ) u_alloc_chk (
@@ -360,3 +361,4 @@ bind hic_alloc hic_alloc_chk #(
     .mbr_valid     (mbr_valid),
     .mbr_src       (mbr_src)
 );
+`endif

@@ -532,6 +532,7 @@ module hic_arb_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_ARB
 bind hic_arb hic_arb_chk #(
     .RD_CREDITS     (RD_CREDITS),
     .WR_CREDITS     (WR_CREDITS),
@@ -656,3 +657,4 @@ bind hic_arb hic_arb_chk #(
     .wr_shared_used0   (u_port0.wr_shared_used),
     .wr_shared_used1   (u_port1.wr_shared_used)
 );
+`endif

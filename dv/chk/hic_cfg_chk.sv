@@ -242,6 +242,7 @@ module hic_cfg_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_CFG
 bind hic_cfg hic_cfg_chk #(
     .FAR_EN(FAR_EN)
 ) u_hic_cfg_chk (
@@ -299,3 +300,4 @@ bind hic_cfg hic_cfg_chk #(
     .policy_copied (policy_copied),
     .cfg_far_online(cfg_far_online)
 );
+`endif

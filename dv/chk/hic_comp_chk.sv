@@ -177,6 +177,7 @@ module hic_comp_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_COMP
 bind hic_comp hic_comp_chk #(
     .ENGINES(ENGINES),
     .CTX_W  (CTX_W)
@@ -206,3 +207,4 @@ bind hic_comp hic_comp_chk #(
     .out_bound(out_bound),
     .out_ctx  (out_ctx)
 );
+`endif

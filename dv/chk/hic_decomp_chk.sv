@@ -150,6 +150,7 @@ module hic_decomp_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_DECOMP
 bind hic_decomp hic_decomp_chk #(
     .ENGINES(ENGINES),
     .JOB_W  (JOB_W)
@@ -184,3 +185,4 @@ bind hic_decomp hic_decomp_chk #(
     .out_grant   (out_grant),
     .raise       (raise)
 );
+`endif

@@ -296,6 +296,7 @@ module hic_far_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_FAR
 bind hic_far hic_far_chk #(
     .ENTRIES(ENTRIES)
 ) u_far_chk (
@@ -359,6 +360,7 @@ bind hic_far hic_far_chk #(
     .m_far_rvalid (m_far_rvalid),
     .m_far_rready (m_far_rready)
 );
+`endif
 
 // ----------------------------------------------------------------------------
 // Forwarded-line merge

@@ -150,6 +150,7 @@ module hic_heat_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_HEAT
 bind hic_heat hic_heat_chk #(
     .FAR_EN     (FAR_EN),
     .HOLD_CYCLES(HOLD_CYCLES)
@@ -177,3 +178,4 @@ bind hic_heat hic_heat_chk #(
     .cfg_tt_base     (cfg_tt_base),
     .cfg_host_pages  (cfg_host_pages)
 );
+`endif

@@ -1150,6 +1150,7 @@ module hic_lock_merge_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_LOCK
 bind hic_lock hic_lock_chk #(
     .ERR_DROP_W(ERR_DROP_W),
     .ENTRIES   (ENTRIES),
@@ -1236,6 +1237,7 @@ bind hic_lock hic_lock_chk #(
     .expired_reg   (u_hold.expired_reg),
     .counted_reg   (u_grace.counted_reg)
 );
+`endif
 
 bind hic_lock_table hic_lock_table_chk #(
     .ENTRIES (ENTRIES),

@@ -436,6 +436,7 @@ module hic_mcache_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_MCACHE
 bind hic_mcache hic_mcache_chk #(
     .PARK_DEPTH(PARK_DEPTH),
     .MSHRS     (MSHRS),
@@ -530,3 +531,4 @@ bind hic_mcache hic_mcache_chk #(
     .err_sources        (err_sources),
     .err_records        (err_records)
 );
+`endif

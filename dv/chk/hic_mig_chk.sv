@@ -654,6 +654,7 @@ module hic_mig_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_MIG
 bind hic_mig hic_mig_chk #(
     .FAR_EN  (FAR_EN),
     .CONTEXTS(CONTEXTS),
@@ -754,6 +755,7 @@ bind hic_mig hic_mig_chk #(
     .ms_kind        (ms_kind),
     .ms_ctx         (ctx_ms_ctx)
 );
+`endif
 
 // ----------------------------------------------------------------------------
 // Context starts and free records

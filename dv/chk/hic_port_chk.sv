@@ -790,6 +790,7 @@ module hic_port_chk #(
 
 endmodule
 
+`ifndef HIC_GLS_PORT
 bind hic_port hic_port_chk #(
     .ERR_DROP_W(ERR_DROP_W),
     .RD_SLOTS  (RD_SLOTS),
@@ -933,6 +934,7 @@ bind hic_port hic_port_chk #(
     .err_free(u_err.err_free),
     .err_pop(u_err.err_pop)
 );
+`endif
 
 // ----------------------------------------------------------------------------
 // Far-first B pick of one write channel

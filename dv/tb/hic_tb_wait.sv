@@ -392,7 +392,11 @@ bind hic_core hic_tb_wait #(
     .ar_copy(u_mig.u_ctx.route_copy),
     .status_bits({
       3'd0,
+`ifdef HIC_GLS_ALLOC
+      1'b0,
+`else
       u_alloc.req_valid_reg,
+`endif
       u_decomp.busy_reg,
       3'd0,
       u_mig.u_copy.go_count,
