@@ -1891,3 +1891,101 @@ entry errors, compaction and range disable, frame compact as a copy
 migration, the walker's rate limits (so the 4,000-cycle bound), far errors
 during a drain, and reset (Hualpen-IMC Protocol Models, Section 11). The unit
 testbenches and the top-level tests cover these.
+
+7 Gate-level checks
+===================
+
+Each unit netlist of the layout flow is checked twice, by the targets of
+``dv/gls/gls.mk``, which ``make pnr`` calls for every layout. They are not
+part of ``make test``. A layout is named by its unit less ``hic_``, with
+``_f`` or ``_n`` where the unit's parameters differ between variants, and its
+netlist is ``build/pnr/results/asap7/hic/<layout>/6_final.v`` unless
+``GLS_NETLIST_<layout>`` names another. The cells run from the platform's
+``verilog/stdcell`` models (``*RVT*.v`` and ``empty.v``) and the RAM macros
+from ``rtl/macro``. The following table lists the checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Target
+     - ID
+     - Description
+   * - ``gls-reset-<layout>``
+     - TC-HIC-260
+     - Icarus starts every flop, cell state and macro word of the netlist at
+       X, with every input other than ``clk`` tied to 0. ``rst_n`` is held
+       low for two edges, which is what the reset gate of a unit gives it
+       for a block reset of one edge (HIC-RST-01), and then released. Every
+       control output must be 0 or 1 after the last reset edge and in each
+       of the 16 cycles after it. A control output is one whose name ends in
+       ``valid``, ``ready``, ``req``, ``want``, ``pop``, ``done``, ``tick``,
+       ``busy``, ``idle``, ``open``, ``active``, ``urgent``, ``waited``,
+       ``spare``, ``slverr``, ``online``, ``_en`` or ``_enable``, ``irq``, or
+       an event output ``ev_*``. The other outputs are payload, which may stay
+       unknown until its valid rises, and the run reports how many of them
+       are still unknown. The run fails on a missing netlist, a port line it
+       cannot read, a compile error, a netlist without control outputs, one
+       unknown control output sample, or a log without a PASS line.
+   * - ``gls-top-<layout>``
+     - TC-HIC-261
+     - The top-level testbench of Section 2 is built with the netlist in
+       place of the unit's RTL file, in the variant of the layout, and runs
+       one test on seed 1 with the reference model and every other unit's
+       checkers. The test observes ports only, and ``HIC_GLS_<UNIT>`` leaves
+       out the unit's own bound checker and the testbench's references into
+       the unit (the wait trace of ``hic_tb_wait``, the lock and migration
+       checker figures and the metadata SRAM error hooks). The units laid
+       out at full size run in the full-size block. A unit laid out at
+       reduced size runs in a block of the same sizes, set by
+       ``GLS_TB_PARAMS_<layout>``. The run fails on a missing netlist, a
+       build error, any FAIL line or failed assertion, or no result.
+
+The test of each layout drives its unit. The following table gives the
+test and the block sizes of each layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Layouts
+     - Test
+     - Block sizes
+   * - ``heat_f``, ``heat_n``
+     - ``heat_promote``
+     - full size
+   * - ``cfg_f``, ``cfg_n``
+     - ``apb_regs``
+     - full size
+   * - ``far``, ``arb``
+     - ``far_access``, ``smoke``
+     - full size
+   * - ``alloc_f``, ``alloc_n``
+     - ``demote``
+     - full size
+   * - ``port``
+     - ``smoke``
+     - ``RD_SLOTS=8 WR_SLOTS=4``
+   * - ``mcache``
+     - ``smoke``
+     - ``MC_SETS=2 MC_MSHRS=2 MC_WBUF=2 LOCK_ENTRIES=4 LOCK_RESERVE=2``
+   * - ``lock_f``, ``lock_n``
+     - ``smoke``
+     - ``LOCK_ENTRIES=4 LOCK_RESERVE=2``
+   * - ``mig_f``, ``mig_n``
+     - ``promote_read``
+     - ``LOCK_ENTRIES=4 LOCK_RESERVE=2 COPY_TASKS=8 COPY_SLOTS=32 DJ_JOBS=2``
+   * - ``comp``
+     - ``demote``
+     - ``COMP_ENGINES=2 LOCK_ENTRIES=4 LOCK_RESERVE=2``
+   * - ``decomp``
+     - ``promote_read``
+     - ``DECOMP_ENGINES=2 COPY_TASKS=8 COPY_SLOTS=32 DJ_JOBS=2``
+
+Icarus runs the netlist with zero delays and the cell flops as primitives.
+A routed netlist holds clock tree buffers, and in Icarus a flop whose clock
+passes more buffers can take the value that a flop before it took at the
+same edge. Such a race can move a value by a cycle in the reset check. In a
+probe with one flop clocked through three buffers behind another, Icarus
+showed the race and Verilator did not, so the top-level test is not affected.
+The Yosys netlists of ``make synth`` have no clock tree.

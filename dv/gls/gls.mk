@@ -28,8 +28,7 @@ GLS_CELLS       = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(wildcard $(GLS_C
 GLS_LAYOUTS    ?= heat_f heat_n cfg_f cfg_n far arb alloc_f alloc_n port mcache lock_f lock_n \
                   mig_f mig_n comp decomp
 
-# Layouts whose unit is laid out at the size the top level gives it
-GLS_TOP_LAYOUTS ?= heat_f heat_n cfg_f cfg_n far arb alloc_f alloc_n
+GLS_TOP_LAYOUTS ?= $(GLS_LAYOUTS)
 
 # Each layout runs one test that drives its unit, smoke where the unit
 # carries every test's traffic. GLS_TOP_TEST_<layout> picks another.
@@ -41,7 +40,26 @@ GLS_TOP_TEST_far     ?= far_access
 GLS_TOP_TEST_arb     ?= smoke
 GLS_TOP_TEST_alloc_f ?= demote
 GLS_TOP_TEST_alloc_n ?= demote
+GLS_TOP_TEST_comp    ?= demote
+GLS_TOP_TEST_decomp  ?= promote_read
+GLS_TOP_TEST_mig_f   ?= promote_read
+GLS_TOP_TEST_mig_n   ?= promote_read
 gls_top_test = $(or $(GLS_TOP_TEST_$(1)),smoke)
+
+# A unit laid out at reduced size runs in a top level of the same sizes
+# (Interface Specification, Section 2.6). The lock entries set the context
+# width of the cache, lock, migration and compressor units, and the copier
+# tasks set the job width of the decompressor.
+GLS_SMALL_LOCK         := LOCK_ENTRIES=4 LOCK_RESERVE=2
+GLS_SMALL_COPY         := COPY_TASKS=8 COPY_SLOTS=32 DJ_JOBS=2
+GLS_TB_PARAMS_port     ?= RD_SLOTS=8 WR_SLOTS=4
+GLS_TB_PARAMS_mcache   ?= MC_SETS=2 MC_MSHRS=2 MC_WBUF=2 $(GLS_SMALL_LOCK)
+GLS_TB_PARAMS_lock_f   ?= $(GLS_SMALL_LOCK)
+GLS_TB_PARAMS_lock_n   ?= $(GLS_SMALL_LOCK)
+GLS_TB_PARAMS_mig_f    ?= $(GLS_SMALL_LOCK) $(GLS_SMALL_COPY)
+GLS_TB_PARAMS_mig_n    ?= $(GLS_SMALL_LOCK) $(GLS_SMALL_COPY)
+GLS_TB_PARAMS_comp     ?= COMP_ENGINES=2 $(GLS_SMALL_LOCK)
+GLS_TB_PARAMS_decomp   ?= DECOMP_ENGINES=2 $(GLS_SMALL_COPY)
 
 # A layout is its unit name less hic_, with _f or _n for the variant it
 # belongs to. hic_far exists in F only, and hic_arb is the same in both.
@@ -101,23 +119,27 @@ gls-reset:
 #   SPECIFYIGN               the cell models' specify blocks hold zero delays
 #   PINNOTFOUND              hic_core sets the unit's parameters, which the
 #                            netlist holds as built
-GLS_VFLAGS := --timescale-override 1ps/1ps -Wno-SPECIFYIGN -Wno-PINNOTFOUND
+#   UNOPTFLAT                a netlist bus can carry bits of both ends of a
+#                            path through the unit, which Verilator takes for
+#                            a loop; make elab rules out real loops in the RTL
+GLS_VFLAGS := --timescale-override 1ps/1ps -Wno-SPECIFYIGN -Wno-PINNOTFOUND -Wno-UNOPTFLAT
 
 gls-top-%:
 	@mkdir -p $(GLS_BUILD)
 	@netlist=$(call gls_netlist,$*); \
 	if [ ! -f "$$netlist" ]; then \
 	  echo "FAIL gls_top $* no netlist $$netlist"; exit 1; fi; \
-	if [ -z "$(filter $*,$(GLS_TOP_LAYOUTS))" ]; then \
-	  echo "FAIL gls_top $* the top level does not take this unit at its layout size"; exit 1; fi; \
+	if [ -z "$(filter $*,$(GLS_LAYOUTS))" ]; then \
+	  echo "FAIL gls_top $* is not in GLS_LAYOUTS"; exit 1; fi; \
 	if [ -z "$(strip $(GLS_CELLS))" ]; then \
 	  echo "FAIL gls_top $* no cell models in $(GLS_CELL_DIR)"; exit 1; fi
-	@if ! $(MAKE) --no-print-directory GLS_LAYOUT=$* \
+	@if ! $(MAKE) --no-print-directory GLS_LAYOUT=$* TB_PARAMS="$(GLS_TB_PARAMS_$*)" \
 	    $(TB_BUILD)/tb_gls_$*/Vhic_tb_top > $(GLS_BUILD)/top_$*_build.log 2>&1; then \
 	  grep -E "^%Error|error:" $(GLS_BUILD)/top_$*_build.log | head -n 20; \
 	  echo "FAIL gls_top $* build, see $(GLS_BUILD)/top_$*_build.log"; exit 1; fi
 	@$(MAKE) --no-print-directory gls-top-run-$*
-	@echo "PASS gls_top $* $(call gls_top_test,$*) seed=$(TB_SEED) $(call gls_unit,$*) netlist in hic_top_$(call gls_variant,$*)"
+	@echo "PASS gls_top $* $(call gls_top_test,$*) seed=$(TB_SEED) $(call gls_unit,$*) netlist in" \
+	  "hic_top_$(call gls_variant,$*)$(if $(GLS_TB_PARAMS_$*), $(GLS_TB_PARAMS_$*))"
 
 gls-top:
 	@mkdir -p $(GLS_BUILD)

@@ -857,10 +857,13 @@ module hic_tb_top #(
   always @(irq) irq_pin = irq;
 
   // largest wait for a frame, timed by the hold checker
+`ifndef HIC_GLS_LOCK
   always @(posedge clk) max_frame_wait = u_dut.u_core.u_lock.u_hold.u_hic_lock_hold_chk.max_frame_wait;
   always @(posedge clk) lock_held_count = $countones(u_dut.u_core.u_lock.u_hold.held_reg);
+`endif
 
   // lock holds and hold place waits, seen by the migration checker
+`ifndef HIC_GLS_MIG
   always @(posedge clk) begin
     for (int kind = 0; kind < 16; kind++)
       mig_hold_max[kind] = u_dut.u_core.u_mig.u_hic_mig_chk.max_hold[kind];
@@ -868,6 +871,7 @@ module hic_tb_top #(
     mig_place_wait_max = u_dut.u_core.u_mig.u_hic_mig_chk.max_place_wait;
     mig_place_wait_age = u_dut.u_core.u_mig.u_hic_mig_chk.max_place_wait_hold;
   end
+`endif
 
   // AxQOS of each downstream class (HIC-DN-05)
   function automatic logic [3:0] class_qos(logic [7:0] id);
@@ -1020,6 +1024,7 @@ module hic_tb_top #(
   localparam int McTagW = 19;
   localparam int McWays = 8;
 
+`ifndef HIC_GLS_MCACHE
   genvar sram_bank;
   generate
     for (sram_bank = 0; sram_bank < 4; sram_bank++) begin : g_sram_flip
@@ -1072,6 +1077,7 @@ module hic_tb_top #(
       end
     end
   endgenerate
+`endif
 
   // --------------------------------------------------------------------------
   // Watchdog

@@ -332,6 +332,19 @@ module hic_tb_wait
 
 endmodule
 
+// A gate-level lock, migration or decompress unit has none of the names
+// read below, so the trace is left out with it.
+`ifdef HIC_GLS_LOCK
+`define HIC_TB_WAIT_OFF
+`endif
+`ifdef HIC_GLS_MIG
+`define HIC_TB_WAIT_OFF
+`endif
+`ifdef HIC_GLS_DECOMP
+`define HIC_TB_WAIT_OFF
+`endif
+
+`ifndef HIC_TB_WAIT_OFF
 bind hic_core hic_tb_wait #(
     .STREAMS(Streams),
     .TASKS  (COPY_TASKS),
@@ -414,3 +427,4 @@ bind hic_core hic_tb_wait #(
       u_mig.u_ctx.gp_req
     })
 );
+`endif

@@ -292,6 +292,21 @@ with Yosys and times it with OpenSTA on ASAP7 (10 to 45 minutes a unit),
 and `make synth-top VARIANT=<n|f>` synthesizes every unit to a netlist
 and times the whole variant with OpenSTA reading them all.
 
+The gate-level checks of the unit netlists are make targets that the layout
+run calls for every layout. They need Icarus Verilog and `FLOW_HOME` for the
+cell models, and they are not part of `make test`.
+
+| Target | Check |
+|---|---|
+| `make gls-reset-<layout>` | the netlist, started from X in Icarus, leaves reset with every control output known |
+| `make gls-reset` | the same for every layout of `GLS_LAYOUTS` |
+| `make gls-top-<layout>` | one top-level test with the netlist in place of the unit's RTL |
+| `make gls-top` | the same for every layout of `GLS_TOP_LAYOUTS` |
+
+A layout's netlist is `build/pnr/results/asap7/hic/<layout>/6_final.v`,
+or the file that `GLS_NETLIST_<layout>` names. The Hualpen-IMC Verification
+Plan, Section 7, gives the rules and the test of each layout.
+
 ### CI time
 
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
