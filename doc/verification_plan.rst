@@ -1941,8 +1941,9 @@ from ``rtl/macro``. The following table lists the checks.
        ``GLS_TB_PARAMS_<layout>``. The run fails on a missing netlist, a
        build error, any FAIL line or failed assertion, or no result.
 
-The test of each layout drives its unit. The following table gives the
-test and the block sizes of each layout.
+The test of each layout drives its unit. ``smoke`` reads a compressed page,
+which reaches the decompressor and the migration engine. The following table
+gives the test and the block sizes of each layout.
 
 .. list-table::
    :header-rows: 1
@@ -1973,13 +1974,13 @@ test and the block sizes of each layout.
      - ``smoke``
      - ``LOCK_ENTRIES=4 LOCK_RESERVE=2``
    * - ``mig_f``, ``mig_n``
-     - ``promote_read``
+     - ``smoke``
      - ``LOCK_ENTRIES=4 LOCK_RESERVE=2 COPY_TASKS=8 COPY_SLOTS=32 DJ_JOBS=2``
    * - ``comp``
      - ``demote``
      - ``COMP_ENGINES=2 LOCK_ENTRIES=4 LOCK_RESERVE=2``
    * - ``decomp``
-     - ``promote_read``
+     - ``smoke``
      - ``DECOMP_ENGINES=2 COPY_TASKS=8 COPY_SLOTS=32 DJ_JOBS=2``
 
 Icarus runs the netlist with zero delays and the cell flops as primitives.

@@ -31,7 +31,9 @@ GLS_LAYOUTS    ?= heat_f heat_n cfg_f cfg_n far arb alloc_f alloc_n port mcache 
 GLS_TOP_LAYOUTS ?= $(GLS_LAYOUTS)
 
 # Each layout runs one test that drives its unit, smoke where the unit
-# carries every test's traffic. GLS_TOP_TEST_<layout> picks another.
+# carries every test's traffic or, as for the decompressor and the migration
+# engine, where smoke's read of a compressed page reaches it.
+# GLS_TOP_TEST_<layout> picks another.
 GLS_TOP_TEST_heat_f  ?= heat_promote
 GLS_TOP_TEST_heat_n  ?= heat_promote
 GLS_TOP_TEST_cfg_f   ?= apb_regs
@@ -41,10 +43,14 @@ GLS_TOP_TEST_arb     ?= smoke
 GLS_TOP_TEST_alloc_f ?= demote
 GLS_TOP_TEST_alloc_n ?= demote
 GLS_TOP_TEST_comp    ?= demote
-GLS_TOP_TEST_decomp  ?= promote_read
-GLS_TOP_TEST_mig_f   ?= promote_read
-GLS_TOP_TEST_mig_n   ?= promote_read
+GLS_TOP_TEST_decomp  ?= smoke
+GLS_TOP_TEST_mig_f   ?= smoke
+GLS_TOP_TEST_mig_n   ?= smoke
 gls_top_test = $(or $(GLS_TOP_TEST_$(1)),smoke)
+
+# A netlist of over 100,000 cells runs about 70 cycles a second in Verilator,
+# so the wall-clock limit of a run is raised.
+GLS_RUN_TIMEOUT ?= 3600
 
 # A unit laid out at reduced size runs in a top level of the same sizes
 # (Interface Specification, Section 2.6). The lock entries set the context
@@ -151,8 +157,12 @@ gls-top:
 	exit $$status
 
 # One run of the test, with the checks of the top-level runs
+# tb_run reads TB_RUN_TIMEOUT when the rule is made, so it is set around it.
+GLS_TOP_TIMEOUT := $(TB_RUN_TIMEOUT)
+TB_RUN_TIMEOUT  := $(GLS_RUN_TIMEOUT)
 $(foreach l,$(GLS_LAYOUTS),$(eval .PHONY: gls-top-run-$(l)))
 $(foreach l,$(GLS_LAYOUTS),$(eval gls-top-run-$(l): ; $(call tb_run,gls_$(l),$(call gls_top_test,$(l)),$(TB_RUN_FLAGS))))
+TB_RUN_TIMEOUT  := $(GLS_TOP_TIMEOUT)
 
 ifneq ($(GLS_LAYOUT),)
 GLS_TB      := $(TB_BUILD)/tb_gls_$(GLS_LAYOUT)
