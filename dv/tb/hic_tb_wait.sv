@@ -332,6 +332,19 @@ module hic_tb_wait
 
 endmodule
 
+// A gate-level lock, migration or decompress unit has none of the names
+// read below, so the trace is left out with it.
+`ifdef HIC_GLS_LOCK
+`define HIC_TB_WAIT_OFF
+`endif
+`ifdef HIC_GLS_MIG
+`define HIC_TB_WAIT_OFF
+`endif
+`ifdef HIC_GLS_DECOMP
+`define HIC_TB_WAIT_OFF
+`endif
+
+`ifndef HIC_TB_WAIT_OFF
 bind hic_core hic_tb_wait #(
     .STREAMS(Streams),
     .TASKS  (COPY_TASKS),
@@ -392,7 +405,11 @@ bind hic_core hic_tb_wait #(
     .ar_copy(u_mig.u_ctx.route_copy),
     .status_bits({
       3'd0,
+`ifdef HIC_GLS_ALLOC
+      1'b0,
+`else
       u_alloc.req_valid_reg,
+`endif
       u_decomp.busy_reg,
       3'd0,
       u_mig.u_copy.go_count,
@@ -410,3 +427,4 @@ bind hic_core hic_tb_wait #(
       u_mig.u_ctx.gp_req
     })
 );
+`endif
