@@ -363,7 +363,8 @@ sta-top: | $(SYN_LIBS)
 # Specification, Section 2.6, as hic_core would give them for PNR_SIZES,
 # and the other units at full size. A layout passes when its sign-off check
 # (syn/pnr_check.tcl) finds every net routed, no router DRC violation and no
-# negative setup or hold slack at the WC and BC corners. PNR_JOBS layouts run
+# negative setup or hold slack at the WC and BC corners, and its routed
+# netlist passes the gate-level checks. PNR_JOBS layouts run
 # at once, each on PNR_CORES threads, largest first.
 PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_JOBS      ?= 2
@@ -417,22 +418,22 @@ PNR_CHECK_FILE = $(PNR_DIR)/reports/asap7/hic/$(1)/hic_check.txt
 .PHONY: pnr $(addprefix pnr-,$(PNR_LAYOUTS))
 
 # Every layout runs to its end before the summary, so one failure does not
-# hide another. A layout without a check result fails.
+# hide another. A layout passes only when its flow, its sign-off check and
+# both gate-level checks of its routed netlist (dv/gls/gls.mk) pass.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_LAYOUTS))
 	@status=0; \
 	for layout in $(PNR_LAYOUTS); do \
-	  file=$(PNR_DIR)/reports/asap7/hic/$$layout/hic_check.txt; \
-	  result=$$(sed -n 's/^result *//p' $$file 2>/dev/null); \
-	  echo "pnr $$layout: $${result:-FAIL (no check result)}"; \
+	  result=$$(cat $(PNR_DIR)/$$layout.result 2>/dev/null); \
+	  echo "pnr $$layout: $${result:-FAIL}"; \
 	  [ "$$result" = pass ] || status=1; \
 	done; exit $$status
 
 define pnr_rule
 pnr-$(1):
 	@mkdir -p $(PNR_DIR)
-	@rm -f $(call PNR_CHECK_FILE,$(1))
+	@rm -f $(call PNR_CHECK_FILE,$(1)) $(PNR_DIR)/$(1).result
 	@echo "pnr $(1): $(PNR_UNIT_$(1)) $(PNR_PARAMS_$(1)), log in $(PNR_DIR)/$(1).log"
 	@$(call PNR_FLOW,$(1)) finish > $(PNR_DIR)/$(1).log 2>&1 || \
 	  { tail -n 20 $(PNR_DIR)/$(1).log; echo "pnr $(1): the flow stopped"; exit 1; }
@@ -441,5 +442,8 @@ pnr-$(1):
 	  cat $(call PNR_CHECK_FILE,$(1)) 2>/dev/null || \
 	  { tail -n 20 $(PNR_DIR)/$(1).check.log; echo "pnr $(1): no check result"; exit 1; }; \
 	  grep -q '^result *pass' $(call PNR_CHECK_FILE,$(1))
+	@$(MAKE) --no-print-directory gls-reset-$(1)
+	@$(MAKE) --no-print-directory gls-top-$(1)
+	@echo pass > $(PNR_DIR)/$(1).result
 endef
 $(foreach layout,$(PNR_LAYOUTS),$(eval $(call pnr_rule,$(layout))))

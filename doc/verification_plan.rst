@@ -1976,7 +1976,7 @@ gives the test and the block sizes of each layout.
      - full size
    * - ``port``
      - ``smoke``
-     - ``RD_SLOTS=8 WR_SLOTS=4``
+     - ``RD_SLOTS=2 WR_SLOTS=2``
    * - ``mcache``
      - ``smoke``
      - ``MC_SETS=2 MC_MSHRS=2 MC_WBUF=2 LOCK_ENTRIES=4 LOCK_RESERVE=2``
