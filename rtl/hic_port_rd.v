@@ -114,6 +114,7 @@ module hic_port_rd #(
   reg  [       Txns-1:0] txn_error_reg;
   reg  [       Txns-1:0] txn_split_reg;
   reg  [       Txns-1:0] txn_long_reg;
+  reg  [       Txns-1:0] txn_bound_reg;
   reg  [       Txns-1:0] txn_first_ready_reg;
   reg  [  `HIC_ID_W-1:0] txn_id_reg          [      0:Txns-1];
   reg  [ `HIC_LEN_W-1:0] txn_len_reg         [      0:Txns-1];
@@ -275,6 +276,8 @@ module hic_port_rd #(
       !err_valid;
 
   wire ar_accept = s_arvalid && s_arready;
+  wire [Txns-1:0] accept_bit = ar_accept ? {{(Txns - 1) {1'b0}}, 1'b1} << new_txn :
+      {Txns{1'b0}};
   wire ar_real = ar_accept && !dec_error;
   wire ar_error = ar_accept && dec_error;
 
@@ -569,40 +572,100 @@ module hic_port_rd #(
       .index(pick_txn)
   );
 
-  // A line that returns while nothing is waiting starts its burst from the
-  // return lane, which saves the read buffer round trip on an idle port.
-  wire [TxnW-1:0] return_txn = lane_txns[0+:TxnW];
-  wire return_start = ret_valid && slot_first_reg[ret_slot] && txn_valid_reg[return_txn] &&
-      head_of_id[return_txn] && (txn_split_reg[return_txn] || txn_long_reg[return_txn]) &&
-      !txn_error_reg[return_txn];
-
+  // burst in service, or else the picked burst
   wire src_pick = !cur_active_reg && pick_valid_reg;
-  wire src_valid = cur_active_reg || pick_valid_reg || return_start;
-  wire [TxnW-1:0] src_txn = cur_active_reg ? cur_txn_reg : src_pick ? pick_txn_reg : return_txn;
-  wire [SlotW-1:0] src_slot = cur_active_reg ? cur_slot_reg : src_pick ?
-      txn_first_slot_reg[pick_txn_reg] : ret_slot;
-  wire src_error = cur_active_reg ? cur_error_reg : src_pick && txn_error_reg[pick_txn_reg];
-  wire [1:0] src_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[src_txn];
-  wire [`HIC_ID_W-1:0] src_id = cur_active_reg ? cur_id_reg : txn_id_reg[src_txn];
-  wire [`HIC_LEN_W-1:0] src_left = cur_active_reg ? cur_left_reg : txn_len_reg[src_txn];
-  wire src_last = (src_left == {`HIC_LEN_W{1'b0}});
+  wire [SlotW-1:0] service_slot = cur_active_reg ? cur_slot_reg : txn_first_slot_reg[pick_txn_reg];
+  wire service_error = cur_active_reg ? cur_error_reg : txn_error_reg[pick_txn_reg];
+  wire [1:0] service_error_resp = cur_active_reg ? cur_resp_reg : txn_resp_reg[pick_txn_reg];
+  wire [`HIC_ID_W-1:0] service_id = cur_active_reg ? cur_id_reg : txn_id_reg[pick_txn_reg];
+  wire [`HIC_LEN_W-1:0] service_left = cur_active_reg ? cur_left_reg : txn_len_reg[pick_txn_reg];
+  wire service_last = (service_left == {`HIC_LEN_W{1'b0}});
+
+  // A line that returns while nothing is stored starts its burst from the
+  // return lane, which saves the read buffer round trip on an idle port.
+  // While nothing is stored no live burst has sent a beat, so every burst
+  // that may start holds its first slot and at most one matches. Each
+  // burst's first slot is compared with both return sources, so the lane
+  // select comes after the compare.
+  wire [Txns-1:0] start_ready = txn_valid_reg & txn_bound_reg & head_of_id &
+      (txn_split_reg | txn_long_reg) & ~txn_error_reg;
+  wire [Txns-1:0] start_match_return;
+  wire [Txns-1:0] start_match_forward;
+  wire [Txns-1:0] txn_len_zero;
+
+  genvar burst;
+  generate
+    for (burst = 0; burst < Txns; burst = burst + 1) begin : g_start
+      assign start_match_return[burst] = (txn_first_slot_reg[burst] == rr_index);
+      assign start_match_forward[burst] = (txn_first_slot_reg[burst] == fr_index);
+      assign txn_len_zero[burst] = (txn_len_reg[burst] == {`HIC_LEN_W{1'b0}});
+    end
+  endgenerate
+
+  wire [Txns-1:0] start_hit = start_ready & (rr_valid ? start_match_return :
+      (fr_valid ? start_match_forward : {Txns{1'b0}}));
+  wire start_found;
+  wire [TxnW-1:0] start_txn;
+  reg [`HIC_ID_W-1:0] start_id;
+  reg [`HIC_LEN_W-1:0] start_len;
+
+  hic_prio_enc #(
+      .N      (Txns),
+      .W      (TxnW),
+      .ONE_HOT(1)
+  ) u_start_index (
+      .in   (start_hit),
+      .found(start_found),
+      .index(start_txn)
+  );
+
+  wire return_start = !service_valid && start_found;
+
+  always @* begin : start_select
+    integer entry;
+    start_id  = {`HIC_ID_W{1'b0}};
+    start_len = {`HIC_LEN_W{1'b0}};
+    for (entry = 0; entry < Txns; entry = entry + 1) begin
+      start_id  = start_id | ({`HIC_ID_W{start_hit[entry]}} & txn_id_reg[entry]);
+      start_len = start_len | ({`HIC_LEN_W{start_hit[entry]}} & txn_len_reg[entry]);
+    end
+  end
+
+  wire start_last = |(start_hit & txn_len_zero);
+  wire start_split = |(start_hit & txn_split_reg);
+
+  wire [TxnW-1:0] src_txn = service_valid ? service_txn : start_txn;
+  wire [Txns-1:0] src_txn_bit = service_valid ? txn_one << service_txn : start_hit;
+  wire [SlotW-1:0] src_slot = service_valid ? service_slot : ret_slot;
+  wire src_error = service_valid && service_error;
+  wire [`HIC_ID_W-1:0] src_id = service_valid ? service_id : start_id;
+  wire [`HIC_LEN_W-1:0] src_left = service_valid ? service_left : start_len;
+  wire src_last = service_valid ? service_last : start_last;
 
   // A burst still being split is the head of the split queue, so its newest
   // bound line is in previous_slot_reg. A beat from that slot has no next
   // slot yet, and the engine takes the slot of the next line at its issue.
-  wire src_next_open = !txn_split_reg[src_txn] && (src_slot == previous_slot_reg);
+  wire src_split = service_valid ? txn_split_reg[service_txn] : start_split;
+  wire src_next_open = !src_split && (src_slot == previous_slot_reg);
   wire src_held = cur_active_reg && cur_wait_reg;
-  wire src_ready = slot_ready_reg[src_slot] && !src_held;
-  wire src_bypass = ret_valid && (ret_slot == src_slot) && !slot_ready_reg[src_slot] && !src_held;
+
+  // Only a stored burst reads the read buffer, because a returning line
+  // never lands on a slot that already has its data. The return lane
+  // reaches only the bypass into the R register.
+  wire service_ready = slot_ready_reg[service_slot] && !src_held;
+  wire service_return = rr_valid ? (rr_index == service_slot) :
+      (fr_valid && (fr_index == service_slot));
+  wire service_bypass = service_return && !slot_ready_reg[service_slot] && !src_held;
 
   wire room_buffer;
   wire room_direct;
-  wire fire_buffer = src_valid && !src_error && src_ready && room_buffer;
-  wire fire_direct = src_valid && (src_error || src_bypass) && room_direct;
+  wire fire_buffer = service_valid && !service_error && service_ready && room_buffer;
+  wire fire_direct = (service_valid ? (service_error || service_bypass) : return_start) &&
+      room_direct;
   wire fire = fire_buffer || fire_direct;
   wire fire_slot = fire && !src_error;
   wire [`HIC_DATA_W-1:0] direct_data = src_error ? {`HIC_DATA_W{1'b0}} : ret_data;
-  wire [1:0] direct_resp = src_error ? src_error_resp : ret_host_resp;
+  wire [1:0] direct_resp = src_error ? service_error_resp : ret_host_resp;
 
   wire pick_load = !pick_valid_reg || (fire && src_pick);
 
@@ -700,7 +763,7 @@ module hic_port_rd #(
       cur_slot_reg  <= src_next_open ? issue_slot : slot_next_reg[src_slot];
       cur_left_reg  <= src_left - 1'b1;
       cur_error_reg <= src_error;
-      cur_resp_reg  <= src_error_resp;
+      cur_resp_reg  <= service_error_resp;
       cur_id_reg    <= src_id;
     end else if (src_held && issue) begin
       cur_slot_reg <= issue_slot;
@@ -723,11 +786,11 @@ module hic_port_rd #(
       .write_slot  (ret_slot),
       .write_data  (ret_data),
       .read_valid  (fire_buffer),
-      .read_slot   (src_slot),
-      .read_id     (src_id),
-      .read_resp   (slot_resp_reg[src_slot]),
-      .read_zero   (slot_zero_reg[src_slot]),
-      .read_last   (src_last),
+      .read_slot   (service_slot),
+      .read_id     (service_id),
+      .read_resp   (slot_resp_reg[service_slot]),
+      .read_zero   (slot_zero_reg[service_slot]),
+      .read_last   (service_last),
       .read_room   (room_buffer),
       .direct_valid(fire_direct),
       .direct_id   (src_id),
@@ -753,6 +816,7 @@ module hic_port_rd #(
     if (!rst_n) begin
       txn_valid_reg       <= {Txns{1'b0}};
       txn_split_reg       <= {Txns{1'b0}};
+      txn_bound_reg       <= {Txns{1'b0}};
       txn_first_ready_reg <= {Txns{1'b0}};
       slot_free_reg       <= {Slots{1'b1}};
       slot_ready_reg      <= {Slots{1'b0}};
@@ -761,9 +825,13 @@ module hic_port_rd #(
       txn_first_ready_reg <= txn_first_ready_reg | txn_first_done;
       slot_ready_reg      <= slot_ready_reg | slot_done;
 
+      // The burst that sends its last beat is never the one accepted.
+      txn_valid_reg <= (txn_valid_reg | accept_bit) & ~((fire && src_last) ? src_txn_bit :
+          {Txns{1'b0}});
+
       if (ar_accept) begin
-        txn_valid_reg[new_txn]       <= 1'b1;
         txn_split_reg[new_txn]       <= dec_error;
+        txn_bound_reg[new_txn]       <= 1'b0;
         txn_first_ready_reg[new_txn] <= 1'b0;
       end
 
@@ -771,6 +839,9 @@ module hic_port_rd #(
         slot_free_reg[issue_slot]  <= 1'b0;
         slot_ready_reg[issue_slot] <= 1'b0;
         slot_first_reg[issue_slot] <= (head_beat == {LineW{1'b0}});
+        if (head_beat == {LineW{1'b0}}) begin
+          txn_bound_reg[head_txn] <= 1'b1;
+        end
         if (issue_last) begin
           txn_split_reg[head_txn] <= 1'b1;
         end
@@ -787,9 +858,6 @@ module hic_port_rd #(
       end
       if (buffer_free_valid) begin
         slot_free_reg[buffer_free_slot] <= 1'b1;
-      end
-      if (fire && src_last) begin
-        txn_valid_reg[src_txn] <= 1'b0;
       end
     end
   end
@@ -861,7 +929,7 @@ module hic_port_rd #(
       .answer_size   (s_arsize),
       .answer_burst  (s_arburst),
       .failed_valid  (line_failed),
-      .failed_id     (txn_id_reg[return_txn]),
+      .failed_id     (txn_id_reg[lane_txns[0+:TxnW]]),
       .failed_resp   (rr_resp),
       .failed_line   (failed_line),
       .err_valid     (err_valid),

@@ -1079,7 +1079,18 @@ module hic_port_rd_chk #(
     input wire             cur_active_reg,
     input wire [TXN_W-1:0] cur_txn_reg,
     input wire [ TXNS-1:0] txn_valid_reg,
-    input wire [ TXNS-1:0] head_of_id
+    input wire [ TXNS-1:0] head_of_id,
+    input wire [ TXNS-1:0] txn_split_reg,
+    input wire [ TXNS-1:0] txn_long_reg,
+    input wire [ TXNS-1:0] txn_error_reg,
+    input wire [ TXNS-1:0] slot_first_reg,
+    input wire [ TXNS-1:0] slot_ready_reg,
+    input wire             ret_valid,
+    input wire [TXN_W-1:0] ret_slot,
+    input wire [TXN_W-1:0] ret_txn,
+    input wire [ TXNS-1:0] start_hit,
+    input wire             return_start,
+    input wire [TXN_W-1:0] src_txn
 );
 
   default clocking cb @(posedge clk);
@@ -1099,6 +1110,23 @@ module hic_port_rd_chk #(
   assert property (disable iff (!rst_n)
                    pick_valid_reg && cur_active_reg |-> pick_txn_reg != cur_txn_reg);
 
+  // The start from the return lane compares the first slot of every burst.
+  // It must agree with the burst found through the slot's own binding, and
+  // a returning line never finds its slot with data already.
+  wire lookup_start = ret_valid && !cur_active_reg && !pick_valid_reg &&
+      slot_first_reg[ret_slot] && txn_valid_reg[ret_txn] && head_of_id[ret_txn] &&
+      (txn_split_reg[ret_txn] || txn_long_reg[ret_txn]) && !txn_error_reg[ret_txn];
+
+  return_slot_empty :
+  assert property (disable iff (!rst_n) ret_valid |-> !slot_ready_reg[ret_slot]);
+  return_start_by_slot :
+  assert property (disable iff (!rst_n) return_start == lookup_start);
+  return_start_one_burst :
+  assert property (disable iff (!rst_n)
+                   !cur_active_reg && !pick_valid_reg |-> $onehot0(start_hit));
+  return_start_burst :
+  assert property (disable iff (!rst_n) return_start |-> src_txn == ret_txn);
+
 endmodule
 
 bind hic_port_rd hic_port_rd_chk #(
@@ -1112,5 +1140,16 @@ bind hic_port_rd hic_port_rd_chk #(
     .cur_active_reg(cur_active_reg),
     .cur_txn_reg   (cur_txn_reg),
     .txn_valid_reg (txn_valid_reg),
-    .head_of_id    (head_of_id)
+    .head_of_id    (head_of_id),
+    .txn_split_reg (txn_split_reg),
+    .txn_long_reg  (txn_long_reg),
+    .txn_error_reg (txn_error_reg),
+    .slot_first_reg(slot_first_reg),
+    .slot_ready_reg(slot_ready_reg),
+    .ret_valid     (ret_valid),
+    .ret_slot      (ret_slot),
+    .ret_txn       (lane_txns[$clog2(SLOTS)-1:0]),
+    .start_hit     (start_hit),
+    .return_start  (return_start),
+    .src_txn       (src_txn)
 );
