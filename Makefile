@@ -409,7 +409,7 @@ PNR_PARAMS_cfg_f   := FAR_EN=1
 PNR_PARAMS_heat_f  := FAR_EN=1 HOLD_CYCLES=0
 PNR_PARAMS_heat_n  := HOLD_CYCLES=0
 
-PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+PNR_FLOW       = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(CURDIR)/syn/pnr_config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
                  PNR_LAYOUT=$(1) PNR_UNIT=$(PNR_UNIT_$(1)) PNR_PARAMS="$(PNR_PARAMS_$(1))" \
                  NUM_CORES=$(PNR_CORES)
