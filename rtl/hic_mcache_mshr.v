@@ -132,23 +132,63 @@ module hic_mcache_mshr #(
   // --------------------------------------------------------------------------
   // Free handler assignment
   // --------------------------------------------------------------------------
-  reg [Handlers-1:0] free_left;
+  // Bank k takes the (k+1)-th lowest free handler. Each handler's count of
+  // free handlers below it is a thermometer code from a log-depth prefix,
+  // so the four picks are made side by side rather than one after another.
+  localparam integer PrefixLevels = $clog2(Handlers);
+
+  // sum of two thermometer counts, saturated at Banks
+  function automatic [Banks-1:0] count_add;
+    input [Banks-1:0] left;
+    input [Banks-1:0] right;
+    integer left_bit;
+    integer right_bit;
+    begin
+      count_add = left | right;
+      for (left_bit = 0; left_bit < Banks; left_bit = left_bit + 1) begin
+        for (right_bit = 0; left_bit + right_bit + 1 < Banks; right_bit = right_bit + 1) begin
+          count_add[left_bit+right_bit+1] = count_add[left_bit+right_bit+1] |
+              (left[left_bit] & right[right_bit]);
+        end
+      end
+    end
+  endfunction
+
+  wire [Handlers-1:0] free = ~active;
+  reg [Handlers*Banks-1:0] free_upto;
+  reg [Handlers*Banks-1:0] free_below;
   reg [Banks-1:0] free_valid;
+
+  always @(*) begin : free_count
+    integer level;
+    integer handler;
+    for (handler = 0; handler < Handlers; handler = handler + 1) begin
+      free_upto[handler*Banks+:Banks] = {{(Banks - 1) {1'b0}}, free[handler]};
+    end
+    for (level = 0; level < PrefixLevels; level = level + 1) begin
+      for (handler = Handlers - 1; handler >= (1 << level); handler = handler - 1) begin
+        free_upto[handler*Banks+:Banks] = count_add(free_upto[handler*Banks+:Banks],
+                                                    free_upto[(handler-(1<<level))*Banks+:Banks]);
+      end
+    end
+    free_below = {free_upto[(Handlers-1)*Banks-1:0], {Banks{1'b0}}};
+  end
 
   always @(*) begin : free_pick
     integer bank;
     integer handler;
-    free_left = ~active;
+    reg [Banks-1:0] below;
+    reg taken;
     for (bank = 0; bank < Banks; bank = bank + 1) begin
       m_free_handler[bank*HandlerW+:HandlerW] = {HandlerW{1'b0}};
-      free_valid[bank] = |free_left;
-      for (handler = Handlers - 1; handler >= 0; handler = handler - 1) begin
-        if (free_left[handler]) begin
-          m_free_handler[bank*HandlerW+:HandlerW] = handler[HandlerW-1:0];
+      free_valid[bank] = free_upto[(Handlers-1)*Banks+bank];
+      for (handler = 0; handler < Handlers; handler = handler + 1) begin
+        below = free_below[handler*Banks+:Banks];
+        taken = free[handler] && !below[bank] && ((bank == 0) || below[(bank+Banks-1)%Banks]);
+        if (taken) begin
+          m_free_handler[bank*HandlerW+:HandlerW] = m_free_handler[bank*HandlerW+:HandlerW] |
+              handler[HandlerW-1:0];
         end
-      end
-      if (free_valid[bank]) begin
-        free_left[m_free_handler[bank*HandlerW+:HandlerW]] = 1'b0;
       end
     end
   end
