@@ -173,6 +173,26 @@ module hic_lock_grace #(
     end
   end
 
+  // Each count is summed with every possible number of arrivals ahead of the
+  // dispatch decision, which then selects one sum with an AND-OR. Yosys
+  // shares adders that feed a mux, which would put the add after the
+  // decision again.
+  reg [CountW-1:0] count_next[0:1];
+
+  always @(*) begin : b_count_next
+    integer side;
+    integer total;
+    reg [CountW-1:0] base;
+    for (side = 0; side < 2; side = side + 1) begin
+      base = count_reg[side] - leaving[side];
+      count_next[side] = {CountW{1'b0}};
+      for (total = 0; total <= LANES; total = total + 1) begin
+        count_next[side] = count_next[side] | ((base + total[CountW-1:0]) &
+            {CountW{(epoch_reg == side[0]) ? (arrivals == total[CountW-1:0]) : (total == 0)}});
+      end
+    end
+  end
+
   // Accesses dispatched in the cycle that flips the epoch still count in the
   // old epoch, so the period also waits for them.
   always @(posedge clk) begin
@@ -180,8 +200,8 @@ module hic_lock_grace #(
       count_reg[0] <= {CountW{1'b0}};
       count_reg[1] <= {CountW{1'b0}};
     end else begin
-      count_reg[0] <= count_reg[0] - leaving[0] + (epoch_reg ? {CountW{1'b0}} : arrivals);
-      count_reg[1] <= count_reg[1] - leaving[1] + (epoch_reg ? arrivals : {CountW{1'b0}});
+      count_reg[0] <= count_next[0];
+      count_reg[1] <= count_next[1];
     end
   end
 

@@ -417,11 +417,28 @@ module hic_lock_hold #(
 
   wire near_at_arm = (timeout < NearSpan);
 
+  // The arm of each lane's own tag, decided from its index alone. A tag is
+  // in one bank pipeline at a time, so no other lane parks or consumes it,
+  // and this avoids reducing the whole arm vector for the register file
+  // write.
+  wire [LANES-1:0] lane_arm;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_arm
+      wire [INDEX_W-1:0] arm_index = hold_index[lane*INDEX_W+:INDEX_W];
+      wire arm_consumed = disp_valid[lane] && (disp_index[lane*INDEX_W+:INDEX_W] == arm_index);
+      wire arm_clear = arm_consumed && WriteTags[arm_index] && !disp_keep[lane];
+
+      assign lane_arm[lane] = hold_valid[lane] && (hold_wait[lane*2+:2] == WaitAlloc) &&
+          !armed_reg[arm_index] && !expired_reg[arm_index] && !arm_clear;
+    end
+  endgenerate
+
   always @(posedge clk) begin : b_low
     integer plane;
     if (!rst_n) begin
       low_reg <= {(NearW * TAGS) {1'b0}};
-    end else if (|arm) begin
+    end else begin
       for (plane = 0; plane < NearW; plane = plane + 1) begin
         low_reg[plane*TAGS+:TAGS] <= (low_reg[plane*TAGS+:TAGS] & ~arm) |
             (deadline_new[plane] ? arm : {TAGS{1'b0}});
@@ -455,7 +472,7 @@ module hic_lock_hold #(
           .DEPTH(TAGS)
       ) u_deadline (
           .clk  (clk),
-          .wen  (|(arm & park_lane[lane*TAGS+:TAGS])),
+          .wen  (lane_arm[lane]),
           .waddr(hold_index[lane*INDEX_W+:INDEX_W]),
           .wdata(deadline_new),
           .ren  (1'b1),
@@ -464,6 +481,18 @@ module hic_lock_hold #(
       );
     end
   endgenerate
+
+  reg sweep_arm;
+
+  always @(*) begin : b_sweep_arm
+    integer index;
+    sweep_arm = 1'b0;
+    for (index = 0; index < LANES; index = index + 1) begin
+      if (lane_arm[index] && (hold_index[index*INDEX_W+:INDEX_W] == sweep_reg)) begin
+        sweep_arm = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -475,7 +504,7 @@ module hic_lock_hold #(
       sweep_reg       <= (sweep_reg == LastTag[INDEX_W-1:0]) ? {INDEX_W{1'b0}} : sweep_reg + 1'b1;
       sweep_tag_reg   <= sweep_reg;
       sweep_lane_reg  <= sweep_lane;
-      sweep_valid_reg <= armed_reg[sweep_reg] && !arm[sweep_reg];
+      sweep_valid_reg <= armed_reg[sweep_reg] && !sweep_arm;
     end
   end
 
