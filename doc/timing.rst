@@ -155,6 +155,12 @@ variant F (Section 1.2), by the unit step of ``make synth-top VARIANT=f``
 ``FAR_EN=1`` here. Its unit defaults (``FAR_EN=0``, variant N) are given in
 the text below the tables with the other variant N units.
 
+The ``hic_lock`` rows of this section were measured after the dispatch
+paths into its deadline register files and grace counts were shortened, by
+``make synth UNIT=hic_lock SYN_PARAMS="FAR_EN=1"``. The ``hic_mcache`` rows
+and the variant N figures of ``hic_lock`` were not run again after the
+change to the miss handler pick of ``hic_mcache``.
+
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
 Areas are in um2.
@@ -162,7 +168,7 @@ Areas are in um2.
 ==================  ========  ======  ==========================================  =========  ==========
 Unit                Cells     Flops   Macros                                      Cell area  Macro area
 ==================  ========  ======  ==========================================  =========  ==========
-``hic_lock``        207,471   19,956  16 fakeregfile_128x64,                      26,069     7,040
+``hic_lock``        208,793   19,956  16 fakeregfile_128x64,                      26,202     7,040
                                       32 fakeregfile_32x46
 ``hic_mig``         267,564   41,777  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,794     10,728
 ``hic_heat``        9,150     1,690   none                                        1,424      0
@@ -186,8 +192,7 @@ slack misses the 3.0 ns clock.
 ==================  =======  =====  ===================================================================
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
-``hic_lock``        57.3     -32.9  ``dp_tag`` input into the write enable of a ``u_hold`` deadline
-                                    register file
+``hic_lock``        104.2    -32.9  ``dp_tag`` input into a grace count of ``u_grace_frame``
 ``hic_mig``         -122.5   -34.9  ``hc_promote_page`` input through the far promote drop to
                                     ``hc_demote_ready``
 ``hic_heat``        700.8    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
@@ -228,10 +233,10 @@ RTL.
 ==============  =======  ======  ==========================================  ==========================================
 Unit            Group    Slack   Start                                       End
 ==============  =======  ======  ==========================================  ==========================================
-``hic_lock``    in2out   513     ``dp_tag[22]``                              ``fd_pop``
-``hic_lock``    in2reg   57      ``dp_tag[22]``                              ``u_hold`` deadline register file
-``hic_lock``    reg2out  1,261   ``busy`` flops                              ``fd_pop``
-``hic_lock``    reg2reg  782     ``busy`` flops                              ``u_hold`` deadline register file
+``hic_lock``    in2out   519     ``dp_tag[30]``                              ``fd_pop``
+``hic_lock``    in2reg   104     ``dp_tag[22]``                              ``u_grace_frame.count_reg``
+``hic_lock``    reg2out  1,263   ``busy`` flops                              ``fd_pop``
+``hic_lock``    reg2reg  834     ``busy`` flops                              ``u_grace_frame.count_reg``
 ``hic_mig``     in2out   -122    ``hc_promote_page[1]``                      ``hc_demote_ready``
 ``hic_mig``     in2reg   2       ``gp_frame_count[0]``                       ``u_ctx.fp_route_reg``
 ``hic_mig``     reg2out  511     ``ax_first``                                ``hc_demote_ready``
@@ -703,6 +708,11 @@ through ``TOP_NETLIST_<unit>``, because these units have the same parameters
 in both variants, and it maps ``hic_cfg``, ``hic_heat``, ``hic_lock``,
 ``hic_mig`` and ``hic_alloc`` with its own (Section 1.2). The following table
 gives both runs. Slacks are in picoseconds.
+
+Neither linked run was repeated after the changes to the miss handler pick
+of ``hic_mcache`` and to the deadline register files and grace counts of
+``hic_lock``, so the paths below that cross these two units are those of the
+earlier RTL.
 
 ==============================  ============  ============
 Figure                          N             F
