@@ -152,7 +152,10 @@ variant F (Section 1.2), by the unit step of ``make synth-top VARIANT=f``
 (``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_port`` and
 ``hic_mcache`` these parameters are the unit defaults, so each run is that of
 ``make synth UNIT=<unit>`` with another output folder. ``hic_mig`` maps with
-``FAR_EN=1`` here. Its unit defaults (``FAR_EN=0``, variant N) are given in
+``FAR_EN=1`` here. The rows of ``hic_lock``, ``hic_mig`` and ``hic_port``
+come from ``make synth UNIT=<unit>`` after their changes in the latest
+landing, and ``hic_mcache`` was changed in that landing and not mapped again,
+so its rows are those of the landing before. Its unit defaults (``FAR_EN=0``, variant N) are given in
 the text below the tables with the other variant N units. The ``hic_mig``
 rows come from ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, which has the
 parameters of that unit step, on the RTL after the changes of Section 5.5.
@@ -178,7 +181,7 @@ Unit                Cells     Flops   Macros                                    
 ``hic_alloc``       84,770    13,100  none                                        11,869     0
 ``hic_cfg``         24,697    5,245   none                                        3,749      0
 ``hic_arb``         58,790    10,069  26 fakeregfile_32x46                        8,276      2,143
-``hic_port``        202,670   27,753  30 fakeregfile_32x46, 18 fakeregfile_64x64  27,242     6,600
+``hic_port``        209,990   27,881  30 fakeregfile_32x46, 18 fakeregfile_64x64  27,990     6,600
 ``hic_mcache``      302,890   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,691     49,064
                                       11 fakeregfile_32x46
 ``hic_comp``        329,962   24,094  448 fakeregfile_128x64,                     39,037     127,240
@@ -202,8 +205,8 @@ Unit                Setup    Hold   Worst setup path
                                     ``frame_free_reg``
 ``hic_cfg``         878.9    12.2   ``rst_n`` input to ``irq`` output
 ``hic_arb``         782.5    -34.9  ``m1_rvalid`` input to ``grr_data`` output
-``hic_port``        120.9    -34.9  ``rr_valid`` input into the read enable of the ``u_rd1`` read
-                                    buffer
+``hic_port``        306.1    -34.9  ``rr_slot`` input through the slot-to-burst lookup into the line
+                                    count of ``u_rd1``
 ``hic_mcache``      283.6    -0.3   ``dw_valid`` input to ``dp_valid`` output
 ``hic_comp``        175.0    30.2   parse end state into the source history read address
 ``hic_decomp``      912.0    18.8   ``u_parse.literals_at0`` into ``u_parse.remaining_reg``
@@ -242,10 +245,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_mig``     in2reg   340     ``xo_job[1]``                               ``u_copy.u_task.t_pending``
 ``hic_mig``     reg2out  720     ``u_copy.u_task.t_demand``                  ``co_ready``
 ``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward`` storage
-``hic_port``    in2out   684     ``rst_n``                                   ``s1_bvalid``
-``hic_port``    in2reg   121     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
-``hic_port``    reg2out  1,396   ``u_rd0.place_wait_reg``                    ``s0_arready``
-``hic_port``    reg2reg  528     ``u_rd0.cur_active_reg``                    ``u_rd0.u_pick.mask_reg``
+``hic_port``    in2out   672     ``rst_n``                                   ``s1_bvalid``
+``hic_port``    in2reg   306     ``rr_slot``                                 ``u_rd1`` line count
+``hic_port``    reg2out  1,407   ``u_rd0.place_wait_reg``                    ``s0_arready``
+``hic_port``    reg2reg  450     ``u_rd0.cur_active_reg``                    ``u_rd0.u_pick.mask_reg``
 ``hic_mcache``  in2out   284     ``dw_valid[1]``                             ``dp_valid[1]``
 ``hic_mcache``  in2reg   367     ``dw_valid[1]``                             ``u_park.mode_reg``
 ``hic_mcache``  reg2out  292     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
