@@ -292,6 +292,20 @@ with Yosys and times it with OpenSTA on ASAP7 (10 to 45 minutes a unit),
 and `make synth-top VARIANT=<n|f>` synthesizes every unit to a netlist
 and times the whole variant with OpenSTA reading them all.
 
+The two sign-off targets run outside CI. `make synth` synthesizes every unit
+of both variants at full size (`SYN_JOBS` at a time, 3 unless given), links
+each variant, times it at the slow corner and fails on negative setup slack
+(Hualpen-IMC Timing, Sections 1.2 and 3.6). `make pnr` lays out every unit
+of both variants alone in the OpenROAD flow for ASAP7 (`FLOW_HOME`), from
+one configuration (`syn/pnr_config.mk`) and `syn/hic.sdc`. The units with
+size parameters are laid out at the smallest sizes of the Interface
+Specification, Section 2.6, the others at full size, because every unit but
+`hic_heat` and `hic_cfg` is past 40,000 cells. A layout passes when every net
+is routed, the router leaves no DRC violation, setup and hold slack at the
+WC and BC corners are not negative, and its routed netlist passes both
+gate-level checks below. `make pnr-<layout>` runs one layout, and
+Hualpen-IMC Timing, Section 3.8, lists them.
+
 The gate-level checks of the unit netlists are make targets that the layout
 run calls for every layout. They need Icarus Verilog and `FLOW_HOME` for the
 cell models, and they are not part of `make test`.
