@@ -158,8 +158,9 @@ the text below the tables with the other variant N units.
 The ``hic_lock`` rows of this section were measured after the dispatch
 paths into its deadline register files and grace counts were shortened, by
 ``make synth UNIT=hic_lock SYN_PARAMS="FAR_EN=1"``. The ``hic_mcache`` rows
-and the variant N figures of ``hic_lock`` were not run again after the
-change to the miss handler pick of ``hic_mcache``.
+were measured after the change to its miss handler pick, by
+``make synth UNIT=hic_mcache``. The variant N figures of ``hic_lock`` were
+not run again after these changes.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -177,7 +178,7 @@ Unit                Cells     Flops   Macros                                    
 ``hic_cfg``         24,697    5,245   none                                        3,749      0
 ``hic_arb``         58,790    10,069  26 fakeregfile_32x46                        8,276      2,143
 ``hic_port``        202,670   27,753  30 fakeregfile_32x46, 18 fakeregfile_64x64  27,242     6,600
-``hic_mcache``      302,890   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,691     49,064
+``hic_mcache``      303,694   32,051  16 fakeram7_256x256, 12 fakeram7_128x64,    38,750     49,064
                                       11 fakeregfile_32x46
 ``hic_comp``        329,962   24,094  448 fakeregfile_128x64,                     39,037     127,240
                                       48 fakeregfile_32x46
@@ -203,7 +204,7 @@ Unit                Setup    Hold   Worst setup path
 ``hic_arb``         782.5    -34.9  ``m1_rvalid`` input to ``grr_data`` output
 ``hic_port``        120.9    -34.9  ``rr_valid`` input into the read enable of the ``u_rd1`` read
                                     buffer
-``hic_mcache``      283.6    -0.3   ``dw_valid`` input to ``dp_valid`` output
+``hic_mcache``      290.3    -0.3   ``dw_valid`` input to ``dp_valid`` output
 ``hic_comp``        175.0    30.2   parse end state into the source history read address
 ``hic_decomp``      912.0    18.8   ``u_parse.literals_at0`` into ``u_parse.remaining_reg``
 ==================  =======  =====  ===================================================================
@@ -245,9 +246,9 @@ Unit            Group    Slack   Start                                       End
 ``hic_port``    in2reg   121     ``rr_valid[1]``                             ``u_rd1`` read buffer macro
 ``hic_port``    reg2out  1,396   ``u_rd0.place_wait_reg``                    ``s0_arready``
 ``hic_port``    reg2reg  528     ``u_rd0.cur_active_reg``                    ``u_rd0.u_pick.mask_reg``
-``hic_mcache``  in2out   284     ``dw_valid[1]``                             ``dp_valid[1]``
-``hic_mcache``  in2reg   367     ``dw_valid[1]``                             ``u_park.mode_reg``
-``hic_mcache``  reg2out  292     ``u_mshr.state_reg[15]``                    ``dp_valid[3]``
+``hic_mcache``  in2out   290     ``dw_valid[1]``                             ``dp_valid[1]``
+``hic_mcache``  in2reg   358     ``dw_valid[3]``                             ``u_park.mode_reg``
+``hic_mcache``  reg2out  398     ``u_cmd.flush_reg``                         ``lq_ready[2]``
 ``hic_mcache``  reg2reg  296     park list occupied bits                     ``u_park.kind_reg``
 ``hic_heat``    in2out   701     ``cfg_host_pages[5]``                       ``sw_valid``
 ``hic_heat``    in2reg   739     ``epoch[1]``                                ``g_promote.u_promote_queue`` storage
