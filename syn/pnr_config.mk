@@ -59,6 +59,6 @@ export HOLD_SLACK_MARGIN ?= 20
 # Every input carries a 50 ps minimum delay from the ideal clock edge, so
 # hold repair buffers thousands of input paths once the tree is built. The
 # hook lifts the repair's buffer limit above the 20% of instances that the
-# flow allows by default, to twice their number.
+# flow allows by default.
 export PRE_CTS_TCL          = $(HIC_ROOT)/syn/pnr_hooks.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HIC_ROOT)/syn/pnr_hooks.tcl

@@ -5,6 +5,6 @@
 if {[info procs hic_stock_repair_timing] eq ""} {
   rename repair_timing_helper hic_stock_repair_timing
   proc repair_timing_helper {args} {
-    hic_stock_repair_timing {*}$args -max_buffer_percent 200
+    hic_stock_repair_timing {*}$args -max_buffer_percent 100
   }
 }
