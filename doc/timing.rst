@@ -826,87 +826,109 @@ to a flop ends in a read channel of ``hic_port`` (``u_rd1.u_cpl``), with
 from ``rst_n`` is 27.9 ps (N) and 31.3 ps (F), into the release flop of a
 reset gate.
 
-3.8 Layout trial of ``hic_heat``
---------------------------------
+3.8 Layout
+----------
 
-``hic_heat`` with ``FAR_EN=1 HOLD_CYCLES=0`` was taken through the stock
-OpenROAD flow for ASAP7 with the WC and BC corners, ``NUM_CORES=2``, 50%
-utilization and a placement density of 0.60. The flow and its configuration
-are outside the project, and no ``make pnr`` target exists yet.
+``make pnr`` lays out every unit of both variants alone in the OpenROAD flow
+for ASAP7, all with one flow configuration (``syn/pnr_config.mk``) and
+``syn/hic.sdc``. The units with size parameters are laid out at the smallest
+sizes of the Hualpen-IMC Interface Specification, Section 2.6, with the unit
+parameters that ``hic_core`` derives from them, and the other units at full
+size. Each layout runs from the RTL through the flow's own synthesis (slang,
+ABC with the clock period as its delay target) to detailed routing and
+extraction, at the WC and BC corners. ``syn/pnr_check.tcl`` then times the
+routed database with its extracted parasitics and a propagated clock, and a
+layout passes when no signal net is unrouted, the router reports no DRC
+violation, the worst setup and hold slacks at both corners are not negative,
+and the routed netlist passes both gate-level checks of the Hualpen-IMC
+Verification Plan, Section 7. ``make pnr`` runs ``PNR_JOBS`` layouts at a time
+(2 unless given), prints one line a layout and fails if any layout fails or
+gives no result. ``make pnr-<layout>`` runs one. The results of a layout are
+in ``build/pnr/``, with the check in
+``build/pnr/reports/asap7/hic/<layout>/hic_check.txt``.
 
-With ``syn/hic.sdc`` as it stands, clock tree synthesis stops on hold repair
-(RSZ-0060, maximum buffer count). A run of the same configuration that
-skips hold repair (``HOLD_SLACK_MARGIN=-300``) up to clock tree synthesis
-shows why. Its clock tree reaches the flops 92 to 185 ps after the clock
-edge at the slow corner. The 875 input bits are timed from the ideal edge
-with their 50 ps minimum delay, and the 50 ps uncertainty is added on the
-capture side. An input that reaches a flop through two or three cells then
-misses hold by up to 126 ps at WC and 96 ps at BC, at 940 and 1,043
-endpoints. A hold buffer (BUFx2) adds about 25 ps at WC, so the repair needs
-about five buffers on each of these paths, several thousand in all, beyond
-the flow's limit of 20% of the instances. Between flops, hold misses by at
-most 9 ps (BC, 8 endpoints).
+The following table gives the layouts and their unit parameters.
 
-In the block every input of ``hic_heat`` comes from a flop of another unit
-on the same clock tree, directly or through glue logic, so it cannot change
-before that flop's clock latency and clock-to-output delay have passed. The
-50 ps minimum input delay, measured from the ideal edge, leaves both out.
-The following table gives the input hold of the same database with other
-minimum input delays and with a hold uncertainty of 10 ps, timed in OpenSTA
-with placement parasitics. Slacks are in picoseconds.
+==============  ==============  ==============================================================
+Layout          Unit            Parameters
+==============  ==============  ==============================================================
+``port``        ``hic_port``    ``RD_SLOTS=2 WR_SLOTS=2``
+``mcache``      ``hic_mcache``  ``SETS=2 MSHRS=2 WBUF=2 CTX_W=2``
+``lock_f``      ``hic_lock``    ``FAR_EN=1 ENTRIES=4 CTX_W=2``
+``lock_n``      ``hic_lock``    ``FAR_EN=0 ENTRIES=4 CTX_W=2``
+``mig_f``       ``hic_mig``     ``FAR_EN=1 CONTEXTS=4 RESERVE=2 TASKS=8 SLOTS=32 DJ_JOBS=2``
+``mig_n``       ``hic_mig``     the same with ``FAR_EN=0``
+``comp``        ``hic_comp``    ``ENGINES=2 CTX_W=2``
+``decomp``      ``hic_decomp``  ``ENGINES=2 JOB_W=3``
+``alloc_f``     ``hic_alloc``   ``FAR_EN=1``
+``alloc_n``     ``hic_alloc``   ``FAR_EN=0``
+``arb``         ``hic_arb``     defaults
+``far``         ``hic_far``     defaults
+``cfg_f``       ``hic_cfg``     ``FAR_EN=1``
+``cfg_n``       ``hic_cfg``     defaults
+``heat_f``      ``hic_heat``    ``FAR_EN=1 HOLD_CYCLES=0``
+``heat_n``      ``hic_heat``    ``HOLD_CYCLES=0``
+==============  ==============  ==============================================================
 
-=================  ================  =====================  =====================
-Input delay (min)  Hold uncertainty  WC inputs failing      BC inputs failing
-=================  ================  =====================  =====================
-50                 50                940, worst -126        1,043, worst -96
-100                50                794, worst -76         792, worst -46
-150                50                708, worst -26         none
-200                50                none                   none
-50                 10                795, worst -86         799, worst -56
-100                10                774, worst -36         56, worst -6
-150                10                none                   none
-=================  ================  =====================  =====================
+The floorplan has a core utilization of 20% and a placement density of 0.35.
+The room is for hold buffers. Every input is timed from the ideal clock edge
+with its 50 ps minimum delay, and once the clock tree is built the flops
+capture 100 to 200 ps after that edge, so every input that reaches a flop
+through a few cells misses hold until buffers are added. In ``hic_heat``
+hold repair added 10,243 buffers to 9,493 cells, and the flow's repair stops
+at 20% of the instances by default, so ``syn/pnr_hooks.tcl`` raises that
+limit to 100% for the repairs of clock tree synthesis and global routing.
+Hold is repaired with a 20 ps margin, because the flow repairs no hold after
+detailed routing, where the routed clock differs from its estimate. No
+constraint of the SDC is changed for the layout.
 
-The trial was then run to the end with one change, in a copy of the SDC: a
-minimum input delay of 150 ps. It lies between the least clock latency of
-that tree at the slow corner (92 ps) and the same latency plus the
-clock-to-output delay of a flop there (96 ps), and the 50 ps uncertainty is
-kept. Clock tree synthesis inserted 718 hold buffers and met hold at both
-corners, and the run took 100 minutes on a loaded host, 43 of them in
-detailed routing, with at most 3.1 GB. The router ended with no DRC
-violation. The following table gives the figures after global routing
-(placement parasitics) and after detailed routing (extracted parasitics),
-timed by OpenSTA in the flow's database, in picoseconds.
+The following table gives each layout's size after the flow's synthesis
+(cells and flops of ``synth_stat.txt``, before hold buffers) and how far it
+got in this landing. Every unit but ``hic_heat`` and ``hic_cfg`` is past
+40,000 cells even at the smallest sizes, because most of its logic does not
+scale with them. In ``hic_mcache`` the cache arrays of 2 sets fall below the
+4,096-bit macro threshold of the RAM wrapper and become flops. The
+counts of ``hic_lock``, ``hic_mig`` and ``hic_mcache`` come from the flow's
+synthesis of the RTL before this landing's timing changes of those units.
 
-=========================  =========  =========  =========  =========
-Figure                     Global WC  Global BC  Routed WC  Routed BC
-=========================  =========  =========  =========  =========
-Worst setup slack          447        823        465        842
-Worst hold slack           0.1        0.0        20         -2.9
-Input hold slack           0.1        19         20         49
-``rst_n`` to a flop        1,364      1,750      1,362      1,754
-``rst_n`` to an output     738        958        748        970
-``rst_n`` worst hold       13         34         36         59
-=========================  =========  =========  =========  =========
+==============  ========  ======  =====================================================
+Layout          Cells     Flops   Result
+==============  ========  ======  =====================================================
+``port``          60,023  12,293  in global routing with hold repair when this landing closed (-186.7 ps of hold left at that point)
+``mcache``       201,486  31,271  not laid out
+``lock_f``       121,454  11,334  not laid out (``lock_n`` not synthesized)
+``lock_n``                        not laid out
+``mig_f``        167,981  29,158  not laid out (``mig_n`` not synthesized)
+``mig_n``                         not laid out
+``comp``         178,277  12,025  not laid out
+``decomp``       131,714   6,509  not laid out
+``alloc_f``      104,367  13,068  stopped in global placement to free the host
+``alloc_n``       91,558  12,992  stopped in global placement to free the host
+``arb``           67,222  10,069  fails in clock tree synthesis (hold -653.8 ps at macro write data, DPL-0036)
+``far``           50,119   8,599  in global routing when this landing closed
+``cfg_f``         28,304   5,245  in detailed routing when this landing closed
+``cfg_n``         28,861   5,243  in detailed routing when this landing closed
+``heat_f``         9,493   1,690  fails in clock tree synthesis (RSZ-0060)
+``heat_n``         7,818   1,324  passes (make pnr-heat_n)
+==============  ========  ======  =====================================================
 
-After detailed routing two flop-to-flop paths of a sampling LFSR
-(``g_lane[2].lfsr_reg``) miss hold by 2.9 ps at BC. The routed clock tree
-differs from the estimate that the hold repair after global routing used,
-and the flow repairs no hold after detailed routing.
-
-In the routed design the tree reaches the flops 125 to 148 ps after the
-edge at WC and 68 to 85 ps at BC, and a flop's clock-to-output delay is
-96 ps at WC and 47 ps at BC. A sender flop on the same tree therefore
-changes its output no earlier than 220 ps (WC) and 115 ps (BC) after the
-edge, so the 150 ps delay is 70 ps pessimistic at WC and 35 ps optimistic
-at BC. Timed again with those two figures, the inputs keep 90 ps (WC) and
-14 ps (BC) of hold slack.
-
-The trial does not change ``syn/hic.sdc``. A minimum input delay that
-includes the clock latency of the sender holds only while the sender sits on
-a tree with at least that latency, which the layout of the whole block has
-to confirm. The unit runs of Section 2 keep the 50 ps figure and time the
-clock as ideal.
+``heat_n`` passes with the present floorplan, on this landing's RTL. The
+flow took 2,224 s on 3 threads of a loaded host, 1,435 s of it in detailed
+routing at 5.3 GB, and hold repair added 8,702 buffers to 7,818 cells. The
+check found no unrouted net and no DRC violation, setup slack +392.1 ps (WC)
+and +807.2 ps (BC) and hold slack +78.3 ps (WC) and +15.3 ps (BC). The routed
+netlist left reset with every control output known in Icarus and passed
+``heat_promote`` in the full-size variant N (``make pnr-heat_n``, which
+ran both checks). An earlier run
+with a core utilization of 25% and a placement density of 0.60 had also
+passed (setup +453.4 ps WC, hold +17.6 ps BC). With that floorplan
+``hic_port``, ``hic_far`` and ``hic_arb`` stopped in clock tree synthesis,
+where detailed placement could not place the hold buffers (DPL-0036), and
+``hic_cfg`` (40%) and ``hic_heat`` F stopped in global routing on congestion
+(GRT-0116), so the floorplan was given 20% and 0.35. ``hic_heat`` F then
+reached the 100% buffer limit of hold repair (RSZ-0060, 11,295 buffers),
+which is the most the repair accepts, with every hold path met but the worst
+0.2 ps short of the 20 ps margin.
 
 4 ``hic_lock``
 ==============

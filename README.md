@@ -420,12 +420,12 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+57.3, and +90.9 with `FAR_EN=0`), `hic_mcache` (+283.6), `hic_port` (+120.9), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with `FAR_EN=1` (+340.4) and with its defaults (+333.4), mapped by `make synth UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, which the linked runs above predate | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL before this landing's changes of `hic_lock`, `hic_mcache`, `hic_port` and `hic_mig` (not linked again since; `make synth` was not run to its end): variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+104.2 after this landing's dispatch path change, `FAR_EN=1`), `hic_mcache` (+290.3 after its miss handler change), `hic_port` (+306.1 after its read return change, and the `hic_arb` to `hic_port` path +84.0 ps linked with the other units as port-only models), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with `FAR_EN=1` (+340.4) and with its defaults (+333.4), mapped by `make synth UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, which the linked runs above predate | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
 | longest host read wait outside HIC-PRF-04, not counting host backpressure | within HIC-MIG-15 | seed 1 on the RTL of the grace queues: `lock_burst_comp_promote` 4,712 (N) and 5,104 (F) against 541,017; `resize_shrink` 9,014 and 6,683 against 571,641; `cmd_under_traffic` 7,315 and 5,134 and `random_mig_sched` 10,686 and 10,275 against 573,041. Not rerun on it: `resize_grow` 3,035 and 2,740 against 571,641 and `far_drain_read_job` 3,405 (F) against 570,241, from an earlier run | `make test-top-n-<test>`, `make test-top-f-<test>`, MEASURE `max_read_wait` |
-| layout at 333 MHz in the ASAP7 flow | no negative slack, no DRC | one unit only, as a trial outside the project's make targets: `hic_heat` with `syn/hic.sdc` stops at clock tree synthesis on input hold repair (RSZ-0060); with a minimum input delay of 150 ps in a copy of the SDC it routes with no DRC, setup +465 ps (WC) and +842 ps (BC), hold +20 ps (WC) and -2.9 ps (BC, two flop-to-flop paths after detailed routing) | none (no `make pnr` yet), Hualpen-IMC Timing, Section 3.8 |
+| layout of every unit at 333 MHz in the ASAP7 flow, both variants | every net routed, no DRC, no negative setup or hold slack at WC and BC, gate-level checks pass | `heat_n` passes (setup +392.1 ps WC and +807.2 ps BC, hold +78.3 ps WC and +15.3 ps BC, no DRC, no unrouted net, both gate-level checks); no other layout has passed, see the known issues | `make pnr`, `make pnr-heat_n`, Hualpen-IMC Timing, Section 3.8 |
 
 A metadata fill behind a stream of demand reads that all map to one master
 port completed in 114 cycles (118 in variant F) (`make test-top`, test
@@ -740,16 +740,19 @@ Figures and checks that are missed or not run:
   macro, and the top level's cells are not in these area figures.
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
   Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
-  port-only model, on this landing's RTL): variant F misses by 540.1 ps
+  port-only model, on the RTL of the landing before): variant F misses by 540.1 ps
   with -1,211 ns of total negative slack at 13,439 endpoints, and variant N
   by 621.7 ps with -1,410 ns at 13,524 endpoints. The worst path runs
   between flops, from the miss handler state of `hic_mcache` through its
   dispatch (`dp_valid`, about 1,760 ps after the clock) into the write
   enable of a deadline register file of `hic_lock_hold`, and all failing
   endpoints but 163 are in `hic_lock`. The unit runs miss it because their
-  port budgets (900 ps on each side) do not add up to one cycle. A
-  registered deadline write or a dispatch from flops would remove it, and
-  neither was made, so it is listed as a miss with these figures. The other
+  port budgets (900 ps on each side) do not add up to one cycle. This
+  landing decides the deadline file write enable from each lane's own index
+  and adds the grace count arrivals ahead of the epoch select, and picks the
+  free miss handlers of all banks in parallel, but `dp_valid` still leaves
+  `hic_mcache` through logic, and the link was not run again, so the miss
+  stays listed with these figures. The other
   163 endpoints are in the read channels of `hic_port`, which the master R
   channel reaches through the return routing of `hic_arb` (`m0_rid` to
   `rr_valid` and the read buffer enables), missing by up to 93.7 ps in both
@@ -770,20 +773,31 @@ Figures and checks that are missed or not run:
   `hic_far`, -33 ps in `hic_lock` and -14 ps in `hic_alloc`, all from
   inputs into RAM macros or flops against the 50 ps minimum input delay
   with an ideal clock.
-- Layout (Hualpen-IMC Timing, Section 3.8): only a trial of `hic_heat` in
-  the stock flow, outside the project's make targets. With the SDC as it
-  stands the flow stops at clock tree synthesis on input hold repair
-  (RSZ-0060), because the 50 ps minimum input delay leaves out the clock
-  latency of the sending flop (92 to 185 ps) and several thousand hold
-  buffers would be needed. A trial with a minimum input delay of 150 ps in a
-  copy of the SDC (70 ps before the earliest change of a sending flop on the
-  routed tree at WC and 35 ps after it at BC, where the inputs keep 14 ps of
-  hold slack when timed with the earliest change) met hold at WC and BC
-  after clock tree synthesis (718 hold buffers) and global routing, and
-  routed with no DRC violation, setup +465 ps (WC) and +842 ps (BC) and hold
-  +20 ps (WC) and -2.9 ps (BC). The BC miss is two flop-to-flop paths of a
-  sampling LFSR after detailed routing, which the flow does not repair. The
-  project's SDC was not changed.
+- `make pnr` fails (Hualpen-IMC Timing, Section 3.8). Of its 16 layouts
+  only `heat_n` has passed. `hic_arb` stops in clock tree
+  synthesis: hold repair leaves -653.8 ps at the write data pins of its
+  register file macros and detailed placement cannot place 23 hold buffers
+  (DPL-0036); the cause of the macro hold miss is not traced. `hic_heat` F
+  stops in clock tree synthesis at the repair's buffer limit (RSZ-0060,
+  11,295 buffers, 100% of the instances, the most the repair accepts) with
+  every hold path met but the worst 0.2 ps short of the 20 ps repair margin. `hic_port` and `hic_far` were still in global
+  routing and `hic_cfg` (both variants) in detailed routing when this
+  landing closed, so they have no result. `hic_alloc` (both variants, about 85,000 cells) was stopped in
+  placement to free the host. `hic_mcache` (201,486 cells at 2 sets),
+  `hic_comp` (178,277 at 2 engines), `hic_mig` (167,981 at 4 contexts),
+  `hic_decomp` (131,714 at 2 engines) and `hic_lock` (121,454 at 4 entries)
+  were synthesized by the flow and not laid out: most of their logic does not
+  scale with the size parameters, and a layout of 60,000 cells took about
+  two hours here. Hold repair needs a buffer chain on nearly every input,
+  because the 50 ps minimum input delay is timed from the ideal edge and the
+  flops capture 100 to 200 ps after it (10,243 buffers to 9,493 cells in
+  `hic_heat`).
+- `make synth` now maps both variants and fails on negative linked setup
+  slack. It was not run to its end in this landing, so whether the changes
+  of `hic_lock` and `hic_mcache` remove the linked miss below is not known.
+  `hic_lock` alone meets with +104.2 ps, short of the 250 ps kept as a
+  margin for wires, on a path from `dp_tag` through the lane count into the
+  grace counts of `u_grace_frame`.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
   linted and elaborated by `make reduced`, and `make reduced-test` runs
@@ -800,8 +814,16 @@ Figures and checks that are missed or not run:
   5%. `random_mig_sched` and `reconfig_bound` on F run close to or over the
   600-second limit of a top-level run on a loaded host. `--threads 2` was
   not measured.
-- Coverage, `make pnr` and the gate-level test have not been run; one
-  layout trial of `hic_heat` was run by hand (Measured results). The
+- Coverage has not been run. The gate-level checks (`make gls-reset-<layout>`,
+  `make gls-top-<layout>`) ran on a routed netlist only for `heat_n`, where both passed; on
+  Yosys netlists of the layout sizes the reset check passed for all 16
+  layouts and the top-level check for 11, while `comp`, `decomp` and
+  `mcache` do not build (the testbench top has no engine or cache size
+  parameters) and `port` failed `smoke` at 8 read and 4 write slots on the
+  grace checker's `even_count` assertion, not traced; the layout now uses 2
+  and 2, not run. A netlist with a heat candidate output tied low still
+  passed `heat_promote`, so the top-level check is not shown to catch a
+  broken netlist. The
   formal proofs are not part of CI. The allocator proof is bounded at depth
   10 and does not prove progress.
 - `hic_core.v` (mostly wiring), `hic_mig_ctx.v`, `hic_mcache_bank.v`,
