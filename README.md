@@ -326,14 +326,15 @@ Plan, Section 7, gives the rules and the test of each layout.
 CI has to run `make lint test elab` in ten minutes and the whole of `.ci/run`
 in thirty on 8 cores, and a later machine may have only 2 cores, where the
 run must stay inside its 120-minute limit (aim 100 minutes). This landing's
-RTL and tests (commit 0b79bae; the commits after it change documents and the
-target that runs pending tests) passed `.ci/run` on a clean clone with an
-empty HOME, CI=true and an empty compiler cache in 1,876 s on 8 cores, while
-synthesis and simulation jobs shared the host: 482 passed and 0 failed (264
-top-level runs), lint and elaboration clean, and 27 of 30 mutants killed
-with the three waived survivors. Neither its CPU time nor its 2-core time
-was measured; the last 2-core measurement (`taskset -c 0,1`) took 6,055 s of
-wall time for 11,972 s of CPU time.
+RTL and tests (commit 509bcc9; the commits after it change documents, the
+layout configuration and the make targets of layout) passed `.ci/run` on a
+clean clone with an empty HOME, CI=true and an empty compiler cache in
+3,338 s on 8 cores, while six layout runs and gate-level builds shared the
+host (load 15 to 22): 483 passed and 0 failed, lint and elaboration clean,
+and 27 of 30 mutants killed with the three waived survivors. The run before
+it, on a host shared with fewer jobs, took 1,876 s. Neither its CPU time nor
+its 2-core time was measured; the last 2-core measurement (`taskset -c 0,1`)
+took 6,055 s of wall time for 11,972 s of CPU time.
 
 The savings come from three changes. The random migration tests were
 rewritten to cover every command kind per seed in 180,000 to 270,000
