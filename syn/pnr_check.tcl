@@ -39,9 +39,15 @@ set ok [check unrouted_nets $unrouted [expr {$unrouted == 0}]]
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_report]} {
   set file [open $drc_report]
-  set drc [regexp -all -line {^\s*violation type:} [read $file]]
+  set text [read $file]
   close $file
-  set ok [expr {[check route_drc $drc [expr {$drc == 0}]] && $ok}]
+  set drc [regexp -all -line {^\s*violation type:} $text]
+
+  # A report with text but no violation line is not understood.
+  if {$drc == 0 && [string trim $text] ne ""} {
+    set drc unparsed
+  }
+  set ok [expr {[check route_drc $drc [expr {$drc eq "0"}]] && $ok}]
 } else {
   set ok [expr {[check route_drc missing 0] && $ok}]
 }
