@@ -360,18 +360,18 @@ sta-top: | $(SYN_LIBS)
 # make pnr lays out every unit of both variants alone in the OpenROAD flow
 # for ASAP7, with syn/pnr_config.mk and syn/hic.sdc for all of them. Units
 # with size parameters are laid out at the smallest sizes of the Interface
-# Specification, Section 2.6, as hic_core would give them for PNR_SIZES,
-# and the other units at full size. A layout passes when its sign-off check
-# (syn/pnr_check.tcl) finds every net routed, no router DRC violation and no
-# negative setup or hold slack at the WC and BC corners, and its routed
-# netlist passes the gate-level checks. PNR_JOBS layouts run
-# at once, each on PNR_CORES threads, largest first.
+# Specification, Section 2.6 (2 read and 2 write slots, 2 cache sets, miss
+# handlers and write-back entries, 2 engines, 4 lock entries with 2
+# reserved, 8 copier tasks, 32 copier slots, 2 decompress-only jobs), with
+# the unit parameters that hic_core derives from them, and the other units
+# at full size. A layout passes when its sign-off check (syn/pnr_check.tcl)
+# finds every net routed, no router DRC violation and no negative setup or
+# hold slack at the WC and BC corners, and its routed netlist passes the
+# gate-level checks. PNR_JOBS layouts run at once, each on PNR_CORES
+# threads, largest first.
 PNR_DIR       := $(BUILD_DIR)/pnr
 PNR_JOBS      ?= 2
 PNR_CORES     ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
-PNR_SIZES     := RD_SLOTS=2 WR_SLOTS=2 MC_SETS=2 MC_MSHRS=2 MC_WBUF=2 COMP_ENGINES=2 \
-                 DECOMP_ENGINES=2 LOCK_ENTRIES=4 LOCK_RESERVE=2 COPY_TASKS=8 COPY_SLOTS=32 \
-                 DJ_JOBS=2
 PNR_LAYOUTS   := port mig_f mig_n lock_f lock_n mcache comp decomp alloc_f alloc_n arb far \
                  cfg_f cfg_n heat_f heat_n
 
