@@ -245,6 +245,8 @@ module hic_mig_ctx #(
   reg  [               Ctxs-1:0] abort_seen;
   reg  [               Ctxs-1:0] cancel_sent;
   reg  [               Ctxs-1:0] way_freed;
+  reg  [               Ctxs-1:0] fill_seen;
+  reg  [               Ctxs-1:0] release_seen;
   reg  [               Ctxs-1:0] final_place;
   reg  [               Ctxs-1:0] frame_short;
   reg  [              Lanes-1:0] acq_busy_reg;
@@ -318,6 +320,21 @@ module hic_mig_ctx #(
            (mres_code[lane*`HIC_OP_W+:`HIC_OP_W] == `HIC_OP_RELEASE)) &&
           ((mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_OK) ||
            (mres_status[lane*`HIC_OS_W+:`HIC_OS_W] == `HIC_OS_ABORT));
+    end
+  end
+
+  // A fill, way or lock release that comes after the operation was sent and
+  // no later than its result is not seen by that operation and would not be
+  // seen by the wait either, so the operation is issued again at once.
+  reg [Ctxs-1:0] fill_now;
+  reg [Ctxs-1:0] way_now;
+  reg [Ctxs-1:0] release_now;
+  always @(*) begin : b_event_now
+    integer c;
+    for (c = 0; c < Ctxs; c = c + 1) begin
+      fill_now[c]    = fill_seen[c] || fill_hit[c] || epoch_tick;
+      way_now[c]     = way_freed[c] || wf_valid[page[c][`HIC_PG_BANK]] || epoch_tick;
+      release_now[c] = release_seen[c] || lane_release[page[c][`HIC_PG_BANK]] || epoch_tick;
     end
   end
 
@@ -1224,6 +1241,8 @@ module hic_mig_ctx #(
       abort_seen     <= {Ctxs{1'b0}};
       cancel_sent    <= {Ctxs{1'b0}};
       way_freed      <= {Ctxs{1'b0}};
+      fill_seen      <= {Ctxs{1'b0}};
+      release_seen   <= {Ctxs{1'b0}};
       final_place    <= {Ctxs{1'b0}};
       frame_short    <= {Ctxs{1'b0}};
       for (c = 0; c < Ctxs; c = c + 1) begin
@@ -1384,9 +1403,9 @@ module hic_mig_ctx #(
               // it started and tries once more instead of waiting a sweep.
               fill_commit[c] <= 1'b0;
               refetch[c]     <= 1'b1;
-              phase[c]       <= PhFillWait;
+              phase[c]       <= fill_now[c] ? PhAcquire : PhFillWait;
             end else if ((res_status[c] == OsLocked) && walker[c]) begin
-              phase[c] <= PhLockWait;
+              phase[c] <= release_now[c] ? PhAcquire : PhLockWait;
             end else begin
               phase[c] <= PhIdle;
               if (walker[c]) begin
@@ -1402,11 +1421,10 @@ module hic_mig_ctx #(
             case (res_status[c])
               `HIC_OS_MISS: begin
                 fill_commit[c] <= 1'b1;
-                phase[c]       <= PhFillWait;
+                phase[c]       <= fill_now[c] ? PhCommit : PhFillWait;
               end
               `HIC_OS_WAIT: begin
-                phase[c] <= (way_freed[c] || wf_valid[page[c][`HIC_PG_BANK]]) ?
-                    PhCommit : PhWayWait;
+                phase[c] <= way_now[c] ? PhCommit : PhWayWait;
               end
               `HIC_OS_CANCEL: begin
                 pass[c]        <= (pass[c] == 2'd2) ? 2'd2 : pass[c] + 2'd1;
@@ -1465,12 +1483,21 @@ module hic_mig_ctx #(
             phase[c] <= PhCommit;
           end
 
-          // A way freed after the commit was sent is not seen by that commit,
-          // so a commit answered WAIT is issued again at once.
+          // events seen while an operation is in flight
           if (svc_fire && (svc_pick == c[CtxW-1:0])) begin
-            way_freed[c] <= 1'b0;
-          end else if ((phase[c] == PhOpWait) && wf_valid[page[c][`HIC_PG_BANK]]) begin
-            way_freed[c] <= 1'b1;
+            way_freed[c]    <= 1'b0;
+            fill_seen[c]    <= 1'b0;
+            release_seen[c] <= 1'b0;
+          end else begin
+            if ((phase[c] == PhOpWait) && wf_valid[page[c][`HIC_PG_BANK]]) begin
+              way_freed[c] <= 1'b1;
+            end
+            if (((phase[c] == PhOpWait) || (phase[c] == PhAcqWait)) && fill_hit[c]) begin
+              fill_seen[c] <= 1'b1;
+            end
+            if ((phase[c] == PhAcqWait) && lane_release[page[c][`HIC_PG_BANK]]) begin
+              release_seen[c] <= 1'b1;
+            end
           end
 
           // grace wait, then allocate or start
