@@ -699,11 +699,18 @@ it started and is issued once more, and a second miss drops it. A commit that
 misses starts the fill of its entry and is issued again when the fill is
 written, so a commit whose entry was evicted fills it first. A wait for a fill
 also ends at the next epoch tick, because a fill that fails names no page.
+An operation that joins a miss handler is answered MISS even when that
+handler's fill is written in the cycle of the result, which is before the
+context starts to wait. The context therefore records every fill of its page
+while its ACQUIRE or COMMIT is in flight, and an operation answered MISS
+after such a fill, or in the cycle of one or of an epoch tick, is issued
+again at once.
 
 A walker move whose ACQUIRE finds the page locked by another context
 (``HIC_OS_LOCKED``) keeps its context and issues the ACQUIRE again after the
 next lock release reported on the lane of its bank, or at the next epoch tick,
-whichever comes first. It ends only when it has moved the page or found it
+whichever comes first. A release reported while the ACQUIRE is in flight, or
+a tick in the cycle of its result, sends it again at once. It ends only when it has moved the page or found it
 changed, so a page that leaves its lock still in the space being handed over
 is always moved. A demand promote takes only a lock entry that holds no lock
 and whose context is idle (``ctx_busy`` low), because a context that waits

@@ -149,22 +149,11 @@ buffers it (Section 3.8).
 
 Every unit was synthesized on this landing's RTL with the parameters of
 variant F (Section 1.2), by the unit step of ``make synth-top VARIANT=f``
-(``build/synth/top_f/<unit>/``). For ``hic_lock``, ``hic_port`` and
-``hic_mcache`` these parameters are the unit defaults, so each run is that of
-``make synth UNIT=<unit>`` with another output folder. ``hic_mig`` maps with
-``FAR_EN=1`` here. The rows of ``hic_lock``, ``hic_mig`` and ``hic_port``
-come from ``make synth UNIT=<unit>`` after their changes in the latest
-landing, and so do those of ``hic_mcache``. Its unit defaults (``FAR_EN=0``, variant N) are given in
-the text below the tables with the other variant N units. The ``hic_mig``
-rows come from ``make synth UNIT=hic_mig SYN_PARAMS=FAR_EN=1``, which has the
-parameters of that unit step, on the RTL after the changes of Section 5.5.
-
-The ``hic_lock`` rows of this section were measured after the dispatch
-paths into its deadline register files and grace counts were shortened, by
-``make synth UNIT=hic_lock SYN_PARAMS="FAR_EN=1"``. The ``hic_mcache`` rows
-were measured after the change to its miss handler pick, by
-``make synth UNIT=hic_mcache``. The variant N figures of ``hic_lock`` were
-not run again after these changes.
+within ``make synth`` (``build/synth/top_f/<unit>/``). For ``hic_lock``,
+``hic_port`` and ``hic_mcache`` these parameters are the unit defaults, so
+each run is that of ``make synth UNIT=<unit>`` with another output folder.
+``hic_mig`` maps with ``FAR_EN=1`` here, and its unit defaults (``FAR_EN=0``,
+variant N) are given below the tables with the other variant N units.
 
 The following table gives the size of each unit after mapping. Cell area is
 the standard cell area of the run, and macro area is found as in Section 1.1.
@@ -175,7 +164,7 @@ Unit                Cells     Flops   Macros                                    
 ==================  ========  ======  ==========================================  =========  ==========
 ``hic_lock``        208,793   19,956  16 fakeregfile_128x64,                      26,202     7,040
                                       32 fakeregfile_32x46
-``hic_mig``         269,137   41,907  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,921     10,728
+``hic_mig``         268,956   41,971  30 fakeregfile_32x46, 36 fakeregfile_64x64  36,965     10,728
 ``hic_heat``        9,150     1,690   none                                        1,424      0
 ``hic_far``         47,761    8,599   6 fakeregfile_32x46                         6,865      494
 ``hic_alloc``       84,770    13,100  none                                        11,869     0
@@ -198,7 +187,7 @@ slack misses the 3.0 ns clock.
 Unit                Setup    Hold   Worst setup path
 ==================  =======  =====  ===================================================================
 ``hic_lock``        104.2    -32.9  ``dp_tag`` input into a grace count of ``u_grace_frame``
-``hic_mig``         340.4    -34.9  ``xo_job`` input into the pending count of ``u_copy.u_task``
+``hic_mig``         319.2    -34.9  ``dj_entry`` input into the ``fv_data`` register
 ``hic_heat``        700.8    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_far``         360.9    -34.0  ``fq_addr`` input to ``fq_ready`` output
 ``hic_alloc``       54.1     -14.1  ``ab_bound`` input through the frame pool growth into
@@ -215,13 +204,14 @@ Unit                Setup    Hold   Worst setup path
 The units whose parameters differ in variant N were mapped by the unit step
 of ``make synth-top VARIANT=n``. ``hic_mig`` and ``hic_alloc`` take their
 unit defaults there, so those two runs are ``make synth UNIT=hic_mig`` and
-``make synth UNIT=hic_alloc``. The following table gives them.
+``make synth UNIT=hic_alloc``. The following table gives the runs of
+``make synth`` on this landing's RTL.
 
 ==================  ========  ======  =======  =====  ==========================================================
 Unit                Cells     Flops   Setup    Hold   Worst setup path
 ==================  ========  ======  =======  =====  ==========================================================
-``hic_lock``        206,656   19,793  90.9     -32.9  ``dp_tag`` input into a ``u_hold`` deadline register file
-``hic_mig``         264,995   41,405  333.4    -34.9  ``dj_entry`` input into the reply queue head of ``u_dj``
+``hic_lock``        207,973   19,793  327.4    -32.9  ``dp_tag`` input into a grace count of ``u_grace_frame``
+``hic_mig``         265,589   41,469  257.4    -34.9  ``dj_entry`` input into the ``fv_data`` register
 ``hic_heat``        7,308     1,324   731.9    14.6   ``cfg_host_pages`` input to ``sw_valid`` output
 ``hic_alloc``       84,434    13,051  115.9    -14.1  ``ab_bound`` input into ``frame_free_reg``
 ``hic_cfg``         24,743    5,243   888.4    12.2   ``rst_n`` input to ``irq`` output
@@ -241,10 +231,10 @@ Unit            Group    Slack   Start                                       End
 ``hic_lock``    in2reg   104     ``dp_tag[22]``                              ``u_grace_frame.count_reg``
 ``hic_lock``    reg2out  1,263   ``busy`` flops                              ``fd_pop``
 ``hic_lock``    reg2reg  834     ``busy`` flops                              ``u_grace_frame.count_reg``
-``hic_mig``     in2out   413     ``co_ctx[0]``                               ``co_ready``
-``hic_mig``     in2reg   340     ``xo_job[1]``                               ``u_copy.u_task.t_pending``
-``hic_mig``     reg2out  720     ``u_copy.u_task.t_demand``                  ``co_ready``
-``hic_mig``     reg2reg  558     ``u_copy.u_task.t_mode``                    ``u_copy.u_task.u_forward`` storage
+``hic_mig``     in2out   373     ``co_ctx[1]``                               ``co_ready``
+``hic_mig``     in2reg   319     ``dj_entry[32]``                            ``fv_data``
+``hic_mig``     reg2out  717     ``u_copy.u_task.t_demand``                  ``co_ready``
+``hic_mig``     reg2reg  552     ``u_copy.u_line.u_demote_out`` read pointer ``u_copy.u_line.u_demote_addr`` macro
 ``hic_port``    in2out   672     ``rst_n``                                   ``s1_bvalid``
 ``hic_port``    in2reg   306     ``rr_slot``                                 ``u_rd1`` line count
 ``hic_port``    reg2out  1,407   ``u_rd0.place_wait_reg``                    ``s0_arready``
@@ -291,7 +281,7 @@ The following table gives the cells of the submodules of ``hic_lock``,
 submodules below it. The own logic of a unit is the logic outside its
 submodules. The rows of ``hic_lock`` come from its run after the storage
 changes of Section 4.1, before the reset gates, those of ``hic_mig`` from
-the run after the copier change of Section 5.3, and those of ``hic_far``
+the variant F run of Section 2, and those of ``hic_far``
 from an earlier landing's run, so the ``hic_lock`` and ``hic_far`` rows do
 not add up to the totals of Section 2.
 
@@ -306,14 +296,14 @@ Unit           Submodule                                    Cells
 ``hic_lock``   ``u_grace`` (``hic_lock_grace``)             3,800
 ``hic_lock``   ``u_start_arb`` and ``u_spare_prefix``       83
 ``hic_lock``   own logic                                    7,005
-``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  98,446
-``hic_mig``    ``u_copy`` (``hic_mig_copy``)                95,358
-``hic_mig``    ``u_copy.u_task`` (``hic_mig_copy_task``)    48,725
-``hic_mig``    ``u_copy.u_line`` (``hic_mig_copy_line``)    23,975
-``hic_mig``    ``u_copy.u_write`` (``hic_mig_copy_write``)  11,056
-``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  32,461
-``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    27,908
-``hic_mig``    own logic                                    2,600
+``hic_mig``    ``u_ctx`` (``hic_mig_ctx``)                  107,376
+``hic_mig``    ``u_copy`` (``hic_mig_copy``)                96,037
+``hic_mig``    ``u_copy.u_task`` (``hic_mig_copy_task``)    49,349
+``hic_mig``    ``u_copy.u_line`` (``hic_mig_copy_line``)    24,030
+``hic_mig``    ``u_copy.u_write`` (``hic_mig_copy_write``)  11,047
+``hic_mig``    ``u_cmd`` (``hic_mig_cmd``)                  32,488
+``hic_mig``    ``u_dj`` (``hic_mig_dj``)                    30,050
+``hic_mig``    own logic                                    2,589
 ``hic_heat``   ``g_half[0..1]`` entry decoders, each        1,183
 ``hic_heat``   ``g_promote`` and ``u_demote_queue``, each   1,213
 ``hic_heat``   ``u_hot_arb`` (``hic_rr_arb``)               51
@@ -704,90 +694,49 @@ parameters.
 3.6 Linked variants with every unit mapped
 ------------------------------------------
 
-``make synth-top VARIANT=f`` and ``make synth-top VARIANT=n`` ran with every
-unit mapped and no port-only model, on this landing's RTL. The unit netlists
-are those of Section 2. Variant N was given the variant F netlists of
-``hic_port``, ``hic_mcache``, ``hic_comp``, ``hic_decomp`` and ``hic_arb``
-through ``TOP_NETLIST_<unit>``, because these units have the same parameters
-in both variants, and it maps ``hic_cfg``, ``hic_heat``, ``hic_lock``,
-``hic_mig`` and ``hic_alloc`` with its own (Section 1.2). The following table
-gives both runs. Slacks are in picoseconds.
-
-Neither linked run was repeated after the changes to the miss handler pick
-of ``hic_mcache`` and to the deadline register files and grace counts of
-``hic_lock``, so the paths below that cross these two units are those of the
-earlier RTL.
+``make synth`` ran ``make synth-top VARIANT=f`` and ``make synth-top
+VARIANT=n`` with every unit mapped and no port-only model, on this landing's
+RTL. The unit netlists are those of Section 2. Variant N was given the
+variant F netlists of ``hic_port``, ``hic_mcache``, ``hic_comp``,
+``hic_decomp`` and ``hic_arb`` through ``TOP_NETLIST_<unit>``, because these
+units have the same parameters in both variants, and it maps ``hic_cfg``,
+``hic_heat``, ``hic_lock``, ``hic_mig`` and ``hic_alloc`` with its own
+(Section 1.2). The following table gives both runs. Slacks are in
+picoseconds.
 
 ==============================  ============  ============
 Figure                          N             F
 ==============================  ============  ============
-Worst setup slack               -621.7        -540.1
-Total negative slack (ns)       -1,410        -1,211
-Failing endpoints               13,524        13,439
-Of them in ``hic_lock``         13,361        13,276
-Of them in ``hic_port``         163           163
-Worst reg2reg                   -621.7        -540.1
-Worst in2reg                    -93.7         -93.7
-Worst in2out                    667.5         661.3
-Worst reg2out                   1,396.5       1,396.5
+Worst setup slack               44.5          -71.6
+Total negative slack (ps)       0             -141.4
+Failing endpoints               0             4
+Worst reg2reg                   113.1         -71.6
+Worst in2reg                    44.5          63.8
+Worst in2out                    660.6         654.4
+Worst reg2out                   1,408.4       1,408.4
 Worst hold                      -34.9         -34.9
 ==============================  ============  ============
 
-The unit netlists of the variant F run hold 1,784,661 cells and 196,839
-flops. Their standard cells take 226,543 um2 and their RAM macros
-211,669 um2 (Section 1.1), 438,212 um2 in all, of which the macros take 48%.
+The unit netlists of the variant F run hold 1,795,499 cells and 197,161
+flops. Their standard cells take 227,702 um2 and their RAM macros
+211,669 um2 (Section 1.1), 439,371 um2 in all, of which the macros take 48%.
 The top-level logic maps to 24,645 cells, the unit instances included, and
-2,836 flops, and its area is not part of these figures. The timing of each
-linked variant took about 8 minutes.
+its area is not part of these figures.
 
-The worst path of both variants runs between flops. It starts at the miss
-handler state of ``hic_mcache`` (``u_mshr.state_reg``), leaves the unit on
-the dispatch (``dp_valid``) about 1,760 ps after the clock, and ends in
-``hic_lock`` at the write enable of a deadline register file of
-``hic_lock_hold`` (``u_hold.g_deadline``), about 1,680 ps later. The
-grace counts of ``u_grace_frame`` fail on the same path by up to 515 ps
-(F). All failing endpoints but those of ``hic_port`` below are in
-``hic_lock``. The
-unit runs do not see this path, because their port budgets do not add up to
-one cycle. A ``hic_mcache`` output must arrive 900 ps before the clock, so
-it may leave as late as 2,100 ps, while ``hic_lock`` assumes its inputs
-arrive 900 ps after the clock.
+Variant F fails at four endpoints, the grace counts of ``u_grace_frame`` and
+``u_grace`` in ``hic_lock``, by 71.6, 44.6, 23.1 and 2.2 ps. Each path starts
+at a data macro of a ``hic_mcache`` bank, runs through the entry check and
+the dispatch (``dp_valid``), which leaves the unit about 1,290 ps after the
+clock, and ends in the grace count logic of ``hic_lock`` about 1,720 ps
+later. The same path in variant N meets with 113.1 ps. The unit runs do not
+see this path, because their port budgets do not add up to one cycle. A
+``hic_mcache`` output must arrive 900 ps before the clock, so it may leave
+as late as 2,100 ps, while ``hic_lock`` assumes its inputs arrive 900 ps
+after the clock.
 
-The 163 failing endpoints of ``hic_port`` lie in its read channels, and the
-worst is the read enable of a read buffer macro of ``u_rd1``. Every one of
-them is reached from the master R channel (``m0_rid``, with its 900 ps
-input budget) through the return routing of ``hic_arb``, which hands
-``rr_valid`` to ``hic_port`` about 1,200 ps after the clock, and the worst
-misses by 93.7 ps in both variants. No other unit has a
-failing endpoint. The following table gives the worst path into each unit,
-from any start and from ``rst_n``, in picoseconds.
-
-==================  ========  ========  ==============  ==============  ==================================================
-Unit                Any (N)   Any (F)   ``rst_n`` (N)   ``rst_n`` (F)   Worst path of variant F
-==================  ========  ========  ==============  ==============  ==================================================
-``hic_lock``        -621.7    -540.1    1,526.1         1,497.8         ``hic_mcache`` miss handler state into a
-                                                                        deadline register file
-``hic_port``        -93.7     -93.7     605.9           600.8           ``m0_rid`` through ``hic_arb`` into the
-                                                                        ``u_rd1`` read buffer
-``hic_comp``        175.0     175.0     1,601.8         1,595.6         parse end state into the source history
-``hic_alloc``       262.5     225.9     1,510.3         1,514.1         ``hic_mcache`` miss handler state through
-                                                                        ``hic_lock`` into the frame cache count
-``hic_mcache``      296.0     296.0     1,435.3         1,429.1         park list occupied bits into ``u_park.kind_reg``
-``hic_far``         none      448.6     none            1,301.4         ``m_far_rid`` into ``ent_resp_reg``
-``hic_mig``         448.2     473.8     1,158.5         1,081.5         ``m1_bid`` through ``hic_arb`` into the
-                                                                        pending count of ``u_copy.u_task``
-``hic_arb``         612.3     678.2     1,290.8         1,284.6         ``hic_heat`` sweep state through the glue
-                                                                        logic into the metadata write queue
-``hic_decomp``      911.1     911.1     1,595.4         1,589.2         ``u_parse.literals_at0`` into
-                                                                        ``u_parse.remaining_reg``
-``hic_heat``        1,104.2   1,066.2   1,743.3         1,727.8         into ``demote_level``
-``hic_cfg``         1,231.9   1,251.1   1,603.2         1,581.9         ``hic_mcache`` miss handler state into
-                                                                        ``s_apb_prdata``
-==================  ========  ========  ==============  ==============  ==================================================
-
-The figures of the unit rows come from ``report_checks`` and
-``find_timing_paths`` on the linked netlists, to the flops and macro pins of
-each unit.
+The worst path from an input in both variants runs from the master R channel
+(``m0_rid``) through the return routing of ``hic_arb`` into the read release
+flops of ``hic_port``, and meets with 63.8 ps (F) and 44.5 ps (N).
 
 3.7 Paths from ``rst_n``
 ------------------------
@@ -819,12 +768,14 @@ Unit                To an output                 To a flop       Hold   Loads
 
 In the linked runs of Section 3.6 the ``rst_n`` net has 22 loads in variant
 N and 24 in variant F, the reset gates of the units and of the glue logic,
-and no path from ``rst_n`` misses the clock. The worst path from ``rst_n``
-to a flop ends in a read channel of ``hic_port`` (``u_rd1.u_cpl``), with
-605.9 ps (N) and 600.8 ps (F). To an output the worst path runs to
-``s1_bvalid``, with 667.5 ps (N) and 661.3 ps (F), and the worst hold slack
-from ``rst_n`` is 27.9 ps (N) and 31.3 ps (F), into the release flop of a
-reset gate.
+and no path from ``rst_n`` misses the clock. To an output the worst path
+runs to ``s1_bvalid``, with 660.6 ps (N) and 654.4 ps (F). The worst paths
+from ``rst_n`` to a flop and the hold slacks from ``rst_n`` were last read
+on linked runs of earlier RTL, before the changes of ``hic_port``,
+``hic_mcache``, ``hic_lock`` and ``hic_mig`` of Section 5, and not read
+again: 605.9 ps (N) and 600.8 ps (F) into a read channel of ``hic_port``
+(``u_rd1.u_cpl``), and a hold slack of 27.9 ps (N) and 31.3 ps (F) into the
+release flop of a reset gate.
 
 3.8 Layout
 ----------
@@ -1118,8 +1069,8 @@ reset gate reached the dispatch valids of ``hic_mcache`` and ``rr_valid`` of
 ``hic_arb`` in the same cycle (Hualpen-IMC Microarchitecture, Section 1).
 The unit reset now reaches only flops and the block's own port handshakes.
 In the linked variants no path from ``rst_n`` misses (Section 3.7), and the
-``hic_port`` endpoints that were limited by it now miss by up to 93.7 ps from
-the master R channel through ``hic_arb`` (Section 3.6).
+``hic_port`` endpoints that were limited by it now meet the clock from the
+master R channel through ``hic_arb`` (Section 3.6).
 
 The held contexts of ``hic_lock`` (``ctx_waited``) only order the picks of
 ``hic_mig_copy`` between urgent and background work, so registering them
@@ -1381,8 +1332,7 @@ reg2reg    611       577.2        558.0        838.4
 The worst hold slack is -34.9 ps in the full-size runs and -1.5 ps at the
 reduced sizes, where the unit maps to 167,975 cells with 45
 ``fakeregfile_32x46``. The FIFOs and the registered counts add 130 flops
-at full size. The linked variants of Section 3.6 were not timed again
-after these changes, and their ``hic_mig`` rows give the RTL before them.
+at full size.
 
 5.6 Earlier landings
 --------------------

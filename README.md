@@ -421,7 +421,7 @@ measured in this landing, with the make target that measured each.
 | largest host wait during shrink, range disable and far drain | at most 4,000 cycles | shrink: 2,206 (N) and 2,520 (F), the largest over seeds 1 to 4 (seed 5 ran but its results were not read); range disable: 1,957 (N) and 2,221 (F) over seeds 1 to 4; far drain: 1,738 (F seed 1), every far page moved (1,732 and 1,758 on seeds 2 and 3 on the branch of the drain rule); `reconfig_bound` (the three in turn, seed 1): 1,689 (N, shrink) and 2,520 (F, shrink) | `make test-top`, tests `reconfig_bound_resize`, `reconfig_bound_disable`, `reconfig_bound_drain` and `reconfig_bound` (seed 1); other seeds by the binary of `make test` run with the arguments of `make test-seeds TEST=<test> VARIANT=<n\|f> SEEDS="2 3 4"` |
 | compressor rate, pages of one class back to back on one engine | 8 bytes a cycle less a 6-cycle turnaround (518 cycles a page) | 518 cycles a page (7.91 bytes a cycle) on every class, one engine and four | `make test-comp`, test `rate` |
 | host B of a far write after its far response, under saturating near writes | at most 3 cycles (HIC-PRF-06) | 3 cycles (F) | `make test-top`, test `far_write_starve` |
-| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on the RTL before this landing's changes of `hic_lock`, `hic_mcache`, `hic_port` and `hic_mig` (not linked again since; `make synth` was not run to its end): variant F -540.1 ps and variant N -621.7 ps between flops, from the miss handler state of `hic_mcache` through its dispatch into the deadline register files of `hic_lock`; `hic_port` -93.7 ps in both, from the master R channel through `hic_arb`; every path from `rst_n` met (+600.8 ps F, +605.9 ps N); unit runs with the variant F parameters: met by `hic_lock` (+104.2 after this landing's dispatch path change, `FAR_EN=1`), `hic_mcache` (+290.3 after its miss handler change), `hic_port` (+306.1 after its read return change, and the `hic_arb` to `hic_port` path +84.0 ps linked with the other units as port-only models), `hic_arb` (+782.5), `hic_alloc` (+54.1, and +115.9 with its defaults), `hic_far` (+360.9), `hic_heat` (+700.8), `hic_cfg` (+878.9), `hic_comp` (+175.0) and `hic_decomp` (+912.0); `hic_mig` meets with `FAR_EN=1` (+340.4) and with its defaults (+333.4), mapped by `make synth UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, which the linked runs above predate | `make synth-top VARIANT=f`, `make synth-top VARIANT=n`, `make synth UNIT=<unit>`, Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
+| setup timing at 3.0 ns, slow corner, before placement, with every path from `rst_n` timed | no negative slack | linked, every unit mapped, on this landing's RTL: variant N meets (+44.5 ps, from the master R channel through `hic_arb` into `hic_port`); variant F misses by 71.6 ps at 4 endpoints, from a data macro of `hic_mcache` through its dispatch into the grace counts of `hic_lock`; no path from `rst_n` misses; every unit meets alone, the least `hic_alloc` (+54.1 ps with the variant F parameters) | `make synth` (which runs `make synth-top VARIANT=f` and `VARIANT=n`), Hualpen-IMC Timing, Sections 2, 3.6 and 3.7 |
 | frame wait of a read or write, 64 promotes against one-frame refills | at most `ALLOC_TIMEOUT` plus 16 cycles (1,016) | 1,000 cycles (both variants) | `make test-top`, test `lock_burst_comp_promote`, MEASURE `max_frame_wait` |
 | wait of a walker frame compact or far promote for a hold place, with the four holders' final passes stretched by 4,000 cycles | within `W` of HIC-MIG-14 (29,206 cycles in N, 116,506 in F) | frame compact 4,437 (N) and 4,395 (F), far promote 4,350 (F), the largest over seeds 1 to 3, with three or four moves waiting in each run | `make test-seeds TEST=walker_hold_place VARIANT=<n\|f> SEEDS="1 2 3"` and `make test-seeds TEST=walker_hold_wait_far VARIANT=f SEEDS="1 2 3"`, MEASURE `hold_place_port_wait_max` (seed 1 also in `make test-top`) |
 | lock time of a COMPACT move beside a stream of compressed-page reads | within the bound of HIC-MIG-14 (29,206 cycles) | 821 (N) and 788 (F), from its first chunk read to its last write response | `make test-top`, test `mig_share_starve`, MEASURE `mig_span_max` |
@@ -721,56 +721,42 @@ Section 3, where a finding has a number):
 Figures and checks that are missed or not run:
 
 - Area before placement (Hualpen-IMC Timing, Sections 2 and 3.6, the unit
-  step of `make synth-top VARIANT=f` on this landing's RTL): `hic_comp`
-  329,962 cells, `hic_mcache` 302,890, `hic_mig` 267,564, `hic_decomp`
-  248,936, `hic_lock` 207,471, `hic_port` 202,670, `hic_alloc` 84,770,
-  `hic_arb` 58,790, `hic_far` 47,761, `hic_cfg` 24,697, `hic_heat` 9,150
-  and the top level 24,645, 1,809,306 cells and 199,675 flops in all for
-  variant F. Six units miss the aim of 150,000 cells a unit, and variant F
+  step of `make synth-top VARIANT=f` within `make synth` on this landing's
+  RTL): `hic_comp` 329,962 cells, `hic_mcache` 303,694, `hic_mig` 268,956,
+  `hic_decomp` 248,936, `hic_port` 209,990, `hic_lock` 208,793, `hic_alloc`
+  84,770, `hic_arb` 58,790, `hic_far` 47,761, `hic_cfg` 24,697, `hic_heat`
+  9,150 and the top level 24,645, 1,820,144 cells and 199,997 flops in all
+  for variant F. Six units miss the aim of 150,000 cells a unit, and variant F
   misses its aims of 900,000 cells and 120,000 flops, after the storage
   changes of the last two landings. `hic_port` and `hic_mcache` also miss
   the earlier aim of 120,000 after two attempts. What remains is mostly
   logic searched or written in parallel every cycle: the lock table's line
   states and hold planes, the migration contexts, the copier's task table,
   the compressor's hash, encoder and parse scans, and the hazard table of
-  `hic_port`. In area the eleven units of variant F hold 226,543 um2 of
-  standard cells and 211,669 um2 of RAM macros (438,212 um2, the macros
+  `hic_port`. In area the eleven units of variant F hold 227,702 um2 of
+  standard cells and 211,669 um2 of RAM macros (439,371 um2, the macros
   48%); `hic_comp` holds 127,240 um2 of macros (448 `fakeregfile_128x64`)
-  beside 39,037 um2 of cells, and `hic_mcache` 49,064 beside 38,691. The
+  beside 39,035 um2 of cells, and `hic_mcache` 49,064 beside 38,775. The
   macro area is the macro count of each unit times the Liberty area of its
   macro, and the top level's cells are not in these area figures.
 - Timing at 3.0 ns before placement with every unit linked (Hualpen-IMC
-  Timing, Section 3.6, `make synth-top VARIANT=f` and `VARIANT=n` with no
-  port-only model, on the RTL of the landing before): variant F misses by 540.1 ps
-  with -1,211 ns of total negative slack at 13,439 endpoints, and variant N
-  by 621.7 ps with -1,410 ns at 13,524 endpoints. The worst path runs
-  between flops, from the miss handler state of `hic_mcache` through its
-  dispatch (`dp_valid`, about 1,760 ps after the clock) into the write
-  enable of a deadline register file of `hic_lock_hold`, and all failing
-  endpoints but 163 are in `hic_lock`. The unit runs miss it because their
-  port budgets (900 ps on each side) do not add up to one cycle. This
-  landing decides the deadline file write enable from each lane's own index
-  and adds the grace count arrivals ahead of the epoch select, and picks the
-  free miss handlers of all banks in parallel, but `dp_valid` still leaves
-  `hic_mcache` through logic, and the link was not run again, so the miss
-  stays listed with these figures. The other
-  163 endpoints are in the read channels of `hic_port`, which the master R
-  channel reaches through the return routing of `hic_arb` (`m0_rid` to
-  `rr_valid` and the read buffer enables), missing by up to 93.7 ps in both
-  variants. No path from `rst_n` misses: the worst ends in a read channel of
-  `hic_port` with 600.8 ps (F) and 605.9 ps (N) of slack (Hualpen-IMC
-  Timing, Section 3.7).
+  Timing, Section 3.6, `make synth` on this landing's RTL): variant F misses
+  by 71.6 ps with -141.4 ps of total negative slack at 4 endpoints, and
+  `make synth` fails for it. The paths start at a data macro of a
+  `hic_mcache` bank, leave the unit on its dispatch (`dp_valid`, about
+  1,290 ps after the clock) and end in the grace counts of `hic_lock`
+  (`u_grace_frame` and `u_grace`). Variant N meets with 44.5 ps, and the
+  same path there has 113.1 ps. The unit runs cannot see the path because
+  their port budgets (900 ps on each side) do not add up to one cycle.
 - Unit runs at 3.0 ns (Hualpen-IMC Timing, Section 2, the unit steps of
-  `make synth-top VARIANT=f` and `VARIANT=n` on this landing's RTL, which
-  are the runs of `make synth UNIT=<unit>` for `hic_lock`, `hic_port` and
-  `hic_mcache` in variant F and for `hic_mig` and `hic_alloc` in variant
-  N): every unit meets the clock. `hic_mig` was mapped again by `make synth
-  UNIT=hic_mig` after the changes of Hualpen-IMC Timing, Section 5.5, and
-  meets with 340.4 ps (`FAR_EN=1`) and 333.4 ps (its defaults), with at
-  least 333 ps in every path group. Mapping
-  module by module gives no optimization across module boundaries, and ABC
-  runs with no delay target. Hold slack before placement is -35 ps in
-  `hic_port`, `hic_mig`, `hic_arb` and the linked variants, -34 ps in
+  `make synth` on this landing's RTL): every unit meets the clock, the
+  least `hic_alloc` with 54.1 ps on the variant F parameters. `hic_lock`
+  meets with 104.2 ps (F) and 327.4 ps (N), short in F of the 250 ps kept
+  as a margin for wires, on a path from `dp_tag` into the grace counts of
+  `u_grace_frame`. `hic_mig` meets with 319.2 ps (F) and 257.4 ps (N).
+  Mapping module by module gives no optimization across module boundaries,
+  and ABC runs with no delay target. Hold slack before placement is -35 ps
+  in `hic_port`, `hic_mig`, `hic_arb` and the linked variants, -34 ps in
   `hic_far`, -33 ps in `hic_lock` and -14 ps in `hic_alloc`, all from
   inputs into RAM macros or flops against the 50 ps minimum input delay
   with an ideal clock.
@@ -793,12 +779,6 @@ Figures and checks that are missed or not run:
   because the 50 ps minimum input delay is timed from the ideal edge and the
   flops capture 100 to 200 ps after it (10,243 buffers to 9,493 cells in
   `hic_heat`).
-- `make synth` now maps both variants and fails on negative linked setup
-  slack. It was not run to its end in this landing, so whether the changes
-  of `hic_lock` and `hic_mcache` remove the linked miss below is not known.
-  `hic_lock` alone meets with +104.2 ps, short of the 250 ps kept as a
-  margin for wires, on a path from `dp_tag` through the lane count into the
-  grace counts of `u_grace_frame`.
 - Sizes as top-level parameters: a reduced configuration (16 lock entries
   with 4 reserved, 32 copier tasks and slots, 2 decompress-only jobs) is
   linted and elaborated by `make reduced`, and `make reduced-test` runs
